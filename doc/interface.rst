@@ -1,0 +1,613 @@
+==========================
+Karratha-RSP Interface
+==========================
+
+1 Overview
+==========
+
+``kr_rsp`` turns the sample streams of a cascaded front end with 12 transmitters
+and 16 receivers into a point cloud in system memory. Software describes each
+frame in a 64-byte descriptor in a ring in memory, loads the configuration RAMs
+over APB and rings a doorbell. The block fetches the descriptor, waits for the
+frame's first chirp, writes the range-transformed radar cube to memory, reads it
+back for the Doppler pass, detects targets with 2D CFAR, estimates their angles
+and writes one 16-byte record per point. A status record closes every frame,
+followed by the frame-done interrupt.
+
+The block has one clock, ``i_clk``, and one synchronous active-low reset,
+``i_rst_n``. Every output is driven from a flop or from a fixed function of
+flops.
+
+2 Ports
+=======
+
+2.1 Clock and reset
+-------------------
+
+The clock and reset ports are listed below.
+
+============ ====== ===== ==========================================
+Port         Dir    Width Description
+============ ====== ===== ==========================================
+i_clk        in     1     Clock, 533 MHz nominal
+i_rst_n      in     1     Synchronous reset, active low
+============ ====== ===== ==========================================
+
+2.2 Sample ports
+----------------
+
+Two AXI4-Stream subordinate ports carry the samples. Port 0 carries RX 0 to 7
+and port 1 carries RX 8 to 15. Each beat holds four channels, so one sample time
+takes two beats per port, channel group 0 (channels 0 to 3 of the port) and then
+group 1 (channels 4 to 7). TLAST, TKEEP, TSTRB and TID are not used.
+
+============================ ====== ===== ==========================================
+Port                         Dir    Width Description
+============================ ====== ===== ==========================================
+i_s0_axis_tvalid             in     1     Port 0 beat valid
+o_s0_axis_tready             out    1     Port 0 ready
+i_s0_axis_tdata              in     128   Four channels of 16-bit I/Q
+i_s0_axis_tuser              in     8     Chirp start, TX slot, channel group
+i_s1_axis_*                  \-     \-    Port 1, as port 0
+============================ ====== ===== ==========================================
+
+The fields of one beat are given in the next table. Samples are two's
+complement.
+
+=============== ============ ================================================
+Field           Bits         Meaning
+=============== ============ ================================================
+I of channel k  32k+15:32k   In-phase sample of channel 4g+k, k = 0 to 3
+Q of channel k  32k+31:32k+16 Quadrature sample of channel 4g+k
+TUSER[0]        \-           Chirp start, set on the first beat of a chirp
+TUSER[4:1]      \-           TX slot of the chirp, 0 to 11
+TUSER[5]        \-           Channel group g
+TUSER[7:6]      \-           Reserved, ignored
+=============== ============ ================================================
+
+TREADY is low while reset is asserted and while the lane FIFO is full. It stays
+high at 16 channels x 20 Msps with write stalls of up to 5 us in memory and at
+least the minimum frame gap of section 5.3 between frames. Accepted data is
+never dropped.
+
+2.3 APB4 subordinate
+--------------------
+
+The register port is APB4 with 32-bit data and a 16-bit byte address. PPROT is
+ignored. A write with PSTRB other than 4'b1111 completes with PSLVERR and no
+effect. An access to an undefined address completes with PSLVERR, and a read
+of it returns zero. PREADY is high in the access phase of every transfer except
+RAM_DATA writes, which may add up to four wait states. PREADY is low while reset
+is asserted.
+
+============================ ====== ===== ==========================================
+Port                         Dir    Width Description
+============================ ====== ===== ==========================================
+i_apb_psel                   in     1     Select
+i_apb_penable                in     1     Enable
+i_apb_pwrite                 in     1     Write
+i_apb_paddr                  in     16    Byte address, word aligned
+i_apb_pwdata                 in     32    Write data
+i_apb_pstrb                  in     4     Write strobes
+i_apb_pprot                  in     3     Ignored
+o_apb_prdata                 out    32    Read data
+o_apb_pready                 out    1     Ready
+o_apb_pslverr                out    1     Error
+============================ ====== ===== ==========================================
+
+2.4 AXI4 manager
+----------------
+
+The memory port is an AXI4 manager with 256-bit data and 40-bit addresses.
+Every burst is INCR with AWSIZE and ARSIZE of 3'b101 (32 bytes), at most 16
+beats, and never crosses a 4 KB boundary. AxCACHE is 4'b0011 and AxPROT is
+3'b000. Reads use IDs 0 to 31, and no two reads outstanding share an ID, so
+read data may return in any order across IDs. Writes use ID 0. At most 32 reads
+and 16 writes are outstanding. RREADY and BREADY are high whenever reset is not
+asserted, and a write burst's data beats follow without gaps once the first has
+been sent. Write data never leads its address by more than one burst.
+
+============================ ====== ===== ==========================================
+Port                         Dir    Width Description
+============================ ====== ===== ==========================================
+o_axi_aw{valid,id,addr,len,  out    \-    Write address channel
+size,burst,cache,prot}
+i_axi_awready                in     1
+o_axi_w{valid,data,strb,last} out   \-    Write data channel
+i_axi_wready                 in     1
+i_axi_b{valid,id,resp}       in     \-    Write response channel
+o_axi_bready                 out    1
+o_axi_ar{valid,id,addr,len,  out    \-    Read address channel
+size,burst,cache,prot}
+i_axi_arready                in     1
+i_axi_r{valid,id,data,resp,  in     \-    Read data channel
+last}
+o_axi_rready                 out    1
+============================ ====== ===== ==========================================
+
+2.5 Interrupts
+--------------
+
+The interrupt outputs are level signals, each the AND of its bit in IRQ_STATUS
+and IRQ_ENABLE.
+
+================ ===== ================================================
+Port             Dir   Asserted when
+================ ===== ================================================
+o_irq_done       out   A frame has retired (status record acknowledged)
+o_irq_overflow   out   A frame's detection list or record region overflowed
+o_irq_error      out   A frame failed, a chirp was discarded, or the ring halted
+================ ===== ================================================
+
+3 Registers
+===========
+
+3.1 Register map
+----------------
+
+The register map is given below. Offsets are byte addresses. Reserved bits read
+as zero and ignore writes. Registers marked shadow are written to the shadow
+bank and copied to the active bank at the first frame start after a commit
+(section 3.3). A read of a shadow register returns the shadow value.
+
+======= ================ ====== ==========================================================
+Offset  Name             Access Fields
+======= ================ ====== ==========================================================
+0x000   ID               RO     [31:0] 0x4B525350
+0x004   VERSION          RO     [31:0] 0x00010000
+0x008   CTRL             RW     [0] ENABLE, [1] STOP
+0x00C   STATUS           RO     [0] AXI_IDLE, [1] RING_HALTED, [2] ACQUIRING,
+                                [3] PROCESSING, [7:4] CONTEXTS_BUSY, [8] COMMIT_PENDING
+0x010   RING_BASE_LO     RW     [31:12] ring base address bits 31:12
+0x014   RING_BASE_HI     RW     [7:0] ring base address bits 39:32
+0x018   RING_SIZE        RW     [3:0] LOG2_ENTRIES, 1 to 12
+0x01C   RING_TAIL        RW     [12:0] producer index, with wrap bit LOG2_ENTRIES
+0x020   RING_HEAD        RW     [12:0] consumer index, with wrap bit LOG2_ENTRIES
+0x030   IRQ_STATUS       W1C    [0] DONE, [1] OVERFLOW, [2] ERROR
+0x034   IRQ_ENABLE       RW     [0] DONE, [1] OVERFLOW, [2] ERROR
+0x040   SHADOW_COMMIT    RW     [0] COMMIT, write 1 to request a copy, reads as pending
+0x044   DC_SHIFT         shadow [3:0] DC estimator time constant, 0 turns DC removal off
+0x048   FRAME_GAP        shadow [15:0] idle input cycles that make a frame gap
+0x04C   CHIRP_TIMEOUT    shadow [23:0] cycles without a beat that end a chirp
+0x050   INTF_THRESH      shadow [15:0] interference envelope threshold
+0x054   INTF_TAPER       shadow [7:0] blanking taper length in samples
+0x058   CFAR_SCALE_D     shadow [15:0] Doppler threshold factor, unsigned Q4.12
+0x05C   CFAR_SCALE_R     shadow [15:0] range threshold factor, unsigned Q4.12
+0x060   REFINE_THRESH    shadow [15:0] refinement rule threshold
+0x064   ORDER_THRESH     shadow [15:0] model-order eigenvalue threshold
+0x068   MUSIC_STEP       shadow [15:0] MUSIC grid step
+0x06C   JAC_CTRL         shadow [4:0] ITERATIONS, [11:8] SWEEPS
+0x080   ERR_STATUS       RW     [7:0] CODE, [9:8] CLASS, [31] VALID, write 1 to bit 31 clears
+0x084   ERR_ADDR_LO      RO     [31:0] failing address bits 31:0
+0x088   ERR_ADDR_HI      RO     [7:0] failing address bits 39:32
+0x08C   ERR_RING_INDEX   RO     [12:0] ring index of the failing descriptor or frame
+0x090   ERR_FRAME_ID     RO     [15:0] frame ID where known, [31] KNOWN
+0x094   DISCARD_COUNT    RW     [31:0] chirps discarded with no frame armed, write clears
+0x098   FRAME_COUNT      RO     [31:0] frames retired since reset
+0x100   RAM_CTRL         RW     [2:0] RAM, [3] BANK, [29:16] ADDRESS
+0x104   RAM_DATA         WO     [31:0] word written at ADDRESS, then ADDRESS increments
+======= ================ ====== ==========================================================
+
+The reset values are zero except ID, VERSION, RING_SIZE (1), DC_SHIFT (8),
+FRAME_GAP (256), CHIRP_TIMEOUT (65536), CFAR_SCALE_D and CFAR_SCALE_R (0x3000,
+a factor of 3), JAC_CTRL (ITERATIONS 22, SWEEPS 6) and IRQ_ENABLE (0x7).
+
+3.2 Ring
+--------
+
+The ring holds 2^LOG2_ENTRIES descriptors of 64 bytes at a 4 KB-aligned base.
+RING_HEAD and RING_TAIL count modulo 2^(LOG2_ENTRIES+1). The ring is empty when
+they are equal and full when they differ only in the wrap bit. Software writes
+descriptors at the tail and then advances RING_TAIL. While CTRL.ENABLE is set
+and a frame context is free, the block fetches the descriptor at the oldest
+unfetched index. RING_HEAD advances by one when a frame retires (section 5.5).
+
+RING_BASE_LO, RING_BASE_HI, RING_SIZE and RING_HEAD accept writes only while
+CTRL.ENABLE is clear and STATUS.CONTEXTS_BUSY is zero. A write at other times
+completes with PSLVERR and no effect. Writing RING_HEAD also sets the fetch
+index, so software restarts a halted ring by clearing ENABLE, writing RING_HEAD
+and setting ENABLE again. A write of RING_TAIL that would make the ring hold
+more than 2^LOG2_ENTRIES entries completes with PSLVERR and no effect.
+
+3.3 Shadow and active banks
+---------------------------
+
+Tuning registers have a shadow bank, written over APB, and an active bank, used
+by the data path. Writing 1 to SHADOW_COMMIT.COMMIT sets COMMIT_PENDING. At the
+next frame start the shadow bank is copied to the active bank in the
+frame-start cycle, and the starting frame captures the copied values, which it
+keeps to its end. COMMIT_PENDING then clears. FRAME_GAP and CHIRP_TIMEOUT of the
+active bank before the copy decide when the frame starts.
+
+Requests that meet on the banks resolve as follows.
+
+* An APB write to a shadow register in the frame-start cycle lands in the shadow
+  bank after the copy, so the starting frame does not see it.
+* A write of SHADOW_COMMIT in the frame-start cycle is not taken by that start.
+  COMMIT_PENDING stays set, and the copy happens at the following frame start.
+* A write of SHADOW_COMMIT while COMMIT_PENDING is set has no further effect.
+
+3.4 Configuration RAMs
+----------------------
+
+Five configuration RAMs have two banks each. RAM_CTRL selects the RAM, the bank
+and a word address, and each RAM_DATA write stores a word and increments the
+address. The RAM numbers and word formats are listed below.
+
+===== ======== ========= ==========================================================
+RAM   Name     Words     Word format
+===== ======== ========= ==========================================================
+0     RWIN     2048      [17:0] range window coefficient, unsigned, 2^17 is 1.0
+1     DWIN     512       [17:0] Doppler window coefficient, unsigned, 2^17 is 1.0
+2     CAL      384       Word 2v: [15:0] I, [31:16] Q of the calibration of virtual
+                         channel v, signed Q1.14. Word 2v+1: [6:0] azimuth cell,
+                         [11:8] elevation cell, [15] channel enable
+3     STEER    8192      [17:0] steering-vector element, signed (refinement path)
+4     UCODE    512       Solver microcode word, see the solver section
+===== ======== ========= ==========================================================
+
+A descriptor names one bank of each RAM. A bank is latched from the cycle its
+frame is armed until that frame retires. A RAM_DATA write to a latched bank
+completes with PSLVERR, stores nothing and leaves the address unchanged. A
+write in the same cycle as the arm that latches its bank is ordered before the
+arm, so it stores normally. Software must therefore finish loading a bank before
+it advances RING_TAIL over a descriptor that uses it. An address past the RAM's
+last word completes with PSLVERR and no effect. The window coefficients are
+indexed by sample number, so a frame uses words 0 to Nr-1 of RWIN and 0 to
+Nd-1 of DWIN.
+
+3.5 Error registers
+-------------------
+
+Two failures have no frame status to carry them: an error response to a
+descriptor fetch (CLASS 0) and an error response to a status record write
+(CLASS 1). Discarded chirps use CLASS 2 with CODE 0. Each sets ERR_STATUS,
+ERR_ADDR, ERR_RING_INDEX and ERR_FRAME_ID, if ERR_STATUS.VALID is clear, and
+raises IRQ_STATUS.ERROR. A later failure while VALID is set only raises the
+interrupt. A descriptor fetch error halts the ring (STATUS.RING_HALTED) until
+software restarts it. A status write error is not retried, and the ring head
+still advances. No address is ever taken from read data that returned an error.
+
+4 Descriptor
+============
+
+A descriptor is 16 little-endian 32-bit words. The checks in section 4.2 run
+when it is fetched.
+
+===== ======= ============== ==============================================================
+Word  Bits    Field          Meaning
+===== ======= ============== ==============================================================
+0     15:0    FRAME_ID       Copied to the status record and error registers
+0     19:16   LOG2_NR        Samples per chirp and range FFT size, 7 to 11
+0     23:20   LOG2_ND        Chirps per TX slot and Doppler FFT size, 5 to 9
+0     27:24   NUM_TX         TX slots T, 1 to 12
+0     28      PMAP_EN        Write the range-Doppler power map
+0     29      REFINE_EN      Allow refinement of marked detections
+0     30      DOP_AVG_EN     Add the neighbouring Doppler bins in the snapshot
+1     1:0     CFAR_TYPE_D    Doppler test: 0 CA, 1 GO, 2 SO, 3 OS
+1     3:2     CFAR_TYPE_R    Range test, coded as CFAR_TYPE_D
+1     8:4     TRAIN_D        Doppler training cells per side, 1 to 16
+1     12:9    GUARD_D        Doppler guard cells per side, 0 to 8
+1     16:13   TRAIN_R        Range training cells per side, 1 to 8
+1     19:17   GUARD_R        Range guard cells per side, 0 to 4
+1     25:20   RANK_D         OS rank in the Doppler window, below 2 x TRAIN_D
+1     30:26   RANK_R         OS rank in the range window, below 2 x TRAIN_R
+2     10:0    DET_LIMIT      Detection list length, 1 to 1024
+2     21:11   REFINE_LIMIT   Refinements allowed, 0 to DET_LIMIT
+3     10:0    RECORD_LIMIT   Point records allowed, 1 to 1024
+3     13:11   LOG2_NAZ       Azimuth FFT size, 3 to 7
+3     16:14   LOG2_NEL       Elevation FFT size, 0 to 4
+3     17      RWIN_BANK      Bank of each configuration RAM
+3     18      DWIN_BANK
+3     19      CAL_BANK
+3     20      STEER_BANK
+3     21      UCODE_BANK
+4     27:0    CUBE_PAGE      Cube base address bits 39:12
+5     27:0    REXP_PAGE      Range exponent table base
+6     27:0    DEXP_PAGE      Doppler exponent table base
+7     27:0    PMAP_PAGE      Power map base
+8     27:0    PC_PAGE        Point-cloud base
+9     27:0    STATUS_PAGE    Status record base
+===== ======= ============== ==============================================================
+
+4.2 Checks
+----------
+
+A descriptor fails its checks when any field is outside the range given above,
+when a reserved bit (word 0 bit 31, word 1 bit 31, word 2 bits 31:22, word 3
+bits 31:22, words 4 to 9 bits 31:28, words 10 to 15) is set, or when
+2 x (TRAIN_D + GUARD_D) + 1 exceeds Nd. A failing descriptor is not armed. It
+becomes a frame with status CFG_ERROR that retires in ring order with its own
+status record, and fetching continues with the next descriptor.
+
+5 Frames
+========
+
+5.1 Contexts
+------------
+
+The block keeps four frame contexts, so at most one frame is armed, one
+acquiring, one waiting for the back end and one processing. A context is taken
+when its descriptor is fetched and freed when its frame retires.
+
+5.2 Lifecycle
+-------------
+
+The steps of one frame are given below.
+
+==== ============================================================ =====================================================
+Step Event                                                        Action
+==== ============================================================ =====================================================
+1    A context is free, ENABLE is set, and the ring holds an      Descriptor fetched and checked. A passing frame is
+     unfetched descriptor                                         armed and its banks latched.
+2    Both ports see a chirp start with TX slot 0 after each port  Frame start. A pending commit is copied to the
+     has been idle for at least FRAME_GAP cycles                  active bank and captured by the frame.
+3    T x Nd chirps accepted on both ports                         Input of the frame ends. The next armed frame may
+                                                                  start at its own frame gap.
+4    The range FFTs have flushed and every cube write of the      Acquisition done. The frame waits for the back end.
+     frame is acknowledged
+5    The back end is idle                                         Processing starts: Doppler pass, CFAR, snapshots,
+                                                                  angle FFTs and point records.
+6    The last point record is acknowledged                        Status record written. After its write response,
+                                                                  IRQ_STATUS.DONE is set and RING_HEAD advances.
+==== ============================================================ =====================================================
+
+Frames retire in ring order. A frame that fails before processing holds its
+status write, interrupt and head advance until every older frame has retired.
+
+5.3 Input sequence and input errors
+-----------------------------------
+
+Within a frame, chirp k carries TX slot k mod T, and each sample time carries
+group 0 and then group 1 on each port. Each chirp has exactly Nr sample times.
+Both ports are idle (TVALID low) for at least FRAME_GAP cycles before a frame's
+first chirp. The minimum frame gap at which TREADY stays high is
+8 x Nr + 64 cycles, the time the range FFTs take to flush.
+
+The errors that the front end reports are listed below. After any of them the
+frame's input ends, the current chirp is completed with zeros, and the frame's
+later chirps are not expected. The front end then waits for the next frame gap,
+in which the idle time that has already passed counts.
+
+=========================== ============ ===============================================
+Case                        Status       Detected when
+=========================== ============ ===============================================
+Missing chirp               MISSING      No chirp start within CHIRP_TIMEOUT cycles of
+                                         the end of the previous chirp
+Wrong TX slot               TX_SEQ       A chirp start carries a TX slot other than
+                                         k mod T
+Wrong channel group         GROUP_SEQ    A beat carries the wrong channel group
+Short chirp                 SHORT_CHIRP  A chirp start arrives before Nr sample times
+Long chirp                  LONG_CHIRP   More than Nr sample times arrive before the
+                                         next chirp start or the end of the frame
+Short last chirp            TIMEOUT_LAST No beat within CHIRP_TIMEOUT cycles inside an
+                                         incomplete chirp
+=========================== ============ ===============================================
+
+A short chirp is zero-filled and a long chirp truncated. Both end the frame
+as the table says. A short last chirp of a frame is closed by the timeout, so a
+frame never waits for input that is not due. Chirps that arrive while no frame
+is armed are discarded and counted in DISCARD_COUNT, and raise IRQ_STATUS.ERROR.
+
+5.4 Errors from memory
+----------------------
+
+Every transaction carries the context that issued it. The first SLVERR or
+DECERR of a frame sets its status (RD_SLVERR, RD_DECERR, WR_SLVERR or
+WR_DECERR) and error address. Read data with an error still reaches its client,
+flagged. A processing frame that fails stops issuing work, drains every
+outstanding response, flushes its units and writes its status. An acquiring
+frame that fails discards its remaining input until the next frame gap and
+reports in ring order.
+
+5.5 Retiring
+------------
+
+A frame retires when its status record write is acknowledged. Then
+IRQ_STATUS.DONE is set, FRAME_COUNT increments and RING_HEAD advances by one.
+A frame whose detection list or record region overflowed also sets
+IRQ_STATUS.OVERFLOW, and a failed frame also sets IRQ_STATUS.ERROR.
+
+5.6 Stop and reset
+------------------
+
+Setting CTRL.STOP makes the AXI manager finish the write burst it is sending
+and issue no further address. STATUS.AXI_IDLE is set once no read or write is
+outstanding. Frames in flight stall and resume when STOP is cleared. Input that
+arrives while the manager is stopped fills the lane FIFOs and then holds
+TREADY low.
+
+Reset clears every frame context, register and counter and discards every
+transaction in flight. The block does not know what the interconnect still
+holds, so the integrator must do one of two things before asserting reset: set
+CTRL.STOP and wait for STATUS.AXI_IDLE, or reset the interconnect port with the
+block. Read data or a write response that arrives after a reset without either
+is outside this specification. While reset is asserted TREADY, every AXI valid
+and PREADY are low, so no port accepts a transfer. In the first cycle after
+reset ends the APB port completes transfers, TREADY is high, and no AXI valid is
+asserted until the ring is enabled.
+
+6 Memory layout
+===============
+
+6.1 Regions
+-----------
+
+Each region base is 4 KB aligned. Regions of frames in flight must not overlap.
+A violation corrupts data but never hangs the block. The regions are listed
+below with their sizes in bytes.
+
+================== ================================ ========================================
+Region             Size                             Content
+================== ================================ ========================================
+Cube               Nr x Nd x T x 64                 Range, then Doppler, spectra of 16 RX
+Range exponents    (Nr / 8) x Nd x T x 64           Block exponents of the range FFT
+Doppler exponents  Nr x (Nd / 8) x 256              Block exponents of the Doppler FFT
+Power map          Nr x Nd x 4                      Non-coherent power, when PMAP_EN is set
+Point cloud        RECORD_LIMIT x 16                Point records
+Status             64                               Status record
+================== ================================ ========================================
+
+6.2 Cube
+--------
+
+A cube sample is one 32-bit word, I in bits 15:0 and Q in bits 31:16, both
+two's complement. The cube is stored as 512-byte tiles of C chirps by R range
+bins by 16 RX with R = min(8, 2048 / Nd) and C = 8 / R. Within a tile the order
+is chirp, then range bin, then RX. Tiles are ordered by range block, then TX
+slot, then chirp block. The byte address of range bin r, chirp n of TX slot t
+and RX x is::
+
+  CUBE + (((r / R) x T + t) x (Nd / C) + n / C) x 512
+       + ((n mod C) x R + r mod R) x 64 + x x 4
+
+After the Doppler pass the same address holds Doppler bin n instead of chirp n,
+with bins in natural order (bin 0 is zero velocity).
+
+6.3 Exponent tables
+-------------------
+
+One range exponent byte covers one chirp, one RX and one pair of range bins
+(2p and 2p+1). Bits 4:0 hold the exponent and bits 7:5 are zero. A 64-byte
+entry covers one chirp and one group of eight range bins, byte 16q + x holding
+pair q of the group (q = 0 to 3) for RX x. Entries are ordered TX slot, then
+range group, then chirp, so the entry of chirp n, TX slot t and range group g
+is at::
+
+  REXP + ((t x (Nr / 8) + g) x Nd + n) x 64
+
+One Doppler exponent byte covers one range bin, one virtual channel and one
+group of eight Doppler bins. A 256-byte entry covers one range bin and one
+Doppler group, byte 16t + x holding TX slot t and RX x, and bytes 192 to 255
+are zero. The entry of range bin r and Doppler group h is at::
+
+  DEXP + (r x (Nd / 8) + h) x 256
+
+6.4 Power map
+-------------
+
+The power map holds one 32-bit power word (section 7.4) per cell at::
+
+  PMAP + (r x Nd + n) x 4
+
+for range bin r and Doppler bin n in natural order.
+
+6.5 Point cloud
+---------------
+
+Records are written from PC in completion order, record j at PC + 16 j. The
+writer stops at RECORD_LIMIT records. Later records are dropped and counted,
+and the frame's record overflow flag is set. The fields of a record are given
+below.
+
+===== ======= ============ ==================================================================
+Word  Bits    Field        Meaning
+===== ======= ============ ==================================================================
+0     15:0    RANGE        Range bin, 0 to Nr-1
+0     31:16   DOPPLER      Doppler bin, signed, n for n < Nd/2 and n - Nd otherwise
+1     15:0    AZIMUTH      Azimuth spatial frequency, signed, in 2^-16 cycles per element
+1     31:16   ELEVATION    Elevation spatial frequency, signed, in 2^-16 cycles per element
+2     15:0    SNR          log2 of power over noise estimate, signed Q7.8
+2     23:16   FLAGS        [0] REFINED, [1] REFINE_SKIPPED, [2] REFINE_REQUESTED
+3     9:0     DET_INDEX    Index of the detection in the frame's list
+3     11:10   SRC_INDEX    Source number within a refined detection
+3     15:12   NUM_SRC      Sources found in the detection, 1 for an FFT point
+===== ======= ============ ==================================================================
+
+REFINE_REQUESTED marks a detection that the refinement rule chose. When the
+frame's REFINE_LIMIT is used up, or when REFINE_EN is clear, the FFT point is
+written with REFINE_SKIPPED set. REFINED marks a point produced by the
+refinement path.
+
+6.6 Status record
+-----------------
+
+The status record is 16 words at STATUS, written once per frame after every
+other write of the frame is acknowledged.
+
+===== ======= ================ =========================================================
+Word  Bits    Field            Meaning
+===== ======= ================ =========================================================
+0     15:0    FRAME_ID         From the descriptor
+0     23:16   STATUS           Status code, table below
+0     24      LIST_OVERFLOW    More detections than DET_LIMIT
+0     25      RECORD_OVERFLOW  More records than RECORD_LIMIT
+1     31:0    RECORDS          Records written
+2     31:0    DETECTIONS       Detections found, including those past the list
+3     31:0    LISTED           Detections in the list
+4     31:0    REFINED          Detections sent to refinement
+5     31:0    DROPPED          Records dropped at the limit
+6     31:0    SATURATED        Input samples at full scale, I or Q
+7     31:0    BLANKED          Input samples blanked for interference
+8     31:0    ECC_CORRECTED    Corrected staging RAM errors
+9     31:0    ECC_UNCORRECTED  Uncorrected staging RAM errors
+10    31:0    ERR_ADDR_LO      First failing address, bits 31:0
+11    7:0     ERR_ADDR_HI      First failing address, bits 39:32
+12    12:0    ERR_CHIRP        Chirp number at an input error
+13    31:0    PROC_CYCLES      Cycles from acquisition done to the last record
+===== ======= ================ =========================================================
+
+The status codes are given below.
+
+===== ============== ===================================================
+Code  Name           Meaning
+===== ============== ===================================================
+0x00  OK             Frame completed
+0x01  CFG_ERROR      Descriptor failed its checks
+0x10  MISSING        Input error, see section 5.3
+0x11  TX_SEQ
+0x12  GROUP_SEQ
+0x13  SHORT_CHIRP
+0x14  LONG_CHIRP
+0x15  TIMEOUT_LAST
+0x20  RD_SLVERR      First memory error of the frame
+0x21  RD_DECERR
+0x22  WR_SLVERR
+0x23  WR_DECERR
+0x30  ECC_UNCORR     Uncorrected staging RAM error
+===== ============== ===================================================
+
+7 Number formats
+================
+
+7.1 Rounding
+------------
+
+Every right shift of a signal by s bits rounds half to even (convergent
+rounding)::
+
+  round(v, s) = floor((v + 2^(s-1) - 1 + bit_s(v)) / 2^s)
+
+where bit_s(v) is bit s of the two's complement value v. A result that does not
+fit its width saturates.
+
+7.2 Block exponents
+-------------------
+
+A block of two's complement values v is packed to 16 bits with the exponent
+e = max(0, b - 16), where b is the largest number of bits that any value of the
+block needs (the smallest b with -2^(b-1) <= v < 2^(b-1)). Each value is stored
+as round(v, e), saturated to 16 bits.
+
+7.3 Spectra in memory
+---------------------
+
+A range spectrum sample in the cube stands for the value m x 2^e of the range
+FFT output of section 8, where m is the stored I or Q and e its range exponent.
+A Doppler spectrum sample stands for m x 2^X, where X is its Doppler exponent,
+in units of 2^-6 of the range FFT output scaled by the Doppler FFT (section 8).
+
+7.4 Power word
+--------------
+
+A power word is an unsigned floating-point value with a 6-bit exponent in bits
+31:26 and a 26-bit mantissa in bits 25:0, standing for mantissa x 2^exponent. A
+word is normalised: its exponent is zero or bit 25 of its mantissa is set. Words
+therefore compare as unsigned integers in the order of their values. The
+conversion and accumulation rules are in section 8.
+
+8 Data path arithmetic
+======================
+
+The bit-exact arithmetic of each unit is specified in the data path document
+(Karratha-RSP Data Path, one section per unit). The reference model follows it.

@@ -1,0 +1,1 @@
+rtl/afft/kr_afft.sv

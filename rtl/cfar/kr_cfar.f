@@ -1,0 +1,1 @@
+rtl/cfar/kr_cfar.sv

@@ -1,0 +1,31 @@
+// ============================================================================
+// kr_ram_1r1w.sv : one-read one-write synchronous RAM wrapper
+// ============================================================================
+
+module kr_ram_1r1w #(
+    parameter int DEPTH  = 256,
+    parameter int WIDTH  = 32,
+    parameter int ADDR_W = $clog2(DEPTH)
+) (
+    input  logic              i_clk,
+    input  logic              i_wr_en,
+    input  logic [ADDR_W-1:0] i_wr_addr,
+    input  logic [ WIDTH-1:0] i_wr_data,
+    input  logic              i_rd_en,
+    input  logic [ADDR_W-1:0] i_rd_addr,
+    output logic [ WIDTH-1:0] o_rd_data
+);
+
+  // Behavioural array; synthesis maps arrays over 4,096 bits to macros. A read
+  // of the address being written returns the old contents.
+  logic [WIDTH-1:0] mem[DEPTH];
+
+  always_ff @(posedge i_clk) begin
+    if (i_wr_en) mem[i_wr_addr] <= i_wr_data;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rd_en) o_rd_data <= mem[i_rd_addr];
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/ctl/kr_ctl.sv

@@ -1,0 +1,1 @@
+rtl/cube/kr_cube.sv

@@ -1,0 +1,1 @@
+rtl/dfft/kr_dfft.sv

@@ -1,0 +1,1 @@
+rtl/ingress/kr_ingress.sv

@@ -1,0 +1,1 @@
+rtl/jac/kr_jac.sv

@@ -1,0 +1,357 @@
+// ============================================================================
+// kr_pkg.sv : shared types and constants of Karratha-RSP
+// ============================================================================
+
+package kr_pkg;
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+
+  localparam int NR_MAX        = 2048;
+  localparam int ND_MAX        = 512;
+  localparam int LOG2_NR_MIN   = 7;
+  localparam int LOG2_NR_MAX   = 11;
+  localparam int LOG2_ND_MIN   = 5;
+  localparam int LOG2_ND_MAX   = 9;
+  localparam int NRX           = 16;
+  localparam int NTX_MAX       = 12;
+  localparam int NVCH          = 192;
+  localparam int NPORT         = 2;
+  localparam int LANE_CH       = 8;
+  localparam int GROUP_CH      = 4;
+  localparam int NCTX          = 4;
+  localparam int CTX_W         = 2;
+  localparam int DET_MAX       = 1024;
+  localparam int DET_W         = 11;
+  localparam int AZ_MAX        = 128;
+  localparam int EL_MAX        = 16;
+
+  // ==========================================================================
+  // Number formats
+  // ==========================================================================
+
+  localparam int SAMPLE_W      = 16;
+  localparam int WIN_W         = 18;
+  localparam int WIN_FRAC      = 17;
+  localparam int TWIDDLE_W     = 18;
+  localparam int FFT_W         = 24;
+  localparam int RFFT_IN_W     = 20;
+  localparam int PACK_W        = 16;
+  localparam int EXP_W         = 5;
+  localparam int POWER_W       = 32;
+  localparam int POWER_EXP_W   = 6;
+  localparam int POWER_MANT_W  = 26;
+  localparam int JFLOAT_EXP_W  = 8;
+  localparam int JFLOAT_MANT_W = 22;
+  localparam int JFLOAT_W      = 1 + JFLOAT_EXP_W + JFLOAT_MANT_W;
+  localparam int JANGLE_W      = 24;
+
+  // ==========================================================================
+  // AXI4 manager and APB
+  // ==========================================================================
+
+  localparam int AXI_ADDR_W    = 40;
+  localparam int AXI_DATA_W    = 256;
+  localparam int AXI_STRB_W    = AXI_DATA_W / 8;
+  localparam int AXI_ID_W      = 5;
+  localparam int AXI_LEN_W     = 8;
+  localparam int AXI_RD_MAX    = 32;
+  localparam int AXI_WR_MAX    = 16;
+  localparam int BURST_MAX     = 16;
+  localparam int BURST_LEN_W   = 4;
+  localparam int PAGE_W        = AXI_ADDR_W - 12;
+
+  localparam int APB_ADDR_W    = 16;
+  localparam int APB_DATA_W    = 32;
+
+  localparam int AXIS_DATA_W   = 128;
+  localparam int AXIS_USER_W   = 8;
+
+  // AXIS TUSER fields
+  localparam int TUSER_SOC     = 0;
+  localparam int TUSER_TX_LSB  = 1;
+  localparam int TUSER_GROUP   = 5;
+
+  // AXI response codes
+  typedef enum logic [1:0] {
+    RESP_OKAY   = 2'b00,
+    RESP_EXOKAY = 2'b01,
+    RESP_SLVERR = 2'b10,
+    RESP_DECERR = 2'b11
+  } axi_resp_e;
+
+  // ==========================================================================
+  // Enumerations
+  // ==========================================================================
+
+  typedef enum logic [1:0] {
+    CFAR_CA = 2'd0,
+    CFAR_GO = 2'd1,
+    CFAR_SO = 2'd2,
+    CFAR_OS = 2'd3
+  } cfar_type_e;
+
+  // Frame status codes, written in the status record
+  typedef enum logic [7:0] {
+    ST_OK           = 8'h00,
+    ST_CFG_ERROR    = 8'h01,
+    ST_MISSING      = 8'h10,
+    ST_TX_SEQ       = 8'h11,
+    ST_GROUP_SEQ    = 8'h12,
+    ST_SHORT_CHIRP  = 8'h13,
+    ST_LONG_CHIRP   = 8'h14,
+    ST_TIMEOUT_LAST = 8'h15,
+    ST_RD_SLVERR    = 8'h20,
+    ST_RD_DECERR    = 8'h21,
+    ST_WR_SLVERR    = 8'h22,
+    ST_WR_DECERR    = 8'h23,
+    ST_ECC_UNCORR   = 8'h30
+  } status_e;
+
+  // Input error codes reported by kr_ingress
+  typedef enum logic [2:0] {
+    IERR_NONE    = 3'd0,
+    IERR_MISSING = 3'd1,
+    IERR_TX_SEQ  = 3'd2,
+    IERR_GROUP   = 3'd3,
+    IERR_SHORT   = 3'd4,
+    IERR_LONG    = 3'd5,
+    IERR_TIMEOUT = 3'd6
+  } input_err_e;
+
+  // Configuration RAM identifiers on the load bus
+  typedef enum logic [2:0] {
+    RAM_RWIN  = 3'd0,
+    RAM_DWIN  = 3'd1,
+    RAM_CAL   = 3'd2,
+    RAM_STEER = 3'd3,
+    RAM_UCODE = 3'd4
+  } cfg_ram_e;
+
+  localparam int NCFG_RAM      = 5;
+  localparam int CFG_RAM_ADDR_W = 14;
+
+  // ==========================================================================
+  // Frame configuration
+  // ==========================================================================
+
+  // Descriptor fields plus the active tuning bank, captured at frame start
+  typedef struct packed {
+    logic [15:0]           frame_id;
+    logic [3:0]            log2_nr;
+    logic [3:0]            log2_nd;
+    logic [3:0]            num_tx;
+    logic                  pmap_en;
+    logic                  refine_en;
+    logic                  dop_avg_en;
+    // CFAR
+    cfar_type_e            cfar_type_d;
+    cfar_type_e            cfar_type_r;
+    logic [4:0]            train_d;
+    logic [3:0]            guard_d;
+    logic [3:0]            train_r;
+    logic [2:0]            guard_r;
+    logic [5:0]            rank_d;
+    logic [4:0]            rank_r;
+    logic [15:0]           cfar_scale_d;
+    logic [15:0]           cfar_scale_r;
+    // Limits
+    logic [DET_W-1:0]      det_limit;
+    logic [DET_W-1:0]      refine_limit;
+    logic [DET_W-1:0]      record_limit;
+    // Angle
+    logic [2:0]            log2_naz;
+    logic [2:0]            log2_nel;
+    logic [15:0]           refine_thresh;
+    // Configuration RAM banks
+    logic                  rwin_bank;
+    logic                  dwin_bank;
+    logic                  cal_bank;
+    logic                  steer_bank;
+    logic                  ucode_bank;
+    // Region bases, 4 KB pages
+    logic [PAGE_W-1:0]     cube_page;
+    logic [PAGE_W-1:0]     rexp_page;
+    logic [PAGE_W-1:0]     dexp_page;
+    logic [PAGE_W-1:0]     pmap_page;
+    logic [PAGE_W-1:0]     pc_page;
+    logic [PAGE_W-1:0]     status_page;
+    // Tuning bank
+    logic [3:0]            dc_shift;
+    logic [15:0]           frame_gap;
+    logic [23:0]           chirp_timeout;
+    logic [15:0]           intf_thresh;
+    logic [7:0]            intf_taper;
+    logic [15:0]           order_thresh;
+    logic [15:0]           music_step;
+    logic [4:0]            jac_iter;
+    logic [3:0]            jac_sweeps;
+  } frame_cfg_t;
+
+  // ==========================================================================
+  // Front-end streams
+  // ==========================================================================
+
+  // kr_ingress to kr_rfft: one channel sample per beat, 8 channels per sample time
+  typedef struct packed {
+    logic signed [RFFT_IN_W-1:0] re;
+    logic signed [RFFT_IN_W-1:0] im;
+    logic [2:0]                  ch;
+    logic [3:0]                  tx;
+    logic [8:0]                  chirp;
+    logic                        sop;
+    logic                        eop;
+    logic                        eof;
+    logic [CTX_W-1:0]            ctx;
+  } lane_smp_t;
+
+  // kr_rfft to kr_cube: one range bin of 16 RX, natural bin order
+  typedef struct packed {
+    logic [NRX-1:0][EXP_W-1:0]   rexp;
+    logic [NRX-1:0][2*PACK_W-1:0] iq;
+    logic [10:0]                 bin;
+    logic [3:0]                  tx;
+    logic [8:0]                  chirp;
+    logic                        eop;
+    logic                        eof;
+    logic [CTX_W-1:0]            ctx;
+  } rbin_word_t;
+
+  // ==========================================================================
+  // Back-end streams
+  // ==========================================================================
+
+  // kr_dfft to kr_cfar: one power word, range-major, Doppler-minor
+  typedef struct packed {
+    logic [POWER_W-1:0]          power;
+    logic [10:0]                 rbin;
+    logic [8:0]                  dbin;
+    logic                        eor;
+    logic                        eof;
+    logic [CTX_W-1:0]            ctx;
+  } power_word_t;
+
+  // kr_cfar to kr_snap: one detection; eof marks the list end
+  typedef struct packed {
+    logic [POWER_W-1:0]          power;
+    logic [POWER_W-1:0]          noise;
+    logic [10:0]                 rbin;
+    logic [8:0]                  dbin;
+    logic [DET_W-1:0]            index;
+    logic                        eof;
+    logic [CTX_W-1:0]            ctx;
+  } det_t;
+
+  // Point-cloud record, 16 bytes, as written to memory
+  typedef struct packed {
+    logic [15:0]                 reserved3;
+    logic [3:0]                  num_src;
+    logic [1:0]                  src_index;
+    logic [9:0]                  det_index;
+    logic [7:0]                  reserved2;
+    logic [7:0]                  flags;
+    logic signed [15:0]          snr;
+    logic signed [15:0]          elevation;
+    logic signed [15:0]          azimuth;
+    logic signed [15:0]          doppler;
+    logic [15:0]                 range;
+  } pc_rec_t;
+
+  localparam int PC_FLAG_REFINED     = 0;
+  localparam int PC_FLAG_REFINE_SKIP = 1;
+  localparam int PC_FLAG_REFINE_REQ  = 2;
+
+  // Record stream into the point-cloud writer; eof alone closes the frame
+  typedef struct packed {
+    pc_rec_t                     rec;
+    logic                        eof;
+    logic [CTX_W-1:0]            ctx;
+  } pc_item_t;
+
+  // ==========================================================================
+  // Memory clients of the AXI manager
+  // ==========================================================================
+
+  // Burst request; beats = len + 1, at most 16, never across 4 KB
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0]       addr;
+    logic [BURST_LEN_W-1:0]      len;
+    logic [CTX_W-1:0]            ctx;
+  } mem_req_t;
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0]       data;
+    logic                        last;
+    logic                        err;
+  } mem_rdata_t;
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0]       data;
+    logic [AXI_STRB_W-1:0]       strb;
+    logic                        last;
+  } mem_wdata_t;
+
+  typedef struct packed {
+    logic                        err;
+    logic [CTX_W-1:0]            ctx;
+  } mem_bresp_t;
+
+  // ==========================================================================
+  // Angle path and solver streams
+  // ==========================================================================
+
+  // kr_snap to kr_afft: one virtual-grid sample; fields owned by kr_snap
+  typedef struct packed {
+    logic signed [17:0]          re;
+    logic signed [17:0]          im;
+    logic [6:0]                  az;
+    logic [3:0]                  el;
+    logic                        zero_row;
+    logic                        eor;
+    logic                        eod;
+    logic [5:0]                  exp;
+    det_t                        det;
+  } grid_smp_t;
+
+  // Matrix element into kr_jac, row-major, one element per beat
+  typedef struct packed {
+    logic [JFLOAT_W-1:0]         value;
+    logic [3:0]                  row;
+    logic [3:0]                  col;
+    logic                        last;
+    logic [15:0]                 tag;
+  } jac_in_t;
+
+  // Result out of kr_jac: 16 eigenvalues, then the eigenvector matrix row-major
+  typedef struct packed {
+    logic [JFLOAT_W-1:0]         value;
+    logic                        is_vec;
+    logic [3:0]                  row;
+    logic [3:0]                  col;
+    logic                        last;
+    logic [15:0]                 tag;
+  } jac_out_t;
+
+  // Configuration RAM load bus from the register file
+  typedef struct packed {
+    cfg_ram_e                    ram;
+    logic                        bank;
+    logic [CFG_RAM_ADDR_W-1:0]   addr;
+    logic [APB_DATA_W-1:0]       data;
+  } cfg_ram_wr_t;
+
+  // ==========================================================================
+  // Arithmetic helpers
+  // ==========================================================================
+
+  // Round half to even, shifting right by a constant
+  function automatic logic signed [63:0] round_conv(input logic signed [63:0] value,
+                                                    input int shift);
+    logic signed [63:0] bias;
+    if (shift == 0) return value;
+    bias = (64'sd1 <<< (shift - 1)) - 64'sd1 + ((value >>> shift) & 64'sd1);
+    return (value + bias) >>> shift;
+  endfunction
+
+endpackage

@@ -1,0 +1,1 @@
+rtl/snap/kr_snap.sv
