@@ -2,13 +2,15 @@
 # ============================================================================
 # run.py : run the test list and count results
 # ============================================================================
-"""Runs every test of dv/tests.txt in parallel and prints one line a test.
+"""Runs every test of dv/*/tests.txt in parallel and prints one line a test.
 
-A test passes when its command exits 0 and prints a line starting with PASS.
+A test passes when its command exits 0, prints a line starting with PASS and
+reports no failed assertion or simulator error.
 Tests named in dv/known_issues.txt are reported but do not fail the run.
 """
 import argparse
 import concurrent.futures
+import glob
 import os
 import subprocess
 import sys
@@ -43,20 +45,24 @@ def run_one(name, command, timeout):
         code = -1
     with open(log, "w") as handle:
         handle.write(output)
-    passed = code == 0 and any(l.startswith("PASS") for l in output.splitlines())
+    lines = output.splitlines()
+    passed = (code == 0 and any(l.startswith("PASS") for l in lines)
+              and not any("Assertion failed" in l or l.startswith("%Error") for l in lines))
     return name, passed, time.time() - start, log
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--list", default=os.path.join(ROOT, "dv", "tests.txt"))
+    parser.add_argument("--list", nargs="*",
+                        default=sorted(glob.glob(os.path.join(ROOT, "dv", "*", "tests.txt"))))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("filter", nargs="*")
     args = parser.parse_args()
 
     tests = []
-    for entry in read_list(args.list):
+    entries = [e for path in args.list for e in read_list(path)]
+    for entry in entries:
         name, command = [part.strip() for part in entry.split("|", 1)]
         if not args.filter or any(f in name for f in args.filter):
             tests.append((name, command))

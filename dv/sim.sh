@@ -19,4 +19,4 @@ verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   exit 2
 }
 cd "$build"
-exec ./obj/V"$top" +verilator+rand+reset+2 +verilator+seed+1 "$@"
+exec ./obj/V"$top" +verilator+rand+reset+2 +verilator+seed+1 +verilator+error+limit+1000 "$@"

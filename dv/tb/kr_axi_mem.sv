@@ -1,0 +1,394 @@
+// ============================================================================
+// kr_axi_mem.sv : AXI4 subordinate memory model for testbenches
+// ============================================================================
+
+module kr_axi_mem #(
+    parameter int ID_W   = 5,
+    parameter int ADDR_W = 40,
+    parameter int DATA_W = 256
+) (
+    input  logic                i_clk,
+    input  logic                i_rst_n,
+    // Manager-side reset, for the checks on the manager only
+    input  logic                i_mgr_rst_n,
+    // Write address
+    input  logic                i_awvalid,
+    output logic                o_awready,
+    input  logic [    ID_W-1:0] i_awid,
+    input  logic [  ADDR_W-1:0] i_awaddr,
+    input  logic [         7:0] i_awlen,
+    input  logic [         2:0] i_awsize,
+    input  logic [         1:0] i_awburst,
+    // Write data
+    input  logic                i_wvalid,
+    output logic                o_wready,
+    input  logic [  DATA_W-1:0] i_wdata,
+    input  logic [DATA_W/8-1:0] i_wstrb,
+    input  logic                i_wlast,
+    // Write response
+    output logic                o_bvalid,
+    input  logic                i_bready,
+    output logic [    ID_W-1:0] o_bid,
+    output logic [         1:0] o_bresp,
+    // Read address
+    input  logic                i_arvalid,
+    output logic                o_arready,
+    input  logic [    ID_W-1:0] i_arid,
+    input  logic [  ADDR_W-1:0] i_araddr,
+    input  logic [         7:0] i_arlen,
+    input  logic [         2:0] i_arsize,
+    input  logic [         1:0] i_arburst,
+    // Read data
+    output logic                o_rvalid,
+    input  logic                i_rready,
+    output logic [    ID_W-1:0] o_rid,
+    output logic [  DATA_W-1:0] o_rdata,
+    output logic [         1:0] o_rresp,
+    output logic                o_rlast
+);
+
+  localparam int BEAT_BYTES = DATA_W / 8;
+  localparam int BEAT_SHIFT = $clog2(BEAT_BYTES);
+
+  // ==========================================================================
+  // Settings, changed by the testbench between or during tests
+  // ==========================================================================
+
+  int unsigned read_latency = 64;
+  int unsigned write_latency = 32;
+  int unsigned stall_percent = 0;
+  bit          out_of_order = 1'b1;
+  longint      write_stall_until = 0;
+  int unsigned seed = 1;
+
+  typedef struct {
+    logic [ADDR_W-1:0] low;
+    logic [ADDR_W-1:0] high;
+    logic [1:0]        resp;
+    bit                on_read;
+    bit                on_write;
+    int                count;
+  } error_window_t;
+
+  error_window_t              error_windows   [$];
+
+  // ==========================================================================
+  // Storage and statistics
+  // ==========================================================================
+
+  logic          [DATA_W-1:0] mem             [longint unsigned];
+  longint                     cycle;
+  longint                     read_beats;
+  longint                     write_beats;
+  longint                     reads_open_max;
+  longint                     writes_open_max;
+  int                         protocol_errors;
+
+  function automatic logic [DATA_W-1:0] peek(input logic [ADDR_W-1:0] addr);
+    longint unsigned index = longint'(addr >> BEAT_SHIFT);
+    return mem.exists(index) ? mem[index] : '0;
+  endfunction
+
+  function automatic void poke(input logic [ADDR_W-1:0] addr, input logic [DATA_W-1:0] data);
+    mem[longint'(addr>>BEAT_SHIFT)] = data;
+  endfunction
+
+  function automatic logic [31:0] peek32(input logic [ADDR_W-1:0] addr);
+    logic [DATA_W-1:0] beat = peek(addr);
+    return beat[addr[BEAT_SHIFT-1:2]*32+:32];
+  endfunction
+
+  function automatic void poke32(input logic [ADDR_W-1:0] addr, input logic [31:0] data);
+    logic [DATA_W-1:0] beat = peek(addr);
+    beat[addr[BEAT_SHIFT-1:2]*32+:32] = data;
+    poke(addr, beat);
+  endfunction
+
+  function automatic void clear();
+    mem.delete();
+  endfunction
+
+  function automatic void add_error(input logic [ADDR_W-1:0] low, input logic [ADDR_W-1:0] high,
+                                    input logic [1:0] resp, input bit on_read, input bit on_write,
+                                    input int count);
+    error_window_t window;
+    window.low      = low;
+    window.high     = high;
+    window.resp     = resp;
+    window.on_read  = on_read;
+    window.on_write = on_write;
+    window.count    = count;
+    error_windows.push_back(window);
+  endfunction
+
+  // First matching window answers; a count of zero means every access
+  function automatic logic [1:0] error_for(input logic [ADDR_W-1:0] addr, input int len,
+                                           input bit is_read);
+    logic [ADDR_W-1:0] last = addr + ADDR_W'((len + 1) * BEAT_BYTES - 1);
+    foreach (error_windows[k]) begin
+      if (((is_read && error_windows[k].on_read) || (!is_read && error_windows[k].on_write)) &&
+          last >= error_windows[k].low && addr <= error_windows[k].high) begin
+        logic [1:0] resp = error_windows[k].resp;
+        if (error_windows[k].count > 0) begin
+          error_windows[k].count--;
+          if (error_windows[k].count == 0) error_windows.delete(k);
+        end
+        return resp;
+      end
+    end
+    return 2'b00;
+  endfunction
+
+  function automatic bit stall_now();
+    return stall_percent != 0 && ($urandom_range(99) < stall_percent);
+  endfunction
+
+  // ==========================================================================
+  // Request checks
+  // ==========================================================================
+
+  function automatic void check_request(input string kind, input logic [ADDR_W-1:0] addr,
+                                        input logic [7:0] len, input logic [2:0] size,
+                                        input logic [1:0] burst);
+    logic [ADDR_W-1:0] last = addr + ADDR_W'((int'(len) + 1) * BEAT_BYTES - 1);
+    if (burst != 2'b01 || size != 3'(BEAT_SHIFT) || len > 8'd15 ||
+        addr[BEAT_SHIFT-1:0] != '0 || last[ADDR_W-1:12] != addr[ADDR_W-1:12]) begin
+      $error("%s burst out of rules: addr %h len %0d size %0d burst %0d", kind, addr, len, size,
+             burst);
+      protocol_errors++;
+    end
+  endfunction
+
+  // ==========================================================================
+  // Write path
+  // ==========================================================================
+
+  typedef struct {
+    logic [ID_W-1:0]   id;
+    logic [ADDR_W-1:0] addr;
+    int                len;
+    int                beat;
+    logic [1:0]        resp;
+  } write_burst_t;
+
+  typedef struct {
+    logic [ID_W-1:0] id;
+    logic [1:0]      resp;
+    longint          due;
+  } write_resp_t;
+
+  write_burst_t write_bursts    [$];
+  write_resp_t  write_resps     [$];
+  bit           write_gap_armed;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_bursts.delete();
+      write_resps.delete();
+      o_awready <= 1'b0;
+      o_wready  <= 1'b0;
+      o_bvalid  <= 1'b0;
+      write_gap_armed = 1'b0;
+    end else begin
+      // Address
+      if (i_awvalid && o_awready) begin
+        write_burst_t burst;
+        check_request("write", i_awaddr, i_awlen, i_awsize, i_awburst);
+        burst.id   = i_awid;
+        burst.addr = i_awaddr;
+        burst.len  = int'(i_awlen);
+        burst.beat = 0;
+        burst.resp = error_for(i_awaddr, int'(i_awlen), 1'b0);
+        write_bursts.push_back(burst);
+      end
+
+      // Data, matched to addresses in order
+      if (i_wvalid && o_wready) begin
+        if (write_bursts.size() == 0) begin
+          $error("write data ahead of its address by more than the model holds");
+          protocol_errors++;
+        end else begin
+          write_burst_t burst = write_bursts[0];
+          logic [ADDR_W-1:0] addr = burst.addr + ADDR_W'(burst.beat * BEAT_BYTES);
+          logic [DATA_W-1:0] beat = peek(addr);
+          for (int b = 0; b < BEAT_BYTES; b++) begin
+            if (i_wstrb[b]) beat[b*8+:8] = i_wdata[b*8+:8];
+          end
+          if (burst.resp == 2'b00) poke(addr, beat);
+          write_beats++;
+          if (i_wlast != (burst.beat == burst.len)) begin
+            $error("WLAST on beat %0d of a %0d-beat burst", burst.beat, burst.len + 1);
+            protocol_errors++;
+          end
+          if (burst.beat == burst.len) begin
+            write_resp_t resp;
+            resp.id   = burst.id;
+            resp.resp = burst.resp;
+            resp.due  = cycle + longint'(write_latency);
+            write_resps.push_back(resp);
+            void'(write_bursts.pop_front());
+            write_gap_armed = 1'b0;
+          end else begin
+            write_bursts[0].beat++;
+            write_gap_armed = 1'b1;
+          end
+        end
+      end else if (write_gap_armed && o_wready && !i_wvalid) begin
+        $error("WVALID gap inside a write burst");
+        protocol_errors++;
+        write_gap_armed = 1'b0;
+      end
+
+      // Response
+      if (o_bvalid && i_bready) begin
+        void'(write_resps.pop_front());
+      end
+      if (!o_bvalid || i_bready) begin
+        if (write_resps.size() != 0 && write_resps[0].due <= cycle) begin
+          o_bvalid <= 1'b1;
+          o_bid    <= write_resps[0].id;
+          o_bresp  <= write_resps[0].resp;
+        end else begin
+          o_bvalid <= 1'b0;
+        end
+      end
+
+      if (write_resps.size() + write_bursts.size() > writes_open_max)
+        writes_open_max = write_resps.size() + write_bursts.size();
+
+      o_awready <= (cycle >= write_stall_until) && !stall_now() && write_bursts.size() < 64;
+      o_wready  <= (cycle >= write_stall_until) && !stall_now();
+    end
+  end
+
+  // ==========================================================================
+  // Read path
+  // ==========================================================================
+
+  typedef struct {
+    logic [ID_W-1:0]   id;
+    logic [ADDR_W-1:0] addr;
+    int                len;
+    logic [1:0]        resp;
+    longint            due;
+  } read_burst_t;
+
+  read_burst_t read_bursts  [      $];
+  bit          read_active;
+  read_burst_t read_current;
+  int          read_beat;
+  bit          read_id_open [2**ID_W];
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_bursts.delete();
+      read_active = 1'b0;
+      o_arready <= 1'b0;
+      o_rvalid  <= 1'b0;
+      foreach (read_id_open[k]) read_id_open[k] = 1'b0;
+    end else begin
+      if (i_arvalid && o_arready) begin
+        read_burst_t burst;
+        check_request("read", i_araddr, i_arlen, i_arsize, i_arburst);
+        if (read_id_open[i_arid]) begin
+          $error("read ID %0d reused while outstanding", i_arid);
+          protocol_errors++;
+        end
+        read_id_open[i_arid] = 1'b1;
+        burst.id = i_arid;
+        burst.addr = i_araddr;
+        burst.len = int'(i_arlen);
+        burst.resp = error_for(i_araddr, int'(i_arlen), 1'b1);
+        burst.due = cycle + longint'(read_latency);
+        read_bursts.push_back(burst);
+        if (read_bursts.size() > reads_open_max) reads_open_max = read_bursts.size();
+      end
+
+      if (o_rvalid && !i_rready && i_mgr_rst_n) begin
+        $error("RREADY low while read data is offered");
+        protocol_errors++;
+      end
+
+      // Whole bursts are returned one at a time, in any order across IDs
+      if (!o_rvalid || i_rready) begin
+        if (o_rvalid && o_rlast) read_id_open[o_rid] = 1'b0;
+        if (!read_active) begin
+          int pick = -1;
+          int ready_count = 0;
+          foreach (read_bursts[k]) begin
+            if (read_bursts[k].due <= cycle) begin
+              ready_count++;
+              if (pick < 0 || (out_of_order && $urandom_range(ready_count - 1) == 0)) pick = k;
+            end
+            if (!out_of_order && pick >= 0) break;
+          end
+          if (pick >= 0) begin
+            read_current = read_bursts[pick];
+            read_bursts.delete(pick);
+            read_active = 1'b1;
+            read_beat   = 0;
+          end
+        end
+        if (read_active && !stall_now()) begin
+          logic [ADDR_W-1:0] addr = read_current.addr + ADDR_W'(read_beat * BEAT_BYTES);
+          o_rvalid <= 1'b1;
+          o_rid    <= read_current.id;
+          o_rdata  <= (read_current.resp == 2'b00) ? peek(addr) : {(DATA_W / 32) {32'hDEADBEEF}};
+          o_rresp  <= read_current.resp;
+          o_rlast  <= (read_beat == read_current.len);
+          read_beats++;
+          read_beat++;
+          if (read_beat > read_current.len) read_active = 1'b0;
+        end else begin
+          o_rvalid <= 1'b0;
+        end
+      end
+
+      o_arready <= !stall_now();
+    end
+  end
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) cycle <= 0;
+    else cycle <= cycle + 1;
+  end
+
+  initial begin
+    read_beats      = 0;
+    write_beats     = 0;
+    reads_open_max  = 0;
+    writes_open_max = 0;
+    protocol_errors = 0;
+  end
+
+  // ==========================================================================
+  // Handshake assertions on the manager's side
+  // ==========================================================================
+
+  a_aw_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_mgr_rst_n)
+                   i_awvalid && !o_awready |=> i_awvalid && $stable(
+      i_awaddr
+  ) && $stable(
+      i_awlen
+  ));
+  a_ar_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_mgr_rst_n)
+                   i_arvalid && !o_arready |=> i_arvalid && $stable(
+      i_araddr
+  ) && $stable(
+      i_arid
+  ));
+  a_w_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_mgr_rst_n)
+                   i_wvalid && !o_wready |=> i_wvalid && $stable(
+      i_wdata
+  ) && $stable(
+      i_wlast
+  ));
+  a_rready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_mgr_rst_n) i_rready);
+  a_bready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_mgr_rst_n) i_bready);
+
+endmodule

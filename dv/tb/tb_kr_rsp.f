@@ -1,0 +1,5 @@
+-f rtl/kr_rsp.f
+dv/tb/kr_axi_mem.sv
+dv/tb/kr_axis_src.sv
+dv/tb/kr_apb_bfm.sv
+dv/tb/tb_kr_rsp.sv

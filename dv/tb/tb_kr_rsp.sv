@@ -1,0 +1,464 @@
+// ============================================================================
+// tb_kr_rsp.sv : top-level testbench running command files
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_kr_rsp;
+
+  import kr_pkg::*;
+
+  // Reduced sizes keep CI builds small; full size is a build option
+`ifdef KR_FULL_SIZE
+  localparam int NR_MAX = 2048;
+  localparam int ND_MAX = 512;
+`else
+  localparam int NR_MAX = 512;
+  localparam int ND_MAX = 64;
+`endif
+
+  // ==========================================================================
+  // Clock and reset
+  // ==========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic mem_rst_n = 1'b0;
+  always #0.938 clk = !clk;
+
+  longint cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ==========================================================================
+  // Design and bus-functional models
+  // ==========================================================================
+
+  logic [     NPORT-1:0]                  axis_tvalid;
+  logic [     NPORT-1:0]                  axis_tready;
+  logic [     NPORT-1:0][AXIS_DATA_W-1:0] axis_tdata;
+  logic [     NPORT-1:0][AXIS_USER_W-1:0] axis_tuser;
+
+  logic                                   psel;
+  logic                                   penable;
+  logic                                   pwrite;
+  logic [APB_ADDR_W-1:0]                  paddr;
+  logic [APB_DATA_W-1:0]                  pwdata;
+  logic [           3:0]                  pstrb;
+  logic [           2:0]                  pprot;
+  logic [APB_DATA_W-1:0]                  prdata;
+  logic                                   pready;
+  logic                                   pslverr;
+
+  logic                                   awvalid;
+  logic                                   awready;
+  logic [  AXI_ID_W-1:0]                  awid;
+  logic [AXI_ADDR_W-1:0]                  awaddr;
+  logic [ AXI_LEN_W-1:0]                  awlen;
+  logic [           2:0]                  awsize;
+  logic [           1:0]                  awburst;
+  logic [           3:0]                  awcache;
+  logic [           2:0]                  awprot;
+  logic                                   wvalid;
+  logic                                   wready;
+  logic [AXI_DATA_W-1:0]                  wdata;
+  logic [AXI_STRB_W-1:0]                  wstrb;
+  logic                                   wlast;
+  logic                                   bvalid;
+  logic                                   bready;
+  logic [  AXI_ID_W-1:0]                  bid;
+  logic [           1:0]                  bresp;
+  logic                                   arvalid;
+  logic                                   arready;
+  logic [  AXI_ID_W-1:0]                  arid;
+  logic [AXI_ADDR_W-1:0]                  araddr;
+  logic [ AXI_LEN_W-1:0]                  arlen;
+  logic [           2:0]                  arsize;
+  logic [           1:0]                  arburst;
+  logic [           3:0]                  arcache;
+  logic [           2:0]                  arprot;
+  logic                                   rvalid;
+  logic                                   rready;
+  logic [  AXI_ID_W-1:0]                  rid;
+  logic [AXI_DATA_W-1:0]                  rdata;
+  logic [           1:0]                  rresp;
+  logic                                   rlast;
+
+  logic                                   irq_done;
+  logic                                   irq_overflow;
+  logic                                   irq_error;
+
+  kr_rsp #(
+      .NR_MAX(NR_MAX),
+      .ND_MAX(ND_MAX)
+  ) u_dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_s0_axis_tvalid(axis_tvalid[0]),
+      .o_s0_axis_tready(axis_tready[0]),
+      .i_s0_axis_tdata (axis_tdata[0]),
+      .i_s0_axis_tuser (axis_tuser[0]),
+      .i_s1_axis_tvalid(axis_tvalid[1]),
+      .o_s1_axis_tready(axis_tready[1]),
+      .i_s1_axis_tdata (axis_tdata[1]),
+      .i_s1_axis_tuser (axis_tuser[1]),
+      .i_apb_psel      (psel),
+      .i_apb_penable   (penable),
+      .i_apb_pwrite    (pwrite),
+      .i_apb_paddr     (paddr),
+      .i_apb_pwdata    (pwdata),
+      .i_apb_pstrb     (pstrb),
+      .i_apb_pprot     (pprot),
+      .o_apb_prdata    (prdata),
+      .o_apb_pready    (pready),
+      .o_apb_pslverr   (pslverr),
+      .o_axi_awvalid   (awvalid),
+      .i_axi_awready   (awready),
+      .o_axi_awid      (awid),
+      .o_axi_awaddr    (awaddr),
+      .o_axi_awlen     (awlen),
+      .o_axi_awsize    (awsize),
+      .o_axi_awburst   (awburst),
+      .o_axi_awcache   (awcache),
+      .o_axi_awprot    (awprot),
+      .o_axi_wvalid    (wvalid),
+      .i_axi_wready    (wready),
+      .o_axi_wdata     (wdata),
+      .o_axi_wstrb     (wstrb),
+      .o_axi_wlast     (wlast),
+      .i_axi_bvalid    (bvalid),
+      .o_axi_bready    (bready),
+      .i_axi_bid       (bid),
+      .i_axi_bresp     (bresp),
+      .o_axi_arvalid   (arvalid),
+      .i_axi_arready   (arready),
+      .o_axi_arid      (arid),
+      .o_axi_araddr    (araddr),
+      .o_axi_arlen     (arlen),
+      .o_axi_arsize    (arsize),
+      .o_axi_arburst   (arburst),
+      .o_axi_arcache   (arcache),
+      .o_axi_arprot    (arprot),
+      .i_axi_rvalid    (rvalid),
+      .o_axi_rready    (rready),
+      .i_axi_rid       (rid),
+      .i_axi_rdata     (rdata),
+      .i_axi_rresp     (rresp),
+      .i_axi_rlast     (rlast),
+      .o_irq_done      (irq_done),
+      .o_irq_overflow  (irq_overflow),
+      .o_irq_error     (irq_error)
+  );
+
+  for (genvar p = 0; p < NPORT; p++) begin : g_source
+    kr_axis_src #(
+        .DATA_W(AXIS_DATA_W),
+        .USER_W(AXIS_USER_W)
+    ) u_source (
+        .i_clk   (clk),
+        .i_rst_n (rst_n),
+        .o_tvalid(axis_tvalid[p]),
+        .i_tready(axis_tready[p]),
+        .o_tdata (axis_tdata[p]),
+        .o_tuser (axis_tuser[p])
+    );
+  end
+
+  kr_apb_bfm u_apb (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .o_psel   (psel),
+      .o_penable(penable),
+      .o_pwrite (pwrite),
+      .o_paddr  (paddr),
+      .o_pwdata (pwdata),
+      .o_pstrb  (pstrb),
+      .o_pprot  (pprot),
+      .i_prdata (prdata),
+      .i_pready (pready),
+      .i_pslverr(pslverr)
+  );
+
+  // The memory keeps running through a block reset, as an interconnect would
+  kr_axi_mem #(
+      .ID_W  (AXI_ID_W),
+      .ADDR_W(AXI_ADDR_W),
+      .DATA_W(AXI_DATA_W)
+  ) u_mem (
+      .i_clk      (clk),
+      .i_rst_n    (mem_rst_n),
+      .i_mgr_rst_n(rst_n),
+      .i_awvalid  (awvalid),
+      .o_awready  (awready),
+      .i_awid     (awid),
+      .i_awaddr   (awaddr),
+      .i_awlen    (awlen),
+      .i_awsize   (awsize),
+      .i_awburst  (awburst),
+      .i_wvalid   (wvalid),
+      .o_wready   (wready),
+      .i_wdata    (wdata),
+      .i_wstrb    (wstrb),
+      .i_wlast    (wlast),
+      .o_bvalid   (bvalid),
+      .i_bready   (bready),
+      .o_bid      (bid),
+      .o_bresp    (bresp),
+      .i_arvalid  (arvalid),
+      .o_arready  (arready),
+      .i_arid     (arid),
+      .i_araddr   (araddr),
+      .i_arlen    (arlen),
+      .i_arsize   (arsize),
+      .i_arburst  (arburst),
+      .o_rvalid   (rvalid),
+      .i_rready   (rready),
+      .o_rid      (rid),
+      .o_rdata    (rdata),
+      .o_rresp    (rresp),
+      .o_rlast    (rlast)
+  );
+
+  // ==========================================================================
+  // Port checks in and after reset
+  // ==========================================================================
+
+  int port_errors = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (axis_tready != '0 || awvalid || wvalid || arvalid || pready) begin
+        $error("a port accepts or offers a transfer while reset is asserted");
+        port_errors++;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Command interpreter
+  // ==========================================================================
+
+  int     errors = 0;
+  longint watchdog = 2_000_000;
+  string  dir;
+
+  task automatic do_reset(input int cycles);
+    rst_n = 1'b0;
+    repeat (cycles) @(posedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic wait_frames(input int frames, input longint limit);
+    logic   [31:0] count;
+    longint        start = cycle;
+    do begin
+      repeat (64) @(posedge clk);
+      u_apb.read_ok(16'h098, count);
+    end while (int'(count) < frames && cycle - start < limit);
+    if (int'(count) < frames) begin
+      $error("watchdog: %0d of %0d frames retired after %0d cycles", count, frames, cycle - start);
+      errors++;
+    end
+  endtask
+
+  task automatic compare_file(input string path);
+    int          file;
+    logic [39:0] addr;
+    logic [31:0] expect_word;
+    logic [31:0] mask;
+    int          mismatches = 0;
+    int          words = 0;
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      $error("cannot open %s", path);
+      errors++;
+      return;
+    end
+    while ($fscanf(
+        file, "%h %h %h\n", addr, expect_word, mask
+    ) == 3) begin
+      logic [31:0] seen = u_mem.peek32(addr);
+      words++;
+      if ((seen & mask) !== (expect_word & mask)) begin
+        if (mismatches < 20) begin
+          $display("MISMATCH %s addr %h expected %h seen %h mask %h", path, addr, expect_word,
+                   seen, mask);
+        end
+        mismatches++;
+      end
+    end
+    $fclose(file);
+    $display("compare %s: %0d words, %0d mismatches", path, words, mismatches);
+    if (mismatches != 0 || words == 0) errors++;
+  endtask
+
+  task automatic load_file(input string path);
+    int          file;
+    logic [39:0] addr;
+    logic [31:0] word;
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      $error("cannot open %s", path);
+      errors++;
+      return;
+    end
+    while ($fscanf(file, "%h %h\n", addr, word) == 2) u_mem.poke32(addr, word);
+    $fclose(file);
+  endtask
+
+  task automatic run_commands(input string path);
+    int           file;
+    string        op;
+    logic  [39:0] a;
+    logic  [39:0] b;
+    logic  [31:0] d;
+    logic  [31:0] m;
+    int           n;
+    int           k;
+    string        name;
+    logic  [31:0] seen;
+    logic         slverr;
+
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      $error("cannot open %s", path);
+      errors++;
+      return;
+    end
+    while ($fscanf(
+        file, "%s", op
+    ) == 1) begin
+      case (op)
+        "W": begin
+          void'($fscanf(file, "%h %h", a, d));
+          u_apb.write_ok(a[15:0], d);
+        end
+        "X": begin
+          void'($fscanf(file, "%h %h", a, d));
+          u_apb.write(a[15:0], d, slverr);
+          if (!slverr) begin
+            $error("APB write %h = %h expected PSLVERR", a, d);
+            errors++;
+          end
+        end
+        "R": begin
+          void'($fscanf(file, "%h %h %h", a, d, m));
+          u_apb.read_ok(a[15:0], seen);
+          if ((seen & m) !== (d & m)) begin
+            $error("APB read %h expected %h seen %h mask %h", a, d, seen, m);
+            errors++;
+          end
+        end
+        "M": begin
+          void'($fscanf(file, "%h %h", a, d));
+          u_mem.poke32(a, d);
+        end
+        "LOAD": begin
+          void'($fscanf(file, "%s", name));
+          load_file({dir, "/", name});
+        end
+        "STREAM": begin
+          void'($fscanf(file, "%d %s", k, name));
+          if (k == 0) n = g_source[0].u_source.load({dir, "/", name});
+          else n = g_source[1].u_source.load({dir, "/", name});
+          if (n <= 0) errors++;
+        end
+        "LATENCY": begin
+          void'($fscanf(file, "%d %d", n, k));
+          u_mem.read_latency  = n;
+          u_mem.write_latency = k;
+        end
+        "STALL": begin
+          void'($fscanf(file, "%d", n));
+          u_mem.stall_percent = n;
+        end
+        "INORDER": u_mem.out_of_order = 1'b0;
+        "WSTALL": begin
+          void'($fscanf(file, "%d", n));
+          u_mem.write_stall_until = u_mem.cycle + n;
+        end
+        "ERROR": begin
+          void'($fscanf(file, "%h %h %d %d %d %d", a, b, n, k, d, m));
+          u_mem.add_error(a, b, 2'(n), k != 0, d != 0, int'(m));
+        end
+        "WAIT": begin
+          void'($fscanf(file, "%d", n));
+          repeat (n) @(posedge clk);
+        end
+        "FRAMES": begin
+          void'($fscanf(file, "%d %d", n, k));
+          wait_frames(n, longint'(k));
+        end
+        "DRAIN": begin
+          void'($fscanf(file, "%d", n));
+          k = 0;
+          while (!(g_source[0].u_source.idle() && g_source[1].u_source.idle()) && k < n) begin
+            @(posedge clk);
+            k++;
+          end
+          if (k >= n) begin
+            $error("watchdog: sources not drained after %0d cycles", n);
+            errors++;
+          end
+        end
+        "RESET": begin
+          void'($fscanf(file, "%d", n));
+          do_reset(n);
+        end
+        "NOSTALL": begin
+          if (g_source[0].u_source.stall_cycles != 0 || g_source[1].u_source.stall_cycles != 0)
+          begin
+            $error("TREADY fell: %0d and %0d stalled cycles", g_source[0].u_source.stall_cycles,
+                   g_source[1].u_source.stall_cycles);
+            errors++;
+          end
+        end
+        "IRQ": begin
+          void'($fscanf(file, "%h", d));
+          if ({irq_error, irq_overflow, irq_done} !== d[2:0]) begin
+            $error("interrupts %b expected %b", {irq_error, irq_overflow, irq_done}, d[2:0]);
+            errors++;
+          end
+        end
+        "COMPARE": begin
+          void'($fscanf(file, "%s", name));
+          compare_file({dir, "/", name});
+        end
+        "END": break;
+        default: begin
+          $error("unknown command %s", op);
+          errors++;
+          break;
+        end
+      endcase
+    end
+    $fclose(file);
+  endtask
+
+  // ==========================================================================
+  // Main
+  // ==========================================================================
+
+  initial begin
+    if (!$value$plusargs("DIR=%s", dir)) dir = ".";
+    void'($value$plusargs("WATCHDOG=%d", watchdog));
+    rst_n     = 1'b0;
+    mem_rst_n = 1'b0;
+    repeat (8) @(posedge clk);
+    mem_rst_n = 1'b1;
+    rst_n     = 1'b1;
+    run_commands({dir, "/commands.txt"});
+    errors += port_errors + u_apb.errors + u_mem.protocol_errors;
+    if (errors == 0) $display("PASS tb_kr_rsp %s", dir);
+    else $display("FAIL tb_kr_rsp %s: %0d errors", dir, errors);
+    $finish;
+  end
+
+  // Cycle watchdog
+  initial begin
+    #1;
+    wait (cycle > watchdog);
+    $display("FAIL tb_kr_rsp watchdog at cycle %0d", cycle);
+    $finish;
+  end
+
+endmodule
