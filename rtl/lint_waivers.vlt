@@ -4,3 +4,11 @@ lint_off -rule UNUSEDPARAM -file "*/rtl/pkg/kr_pkg.sv"
 // Size parameters NR_MAX and ND_MAX override the package defaults of the same name on purpose
 lint_off -rule VARHIDDEN -file "*" -match "*'NR_MAX'*"
 lint_off -rule VARHIDDEN -file "*" -match "*'ND_MAX'*"
+// Stages without a twiddle multiplier leave the butterfly's twiddle index open
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rfft/kr_fft_sdf.sv" -match "*bf_tw_index*"
+// The same package waiver for builds that name their files by relative path
+lint_off -rule UNUSEDPARAM -file "rtl/pkg/kr_pkg.sv"
+// kr_cfar latches only the CFAR fields and sizes of the starting frame context
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cfar/kr_cfar.sv" -match "*'cfg'*"
+// The alignment shift is at least three, so the top bits of the shifted mantissa are zero
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cfar/kr_cfar_align.sv" -match "*'shifted'*"

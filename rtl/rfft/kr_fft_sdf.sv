@@ -11,25 +11,287 @@ module kr_fft_sdf
     parameter int UNSCALED    = 3,
     parameter int USER_W      = 8
 ) (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    // Size, changed only while the core is empty
-    input  logic [3:0]               i_log2_n,
-    input  logic [2:0]               i_log2_ch,
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    // Size, taken once the pipeline registers are empty
+    input  logic        [            3:0] i_log2_n,
+    input  logic        [            2:0] i_log2_ch,
     // Input in natural order, channel fastest
-    input  logic                     i_valid,
-    output logic                     o_ready,
-    input  logic signed [FFT_W-1:0]  i_re,
-    input  logic signed [FFT_W-1:0]  i_im,
-    input  logic [USER_W-1:0]        i_user,
+    input  logic                          i_valid,
+    output logic                          o_ready,
+    input  logic signed [      FFT_W-1:0] i_re,
+    input  logic signed [      FFT_W-1:0] i_im,
+    input  logic        [     USER_W-1:0] i_user,
     // Output in bit-reversed bin order, channel fastest
-    output logic                     o_valid,
-    input  logic                     i_ready,
-    output logic signed [FFT_W-1:0]  o_re,
-    output logic signed [FFT_W-1:0]  o_im,
-    output logic [LOG2_N_MAX-1:0]    o_bin,
-    output logic [LOG2_CH_MAX-1:0]   o_ch,
-    output logic [USER_W-1:0]        o_user
+    output logic                          o_valid,
+    input  logic                          i_ready,
+    output logic signed [      FFT_W-1:0] o_re,
+    output logic signed [      FFT_W-1:0] o_im,
+    output logic        [ LOG2_N_MAX-1:0] o_bin,
+    output logic        [LOG2_CH_MAX-1:0] o_ch,
+    output logic        [     USER_W-1:0] o_user
 );
+
+  localparam int TW_INDEX_W = 11;
+  localparam int POS_W = LOG2_TOTAL;
+  localparam int WORD_W = 2 * (FFT_W + 1) + USER_W;
+
+  // Delay memory k holds 2^(k + BASE_CH) words. With one more channel bit than
+  // BASE_CH every stage moves up one memory, so the memories total about
+  // 2^LOG2_TOTAL words for both channel settings.
+  localparam int BASE_CH = LOG2_TOTAL - LOG2_N_MAX;
+
+  // ==========================================================================
+  // Sizes and restart
+  // ==========================================================================
+
+  logic                  run;
+  logic                  accept;
+  logic [           3:0] log2_n_r;
+  logic [           2:0] log2_ch_r;
+  logic                  restart_r;
+  logic                  size_pending;
+  logic [LOG2_N_MAX-1:0] stage_busy;
+  logic                  out_valid_r;
+
+  assign run          = !out_valid_r || i_ready;
+  assign size_pending = (i_log2_n != log2_n_r) || (i_log2_ch != log2_ch_r);
+  assign o_ready      = run && !size_pending && !restart_r;
+  assign accept       = i_valid && o_ready;
+
+  // A new size is taken once the pipeline registers are empty. The delay
+  // memories still hold old data, which the restart makes unreachable.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      log2_n_r  <= i_log2_n;
+      log2_ch_r <= i_log2_ch;
+      restart_r <= 1'b1;
+    end else begin
+      restart_r <= 1'b0;
+      if (size_pending && !restart_r && (stage_busy == '0)) begin
+        log2_n_r  <= i_log2_n;
+        log2_ch_r <= i_log2_ch;
+        restart_r <= 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stage chain
+  // ==========================================================================
+
+  logic              shifted;
+  logic              mem_en       [LOG2_N_MAX];
+  logic [ POS_W-1:0] mem_wr_addr  [LOG2_N_MAX];
+  logic [WORD_W-1:0] mem_wr_data  [LOG2_N_MAX];
+  logic [ POS_W-1:0] mem_rd_addr  [LOG2_N_MAX];
+  logic [WORD_W-1:0] mem_rd_data  [LOG2_N_MAX];
+  logic [WORD_W-1:0] stage_rd_data[LOG2_N_MAX];
+
+  assign shifted = log2_ch_r > 3'(BASE_CH);
+
+  // Link p + 1 feeds stage p, and link LOG2_N_MAX is the core input
+  logic                     link_valid[LOG2_N_MAX+1];
+  logic signed [ FFT_W-1:0] link_re   [LOG2_N_MAX+1];
+  logic signed [ FFT_W-1:0] link_im   [LOG2_N_MAX+1];
+  logic        [USER_W-1:0] link_user [LOG2_N_MAX+1];
+
+  assign link_valid[LOG2_N_MAX] = accept;
+  assign link_re[LOG2_N_MAX]    = i_re;
+  assign link_im[LOG2_N_MAX]    = i_im;
+  assign link_user[LOG2_N_MAX]  = i_user;
+
+  for (genvar p = LOG2_N_MAX - 1; p >= 0; p--) begin : g_stage
+    logic                         bf_valid;
+    logic signed [     FFT_W-1:0] bf_re;
+    logic signed [     FFT_W-1:0] bf_im;
+    logic        [    USER_W-1:0] bf_user;
+    logic        [TW_INDEX_W-1:0] bf_tw_index;
+    logic                         bf_busy;
+
+    kr_fft_bf_stage #(
+        .SPAN_LOG2 (p),
+        .LOG2_TOTAL(LOG2_TOTAL),
+        .UNSCALED  (UNSCALED),
+        .USER_W    (USER_W),
+        .TW_INDEX_W(TW_INDEX_W),
+        .WORD_W    (WORD_W)
+    ) u_bf (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_run        (run),
+        .i_restart    (restart_r),
+        .i_log2_n     (log2_n_r),
+        .i_log2_ch    (log2_ch_r),
+        .i_valid      (link_valid[p+1]),
+        .i_re         (link_re[p+1]),
+        .i_im         (link_im[p+1]),
+        .i_user       (link_user[p+1]),
+        .o_valid      (bf_valid),
+        .o_re         (bf_re),
+        .o_im         (bf_im),
+        .o_user       (bf_user),
+        .o_tw_index   (bf_tw_index),
+        .o_busy       (bf_busy),
+        .o_mem_en     (mem_en[p]),
+        .o_mem_wr_addr(mem_wr_addr[p]),
+        .o_mem_wr_data(mem_wr_data[p]),
+        .o_mem_rd_addr(mem_rd_addr[p]),
+        .i_mem_rd_data(stage_rd_data[p])
+    );
+
+    if ((p % 2 == 0) && (p >= 2)) begin : g_twiddle
+      logic mul_busy;
+
+      kr_fft_twiddle_mul #(
+          .USER_W    (USER_W),
+          .TW_INDEX_W(TW_INDEX_W)
+      ) u_mul (
+          .i_clk     (i_clk),
+          .i_rst_n   (i_rst_n),
+          .i_run     (run),
+          .i_active  (log2_n_r > 4'(p)),
+          .i_valid   (bf_valid),
+          .i_re      (bf_re),
+          .i_im      (bf_im),
+          .i_user    (bf_user),
+          .i_tw_index(bf_tw_index),
+          .o_valid   (link_valid[p]),
+          .o_re      (link_re[p]),
+          .o_im      (link_im[p]),
+          .o_user    (link_user[p]),
+          .o_busy    (mul_busy)
+      );
+
+      assign stage_busy[p] = bf_busy || mul_busy;
+    end else begin : g_direct
+      assign link_valid[p] = bf_valid;
+      assign link_re[p]    = bf_re;
+      assign link_im[p]    = bf_im;
+      assign link_user[p]  = bf_user;
+      assign stage_busy[p] = bf_busy;
+    end
+  end
+
+  // ==========================================================================
+  // Delay memories
+  // ==========================================================================
+
+  for (genvar k = 0; k < LOG2_N_MAX; k++) begin : g_memory
+    localparam int DEPTH_LOG2 = k + BASE_CH;
+    localparam int ADDR_W = (DEPTH_LOG2 > 0) ? DEPTH_LOG2 : 1;
+
+    logic              ram_en;
+    logic [ADDR_W-1:0] ram_wr_addr;
+    logic [WORD_W-1:0] ram_wr_data;
+    logic [ADDR_W-1:0] ram_rd_addr;
+
+    if (k > 0) begin : g_shared
+      assign ram_en      = shifted ? mem_en[k-1] : mem_en[k];
+      assign ram_wr_addr = ADDR_W'(shifted ? mem_wr_addr[k-1] : mem_wr_addr[k]);
+      assign ram_wr_data = shifted ? mem_wr_data[k-1] : mem_wr_data[k];
+      assign ram_rd_addr = ADDR_W'(shifted ? mem_rd_addr[k-1] : mem_rd_addr[k]);
+    end else begin : g_own
+      assign ram_en      = mem_en[k];
+      assign ram_wr_addr = ADDR_W'(mem_wr_addr[k]);
+      assign ram_wr_data = mem_wr_data[k];
+      assign ram_rd_addr = ADDR_W'(mem_rd_addr[k]);
+    end
+
+    kr_ram_1r1w #(
+        .DEPTH (1 << DEPTH_LOG2),
+        .WIDTH (WORD_W),
+        .ADDR_W(ADDR_W)
+    ) u_delay (
+        .i_clk    (i_clk),
+        .i_wr_en  (ram_en),
+        .i_wr_addr(ram_wr_addr),
+        .i_wr_data(ram_wr_data),
+        .i_rd_en  (ram_en),
+        .i_rd_addr(ram_rd_addr),
+        .o_rd_data(mem_rd_data[k])
+    );
+
+    if (k < LOG2_N_MAX - 1) begin : g_select
+      assign stage_rd_data[k] = shifted ? mem_rd_data[k+1] : mem_rd_data[k];
+    end else begin : g_top
+      assign stage_rd_data[k] = mem_rd_data[k];
+    end
+  end
+
+  // ==========================================================================
+  // Output position and register
+  // ==========================================================================
+
+  // Outputs start (N-1) x C positions behind the input, and positions before
+  // the first block are dropped.
+  logic [     POS_W-1:0] out_pos_r;
+  logic                  primed_r;
+  logic [     POS_W-1:0] out_preset;
+  logic [     POS_W-1:0] out_sample;
+  logic [LOG2_N_MAX-1:0] out_reversed;
+
+  assign out_preset = POS_W'((32'd1 << log2_ch_r) - (32'd1 << (5'(log2_n_r) + 5'(log2_ch_r))));
+  assign out_sample = out_pos_r >> log2_ch_r;
+
+  always_comb begin
+    for (int i = 0; i < LOG2_N_MAX; i++) begin
+      out_reversed[LOG2_N_MAX-1-i] = out_sample[i];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_pos_r   <= '0;
+      primed_r    <= 1'b0;
+      out_valid_r <= 1'b0;
+    end else begin
+      if (restart_r) begin
+        out_pos_r <= out_preset;
+        primed_r  <= 1'b0;
+      end else if (run && link_valid[0]) begin
+        out_pos_r <= out_pos_r + POS_W'(1);
+        if (out_pos_r == '1) primed_r <= 1'b1;
+      end
+      if (run) out_valid_r <= link_valid[0] && primed_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (run && link_valid[0]) begin
+      o_re   <= link_re[0];
+      o_im   <= link_im[0];
+      o_user <= link_user[0];
+      o_bin  <= out_reversed >> (4'(LOG2_N_MAX) - log2_n_r);
+      o_ch   <= LOG2_CH_MAX'(out_pos_r & POS_W'((32'd1 << log2_ch_r) - 32'd1));
+    end
+  end
+
+  assign o_valid = out_valid_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_out_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_valid && !i_ready |=> o_valid && $stable(
+      {o_re, o_im, o_bin, o_ch, o_user}
+  ));
+  a_size_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (log2_n_r >= 4'd2) && (log2_n_r <= 4'(LOG2_N_MAX)) && (log2_ch_r >= 3'd1) &&
+                   (log2_ch_r <= 3'(LOG2_CH_MAX)) &&
+                   (5'(log2_n_r) + 5'(log2_ch_r) <= 5'(LOG2_TOTAL)));
+  a_no_accept_while_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) size_pending |-> !o_ready);
+  a_channels_fit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) log2_ch_r <= 3'(BASE_CH + 1));
+  a_top_stage_idle_when_shifted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) shifted |-> log2_n_r < 4'(LOG2_N_MAX));
+  a_restart_when_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) restart_r |-> (stage_busy == '0));
+`endif
 
 endmodule

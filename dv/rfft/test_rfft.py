@@ -1,0 +1,242 @@
+#!/usr/bin/env python3
+# ============================================================================
+# test_rfft.py : frame tests of the range FFT unit
+# ============================================================================
+import argparse
+import os
+import subprocess
+import sys
+
+import numpy as np
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
+sys.path.insert(0, os.path.join(ROOT, "dv", "rfft"))
+from kr_model import rfft as kr_rfft  # noqa: E402
+from sdf_model import bit_reverse, round_conv, saturate, sdf_fft  # noqa: E402
+LANE_CH = 8
+IN_BITS = 20
+UNSCALED = 3
+PACK_W = 16
+
+
+def bits_needed(value):
+    value = np.asarray(value, dtype=np.int64)
+    magnitude = np.where(value < 0, -value - 1, value)
+    bits = np.zeros(value.shape, dtype=np.int64)
+    while np.any(magnitude > 0):
+        bits += magnitude > 0
+        magnitude = magnitude >> 1
+    return bits + 1
+
+
+def chirp_words(samples, log2_nr):
+    """Expected (rexp, I, Q) of every bin for samples[port, ch, i]."""
+    size = 1 << log2_nr
+    re = samples.real.astype(np.int64).reshape(-1, size)
+    im = samples.imag.astype(np.int64).reshape(-1, size)
+    out_re, out_im = sdf_fft(re, im, log2_nr, UNSCALED)
+    natural_re = np.empty_like(out_re)
+    natural_im = np.empty_like(out_im)
+    order = bit_reverse(np.arange(size), log2_nr)
+    natural_re[:, order] = out_re
+    natural_im[:, order] = out_im
+    # rows are RX 0 to 15, columns bins
+    pair_re = natural_re.reshape(16, size // 2, 2)
+    pair_im = natural_im.reshape(16, size // 2, 2)
+    block = np.concatenate([pair_re, pair_im], axis=2)
+    needed = bits_needed(block).max(axis=2)
+    exponent = np.maximum(0, needed - PACK_W)
+    shift = np.repeat(exponent, 2, axis=1)
+    packed_re = np.empty_like(natural_re)
+    packed_im = np.empty_like(natural_im)
+    for value in np.unique(shift):
+        mask = shift == value
+        packed_re[mask] = saturate(round_conv(natural_re[mask], int(value)), PACK_W)
+        packed_im[mask] = saturate(round_conv(natural_im[mask], int(value)), PACK_W)
+    return shift, packed_re, packed_im
+
+
+class Plan:
+
+    def __init__(self, rng):
+        self.rng = rng
+        self.lines = []
+        self.epochs = [[]]
+        self.contexts = {}
+        self.model_mismatch = False
+
+    def context(self, ctx, log2_nr):
+        self.contexts[ctx] = log2_nr
+        self.lines.append("C %d %d" % (ctx, log2_nr))
+
+    def chirp_samples(self, log2_nr, kind):
+        size = 1 << log2_nr
+        top = (1 << (IN_BITS - 1)) - 1
+        shape = (2, LANE_CH, size)
+        if kind == "tone":
+            k = np.arange(size)
+            tone_bin = self.rng.integers(0, size)
+            amp = self.rng.choice([0.9, 0.05, 0.001]) * top
+            phase = self.rng.uniform(0, 2 * np.pi, size=(2, LANE_CH, 1))
+            wave = amp * np.exp(1j * (2 * np.pi * tone_bin * k / size + phase))
+            noise = self.rng.normal(0, 4, size=shape) + 1j * self.rng.normal(0, 4, size=shape)
+            values = wave + noise
+            return np.clip(np.round(values.real), -top - 1, top) + 1j * np.clip(
+                np.round(values.imag), -top - 1, top)
+        return (self.rng.integers(-top - 1, top + 1, size=shape) +
+                1j * self.rng.integers(-top - 1, top + 1, size=shape))
+
+    def frame(self, ctx, chirps, kind, cut=None, idle=0):
+        """Adds a frame. cut stops the input after that many samples, for a reset."""
+        log2_nr = self.contexts[ctx]
+        size = 1 << log2_nr
+        sent = 0
+        for index in range(chirps):
+            samples = self.chirp_samples(log2_nr, kind if index % 2 == 0 else "random")
+            tx = index % 3
+            last_chirp = index == chirps - 1
+            for i in range(size):
+                for ch in range(LANE_CH):
+                    if cut is not None and sent == cut:
+                        return
+                    sop = int(i == 0 and ch == 0)
+                    eop = int(i == size - 1 and ch == LANE_CH - 1)
+                    self.lines.append("D %d %d %d %d %d %d %d %d %d %d %d" % (
+                        samples[0, ch, i].real, samples[0, ch, i].imag,
+                        samples[1, ch, i].real, samples[1, ch, i].imag,
+                        ch, tx, index, sop, eop, int(eop and last_chirp), ctx))
+                    sent += 1
+            # Expected words from the reference model, checked against this
+            # directory's own model of the unit document
+            lane = samples.reshape(1, 2 * LANE_CH, size)
+            result = kr_rfft.range_fft(lane, log2_nr)
+            packed_re = np.real(result.mantissa[0]).astype(np.int64)
+            packed_im = np.imag(result.mantissa[0]).astype(np.int64)
+            shift = np.repeat(result.exponent[0], 2, axis=1)
+            own_shift, own_re, own_im = chirp_words(samples, log2_nr)
+            if not (np.array_equal(shift, own_shift) and np.array_equal(packed_re, own_re)
+                    and np.array_equal(packed_im, own_im)):
+                self.model_mismatch = True
+            for k in range(size):
+                eop = int(k == size - 1)
+                word = [k, tx, index, eop, int(eop and last_chirp), ctx]
+                for rx in range(16):
+                    word += [int(shift[rx, k]), int(packed_re[rx, k]), int(packed_im[rx, k])]
+                self.epochs[-1].append(tuple(word))
+        if idle:
+            self.lines.append("G %d" % idle)
+
+    def reset(self):
+        self.lines.append("R")
+        self.epochs.append([])
+
+
+def build_plan(kind, rng):
+    plan = Plan(rng)
+    plan.context(0, 7)
+    plan.context(1, 9)
+    plan.context(2, 11)
+    plan.context(3, 7)
+    if kind == "frames":
+        plan.frame(0, 3, "random", idle=3000)
+        plan.frame(1, 3, "tone", idle=6000)
+        plan.frame(0, 2, "tone")
+        plan.frame(0, 2, "random", idle=3000)
+        plan.frame(1, 2, "random")
+    elif kind == "change":
+        plan.frame(2, 2, "tone")
+        plan.frame(3, 3, "random", idle=2000)
+        plan.frame(2, 1, "random")
+    elif kind == "gap":
+        plan.frame(2, 1, "random")
+        plan.frame(3, 2, "random")
+    elif kind == "reset":
+        plan.frame(1, 2, "random")
+        plan.frame(1, 2, "tone", cut=3 * 512 * LANE_CH // 2)
+        plan.reset()
+        plan.frame(0, 3, "random", idle=2000)
+        plan.frame(1, 1, "tone")
+    return plan
+
+
+def compare(plan, path):
+    epochs = [[]]
+    busy = []
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split()
+            if fields[0] == "B":
+                busy.append(int(fields[1]))
+            elif fields[0] == "R":
+                epochs.append([])
+            elif fields[0] == "W":
+                epochs[-1].append(tuple(int(v) for v in fields[1:]))
+    epochs = epochs[1:]
+    if len(epochs) != len(plan.epochs):
+        print("FAIL epoch count %d, expected %d" % (len(epochs), len(plan.epochs)))
+        return 1
+    errors = 0
+    for index, (got, want) in enumerate(zip(epochs, plan.epochs)):
+        aborted = index < len(plan.epochs) - 1
+        if len(got) > len(want) or (not aborted and len(got) != len(want)):
+            print("FAIL epoch %d: %d words, expected %d" % (index, len(got), len(want)))
+            errors += 1
+        for position, (g, w) in enumerate(zip(got, want)):
+            if g != w:
+                if errors < 5:
+                    print("FAIL epoch %d word %d:\n got  %s\n want %s" % (index, position, g, w))
+                errors += 1
+    print("compared %d words" % sum(len(e) for e in epochs))
+    plan.busy = busy
+    return errors
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--kind", choices=["frames", "change", "gap", "reset"], default="frames")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--gap", type=int, default=0)
+    parser.add_argument("--stall", type=int, default=0)
+    parser.add_argument("--name", default=None)
+    args = parser.parse_args()
+    name = args.name or "rfft_%s" % args.kind
+    work = os.path.join(ROOT, "build", "rfft", name)
+    os.makedirs(work, exist_ok=True)
+
+    plan = build_plan(args.kind, np.random.default_rng(args.seed))
+    if plan.model_mismatch:
+        print("FAIL kr_model.rfft and dv/rfft/test_rfft.py disagree")
+        return 1
+    with open(os.path.join(work, "stimulus.txt"), "w") as handle:
+        handle.write("\n".join(plan.lines) + "\n")
+    command = [os.path.join(ROOT, "dv", "sim.sh"), work, "tb_kr_rfft",
+               os.path.join(ROOT, "dv", "rfft", "rfft_tb.f"),
+               "+in=stimulus.txt", "+out=response.txt", "+gap=%d" % args.gap,
+               "+stall=%d" % args.stall, "+seed=%d" % args.seed]
+    result = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE,
+                            stderr=subprocess.STDOUT, text=True)
+    print(result.stdout[-3000:])
+    if result.returncode != 0:
+        print("FAIL simulation exit code %d" % result.returncode)
+        return 1
+    if "%Error" in result.stdout or "Assertion failed" in result.stdout:
+        print("FAIL simulation reported an error")
+        return 1
+    errors = compare(plan, os.path.join(work, "response.txt"))
+    if errors:
+        print("FAIL %d mismatches" % errors)
+        return 1
+    if args.kind == "gap":
+        # Frame 0 ends with Nr 2048 and the next frame starts at once with Nr 128
+        limit = 8 * 2048 + 64
+        print("lane busy after eof: %s cycles, limit %d" % (plan.busy, limit))
+        if not plan.busy or plan.busy[0] > limit:
+            print("FAIL flush exceeds the minimum frame gap")
+            return 1
+    print("PASS %s" % name)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

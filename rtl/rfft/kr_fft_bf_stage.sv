@@ -1,0 +1,261 @@
+// ============================================================================
+// kr_fft_bf_stage.sv : one SDF butterfly stage with its delay memory
+// ============================================================================
+
+module kr_fft_bf_stage
+  import kr_pkg::*;
+#(
+    parameter int SPAN_LOG2  = 0,
+    parameter int LOG2_TOTAL = 14,
+    parameter int UNSCALED   = 3,
+    parameter int USER_W     = 1,
+    parameter int TW_INDEX_W = 11,
+    parameter int WORD_W     = 2 * (FFT_W + 1) + USER_W
+) (
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_run,
+    input  logic                         i_restart,
+    input  logic        [           3:0] i_log2_n,
+    input  logic        [           2:0] i_log2_ch,
+    input  logic                         i_valid,
+    input  logic signed [     FFT_W-1:0] i_re,
+    input  logic signed [     FFT_W-1:0] i_im,
+    input  logic        [    USER_W-1:0] i_user,
+    output logic                         o_valid,
+    output logic signed [     FFT_W-1:0] o_re,
+    output logic signed [     FFT_W-1:0] o_im,
+    output logic        [    USER_W-1:0] o_user,
+    output logic        [TW_INDEX_W-1:0] o_tw_index,
+    output logic                         o_busy,
+    // Delay memory, placed in the core
+    output logic                         o_mem_en,
+    output logic        [LOG2_TOTAL-1:0] o_mem_wr_addr,
+    output logic        [    WORD_W-1:0] o_mem_wr_data,
+    output logic        [LOG2_TOTAL-1:0] o_mem_rd_addr,
+    input  logic        [    WORD_W-1:0] i_mem_rd_data
+);
+
+  localparam int RAW_W = FFT_W + 1;
+  localparam int POS_W = LOG2_TOTAL;
+  localparam bit IS_BF2 = (SPAN_LOG2 % 2) == 0;
+  localparam bit HAS_TWIDDLE = IS_BF2 && (SPAN_LOG2 >= 2);
+  localparam int Q_W = (SPAN_LOG2 > 0) ? SPAN_LOG2 : 1;
+  localparam int EXPONENT_W = SPAN_LOG2 + 2;
+
+  // ==========================================================================
+  // Stage mode
+  // ==========================================================================
+
+  logic             active;
+  logic             partner;
+  logic             scaled;
+  logic [      4:0] delay_log2;
+  logic [POS_W-1:0] delay_mask;
+  logic [POS_W-1:0] preset;
+
+  assign active = i_log2_n > 4'(SPAN_LOG2);
+  assign partner = IS_BF2 && (i_log2_n > 4'(SPAN_LOG2 + 1));
+  assign scaled = active && (5'(i_log2_n) > 5'(SPAN_LOG2 + UNSCALED));
+  assign delay_log2 = 5'(SPAN_LOG2) + 5'(i_log2_ch);
+  assign delay_mask = POS_W'((32'd1 << delay_log2) - 32'd1);
+
+  // The first input after a restart is block position -(N - 2L) x C, so each
+  // stage starts its own sub-block on its first input.
+  assign preset = POS_W'((32'd1 << (delay_log2 + 5'd1)) - (32'd1 << (5'(i_log2_n) + 5'(i_log2_ch))));
+
+  // ==========================================================================
+  // Position and delay memory
+  // ==========================================================================
+
+  logic                     step;
+  logic        [ POS_W-1:0] pos_r;
+  logic        [       1:0] pos_shifted;
+  logic                     second_half;
+  logic                     rotate;
+  logic        [WORD_W-1:0] write_word;
+  logic        [WORD_W-1:0] read_word;
+  logic signed [ RAW_W-1:0] held_re;
+  logic signed [ RAW_W-1:0] held_im;
+  logic        [USER_W-1:0] held_user;
+
+  assign step        = i_run && i_valid && active;
+  assign pos_shifted = 2'(pos_r >> delay_log2);
+  assign second_half = pos_shifted[0];
+  assign rotate      = partner && pos_shifted[1] && pos_shifted[0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pos_r <= '0;
+    end else if (i_restart) begin
+      pos_r <= preset;
+    end else if (step) begin
+      pos_r <= pos_r + POS_W'(1);
+    end
+  end
+
+  // Read one step ahead. The RAM output holds between steps, and a delay of at
+  // least two words keeps the read clear of the write in the same cycle.
+  assign o_mem_en      = step;
+  assign o_mem_wr_addr = pos_r & delay_mask;
+  assign o_mem_wr_data = write_word;
+  assign o_mem_rd_addr = (pos_r + POS_W'(1)) & delay_mask;
+  assign read_word     = i_mem_rd_data;
+
+  assign held_re       = read_word[WORD_W-1-:RAW_W];
+  assign held_im       = read_word[WORD_W-1-RAW_W-:RAW_W];
+  assign held_user     = read_word[USER_W-1:0];
+
+  // ==========================================================================
+  // Butterfly
+  // ==========================================================================
+
+  logic signed [RAW_W-1:0] in_re;
+  logic signed [RAW_W-1:0] in_im;
+  logic signed [RAW_W-1:0] sum_re;
+  logic signed [RAW_W-1:0] sum_im;
+  logic signed [RAW_W-1:0] diff_re;
+  logic signed [RAW_W-1:0] diff_im;
+
+  assign in_re = RAW_W'(i_re);
+  assign in_im = RAW_W'(i_im);
+
+  // Multiply by -j: (re, im) becomes (im, -re)
+  always_comb begin
+    if (rotate) begin
+      sum_re  = held_re + in_im;
+      sum_im  = held_im - in_re;
+      diff_re = held_re - in_im;
+      diff_im = held_im + in_re;
+    end else begin
+      sum_re  = held_re + in_re;
+      sum_im  = held_im + in_im;
+      diff_re = held_re - in_re;
+      diff_im = held_im - in_im;
+    end
+  end
+
+  always_comb begin
+    if (second_half) begin
+      write_word = {diff_re, diff_im, i_user};
+    end else begin
+      write_word = {in_re, in_im, i_user};
+    end
+  end
+
+  // ==========================================================================
+  // Twiddle index of the output sample
+  // ==========================================================================
+
+  logic [TW_INDEX_W-1:0] tw_index;
+
+  if (HAS_TWIDDLE) begin : g_index
+    logic [       Q_W-1:0] q;
+    logic [           1:0] quarter;
+    logic [           1:0] factor;
+    logic [EXPONENT_W-1:0] exponent;
+
+    // The output leaves one delay behind the input, so its quarter is one less
+    assign q = Q_W'(pos_r >> i_log2_ch);
+    assign quarter = pos_shifted[1:0] - 2'd1;
+    assign factor = {quarter[0], quarter[1] && partner};
+    assign exponent = (factor[0] ? EXPONENT_W'(q) : '0) + (factor[1] ? EXPONENT_W'({q, 1'b0}) : '0);
+
+    if (SPAN_LOG2 <= 9) begin : g_up
+      assign tw_index = TW_INDEX_W'(exponent) << (9 - SPAN_LOG2);
+    end else begin : g_down
+      assign tw_index = TW_INDEX_W'(exponent >> 1);
+    end
+  end else begin : g_no_index
+    assign tw_index = '0;
+  end
+
+  // ==========================================================================
+  // Butterfly register
+  // ==========================================================================
+
+  logic                         bf_valid_r;
+  logic signed [     RAW_W-1:0] bf_re_r;
+  logic signed [     RAW_W-1:0] bf_im_r;
+  logic        [    USER_W-1:0] bf_user_r;
+  logic        [TW_INDEX_W-1:0] bf_tw_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bf_valid_r <= 1'b0;
+    end else if (i_run) begin
+      bf_valid_r <= i_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_run && i_valid) begin
+      if (!active) begin
+        bf_re_r   <= in_re;
+        bf_im_r   <= in_im;
+        bf_user_r <= i_user;
+      end else if (second_half) begin
+        bf_re_r   <= sum_re;
+        bf_im_r   <= sum_im;
+        bf_user_r <= held_user;
+      end else begin
+        bf_re_r   <= held_re;
+        bf_im_r   <= held_im;
+        bf_user_r <= held_user;
+      end
+      bf_tw_r <= tw_index;
+    end
+  end
+
+  // ==========================================================================
+  // Rounding register
+  // ==========================================================================
+
+  function automatic logic signed [FFT_W-1:0] saturate(input logic signed [RAW_W:0] value);
+    if (value > (RAW_W + 1)'((1 << (FFT_W - 1)) - 1)) return FFT_W'((1 << (FFT_W - 1)) - 1);
+    if (value < -(RAW_W + 1)'(1 << (FFT_W - 1))) return FFT_W'(-(1 << (FFT_W - 1)));
+    return FFT_W'(value);
+  endfunction
+
+  function automatic logic signed [FFT_W-1:0] reduce(input logic signed [RAW_W-1:0] value,
+                                                     input logic halve);
+    logic signed [RAW_W:0] rounded;
+    rounded = (RAW_W + 1)'(value) + (RAW_W + 1)'({1'b0, value[1]});
+    if (halve) return saturate(rounded >>> 1);
+    return saturate((RAW_W + 1)'(value));
+  endfunction
+
+  logic rnd_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rnd_valid_r <= 1'b0;
+    end else if (i_run) begin
+      rnd_valid_r <= bf_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_run && bf_valid_r) begin
+      o_re       <= reduce(bf_re_r, scaled);
+      o_im       <= reduce(bf_im_r, scaled);
+      o_user     <= bf_user_r;
+      o_tw_index <= bf_tw_r;
+    end
+  end
+
+  assign o_valid = rnd_valid_r;
+  assign o_busy  = bf_valid_r || rnd_valid_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_delay_two_words :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) active |-> delay_log2 >= 5'd1);
+  a_no_step_in_restart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_restart |-> !(i_run && i_valid));
+`endif
+
+endmodule

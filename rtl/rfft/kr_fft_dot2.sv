@@ -1,0 +1,131 @@
+// ============================================================================
+// kr_fft_dot2.sv : rounded two-term product sum from 18x18 multiplies
+// ============================================================================
+
+module kr_fft_dot2
+  import kr_pkg::*;
+#(
+    parameter bit SUBTRACT = 1'b0
+) (
+    input  logic                        i_clk,
+    input  logic                        i_run,
+    input  logic signed [    FFT_W-1:0] i_x1,
+    input  logic signed [TWIDDLE_W-1:0] i_y1,
+    input  logic signed [    FFT_W-1:0] i_x2,
+    input  logic signed [TWIDDLE_W-1:0] i_y2,
+    output logic signed [    FFT_W-1:0] o_result
+);
+
+  // Each data word is split into an 18-bit signed high part and a 6-bit
+  // unsigned low part, so every multiply is at most 18x18.
+  localparam int LOW_W = FFT_W - TWIDDLE_W;
+  localparam int WIDE_W = 2 * TWIDDLE_W;
+  localparam int NARROW_W = TWIDDLE_W + LOW_W + 1;
+  localparam int SPLIT = 22;
+  localparam int HIGH_W = WIDE_W - SPLIT;
+  localparam int FRAC = TWIDDLE_W - 1;
+  localparam int MID_W = 31;
+  localparam int RESULT_W = 27;
+
+  // ==========================================================================
+  // Partial products
+  // ==========================================================================
+
+  logic signed [TWIDDLE_W-1:0] x1_high;
+  logic signed [TWIDDLE_W-1:0] x2_high;
+  logic signed [      LOW_W:0] x1_low;
+  logic signed [      LOW_W:0] x2_low;
+  logic signed [   WIDE_W-1:0] product1_r;
+  logic signed [   WIDE_W-1:0] product2_r;
+  logic signed [ NARROW_W-1:0] product3_r;
+  logic signed [ NARROW_W-1:0] product4_r;
+
+  assign x1_high = TWIDDLE_W'(i_x1 >>> LOW_W);
+  assign x2_high = TWIDDLE_W'(i_x2 >>> LOW_W);
+  assign x1_low  = {1'b0, i_x1[LOW_W-1:0]};
+  assign x2_low  = {1'b0, i_x2[LOW_W-1:0]};
+
+  always_ff @(posedge i_clk) begin
+    if (i_run) begin
+      product1_r <= x1_high * i_y1;
+      product2_r <= x2_high * i_y2;
+      product3_r <= NARROW_W'(x1_low) * NARROW_W'(i_y1);
+      product4_r <= NARROW_W'(x2_low) * NARROW_W'(i_y2);
+    end
+  end
+
+  // ==========================================================================
+  // Low and split high sums
+  // ==========================================================================
+
+  logic signed [NARROW_W:0] low_sum_r;
+  logic signed [ SPLIT+1:0] split_sum_r;
+  logic signed [HIGH_W-1:0] high1_r;
+  logic signed [HIGH_W-1:0] high2_r;
+  logic signed [ SPLIT+1:0] split1;
+  logic signed [ SPLIT+1:0] split2;
+
+  assign split1 = (SPLIT + 2)'({1'b0, product1_r[SPLIT-1:0]});
+  assign split2 = (SPLIT + 2)'({1'b0, product2_r[SPLIT-1:0]});
+
+  always_ff @(posedge i_clk) begin
+    if (i_run) begin
+      if (SUBTRACT) begin
+        low_sum_r   <= (NARROW_W + 1)'(product3_r) - (NARROW_W + 1)'(product4_r);
+        split_sum_r <= split1 - split2;
+      end else begin
+        low_sum_r   <= (NARROW_W + 1)'(product3_r) + (NARROW_W + 1)'(product4_r);
+        split_sum_r <= split1 + split2;
+      end
+      high1_r <= HIGH_W'(product1_r >>> SPLIT);
+      high2_r <= HIGH_W'(product2_r >>> SPLIT);
+    end
+  end
+
+  // ==========================================================================
+  // Middle word and high difference
+  // ==========================================================================
+
+  logic signed [      MID_W-1:0] mid_r;
+  logic signed [       HIGH_W:0] high_sum_r;
+  logic signed [MID_W-LOW_W-1:0] mid_upper;
+
+  assign mid_upper = (MID_W - LOW_W)'(split_sum_r) + (MID_W - LOW_W)'(low_sum_r >>> LOW_W);
+
+  always_ff @(posedge i_clk) begin
+    if (i_run) begin
+      mid_r <= {mid_upper, low_sum_r[LOW_W-1:0]};
+      if (SUBTRACT) begin
+        high_sum_r <= (HIGH_W + 1)'(high1_r) - (HIGH_W + 1)'(high2_r);
+      end else begin
+        high_sum_r <= (HIGH_W + 1)'(high1_r) + (HIGH_W + 1)'(high2_r);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Convergent rounding and saturation
+  // ==========================================================================
+
+  // The value is high_sum x 2^28 + mid. Bits below 17 only decide the carry
+  // of the rounding, half to even.
+  logic                       round_up;
+  logic signed [RESULT_W-1:0] rounded;
+
+  assign round_up = mid_r[FRAC-1] && (mid_r[FRAC] || (mid_r[FRAC-2:0] != '0));
+  assign rounded = (RESULT_W'(high_sum_r) <<< (SPLIT + LOW_W - FRAC)) +
+                   RESULT_W'(mid_r >>> FRAC) + RESULT_W'({1'b0, round_up});
+
+  always_ff @(posedge i_clk) begin
+    if (i_run) begin
+      if (rounded > RESULT_W'((1 << (FFT_W - 1)) - 1)) begin
+        o_result <= FFT_W'((1 << (FFT_W - 1)) - 1);
+      end else if (rounded < -RESULT_W'(1 << (FFT_W - 1))) begin
+        o_result <= FFT_W'(-(1 << (FFT_W - 1)));
+      end else begin
+        o_result <= FFT_W'(rounded);
+      end
+    end
+  end
+
+endmodule
