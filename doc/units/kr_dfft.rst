@@ -1,0 +1,363 @@
+=========================
+kr_dfft Doppler Unit
+=========================
+
+1 Design
+========
+
+``kr_dfft`` runs the Doppler pass of a frame. It reads the range-transformed
+cube back from memory, aligns the range block exponents of each channel across
+slow time, applies the Doppler window, transforms every channel with a
+channel-interleaved SDF core, and writes the spectra back in place with new
+block exponents. It also accumulates the non-coherent power of every
+range-Doppler cell over the T x 16 virtual channels and streams it to
+``kr_cfar`` and, on request, to the power map.
+
+Work is split into jobs. A job is one range block of R = min(8, 2048 / Nd)
+range bins and one TX slot. Jobs run range block major and TX slot minor. One
+read stream feeds two lanes, and each lane takes half of the R range bins of
+every tile row, so a lane works on C_L = 8R channels (R/2 range bins x 16 RX)
+of Nd chirps. The unit is built from the modules listed below.
+
+===================== ==========================================================
+Module                Content
+===================== ==========================================================
+kr_dfft               Configuration latch, frame state, abort, idle, commit count
+kr_dfft_reader        Read requests, exponent column, block maximum, Doppler
+                      window RAM and the split of the read stream into lanes
+kr_dfft_lane          One lane: input side, SDF core, output side and power
+kr_dfft_lane_in       Lane FIFO, exponent alignment, window and flush
+kr_dfft_lane_out      Output buffer, Doppler block exponents, packing and the
+                      Doppler exponent store
+kr_dfft_power         Channel power, transpose and power accumulation banks
+kr_dfft_drain         Power rows, power-map beats and Doppler exponent entries
+kr_dfft_writer        Tile rows, three write sources, responses and commit
+===================== ==========================================================
+
+In steady state the pair of lanes takes 2 samples per cycle. Read requests for
+the next job are issued while the current one is transformed. The output
+buffer of a lane is read for one job while the next job is written into the
+addresses already read, so even jobs are stored in bin order and odd jobs in
+the core's output order. The on-chip RAMs are listed below. Every one of them
+is a ``kr_ram_1r1w`` instance.
+
+====================== ========= ============== ======= ==========================
+RAM                    Instances Words x bits   Kbit    Content
+====================== ========= ============== ======= ==========================
+Exponent column        1         512 x 160      80      Range exponents of a job
+Doppler window         1         1024 x 18      18      Two banks of 512 words
+Lane FIFO              2         256 x 315      161     Beats with shifts and window
+SDF core               2         see the core   \-      Delay memories
+Output buffer          2         2048 x 384     1573    One job per lane
+Block exponent table   4         256 x 32       32      Two banks per lane
+Doppler exponent store 2         6144 x 40      492     Two range blocks per lane
+Power transpose        2         128 x 32       8       Two Doppler bins per lane
+Power accumulator      4         1024 x 32      131     Two range blocks per lane
+Beat and write FIFOs   5         16 to 32 x 256 33      Lane beats, three sources
+====================== ========= ============== ======= ==========================
+
+2 Ports
+=======
+
+The ports are listed below. All handshakes are valid/ready as described in the
+microarchitecture document (section 1).
+
+================== ===== ================= ================================================
+Port               Dir   Type              Description
+================== ===== ================= ================================================
+i_clk              in    logic             Clock
+i_rst_n            in    logic             Synchronous reset, active low
+i_ctx_cfg          in    frame_cfg_t x 4   Frame contexts
+i_start            in    logic             Pulse, processing of context i_start_ctx starts
+i_start_ctx        in    CTX_W             Context of the frame
+i_abort            in    logic             Pulse, the processing frame failed
+o_idle             out   logic             No frame, or abort drained
+i_ram_wr_valid     in    logic             Configuration RAM word
+i_ram_wr           in    cfg_ram_wr_t      RAM, bank, address and data
+o_rreq_*           out   mem_req_t         Read burst requests (read client 1)
+i_rdata_*          in    mem_rdata_t       Read data in request order
+o_wreq_*           out   mem_req_t         Write burst requests (write client 1)
+o_wdata_*          out   mem_wdata_t       Write data in request order
+i_bresp_*          in    mem_bresp_t       Write responses in request order
+o_commit_rbins     out   12 bits           Range bins committed in memory
+o_pw_*             out   power_word_t      Power rows to kr_cfar
+================== ===== ================= ================================================
+
+3 Configuration
+===============
+
+On ``i_start`` the unit latches the fields of ``i_ctx_cfg[i_start_ctx]`` listed
+below and uses them until the frame ends.
+
+============ ====================================================================
+Field        Use
+============ ====================================================================
+log2_nr      Range bins Nr, so Nr / R range blocks
+log2_nd      Doppler size Nd, R = 8 for Nd up to 256 and 4 for Nd = 512
+num_tx       TX slots T
+pmap_en      Power map written
+dwin_bank    Bank of the Doppler window RAM
+cube_page    Cube base
+rexp_page    Range exponent table base
+dexp_page    Doppler exponent table base
+pmap_page    Power map base
+============ ====================================================================
+
+The Doppler window RAM (RAM_DWIN) has two banks of 512 18-bit words. A load bus
+word with ``ram`` equal to RAM_DWIN writes bits 17:0 of ``data`` at
+``addr[8:0]`` of ``bank``, and words at addresses from 512 up are ignored.
+Chirp c of a frame uses word c of its bank.
+
+4 Memory traffic
+================
+
+4.1 Reads
+---------
+
+The requests of one job are issued in the order below, each burst 16 beats and
+in ascending address order. The requests of job j + 1 follow those of job j
+without waiting for its data. Range bin r of the frame lies in range block
+r / R, and its range group is g = r / 8.
+
+===== ================================ ============================== ========
+Order Content                          First address                  Bursts
+===== ================================ ============================== ========
+1     Range exponent entries of chirps REXP + (t x Nr/8 + g) x Nd x 64 Nd / 8
+      0 to Nd-1 (interface 6.3)
+2     Cube tiles of the job            CUBE + (b x T + t) x Nd x R x  Nd R / 8
+      (interface 6.2)                  64
+===== ================================ ============================== ========
+
+For R = 4 a job uses only pairs q = 0 and 1 (even block) or 2 and 3 (odd
+block) of each entry. Read data flagged ``err`` is processed as it arrives.
+
+4.2 Writes
+----------
+
+Three sources write 16-beat bursts in ascending address order within each
+source. The order between sources is free, and each write response is counted
+against the range block that issued the burst.
+
+================ ================================ ====================== ==========
+Source           Content                          Addresses              Bursts
+================ ================================ ====================== ==========
+Tiles            Doppler spectra of a job         Same as its cube reads Nd R / 8
+Doppler exp.     Entries of a range block         DEXP + b x R x Nd x 32 R Nd / 16
+Power map        Power words of a range block     PMAP + b x R x Nd x 4  R Nd / 128
+================ ================================ ====================== ==========
+
+Tiles of a job are written once the job's output buffer is complete. The
+Doppler exponent entries and power-map words of block b are written once the
+block's last TX slot is done. The power map is written only when PMAP_EN is
+set.
+
+5 Arithmetic
+============
+
+The rounding function round(v, s) and block exponents are those of the
+interface specification (section 7). Widths below are two's complement unless
+stated.
+
+5.1 Exponent alignment
+----------------------
+
+Let m be a stored 16-bit I or Q value of range bin r, RX x and chirp c, and
+e_c the range exponent byte (bits 4:0) of the pair holding r for chirp c and
+RX x. Over the job's Nd chirps::
+
+  E = max_c e_c
+  d = E - e_c
+  a = m x 2^(6 - d)          for d <= 6
+  a = round(m, d - 6)        for d > 6
+
+The aligned value a fits 22 bits. E is kept per job, range bin and RX for the
+later steps.
+
+5.2 Window
+----------
+
+With w[c] the unsigned window word of chirp c::
+
+  v = sat24(round(a x w[c], 17))
+
+Saturation never acts for valid words but is part of the rule.
+
+5.3 Transform
+-------------
+
+Each lane runs ``kr_fft_sdf`` with UNSCALED = 1, LOG2_N_MAX = 9 and
+LOG2_CH_MAX = 6, for N = Nd and C_L channels. The input of chirp c feeds
+channel rl x 16 + x, where rl is the range bin within the lane's half. The
+arithmetic is that of the SDF core section with UNSCALED = 1. Its 24-bit output
+for Doppler bin n is written y below.
+
+5.4 Doppler exponents and write-back
+------------------------------------
+
+For every range bin, RX, TX slot and group h of eight Doppler bins (bins 8h to
+8h+7) the block exponent e_d of the 16 values Re y and Im y is found as in the
+interface specification (section 7.2). Each value is stored as
+sat16(round(y, e_d)) at the cube address of Doppler bin n. The Doppler exponent
+written to the table is::
+
+  X = min(31, E + e_d)
+
+in bits 4:0 of byte 16t + x of the entry of range bin r and group h. Bits 7:5
+and bytes 16T to 255 of every entry are zero. Note that kr_rfft never writes a
+range exponent above 8, so the limit of 31 does not act on a valid cube.
+
+5.5 Channel power
+-----------------
+
+The power of one channel (TX slot t, RX x) in cell (r, n) is the exact integer::
+
+  P = (Re y^2 + Im y^2) x 2^(2E)
+
+It is converted to a power word (interface 7.4) by truncation. For P = 0 the
+word is 0. Otherwise, with k the index of the most significant set bit of P::
+
+  exponent = max(0, k - 25)
+  mantissa = floor(P / 2^exponent)
+
+An exponent above 63 gives the word 0xFFFFFFFF.
+
+5.6 Power accumulation
+----------------------
+
+The sum A (+) B of two power words with exponents eA, eB and mantissas mA, mB
+is computed as follows. Let the larger operand L be A when eA >= eB, otherwise
+B, and S the other one::
+
+  s = mL + floor(mS / 2^(eL - eS))
+  (exponent, mantissa) = (eL, s)                 for s < 2^26
+  (exponent, mantissa) = (eL + 1, floor(s / 2))  for s >= 2^26
+
+An exponent above 63 gives 0xFFFFFFFF, and 0xFFFFFFFF (+) B is 0xFFFFFFFF.
+
+For each cell (r, n) the accumulator starts at zero at the start of range
+block r / R. The channel words are added one at a time, TX slot ascending and
+RX ascending within a TX slot::
+
+  acc = 0
+  for t in 0 .. T-1:
+    for x in 0 .. 15:
+      acc = acc (+) word(P(r, n, t, x))
+
+The result is the power word of the cell.
+
+6 Outputs
+=========
+
+6.1 Power stream
+----------------
+
+Once the last TX slot of a range block is done, its R rows are sent to
+``kr_cfar`` in range order. The fields of each ``power_word_t`` are listed
+below.
+
+======== ======================================================================
+Field    Value
+======== ======================================================================
+power    Power word of the cell (section 5.6)
+rbin     Range bin r
+dbin     Doppler bin n, natural order, 0 to Nd-1
+eor      Set on n = Nd-1
+eof      Set on the last word of the frame (r = Nr-1, n = Nd-1)
+ctx      Context latched at start
+======== ======================================================================
+
+The same words go to the power map (section 4.2) when PMAP_EN is set. A stall
+on either output stalls both.
+
+6.2 Commit count
+----------------
+
+``o_commit_rbins`` clears on ``i_start`` and grows by R when every tile,
+Doppler exponent entry and power-map burst of the next range block in order has
+its write response. Blocks commit in order, so the count is always a multiple
+of R.
+
+7 Control
+=========
+
+7.1 Frame end and flush
+-----------------------
+
+An SDF core releases the second half of a job only while later input enters.
+After the last job of the frame each lane therefore feeds Nd x C_L zero samples
+of its own, whose outputs are dropped. The frame ends when the last range block
+has committed and its last power word has been sent. ``o_idle`` is then high
+again.
+
+7.2 Abort
+---------
+
+On ``i_abort`` the unit issues no further read or write request. A write burst
+whose request was accepted still sends its data, which is always held on chip
+before the request is made. Read data and write responses that are outstanding
+are accepted and dropped. Once none is outstanding the lanes and buffers are
+cleared and ``o_idle`` rises. An abort while idle has no effect.
+
+8 Performance
+=============
+
+The read stream carries 2R tile beats and two exponent beats per chirp of a
+job, and the lanes need one tile beat every 4 cycles. The reader keeps up to 24
+bursts outstanding, so exponent entries arrive at 0.72 beats per cycle or more
+against 1 us of read latency. Each lane FIFO holds 256 beats, which keeps the
+lanes running while the exponent entries of the next job arrive (1024 beats at
+Nd = 512). The write side needs one tile beat every 4 cycles plus the exponent
+and power-map entries of each block, well below one beat per cycle.
+
+The rate measured by the unit tests is given below, taken over the middle 80
+percent of the cube reads with 533 cycles of read latency and write response
+delay and no other stalls.
+
+========================= ======================= ========================
+Frame                     Whole frame             Steady state
+========================= ======================= ========================
+Nr 128, Nd 64, T 8        1.969 samples/cycle     1.999 samples/cycle
+Nr 128, Nd 512, T 2       1.944 samples/cycle     2.000 samples/cycle
+========================= ======================= ========================
+
+The whole-frame figure includes the first job's read latency and the flush of
+Nd x C_L samples at the end.
+
+9 Verification
+==============
+
+The testbench (``dv/dfft``) connects the unit to a memory responder on its
+client ports. The responder returns read data in request order after a set
+latency with random gaps, stalls requests and write data at random, and
+returns write responses after a random delay. The power stream is taken with
+random back-pressure. Cubes come from random chirps through the range model,
+with chirp amplitudes spread over 15 octaves so that both alignment cases
+occur, and the window words are random over the full 18 bits. Tiles, range and
+Doppler exponent tables, the power map and the power stream are compared bit
+for bit with the reference model. The testbench also checks that every range
+block is committed only after all of its write responses, that the commit count
+reaches Nr, and that no transfer is offered while reset is asserted. The tests
+are listed below.
+
+================ ============================================================ ======
+Test             Content                                                      Result
+================ ============================================================ ======
+dfft_nd32        Nd 32 with T = 2, 7 and 12 at Nr 128 and T = 3 at Nr 256,    Pass
+                 stalls of 20 percent, power map on and off
+dfft_nd64        Nd 64 with T = 3 and 12                                      Pass
+dfft_nd512       Nd 512 with T = 2                                            Pass
+dfft_abort       Abort in mid-frame and right after start, drain checked,     Pass
+                 then a full frame
+dfft_reset       Reset in mid-frame and 40 cycles after start, then a frame   Pass
+                 started in the first cycle after reset
+dfft_flush       T = 1 with 50 to 70 percent stalls and write responses       Pass
+                 delayed up to 3,000 cycles, so the last job and the flush
+                 meet back-pressure
+dfft_sizes       Nr 2048 with Nd 32, Nr 128 with Nd 256, Nr 512 with Nd 128   Pass
+dfft_throughput  Rates of section 8, at least 1.95 samples/cycle steady       Pass
+================ ============================================================ ======
+
+Lint is clean with Verilator ``-Wall`` and slang, and Yosys elaborates the
+unit with no latch, undriven net or loop. A full-size frame (Nr 2048, Nd 512,
+T 12) is not simulated in the unit tests, and the unit has not been
+synthesized or timed on its own.

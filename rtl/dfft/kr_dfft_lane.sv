@@ -1,0 +1,208 @@
+// ============================================================================
+// kr_dfft_lane.sv : one Doppler lane around an SDF core
+// ============================================================================
+
+module kr_dfft_lane
+  import kr_pkg::*;
+#(
+    parameter int ND_MAX     = kr_pkg::ND_MAX,
+    parameter int LANE_DEPTH = 256,
+    parameter int BEAT_W     = AXI_DATA_W + 8 * EXP_W + WIN_W + 1,
+    parameter int ACC_ADDR_W = $clog2((ND_MAX >= 256) ? 1024 : 4 * ND_MAX)
+) (
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    // Frame
+    input  logic [                     3:0] i_log2_nd,
+    input  logic [                     1:0] i_log2_r,
+    input  logic [                     3:0] i_num_tx,
+    // Beats and job exponents from the reader
+    input  logic                            i_beat_valid,
+    input  logic [              BEAT_W-1:0] i_beat,
+    output logic [$clog2(LANE_DEPTH+1)-1:0] o_count,
+    input  logic                            i_exp_valid,
+    input  logic [                   159:0] i_exp,
+    output logic                            o_exp_space,
+    // Packed beats to the writer
+    output logic                            o_beat_valid,
+    input  logic                            i_beat_ready,
+    output logic [          AXI_DATA_W-1:0] o_beat,
+    // Drain side
+    input  logic [                    10:0] i_power_blocks_out,
+    input  logic [                    10:0] i_exp_blocks_out,
+    output logic                            o_power_block_done,
+    output logic                            o_exp_block_done,
+    input  logic                            i_acc_rd_en,
+    input  logic                            i_acc_rd_bank,
+    input  logic [          ACC_ADDR_W-1:0] i_acc_rd_addr,
+    output logic [             POWER_W-1:0] o_acc_rd_data,
+    input  logic                            i_xs_rd_en,
+    input  logic [                    12:0] i_xs_rd_addr,
+    output logic [                    39:0] o_xs_rd_data
+);
+
+  localparam int LOG2_N_MAX = 9;
+  localparam int LOG2_CH_MAX = 6;
+  localparam int LOG2_TOTAL = 14;
+
+  logic [ 2:0] log2_ch;
+  logic [14:0] flush_len;
+
+  assign log2_ch   = 3'(i_log2_r) + 3'd3;
+  assign flush_len = 15'(1) << (4'(i_log2_nd) + 4'(log2_ch));
+
+  // ==========================================================================
+  // Input side
+  // ==========================================================================
+
+  logic                    in_valid;
+  logic                    in_ready;
+  logic signed [FFT_W-1:0] in_re;
+  logic signed [FFT_W-1:0] in_im;
+  logic                    in_flush;
+
+  kr_dfft_lane_in #(
+      .LANE_DEPTH(LANE_DEPTH),
+      .BEAT_W    (BEAT_W)
+  ) u_in (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush_len (flush_len),
+      .i_beat_valid(i_beat_valid),
+      .i_beat      (i_beat),
+      .o_count     (o_count),
+      .o_valid     (in_valid),
+      .i_ready     (in_ready),
+      .o_re        (in_re),
+      .o_im        (in_im),
+      .o_flush     (in_flush)
+  );
+
+  // ==========================================================================
+  // SDF core
+  // ==========================================================================
+
+  logic                          fft_valid;
+  logic                          fft_ready;
+  logic signed [      FFT_W-1:0] fft_re;
+  logic signed [      FFT_W-1:0] fft_im;
+  logic        [ LOG2_N_MAX-1:0] fft_bin;
+  logic        [LOG2_CH_MAX-1:0] fft_ch;
+  logic                          fft_flush;
+
+  kr_fft_sdf #(
+      .LOG2_N_MAX (LOG2_N_MAX),
+      .LOG2_CH_MAX(LOG2_CH_MAX),
+      .LOG2_TOTAL (LOG2_TOTAL),
+      .UNSCALED   (1),
+      .USER_W     (1)
+  ) u_fft (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_log2_n (i_log2_nd),
+      .i_log2_ch(log2_ch),
+      .i_valid  (in_valid),
+      .o_ready  (in_ready),
+      .i_re     (in_re),
+      .i_im     (in_im),
+      .i_user   (in_flush),
+      .o_valid  (fft_valid),
+      .i_ready  (fft_ready),
+      .o_re     (fft_re),
+      .o_im     (fft_im),
+      .o_bin    (fft_bin),
+      .o_ch     (fft_ch),
+      .o_user   (fft_flush)
+  );
+
+  // ==========================================================================
+  // Output side and power
+  // ==========================================================================
+
+  logic                    pw_valid;
+  logic signed [FFT_W-1:0] pw_re;
+  logic signed [FFT_W-1:0] pw_im;
+  logic        [EXP_W-1:0] pw_exp;
+  logic        [      5:0] pw_ch;
+  logic        [      8:0] pw_bin;
+  logic                    pw_first_tx;
+  logic                    pw_last_tx;
+  logic                    pw_bank;
+  logic                    pw_job_end;
+
+  kr_dfft_lane_out #(
+      .ND_MAX(ND_MAX)
+  ) u_out (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_log2_nd         (i_log2_nd),
+      .i_log2_r          (i_log2_r),
+      .i_num_tx          (i_num_tx),
+      .i_exp_valid       (i_exp_valid),
+      .i_exp             (i_exp),
+      .o_exp_space       (o_exp_space),
+      .i_valid           (fft_valid),
+      .o_ready           (fft_ready),
+      .i_re              (fft_re),
+      .i_im              (fft_im),
+      .i_bin             (fft_bin),
+      .i_ch              (fft_ch),
+      .i_flush           (fft_flush),
+      .i_power_blocks_out(i_power_blocks_out),
+      .o_pw_valid        (pw_valid),
+      .o_pw_re           (pw_re),
+      .o_pw_im           (pw_im),
+      .o_pw_exp          (pw_exp),
+      .o_pw_ch           (pw_ch),
+      .o_pw_bin          (pw_bin),
+      .o_pw_first_tx     (pw_first_tx),
+      .o_pw_last_tx      (pw_last_tx),
+      .o_pw_bank         (pw_bank),
+      .o_pw_job_end      (pw_job_end),
+      .o_beat_valid      (o_beat_valid),
+      .i_beat_ready      (i_beat_ready),
+      .o_beat            (o_beat),
+      .i_exp_blocks_out  (i_exp_blocks_out),
+      .o_exp_block_done  (o_exp_block_done),
+      .i_xs_rd_en        (i_xs_rd_en),
+      .i_xs_rd_addr      (i_xs_rd_addr),
+      .o_xs_rd_data      (o_xs_rd_data)
+  );
+
+  kr_dfft_power #(
+      .ND_MAX    (ND_MAX),
+      .ACC_ADDR_W(ACC_ADDR_W)
+  ) u_power (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_log2_nd    (i_log2_nd),
+      .i_log2_r     (i_log2_r),
+      .i_valid      (pw_valid),
+      .i_re         (pw_re),
+      .i_im         (pw_im),
+      .i_exp        (pw_exp),
+      .i_ch         (pw_ch),
+      .i_bin        (pw_bin),
+      .i_first_tx   (pw_first_tx),
+      .i_last_tx    (pw_last_tx),
+      .i_bank       (pw_bank),
+      .i_job_end    (pw_job_end),
+      .o_block_done (o_power_block_done),
+      .i_drain_rd_en(i_acc_rd_en),
+      .i_drain_bank (i_acc_rd_bank),
+      .i_drain_addr (i_acc_rd_addr),
+      .o_drain_data (o_acc_rd_data)
+  );
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_core_in_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_valid && !in_ready |=> in_valid);
+  a_core_out_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   fft_valid && !fft_ready |=> fft_valid && $stable(
+      {fft_re, fft_im, fft_ch}
+  ));
+`endif
+
+endmodule

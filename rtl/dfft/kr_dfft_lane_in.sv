@@ -1,0 +1,324 @@
+// ============================================================================
+// kr_dfft_lane_in.sv : lane FIFO, exponent alignment and Doppler window
+// ============================================================================
+
+module kr_dfft_lane_in
+  import kr_pkg::*;
+#(
+    parameter int LANE_DEPTH = 256,
+    parameter int BEAT_W     = AXI_DATA_W + 8 * EXP_W + WIN_W + 1
+) (
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
+    // Flush length, Nd x lane channels
+    input  logic        [                    14:0] i_flush_len,
+    // Beats from the reader
+    input  logic                                   i_beat_valid,
+    input  logic        [              BEAT_W-1:0] i_beat,
+    output logic        [$clog2(LANE_DEPTH+1)-1:0] o_count,
+    // Samples to the SDF core
+    output logic                                   o_valid,
+    input  logic                                   i_ready,
+    output logic signed [               FFT_W-1:0] o_re,
+    output logic signed [               FFT_W-1:0] o_im,
+    output logic                                   o_flush
+);
+
+  localparam int ALIGN_W = 22;
+  localparam int SUM_W = 27;
+  localparam int PROD_W = ALIGN_W + 10;
+  localparam int LEFT_MAX = 6;
+
+  // ==========================================================================
+  // Lane FIFO and serializer
+  // ==========================================================================
+
+  logic              fifo_valid;
+  logic              fifo_ready;
+  logic [BEAT_W-1:0] fifo_data;
+  logic              fifo_in_ready;
+
+  kr_fifo #(
+      .DEPTH(LANE_DEPTH),
+      .WIDTH(BEAT_W)
+  ) u_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_beat_valid),
+      .o_ready(fifo_in_ready),
+      .i_data (i_beat),
+      .o_valid(fifo_valid),
+      .i_ready(fifo_ready),
+      .o_data (fifo_data),
+      .o_count(o_count)
+  );
+
+  logic                       advance;
+  logic                       out_valid_r;
+  logic                       beat_valid_r;
+  logic [AXI_DATA_W-1:0]      beat_data_r;
+  logic [           7:0][4:0] beat_shift_r;
+  logic [     WIN_W-1:0]      beat_win_r;
+  logic                       beat_last_r;
+  logic [           2:0]      sel_r;
+
+  // The whole pipeline moves when its output register can take a sample
+  assign advance    = !out_valid_r || i_ready;
+  assign fifo_ready = advance && (!beat_valid_r || (sel_r == 3'd7));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat_valid_r <= 1'b0;
+      sel_r        <= '0;
+    end else if (advance) begin
+      if (!beat_valid_r || sel_r == 3'd7) begin
+        beat_valid_r <= fifo_valid;
+        sel_r        <= '0;
+      end else begin
+        sel_r <= sel_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fifo_ready && fifo_valid) begin
+      {beat_data_r, beat_shift_r, beat_win_r, beat_last_r} <= fifo_data;
+    end
+  end
+
+  logic signed [SAMPLE_W-1:0] in_re;
+  logic signed [SAMPLE_W-1:0] in_im;
+  logic        [         4:0] in_shift;
+  logic                       in_last;
+
+  assign in_re    = beat_data_r[32*sel_r+:SAMPLE_W];
+  assign in_im    = beat_data_r[32*sel_r+SAMPLE_W+:SAMPLE_W];
+  assign in_shift = beat_shift_r[sel_r];
+  assign in_last  = beat_last_r && (sel_r == 3'd7);
+
+  // ==========================================================================
+  // Exponent alignment
+  // ==========================================================================
+
+  // Stage 1 adds the rounding bias of a right shift, stage 2 shifts
+  logic                    a1_valid_r;
+  logic                    a1_last_r;
+  logic                    a1_left_r;
+  logic        [      4:0] a1_amount_r;
+  logic signed [SUM_W-1:0] a1_re_r;
+  logic signed [SUM_W-1:0] a1_im_r;
+  logic        [WIN_W-1:0] a1_win_r;
+
+  function automatic logic signed [SUM_W-1:0] add_bias(input logic signed [SAMPLE_W-1:0] value,
+                                                       input logic [4:0] amount);
+    logic signed [SUM_W-1:0] wide;
+    logic signed [SUM_W-1:0] bias;
+    wide = SUM_W'(value);
+    bias = (SUM_W'(1) <<< (amount - 1'b1)) - 1'b1 + SUM_W'(wide[amount]);
+    return wide + bias;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      a1_valid_r <= 1'b0;
+    end else if (advance) begin
+      a1_valid_r <= beat_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      a1_last_r <= in_last;
+      a1_win_r  <= beat_win_r;
+      if (in_shift <= 5'(LEFT_MAX)) begin
+        a1_left_r   <= 1'b1;
+        a1_amount_r <= 5'(LEFT_MAX) - in_shift;
+        a1_re_r     <= SUM_W'(in_re);
+        a1_im_r     <= SUM_W'(in_im);
+      end else begin
+        a1_left_r   <= 1'b0;
+        a1_amount_r <= in_shift - 5'(LEFT_MAX);
+        a1_re_r     <= add_bias(in_re, in_shift - 5'(LEFT_MAX));
+        a1_im_r     <= add_bias(in_im, in_shift - 5'(LEFT_MAX));
+      end
+    end
+  end
+
+  logic                      a2_valid_r;
+  logic                      a2_last_r;
+  logic signed [ALIGN_W-1:0] a2_re_r;
+  logic signed [ALIGN_W-1:0] a2_im_r;
+  logic        [  WIN_W-1:0] a2_win_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      a2_valid_r <= 1'b0;
+    end else if (advance) begin
+      a2_valid_r <= a1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      a2_last_r <= a1_last_r;
+      a2_win_r  <= a1_win_r;
+      if (a1_left_r) begin
+        a2_re_r <= ALIGN_W'(a1_re_r <<< a1_amount_r);
+        a2_im_r <= ALIGN_W'(a1_im_r <<< a1_amount_r);
+      end else begin
+        a2_re_r <= ALIGN_W'(a1_re_r >>> a1_amount_r);
+        a2_im_r <= ALIGN_W'(a1_im_r >>> a1_amount_r);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Window multiply
+  // ==========================================================================
+
+  // The 22 x 18 product is split into two 22 x 9 partial products
+  logic                     w1_valid_r;
+  logic                     w1_last_r;
+  logic signed [PROD_W-1:0] w1_re_low_r;
+  logic signed [PROD_W-1:0] w1_re_high_r;
+  logic signed [PROD_W-1:0] w1_im_low_r;
+  logic signed [PROD_W-1:0] w1_im_high_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      w1_valid_r <= 1'b0;
+    end else if (advance) begin
+      w1_valid_r <= a2_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      w1_last_r    <= a2_last_r;
+      w1_re_low_r  <= PROD_W'(a2_re_r) * PROD_W'($signed({1'b0, a2_win_r[8:0]}));
+      w1_re_high_r <= PROD_W'(a2_re_r) * PROD_W'($signed({1'b0, a2_win_r[17:9]}));
+      w1_im_low_r  <= PROD_W'(a2_im_r) * PROD_W'($signed({1'b0, a2_win_r[8:0]}));
+      w1_im_high_r <= PROD_W'(a2_im_r) * PROD_W'($signed({1'b0, a2_win_r[17:9]}));
+    end
+  end
+
+  // Bits 17:0 of high x 2^9 + low
+  logic               w2_valid_r;
+  logic               w2_last_r;
+  logic        [17:0] w2_re_frac_r;
+  logic        [17:0] w2_im_frac_r;
+  logic signed [23:0] w2_re_top_r;
+  logic signed [23:0] w2_im_top_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      w2_valid_r <= 1'b0;
+    end else if (advance) begin
+      w2_valid_r <= w1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      w2_last_r    <= w1_last_r;
+      w2_re_frac_r <= 18'(w1_re_low_r[16:0]) + {1'b0, w1_re_high_r[7:0], 9'd0};
+      w2_im_frac_r <= 18'(w1_im_low_r[16:0]) + {1'b0, w1_im_high_r[7:0], 9'd0};
+      w2_re_top_r  <= 24'(w1_re_high_r >>> 8) + 24'(w1_re_low_r >>> 17);
+      w2_im_top_r  <= 24'(w1_im_high_r >>> 8) + 24'(w1_im_low_r >>> 17);
+    end
+  end
+
+  // Floor of the product over 2^17 and the rounding flags
+  logic               w3_valid_r;
+  logic               w3_last_r;
+  logic signed [23:0] w3_re_r;
+  logic signed [23:0] w3_im_r;
+  logic        [ 1:0] w3_re_flags_r;
+  logic        [ 1:0] w3_im_flags_r;
+
+  function automatic logic [1:0] half_flags(input logic [16:0] frac);
+    return {frac > 17'h10000, frac == 17'h10000};
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      w3_valid_r <= 1'b0;
+    end else if (advance) begin
+      w3_valid_r <= w2_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      w3_last_r     <= w2_last_r;
+      w3_re_r       <= w2_re_top_r + 24'(w2_re_frac_r[17]);
+      w3_im_r       <= w2_im_top_r + 24'(w2_im_frac_r[17]);
+      w3_re_flags_r <= half_flags(w2_re_frac_r[16:0]);
+      w3_im_flags_r <= half_flags(w2_im_frac_r[16:0]);
+    end
+  end
+
+  // Convergent rounding, which never leaves 24 bits
+  function automatic logic signed [FFT_W-1:0] round_up(input logic signed [23:0] value,
+                                                       input logic [1:0] flags);
+    return value + 24'(flags[1] || (flags[0] && value[0]));
+  endfunction
+
+  logic                    out_last_r;
+  logic signed [FFT_W-1:0] out_re_r;
+  logic signed [FFT_W-1:0] out_im_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+    end else if (advance) begin
+      out_valid_r <= w3_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      out_last_r <= w3_last_r;
+      out_re_r   <= round_up(w3_re_r, w3_re_flags_r);
+      out_im_r   <= round_up(w3_im_r, w3_im_flags_r);
+    end
+  end
+
+  // ==========================================================================
+  // Flush after the frame's last sample
+  // ==========================================================================
+
+  logic        flush_r;
+  logic [14:0] flush_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_r       <= 1'b0;
+      flush_count_r <= '0;
+    end else if (flush_r) begin
+      if (i_ready) begin
+        flush_count_r <= flush_count_r + 1'b1;
+        if (flush_count_r == i_flush_len - 1'b1) flush_r <= 1'b0;
+      end
+    end else if (out_valid_r && i_ready && out_last_r) begin
+      flush_r       <= 1'b1;
+      flush_count_r <= '0;
+    end
+  end
+
+  assign o_valid = out_valid_r || flush_r;
+  assign o_re    = flush_r ? '0 : out_re_r;
+  assign o_im    = flush_r ? '0 : out_im_r;
+  assign o_flush = flush_r;
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_fifo_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_beat_valid |-> fifo_in_ready);
+  a_hold_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !i_ready |=> o_valid);
+  a_flush_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_r |-> !out_valid_r);
+`endif
+
+endmodule

@@ -1,0 +1,542 @@
+// ============================================================================
+// kr_dfft_lane_out.sv : output buffer, Doppler exponents and packing
+// ============================================================================
+
+module kr_dfft_lane_out
+  import kr_pkg::*;
+#(
+    parameter int ND_MAX     = kr_pkg::ND_MAX,
+    parameter int BEAT_DEPTH = 16
+) (
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    // Frame
+    input  logic        [           3:0] i_log2_nd,
+    input  logic        [           1:0] i_log2_r,
+    input  logic        [           3:0] i_num_tx,
+    // Job exponents from the reader
+    input  logic                         i_exp_valid,
+    input  logic        [         159:0] i_exp,
+    output logic                         o_exp_space,
+    // SDF core output
+    input  logic                         i_valid,
+    output logic                         o_ready,
+    input  logic signed [     FFT_W-1:0] i_re,
+    input  logic signed [     FFT_W-1:0] i_im,
+    input  logic        [           8:0] i_bin,
+    input  logic        [           5:0] i_ch,
+    input  logic                         i_flush,
+    // Channel samples to the power path
+    input  logic        [          10:0] i_power_blocks_out,
+    output logic                         o_pw_valid,
+    output logic signed [     FFT_W-1:0] o_pw_re,
+    output logic signed [     FFT_W-1:0] o_pw_im,
+    output logic        [     EXP_W-1:0] o_pw_exp,
+    output logic        [           5:0] o_pw_ch,
+    output logic        [           8:0] o_pw_bin,
+    output logic                         o_pw_first_tx,
+    output logic                         o_pw_last_tx,
+    output logic                         o_pw_bank,
+    output logic                         o_pw_job_end,
+    // Packed beats, one half tile row each
+    output logic                         o_beat_valid,
+    input  logic                         i_beat_ready,
+    output logic        [AXI_DATA_W-1:0] o_beat,
+    // Doppler exponent store
+    input  logic        [          10:0] i_exp_blocks_out,
+    output logic                         o_exp_block_done,
+    input  logic                         i_xs_rd_en,
+    input  logic        [          12:0] i_xs_rd_addr,
+    output logic        [          39:0] o_xs_rd_data
+);
+
+  localparam int WORDS_MAX = (ND_MAX >= 256) ? 2048 : 8 * ND_MAX;
+  localparam int WORD_ADDR_W = $clog2(WORDS_MAX);
+  localparam int WORD_W = 8 * 2 * FFT_W;
+  localparam int ETAB_DEPTH = WORDS_MAX / 8;
+  localparam int ETAB_ADDR_W = $clog2(ETAB_DEPTH);
+  localparam int ETAB_W = 8 * 4;
+  localparam int XS_TX_STRIDE = 256;
+  localparam int XS_BANK = NTX_MAX * XS_TX_STRIDE;
+  localparam int XS_W = 8 * EXP_W;
+  localparam int NSLOT = 4;
+
+  logic [14:0] job_len;
+  logic [11:0] job_words;
+  logic [ 2:0] log2_ch;
+
+  assign log2_ch   = 3'(i_log2_r) + 3'd3;
+  assign job_len   = 15'(1) << (4'(i_log2_nd) + 4'(log2_ch));
+  assign job_words = 12'(1) << (4'(i_log2_nd) + 4'(i_log2_r));
+
+  function automatic logic [8:0] bit_reverse(input logic [8:0] value, input logic [3:0] width);
+    logic [8:0] mirrored;
+    for (int i = 0; i < 9; i++) mirrored[i] = value[8-i];
+    return mirrored >> (4'd9 - width);
+  endfunction
+
+  // Exponent of a 24-bit value packed to 16 bits, max(0, bits - 16)
+  function automatic logic [3:0] value_exp(input logic signed [FFT_W-1:0] value);
+    logic [FFT_W-2:0] magnitude;
+    logic [      3:0] exponent;
+    magnitude = value[FFT_W-1] ? ~value[FFT_W-2:0] : value[FFT_W-2:0];
+    exponent  = '0;
+    for (int b = 15; b < FFT_W - 1; b++) begin
+      if (magnitude[b]) exponent = 4'(b - 14);
+    end
+    return exponent;
+  endfunction
+
+  // ==========================================================================
+  // Job exponent ring
+  // ==========================================================================
+
+  logic [NSLOT-1:0][159:0] ring_r;
+  logic [      1:0]        ring_wr_r;
+  logic [      2:0]        ring_count_r;
+  logic                    read_job_done;
+
+  assign o_exp_space = ring_count_r < 3'(NSLOT);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ring_wr_r    <= '0;
+      ring_count_r <= '0;
+    end else begin
+      if (i_exp_valid) ring_wr_r <= ring_wr_r + 1'b1;
+      ring_count_r <= ring_count_r + 3'(i_exp_valid) - 3'(read_job_done);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_exp_valid) ring_r[ring_wr_r] <= i_exp;
+  end
+
+  // ==========================================================================
+  // Write side
+  // ==========================================================================
+
+  logic [13:0]              wr_count_r;
+  logic [ 3:0]              wr_tx_r;
+  logic [ 9:0]              wr_block_r;
+  logic                     wr_mode_r;
+  logic [ 1:0]              wr_slot_r;
+  logic [ 6:0][2*FFT_W-1:0] word_r;
+  logic [ 6:0][        3:0] word_exp_r;
+
+  logic                     rd_busy_r;
+  logic [11:0]              rd_seq_r;
+
+  logic [10:0]              wr_word;
+  logic [ 8:0]              wr_pos;
+  logic [ 8:0]              wr_bin;
+  logic [ 2:0]              wr_word_in_bin;
+  logic                     wr_ok;
+  logic                     power_ok;
+  logic                     take;
+  logic                     take_data;
+  logic                     word_done;
+  logic                     job_done;
+  logic [ 3:0]              sample_exp;
+
+  assign wr_word        = 11'(wr_count_r >> 3);
+  assign wr_pos         = 9'(wr_count_r >> log2_ch);
+  assign wr_bin         = bit_reverse(wr_pos, i_log2_nd);
+  assign wr_word_in_bin = 3'(i_ch >> 3);
+
+  // A word may be written once the job being read has read its address
+  assign wr_ok          = !rd_busy_r || (12'(wr_word) < rd_seq_r);
+  assign power_ok       = (wr_tx_r != '0) || (11'(wr_block_r) < i_power_blocks_out + 11'd2);
+  assign o_ready        = i_flush || (wr_ok && power_ok);
+  assign take           = i_valid && o_ready;
+  assign take_data      = take && !i_flush;
+  assign word_done      = take_data && (i_ch[2:0] == 3'd7);
+  assign job_done       = take_data && (15'(wr_count_r) == job_len - 1'b1);
+
+  assign sample_exp     = (value_exp(i_re) > value_exp(i_im)) ? value_exp(i_re) : value_exp(i_im);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_count_r <= '0;
+      wr_tx_r    <= '0;
+      wr_block_r <= '0;
+      wr_mode_r  <= 1'b0;
+      wr_slot_r  <= '0;
+    end else if (take_data) begin
+      wr_count_r <= wr_count_r + 1'b1;
+      if (job_done) begin
+        wr_count_r <= '0;
+        wr_mode_r  <= !wr_mode_r;
+        wr_slot_r  <= wr_slot_r + 1'b1;
+        if (wr_tx_r == i_num_tx - 1'b1) begin
+          wr_tx_r    <= '0;
+          wr_block_r <= wr_block_r + 1'b1;
+        end else begin
+          wr_tx_r <= wr_tx_r + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take_data && i_ch[2:0] != 3'd7) begin
+      word_r[i_ch[2:0]]     <= {i_im, i_re};
+      word_exp_r[i_ch[2:0]] <= sample_exp;
+    end
+  end
+
+  // Even jobs are stored in bin order, odd jobs in output order
+  logic                   buf_wr_en;
+  logic [WORD_ADDR_W-1:0] buf_wr_addr;
+  logic [     WORD_W-1:0] buf_wr_data;
+
+  assign buf_wr_en = word_done;
+  assign buf_wr_addr = WORD_ADDR_W'(((wr_mode_r ? 12'(wr_pos) : 12'(wr_bin)) << i_log2_r) |
+                                    12'(wr_word_in_bin));
+  assign buf_wr_data = {i_im, i_re, word_r};
+
+  // ==========================================================================
+  // Doppler block exponent, read-modify-write per group of 8 bins
+  // ==========================================================================
+
+  logic                        et_valid_r;
+  logic                        et_first_r;
+  logic                        et_bank_r;
+  logic [ETAB_ADDR_W-1:0]      et_addr_r;
+  logic [            7:0][3:0] et_new_r;
+  logic [ETAB_ADDR_W-1:0]      et_addr;
+
+  assign et_addr = ETAB_ADDR_W'((12'(wr_bin >> 3) << i_log2_r) | 12'(wr_word_in_bin));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      et_valid_r <= 1'b0;
+    end else begin
+      et_valid_r <= word_done;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (word_done) begin
+      et_first_r <= (wr_bin[2:0] == 3'd0);
+      et_bank_r  <= wr_mode_r;
+      et_addr_r  <= et_addr;
+      et_new_r   <= {sample_exp, word_exp_r};
+    end
+  end
+
+  // One table per bank, so the job being written and the job being read
+  // never share a read port
+  logic [            1:0]                  et_rd_en;
+  logic [            1:0][ETAB_ADDR_W-1:0] et_rd_addr;
+  logic [            1:0][     ETAB_W-1:0] et_rd_data;
+  logic [            1:0]                  et_wr_en;
+  logic [            7:0][            3:0] et_merged;
+  logic                                    rd_issue;
+  logic                                    rd_mode_r;
+  logic [ETAB_ADDR_W-1:0]                  rd_et_addr;
+
+  always_comb begin
+    for (int k = 0; k < 8; k++) begin
+      logic [3:0] old_exp;
+      old_exp      = et_rd_data[et_bank_r][4*k+:4];
+      et_merged[k] = (et_first_r || et_new_r[k] > old_exp) ? et_new_r[k] : old_exp;
+    end
+  end
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_etab
+    assign et_rd_en[bank]   = (word_done && wr_mode_r == 1'(bank)) ||
+                              (rd_issue && rd_mode_r == 1'(bank));
+    assign et_rd_addr[bank] = (rd_issue && rd_mode_r == 1'(bank)) ? rd_et_addr : et_addr;
+    assign et_wr_en[bank] = et_valid_r && et_bank_r == 1'(bank);
+
+    kr_ram_1r1w #(
+        .DEPTH(ETAB_DEPTH),
+        .WIDTH(ETAB_W)
+    ) u_etab (
+        .i_clk    (i_clk),
+        .i_wr_en  (et_wr_en[bank]),
+        .i_wr_addr(et_addr_r),
+        .i_wr_data(et_merged),
+        .i_rd_en  (et_rd_en[bank]),
+        .i_rd_addr(et_rd_addr[bank]),
+        .o_rd_data(et_rd_data[bank])
+    );
+  end
+
+  // ==========================================================================
+  // Output buffer
+  // ==========================================================================
+
+  logic [WORD_ADDR_W-1:0] buf_rd_addr;
+  logic [     WORD_W-1:0] buf_rd_data;
+
+  kr_ram_1r1w #(
+      .DEPTH(WORDS_MAX),
+      .WIDTH(WORD_W)
+  ) u_buffer (
+      .i_clk    (i_clk),
+      .i_wr_en  (buf_wr_en),
+      .i_wr_addr(buf_wr_addr),
+      .i_wr_data(buf_wr_data),
+      .i_rd_en  (rd_issue),
+      .i_rd_addr(buf_rd_addr),
+      .o_rd_data(buf_rd_data)
+  );
+
+  // ==========================================================================
+  // Read side
+  // ==========================================================================
+
+  logic [1:0] rd_wait_r;
+  logic [3:0] rd_tx_r;
+  logic [9:0] rd_block_r;
+  logic [1:0] rd_slot_r;
+  logic [8:0] rd_bin;
+  logic [2:0] rd_word_in_bin;
+  logic [4:0] beat_count;
+  logic       credit;
+  logic       exp_bank_free;
+
+  assign rd_bin = 9'(rd_seq_r >> i_log2_r);
+  assign rd_word_in_bin = 3'(rd_seq_r & ((12'd1 << i_log2_r) - 1'b1));
+  assign buf_rd_addr = WORD_ADDR_W'(((rd_mode_r ? 12'(bit_reverse(
+      rd_bin, i_log2_nd
+  )) : 12'(rd_bin)) << i_log2_r) | 12'(rd_word_in_bin));
+  assign rd_et_addr = ETAB_ADDR_W'((12'(rd_bin >> 3) << i_log2_r) | 12'(rd_word_in_bin));
+
+  // Three words can be in the read pipeline
+  assign credit = beat_count <= 5'(BEAT_DEPTH - 4);
+  assign exp_bank_free = 11'(rd_block_r) < i_exp_blocks_out + 11'd2;
+  assign rd_issue = rd_busy_r && (rd_wait_r == '0) && credit && exp_bank_free;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_busy_r  <= 1'b0;
+      rd_seq_r   <= '0;
+      rd_wait_r  <= '0;
+      rd_mode_r  <= 1'b0;
+      rd_tx_r    <= '0;
+      rd_block_r <= '0;
+      rd_slot_r  <= '0;
+    end else begin
+      if (rd_wait_r != '0) rd_wait_r <= rd_wait_r - 1'b1;
+      if (rd_issue) begin
+        rd_seq_r <= rd_seq_r + 1'b1;
+        if (rd_seq_r == job_words - 1'b1) rd_busy_r <= 1'b0;
+      end
+
+      // The block exponent table settles two cycles after the last sample
+      if (job_done) begin
+        rd_busy_r  <= 1'b1;
+        rd_seq_r   <= '0;
+        rd_wait_r  <= 2'd2;
+        rd_mode_r  <= wr_mode_r;
+        rd_tx_r    <= wr_tx_r;
+        rd_block_r <= wr_block_r;
+        rd_slot_r  <= wr_slot_r;
+      end
+    end
+  end
+
+  // RAM data stage
+  logic       r1_valid_r;
+  logic [8:0] r1_bin_r;
+  logic [2:0] r1_word_r;
+  logic       r1_mode_r;
+  logic       r1_bank_r;
+  logic       r1_last_r;
+  logic       r1_last_tx_r;
+  logic [3:0] r1_tx_r;
+  logic [1:0] r1_slot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r1_valid_r <= 1'b0;
+    end else begin
+      r1_valid_r <= rd_issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rd_issue) begin
+      r1_bin_r     <= rd_bin;
+      r1_word_r    <= rd_word_in_bin;
+      r1_mode_r    <= rd_mode_r;
+      r1_bank_r    <= rd_block_r[0];
+      r1_last_r    <= (rd_seq_r == job_words - 1'b1);
+      r1_last_tx_r <= (rd_tx_r == i_num_tx - 1'b1);
+      r1_tx_r      <= rd_tx_r;
+      r1_slot_r    <= rd_slot_r;
+    end
+  end
+
+  // Rounding bias and Doppler exponent X = min(31, E + e_d)
+  localparam int PACK_SUM_W = FFT_W + 1;
+
+  logic                                   p1_valid_r;
+  logic [ 7:0][      1:0][PACK_SUM_W-1:0] p1_sum_r;
+  logic [ 7:0][      3:0]                 p1_exp_r;
+  logic [ 7:0][EXP_W-1:0]                 p1_x_r;
+  logic                                   p1_first_r;
+  logic [12:0]                            p1_xs_addr_r;
+  logic                                   p1_last_r;
+  logic                                   p1_last_tx_r;
+
+  function automatic logic signed [PACK_SUM_W-1:0] pack_bias(input logic signed [FFT_W-1:0] value,
+                                                             input logic [3:0] amount);
+    logic signed [PACK_SUM_W-1:0] wide;
+    logic signed [PACK_SUM_W-1:0] bias;
+    wide = PACK_SUM_W'(value);
+    if (amount == '0) return wide;
+    bias = (PACK_SUM_W'(1) <<< (amount - 1'b1)) - 1'b1 + PACK_SUM_W'(wide[5'(amount)]);
+    return wide + bias;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p1_valid_r <= 1'b0;
+    end else begin
+      p1_valid_r <= r1_valid_r;
+    end
+  end
+
+  // E of RX x in local pair lp sits at entry lp x 16 + x of the ring slot
+  always_ff @(posedge i_clk) begin
+    if (r1_valid_r) begin
+      for (int k = 0; k < 8; k++) begin
+        logic [      3:0] doppler_exp;
+        logic [EXP_W-1:0] range_exp;
+        logic [      5:0] total;
+        doppler_exp = et_rd_data[r1_mode_r][4*k+:4];
+        range_exp   = ring_r[r1_slot_r][EXP_W*{r1_word_r[2], r1_word_r[0], 3'(k)}+:EXP_W];
+        total       = 6'(range_exp) + 6'(doppler_exp);
+        p1_exp_r[k]    <= doppler_exp;
+        p1_x_r[k]      <= (total > 6'd31) ? 5'd31 : 5'(total);
+        p1_sum_r[k][0] <= pack_bias(buf_rd_data[2*FFT_W*k+:FFT_W], doppler_exp);
+        p1_sum_r[k][1] <= pack_bias(buf_rd_data[2*FFT_W*k+FFT_W+:FFT_W], doppler_exp);
+      end
+      p1_first_r <= (r1_bin_r[2:0] == 3'd0);
+      p1_xs_addr_r <= 13'(r1_bank_r ? XS_BANK : 0) + ((13'(r1_tx_r) << 8) |
+                      (13'(r1_word_r >> 1) << (i_log2_nd - 4'd2)) | (13'(r1_bin_r >> 3) << 1) |
+                      13'(r1_word_r[0]));
+      p1_last_r <= r1_last_r;
+      p1_last_tx_r <= r1_last_tx_r;
+    end
+  end
+
+  // Shift and saturate to 16 bits
+  function automatic logic [PACK_W-1:0] pack_value(input logic signed [PACK_SUM_W-1:0] sum,
+                                                   input logic [3:0] amount);
+    logic signed [PACK_SUM_W-1:0] shifted;
+    shifted = sum >>> amount;
+    if (shifted > PACK_SUM_W'(32767)) return 16'h7fff;
+    if (shifted < -PACK_SUM_W'(32768)) return 16'h8000;
+    return shifted[PACK_W-1:0];
+  endfunction
+
+  logic                  p2_valid_r;
+  logic [AXI_DATA_W-1:0] p2_beat_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p2_valid_r <= 1'b0;
+    end else begin
+      p2_valid_r <= p1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (p1_valid_r) begin
+      for (int k = 0; k < 8; k++) begin
+        p2_beat_r[32*k+:PACK_W]        <= pack_value(p1_sum_r[k][0], p1_exp_r[k]);
+        p2_beat_r[32*k+PACK_W+:PACK_W] <= pack_value(p1_sum_r[k][1], p1_exp_r[k]);
+      end
+    end
+  end
+
+  // Job and block completion
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_job_done    <= 1'b0;
+      o_exp_block_done <= 1'b0;
+    end else begin
+      read_job_done    <= p1_valid_r && p1_last_r;
+      o_exp_block_done <= p1_valid_r && p1_last_r && p1_last_tx_r;
+    end
+  end
+
+  // ==========================================================================
+  // Doppler exponent store, two blocks
+  // ==========================================================================
+
+  kr_ram_1r1w #(
+      .DEPTH(2 * XS_BANK),
+      .WIDTH(XS_W)
+  ) u_exp_store (
+      .i_clk    (i_clk),
+      .i_wr_en  (p1_valid_r && p1_first_r),
+      .i_wr_addr(p1_xs_addr_r),
+      .i_wr_data(p1_x_r),
+      .i_rd_en  (i_xs_rd_en),
+      .i_rd_addr(i_xs_rd_addr),
+      .o_rd_data(o_xs_rd_data)
+  );
+
+  // ==========================================================================
+  // Beat FIFO
+  // ==========================================================================
+
+  logic fifo_in_ready;
+
+  kr_fifo #(
+      .DEPTH(BEAT_DEPTH),
+      .WIDTH(AXI_DATA_W)
+  ) u_beats (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(p2_valid_r),
+      .o_ready(fifo_in_ready),
+      .i_data (p2_beat_r),
+      .o_valid(o_beat_valid),
+      .i_ready(i_beat_ready),
+      .o_data (o_beat),
+      .o_count(beat_count)
+  );
+
+  // ==========================================================================
+  // Channel samples to the power path
+  // ==========================================================================
+
+  assign o_pw_valid    = take_data;
+  assign o_pw_re       = i_re;
+  assign o_pw_im       = i_im;
+  assign o_pw_exp      = ring_r[wr_slot_r][EXP_W*{i_ch[5], i_ch[3:0]}+:EXP_W];
+  assign o_pw_ch       = i_ch;
+  assign o_pw_bin      = wr_bin;
+  assign o_pw_first_tx = (wr_tx_r == '0);
+  assign o_pw_last_tx  = (wr_tx_r == i_num_tx - 1'b1);
+  assign o_pw_bank     = wr_block_r[0];
+  assign o_pw_job_end  = job_done;
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_bin_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_data |-> i_bin == wr_bin);
+  a_channel_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   take_data |-> i_ch == 6'(wr_count_r & ((14'd1 << log2_ch) - 1'b1)));
+  a_read_done_before_handoff :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_done |-> !rd_busy_r);
+  a_exp_present :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_data |-> ring_count_r != '0);
+  a_exp_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_exp_valid |-> o_exp_space);
+  a_beat_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p2_valid_r |-> fifo_in_ready);
+  a_banks_differ :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   word_done && rd_issue |-> wr_mode_r != rd_mode_r);
+`endif
+
+endmodule

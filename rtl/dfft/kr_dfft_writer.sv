@@ -1,0 +1,343 @@
+// ============================================================================
+// kr_dfft_writer.sv : write bursts, responses and range block commit
+// ============================================================================
+
+module kr_dfft_writer
+  import kr_pkg::*;
+#(
+    parameter int OUT_DEPTH = 32,
+    parameter int TAG_DEPTH = 32
+) (
+    input  logic                                        i_clk,
+    input  logic                                        i_rst_n,
+    // Frame
+    input  logic                                        i_run,
+    input  logic       [           3:0]                 i_log2_nd,
+    input  logic       [           1:0]                 i_log2_r,
+    input  logic       [           3:0]                 i_num_tx,
+    input  logic       [          10:0]                 i_num_blocks,
+    input  logic                                        i_pmap_en,
+    input  logic       [    PAGE_W-1:0]                 i_cube_page,
+    input  logic       [    PAGE_W-1:0]                 i_dexp_page,
+    input  logic       [    PAGE_W-1:0]                 i_pmap_page,
+    input  logic       [     CTX_W-1:0]                 i_ctx,
+    // Lane beats, merged into tile rows
+    input  logic       [           1:0]                 i_lane_valid,
+    output logic       [           1:0]                 o_lane_ready,
+    input  logic       [           1:0][AXI_DATA_W-1:0] i_lane_beat,
+    // Drain beats
+    output logic       [           5:0]                 o_pmap_count,
+    input  logic                                        i_pmap_valid,
+    input  logic       [AXI_DATA_W-1:0]                 i_pmap_beat,
+    output logic       [           5:0]                 o_dexp_count,
+    input  logic                                        i_dexp_valid,
+    input  logic       [AXI_DATA_W-1:0]                 i_dexp_beat,
+    // Write client
+    output logic                                        o_wreq_valid,
+    input  logic                                        i_wreq_ready,
+    output mem_req_t                                    o_wreq,
+    output logic                                        o_wdata_valid,
+    input  logic                                        i_wdata_ready,
+    output mem_wdata_t                                  o_wdata,
+    input  logic                                        i_bresp_valid,
+    // Progress
+    output logic       [          10:0]                 o_commit_blocks,
+    output logic                                        o_quiet
+);
+
+  localparam int NSRC = 3;
+  localparam int SRC_TILE = 0;
+  localparam int SRC_DEXP = 1;
+  localparam int SRC_PMAP = 2;
+  localparam int TAG_W = 2;
+  localparam int TAG_COUNT_W = $clog2(TAG_DEPTH + 1);
+
+  // ==========================================================================
+  // Tile rows from the two lanes
+  // ==========================================================================
+
+  // A row of one Doppler bin is R beats of lane 0, then R beats of lane 1
+  logic [3:0] merge_r;
+  logic       merge_lane;
+  logic       tile_in_valid;
+  logic       tile_in_ready;
+
+  assign merge_lane    = (merge_r >> i_log2_r) != '0;
+  assign tile_in_valid = i_lane_valid[merge_lane];
+  assign o_lane_ready  = {tile_in_ready && merge_lane, tile_in_ready && !merge_lane};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      merge_r <= '0;
+    end else if (tile_in_valid && tile_in_ready) begin
+      merge_r <= (merge_r == 4'((5'd2 << i_log2_r) - 1'b1)) ? '0 : merge_r + 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Source FIFOs
+  // ==========================================================================
+
+  logic [NSRC-1:0]                 src_in_valid;
+  logic [NSRC-1:0][AXI_DATA_W-1:0] src_in_data;
+  logic [NSRC-1:0]                 src_in_ready;
+  logic [NSRC-1:0]                 src_valid;
+  logic [NSRC-1:0]                 src_pop;
+  logic [NSRC-1:0][AXI_DATA_W-1:0] src_data;
+  logic [NSRC-1:0][           5:0] src_count;
+
+  assign src_in_valid  = {i_pmap_valid, i_dexp_valid, tile_in_valid};
+  assign src_in_data   = {i_pmap_beat, i_dexp_beat, i_lane_beat[merge_lane]};
+  assign tile_in_ready = src_in_ready[SRC_TILE];
+  assign o_pmap_count  = src_count[SRC_PMAP];
+  assign o_dexp_count  = src_count[SRC_DEXP];
+
+  for (genvar src = 0; src < NSRC; src++) begin : g_src
+    kr_fifo #(
+        .DEPTH(OUT_DEPTH),
+        .WIDTH(AXI_DATA_W)
+    ) u_fifo (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(src_in_valid[src]),
+        .o_ready(src_in_ready[src]),
+        .i_data (src_in_data[src]),
+        .o_valid(src_valid[src]),
+        .i_ready(src_pop[src]),
+        .o_data (src_data[src]),
+        .o_count(src_count[src])
+    );
+  end
+
+  // ==========================================================================
+  // Burst addresses per source
+  // ==========================================================================
+
+  logic [12:0] tile_job_r;
+  logic [ 7:0] tile_burst_r;
+  logic [ 3:0] tile_tx_r;
+  logic [10:0] tile_blocks_r;
+  logic [ 6:0] dexp_burst_r;
+  logic [10:0] dexp_blocks_r;
+  logic [ 3:0] pmap_burst_r;
+  logic [10:0] pmap_blocks_r;
+
+  logic [ 7:0] tile_last;
+  logic [ 6:0] dexp_last;
+  logic [ 3:0] pmap_last;
+
+  assign tile_last = 8'((9'd1 << (4'(i_log2_nd) + 4'(i_log2_r) - 4'd3)) - 1'b1);
+  assign dexp_last = 7'((8'd1 << (4'(i_log2_nd) + 4'(i_log2_r) - 4'd4)) - 1'b1);
+  assign pmap_last = 4'((5'd1 << (4'(i_log2_nd) + 4'(i_log2_r) - 4'd7)) - 1'b1);
+
+  logic [NSRC-1:0][      29:0] src_offset;
+  logic [NSRC-1:0][PAGE_W-1:0] src_page;
+  logic [NSRC-1:0][      10:0] src_block;
+
+  // The burst index stays below the block stride, so no adder is needed
+  assign src_offset[SRC_TILE] = (30'(tile_job_r) << (5'(i_log2_nd) + 5'(i_log2_r) + 5'd6)) |
+                                (30'(tile_burst_r) << 9);
+  assign src_offset[SRC_DEXP] = (30'(dexp_blocks_r) << (5'(i_log2_nd) + 5'(i_log2_r) + 5'd5)) |
+                                (30'(dexp_burst_r) << 9);
+  assign src_offset[SRC_PMAP] = (30'(pmap_blocks_r) << (5'(i_log2_nd) + 5'(i_log2_r) + 5'd2)) |
+                                (30'(pmap_burst_r) << 9);
+  assign src_page = {i_pmap_page, i_dexp_page, i_cube_page};
+  assign src_block = {pmap_blocks_r, dexp_blocks_r, tile_blocks_r};
+
+  // ==========================================================================
+  // Burst issue
+  // ==========================================================================
+
+  // A burst is requested only when all 16 beats are held, so its data never
+  // waits on the data path and an abort can always finish it
+  logic     [ NSRC-1:0] src_full;
+  logic     [ NSRC-1:0] pick;
+  logic                 sending_r;
+  logic     [      1:0] send_src_r;
+  logic     [      3:0] send_beat_r;
+  logic                 wreq_valid_r;
+  mem_req_t             wreq_r;
+  logic     [TAG_W-1:0] wreq_tag_r;
+  logic                 tag_ready;
+  logic                 issue;
+  logic                 wreq_take;
+
+  assign src_full = {
+    src_count[SRC_PMAP] >= 6'(BURST_MAX),
+    src_count[SRC_DEXP] >= 6'(BURST_MAX),
+    src_count[SRC_TILE] >= 6'(BURST_MAX)
+  };
+
+  always_comb begin
+    pick = '0;
+    if (src_full[SRC_PMAP]) pick[SRC_PMAP] = 1'b1;
+    else if (src_full[SRC_DEXP]) pick[SRC_DEXP] = 1'b1;
+    else if (src_full[SRC_TILE]) pick[SRC_TILE] = 1'b1;
+  end
+
+  assign issue     = i_run && !sending_r && !wreq_valid_r && tag_ready && (|pick);
+  assign wreq_take = wreq_valid_r && i_wreq_ready;
+
+  logic [1:0] pick_index;
+
+  assign pick_index = pick[SRC_PMAP] ? 2'(SRC_PMAP) : (pick[SRC_DEXP] ? 2'(SRC_DEXP) : 2'(SRC_TILE));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wreq_valid_r  <= 1'b0;
+      sending_r     <= 1'b0;
+      send_src_r    <= '0;
+      send_beat_r   <= '0;
+      tile_job_r    <= '0;
+      tile_burst_r  <= '0;
+      tile_tx_r     <= '0;
+      tile_blocks_r <= '0;
+      dexp_burst_r  <= '0;
+      dexp_blocks_r <= '0;
+      pmap_burst_r  <= '0;
+      pmap_blocks_r <= '0;
+    end else begin
+      if (issue) begin
+        wreq_valid_r <= 1'b1;
+        send_src_r   <= pick_index;
+        case (pick_index)
+          2'(SRC_PMAP): begin
+            pmap_burst_r <= pmap_burst_r + 1'b1;
+            if (pmap_burst_r == pmap_last) begin
+              pmap_burst_r  <= '0;
+              pmap_blocks_r <= pmap_blocks_r + 1'b1;
+            end
+          end
+          2'(SRC_DEXP): begin
+            dexp_burst_r <= dexp_burst_r + 1'b1;
+            if (dexp_burst_r == dexp_last) begin
+              dexp_burst_r  <= '0;
+              dexp_blocks_r <= dexp_blocks_r + 1'b1;
+            end
+          end
+          default: begin
+            tile_burst_r <= tile_burst_r + 1'b1;
+            if (tile_burst_r == tile_last) begin
+              tile_burst_r <= '0;
+              tile_job_r   <= tile_job_r + 1'b1;
+              if (tile_tx_r == i_num_tx - 1'b1) begin
+                tile_tx_r     <= '0;
+                tile_blocks_r <= tile_blocks_r + 1'b1;
+              end else begin
+                tile_tx_r <= tile_tx_r + 1'b1;
+              end
+            end
+          end
+        endcase
+      end
+      if (wreq_take) begin
+        wreq_valid_r <= 1'b0;
+        sending_r    <= 1'b1;
+        send_beat_r  <= '0;
+      end
+      if (sending_r && i_wdata_ready) begin
+        send_beat_r <= send_beat_r + 1'b1;
+        if (send_beat_r == 4'(BURST_MAX - 1)) sending_r <= 1'b0;
+      end
+    end
+  end
+
+  // The page base is 4 KB aligned, so only page bits take a carry
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      wreq_r.addr <= {
+        src_page[pick_index] + PAGE_W'(src_offset[pick_index][29:12]), src_offset[pick_index][11:0]
+      };
+      wreq_r.len <= BURST_LEN_W'(BURST_MAX - 1);
+      wreq_r.ctx <= i_ctx;
+      wreq_tag_r <= TAG_W'(src_block[pick_index]);
+    end
+  end
+
+  assign o_wreq_valid = wreq_valid_r;
+  assign o_wreq       = wreq_r;
+
+  always_comb begin
+    src_pop = '0;
+    src_pop[send_src_r] = sending_r && i_wdata_ready;
+  end
+
+  assign o_wdata_valid = sending_r;
+  assign o_wdata.data  = src_data[send_src_r];
+  assign o_wdata.strb  = '1;
+  assign o_wdata.last  = (send_beat_r == 4'(BURST_MAX - 1));
+
+  // ==========================================================================
+  // Responses and commit
+  // ==========================================================================
+
+  // Responses return in request order, so a FIFO of block tags names the
+  // block of each response. With 32 tags in flight and at least 48 bursts per
+  // range block, no two blocks four apart can be outstanding together.
+  logic                        tag_valid;
+  logic [      TAG_W-1:0]      tag_head;
+  logic [TAG_COUNT_W-1:0]      tag_count;
+  logic                        tag_in_ready;
+  logic [            3:0][5:0] pending_r;
+  logic [           10:0]      commit_r;
+  logic [      TAG_W-1:0]      commit_tag;
+  logic                        commit_step;
+
+  assign tag_ready = tag_count < TAG_COUNT_W'(TAG_DEPTH - 1);
+
+  kr_fifo #(
+      .DEPTH(TAG_DEPTH),
+      .WIDTH(TAG_W)
+  ) u_tags (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(wreq_take),
+      .o_ready(tag_in_ready),
+      .i_data (wreq_tag_r),
+      .o_valid(tag_valid),
+      .i_ready(i_bresp_valid),
+      .o_data (tag_head),
+      .o_count(tag_count)
+  );
+
+  assign commit_tag = TAG_W'(commit_r);
+  assign commit_step = (commit_r < i_num_blocks) && (commit_r < tile_blocks_r) &&
+                       (commit_r < dexp_blocks_r) && (!i_pmap_en || commit_r < pmap_blocks_r) &&
+                       (pending_r[commit_tag] == '0) && !wreq_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r <= '0;
+      commit_r  <= '0;
+    end else begin
+      for (int t = 0; t < 4; t++) begin
+        pending_r[t] <= pending_r[t] + 6'(wreq_take && wreq_tag_r == TAG_W'(t)) -
+                        6'(i_bresp_valid && tag_head == TAG_W'(t));
+      end
+      if (commit_step) commit_r <= commit_r + 1'b1;
+    end
+  end
+
+  assign o_commit_blocks = commit_r;
+  assign o_quiet         = !sending_r && !wreq_valid_r && (tag_count == '0);
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_wreq_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_wreq_valid && !i_wreq_ready |=> o_wreq_valid && $stable(
+      o_wreq
+  ));
+  a_wdata_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wdata_valid |-> src_valid[send_src_r]);
+  a_bresp_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bresp_valid |-> tag_valid);
+  a_tag_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wreq_take |-> tag_in_ready);
+  a_pmap_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pmap_valid |-> src_in_ready[SRC_PMAP]);
+  a_dexp_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dexp_valid |-> src_in_ready[SRC_DEXP]);
+`endif
+
+endmodule
