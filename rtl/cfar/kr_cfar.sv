@@ -7,24 +7,705 @@ module kr_cfar
 #(
     parameter int ND_MAX = kr_pkg::ND_MAX
 ) (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  frame_cfg_t [NCTX-1:0] i_ctx_cfg,
-    input  logic                  i_start,
-    input  logic [CTX_W-1:0]      i_start_ctx,
-    input  logic                  i_abort,
-    output logic                  o_idle,
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  frame_cfg_t  [ NCTX-1:0] i_ctx_cfg,
+    input  logic                    i_start,
+    input  logic        [CTX_W-1:0] i_start_ctx,
+    input  logic                    i_abort,
+    output logic                    o_idle,
     // Power rows from kr_dfft
-    input  logic                  i_pw_valid,
-    output logic                  o_pw_ready,
-    input  power_word_t           i_pw,
+    input  logic                    i_pw_valid,
+    output logic                    o_pw_ready,
+    input  power_word_t             i_pw,
     // Detections in range order, closed by an eof entry
-    output logic                  o_det_valid,
-    input  logic                  i_det_ready,
-    output det_t                  o_det,
+    output logic                    o_det_valid,
+    input  logic                    i_det_ready,
+    output det_t                    o_det,
     // Per-frame counts, valid with the eof entry
-    output logic [31:0]           o_det_total,
-    output logic                  o_det_overflow
+    output logic        [     31:0] o_det_total,
+    output logic                    o_det_overflow
 );
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+
+  localparam int TRAIN_D_MAX = 16;
+  localparam int GUARD_D_MAX = 8;
+  localparam int TRAIN_R_MAX = 8;
+  localparam int GUARD_R_MAX = 4;
+  localparam int EXTENT_MAX = TRAIN_R_MAX + GUARD_R_MAX;
+  // Two slots beyond the deepest range window keep the writer a row ahead
+  // while two sweeps overlap
+  localparam int SLOTS = 2 * EXTENT_MAX + 3;
+  localparam int SLOT_W = $clog2(SLOTS);
+  localparam int COL_W = $clog2(ND_MAX);
+  localparam int ROW_W = $clog2(NR_MAX);
+  localparam int STEP_W = COL_W + 2;
+  localparam int ALIGN_W = 23;
+  localparam int SUM_W = 27;
+  localparam int COUNT_W = 6;
+  localparam int RANGE_CELLS = 2 * TRAIN_R_MAX;
+  localparam int SPAN_MAX = TRAIN_D_MAX + GUARD_D_MAX;
+  localparam int ENGINES = 2;
+  // Stages from the read of a cell's window step to the join of both tests
+  localparam int JOIN_STAGE = 14;
+  // Stages from range stage 3 to the range threshold result
+  localparam int RANGE_TAIL = 12;
+
+  typedef enum logic [1:0] {
+    ST_IDLE,
+    ST_SWEEP,
+    ST_LIST
+  } state_e;
+
+  typedef struct packed {
+    logic             valid;
+    logic             last;
+    logic [ROW_W-1:0] row;
+    logic [COL_W-1:0] col;
+  } step_t;
+
+  // ==========================================================================
+  // Frame configuration
+  // ==========================================================================
+
+  frame_cfg_t             cfg;
+  state_e                 state_r;
+  logic       [  ROW_W:0] nr_r;
+  logic       [  COL_W:0] nd_r;
+  logic       [COL_W-1:0] col_mask_r;
+  cfar_type_e             type_d_r;
+  cfar_type_e             type_r_r;
+  logic       [      4:0] train_d_r;
+  logic       [      3:0] guard_d_r;
+  logic       [      3:0] train_r_r;
+  logic       [      2:0] guard_r_r;
+  logic       [      5:0] rank_d_r;
+  logic       [      4:0] rank_r_r;
+  logic       [     15:0] scale_d_r;
+  logic       [     15:0] scale_r_r;
+  logic       [DET_W-1:0] limit_r;
+  logic       [CTX_W-1:0] ctx_r;
+  logic       [      5:0] span_r;
+  logic       [      4:0] extent_r;
+  logic                   list_finished;
+  logic                   done_r;
+
+  assign cfg = i_ctx_cfg[i_start_ctx];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= ST_IDLE;
+    end else if (i_abort) begin
+      state_r <= ST_IDLE;
+    end else begin
+      unique case (state_r)
+        ST_IDLE:  if (i_start) state_r <= ST_SWEEP;
+        ST_SWEEP: if (done_r) state_r <= ST_LIST;
+        ST_LIST:  if (list_finished) state_r <= ST_IDLE;
+        default:  state_r <= ST_IDLE;
+      endcase
+    end
+  end
+
+  // The Doppler rank is held below the window size, as the descriptor checks
+  // already require
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      nr_r       <= '0;
+      nd_r       <= '0;
+      col_mask_r <= '0;
+      type_d_r   <= CFAR_CA;
+      type_r_r   <= CFAR_CA;
+      train_d_r  <= 5'd1;
+      guard_d_r  <= '0;
+      train_r_r  <= 4'd1;
+      guard_r_r  <= '0;
+      rank_d_r   <= '0;
+      rank_r_r   <= '0;
+      scale_d_r  <= '0;
+      scale_r_r  <= '0;
+      limit_r    <= '0;
+      ctx_r      <= '0;
+      span_r     <= 6'd1;
+      extent_r   <= 5'd1;
+    end else if (i_start && state_r == ST_IDLE) begin
+      nr_r       <= (ROW_W + 1)'(1) << cfg.log2_nr;
+      nd_r       <= (COL_W + 1)'(1) << cfg.log2_nd;
+      col_mask_r <= COL_W'(((COL_W + 1)'(1) << cfg.log2_nd) - (COL_W + 1)'(1));
+      type_d_r   <= cfg.cfar_type_d;
+      type_r_r   <= cfg.cfar_type_r;
+      train_d_r  <= cfg.train_d;
+      guard_d_r  <= cfg.guard_d;
+      train_r_r  <= cfg.train_r;
+      guard_r_r  <= cfg.guard_r;
+      if (cfg.rank_d < {cfg.train_d, 1'b0}) rank_d_r <= cfg.rank_d;
+      else rank_d_r <= {cfg.train_d, 1'b0} - 6'd1;
+      rank_r_r  <= cfg.rank_r;
+      scale_d_r <= cfg.cfar_scale_d;
+      scale_r_r <= cfg.cfar_scale_r;
+      limit_r   <= cfg.det_limit;
+      ctx_r     <= i_start_ctx;
+      span_r    <= 6'(cfg.train_d) + 6'(cfg.guard_d);
+      extent_r  <= 5'(cfg.train_r) + 5'(cfg.guard_r);
+    end
+  end
+
+  assign o_idle = state_r == ST_IDLE;
+
+  // ==========================================================================
+  // Line buffer write
+  // ==========================================================================
+
+  logic [   ROW_W:0]                  rows_in_r;
+  logic [ COL_W-1:0]                  col_in_r;
+  logic [SLOT_W-1:0]                  slot_in_r;
+  logic [ SLOTS-1:0][POWER_EXP_W-1:0] row_exp_r;
+  logic [   ROW_W:0]                  guard_row;
+  logic                               accept;
+  logic                               slot_free;
+
+  // A slot is free once no sweep in progress or to come needs its old row
+  assign slot_free = (rows_in_r + (ROW_W + 1)'(extent_r)) <= (guard_row + (ROW_W + 1)'(SLOTS - 1));
+  assign o_pw_ready = i_rst_n && (state_r == ST_SWEEP) && (rows_in_r < nr_r) && slot_free;
+  assign accept = i_pw_valid && o_pw_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start || i_abort) begin
+      rows_in_r <= '0;
+      col_in_r  <= '0;
+      slot_in_r <= '0;
+    end else if (accept) begin
+      if (col_in_r == col_mask_r) begin
+        col_in_r  <= '0;
+        rows_in_r <= rows_in_r + (ROW_W + 1)'(1);
+        slot_in_r <= (slot_in_r == SLOT_W'(SLOTS - 1)) ? '0 : slot_in_r + SLOT_W'(1);
+      end else begin
+        col_in_r <= col_in_r + COL_W'(1);
+      end
+    end
+  end
+
+  logic [POWER_EXP_W-1:0] input_exp;
+
+  assign input_exp = i_pw.power[POWER_W-1-:POWER_EXP_W];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      row_exp_r <= '0;
+    end else if (accept) begin
+      if (col_in_r == '0 || input_exp > row_exp_r[slot_in_r]) row_exp_r[slot_in_r] <= input_exp;
+    end
+  end
+
+  // ==========================================================================
+  // Sweep sequencer
+  // ==========================================================================
+
+  // A sweep of row r runs Nd + 2 span steps. Step s reads column s - span of
+  // every slot. Its Doppler window completes cell s - 2 span, and the range
+  // path works on column s - span. The next row starts at step Nd of the
+  // current one in the other window, so the read column runs on unbroken.
+  logic [ENGINES-1:0]             sweep_active_r;
+  logic [ENGINES-1:0][   ROW_W:0] sweep_row_r;
+  logic [ENGINES-1:0][SLOT_W-1:0] sweep_slot_r;
+  logic [ENGINES-1:0][STEP_W-1:0] step_r;
+  logic [ENGINES-1:0]             sweep_end;
+  logic [ENGINES-1:0]             handover;
+  logic [    ROW_W:0]             next_row_r;
+  logic [ SLOT_W-1:0]             next_slot_r;
+  logic                           next_engine_r;
+  logic [  COL_W-1:0]             read_col_r;
+  logic [ STEP_W-1:0]             sweep_len;
+  logic [ STEP_W-1:0]             lead_in;
+  logic [    ROW_W:0]             rows_needed;
+  logic                           rows_ready;
+  logic                           start_fresh;
+  logic                           start_overlap;
+  logic                           sweep_start;
+
+  assign sweep_len = STEP_W'(nd_r) + STEP_W'({span_r, 1'b0});
+  assign lead_in   = STEP_W'({span_r, 1'b0});
+
+  always_comb begin
+    for (int e = 0; e < ENGINES; e++) begin
+      sweep_end[e] = sweep_active_r[e] && (step_r[e] == sweep_len - STEP_W'(1));
+      handover[e]  = sweep_active_r[e] && (step_r[e] == STEP_W'(nd_r) - STEP_W'(1));
+    end
+  end
+
+  assign rows_needed = (next_row_r + (ROW_W + 1)'(extent_r) + (ROW_W + 1)'(1) < nr_r) ?
+      next_row_r + (ROW_W + 1)'(extent_r) + (ROW_W + 1)'(1) : nr_r;
+  assign rows_ready = (state_r == ST_SWEEP) && (next_row_r < nr_r) && (rows_in_r >= rows_needed);
+
+  // A row that misses the handover waits for the current sweep to end,
+  // because a late start would need a second read column
+  assign start_fresh = rows_ready && (sweep_active_r == '0 || sweep_active_r == sweep_end);
+  assign start_overlap = rows_ready && (|handover) && !sweep_active_r[next_engine_r];
+  assign sweep_start = start_fresh || start_overlap;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start || i_abort) begin
+      sweep_active_r <= '0;
+      sweep_row_r    <= '0;
+      sweep_slot_r   <= '0;
+      step_r         <= '0;
+      next_row_r     <= '0;
+      next_slot_r    <= '0;
+      next_engine_r  <= 1'b0;
+      read_col_r     <= '0;
+    end else begin
+      for (int e = 0; e < ENGINES; e++) begin
+        if (sweep_active_r[e]) begin
+          step_r[e] <= step_r[e] + STEP_W'(1);
+          if (sweep_end[e]) sweep_active_r[e] <= 1'b0;
+        end
+      end
+      if (sweep_start) begin
+        sweep_active_r[next_engine_r] <= 1'b1;
+        sweep_row_r[next_engine_r] <= next_row_r;
+        sweep_slot_r[next_engine_r] <= next_slot_r;
+        step_r[next_engine_r] <= '0;
+        next_row_r <= next_row_r + (ROW_W + 1)'(1);
+        next_slot_r <= (next_slot_r == SLOT_W'(SLOTS - 1)) ? '0 : next_slot_r + SLOT_W'(1);
+        next_engine_r <= !next_engine_r;
+      end
+      if (start_fresh) read_col_r <= COL_W'(nd_r - (COL_W + 1)'(span_r));
+      else if (|sweep_active_r) read_col_r <= (read_col_r + COL_W'(1)) & col_mask_r;
+    end
+  end
+
+  // Oldest row still read, or the next row when no sweep runs
+  always_comb begin
+    guard_row = next_row_r;
+    for (int e = ENGINES - 1; e >= 0; e--) begin
+      if (sweep_active_r[e] && (sweep_row_r[e] < guard_row)) guard_row = sweep_row_r[e];
+    end
+  end
+
+  // ==========================================================================
+  // Line buffer
+  // ==========================================================================
+
+  logic [SLOTS-1:0][POWER_W-1:0] slot_data;
+
+  for (genvar i = 0; i < SLOTS; i++) begin : g_slot
+    kr_ram_1r1w #(
+        .DEPTH(ND_MAX),
+        .WIDTH(POWER_W)
+    ) u_ram (
+        .i_clk    (i_clk),
+        .i_wr_en  (accept && slot_in_r == SLOT_W'(i)),
+        .i_wr_addr(col_in_r),
+        .i_wr_data(i_pw.power),
+        .i_rd_en  (|sweep_active_r),
+        .i_rd_addr(read_col_r),
+        .o_rd_data(slot_data[i])
+    );
+  end
+
+  // ==========================================================================
+  // Step tags
+  // ==========================================================================
+
+  step_t                                cell_0;
+  logic                                 range_valid_0;
+  logic  [  ROW_W-1:0]                  range_row_0;
+  logic  [  COL_W-1:0]                  range_col_0;
+  logic  [ SLOT_W-1:0]                  range_slot_0;
+  logic  [ENGINES-1:0]                  window_valid_1_r;
+  logic  [ENGINES-1:0]                  window_first_1_r;
+  logic  [ENGINES-1:0]                  window_cut_1_r;
+  logic  [ENGINES-1:0][     SLOT_W-1:0] window_slot_1_r;
+  logic  [ENGINES-1:0][POWER_EXP_W-1:0] window_exp_1_r;
+  logic  [ENGINES-1:0][    POWER_W-1:0] window_word;
+
+  // Only one window completes cells at a time, and only one sweep is in its
+  // range phase at a time
+  always_comb begin
+    cell_0 = '0;
+    range_valid_0 = 1'b0;
+    range_row_0 = '0;
+    range_col_0 = '0;
+    range_slot_0 = '0;
+    for (int e = 0; e < ENGINES; e++) begin
+      if (sweep_active_r[e] && step_r[e] >= lead_in) begin
+        cell_0.valid = 1'b1;
+        cell_0.last  = sweep_end[e] && (sweep_row_r[e] == nr_r - (ROW_W + 1)'(1));
+        cell_0.row   = sweep_row_r[e][ROW_W-1:0];
+        cell_0.col   = COL_W'(step_r[e] - lead_in);
+      end
+      if (sweep_active_r[e] && step_r[e] >= STEP_W'(span_r) &&
+          step_r[e] < STEP_W'(nd_r) + STEP_W'(span_r)) begin
+        range_valid_0 = 1'b1;
+        range_row_0   = sweep_row_r[e][ROW_W-1:0];
+        range_col_0   = COL_W'(step_r[e] - STEP_W'(span_r));
+        range_slot_0  = sweep_slot_r[e];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      window_valid_1_r <= '0;
+    end else begin
+      window_valid_1_r <= sweep_active_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < ENGINES; e++) begin
+      window_first_1_r[e] <= step_r[e] == '0;
+      window_cut_1_r[e]   <= step_r[e] >= lead_in;
+      window_slot_1_r[e]  <= sweep_slot_r[e];
+      window_exp_1_r[e]   <= row_exp_r[sweep_slot_r[e]];
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < ENGINES; e++) window_word[e] = slot_data[window_slot_1_r[e]];
+  end
+
+  // ==========================================================================
+  // Doppler test inputs
+  // ==========================================================================
+
+  logic [      SUM_W-1:0] dop_sum_lag;
+  logic [      SUM_W-1:0] dop_sum_lead;
+  logic [    ALIGN_W-1:0] dop_ordered;
+  logic [    ALIGN_W-1:0] dop_cut;
+  logic [POWER_EXP_W-1:0] dop_exp;
+
+  kr_cfar_doppler #(
+      .TRAIN_MAX(TRAIN_D_MAX),
+      .GUARD_MAX(GUARD_D_MAX),
+      .ALIGN_W  (ALIGN_W),
+      .SUM_W    (SUM_W)
+  ) u_doppler (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_train   (train_d_r),
+      .i_guard   (guard_d_r),
+      .i_rank    (rank_d_r),
+      .i_valid   (window_valid_1_r),
+      .i_first   (window_first_1_r),
+      .i_cut_step(window_cut_1_r),
+      .i_word    (window_word),
+      .i_exp     (window_exp_1_r),
+      .o_sum_lag (dop_sum_lag),
+      .o_sum_lead(dop_sum_lead),
+      .o_ordered (dop_ordered),
+      .o_cut     (dop_cut),
+      .o_exp     (dop_exp)
+  );
+
+  // ==========================================================================
+  // Range column
+  // ==========================================================================
+
+  // Power words compare as unsigned integers. Exponent and mantissa are
+  // compared apart to keep each comparator within one add width.
+  function automatic logic word_above(input logic [POWER_W-1:0] word,
+                                      input logic [POWER_W-1:0] other, input logic or_equal);
+    logic [ POWER_EXP_W-1:0] word_exp;
+    logic [ POWER_EXP_W-1:0] other_exp;
+    logic [POWER_MANT_W-1:0] word_mant;
+    logic [POWER_MANT_W-1:0] other_mant;
+    {word_exp, word_mant}   = word;
+    {other_exp, other_mant} = other;
+    if (word_exp != other_exp) return word_exp > other_exp;
+    return (word_mant > other_mant) || (or_equal && word_mant == other_mant);
+  endfunction
+
+  step_t                                range_3;
+  logic  [RANGE_CELLS-1:0][POWER_W-1:0] train_3;
+  logic  [RANGE_CELLS-1:0]              train_present_3;
+  logic  [    POWER_W-1:0]              cut_3;
+  logic                                 local_max_4;
+
+  kr_cfar_column #(
+      .SLOTS    (SLOTS),
+      .TRAIN_MAX(TRAIN_R_MAX),
+      .ROW_W    (ROW_W),
+      .COL_W    (COL_W)
+  ) u_column (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (i_abort),
+      .i_guard    (guard_r_r),
+      .i_train    (train_r_r),
+      .i_nr       (nr_r),
+      .i_valid    (range_valid_0),
+      .i_row      (range_row_0),
+      .i_col      (range_col_0),
+      .i_slot     (range_slot_0),
+      .i_slot_data(slot_data),
+      .o_valid    (range_3.valid),
+      .o_row      (range_3.row),
+      .o_col      (range_3.col),
+      .o_train    (train_3),
+      .o_present  (train_present_3),
+      .o_cut      (cut_3),
+      .o_local_max(local_max_4)
+  );
+
+  assign range_3.last = 1'b0;
+
+  // ==========================================================================
+  // Range test inputs
+  // ==========================================================================
+
+  logic [      SUM_W-1:0] range_sum_lag;
+  logic [      SUM_W-1:0] range_sum_lead;
+  logic [    COUNT_W-1:0] range_count_lag;
+  logic [    COUNT_W-1:0] range_count_lead;
+  logic [    ALIGN_W-1:0] range_ordered;
+  logic [    ALIGN_W-1:0] range_cut;
+  logic [POWER_EXP_W-1:0] range_exp;
+
+  kr_cfar_range #(
+      .TRAIN_MAX(TRAIN_R_MAX),
+      .ALIGN_W  (ALIGN_W),
+      .SUM_W    (SUM_W),
+      .COUNT_W  (COUNT_W)
+  ) u_range (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_rank      (rank_r_r),
+      .i_valid     (range_3.valid),
+      .i_words     (train_3),
+      .i_present   (train_present_3),
+      .i_cut_word  (cut_3),
+      .o_sum_lag   (range_sum_lag),
+      .o_count_lag (range_count_lag),
+      .o_sum_lead  (range_sum_lead),
+      .o_count_lead(range_count_lead),
+      .o_ordered   (range_ordered),
+      .o_cut       (range_cut),
+      .o_exp       (range_exp)
+  );
+
+  // ==========================================================================
+  // Thresholds
+  // ==========================================================================
+
+  logic               dop_pass;
+  logic [POWER_W-1:0] dop_noise;
+  logic               range_pass;
+  logic [POWER_W-1:0] range_noise;
+
+  kr_cfar_thresh #(
+      .ALIGN_W(ALIGN_W),
+      .SUM_W  (SUM_W),
+      .COUNT_W(COUNT_W)
+  ) u_thresh_doppler (
+      .i_clk       (i_clk),
+      .i_type      (type_d_r),
+      .i_scale     (scale_d_r),
+      .i_sum_lag   (dop_sum_lag),
+      .i_count_lag (COUNT_W'(train_d_r)),
+      .i_sum_lead  (dop_sum_lead),
+      .i_count_lead(COUNT_W'(train_d_r)),
+      .i_ordered   (dop_ordered),
+      .i_cut       (dop_cut),
+      .i_exp       (dop_exp),
+      .o_pass      (dop_pass),
+      .o_noise     (dop_noise)
+  );
+
+  kr_cfar_thresh #(
+      .ALIGN_W(ALIGN_W),
+      .SUM_W  (SUM_W),
+      .COUNT_W(COUNT_W)
+  ) u_thresh_range (
+      .i_clk       (i_clk),
+      .i_type      (type_r_r),
+      .i_scale     (scale_r_r),
+      .i_sum_lag   (range_sum_lag),
+      .i_count_lag (range_count_lag),
+      .i_sum_lead  (range_sum_lead),
+      .i_count_lead(range_count_lead),
+      .i_ordered   (range_ordered),
+      .i_cut       (range_cut),
+      .i_exp       (range_exp),
+      .o_pass      (range_pass),
+      .o_noise     (range_noise)
+  );
+
+  // ==========================================================================
+  // Range results
+  // ==========================================================================
+
+  typedef struct packed {
+    step_t              step;
+    logic               pass;
+    logic               local_max;
+    logic [POWER_W-1:0] power;
+    logic [POWER_W-1:0] noise;
+  } range_result_t;
+
+  step_t                                       range_line_r     [RANGE_TAIL];
+  logic          [RANGE_TAIL-1:0][POWER_W-1:0] power_line_r;
+  logic          [RANGE_TAIL-2:0]              local_max_line_r;
+  range_result_t                               range_result;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      for (int i = 0; i < RANGE_TAIL; i++) range_line_r[i] <= '0;
+    end else begin
+      range_line_r[0] <= range_3;
+      for (int i = 1; i < RANGE_TAIL; i++) range_line_r[i] <= range_line_r[i-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    power_line_r     <= {power_line_r[RANGE_TAIL-2:0], cut_3};
+    local_max_line_r <= {local_max_line_r[RANGE_TAIL-3:0], local_max_4};
+  end
+
+  assign range_result = '{
+          step: range_line_r[RANGE_TAIL-1],
+          pass: range_pass,
+          local_max: local_max_line_r[RANGE_TAIL-2],
+          power: power_line_r[RANGE_TAIL-1],
+          noise: range_noise
+      };
+
+  // The range result of a column is ready span - 1 cycles before the Doppler
+  // result of the same cell
+  localparam int DELAY_W = $clog2(SPAN_MAX - 1);
+
+  range_result_t result_delay_r[SPAN_MAX-1];
+  range_result_t range_joined;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      for (int i = 0; i < SPAN_MAX - 1; i++) result_delay_r[i] <= '0;
+    end else begin
+      result_delay_r[0] <= range_result;
+      for (int i = 1; i < SPAN_MAX - 1; i++) result_delay_r[i] <= result_delay_r[i-1];
+    end
+  end
+
+  assign range_joined = (span_r == 6'd1) ? range_result : result_delay_r[DELAY_W'(span_r-6'd2)];
+
+  // ==========================================================================
+  // Join
+  // ==========================================================================
+
+  step_t cell_line_r[JOIN_STAGE];
+  step_t cell_join;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      for (int i = 0; i < JOIN_STAGE; i++) cell_line_r[i] <= '0;
+    end else begin
+      cell_line_r[0] <= cell_0;
+      for (int i = 1; i < JOIN_STAGE; i++) cell_line_r[i] <= cell_line_r[i-1];
+    end
+  end
+
+  assign cell_join = cell_line_r[JOIN_STAGE-1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start || i_abort) done_r <= 1'b0;
+    else if (cell_join.valid && cell_join.last) done_r <= 1'b1;
+  end
+
+  logic               push_r;
+  logic [POWER_W-1:0] push_power_r;
+  logic [POWER_W-1:0] push_noise_r;
+  logic [  ROW_W-1:0] push_row_r;
+  logic [  COL_W-1:0] push_col_r;
+  logic               detected;
+
+  assign detected = cell_join.valid && dop_pass && range_joined.pass && range_joined.local_max;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) push_r <= 1'b0;
+    else push_r <= detected;
+  end
+
+  always_ff @(posedge i_clk) begin
+    push_power_r <= range_joined.power;
+    push_noise_r <= word_above(
+        dop_noise, range_joined.noise, 1'b0
+    ) ? dop_noise : range_joined.noise;
+    push_row_r <= cell_join.row;
+    push_col_r <= cell_join.col;
+  end
+
+  // ==========================================================================
+  // Detection list
+  // ==========================================================================
+
+  // Both handshakes are closed while reset is asserted, including its first cycle
+  logic list_valid;
+
+  assign o_det_valid = i_rst_n && list_valid;
+
+  kr_cfar_list u_list (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_clear    (i_start || i_abort),
+      .i_ctx      (ctx_r),
+      .i_limit    (limit_r),
+      .i_push     (push_r),
+      .i_power    (push_power_r),
+      .i_noise    (push_noise_r),
+      .i_rbin     (11'(push_row_r)),
+      .i_dbin     (9'(push_col_r)),
+      .i_done     (done_r && state_r == ST_SWEEP),
+      .o_det_valid(list_valid),
+      .i_det_ready(i_det_ready),
+      .o_det      (o_det),
+      .o_total    (o_det_total),
+      .o_overflow (o_det_overflow),
+      .o_finished (list_finished)
+  );
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_start_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == ST_IDLE);
+  logic pw_stall;
+
+  assign pw_stall = i_pw_valid && !o_pw_ready && state_r == ST_SWEEP;
+
+  a_pw_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort) pw_stall |=> i_pw_valid);
+  a_pw_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort) pw_stall |=> $stable(i_pw));
+  a_pw_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   accept |-> 12'(i_pw.rbin) == 12'(rows_in_r) && 9'(i_pw.dbin) == 9'(col_in_r)
+                              && i_pw.eor == (col_in_r == col_mask_r)
+                              && i_pw.eof == (col_in_r == col_mask_r
+                                              && rows_in_r == nr_r - (ROW_W + 1)'(1)));
+  for (genvar e = 0; e < ENGINES; e++) begin : g_sweep_checks
+    a_sweep_rows_written :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     sweep_active_r[e] |-> rows_in_r == nr_r
+                                           || rows_in_r > sweep_row_r[e] + (ROW_W + 1)'(extent_r));
+    a_sweep_slot_unwritten :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     sweep_active_r[e] && accept
+                     |-> rows_in_r > sweep_row_r[e] + (ROW_W + 1)'(extent_r)
+                         && rows_in_r + (ROW_W + 1)'(extent_r)
+                            < sweep_row_r[e] + (ROW_W + 1)'(SLOTS));
+  end
+  a_config_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   state_r != ST_IDLE |-> (COL_W + 1)'({span_r, 1'b0}) < nd_r);
+  a_join_same_cell :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   cell_join.valid |-> range_joined.step.valid
+                                       && range_joined.step.row == cell_join.row
+                                       && range_joined.step.col == cell_join.col);
+  a_no_det_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_idle |-> !o_det_valid);
+`endif
 
 endmodule

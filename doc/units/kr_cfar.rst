@@ -1,0 +1,318 @@
+=========================
+kr_cfar Detection Unit
+=========================
+
+1 Design
+========
+
+``kr_cfar`` runs two-dimensional CFAR on the power rows of a frame and keeps
+the detection list. Each power row (one range bin, Nd words in natural Doppler
+order) is written into a line buffer of 27 row slots. Once every row that a
+range window needs has arrived, the row is swept once. A sweep reads one
+Doppler column of every slot per cycle. The centre row's words enter a sliding
+Doppler window, which wraps at the ends of the row, and the whole column feeds
+the range test, which clips at the range edges. Two Doppler windows take
+alternate rows, so the next row fills its window while the current one still
+completes cells and the unit completes one cell per cycle. A cell is detected
+when it passes both tests and is a local maximum of its 3x3 neighbourhood.
+Detections go into the list, which streams to ``kr_snap`` as they are found.
+
+The unit is built from the modules listed below.
+
+==================== ==========================================================
+Module               Content
+==================== ==========================================================
+kr_cfar              Configuration, frame state, line buffer, sweep sequencer
+                     and the join of both tests
+kr_cfar_column       Range cells of a column and the local maximum
+kr_cfar_doppler      Two Doppler windows and the ordered statistic
+kr_cfar_window       Doppler window register, sliding sums, sorted windows
+kr_cfar_sorted       Sorted array of registers, one insert and delete per cycle
+kr_cfar_os_merge     Ordered statistic of two sorted arrays
+kr_cfar_range        Range training cells, alignment, sums, ordered statistic
+kr_cfar_os_rank      Ordered statistic of up to 16 unsorted values
+kr_cfar_thresh       Noise estimate, threshold and noise power word
+kr_cfar_align        Mantissa alignment to a common exponent
+kr_cfar_list         Detection list RAM, counts and output stream
+==================== ==========================================================
+
+The sweep pipeline never stalls. Input is throttled by ``o_pw_ready`` when
+the line buffer is full, and the list RAM holds every entry that a frame can
+list, so ``i_det_ready`` only holds the output stream.
+
+2 Ports
+=======
+
+The ports are listed below. Handshakes are valid/ready as described in the
+microarchitecture document (section 1).
+
+================== ===== ================= ================================================
+Port               Dir   Type              Description
+================== ===== ================= ================================================
+i_clk              in    logic             Clock
+i_rst_n            in    logic             Synchronous reset, active low
+i_ctx_cfg          in    frame_cfg_t x 4   Frame contexts
+i_start            in    logic             Pulse, processing of context i_start_ctx starts
+i_start_ctx        in    CTX_W             Context of the frame
+i_abort            in    logic             Pulse, the processing frame failed
+o_idle             out   logic             No frame in the unit
+i_pw_valid         in    logic             Power word valid
+o_pw_ready         out   logic             Power word accepted
+i_pw               in    power_word_t      Power word, range major, Doppler minor
+o_det_valid        out   logic             Detection list entry valid
+i_det_ready        in    logic             Entry accepted
+o_det              out   det_t             List entry, or the closing eof entry
+o_det_total        out   32 bits           Detections of the frame, listed or not
+o_det_overflow     out   logic             More detections than DET_LIMIT
+================== ===== ================= ================================================
+
+3 Configuration
+===============
+
+On ``i_start`` the unit latches the fields of ``i_ctx_cfg[i_start_ctx]`` listed
+below and keeps them until the frame ends. The names used in the rest of this
+document are given with each field.
+
+============== ======== ==========================================================
+Field          Name     Use
+============== ======== ==========================================================
+log2_nr        Nr       Range bins, rows of the frame
+log2_nd        Nd       Doppler bins, words per row
+cfar_type_d    \-       Doppler test: CA, GO, SO or OS
+cfar_type_r    \-       Range test, coded as cfar_type_d
+train_d        TD       Doppler training cells per side, 1 to 16
+guard_d        GD       Doppler guard cells per side, 0 to 8
+train_r        TR       Range training cells per side, 1 to 8
+guard_r        GR       Range guard cells per side, 0 to 4
+rank_d         KD       Doppler rank, 0 for the smallest training cell
+rank_r         KR       Range rank
+cfar_scale_d   SD       Doppler threshold factor, unsigned Q4.12
+cfar_scale_r   SR       Range threshold factor, unsigned Q4.12
+det_limit      DL       List length, 1 to 1024
+============== ======== ==========================================================
+
+The descriptor checks guarantee 2 (TD + GD) + 1 <= Nd. Nr is at least 128, so
+a range window never reaches both edges.
+
+4 Test arithmetic
+=================
+
+All arithmetic is on non-negative integers and every result below is exact.
+A power word w has exponent e(w) (bits 31:26) and mantissa m(w) (bits 25:0)
+and stands for m(w) x 2^e(w).
+
+4.1 Training cells
+------------------
+
+For the cell under test (CUT) in range bin r and Doppler bin d, the training
+cells of each test are split into a lag side and a lead side as listed below,
+for k = 1 to the training size.
+
+======= ========================================= =========================================
+Test    Lag side                                  Lead side
+======= ========================================= =========================================
+Doppler (r, (d - GD - k) mod Nd)                  (r, (d + GD + k) mod Nd)
+Range   (r - GR - k, d), only if r - GR - k >= 0  (r + GR + k, d), only if r + GR + k < Nr
+======= ========================================= =========================================
+
+The Doppler test always has nlag = nlead = TD cells on each side. In the
+range test cells past an edge are left out, so nlag and nlead (the cell counts
+of the lag and lead sides) are between 0 and TR, and at most one of them is
+below TR.
+
+4.2 Alignment
+-------------
+
+Each test works on mantissas aligned to a common exponent E. The aligned value
+of a word w is the 23-bit integer::
+
+  a(w) = floor(m(w) / 2^(E - e(w) + 3))
+
+which is zero when E - e(w) + 3 is 26 or more. The aligned value stands for
+a(w) x 2^(E + 3). The common exponent of the Doppler test is the largest
+exponent of the Nd words of row r. The common exponent of the range test is
+the largest exponent among the CUT and the range training cells present.
+Every value aligned in a test is therefore below 2^23.
+
+4.3 Noise estimate
+------------------
+
+The lag and lead sums Ulag and Ulead are the sums of the aligned training
+values of each side. Averages use the reciprocal table::
+
+  Q(n)      = ceil(2^17 / n)            for n = 1 to 32
+  avg(S, n) = floor(S x Q(n) / 2^17)
+
+The noise estimate N of a test, an integer in aligned units, is given below.
+
+====== ======================================================================
+Type   Noise estimate N
+====== ======================================================================
+CA     avg(Ulag + Ulead, nlag + nlead)
+GO     max(avg(Ulag, nlag), avg(Ulead, nlead)), or the other side's average
+       when one side has no cells
+SO     min(avg(Ulag, nlag), avg(Ulead, nlead)), or the other side's average
+       when one side has no cells
+OS     The aligned value of rank min(K, nlag + nlead - 1) among the training
+       cells of both sides, sorted in ascending order with rank 0 the
+       smallest. K is KD or KR.
+====== ======================================================================
+
+N is below 2^24 for every type.
+
+4.4 Threshold and decision
+--------------------------
+
+With S the scale factor of the test (SD or SR), the test passes when::
+
+  a(CUT) > floor(S x N / 2^12)
+
+A cell is detected when it passes the Doppler test and the range test and is
+a local maximum (section 5).
+
+4.5 Reported noise
+------------------
+
+The noise estimate of each test is converted to a power word that stands for
+N x 2^(E + 3). For N = 0 the word is zero. Otherwise, with b the bit length of
+N (2^(b-1) <= N < 2^b), the word is listed below.
+
+===================== ============================ ==========================
+Condition             Mantissa                     Exponent
+===================== ============================ ==========================
+E + b < 23            N x 2^(E + 3)                0
+23 <= E + b <= 86     N x 2^(26 - b)               E + b - 23
+E + b - 23 > 63       all ones                     63 (saturated)
+===================== ============================ ==========================
+
+The noise field of a list entry is the larger of the two words, compared as
+unsigned integers.
+
+5 Local maximum
+===============
+
+A detected cell is kept only if its power word is a local maximum of its 3x3
+neighbourhood. The neighbours are the cells (r + i, (d + j) mod Nd) for i and j
+in {-1, 0, 1}, not both zero, and rows outside 0 to Nr - 1 are left out. Words
+are compared as unsigned integers. Ties are broken by position so that one cell
+of a plateau survives: the CUT must be strictly greater than the neighbours
+with i = -1 and the neighbour with i = 0, j = -1, and greater than or equal to
+the other neighbours.
+
+6 Detection list
+================
+
+6.1 Entries
+-----------
+
+Detections are listed in range order and, within a row, in Doppler order. The
+first DL detections of the frame are listed with index 0 to DL - 1. Later
+detections are counted but not listed, and they set the overflow flag. The
+fields of an entry are given below.
+
+========= =================================================================
+Field     Content
+========= =================================================================
+power     Power word of the cell
+noise     Reported noise (section 4.5)
+rbin      Range bin r
+dbin      Doppler bin d, natural order
+index     Position in the list
+eof       0
+ctx       Context of the frame
+========= =================================================================
+
+6.2 Streaming and the end of the list
+--------------------------------------
+
+Entries stream out as soon as they are found, because ``kr_snap`` waits for the
+range block of each entry to be committed anyway. The list RAM holds 1,024
+entries, so it absorbs a stalled ``i_det_ready`` for a whole frame. After the
+last row has been swept and every listed entry has been sent, the unit sends
+one entry with eof set, index equal to the number of listed entries and power,
+noise, rbin and dbin zero. ``o_det_total`` and ``o_det_overflow`` are valid while
+that entry is presented and hold until the next ``i_start``.
+
+7 Timing
+========
+
+7.1 Line buffer and sweeps
+--------------------------
+
+Row r is written into slot r mod 27. With E = GR + TR and L = GD + TD, the
+sweep of row r runs Nd + 2L steps. Step s reads column (s - L) mod Nd of every
+slot. That word of row r enters the Doppler window, which completes cell
+s - 2L from step 2L on, and the range test and the local maximum are worked
+out for column s - L from step L on. Range results wait L - 1 cycles for the
+Doppler result of the same cell.
+
+The sweep of row r starts once rows 0 to min(r + E, Nr - 1) have arrived, in
+one of two ways. If the rows are in when the sweep of row r - 1 reaches step
+Nd - 1, row r starts in the other window with the next step, so the two sweeps
+overlap by 2L steps, read the same column and complete cells without a gap.
+Otherwise row r starts in the cycle after the sweep of row r - 1 ends, because
+a start in between would need a second read column. A word of row w is
+accepted only when w + E <= g + 26, where g is the oldest row being swept or,
+when no sweep runs, the next row to sweep.
+
+With input at one word per cycle every sweep after the first overlaps the one
+before, so a frame takes Nr x Nd cycles plus the first E + 1 rows and the
+pipeline. The input from ``kr_dfft`` is far slower, and then each sweep starts
+as soon as its last row is in.
+
+7.2 Abort and idle
+------------------
+
+On ``i_abort`` the unit drops its frame in the next cycle, with its line buffer
+contents, pipeline and list, and ``o_idle`` goes high. ``o_idle`` is low from
+``i_start`` until the eof entry is accepted or the frame is aborted.
+``o_pw_ready`` is low while the unit has no frame.
+
+8 Verification
+==============
+
+The unit has its own testbench in ``dv/cfar``. Each test builds a power map,
+computes the expected list with the CFAR function of the reference model, runs
+the RTL from a random initial state with random input gaps and output stalls,
+and compares every entry, the eof entry and both counts. The scenes contain
+exponential noise, a clutter ridge at Doppler bin 0, point targets, targets in
+the first two and last two rows and at Doppler bins 0 and Nd - 1, and equal
+neighbours inside a row, across the Doppler wrap and across rows. The
+exponent scenes build words field by field so that noise words with exponent
+0, saturated noise words and cells dropped by alignment occur. The tests are
+listed below.
+
+========================= ==============================================================
+Test                      Content
+========================= ==============================================================
+cfar_ca                   CA in both dimensions
+cfar_go_so                GO in Doppler and SO in range, edge targets and plateaus
+cfar_so_go                SO in Doppler and GO in range, edge targets and plateaus
+cfar_os_edges             OS in both dimensions at the range edges and the Doppler wrap
+cfar_os_rank_min          OS rank 0 with guard 0 in both dimensions
+cfar_os_rank_max          OS ranks 31 and 15 with maximum training and guard
+cfar_ca_window_max        CA and GO with maximum training and guard
+cfar_nd32_window_max      Nd = 32 with the widest Doppler window that fits
+cfar_nd512                Nd = 512 with OS over the maximum Doppler window
+cfar_exponents_ca         Exponent scene with CA
+cfar_exponents_mixed      Exponent scene with GO in Doppler and OS in range
+cfar_overflow             Dense scene with DET_LIMIT 5
+cfar_overflow_limit1      Dense scene with DET_LIMIT 1
+cfar_backpressure         80 % input gaps and 90 % output stalls
+cfar_reset                Reset in mid-frame, then a frame started in the first cycle
+                          after reset
+cfar_reset_list           Reset while the list drains under 95 % output stalls
+cfar_abort                Abort in mid-frame, then a full frame
+cfar_random_1 to 6        Random configurations, limits and scenes on fixed seeds
+cfar_full_rate            No input gaps or output stalls with E = 1. At least 120 sweeps
+                          must overlap and the frame must end within Nr x Nd + (E + 2) x
+                          Nd + 100 cycles
+cfar_full_rate_window_max As cfar_full_rate with the widest windows (E = 12, L = 24)
+cfar_full_rate_nd32       As cfar_full_rate with Nd = 32 and L = 15
+cfar_full_rate_exponents  As cfar_full_rate on the exponent scene with OS in Doppler
+========================= ==============================================================
+
+Every test passes. ``verilator -Wall`` and ``slang`` accept the unit with the
+waivers in the shared waiver file, and Yosys elaborates it with no latch,
+loop, undriven or multiply driven net. Synthesis and timing of the unit have
+not been run.

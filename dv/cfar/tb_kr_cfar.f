@@ -1,0 +1,3 @@
+-f rtl/common/common.f
+-f rtl/cfar/kr_cfar.f
+dv/cfar/tb_kr_cfar.sv
