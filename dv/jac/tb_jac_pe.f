@@ -1,0 +1,2 @@
+-f rtl/jac/kr_jac_unit.f
+dv/jac/tb_jac_pe.sv

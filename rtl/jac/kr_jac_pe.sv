@@ -1,0 +1,419 @@
+// ============================================================================
+// kr_jac_pe.sv : solver processing element with two register banks
+// ============================================================================
+
+module kr_jac_pe
+  import kr_jac_pkg::*;
+#(
+    parameter int ROW = 0,
+    parameter int COL = 0
+) (
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    // Sequencer broadcast
+    input  jbus_t                    i_bus,
+    input  logic    [     DEC_W-1:0] i_dec_a,
+    input  logic    [     DEC_W-1:0] i_dec_v,
+    input  logic    [   ANGLE_W-1:0] i_scale_a,
+    input  logic    [   ANGLE_W-1:0] i_scale_v,
+    // Matrix load into the idle bank
+    input  logic                     i_load_en,
+    input  logic                     i_load_bank,
+    input  logic    [           3:0] i_load_index,
+    input  jfloat_t                  i_load_value,
+    // Result read from the idle bank
+    input  logic                     i_read_bank,
+    input  logic    [           4:0] i_read_index,
+    output jfloat_t                  o_read_value,
+    // Row exchange links
+    output jfloat_t [  PE_LOCAL-1:0] o_row_first,
+    output jfloat_t [  PE_LOCAL-1:0] o_row_last,
+    input  jfloat_t [  PE_LOCAL-1:0] i_row_from_up,
+    input  jfloat_t [  PE_LOCAL-1:0] i_row_from_down,
+    // Column exchange links, matrix then eigenvectors
+    output jfloat_t [2*PE_LOCAL-1:0] o_col_first,
+    output jfloat_t [2*PE_LOCAL-1:0] o_col_last,
+    input  jfloat_t [2*PE_LOCAL-1:0] i_col_from_left,
+    input  jfloat_t [2*PE_LOCAL-1:0] i_col_from_right,
+    // Offloaded diagonal block
+    output jfloat_t [           3:0] o_block3,
+    input  jfloat_t [           3:0] i_diag_block3,
+    // Angles
+    output logic    [   ANGLE_W-1:0] o_theta,
+    output logic    [   ANGLE_W-1:0] o_phi,
+    input  logic    [   ANGLE_W-1:0] i_theta_lo,
+    input  logic    [   ANGLE_W-1:0] i_theta_hi,
+    input  logic    [   ANGLE_W-1:0] i_phi_lo,
+    input  logic    [   ANGLE_W-1:0] i_phi_hi,
+    output logic                     o_busy
+);
+
+  localparam bit IS_DIAG = (ROW == COL);
+  localparam bit IS_HELP = ((ROW < PE_SIDE - 1) && (COL == ROW + 1)) ||
+                           ((ROW == PE_SIDE - 1) && (COL == ROW - 1));
+  localparam int MY_CLASS = IS_DIAG ? CLASS_DIAG : (IS_HELP ? CLASS_HELP : CLASS_PLAIN);
+  localparam int TEMP_REGS = 4;
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+
+  jfloat_t [LOCAL_REGS-1:0] matrix_r   [2];
+  jfloat_t [LOCAL_REGS-1:0] vector_r   [2];
+  jfloat_t [ TEMP_REGS-1:0] temp_r;
+  logic    [   ANGLE_W-1:0] solve_z_r  [2];
+  logic    [   ANGLE_W-1:0] theta_r;
+  logic    [   ANGLE_W-1:0] phi_r;
+  logic    [   ANGLE_W-1:0] theta_lo_r;
+  logic    [   ANGLE_W-1:0] theta_hi_r;
+  logic    [   ANGLE_W-1:0] phi_lo_r;
+  logic    [   ANGLE_W-1:0] phi_hi_r;
+
+  logic                     bank;
+  jfloat_t [LOCAL_REGS-1:0] matrix_now;
+  jfloat_t [LOCAL_REGS-1:0] vector_now;
+
+  assign bank       = i_bus.bank;
+  assign matrix_now = matrix_r[bank];
+  assign vector_now = vector_r[bank];
+
+  // ==========================================================================
+  // Decode
+  // ==========================================================================
+
+  logic execute;
+
+  assign execute = i_bus.valid && i_bus.classes[MY_CLASS];
+
+  // Quad element (a, b; c, d) taken as x and y of the item on the bus
+  logic    [1:0] x_element;
+  logic    [1:0] y_element;
+  jspace_e       space;
+  logic    [3:0] quad_base;
+  logic    [3:0] x_index;
+  logic    [3:0] y_index;
+
+  function automatic logic [3:0] element_offset(input logic [1:0] element);
+    unique case (element)
+      2'd0:    return 4'd0;
+      2'd1:    return 4'd1;
+      2'd2:    return 4'd4;
+      default: return 4'd5;
+    endcase
+  endfunction
+
+  always_comb begin
+    unique case (i_bus.pattern)
+      PAT_COLS: begin
+        x_element = i_bus.item ? 2'd1 : 2'd0;
+        y_element = i_bus.item ? 2'd3 : 2'd2;
+      end
+      PAT_ROWS: begin
+        x_element = i_bus.item ? 2'd2 : 2'd0;
+        y_element = i_bus.item ? 2'd3 : 2'd1;
+      end
+      PAT_PREP: begin
+        x_element = i_bus.item ? 2'd2 : 2'd3;
+        y_element = i_bus.item ? 2'd1 : 2'd0;
+      end
+      default: begin
+        x_element = i_bus.item ? 2'd0 : 2'd3;
+        y_element = i_bus.item ? 2'd2 : 2'd1;
+      end
+    endcase
+
+    quad_base = {i_bus.quad[1], 1'b0, i_bus.quad[0], 1'b0};
+    if (i_bus.quad == QUAD_TEMP) begin
+      space   = SPACE_TEMP;
+      x_index = {2'b00, x_element};
+      y_index = {2'b00, y_element};
+    end else begin
+      space   = i_bus.quad[2] ? SPACE_V : SPACE_A;
+      x_index = quad_base + element_offset(x_element);
+      y_index = quad_base + element_offset(y_element);
+    end
+  end
+
+  function automatic jfloat_t read_reg(input jspace_e reg_space, input logic [3:0] index,
+                                       input jfloat_t [LOCAL_REGS-1:0] matrix_bank,
+                                       input jfloat_t [LOCAL_REGS-1:0] vector_bank,
+                                       input jfloat_t [TEMP_REGS-1:0] temp_bank);
+    unique case (reg_space)
+      SPACE_A: return matrix_bank[index];
+      SPACE_V: return vector_bank[index];
+      default: return temp_bank[index[1:0]];
+    endcase
+  endfunction
+
+  // ==========================================================================
+  // CORDIC engine
+  // ==========================================================================
+
+  logic                  cordic_valid;
+  jfloat_t               cordic_x;
+  jfloat_t               cordic_y;
+  logic    [ANGLE_W-1:0] cordic_z;
+  logic    [  DEC_W-1:0] cordic_dec;
+  jtag_t                 cordic_tag;
+
+  logic                  result_valid;
+  jop_e                  result_op;
+  jfloat_t               result_x;
+  jfloat_t               result_y;
+  logic    [ANGLE_W-1:0] result_z;
+  jtag_t                 result_tag;
+
+  assign cordic_valid = execute && is_cordic_op(i_bus.op);
+  assign cordic_x = read_reg(space, x_index, matrix_now, vector_now, temp_r);
+  assign cordic_y = read_reg(space, y_index, matrix_now, vector_now, temp_r);
+  assign cordic_tag = '{
+          bank: bank,
+          space: space,
+          x_index: x_index,
+          y_index: y_index,
+          item: i_bus.item
+      };
+
+  always_comb begin
+    cordic_z   = '0;
+    cordic_dec = '0;
+    if (i_bus.op == OP_ROT) begin
+      unique case (i_bus.angle)
+        ANG_THETA_LO: cordic_z = theta_lo_r;
+        ANG_THETA_HI: cordic_z = theta_hi_r;
+        ANG_PHI_LO:   cordic_z = phi_lo_r;
+        default:      cordic_z = phi_hi_r;
+      endcase
+    end else if (i_bus.op == OP_SCALE) begin
+      cordic_z = (i_bus.dec == DEC_V) ? i_scale_v : i_scale_a;
+    end
+
+    if (i_bus.op == OP_SCALE) begin
+      cordic_dec = DEC_W'(1);
+    end else if (i_bus.dec == DEC_A) begin
+      cordic_dec = i_dec_a;
+    end else if (i_bus.dec == DEC_V) begin
+      cordic_dec = i_dec_v;
+    end
+  end
+
+  kr_jac_cordic u_cordic (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(cordic_valid),
+      .i_op   (i_bus.op),
+      .i_steps(i_bus.steps),
+      .i_x    (cordic_x),
+      .i_y    (cordic_y),
+      .i_z    (cordic_z),
+      .i_dec  (cordic_dec),
+      .i_tag  (cordic_tag),
+      .o_valid(result_valid),
+      .o_op   (result_op),
+      .o_x    (result_x),
+      .o_y    (result_y),
+      .o_z    (result_z),
+      .o_tag  (result_tag),
+      .o_busy (o_busy)
+  );
+
+  // ==========================================================================
+  // Exchange sources
+  // ==========================================================================
+
+  // New local row or column k comes from old local k_source, or from a neighbour
+  localparam int FROM_PREV = 4;
+  localparam int FROM_NEXT = 5;
+
+  function automatic int exchange_source(input int pe_index, input int local_index);
+    if (pe_index == 0) begin
+      unique case (local_index)
+        0:       return 0;
+        1:       return 2;
+        2:       return FROM_NEXT;
+        default: return 1;
+      endcase
+    end else if (pe_index == PE_SIDE - 1) begin
+      unique case (local_index)
+        0:       return 2;
+        1:       return FROM_PREV;
+        2:       return 3;
+        default: return 1;
+      endcase
+    end else begin
+      unique case (local_index)
+        0:       return 2;
+        1:       return FROM_PREV;
+        2:       return FROM_NEXT;
+        default: return 1;
+      endcase
+    end
+  endfunction
+
+  jfloat_t [LOCAL_REGS-1:0] matrix_row_moved;
+  jfloat_t [LOCAL_REGS-1:0] matrix_col_moved;
+  jfloat_t [LOCAL_REGS-1:0] vector_col_moved;
+
+  always_comb begin
+    for (int row = 0; row < PE_LOCAL; row++) begin
+      for (int col = 0; col < PE_LOCAL; col++) begin
+        int row_source;
+        int col_source;
+        row_source = exchange_source(ROW, row);
+        col_source = exchange_source(COL, col);
+
+        if (row_source == FROM_PREV) begin
+          matrix_row_moved[row*PE_LOCAL+col] = i_row_from_up[col];
+        end else if (row_source == FROM_NEXT) begin
+          matrix_row_moved[row*PE_LOCAL+col] = i_row_from_down[col];
+        end else begin
+          matrix_row_moved[row*PE_LOCAL+col] = matrix_now[row_source*PE_LOCAL+col];
+        end
+
+        if (col_source == FROM_PREV) begin
+          matrix_col_moved[row*PE_LOCAL+col] = i_col_from_left[row];
+          vector_col_moved[row*PE_LOCAL+col] = i_col_from_left[PE_LOCAL+row];
+        end else if (col_source == FROM_NEXT) begin
+          matrix_col_moved[row*PE_LOCAL+col] = i_col_from_right[row];
+          vector_col_moved[row*PE_LOCAL+col] = i_col_from_right[PE_LOCAL+row];
+        end else begin
+          matrix_col_moved[row*PE_LOCAL+col] = matrix_now[row*PE_LOCAL+col_source];
+          vector_col_moved[row*PE_LOCAL+col] = vector_now[row*PE_LOCAL+col_source];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int index = 0; index < PE_LOCAL; index++) begin
+      o_row_first[index]          = matrix_now[index];
+      o_row_last[index]           = matrix_now[(PE_LOCAL-1)*PE_LOCAL+index];
+      o_col_first[index]          = matrix_now[index*PE_LOCAL];
+      o_col_last[index]           = matrix_now[index*PE_LOCAL+PE_LOCAL-1];
+      o_col_first[PE_LOCAL+index] = vector_now[index*PE_LOCAL];
+      o_col_last[PE_LOCAL+index]  = vector_now[index*PE_LOCAL+PE_LOCAL-1];
+    end
+  end
+
+  assign o_block3 = {matrix_now[15], matrix_now[14], matrix_now[11], matrix_now[10]};
+
+  // ==========================================================================
+  // Register writes
+  // ==========================================================================
+
+  logic result_write;
+  logic result_angle;
+  logic do_xrow;
+  logic do_xcol;
+
+  assign result_write = result_valid && (result_op != OP_VEC);
+  assign result_angle = result_valid && (result_op == OP_VEC);
+  assign do_xrow      = execute && (i_bus.op == OP_XROW);
+  assign do_xcol      = execute && (i_bus.op == OP_XCOL);
+
+  always_ff @(posedge i_clk) begin
+    // Load of the idle bank
+    if (i_load_en) begin
+      matrix_r[i_load_bank][i_load_index] <= i_load_value;
+      if (IS_DIAG && (i_load_index[3:2] == i_load_index[1:0])) begin
+        vector_r[i_load_bank][i_load_index] <= FLOAT_ONE;
+      end else begin
+        vector_r[i_load_bank][i_load_index] <= FLOAT_ZERO;
+      end
+    end
+
+    // Exchange between steps
+    if (do_xrow) matrix_r[bank] <= matrix_row_moved;
+    if (do_xcol) begin
+      matrix_r[bank] <= matrix_col_moved;
+      vector_r[bank] <= vector_col_moved;
+    end
+
+    // CORDIC results
+    if (result_write) begin
+      unique case (result_tag.space)
+        SPACE_A: begin
+          matrix_r[result_tag.bank][result_tag.x_index] <= result_x;
+          matrix_r[result_tag.bank][result_tag.y_index] <= result_y;
+        end
+        SPACE_V: begin
+          vector_r[result_tag.bank][result_tag.x_index] <= result_x;
+          vector_r[result_tag.bank][result_tag.y_index] <= result_y;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (execute && i_bus.op == OP_LDT) begin
+      if (IS_DIAG) begin
+        temp_r <= {matrix_now[5], matrix_now[4], matrix_now[1], matrix_now[0]};
+      end else begin
+        temp_r <= i_diag_block3;
+      end
+    end else if (result_write && result_tag.space == SPACE_TEMP) begin
+      temp_r[result_tag.x_index[1:0]] <= result_x;
+      temp_r[result_tag.y_index[1:0]] <= result_y;
+    end
+  end
+
+  // ==========================================================================
+  // Angles
+  // ==========================================================================
+
+  logic [ANGLE_W:0] angle_diff;
+  logic [ANGLE_W:0] angle_sum;
+
+  assign angle_diff = {solve_z_r[0][ANGLE_W-1], solve_z_r[0]} -
+                      {solve_z_r[1][ANGLE_W-1], solve_z_r[1]};
+  assign angle_sum  = {solve_z_r[0][ANGLE_W-1], solve_z_r[0]} +
+                      {solve_z_r[1][ANGLE_W-1], solve_z_r[1]};
+
+  always_ff @(posedge i_clk) begin
+    if (result_angle) solve_z_r[result_tag.item] <= result_z;
+
+    if (execute && i_bus.op == OP_HALF) begin
+      theta_r <= angle_diff[ANGLE_W:1];
+      phi_r   <= angle_sum[ANGLE_W:1];
+    end
+
+    if (execute && i_bus.op == OP_ANG) begin
+      theta_lo_r <= i_theta_lo;
+      theta_hi_r <= i_theta_hi;
+      phi_lo_r   <= i_phi_lo;
+      phi_hi_r   <= i_phi_hi;
+    end
+  end
+
+  // The halving drops the lowest bit of the sum and difference
+  logic unused_angle_bits;
+
+  assign unused_angle_bits = angle_diff[0] ^ angle_sum[0];
+  assign o_theta = theta_r;
+  assign o_phi = phi_r;
+
+  // ==========================================================================
+  // Result read
+  // ==========================================================================
+
+  assign o_read_value = i_read_index[4] ? vector_r[i_read_bank][i_read_index[3:0]] :
+                                          matrix_r[i_read_bank][i_read_index[3:0]];
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_sync_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bus.valid && i_bus.sync |-> !o_busy);
+  a_exchange_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) do_xrow || do_xcol |-> !result_valid);
+  a_load_other_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_load_en && (o_busy || i_bus.valid) |-> i_load_bank != bank);
+  a_one_exchange :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(do_xrow && do_xcol));
+`endif
+
+endmodule
