@@ -5,21 +5,201 @@
 module kr_afft
   import kr_pkg::*;
 (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  frame_cfg_t [NCTX-1:0] i_ctx_cfg,
-    input  logic                  i_start,
-    input  logic [CTX_W-1:0]      i_start_ctx,
-    input  logic                  i_abort,
-    output logic                  o_idle,
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  frame_cfg_t [ NCTX-1:0] i_ctx_cfg,
+    input  logic                   i_start,
+    input  logic       [CTX_W-1:0] i_start_ctx,
+    input  logic                   i_abort,
+    output logic                   o_idle,
     // Snapshot from kr_snap
-    input  logic                  i_grid_valid,
-    output logic                  o_grid_ready,
-    input  grid_smp_t             i_grid,
+    input  logic                   i_grid_valid,
+    output logic                   o_grid_ready,
+    input  grid_smp_t              i_grid,
     // Point records to the point-cloud writer
-    output logic                  o_pc_valid,
-    input  logic                  i_pc_ready,
-    output pc_item_t              o_pc
+    output logic                   o_pc_valid,
+    input  logic                   i_pc_ready,
+    output pc_item_t               o_pc
 );
+
+  localparam int BUF_DEPTH = 2 * AZ_MAX * EL_MAX;
+  localparam int BUF_ADDR_W = $clog2(BUF_DEPTH);
+  localparam int BUF_W = 36;
+
+  // ==========================================================================
+  // Frame configuration
+  // ==========================================================================
+
+  frame_cfg_t        cfg;
+  logic       [ 2:0] log2_naz_r;
+  logic       [ 2:0] log2_nel_r;
+  logic       [ 3:0] log2_nd_r;
+  logic       [15:0] refine_thresh_r;
+  logic              active_r;
+  logic              unused_cfg;
+
+  assign cfg        = i_ctx_cfg[i_start_ctx];
+  assign unused_cfg = ^cfg;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_r <= 1'b0;
+    end else if (i_abort || (o_pc_valid && i_pc_ready && o_pc.eof)) begin
+      active_r <= 1'b0;
+    end else if (i_start) begin
+      active_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      log2_naz_r      <= cfg.log2_naz;
+      log2_nel_r      <= cfg.log2_nel;
+      log2_nd_r       <= cfg.log2_nd;
+      refine_thresh_r <= cfg.refine_thresh;
+    end
+  end
+
+  // ==========================================================================
+  // Transpose and power buffers
+  // ==========================================================================
+
+  logic                  tp_wr_en;
+  logic [BUF_ADDR_W-1:0] tp_wr_addr;
+  logic [     BUF_W-1:0] tp_wr_data;
+  logic                  tp_rd_en;
+  logic [BUF_ADDR_W-1:0] tp_rd_addr;
+  logic [     BUF_W-1:0] tp_rd_data;
+  logic                  pw_wr_en;
+  logic [BUF_ADDR_W-1:0] pw_wr_addr;
+  logic [     BUF_W-1:0] pw_wr_data;
+  logic                  pw_rd_en;
+  logic [BUF_ADDR_W-1:0] pw_rd_addr;
+  logic [     BUF_W-1:0] pw_rd_data;
+
+  kr_ram_1r1w #(
+      .DEPTH(BUF_DEPTH),
+      .WIDTH(BUF_W)
+  ) u_transpose_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (tp_wr_en),
+      .i_wr_addr(tp_wr_addr),
+      .i_wr_data(tp_wr_data),
+      .i_rd_en  (tp_rd_en),
+      .i_rd_addr(tp_rd_addr),
+      .o_rd_data(tp_rd_data)
+  );
+
+  kr_ram_1r1w #(
+      .DEPTH(BUF_DEPTH),
+      .WIDTH(BUF_W)
+  ) u_power_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (pw_wr_en),
+      .i_wr_addr(pw_wr_addr),
+      .i_wr_data(pw_wr_data),
+      .i_rd_en  (pw_rd_en),
+      .i_rd_addr(pw_rd_addr),
+      .o_rd_data(pw_rd_data)
+  );
+
+  // ==========================================================================
+  // Engines
+  // ==========================================================================
+
+  logic              az_busy;
+  logic [       1:0] buf_done;
+  det_t              buf_det     [2];
+  logic [EL_MAX-1:0] buf_rows    [2];
+  logic [       1:0] buf_release;
+  logic              el_busy;
+  logic [       1:0] pw_done;
+  det_t              pw_det      [2];
+  logic [       6:0] pw_az       [2];
+  logic [       3:0] pw_el       [2];
+  logic [      35:0] pw_peak     [2];
+  logic [       1:0] pw_release;
+  logic              post_busy;
+
+  kr_afft_az u_az (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_abort      (i_abort),
+      .i_active     (active_r),
+      .i_log2_naz   (log2_naz_r),
+      .o_busy       (az_busy),
+      .i_grid_valid (i_grid_valid),
+      .o_grid_ready (o_grid_ready),
+      .i_grid       (i_grid),
+      .o_tp_wr_en   (tp_wr_en),
+      .o_tp_wr_addr (tp_wr_addr),
+      .o_tp_wr_data (tp_wr_data),
+      .o_buf_done   (buf_done),
+      .o_buf_det    (buf_det),
+      .o_buf_rows   (buf_rows),
+      .i_buf_release(buf_release)
+  );
+
+  kr_afft_el u_el (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_abort      (i_abort),
+      .i_log2_naz   (log2_naz_r),
+      .i_log2_nel   (log2_nel_r),
+      .o_busy       (el_busy),
+      .i_buf_done   (buf_done),
+      .i_buf_det    (buf_det),
+      .i_buf_rows   (buf_rows),
+      .o_buf_release(buf_release),
+      .o_tp_rd_en   (tp_rd_en),
+      .o_tp_rd_addr (tp_rd_addr),
+      .i_tp_rd_data (tp_rd_data),
+      .o_pw_wr_en   (pw_wr_en),
+      .o_pw_wr_addr (pw_wr_addr),
+      .o_pw_wr_data (pw_wr_data),
+      .o_pw_done    (pw_done),
+      .o_pw_det     (pw_det),
+      .o_pw_az      (pw_az),
+      .o_pw_el      (pw_el),
+      .o_pw_peak    (pw_peak),
+      .i_pw_release (pw_release)
+  );
+
+  kr_afft_post u_post (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_abort        (i_abort),
+      .i_log2_naz     (log2_naz_r),
+      .i_log2_nel     (log2_nel_r),
+      .i_log2_nd      (log2_nd_r),
+      .i_refine_thresh(refine_thresh_r),
+      .o_busy         (post_busy),
+      .i_pw_done      (pw_done),
+      .i_pw_det       (pw_det),
+      .i_pw_az        (pw_az),
+      .i_pw_el        (pw_el),
+      .i_pw_peak      (pw_peak),
+      .o_pw_release   (pw_release),
+      .o_pw_rd_en     (pw_rd_en),
+      .o_pw_rd_addr   (pw_rd_addr),
+      .i_pw_rd_data   (pw_rd_data),
+      .o_pc_valid     (o_pc_valid),
+      .i_pc_ready     (i_pc_ready),
+      .o_pc           (o_pc)
+  );
+
+  assign o_idle = !active_r && !az_busy && !el_busy && !post_busy;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_grid_only_in_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_grid_valid && o_grid_ready |-> active_r);
+  a_pc_only_in_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pc_valid |-> active_r);
+`endif
 
 endmodule

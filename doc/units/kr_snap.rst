@@ -1,0 +1,281 @@
+=========================
+kr_snap Snapshot Unit
+=========================
+
+1 Design
+========
+
+``kr_snap`` turns each detection of the list into a calibrated snapshot on the
+virtual grid. For every detection it reads the cell's 192 channel samples and
+their Doppler exponents from the cube, aligns them to one exponent, removes the
+TDM-MIMO Doppler phase of each TX slot on a pipelined CORDIC rotator,
+multiplies by the channel calibration and adds the result into the grid cell
+named by the channel map. The finished grid is streamed to ``kr_afft`` row by
+row. The unit is built from the modules listed below.
+
+=================== ==========================================================
+Module              Content
+=================== ==========================================================
+kr_snap             Configuration latch, calibration RAMs, abort and idle
+kr_snap_gather      Commit check, read requests, exponent store, channel feed
+kr_snap_chan        Alignment, phase, CORDIC, calibration and weight pipeline
+kr_snap_grid        Two grid banks, accumulation and the output stream
+kr_cordic_stage     One CORDIC micro-rotation
+kr_cmul             Pipelined complex multiply with convergent rounding
+=================== ==========================================================
+
+The channel pipeline takes one channel per cycle and never stalls. The gather
+issues the read requests of the next detection while the current one is in the
+pipeline, and the grid has two banks, so one detection is accumulated while the
+one before it is streamed out.
+
+The RAMs of the unit are listed below. Each sits behind ``kr_ram_1r1w``.
+
+=================== ============ =============================================
+RAM                 Size         Content
+=================== ============ =============================================
+Coefficients        512 x 32     CAL words 2v of both banks, at {bank, v}
+Map                 512 x 16     CAL words 2v+1 of both banks, at {bank, v}
+Exponent store      32 x 160     Exponent beats of the current detection
+Grid bank 0 and 1   2048 x 54    27-bit I and Q accumulators, at {el, az}
+Output FIFO         8 x 154      Grid items
+=================== ============ =============================================
+
+2 Configuration
+===============
+
+The unit latches ``i_ctx_cfg[i_start_ctx]`` on ``i_start`` and uses the fields
+below until the list's ``eof`` element has been passed on.
+
+============ ================================================================
+Field        Use
+============ ================================================================
+log2_nd      Doppler size Nd, tile shape R = min(8, 2^(11 - log2_nd)), C = 8/R
+num_tx       TX slots T
+dop_avg_en   Doppler averaging (section 5)
+log2_naz     Grid width Naz = 2^log2_naz
+log2_nel     Grid height Nel = 2^log2_nel
+cal_bank     CAL RAM bank
+cube_page    Cube base
+dexp_page    Doppler exponent table base
+============ ================================================================
+
+The CAL RAM is written from the load bus whenever ``ram`` is RAM_CAL. Word 2v
+goes to the coefficient array and word 2v+1 to the map array, at index v of the
+named bank. Addresses from 384 up are ignored.
+
+3 Gather
+========
+
+Detections are taken in list order. A detection at range bin r is gathered
+only when ``i_commit_rbins`` is greater than r. The bins gathered for Doppler
+bin n are n alone, or n-1, n and n+1 modulo Nd when Doppler averaging is
+enabled. These are bins i = 0, 1, 2 in that order (a single bin is bin 0).
+
+The read requests of one detection are issued in the order below. Every
+exponent entry comes first, so the common exponent is known before any sample
+arrives.
+
+===== ======================================== ==================== ===========
+Order Request                                  Address              Beats
+===== ======================================== ==================== ===========
+1     Doppler exponent entry of each bin i     Interface, 6.3       ceil(T / 2)
+2     Cube samples of each bin i and TX slot   Interface, 6.2, with 2
+      t, bin major, then t = 0 to T-1          x = 0
+===== ======================================== ==================== ===========
+
+Requests of the next detection may be issued as soon as the current
+detection's requests are all accepted. Read data is taken in request order.
+Beat j of an exponent entry holds TX slots 2j and 2j+1, byte 16(t mod 2) + x
+for RX x. Beat 0 of a cube burst holds RX 0 to 7 and beat 1 holds RX 8 to 15,
+RX x at bytes 4(x mod 8) to 4(x mod 8) + 3, I in the low half.
+
+Only bits 4:0 of an exponent byte are used. The common exponent Xmax is the
+largest exponent of TX slots 0 to T-1 over every RX and every gathered bin.
+Read data with ``err`` set is processed as it arrives.
+
+4 Channel arithmetic
+====================
+
+Each channel of bin i, TX slot t and RX x is virtual channel v = 16t + x and is
+processed in the order bin, t, x. Every rounding below is the convergent
+rounding of the interface specification (section 7.1) and is written
+round(v, s). The shifts written >>> are arithmetic shifts that drop bits
+(floor). Values are two's complement.
+
+4.1 Alignment
+-------------
+
+The stored 16-bit I and Q mantissas m, with Doppler exponent X, become 18-bit
+values::
+
+  a = round(4 m, Xmax - X)
+
+The shift is 0 to 31 and the result never needs saturation.
+
+4.2 Doppler phase
+-----------------
+
+The signed Doppler index of bin i is n_s = b for b < Nd/2 and b - Nd otherwise,
+where b is the bin's own index (n-1, n or n+1 modulo Nd). The phase word is a
+16-bit unsigned angle in units of 2^-16 cycle::
+
+  recip = round(65536 / T)                 (table, 17 bits, T = 1 to 12)
+  f     = t * recip                        (16 bits)
+  phi   = (-round(f * n_s, log2_nd)) mod 2^16
+
+The channel is rotated by +2 pi phi / 2^16, which stands for the rotation by
+-2 pi t n_s / (Nd T) that removes the TDM-MIMO Doppler phase. The reciprocal
+table holds the values below.
+
+===== ======= ===== ======= ===== ======= ===== =======
+T     recip   T     recip   T     recip   T     recip
+===== ======= ===== ======= ===== ======= ===== =======
+1     65536   4     16384   7     9362    10    6554
+2     32768   5     13107   8     8192    11    5958
+3     21845   6     10923   9     7282    12    5461
+===== ======= ===== ======= ===== ======= ===== =======
+
+4.3 CORDIC rotator
+------------------
+
+The rotator first folds the angle into half a cycle. When bits 15:14 of phi
+are 01 or 10, the inputs are negated and bit 15 of phi is inverted. The folded
+phi is then read as a signed 16-bit value z0 in [-2^14, 2^14). The state
+(x, y, z) has 22 bits each and starts as::
+
+  x = 4 a_I,  y = 4 a_Q,  z = 16 z0        (z in units of 2^-20 cycle)
+
+Sixteen micro-rotations k = 0 to 15 follow. When z >= 0::
+
+  x' = x - (y >>> k),  y' = y + (x >>> k),  z' = z - A_k
+
+and otherwise::
+
+  x' = x + (y >>> k),  y' = y - (x >>> k),  z' = z + A_k
+
+with A_k = round(2^20 atan(2^-k) / (2 pi)) as a real number rounded to the
+nearest integer. The angle table holds the values below.
+
+===== ======= ===== ======= ===== ======= ===== =======
+k     A_k     k     A_k     k     A_k     k     A_k
+===== ======= ===== ======= ===== ======= ===== =======
+0     131072  4     10417   8     652     12    41
+1     77376   5     5213    9     326     13    20
+2     40884   6     2607    10    163     14    10
+3     20753   7     1304    11    81      15    5
+===== ======= ===== ======= ===== ======= ===== =======
+
+The rotated sample is c = round(x16, 4) and round(y16, 4), 18 bits each. Note
+that c carries the CORDIC gain of about 1.6468. It is left in because it is
+common to every channel and the angle estimate does not depend on scale.
+
+4.4 Calibration
+---------------
+
+The calibration coefficient g of channel v (CAL word 2v, Q1.14) multiplies the
+rotated sample::
+
+  q_I = round(c_I g_I - c_Q g_Q, 15)
+  q_Q = round(c_I g_Q + c_Q g_I, 15)
+
+Both fit 18 bits for every input, so no saturation occurs.
+
+5 Doppler averaging and placement
+=================================
+
+The grid contribution of a channel is w = q for bin 1 of an averaged detection
+and for the single bin of a plain one. For bins 0 and 2 of an averaged
+detection it is w = -round(q, 1). The neighbours are subtracted at half weight
+because a Hann-family Doppler window leaves a target in the two adjacent bins
+at about half amplitude and opposite sign, so they add in phase with the
+centre bin.
+
+The map word of channel v (CAL word 2v+1) places it. The channel is skipped
+when ENABLE (bit 15) is clear, when its azimuth cell (bits 6:0) is Naz or more,
+or when its elevation cell (bits 11:8) is Nel or more. Otherwise w is added to
+the 27-bit accumulator of its cell, in channel order. Every cell starts a
+detection at zero.
+
+6 Output
+========
+
+6.1 Scaling
+-----------
+
+Let B be the largest bit count needed by any value written to an accumulator
+during the detection, over both I and Q and over every partial sum (the
+smallest B with -2^(B-1) <= v < 2^(B-1)). B is 0 when nothing is written. The
+grid is sent with the shift s = max(0, B - 17), each cell as round(v, s). The
+largest output magnitude is therefore 2^16. The exponent field of every item
+is EXP = Xmax + s.
+
+6.2 Order
+---------
+
+Rows are sent for elevation 0 to Nel-1. A row is used when at least one
+channel was placed in it. A used row is sent as Naz items, azimuth 0 to
+Naz-1, and an unused row as one item with ``zero_row`` set, ``az`` zero and
+zero data. The fields of one item are listed below.
+
+========== =========================================================
+Field      Content
+========== =========================================================
+re, im     Scaled cell value, 18 bits
+az, el     Cell of the item
+zero_row   The row has no placed channel, one item stands for it
+eor        Last item of the row
+eod        Last item of the detection
+exp        EXP of section 6.1
+det        The detection as received from kr_cfar
+========== =========================================================
+
+The list's ``eof`` element is passed on, after the last detection, as one item
+with ``det`` copied, ``zero_row``, ``eor`` and ``eod`` set, and zero data and
+exponent.
+
+7 Flow control, abort and reset
+===============================
+
+``o_det_ready`` is low while the unit has no frame, while two detections are
+already queued and while the head detection waits for its commit count. The
+grid stream leaves through an eight-entry FIFO, and ``o_grid_valid`` and the
+item hold until ``i_grid_ready``. ``o_rdata_ready`` is low outside the exponent
+and sample phases of a detection, so read data of a prefetched detection waits
+in the AXI manager.
+
+After reset the unit writes zero to both grid banks, which takes 2,048 cycles.
+On ``i_abort`` it drops its queued detections, completes a read request that is
+already presented, accepts and drops every outstanding read beat, empties the
+output FIFO and clears both banks again. A detection of a new frame waits for
+the clear to end. ``o_idle`` is high when the unit has no frame, no read is
+outstanding and no request is presented. The clear does not hold it low.
+
+8 Verification
+==============
+
+The testbench (dv/snap) drives detections, a commit count that rises by one
+range bin every 25 cycles and an in-order read model with random latency of 6
+to 60 cycles, random request stalls and gaps between beats. It applies random
+back-pressure on the grid stream and compares every item with the reference
+model (kr_model.snap). Address errors are caught by the read model, which
+holds only the beats the detections need. The testbench also checks that the
+read requests of the next detection are issued before the last grid item of
+the current one. The tests are listed below.
+
+============ ================================================================
+Test         Content
+============ ================================================================
+snap_basic   T = 12, Nd = 64, 64 x 8 grid, disabled and off-grid channels
+snap_avg     Doppler averaging, T = 3, Nd = 512 (R = 4), full 128 x 16 grid,
+             bins 0 and Nd-1, summed channels
+snap_small   T = 1, Nd = 128, 8 x 1 grid, 60 % back-pressure
+snap_abort   Abort in mid-traffic, then the whole list in a new frame
+snap_reset   Reset in mid-traffic, a detection offered from the first cycle
+             after reset, then the whole list
+chain_scene  kr_snap and kr_afft on a scene, see the kr_afft section
+============ ================================================================
+
+Every test passes, and in every test the requests of each next detection went
+out before the last item of the one before it. Each test takes about one
+minute on a loaded machine, most of it in the Verilator build.

@@ -1,0 +1,188 @@
+#!/usr/bin/env python3
+# ============================================================================
+# gen_afft.py : grid stimulus and expected records for the kr_afft testbench
+# ============================================================================
+"""Writes frames.txt, grid.txt and expected.txt into a folder.
+
+Expected records come from kr_model.afft (dv/model), the reference model. The
+fixed-point 2D spectrum of that model is checked here against numpy.fft.
+"""
+import argparse
+import json
+import os
+import sys
+
+import numpy as np
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
+
+from kr_model import afft  # noqa: E402
+
+FULL = (7, 4)
+
+
+def make_grid(rng, la, le, targets, rows_used, fill, noise):
+    """Complex grid (nel x naz) of plane waves on the used cells."""
+    naz, nel = 1 << la, 1 << le
+    az = np.arange(naz)
+    el = np.arange(nel)
+    grid = np.zeros((nel, naz), dtype=complex)
+    for amp, u, v, phase in targets:
+        grid += amp * np.exp(2j * np.pi * (u * az[None, :] + v * el[:, None]) + 1j * phase)
+    grid += noise * (rng.standard_normal(grid.shape) + 1j * rng.standard_normal(grid.shape))
+    mask = np.zeros((nel, naz), dtype=bool)
+    for row in rows_used:
+        mask[row, :max(1, int(naz * fill))] = True
+    grid = np.where(mask, grid, 0)
+    peak = max(np.abs(grid.real).max(), np.abs(grid.imag).max(), 1e-9)
+    scale = rng.uniform(0.3, 1.0) * 65535 / peak
+    return np.round(grid * scale).astype(complex), mask
+
+
+def items_of(grid, mask, rows_used):
+    nel, naz = grid.shape
+    items = []
+    for row in range(nel):
+        if row in rows_used:
+            for col in range(naz):
+                value = grid[row, col] if mask[row, col] else 0
+                items.append(dict(re=int(np.real(value)), im=int(np.imag(value)), az=col, el=row,
+                                  zero_row=0, eor=int(col == naz - 1), eod=0, exp=7))
+        else:
+            items.append(dict(re=0, im=0, az=0, el=row, zero_row=1, eor=1, eod=0, exp=7))
+    items[-1]["eod"] = 1
+    return items
+
+
+def numpy_check(items, desc):
+    """Fixed-point spectrum of the model against numpy.fft, scaled by 1/N."""
+    la, le = desc["log2_naz"], desc["log2_nel"]
+    naz, nel = 1 << la, 1 << le
+    grid = np.zeros((nel, naz), dtype=complex)
+    for item in items:
+        if not item["zero_row"]:
+            grid[item["el"], item["az"]] = item["re"] + 1j * item["im"]
+    ref = np.fft.fft2(grid) / (naz * nel)  # [e, k]
+    a_re, a_im = afft.grid_spectrum(items, desc)  # [k, e]
+    fixed = (a_re + 1j * a_im).T
+    error = np.abs(fixed - ref).max()
+    limit = 2.0 * (la + le + 1)
+    if error > limit:
+        raise SystemExit("FAIL model spectrum differs from numpy.fft by %.2f LSB" % error)
+    return error
+
+
+def double_angles(items, desc):
+    """Peak and parabolic interpolation on the numpy.fft power, in 2^-16 cycles."""
+    la, le = desc["log2_naz"], desc["log2_nel"]
+    naz, nel = 1 << la, 1 << le
+    grid = np.zeros((nel, naz), dtype=complex)
+    for item in items:
+        if not item["zero_row"]:
+            grid[item["el"], item["az"]] = item["re"] + 1j * item["im"]
+    power = np.abs(np.fft.fft2(grid) / (naz * nel)).T ** 2  # [k, e]
+    k0, e0 = np.unravel_index(np.argmax(power), power.shape)
+
+    def offset(pm, p0, pp):
+        den = 2 * (2 * p0 - pm - pp)
+        return 0.0 if den <= 0 else (pp - pm) / den
+
+    d_az = offset(power[(k0 - 1) % naz, e0], power[k0, e0], power[(k0 + 1) % naz, e0])
+    d_el = offset(power[k0, (e0 - 1) % nel], power[k0, e0], power[k0, (e0 + 1) % nel])
+    k_s = k0 if k0 < naz // 2 else k0 - naz
+    e_s = e0 if e0 < nel // 2 else e0 - nel
+    az = (k_s + d_az) / naz * 65536
+    el = (e_s + d_el) / nel * 65536 if le else 0.0
+    return az, el
+
+
+def frame_plan(case, rng):
+    """List of (log2_naz, log2_nel, log2_nd, refine_thresh, detections)."""
+    frames = []
+    if case == "scene":
+        la, le = FULL
+        dets = []
+        # Two coherent equal-power targets in one cell
+        dets.append(([(1.0, 0.11, 0.05, 0.0), (1.0, 0.11 + 2.5 / 128, 0.05, 0.0)], range(16), 0.7, 0.01))
+        dets.append(([(1.0, -0.2, 0.2, 0.3), (1.0, -0.2 + 3.2 / 128, 0.2, 1.9)], range(16), 0.7, 0.01))
+        dets.append(([(1.0, 0.31, -0.12, 0.0)], range(0, 16, 2), 0.5, 0.02))
+        dets.append(([(1.0, -0.42, 0.0, 0.0)], [3], 0.67, 0.05))
+        dets.append(([(1.0, 0.0, 0.0, 0.0)], [], 1.0, 0.0))
+        dets.append(([(0.5, 0.2, 0.3, 0.0)], range(16), 1.0, 0.3))
+        frames.append((la, le, 6, 0x0180, dets))
+    elif case == "sizes":
+        for la, le in ((3, 0), (4, 1), (5, 2), (6, 3), (7, 0), (3, 4)):
+            dets = []
+            for _ in range(3):
+                nt = int(rng.integers(1, 3))
+                targets = [(float(rng.uniform(0.5, 1.0)), float(rng.uniform(-0.5, 0.5)),
+                            float(rng.uniform(-0.5, 0.5)), float(rng.uniform(0, 6.3)))
+                           for _ in range(nt)]
+                rows = [r for r in range(1 << le) if rng.uniform() < 0.7] or [0]
+                dets.append((targets, rows, float(rng.uniform(0.4, 1.0)), 0.05))
+            frames.append((la, le, int(rng.integers(5, 10)), int(rng.integers(0, 0x400)), dets))
+    elif case in ("interval", "abort"):
+        la, le = FULL
+        dets = []
+        for _ in range(6 if case == "interval" else 4):
+            targets = [(1.0, float(rng.uniform(-0.5, 0.5)), float(rng.uniform(-0.5, 0.5)), 0.0)]
+            dets.append((targets, range(16), 1.0, 0.05))
+        frames.append((la, le, 9, 0x100, dets))
+        if case == "abort":
+            frames.append((6, 2, 7, 0x100, [(t, range(4), 0.8, 0.05) for t, _, _, _ in dets[:3]]))
+    return frames
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--case", default="scene")
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+    rng = np.random.default_rng(args.seed)
+    os.makedirs(args.out, exist_ok=True)
+    frames_file = open(os.path.join(args.out, "frames.txt"), "w")
+    grid_file = open(os.path.join(args.out, "grid.txt"), "w")
+    expected_file = open(os.path.join(args.out, "expected.txt"), "w")
+    doubles = []
+    worst = 0.0
+    index = 0
+    for la, le, log2_nd, thresh, plan in frame_plan(args.case, rng):
+        desc = dict(log2_naz=la, log2_nel=le, log2_nd=log2_nd)
+        tuning = dict(REFINE_THRESH=thresh)
+        frames_file.write("%d %d %d %d %d\n" % (la, le, log2_nd, thresh, len(plan)))
+        for targets, rows, fill, noise in plan:
+            rows = list(rows)
+            grid, mask = make_grid(rng, la, le, targets, rows, fill, noise)
+            items = items_of(grid, mask, rows)
+            nd = 1 << log2_nd
+            det = dict(rbin=int(rng.integers(0, 2048)), dbin=int(rng.integers(0, nd)), index=index,
+                       power=int(rng.integers(0, 1 << 32)), noise=int(rng.integers(0, 1 << 32)))
+            if index % 5 == 4:
+                det["noise"] &= ~((1 << 26) - 1)
+            index += 1
+            worst = max(worst, numpy_check(items, desc))
+            record, info = afft.afft_detection(items, det, desc, tuning)
+            # Elevation has no defined peak when a single row is used
+            doubles.append(double_angles(items, desc) + (la, le if len(rows) > 1 else 0))
+            for item in items:
+                grid_file.write("%d %d %d %d %d %d %d %d %d %d %d %08x %08x 0\n" % (
+                    item["re"], item["im"], item["az"], item["el"], item["zero_row"], item["eor"],
+                    item["eod"], item["exp"], det["rbin"], det["dbin"], det["index"],
+                    det["power"], det["noise"]))
+            expected_file.write("%d %d %d %d %d %d %d %d %d 0\n" % (
+                record["range"], record["doppler"], record["azimuth"], record["elevation"],
+                record["snr"], record["flags"], record["det_index"], record["src_index"],
+                record["num_src"]))
+        grid_file.write("0 0 0 0 1 1 1 0 0 0 %d 00000000 00000000 1\n" % index)
+        expected_file.write("0 0 0 0 0 0 0 0 0 1\n")
+    for handle in (frames_file, grid_file, expected_file):
+        handle.close()
+    with open(os.path.join(args.out, "double.json"), "w") as handle:
+        json.dump(doubles, handle)
+    print("model spectrum within %.2f LSB of numpy.fft" % worst)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,4 @@
+-f rtl/common/common.f
+rtl/snap/kr_cmul.sv
+-f rtl/afft/kr_afft.f
+dv/afft/tb_kr_afft.sv

@@ -1,0 +1,473 @@
+// ============================================================================
+// tb_kr_snap.sv : kr_snap testbench with read memory model
+// ============================================================================
+
+module tb_kr_snap;
+  import kr_pkg::*;
+
+  // ==========================================================================
+  // Clock, reset and options
+  // ==========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int   cycle = 0;
+
+  always #1 clk = !clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  int                      stall_pct = 30;
+  int                      abort_at = 0;
+  int                      max_cycles = 400000;
+  int                      errors = 0;
+  int                      reset_at = 0;
+
+  // ==========================================================================
+  // Device under test
+  // ==========================================================================
+
+  frame_cfg_t  [ NCTX-1:0] ctx_cfg;
+  logic                    start;
+  logic        [CTX_W-1:0] start_ctx;
+  logic                    abort;
+  logic                    idle;
+  logic                    ram_wr_valid;
+  cfg_ram_wr_t             ram_wr;
+  logic                    det_valid;
+  logic                    det_ready;
+  det_t                    det;
+  logic        [     11:0] commit_rbins;
+  logic                    rreq_valid;
+  logic                    rreq_ready;
+  mem_req_t                rreq;
+  logic                    rdata_valid;
+  logic                    rdata_ready;
+  mem_rdata_t              rdata;
+  logic                    grid_valid;
+  logic                    grid_ready;
+  grid_smp_t               grid;
+
+  kr_snap u_dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_ctx_cfg     (ctx_cfg),
+      .i_start       (start),
+      .i_start_ctx   (start_ctx),
+      .i_abort       (abort),
+      .o_idle        (idle),
+      .i_ram_wr_valid(ram_wr_valid),
+      .i_ram_wr      (ram_wr),
+      .i_det_valid   (det_valid),
+      .o_det_ready   (det_ready),
+      .i_det         (det),
+      .i_commit_rbins(commit_rbins),
+      .o_rreq_valid  (rreq_valid),
+      .i_rreq_ready  (rreq_ready),
+      .o_rreq        (rreq),
+      .i_rdata_valid (rdata_valid),
+      .o_rdata_ready (rdata_ready),
+      .i_rdata       (rdata),
+      .o_grid_valid  (grid_valid),
+      .i_grid_ready  (grid_ready),
+      .o_grid        (grid)
+  );
+
+  // ==========================================================================
+  // Vectors
+  // ==========================================================================
+
+  typedef struct {
+    int re;
+    int im;
+    int az;
+    int el;
+    int zero_row;
+    int eor;
+    int eod;
+    int exp;
+    int rbin;
+    int dbin;
+    int index;
+    int eof;
+  } item_t;
+
+  int            num_tx;
+  int            log2_nd;
+  int            avg;
+  int            log2_naz;
+  int            log2_nel;
+  int            use_bank;
+  int            cube_page;
+  int            dexp_page;
+  int            nr_used;
+  logic  [ 31:0] cal_words [768];
+  logic  [255:0] memory    [longint];
+  det_t          dets      [  $];
+  item_t         expected  [  $];
+
+  task automatic load_vectors();
+    int fd;
+    int code;
+    longint addr;
+    logic [255:0] data;
+    int values[12];
+    det_t entry;
+    logic [31:0] power;
+    logic [31:0] noise;
+
+    fd = $fopen("cfg.txt", "r");
+    code = $fscanf(
+        fd,
+        "%d %d %d %d %d %d %h %h %d",
+        num_tx,
+        log2_nd,
+        avg,
+        log2_naz,
+        log2_nel,
+        use_bank,
+        cube_page,
+        dexp_page,
+        nr_used
+    );
+    $fclose(fd);
+    $readmemh("cal.txt", cal_words);
+
+    fd = $fopen("mem.txt", "r");
+    while ($fscanf(fd, "%h %h", addr, data) == 2) memory[addr] = data;
+    $fclose(fd);
+
+    fd = $fopen("dets.txt", "r");
+    while ($fscanf(
+        fd, "%d %d %d %h %h %d", values[0], values[1], values[2], power, noise, values[3]
+    ) == 6) begin
+      entry       = '0;
+      entry.rbin  = 11'(values[0]);
+      entry.dbin  = 9'(values[1]);
+      entry.index = DET_W'(values[2]);
+      entry.power = power;
+      entry.noise = noise;
+      entry.eof   = values[3][0];
+      dets.push_back(entry);
+    end
+    $fclose(fd);
+
+    fd = $fopen("expected.txt", "r");
+    while ($fscanf(
+        fd,
+        "%d %d %d %d %d %d %d %d %d %d %d %d",
+        values[0],
+        values[1],
+        values[2],
+        values[3],
+        values[4],
+        values[5],
+        values[6],
+        values[7],
+        values[8],
+        values[9],
+        values[10],
+        values[11]
+    ) == 12) begin
+      expected.push_back('{values[0], values[1], values[2], values[3], values[4], values[5],
+                         values[6], values[7], values[8], values[9], values[10], values[11]});
+    end
+    $fclose(fd);
+    $display("loaded %0d beats, %0d detections, %0d items", memory.num(), dets.size(),
+             expected.size());
+  endtask
+
+  function automatic frame_cfg_t make_cfg(int ctx);
+    frame_cfg_t cfg;
+    cfg            = '0;
+    cfg.log2_nr    = 4'd7;
+    cfg.log2_nd    = 4'(log2_nd);
+    cfg.num_tx     = 4'(num_tx);
+    cfg.dop_avg_en = avg[0];
+    cfg.log2_naz   = 3'(log2_naz);
+    cfg.log2_nel   = 3'(log2_nel);
+    cfg.cal_bank   = use_bank[0];
+    cfg.cube_page  = PAGE_W'(cube_page);
+    cfg.dexp_page  = PAGE_W'(dexp_page);
+    cfg.frame_id   = 16'(ctx);
+    return cfg;
+  endfunction
+
+  // ==========================================================================
+  // Detection source and commit count
+  // ==========================================================================
+
+  int   det_next = 0;
+  logic source_on = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n || !source_on) begin
+      det_valid <= 1'b0;
+    end else if (!det_valid || det_ready) begin
+      if (det_valid && det_ready) det_next++;
+      if (det_next < dets.size() && ($urandom_range(99) >= stall_pct)) begin
+        det_valid <= 1'b1;
+        det       <= dets[det_next];
+        det.ctx   <= start_ctx;
+      end else begin
+        det_valid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || !source_on) begin
+      commit_rbins <= '0;
+    end else if ((cycle % 25) == 0 && commit_rbins < 12'(nr_used)) begin
+      commit_rbins <= commit_rbins + 12'd1;
+    end
+  end
+
+  // ==========================================================================
+  // Read memory model: in order, random latency, stalls and gaps
+  // ==========================================================================
+
+  // Random gaps in the returned beats
+  logic     gap = 1'b0;
+  mem_req_t pending         [$];
+  int       due             [$];
+  int       beat = 0;
+  int       unmapped = 0;
+  int       outstanding = 0;
+
+  always @(posedge clk) rreq_ready <= rst_n && ($urandom_range(99) >= stall_pct);
+
+  always @(posedge clk) gap <= ($urandom_range(99) < stall_pct / 2);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pending.delete();
+      due.delete();
+      beat = 0;
+      outstanding = 0;
+    end
+    if (rst_n && rreq_valid && rreq_ready) begin
+      pending.push_back(rreq);
+      due.push_back(cycle + $urandom_range(60, 6));
+      outstanding++;
+    end
+    if (rst_n && rdata_valid && rdata_ready) begin
+      if (rdata.last) begin
+        void'(pending.pop_front());
+        void'(due.pop_front());
+        beat = 0;
+        outstanding--;
+      end else begin
+        beat++;
+      end
+    end
+  end
+
+  always_comb begin
+    rdata_valid = 1'b0;
+    rdata       = '0;
+    if (rst_n && pending.size() != 0 && due[0] <= cycle && !gap) begin
+      rdata_valid = 1'b1;
+      if (memory.exists(longint'(pending[0].addr >> 5) + beat)) begin
+        rdata.data = memory[longint'(pending[0].addr>>5)+beat];
+      end else begin
+        rdata.data = {8{32'hdead_beef}};
+      end
+      rdata.last = (beat == int'(pending[0].len));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rdata_valid && rdata_ready && !memory.exists(longint'(pending[0].addr >> 5) + beat)) begin
+      unmapped++;
+    end
+  end
+
+  // ==========================================================================
+  // Grid sink and checks
+  // ==========================================================================
+
+  int   received = 0;
+  logic sink_on = 1'b1;
+  int   requests = 0;
+  int   prefetched = 0;
+
+  // Requests of the next detection that went out before this one's last item
+  always @(posedge clk) begin
+    if (rst_n && rreq_valid && rreq_ready) requests++;
+    if (rst_n && grid_valid && grid_ready && grid.eod && !grid.det.eof &&
+        int'(grid.det.index) < dets.size() - 2 &&
+        requests > (int'(grid.det.index) + 1) * (avg ? 3 : 1) * (num_tx + 1)) begin
+      prefetched++;
+    end
+  end
+
+  always @(posedge clk) grid_ready <= sink_on && ($urandom_range(99) >= stall_pct);
+
+  always @(posedge clk) begin
+    if (rst_n && grid_valid && grid_ready) begin
+      item_t want;
+      if (received >= expected.size()) begin
+        $display("ERROR extra grid item at cycle %0d", cycle);
+        errors++;
+      end else begin
+        want = expected[received];
+        if (int'(grid.re) != want.re || int'(grid.im) != want.im || int'(grid.az) != want.az ||
+            int'(grid.el) != want.el || int'(grid.zero_row) != want.zero_row ||
+            int'(grid.eor) != want.eor || int'(grid.eod) != want.eod ||
+            (!want.eof && int'(grid.exp) != want.exp) || int'(grid.det.rbin) != want.rbin ||
+            int'(grid.det.dbin) != want.dbin || int'(grid.det.index) != want.index ||
+            int'(grid.det.eof) != want.eof) begin
+          if (errors < 10) begin
+            $display(
+                "ERROR item %0d: got re %0d im %0d az %0d el %0d zr %0d eor %0d eod %0d exp %0d det %0d/%0d/%0d eof %0d",
+                received, grid.re, grid.im, grid.az, grid.el, grid.zero_row, grid.eor, grid.eod,
+                grid.exp, grid.det.rbin, grid.det.dbin, grid.det.index, grid.det.eof);
+            $display(
+                "      expected re %0d im %0d az %0d el %0d zr %0d eor %0d eod %0d exp %0d det %0d/%0d/%0d eof %0d",
+                want.re, want.im, want.az, want.el, want.zero_row, want.eor, want.eod, want.exp,
+                want.rbin, want.dbin, want.index, want.eof);
+          end
+          errors++;
+        end
+      end
+      received++;
+    end
+  end
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
+  task automatic load_cal();
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int word = 0; word < 384; word++) begin
+        @(posedge clk);
+        ram_wr_valid <= 1'b1;
+        ram_wr.ram   <= RAM_CAL;
+        ram_wr.bank  <= bank[0];
+        ram_wr.addr  <= CFG_RAM_ADDR_W'(word);
+        ram_wr.data  <= cal_words[bank*384+word];
+      end
+    end
+    // Writes to other RAMs and past the end must not land in CAL
+    @(posedge clk);
+    ram_wr.ram  <= RAM_STEER;
+    ram_wr.addr <= '0;
+    ram_wr.data <= 32'hffff_ffff;
+    @(posedge clk);
+    ram_wr.ram  <= RAM_CAL;
+    ram_wr.addr <= CFG_RAM_ADDR_W'(384);
+    @(posedge clk);
+    ram_wr_valid <= 1'b0;
+  endtask
+
+  task automatic start_frame(int ctx);
+    @(posedge clk);
+    start     <= 1'b1;
+    start_ctx <= CTX_W'(ctx);
+    requests   = 0;
+    prefetched = 0;
+    @(posedge clk);
+    start     <= 1'b0;
+    source_on <= 1'b1;
+  endtask
+
+  task automatic wait_idle(int limit);
+    int count;
+    count = 0;
+    while (!idle && count < limit) begin
+      @(posedge clk);
+      count++;
+    end
+    if (!idle) begin
+      $display("ERROR unit not idle after %0d cycles", limit);
+      errors++;
+    end
+  endtask
+
+  initial begin
+    void'($value$plusargs("stall=%d", stall_pct));
+    void'($value$plusargs("abort_at=%d", abort_at));
+    void'($value$plusargs("reset_at=%d", reset_at));
+    load_vectors();
+    for (int ctx = 0; ctx < NCTX; ctx++) ctx_cfg[ctx] = make_cfg(ctx);
+    start        = 1'b0;
+    start_ctx    = '0;
+    abort        = 1'b0;
+    ram_wr_valid = 1'b0;
+    ram_wr       = '0;
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    load_cal();
+
+    if (abort_at > 0) begin
+      start_frame(2);
+      repeat (abort_at) @(posedge clk);
+      $display("abort at cycle %0d after %0d items", cycle, received);
+      @(posedge clk);
+      abort     <= 1'b1;
+      source_on <= 1'b0;
+      @(posedge clk);
+      abort <= 1'b0;
+      wait_idle(20000);
+      // Items before the abort were checked as a prefix; the new frame starts over
+      received = 0;
+      det_next = 0;
+      repeat (3000) @(posedge clk);
+    end
+
+    if (reset_at > 0) begin
+      start_frame(3);
+      repeat (reset_at) @(posedge clk);
+      $display("reset at cycle %0d after %0d items", cycle, received);
+      rst_n     <= 1'b0;
+      source_on <= 1'b0;
+      repeat (3) @(posedge clk);
+      rst_n <= 1'b1;
+      received = 0;
+      det_next = 0;
+      // A detection offered from the first cycle after reset waits for a frame
+      source_on <= 1'b1;
+      stall_pct = 0;
+      repeat (4) @(posedge clk);
+      if (det_next != 0) begin
+        $display("ERROR detection taken with no frame after reset");
+        errors++;
+      end
+      void'($value$plusargs("stall=%d", stall_pct));
+      load_cal();
+      repeat (2100) @(posedge clk);
+    end
+
+    start_frame(1);
+    while (received < expected.size() && cycle < max_cycles) @(posedge clk);
+    source_on <= 1'b0;
+    wait_idle(5000);
+    repeat (50) @(posedge clk);
+    if (received != expected.size()) begin
+      $display("ERROR received %0d of %0d items", received, expected.size());
+      errors++;
+    end
+    if (unmapped != 0) begin
+      $display("ERROR %0d beats read from unmapped addresses", unmapped);
+      errors++;
+    end
+    if (outstanding != 0) begin
+      $display("ERROR %0d reads still outstanding", outstanding);
+      errors++;
+    end
+    $display("requests of the next detection issued early for %0d of %0d detections", prefetched,
+             dets.size() - 2);
+    if (abort_at == 0 && reset_at == 0 && dets.size() > 3 && prefetched == 0) begin
+      $display("ERROR no detection was prefetched");
+      errors++;
+    end
+    if (errors == 0) begin
+      $display("PASS kr_snap %0d items in %0d cycles", received, cycle);
+    end else begin
+      $display("FAIL kr_snap %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

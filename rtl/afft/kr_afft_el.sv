@@ -1,0 +1,304 @@
+// ============================================================================
+// kr_afft_el.sv : elevation engine, power and peak search
+// ============================================================================
+
+module kr_afft_el
+  import kr_pkg::*;
+(
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    input  logic              i_abort,
+    input  logic [       2:0] i_log2_naz,
+    input  logic [       2:0] i_log2_nel,
+    output logic              o_busy,
+    // Transpose buffers from the azimuth engine
+    input  logic [       1:0] i_buf_done,
+    input  det_t              i_buf_det    [2],
+    input  logic [EL_MAX-1:0] i_buf_rows   [2],
+    output logic [       1:0] o_buf_release,
+    output logic              o_tp_rd_en,
+    output logic [      11:0] o_tp_rd_addr,
+    input  logic [      35:0] i_tp_rd_data,
+    // Power buffers to the post stage
+    output logic              o_pw_wr_en,
+    output logic [      11:0] o_pw_wr_addr,
+    output logic [      35:0] o_pw_wr_data,
+    output logic [       1:0] o_pw_done,
+    output det_t              o_pw_det     [2],
+    output logic [       6:0] o_pw_az      [2],
+    output logic [       3:0] o_pw_el      [2],
+    output logic [      35:0] o_pw_peak    [2],
+    input  logic [       1:0] i_pw_release
+);
+
+  localparam int LOG2_EL = 4;
+  localparam int CELL_POWER_W = 36;
+  localparam int HALF_W = 18;
+
+  // ==========================================================================
+  // Column reads
+  // ==========================================================================
+
+  logic               active_r;
+  logic               reading_r;
+  logic               flush_r;
+  logic               read_buf_r;
+  logic               power_buf_r;
+  logic        [ 1:0] pw_busy_r;
+  logic        [ 1:0] pw_done_r;
+  logic        [ 6:0] col_r;
+  logic        [ 3:0] row_r;
+  logic               start;
+  logic               start_eof;
+  logic               read_last;
+  logic               flush_end;
+  logic               finish;
+  logic               sdf_valid;
+  logic               sdf_last;
+  logic signed [17:0] sdf_re;
+  logic signed [17:0] sdf_im;
+
+  assign start = !active_r && i_buf_done[read_buf_r] && !pw_busy_r[power_buf_r];
+  assign start_eof = start && i_buf_det[read_buf_r].eof;
+  assign read_last = reading_r && (row_r == 4'((5'd1 << i_log2_nel) - 5'd1)) &&
+      (col_r == 7'((8'd1 << i_log2_naz) - 8'd1));
+  assign flush_end = flush_r && sdf_valid && sdf_last;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      active_r    <= 1'b0;
+      reading_r   <= 1'b0;
+      flush_r     <= 1'b0;
+      read_buf_r  <= 1'b0;
+      power_buf_r <= 1'b0;
+      pw_busy_r   <= '0;
+      pw_done_r   <= '0;
+    end else begin
+      if (start) begin
+        pw_busy_r[power_buf_r] <= 1'b1;
+        if (start_eof) begin
+          pw_done_r[power_buf_r] <= 1'b1;
+          power_buf_r            <= !power_buf_r;
+          read_buf_r             <= !read_buf_r;
+        end else begin
+          active_r  <= 1'b1;
+          reading_r <= 1'b1;
+        end
+      end
+      if (read_last) begin
+        reading_r  <= 1'b0;
+        flush_r    <= 1'b1;
+        read_buf_r <= !read_buf_r;
+      end
+      if (flush_end) flush_r <= 1'b0;
+      if (finish) begin
+        active_r               <= 1'b0;
+        pw_done_r[power_buf_r] <= 1'b1;
+        power_buf_r            <= !power_buf_r;
+      end
+      for (int buffer = 0; buffer < 2; buffer++) begin
+        if (i_pw_release[buffer]) begin
+          pw_busy_r[buffer] <= 1'b0;
+          pw_done_r[buffer] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!reading_r) begin
+      col_r <= '0;
+      row_r <= '0;
+    end else if (row_r == 4'((5'd1 << i_log2_nel) - 5'd1)) begin
+      row_r <= '0;
+      col_r <= col_r + 7'd1;
+    end else begin
+      row_r <= row_r + 4'd1;
+    end
+  end
+
+  assign o_buf_release = {2{start_eof || read_last}} & {read_buf_r, !read_buf_r};
+  assign o_tp_rd_en    = reading_r;
+  assign o_tp_rd_addr  = {read_buf_r, row_r, col_r};
+
+  // Unused rows were never written, so they read as zero here
+  logic data_valid_r;
+  logic data_last_r;
+  logic data_used_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      data_valid_r <= 1'b0;
+    end else begin
+      data_valid_r <= reading_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    data_last_r <= read_last;
+    data_used_r <= i_buf_rows[read_buf_r][row_r];
+  end
+
+  kr_afft_sdf #(
+      .LOG2_N_MAX(LOG2_EL),
+      .USER_W    (1)
+  ) u_sdf (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_restart(i_abort || flush_end),
+      .i_en     (data_valid_r || flush_r),
+      .i_log2_n (i_log2_nel),
+      .i_valid  (data_valid_r),
+      .i_user   (data_last_r),
+      .i_re     (data_used_r ? i_tp_rd_data[17:0] : 18'sd0),
+      .i_im     (data_used_r ? i_tp_rd_data[35:18] : 18'sd0),
+      .o_valid  (sdf_valid),
+      .o_user   (sdf_last),
+      .o_re     (sdf_re),
+      .o_im     (sdf_im)
+  );
+
+  // ==========================================================================
+  // Power
+  // ==========================================================================
+
+  logic [LOG2_EL-1:0] out_row_r;
+  logic [        6:0] out_col_r;
+  logic [LOG2_EL-1:0] reversed;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort || !active_r) begin
+      out_row_r <= '0;
+      out_col_r <= '0;
+    end else if (sdf_valid) begin
+      if (out_row_r == LOG2_EL'((5'd1 << i_log2_nel) - 5'd1)) begin
+        out_row_r <= '0;
+        out_col_r <= out_col_r + 7'd1;
+      end else begin
+        out_row_r <= out_row_r + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int bit_index = 0; bit_index < LOG2_EL; bit_index++) begin
+      reversed[bit_index] = out_row_r[LOG2_EL-1-bit_index];
+    end
+  end
+
+  // Squares, then the sum split at bit 18
+  logic        [                    2:0] power_valid_r;
+  logic        [                    2:0] power_last_r;
+  logic        [                    6:0] power_col_r   [3];
+  logic        [                    3:0] power_row_r   [3];
+  logic        [       CELL_POWER_W-1:0] square_re_r;
+  logic        [       CELL_POWER_W-1:0] square_im_r;
+  logic        [               HALF_W:0] low_sum_r;
+  logic        [CELL_POWER_W-HALF_W-1:0] high_re_r;
+  logic        [CELL_POWER_W-HALF_W-1:0] high_im_r;
+  logic        [       CELL_POWER_W-1:0] power_r;
+  logic signed [           2*HALF_W-1:0] product_re;
+  logic signed [           2*HALF_W-1:0] product_im;
+
+  assign product_re = sdf_re * sdf_re;
+  assign product_im = sdf_im * sdf_im;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      power_valid_r <= '0;
+    end else begin
+      power_valid_r <= {power_valid_r[1:0], sdf_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    power_last_r   <= {power_last_r[1:0], sdf_valid && sdf_last};
+    power_col_r[0] <= out_col_r;
+    power_row_r[0] <= reversed >> (3'(LOG2_EL) - i_log2_nel);
+    for (int stage = 1; stage < 3; stage++) begin
+      power_col_r[stage] <= power_col_r[stage-1];
+      power_row_r[stage] <= power_row_r[stage-1];
+    end
+    square_re_r <= CELL_POWER_W'(product_re);
+    square_im_r <= CELL_POWER_W'(product_im);
+    low_sum_r <= {1'b0, square_re_r[HALF_W-1:0]} + {1'b0, square_im_r[HALF_W-1:0]};
+    high_re_r <= square_re_r[CELL_POWER_W-1:HALF_W];
+    high_im_r <= square_im_r[CELL_POWER_W-1:HALF_W];
+    power_r <= {
+      high_re_r + high_im_r + (CELL_POWER_W - HALF_W)'(low_sum_r[HALF_W]), low_sum_r[HALF_W-1:0]
+    };
+  end
+
+  // ==========================================================================
+  // Peak search and power buffer writes
+  // ==========================================================================
+
+  // Power compare as two 18-bit halves
+  function automatic logic greater(input logic [CELL_POWER_W-1:0] a,
+                                   input logic [CELL_POWER_W-1:0] b);
+    logic high_gt;
+    logic high_eq;
+    high_gt = a[CELL_POWER_W-1:HALF_W] > b[CELL_POWER_W-1:HALF_W];
+    high_eq = a[CELL_POWER_W-1:HALF_W] == b[CELL_POWER_W-1:HALF_W];
+    return high_gt || (high_eq && (a[HALF_W-1:0] > b[HALF_W-1:0]));
+  endfunction
+
+  logic [CELL_POWER_W-1:0] peak_r;
+  logic [             6:0] peak_col_r;
+  logic [             3:0] peak_row_r;
+  logic                    take_peak;
+
+  assign take_peak = greater(
+      power_r, peak_r
+  ) || ((power_r == peak_r) && (power_col_r[2] == peak_col_r) && (power_row_r[2] < peak_row_r));
+
+  always_ff @(posedge i_clk) begin
+    if (!active_r) begin
+      peak_r     <= '0;
+      peak_col_r <= '0;
+      peak_row_r <= '0;
+    end else if (power_valid_r[2] && take_peak) begin
+      peak_r     <= power_r;
+      peak_col_r <= power_col_r[2];
+      peak_row_r <= power_row_r[2];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      finish <= 1'b0;
+    end else begin
+      finish <= power_valid_r[2] && power_last_r[2];
+    end
+  end
+
+  assign o_pw_wr_en   = power_valid_r[2];
+  assign o_pw_wr_addr = {power_buf_r, power_col_r[2], power_row_r[2]};
+  assign o_pw_wr_data = power_r;
+
+  always_ff @(posedge i_clk) begin
+    if (start) o_pw_det[power_buf_r] <= i_buf_det[read_buf_r];
+    if (finish) begin
+      o_pw_az[power_buf_r]   <= peak_col_r;
+      o_pw_el[power_buf_r]   <= peak_row_r;
+      o_pw_peak[power_buf_r] <= peak_r;
+    end
+  end
+
+  assign o_pw_done = pw_done_r;
+  assign o_busy    = active_r || (pw_busy_r != '0);
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_start_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> !pw_busy_r[power_buf_r]);
+  a_read_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) reading_r |-> i_buf_done[read_buf_r]);
+  a_flush_after_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_r |-> !reading_r);
+`endif
+
+endmodule

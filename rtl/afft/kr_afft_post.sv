@@ -1,0 +1,451 @@
+// ============================================================================
+// kr_afft_post.sv : peak interpolation, refinement rule and record
+// ============================================================================
+
+module kr_afft_post
+  import kr_pkg::*;
+(
+    input  logic            i_clk,
+    input  logic            i_rst_n,
+    input  logic            i_abort,
+    input  logic     [ 2:0] i_log2_naz,
+    input  logic     [ 2:0] i_log2_nel,
+    input  logic     [ 3:0] i_log2_nd,
+    input  logic     [15:0] i_refine_thresh,
+    output logic            o_busy,
+    // Power buffers from the elevation engine
+    input  logic     [ 1:0] i_pw_done,
+    input  det_t            i_pw_det       [2],
+    input  logic     [ 6:0] i_pw_az        [2],
+    input  logic     [ 3:0] i_pw_el        [2],
+    input  logic     [35:0] i_pw_peak      [2],
+    output logic     [ 1:0] o_pw_release,
+    output logic            o_pw_rd_en,
+    output logic     [11:0] o_pw_rd_addr,
+    input  logic     [35:0] i_pw_rd_data,
+    // Point records
+    output logic            o_pc_valid,
+    input  logic            i_pc_ready,
+    output pc_item_t        o_pc
+);
+
+  localparam int CELL_POWER_W = 36;
+  localparam int HALF_W = 18;
+  localparam int NORM_W = 24;
+  localparam int DEN_W = 27;
+  localparam int QUOT_W = 15;
+  localparam int LOG_W = 16;
+
+  typedef enum logic [3:0] {
+    POST_IDLE,
+    POST_READ,
+    POST_NORM,
+    POST_SUM,
+    POST_DEN,
+    POST_DIV_AZ,
+    POST_DIV_EL,
+    POST_WAIT,
+    POST_ANGLE,
+    POST_ROUND,
+    POST_PLACE,
+    POST_OUT
+  } post_state_e;
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+
+  function automatic logic greater(input logic [CELL_POWER_W-1:0] a,
+                                   input logic [CELL_POWER_W-1:0] b);
+    logic high_gt;
+    logic high_eq;
+    high_gt = a[CELL_POWER_W-1:HALF_W] > b[CELL_POWER_W-1:HALF_W];
+    high_eq = a[CELL_POWER_W-1:HALF_W] == b[CELL_POWER_W-1:HALF_W];
+    return high_gt || (high_eq && (a[HALF_W-1:0] > b[HALF_W-1:0]));
+  endfunction
+
+  function automatic logic [5:0] lead_one(input logic [CELL_POWER_W-1:0] value);
+    logic [5:0] position;
+    position = '0;
+    for (int bit_index = 0; bit_index < CELL_POWER_W; bit_index++) begin
+      if (value[bit_index]) position = 6'(bit_index);
+    end
+    return position;
+  endfunction
+
+  // Piecewise-linear log2 in Q7.8: leading-one index, then the next 8 bits
+  function automatic logic [LOG_W-1:0] log2_linear(input logic [CELL_POWER_W-1:0] value);
+    logic [5:0] position;
+    logic [7:0] aligned;
+    position = lead_one(value);
+    aligned  = 8'({value, 8'd0} >> position);
+    if (value == '0) return '0;
+    return {2'd0, position, aligned};
+  endfunction
+
+  function automatic logic [LOG_W-1:0] log2_word(input logic [kr_pkg::POWER_W-1:0] word);
+    logic [LOG_W-1:0] mantissa_log;
+    mantissa_log = log2_linear(CELL_POWER_W'(word[POWER_MANT_W-1:0]));
+    if (word[POWER_MANT_W-1:0] == '0) return '0;
+    return mantissa_log + {2'd0, word[kr_pkg::POWER_W-1:POWER_MANT_W], 8'd0};
+  endfunction
+
+  function automatic logic round_bit(input logic [15:0] value, input logic [2:0] shift);
+    logic [15:0] below_half;
+    logic [ 3:0] position;
+    if (shift == 3'd0) return 1'b0;
+    position   = 4'(shift) - 4'd1;
+    below_half = value & ((16'd1 << position) - 16'd1);
+    return value[position] && ((below_half != '0) || value[position+4'd1]);
+  endfunction
+
+  // ==========================================================================
+  // Detection and reads
+  // ==========================================================================
+
+  post_state_e                    state_r;
+  logic                           buf_r;
+  det_t                           det_r;
+  logic        [             6:0] peak_az_r;
+  logic        [             3:0] peak_el_r;
+  logic        [CELL_POWER_W-1:0] peak_r;
+  logic        [             7:0] read_index_r;
+  logic        [             7:0] data_index_r;
+  logic                           data_valid_r;
+  logic        [             6:0] az_mask;
+  logic        [             3:0] el_mask;
+  logic        [             6:0] read_az;
+  logic        [             3:0] read_el;
+  logic        [             7:0] read_count;
+
+  assign az_mask    = 7'((8'd1 << i_log2_naz) - 8'd1);
+  assign el_mask    = 4'((5'd1 << i_log2_nel) - 5'd1);
+  assign read_count = 8'((9'd1 << i_log2_naz) + 9'd6);
+
+  // Reads: two azimuth neighbours, two elevation neighbours, then the peak
+  // row from azimuth Naz-1 round to azimuth 0 again.
+  always_comb begin
+    read_el = peak_el_r;
+    case (read_index_r)
+      8'd0:    read_az = (peak_az_r - 7'd1) & az_mask;
+      8'd1:    read_az = (peak_az_r + 7'd1) & az_mask;
+      8'd2: begin
+        read_az = peak_az_r;
+        read_el = (peak_el_r - 4'd1) & el_mask;
+      end
+      8'd3: begin
+        read_az = peak_az_r;
+        read_el = (peak_el_r + 4'd1) & el_mask;
+      end
+      default: read_az = 7'(read_index_r - 8'd5) & az_mask;
+    endcase
+  end
+
+  assign o_pw_rd_en   = (state_r == POST_READ);
+  assign o_pw_rd_addr = {buf_r, read_az, read_el};
+
+  // ==========================================================================
+  // Neighbours and row scan
+  // ==========================================================================
+
+  logic [CELL_POWER_W-1:0] az_minus_r;
+  logic [CELL_POWER_W-1:0] az_plus_r;
+  logic [CELL_POWER_W-1:0] el_minus_r;
+  logic [CELL_POWER_W-1:0] el_plus_r;
+  logic [CELL_POWER_W-1:0] left_r;
+  logic [CELL_POWER_W-1:0] middle_r;
+  logic [CELL_POWER_W-1:0] second_r;
+  logic                    found_r;
+  logic [             6:0] middle_az;
+  logic                    local_peak;
+
+  assign middle_az = 7'(data_index_r - 8'd6);
+  assign local_peak = (data_index_r >= 8'd6) && greater(
+      middle_r, left_r
+  ) && !greater(
+      i_pw_rd_data, middle_r
+  ) && (middle_az != peak_az_r) && (!found_r || greater(
+      middle_r, second_r
+  ));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      data_valid_r <= 1'b0;
+    end else begin
+      data_valid_r <= (state_r == POST_READ);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    data_index_r <= read_index_r;
+    if (state_r == POST_IDLE) begin
+      found_r  <= 1'b0;
+      second_r <= '0;
+    end else if (data_valid_r) begin
+      case (data_index_r)
+        8'd0:    az_minus_r <= i_pw_rd_data;
+        8'd1:    az_plus_r <= i_pw_rd_data;
+        8'd2:    el_minus_r <= i_pw_rd_data;
+        8'd3:    el_plus_r <= i_pw_rd_data;
+        default: ;
+      endcase
+      left_r   <= middle_r;
+      middle_r <= i_pw_rd_data;
+      if (local_peak) begin
+        found_r  <= 1'b1;
+        second_r <= middle_r;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Interpolation
+  // ==========================================================================
+
+  logic        [       5:0] norm_shift;
+  logic        [       5:0] peak_lead_r;
+  logic        [NORM_W-1:0] centre_r;
+  logic        [NORM_W-1:0] az_lo_r;
+  logic        [NORM_W-1:0] az_hi_r;
+  logic        [NORM_W-1:0] el_lo_r;
+  logic        [NORM_W-1:0] el_hi_r;
+  logic        [NORM_W+1:0] az_twice_r;
+  logic        [NORM_W+1:0] el_twice_r;
+  logic signed [  NORM_W:0] az_num_r;
+  logic signed [  NORM_W:0] el_num_r;
+  logic        [ DEN_W-1:0] az_den_r;
+  logic        [ DEN_W-1:0] el_den_r;
+  logic        [ LOG_W-1:0] peak_log_r;
+  logic        [ LOG_W-1:0] second_log_r;
+  logic        [ LOG_W-1:0] power_log_r;
+  logic        [ LOG_W-1:0] noise_log_r;
+  logic                     noise_zero_r;
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == POST_READ) peak_lead_r <= lead_one(peak_r);
+  end
+
+  assign norm_shift = (peak_lead_r > 6'(NORM_W - 1)) ? peak_lead_r - 6'(NORM_W - 1) : 6'd0;
+
+  always_ff @(posedge i_clk) begin
+    case (state_r)
+      POST_NORM: begin
+        centre_r     <= NORM_W'(peak_r >> norm_shift);
+        az_lo_r      <= NORM_W'(az_minus_r >> norm_shift);
+        az_hi_r      <= NORM_W'(az_plus_r >> norm_shift);
+        el_lo_r      <= NORM_W'(el_minus_r >> norm_shift);
+        el_hi_r      <= NORM_W'(el_plus_r >> norm_shift);
+        peak_log_r   <= log2_linear(peak_r);
+        second_log_r <= log2_linear(second_r);
+        power_log_r  <= log2_word(det_r.power);
+        noise_log_r  <= log2_word(det_r.noise);
+        noise_zero_r <= (det_r.noise[POWER_MANT_W-1:0] == '0);
+      end
+      POST_SUM: begin
+        az_twice_r <= {centre_r, 1'b0} - (NORM_W + 2)'(az_lo_r);
+        el_twice_r <= {centre_r, 1'b0} - (NORM_W + 2)'(el_lo_r);
+        az_num_r   <= $signed({1'b0, az_hi_r}) - $signed({1'b0, az_lo_r});
+        el_num_r   <= $signed({1'b0, el_hi_r}) - $signed({1'b0, el_lo_r});
+      end
+      POST_DEN: begin
+        az_den_r <= {az_twice_r - (NORM_W + 2)'(az_hi_r), 1'b0};
+        el_den_r <= {el_twice_r - (NORM_W + 2)'(el_hi_r), 1'b0};
+      end
+      default: ;
+    endcase
+  end
+
+  // Divider, azimuth then elevation; the tag carries dimension, sign and a
+  // zero denominator
+  logic                     div_valid;
+  logic        [ DEN_W-1:0] div_num;
+  logic        [ DEN_W-1:0] div_den;
+  logic        [       2:0] div_tag;
+  logic                     quot_valid;
+  logic        [QUOT_W-1:0] quot;
+  logic        [       2:0] quot_tag;
+  logic signed [  NORM_W:0] num_sel;
+  logic        [ DEN_W-1:0] den_sel;
+  logic        [  NORM_W:0] num_abs;
+
+  assign div_valid = (state_r == POST_DIV_AZ) || (state_r == POST_DIV_EL);
+  assign num_sel   = (state_r == POST_DIV_EL) ? el_num_r : az_num_r;
+  assign den_sel   = (state_r == POST_DIV_EL) ? el_den_r : az_den_r;
+  assign num_abs   = num_sel[NORM_W] ? (NORM_W + 1)'(-num_sel) : (NORM_W + 1)'(num_sel);
+  assign div_num   = (den_sel == '0) ? '0 : DEN_W'(num_abs);
+  assign div_den   = (den_sel == '0) ? DEN_W'(1) : den_sel;
+  assign div_tag   = {state_r == POST_DIV_EL, den_sel == '0, num_sel[NORM_W]};
+
+  kr_afft_div #(
+      .DATA_W(DEN_W),
+      .QUOT_W(QUOT_W),
+      .TAG_W (3)
+  ) u_div (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n && !i_abort),
+      .i_valid(div_valid),
+      .i_num  (div_num),
+      .i_den  (div_den),
+      .i_tag  (div_tag),
+      .o_valid(quot_valid),
+      .o_quot (quot),
+      .o_tag  (quot_tag)
+  );
+
+  logic signed [15:0] az_delta_r;
+  logic signed [15:0] el_delta_r;
+  logic               el_ready_r;
+  logic signed [15:0] delta;
+
+  assign delta = quot_tag[1] ? 16'sd0 : (quot_tag[0] ? -$signed(16'(quot)) : $signed(16'(quot)));
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == POST_IDLE) begin
+      el_ready_r <= 1'b0;
+    end else if (quot_valid) begin
+      if (quot_tag[2]) begin
+        el_delta_r <= delta;
+        el_ready_r <= 1'b1;
+      end else begin
+        az_delta_r <= delta;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Angles, SNR and the record
+  // ==========================================================================
+
+  logic        [ 2:0] az_round_shift;
+  logic        [ 2:0] el_round_shift;
+  logic signed [15:0] az_floor_r;
+  logic signed [15:0] el_floor_r;
+  logic               az_up_r;
+  logic               el_up_r;
+  logic signed [15:0] az_frac_r;
+  logic signed [15:0] el_frac_r;
+  logic signed [15:0] snr_r;
+  logic               refine_r;
+  pc_rec_t            record_r;
+  logic        [15:0] az_coarse;
+  logic        [15:0] el_coarse;
+  logic        [ 9:0] doppler_size;
+
+  assign az_round_shift = i_log2_naz - 3'd1;
+  assign el_round_shift = (i_log2_nel == 3'd0) ? 3'd0 : i_log2_nel - 3'd1;
+  assign az_coarse      = 16'({peak_az_r, 9'd0} << (3'd7 - i_log2_naz));
+  assign el_coarse      = 16'({peak_el_r, 12'd0} << (3'd4 - i_log2_nel));
+  assign doppler_size   = 10'd1 << i_log2_nd;
+
+  always_ff @(posedge i_clk) begin
+    case (state_r)
+      POST_IDLE: record_r <= '0;
+      POST_ANGLE: begin
+        az_floor_r <= az_delta_r >>> az_round_shift;
+        el_floor_r <= el_delta_r >>> el_round_shift;
+        az_up_r    <= round_bit(az_delta_r, az_round_shift);
+        el_up_r    <= round_bit(el_delta_r, el_round_shift);
+        snr_r      <= noise_zero_r ? 16'sd32767 : $signed(power_log_r - noise_log_r);
+        refine_r   <= found_r && ((peak_log_r - second_log_r) <= i_refine_thresh);
+      end
+      POST_ROUND: begin
+        az_frac_r <= az_floor_r + 16'(az_up_r);
+        el_frac_r <= el_floor_r + 16'(el_up_r);
+      end
+      POST_PLACE: begin
+        record_r <= '0;
+        record_r.range <= 16'(det_r.rbin);
+        record_r.doppler <= (10'(det_r.dbin) >= (doppler_size >> 1)) ? 16'($signed(
+            10'(det_r.dbin) - doppler_size
+        )) : 16'(det_r.dbin);
+        record_r.azimuth <= az_coarse + az_frac_r;
+        record_r.elevation <= (i_log2_nel == 3'd0) ? 16'd0 : el_coarse + el_frac_r;
+        record_r.snr <= snr_r;
+        record_r.flags     <= refine_r ?
+            8'((1 << PC_FLAG_REFINE_REQ) | (1 << PC_FLAG_REFINE_SKIP)) : 8'd0;
+        record_r.det_index <= det_r.index[9:0];
+        record_r.num_src <= 4'd1;
+      end
+      default:   ;
+    endcase
+  end
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
+  logic out_fire;
+
+  assign out_fire = o_pc_valid && i_pc_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      state_r <= POST_IDLE;
+      buf_r   <= 1'b0;
+    end else begin
+      case (state_r)
+        POST_IDLE: begin
+          if (i_pw_done[buf_r]) state_r <= i_pw_det[buf_r].eof ? POST_OUT : POST_READ;
+        end
+        POST_READ:   if (read_index_r == read_count - 8'd1) state_r <= POST_NORM;
+        POST_NORM:   if (!data_valid_r) state_r <= POST_SUM;
+        POST_SUM:    state_r <= POST_DEN;
+        POST_DEN:    state_r <= POST_DIV_AZ;
+        POST_DIV_AZ: state_r <= POST_DIV_EL;
+        POST_DIV_EL: state_r <= POST_WAIT;
+        POST_WAIT:   if (el_ready_r) state_r <= POST_ANGLE;
+        POST_ANGLE:  state_r <= POST_ROUND;
+        POST_ROUND:  state_r <= POST_PLACE;
+        POST_PLACE:  state_r <= POST_OUT;
+        POST_OUT: begin
+          if (out_fire) begin
+            state_r <= POST_IDLE;
+            buf_r   <= !buf_r;
+          end
+        end
+        default: state_r <= POST_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == POST_IDLE) begin
+      read_index_r <= '0;
+      det_r        <= i_pw_det[buf_r];
+      peak_az_r    <= i_pw_az[buf_r];
+      peak_el_r    <= i_pw_el[buf_r];
+      peak_r       <= i_pw_peak[buf_r];
+    end else if (state_r == POST_READ) begin
+      read_index_r <= read_index_r + 8'd1;
+    end
+  end
+
+  assign o_pw_release = {2{out_fire}} & {buf_r, !buf_r};
+  assign o_pc_valid   = (state_r == POST_OUT);
+  assign o_pc.rec     = record_r;
+  assign o_pc.eof     = det_r.eof;
+  assign o_pc.ctx     = det_r.ctx;
+  assign o_busy       = (state_r != POST_IDLE);
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_pc_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_pc_valid && !i_pc_ready |=> o_pc_valid && $stable(
+      o_pc
+  ));
+  a_neighbours_below_peak :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == POST_SUM |-> !greater(
+      az_minus_r, peak_r
+  ) && !greater(
+      az_plus_r, peak_r
+  ));
+  a_fraction_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   quot_valid |-> quot <= QUOT_W'(1 << (QUOT_W - 1)));
+`endif
+
+endmodule

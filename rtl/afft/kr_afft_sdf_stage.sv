@@ -1,0 +1,237 @@
+// ============================================================================
+// kr_afft_sdf_stage.sv : one radix-2 single-delay-feedback stage
+// ============================================================================
+
+module kr_afft_sdf_stage #(
+    parameter int SPAN_LOG2 = 0,
+    parameter int USER_W    = 1
+) (
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic                     i_restart,
+    input  logic                     i_en,
+    input  logic                     i_active,
+    input  logic                     i_valid,
+    input  logic        [USER_W-1:0] i_user,
+    input  logic signed [      17:0] i_re,
+    input  logic signed [      17:0] i_im,
+    output logic                     o_valid,
+    output logic        [USER_W-1:0] o_user,
+    output logic signed [      17:0] o_re,
+    output logic signed [      17:0] o_im
+);
+
+  localparam int SPAN = 2 ** SPAN_LOG2;
+  localparam int DATA_W = 18;
+  localparam int WIDE_W = 19;
+  localparam int CMUL_LATENCY = 4;
+  localparam int ENTRY_W = 1 + USER_W + 2 * WIDE_W;
+
+  typedef struct packed {
+    logic                     valid;
+    logic [USER_W-1:0]        user;
+    logic signed [WIDE_W-1:0] re;
+    logic signed [WIDE_W-1:0] im;
+  } entry_t;
+
+  // ==========================================================================
+  // Block phase
+  // ==========================================================================
+
+  logic               started_r;
+  logic               first_block_r;
+  logic [SPAN_LOG2:0] count_r;
+  logic               step;
+  logic               fill;
+  logic [SPAN_LOG2:0] phase;
+
+  assign step  = i_en && i_active && (started_r || i_valid);
+  assign phase = started_r ? count_r : '0;
+  assign fill  = (phase < (SPAN_LOG2 + 1)'(SPAN));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_restart) begin
+      started_r     <= 1'b0;
+      first_block_r <= 1'b1;
+      count_r       <= '0;
+    end else if (step) begin
+      started_r <= 1'b1;
+      count_r   <= phase + 1'b1;
+      if (phase == (SPAN_LOG2 + 1)'(2 * SPAN - 1)) first_block_r <= 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // Delay line
+  // ==========================================================================
+
+  entry_t head;
+  entry_t push;
+  entry_t input_entry;
+
+  assign input_entry = '{valid: i_valid, user: i_user, re: WIDE_W'(i_re), im: WIDE_W'(i_im)};
+
+  if (SPAN == 1) begin : g_delay_reg
+    entry_t hold_r;
+    always_ff @(posedge i_clk) begin
+      if (step) hold_r <= push;
+    end
+    assign head = hold_r;
+  end else begin : g_delay_ram
+    // The RAM reads one step ahead, so its output is the head at the next step
+    logic [SPAN_LOG2-1:0] pointer_r;
+    logic [  ENTRY_W-1:0] read_data;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_restart) begin
+        pointer_r <= '0;
+      end else if (step) begin
+        pointer_r <= pointer_r + 1'b1;
+      end
+    end
+
+    kr_ram_1r1w #(
+        .DEPTH(SPAN),
+        .WIDTH(ENTRY_W)
+    ) u_delay (
+        .i_clk    (i_clk),
+        .i_wr_en  (step),
+        .i_wr_addr(pointer_r),
+        .i_wr_data(push),
+        .i_rd_en  (step),
+        .i_rd_addr(pointer_r + 1'b1),
+        .o_rd_data(read_data)
+    );
+
+    assign head = read_data;
+  end
+
+  // ==========================================================================
+  // Butterfly
+  // ==========================================================================
+
+  entry_t butterfly;
+  logic [5:0] twiddle_index;
+
+  always_comb begin
+    if (fill) begin
+      push            = input_entry;
+      butterfly       = head;
+      butterfly.valid = head.valid && !first_block_r;
+      twiddle_index   = 6'({phase, 6'd0} >> SPAN_LOG2);
+    end else begin
+      // The sum leaves now and the difference later, so each keeps the side
+      // band of the sample that holds its place in the output order.
+      push            = input_entry;
+      push.re         = head.re - input_entry.re;
+      push.im         = head.im - input_entry.im;
+      butterfly       = head;
+      butterfly.valid = input_entry.valid;
+      butterfly.re    = head.re + input_entry.re;
+      butterfly.im    = head.im + input_entry.im;
+      twiddle_index   = '0;
+    end
+    if (!step) butterfly.valid = 1'b0;
+  end
+
+  entry_t sum_r;
+  logic   sum_valid_r;
+  logic   unused_sum_valid;
+
+  assign unused_sum_valid = sum_r.valid;
+  logic [5:0] sum_index_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_restart) begin
+      sum_valid_r <= 1'b0;
+    end else if (i_en) begin
+      sum_valid_r <= butterfly.valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      sum_r       <= butterfly;
+      sum_index_r <= twiddle_index;
+    end
+  end
+
+  // ==========================================================================
+  // Halving and twiddle
+  // ==========================================================================
+
+  function automatic logic signed [DATA_W-1:0] halve(input logic signed [WIDE_W-1:0] value);
+    logic signed [WIDE_W-1:0] floor_half;
+    logic signed [WIDE_W-1:0] rounded;
+    floor_half = value >>> 1;
+    rounded = floor_half + $signed({{(WIDE_W - 1) {1'b0}}, value[0] && value[1]});
+    if (rounded > WIDE_W'((1 << (DATA_W - 1)) - 1)) return {1'b0, {(DATA_W - 1) {1'b1}}};
+    return rounded[DATA_W-1:0];
+  endfunction
+
+  logic signed [DATA_W-1:0] half_re_r;
+  logic signed [DATA_W-1:0] half_im_r;
+  logic        [       5:0] half_index_r;
+  logic signed [DATA_W-1:0] twiddle_re;
+  logic signed [DATA_W-1:0] twiddle_im;
+  logic signed [DATA_W-1:0] product_re;
+  logic signed [DATA_W-1:0] product_im;
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      half_re_r    <= halve(sum_r.re);
+      half_im_r    <= halve(sum_r.im);
+      half_index_r <= sum_index_r;
+    end
+  end
+
+  kr_afft_twiddle u_twiddle (
+      .i_index(half_index_r),
+      .o_re   (twiddle_re),
+      .o_im   (twiddle_im)
+  );
+
+  kr_cmul #(
+      .A_W  (DATA_W),
+      .B_W  (DATA_W),
+      .SHIFT(16),
+      .OUT_W(DATA_W)
+  ) u_twiddle_mul (
+      .i_clk (i_clk),
+      .i_en  (i_en),
+      .i_a_re(half_re_r),
+      .i_a_im(half_im_r),
+      .i_b_re(twiddle_re),
+      .i_b_im(twiddle_im),
+      .o_re  (product_re),
+      .o_im  (product_im)
+  );
+
+  // Valid and user follow the data through the halving and the multiply
+  logic [CMUL_LATENCY:0] valid_pipe_r;
+  logic [    USER_W-1:0] user_pipe_r  [CMUL_LATENCY+1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_restart) begin
+      valid_pipe_r <= '0;
+    end else if (i_en) begin
+      valid_pipe_r <= {valid_pipe_r[CMUL_LATENCY-1:0], sum_valid_r};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      user_pipe_r[0] <= sum_r.user;
+      for (int stage = 1; stage <= CMUL_LATENCY; stage++) begin
+        user_pipe_r[stage] <= user_pipe_r[stage-1];
+      end
+    end
+  end
+
+  // Stages beyond the transform size pass samples straight through
+  assign o_valid = i_active ? valid_pipe_r[CMUL_LATENCY] : i_valid;
+  assign o_user  = i_active ? user_pipe_r[CMUL_LATENCY] : i_user;
+  assign o_re    = i_active ? product_re : i_re;
+  assign o_im    = i_active ? product_im : i_im;
+
+endmodule

@@ -1,0 +1,3 @@
+-f rtl/common/common.f
+rtl/snap/kr_cmul.sv
+-f rtl/afft/kr_afft.f

@@ -1,0 +1,514 @@
+// ============================================================================
+// kr_snap_gather.sv : snapshot read requests and channel feed
+// ============================================================================
+
+module kr_snap_gather
+  import kr_pkg::*;
+(
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_active,
+    input  logic                       i_abort,
+    output logic                       o_draining,
+    output logic                       o_outstanding,
+    // Frame configuration
+    input  logic        [         3:0] i_log2_nd,
+    input  logic        [         3:0] i_num_tx,
+    input  logic                       i_dop_avg_en,
+    input  logic        [  PAGE_W-1:0] i_cube_page,
+    input  logic        [  PAGE_W-1:0] i_dexp_page,
+    // Detections
+    input  logic                       i_det_valid,
+    output logic                       o_det_ready,
+    input  det_t                       i_det,
+    input  logic        [        11:0] i_commit_rbins,
+    // Read client
+    output logic                       o_rreq_valid,
+    input  logic                       i_rreq_ready,
+    output mem_req_t                   o_rreq,
+    input  logic                       i_rdata_valid,
+    output logic                       o_rdata_ready,
+    input  mem_rdata_t                 i_rdata,
+    // Grid banks
+    input  logic        [         1:0] i_bank_free,
+    output logic                       o_start,
+    output logic                       o_start_bank,
+    output det_t                       o_start_det,
+    output logic        [   EXP_W-1:0] o_start_xmax,
+    // Channel tokens
+    output logic                       o_tok_valid,
+    output logic                       o_tok_last,
+    output logic                       o_tok_skip,
+    output logic                       o_tok_bank,
+    output logic                       o_tok_side,
+    output logic signed [         9:0] o_tok_doppler,
+    output logic        [         3:0] o_tok_tx,
+    output logic        [         3:0] o_tok_rx,
+    output logic signed [SAMPLE_W-1:0] o_tok_re,
+    output logic signed [SAMPLE_W-1:0] o_tok_im,
+    output logic        [         4:0] o_tok_shift
+);
+
+  localparam int OUTSTANDING_W = 7;
+  localparam int BEAT_CH = 8;
+  localparam int EXP_BEAT_W = 32 * EXP_W;
+  localparam int EXP_ADDR_W = 5;
+
+  typedef enum logic [2:0] {
+    REQ_IDLE,
+    REQ_CALC,
+    REQ_SUM,
+    REQ_PAGE,
+    REQ_ISSUE
+  } req_state_e;
+
+  typedef enum logic [1:0] {
+    DATA_IDLE,
+    DATA_EXP,
+    DATA_START,
+    DATA_CUBE
+  } data_state_e;
+
+  // ==========================================================================
+  // Shapes
+  // ==========================================================================
+
+  logic [1:0] log2_r_rows;
+  logic [1:0] log2_c_chirps;
+  logic [1:0] bin_count;
+  logic [3:0] exp_beats;
+
+  assign log2_r_rows   = (i_log2_nd > 4'd8) ? 2'(11 - i_log2_nd) : 2'd3;
+  assign log2_c_chirps = 2'd3 - log2_r_rows;
+  assign bin_count     = i_dop_avg_en ? 2'd3 : 2'd1;
+  assign exp_beats     = (i_num_tx + 4'd1) >> 1;
+
+  // Doppler bin of gather bin index, modulo Nd
+  function automatic logic [8:0] bin_of(input logic [8:0] center, input logic [1:0] index,
+                                        input logic avg, input logic [3:0] log2_nd);
+    logic [9:0] sum;
+    sum = 10'(center) + 10'(index) - 10'(avg);
+    return 9'(sum & ((10'd1 << log2_nd) - 10'd1));
+  endfunction
+
+  function automatic logic signed [9:0] signed_bin(input logic [8:0] bin,
+                                                   input logic [3:0] log2_nd);
+    logic [9:0] size;
+    size = 10'd1 << log2_nd;
+    return (10'(bin) >= (size >> 1)) ? $signed(10'(bin) - size) : $signed(10'(bin));
+  endfunction
+
+  // ==========================================================================
+  // Detection queue, two entries
+  // ==========================================================================
+
+  det_t       queue_r       [2];
+  logic       queue_wr_r;
+  logic       queue_rd_r;
+  logic [1:0] queue_count_r;
+  logic       queue_push;
+  logic       queue_pop;
+  det_t       head;
+
+  assign head = queue_r[queue_rd_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      queue_wr_r    <= 1'b0;
+      queue_rd_r    <= 1'b0;
+      queue_count_r <= '0;
+    end else begin
+      if (queue_push) queue_wr_r <= !queue_wr_r;
+      if (queue_pop) queue_rd_r <= !queue_rd_r;
+      queue_count_r <= queue_count_r + 2'(queue_push) - 2'(queue_pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (queue_push) queue_r[queue_wr_r] <= i_det;
+  end
+
+  // ==========================================================================
+  // Read requests
+  // ==========================================================================
+
+  req_state_e                     req_state_r;
+  logic                           req_cube_r;
+  logic       [              1:0] req_index_r;
+  logic       [              3:0] req_tx_r;
+  logic       [             10:0] req_rbin_r;
+  logic       [              8:0] req_dbin_r;
+  logic       [              8:0] req_bin_r;
+  logic       [             14:0] req_block_r;
+  logic       [             29:0] req_offset_r;
+  logic       [        CTX_W-1:0] req_ctx_r;
+  logic       [             14:0] tile_row;
+  logic       [             29:0] tile;
+  logic       [              2:0] tile_slot;
+  logic       [             29:0] cube_offset;
+  logic       [             29:0] exp_offset;
+  logic                           draining_r;
+  logic                           req_fire;
+  logic                           req_last;
+  logic                           det_take;
+  logic       [OUTSTANDING_W-1:0] outstanding_r;
+  logic                           rdata_fire;
+  logic                           unused_err;
+
+  assign det_take = i_active && !draining_r && (req_state_r == REQ_IDLE) && i_det_valid &&
+      (queue_count_r != 2'd2) && (i_det.eof || (i_commit_rbins > 12'(i_det.rbin)));
+  assign o_det_ready = det_take;
+  assign queue_push = det_take;
+  assign req_fire = o_rreq_valid && i_rreq_ready;
+  assign req_last = req_cube_r && (req_index_r == bin_count - 2'd1) &&
+      (req_tx_r == i_num_tx - 4'd1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_state_r <= REQ_IDLE;
+    end else begin
+      case (req_state_r)
+        REQ_IDLE: if (det_take && !i_det.eof) req_state_r <= REQ_CALC;
+        REQ_CALC: req_state_r <= i_abort ? REQ_IDLE : REQ_SUM;
+        REQ_SUM:  req_state_r <= i_abort ? REQ_IDLE : REQ_PAGE;
+        REQ_PAGE: req_state_r <= i_abort ? REQ_IDLE : REQ_ISSUE;
+        REQ_ISSUE: begin
+          if (req_fire) req_state_r <= (req_last || draining_r || i_abort) ? REQ_IDLE : REQ_CALC;
+        end
+        default:  req_state_r <= REQ_IDLE;
+      endcase
+    end
+  end
+
+  // Offsets within the cube and the Doppler exponent table
+  always_comb begin
+    tile_row = req_block_r + 15'(req_tx_r);
+    tile = (30'(tile_row) << (i_log2_nd - 4'(log2_c_chirps))) | 30'(req_bin_r >> log2_c_chirps);
+    tile_slot   = 3'(((req_bin_r & ((9'd1 << log2_c_chirps) - 9'd1)) << log2_r_rows) |
+                     9'(req_rbin_r & ((11'd1 << log2_r_rows) - 11'd1)));
+    cube_offset = (tile << 9) | (30'(tile_slot) << 6);
+    exp_offset = ((30'(req_rbin_r) << (i_log2_nd - 4'd3)) | 30'(req_bin_r >> 3)) << 8;
+  end
+
+  always_ff @(posedge i_clk) begin
+    case (req_state_r)
+      REQ_IDLE: begin
+        req_cube_r  <= 1'b0;
+        req_index_r <= '0;
+        req_tx_r    <= '0;
+        req_rbin_r  <= i_det.rbin;
+        req_dbin_r  <= i_det.dbin;
+        req_ctx_r   <= i_det.ctx;
+      end
+      REQ_CALC: begin
+        req_bin_r   <= bin_of(req_dbin_r, req_index_r, i_dop_avg_en, i_log2_nd);
+        req_block_r <= 15'(req_rbin_r >> log2_r_rows) * 15'(i_num_tx);
+      end
+      REQ_SUM: begin
+        req_offset_r <= req_cube_r ? cube_offset : exp_offset;
+      end
+      REQ_PAGE: begin
+        o_rreq.addr <= {
+          (req_cube_r ? i_cube_page : i_dexp_page) + PAGE_W'(req_offset_r[29:12]),
+          req_offset_r[11:0]
+        };
+        o_rreq.len <= req_cube_r ? BURST_LEN_W'(1) : BURST_LEN_W'(exp_beats - 4'd1);
+      end
+      REQ_ISSUE: begin
+        if (req_fire) begin
+          if (!req_cube_r) begin
+            if (req_index_r == bin_count - 2'd1) begin
+              req_cube_r  <= 1'b1;
+              req_index_r <= '0;
+            end else begin
+              req_index_r <= req_index_r + 2'd1;
+            end
+          end else if (req_tx_r == i_num_tx - 4'd1) begin
+            req_tx_r    <= '0;
+            req_index_r <= req_index_r + 2'd1;
+          end else begin
+            req_tx_r <= req_tx_r + 4'd1;
+          end
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  assign o_rreq_valid = (req_state_r == REQ_ISSUE);
+  assign o_rreq.ctx   = req_ctx_r;
+
+  // ==========================================================================
+  // Outstanding reads and drain
+  // ==========================================================================
+
+  // Beats flagged with an error are used as they are
+  assign rdata_fire   = i_rdata_valid && o_rdata_ready;
+  assign unused_err   = i_rdata.err;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      outstanding_r <= '0;
+      draining_r    <= 1'b0;
+    end else begin
+      outstanding_r <= outstanding_r + OUTSTANDING_W'(req_fire) -
+          OUTSTANDING_W'(rdata_fire && i_rdata.last);
+      if (i_abort) begin
+        draining_r <= 1'b1;
+      end else if (draining_r && (outstanding_r == '0) && (req_state_r != REQ_ISSUE)) begin
+        draining_r <= 1'b0;
+      end
+    end
+  end
+
+  assign o_draining    = draining_r;
+  assign o_outstanding = (outstanding_r != '0) || (req_state_r == REQ_ISSUE);
+
+  // ==========================================================================
+  // Exponent store
+  // ==========================================================================
+
+  data_state_e                  data_state_r;
+  logic                         bank_r;
+  logic        [           1:0] data_index_r;
+  logic        [           3:0] data_tx_r;
+  logic                         data_half_r;
+  logic        [     EXP_W-1:0] xmax_r;
+  logic                         exp_wr_en;
+  logic        [EXP_ADDR_W-1:0] exp_wr_addr;
+  logic                         exp_rd_en;
+  logic        [EXP_ADDR_W-1:0] exp_rd_addr;
+  logic        [EXP_BEAT_W-1:0] exp_wr_data;
+  logic        [EXP_BEAT_W-1:0] exp_rd_data;
+  logic        [     EXP_W-1:0] beat_xmax;
+  logic                         beat_take;
+  logic                         cube_done;
+
+  kr_ram_1r1w #(
+      .DEPTH(32),
+      .WIDTH(EXP_BEAT_W)
+  ) u_exp_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (exp_wr_en),
+      .i_wr_addr(exp_wr_addr),
+      .i_wr_data(exp_wr_data),
+      .i_rd_en  (exp_rd_en),
+      .i_rd_addr(exp_rd_addr),
+      .o_rd_data(exp_rd_data)
+  );
+
+  // Largest exponent of the beat over TX slots below T. Each exponent becomes
+  // a thermometer code and the codes are ORed, which avoids a chain of 32
+  // compares. The maximum is then read off the code by halving.
+  logic [31:0] above;
+  logic [ 4:0] level;
+
+  always_comb begin
+    above = '0;
+    for (int byte_index = 0; byte_index < 32; byte_index++) begin
+      exp_wr_data[byte_index*EXP_W+:EXP_W] = i_rdata.data[byte_index*8+:EXP_W];
+      if ((5'({data_tx_r[2:0], 1'b0}) + 5'(byte_index >> 4)) < 5'(i_num_tx)) begin
+        above = above | ~(32'hffff_ffff << i_rdata.data[byte_index*8+:EXP_W]);
+      end
+    end
+    level[4]  = above[15];
+    level[3]  = above[{level[4], 4'd7}];
+    level[2]  = above[{level[4:3], 3'd3}];
+    level[1]  = above[{level[4:2], 2'd1}];
+    level[0]  = above[{level[4:1], 1'd0}];
+    beat_xmax = level;
+  end
+
+  assign exp_wr_en   = (data_state_r == DATA_EXP) && rdata_fire;
+  assign exp_wr_addr = {data_index_r, data_tx_r[2:0]};
+
+  // ==========================================================================
+  // Beat serializer
+  // ==========================================================================
+
+  logic                         beat_valid_r;
+  logic        [AXI_DATA_W-1:0] beat_r;
+  logic        [           2:0] beat_chan_r;
+  logic        [           3:0] beat_tx_r;
+  logic                         beat_half_r;
+  logic                         beat_last_r;
+  logic signed [           9:0] beat_doppler_r;
+  logic                         beat_side_r;
+  logic                         beat_end;
+  logic                         beat_final;
+  logic        [     EXP_W-1:0] chan_exp;
+  logic        [           4:0] exp_byte;
+
+  assign beat_end = beat_valid_r && (beat_chan_r == 3'(BEAT_CH - 1));
+  assign beat_final = data_half_r && (data_tx_r == i_num_tx - 4'd1) &&
+      (data_index_r == bin_count - 2'd1);
+  assign beat_take = (data_state_r == DATA_CUBE) && !cube_done && (!beat_valid_r || beat_end);
+  assign exp_rd_en = beat_take && i_rdata_valid;
+  assign exp_rd_addr = {data_index_r, data_tx_r[3:1]};
+
+  always_comb begin
+    case (data_state_r)
+      DATA_EXP:  o_rdata_ready = 1'b1;
+      DATA_CUBE: o_rdata_ready = beat_take;
+      default:   o_rdata_ready = draining_r;
+    endcase
+    if (draining_r) o_rdata_ready = 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      data_state_r <= DATA_IDLE;
+      bank_r       <= 1'b0;
+      beat_valid_r <= 1'b0;
+      cube_done    <= 1'b0;
+    end else begin
+      case (data_state_r)
+        DATA_IDLE: begin
+          if (!draining_r && (queue_count_r != '0) && i_bank_free[bank_r]) begin
+            if (head.eof) begin
+              bank_r <= !bank_r;
+            end else begin
+              data_state_r <= DATA_EXP;
+            end
+          end
+        end
+        DATA_EXP: begin
+          if (rdata_fire && (data_tx_r[2:0] == 3'(exp_beats - 4'd1)) &&
+              (data_index_r == bin_count - 2'd1)) begin
+            data_state_r <= DATA_START;
+          end
+        end
+        DATA_START: begin
+          data_state_r <= DATA_CUBE;
+          cube_done    <= 1'b0;
+        end
+        DATA_CUBE: begin
+          if (beat_take && i_rdata_valid && beat_final) cube_done <= 1'b1;
+          if (beat_end && beat_last_r) begin
+            data_state_r <= DATA_IDLE;
+            bank_r       <= !bank_r;
+          end
+        end
+        default: data_state_r <= DATA_IDLE;
+      endcase
+
+      if (beat_take && i_rdata_valid) begin
+        beat_valid_r <= 1'b1;
+      end else if (beat_end) begin
+        beat_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  // Counters of the beat being received
+  always_ff @(posedge i_clk) begin
+    case (data_state_r)
+      DATA_IDLE: begin
+        data_index_r <= '0;
+        data_tx_r    <= '0;
+        data_half_r  <= 1'b0;
+        xmax_r       <= '0;
+      end
+      DATA_EXP: begin
+        if (rdata_fire) begin
+          if (beat_xmax > xmax_r) xmax_r <= beat_xmax;
+          if (data_tx_r[2:0] == 3'(exp_beats - 4'd1)) begin
+            data_tx_r    <= '0;
+            data_index_r <= (data_index_r == bin_count - 2'd1) ? 2'd0 : data_index_r + 2'd1;
+          end else begin
+            data_tx_r <= data_tx_r + 4'd1;
+          end
+        end
+      end
+      DATA_CUBE: begin
+        if (beat_take && i_rdata_valid) begin
+          data_half_r <= !data_half_r;
+          if (data_half_r) begin
+            if (data_tx_r == i_num_tx - 4'd1) begin
+              data_tx_r    <= '0;
+              data_index_r <= data_index_r + 2'd1;
+            end else begin
+              data_tx_r <= data_tx_r + 4'd1;
+            end
+          end
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (beat_take && i_rdata_valid) begin
+      beat_r <= i_rdata.data;
+      beat_chan_r <= '0;
+      beat_tx_r <= data_tx_r;
+      beat_half_r <= data_half_r;
+      beat_last_r <= beat_final;
+      beat_doppler_r <= signed_bin(
+          bin_of(head.dbin, data_index_r, i_dop_avg_en, i_log2_nd), i_log2_nd
+      );
+      beat_side_r <= i_dop_avg_en && (data_index_r != 2'd1);
+    end else if (beat_valid_r) begin
+      beat_chan_r <= beat_chan_r + 3'd1;
+    end
+  end
+
+  assign queue_pop = ((data_state_r == DATA_IDLE) && !draining_r && (queue_count_r != '0) &&
+                      i_bank_free[bank_r] && head.eof) ||
+      ((data_state_r == DATA_CUBE) && beat_end && beat_last_r);
+
+  // ==========================================================================
+  // Grid start and channel tokens
+  // ==========================================================================
+
+  assign exp_byte = {beat_tx_r[0], beat_half_r, beat_chan_r};
+  assign chan_exp = exp_rd_data[exp_byte*EXP_W+:EXP_W];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      o_start     <= 1'b0;
+      o_tok_valid <= 1'b0;
+    end else begin
+      o_start <= ((data_state_r == DATA_IDLE) && !draining_r && (queue_count_r != '0) &&
+                  i_bank_free[bank_r]) && head.eof || (data_state_r == DATA_START);
+      o_tok_valid <= beat_valid_r || ((data_state_r == DATA_IDLE) && !draining_r &&
+                                      (queue_count_r != '0) && i_bank_free[bank_r] && head.eof);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_start_bank  <= bank_r;
+    o_start_det   <= head;
+    o_start_xmax  <= xmax_r;
+    o_tok_last    <= beat_valid_r ? (beat_end && beat_last_r) : 1'b1;
+    o_tok_skip    <= !beat_valid_r;
+    o_tok_bank    <= bank_r;
+    o_tok_side    <= beat_side_r;
+    o_tok_doppler <= beat_doppler_r;
+    o_tok_tx      <= beat_tx_r;
+    o_tok_rx      <= {beat_half_r, beat_chan_r};
+    o_tok_re      <= beat_r[beat_chan_r*32+:SAMPLE_W];
+    o_tok_im      <= beat_r[beat_chan_r*32+SAMPLE_W+:SAMPLE_W];
+    o_tok_shift   <= xmax_r - chan_exp;
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_rreq_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_rreq_valid && !i_rreq_ready |=> o_rreq_valid && $stable(
+      o_rreq
+  ));
+  a_queue_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_count_r <= 2'd2);
+  a_no_read_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   rdata_fire && i_rdata.last |-> outstanding_r != '0 || req_fire);
+  a_shift_positive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_valid_r |-> chan_exp <= xmax_r);
+`endif
+
+endmodule

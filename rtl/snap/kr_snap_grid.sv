@@ -1,0 +1,391 @@
+// ============================================================================
+// kr_snap_grid.sv : virtual-grid accumulation banks and output stream
+// ============================================================================
+
+module kr_snap_grid
+  import kr_pkg::*;
+(
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  logic                    i_abort,
+    output logic                    o_clearing,
+    // Frame configuration
+    input  logic        [      2:0] i_log2_naz,
+    input  logic        [      2:0] i_log2_nel,
+    // Detection start from the gather
+    output logic        [      1:0] o_bank_free,
+    input  logic                    i_start,
+    input  logic                    i_start_bank,
+    input  det_t                    i_start_det,
+    input  logic        [EXP_W-1:0] i_start_xmax,
+    // Contributions from the channel pipeline
+    input  logic                    i_valid,
+    input  logic                    i_last,
+    input  logic                    i_skip,
+    input  logic                    i_bank,
+    input  logic        [      3:0] i_el,
+    input  logic        [      6:0] i_az,
+    input  logic signed [     18:0] i_re,
+    input  logic signed [     18:0] i_im,
+    // Grid stream
+    output logic                    o_grid_valid,
+    input  logic                    i_grid_ready,
+    output grid_smp_t               o_grid
+);
+
+  localparam int CELL_W = 27;
+  localparam int CELLS = AZ_MAX * EL_MAX;
+  localparam int CELL_ADDR_W = $clog2(CELLS);
+  localparam int GRID_W = 18;
+  localparam int OUT_BITS = 17;
+  localparam int FIFO_DEPTH = 8;
+  localparam int FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
+
+  // ==========================================================================
+  // Bank state
+  // ==========================================================================
+
+  logic [            1:0] busy_r;
+  logic [            1:0] full_r;
+  det_t                   det_r        [2];
+  logic [      EXP_W-1:0] xmax_r       [2];
+  logic [     EL_MAX-1:0] rows_r       [2];
+  logic [            4:0] bits_r       [2];
+  logic                   clearing_r;
+  logic [CELL_ADDR_W-1:0] clear_addr_r;
+
+  // RAM ports per bank
+  logic [            1:0] ram_wr_en;
+  logic [CELL_ADDR_W-1:0] ram_wr_addr  [2];
+  logic [   2*CELL_W-1:0] ram_wr_data  [2];
+  logic [            1:0] ram_rd_en;
+  logic [CELL_ADDR_W-1:0] ram_rd_addr  [2];
+  logic [   2*CELL_W-1:0] ram_rd_data  [2];
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    kr_ram_1r1w #(
+        .DEPTH(CELLS),
+        .WIDTH(2 * CELL_W)
+    ) u_ram (
+        .i_clk    (i_clk),
+        .i_wr_en  (ram_wr_en[bank]),
+        .i_wr_addr(ram_wr_addr[bank]),
+        .i_wr_data(ram_wr_data[bank]),
+        .i_rd_en  (ram_rd_en[bank]),
+        .i_rd_addr(ram_rd_addr[bank]),
+        .o_rd_data(ram_rd_data[bank])
+    );
+  end
+
+  assign o_clearing  = clearing_r;
+  assign o_bank_free = clearing_r ? 2'b00 : ~busy_r;
+
+  // Clear after reset and abort, so no cell relies on RAM contents
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      clearing_r   <= 1'b1;
+      clear_addr_r <= '0;
+    end else if (clearing_r) begin
+      clear_addr_r <= clear_addr_r + 1'b1;
+      if (clear_addr_r == CELL_ADDR_W'(CELLS - 1)) clearing_r <= 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // Accumulation
+  // ==========================================================================
+
+  logic                          acc_valid_r;
+  logic                          acc_last_r;
+  logic                          acc_skip_r;
+  logic                          acc_bank_r;
+  logic        [CELL_ADDR_W-1:0] acc_addr_r;
+  logic signed [           18:0] acc_re_r;
+  logic signed [           18:0] acc_im_r;
+  logic                          prev_valid_r;
+  logic                          prev_bank_r;
+  logic        [CELL_ADDR_W-1:0] prev_addr_r;
+  logic        [   2*CELL_W-1:0] prev_data_r;
+  logic        [   2*CELL_W-1:0] old_cell;
+  logic signed [     CELL_W-1:0] sum_re;
+  logic signed [     CELL_W-1:0] sum_im;
+  logic                          acc_write;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      acc_valid_r  <= 1'b0;
+      prev_valid_r <= 1'b0;
+    end else begin
+      acc_valid_r  <= i_valid;
+      prev_valid_r <= acc_write;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    acc_last_r  <= i_last;
+    acc_skip_r  <= i_skip;
+    acc_bank_r  <= i_bank;
+    acc_addr_r  <= {i_el, i_az};
+    acc_re_r    <= i_re;
+    acc_im_r    <= i_im;
+    prev_bank_r <= acc_bank_r;
+    prev_addr_r <= acc_addr_r;
+    prev_data_r <= {sum_im, sum_re};
+  end
+
+  // The previous write lands in the same edge as this cell's read, so it is
+  // forwarded.
+  assign old_cell = (prev_valid_r && (prev_bank_r == acc_bank_r) && (prev_addr_r == acc_addr_r)) ?
+      prev_data_r : ram_rd_data[acc_bank_r];
+  assign sum_re = $signed(old_cell[CELL_W-1:0]) + CELL_W'(acc_re_r);
+  assign sum_im = $signed(old_cell[2*CELL_W-1:CELL_W]) + CELL_W'(acc_im_r);
+  assign acc_write = acc_valid_r && !acc_skip_r;
+
+  // Bit count of the written values
+  function automatic logic [4:0] bits_needed(input logic signed [CELL_W-1:0] value);
+    logic [CELL_W-1:0] magnitude;
+    logic [4:0] count;
+    magnitude = value[CELL_W-1] ? ~value : value;
+    count = 5'd1;
+    for (int bit_index = 0; bit_index < CELL_W - 1; bit_index++) begin
+      if (magnitude[bit_index]) count = 5'(bit_index + 2);
+    end
+    return count;
+  endfunction
+
+  logic                     stat_valid_r;
+  logic                     stat_last_r;
+  logic                     stat_write_r;
+  logic                     stat_bank_r;
+  logic signed [CELL_W-1:0] stat_re_r;
+  logic signed [CELL_W-1:0] stat_im_r;
+  logic        [       4:0] stat_bits;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      stat_valid_r <= 1'b0;
+    end else begin
+      stat_valid_r <= acc_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    stat_last_r  <= acc_last_r;
+    stat_write_r <= acc_write;
+    stat_bank_r  <= acc_bank_r;
+    stat_re_r    <= sum_re;
+    stat_im_r    <= sum_im;
+  end
+
+  assign stat_bits = (bits_needed(
+      stat_re_r
+  ) > bits_needed(
+      stat_im_r
+  )) ? bits_needed(
+      stat_re_r
+  ) : bits_needed(
+      stat_im_r
+  );
+
+  // ==========================================================================
+  // Stream out
+  // ==========================================================================
+
+  logic                           stream_r;
+  logic                           stream_bank_r;
+  logic        [             3:0] row_r;
+  logic        [             6:0] col_r;
+  logic        [             3:0] shift_r;
+  logic                           issue;
+  logic                           issue_read;
+  logic                           issue_row_end;
+  logic                           issue_end;
+  logic        [FIFO_COUNT_W-1:0] fifo_count;
+  logic                           fifo_ready;
+  logic                           pipe1_valid_r;
+  logic                           pipe2_valid_r;
+  grid_smp_t                      pipe1_r;
+  grid_smp_t                      pipe2_r;
+  logic                           pipe1_read_r;
+  logic                           pipe1_bank_r;
+  logic        [             3:0] pipe1_shift_r;
+  logic signed [      CELL_W-1:0] floor_re_r;
+  logic signed [      CELL_W-1:0] floor_im_r;
+  logic                           up_re_r;
+  logic                           up_im_r;
+  det_t                           stream_det;
+  logic        [    2*CELL_W-1:0] read_cell;
+  grid_smp_t                      fifo_in;
+
+  assign stream_det = det_r[stream_bank_r];
+  assign issue = stream_r &&
+      ((32'(fifo_count) + 32'(pipe1_valid_r) + 32'(pipe2_valid_r)) < FIFO_DEPTH);
+  assign issue_read = issue && !stream_det.eof && rows_r[stream_bank_r][row_r];
+  assign issue_row_end = stream_det.eof || !rows_r[stream_bank_r][row_r] ||
+      (col_r == 7'((8'd1 << i_log2_naz) - 8'd1));
+  assign issue_end = stream_det.eof ||
+      (issue_row_end && (row_r == 4'((5'd1 << i_log2_nel) - 5'd1)));
+
+  // Bank handover and row walk
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      busy_r        <= '0;
+      full_r        <= '0;
+      stream_r      <= 1'b0;
+      stream_bank_r <= 1'b0;
+    end else begin
+      if (i_start) busy_r[i_start_bank] <= 1'b1;
+      if (stat_valid_r && stat_last_r) full_r[stat_bank_r] <= 1'b1;
+      if (!stream_r && full_r[stream_bank_r]) begin
+        stream_r <= 1'b1;
+      end else if (issue && issue_end) begin
+        stream_r              <= 1'b0;
+        busy_r[stream_bank_r] <= 1'b0;
+        full_r[stream_bank_r] <= 1'b0;
+        stream_bank_r         <= !stream_bank_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!stream_r) begin
+      row_r <= '0;
+      col_r <= '0;
+      shift_r <= (bits_r[stream_bank_r] > 5'(OUT_BITS)) ?
+          4'(bits_r[stream_bank_r] - 5'(OUT_BITS)) : 4'd0;
+    end else if (issue) begin
+      if (issue_row_end) begin
+        row_r <= row_r + 4'd1;
+        col_r <= '0;
+      end else begin
+        col_r <= col_r + 7'd1;
+      end
+    end
+  end
+
+  // Per-bank detection data
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      det_r[i_start_bank]  <= i_start_det;
+      xmax_r[i_start_bank] <= i_start_xmax;
+      rows_r[i_start_bank] <= '0;
+      bits_r[i_start_bank] <= '0;
+    end
+    if (acc_write) rows_r[acc_bank_r][acc_addr_r[CELL_ADDR_W-1-:4]] <= 1'b1;
+    if (stat_valid_r && stat_write_r && (stat_bits > bits_r[stat_bank_r])) begin
+      bits_r[stat_bank_r] <= stat_bits;
+    end
+  end
+
+  // RAM port selection
+  always_comb begin
+    for (int bank = 0; bank < 2; bank++) begin
+      ram_rd_en[bank]   = 1'b0;
+      ram_rd_addr[bank] = {i_el, i_az};
+      ram_wr_en[bank]   = 1'b0;
+      ram_wr_addr[bank] = acc_addr_r;
+      ram_wr_data[bank] = {sum_im, sum_re};
+      if (clearing_r) begin
+        ram_wr_en[bank]   = 1'b1;
+        ram_wr_addr[bank] = clear_addr_r;
+        ram_wr_data[bank] = '0;
+      end else if (issue_read && (stream_bank_r == 1'(bank))) begin
+        ram_rd_en[bank]   = 1'b1;
+        ram_rd_addr[bank] = {row_r, col_r};
+        ram_wr_en[bank]   = 1'b1;
+        ram_wr_addr[bank] = {row_r, col_r};
+        ram_wr_data[bank] = '0;
+      end else begin
+        ram_rd_en[bank] = i_valid && !i_skip && (i_bank == 1'(bank));
+        ram_wr_en[bank] = acc_write && (acc_bank_r == 1'(bank));
+      end
+    end
+  end
+
+  // Output pipe: read, round, then into the FIFO
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      pipe1_valid_r <= 1'b0;
+      pipe2_valid_r <= 1'b0;
+    end else begin
+      pipe1_valid_r <= issue;
+      pipe2_valid_r <= pipe1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pipe1_r          <= '0;
+    pipe1_r.az       <= issue_read ? col_r : 7'd0;
+    pipe1_r.el       <= stream_det.eof ? 4'd0 : row_r;
+    pipe1_r.zero_row <= !issue_read;
+    pipe1_r.eor      <= issue_row_end;
+    pipe1_r.eod      <= issue_end;
+    pipe1_r.exp      <= stream_det.eof ? 6'd0 : 6'(xmax_r[stream_bank_r]) + 6'(shift_r);
+    pipe1_r.det      <= stream_det;
+    pipe1_read_r     <= issue_read;
+    pipe1_bank_r     <= stream_bank_r;
+    pipe1_shift_r    <= shift_r;
+  end
+
+  function automatic logic round_bit(input logic [CELL_W-1:0] value, input logic [3:0] shift);
+    logic [CELL_W-1:0] below_half;
+    logic [4:0] position;
+    if (shift == 4'd0) return 1'b0;
+    position   = 5'(shift) - 5'd1;
+    below_half = value & ((CELL_W'(1) << position) - CELL_W'(1));
+    return value[position] && ((below_half != '0) || value[position+5'd1]);
+  endfunction
+
+  assign read_cell = pipe1_read_r ? ram_rd_data[pipe1_bank_r] : '0;
+
+  always_ff @(posedge i_clk) begin
+    pipe2_r    <= pipe1_r;
+    floor_re_r <= $signed(read_cell[CELL_W-1:0]) >>> pipe1_shift_r;
+    floor_im_r <= $signed(read_cell[2*CELL_W-1:CELL_W]) >>> pipe1_shift_r;
+    up_re_r    <= round_bit(read_cell[CELL_W-1:0], pipe1_shift_r);
+    up_im_r    <= round_bit(read_cell[2*CELL_W-1:CELL_W], pipe1_shift_r);
+  end
+
+  always_comb begin
+    fifo_in    = pipe2_r;
+    fifo_in.re = GRID_W'(floor_re_r + CELL_W'(up_re_r));
+    fifo_in.im = GRID_W'(floor_im_r + CELL_W'(up_im_r));
+  end
+
+  kr_fifo #(
+      .DEPTH(FIFO_DEPTH),
+      .WIDTH($bits(grid_smp_t))
+  ) u_out_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n && !i_abort),
+      .i_valid(pipe2_valid_r),
+      .o_ready(fifo_ready),
+      .i_data (fifo_in),
+      .o_valid(o_grid_valid),
+      .i_ready(i_grid_ready),
+      .o_data (o_grid),
+      .o_count(fifo_count)
+  );
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_fifo_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pipe2_valid_r |-> fifo_ready);
+  a_grid_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_grid_valid && !i_grid_ready |=> o_grid_valid && $stable(
+      o_grid
+  ));
+  a_start_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !busy_r[i_start_bank]);
+  a_write_not_streamed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   acc_write |-> !(stream_r && (stream_bank_r == acc_bank_r)));
+  a_no_stream_while_clearing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) clearing_r |-> !stream_r);
+`endif
+
+endmodule
