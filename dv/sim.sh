@@ -12,7 +12,7 @@ shift 3
 
 mkdir -p "$build"
 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  -O2 --x-assign unique --x-initial unique -j 4 \
+  -O2 --x-assign unique --x-initial unique -j 2 \
   -CFLAGS -O1 --top-module "$top" -Mdir "$build/obj" \
   -f "$flist" >"$build/build.log" 2>&1 || {
   tail -40 "$build/build.log"
