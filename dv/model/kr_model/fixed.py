@@ -20,12 +20,26 @@ def round_conv(value, shift):
     `shift` may be a scalar or an array broadcast against `value`.
     """
     v = _as_int(value)
+    if np.ndim(shift) == 0:
+        s = int(shift)
+        if s == 0:
+            return v.copy() if v.ndim else int(v)
+        out = v >> s
+        out &= 1
+        out += v
+        out += (1 << (s - 1)) - 1
+        out >>= s
+        return out if out.ndim else int(out)
     s = _as_int(shift)
-    if np.all(s == 0):
-        return v.copy() if v.ndim else int(v)
-    s_safe = np.maximum(s, 1)
-    bias = (np.int64(1) << (s_safe - 1)) - 1 + ((v >> s_safe) & 1)
-    out = np.where(s == 0, v, (v + bias) >> s_safe)
+    zero = s == 0
+    s_safe = np.maximum(s, 1) if zero.any() else s
+    out = v >> s_safe
+    out &= 1
+    out += v
+    out += (np.int64(1) << (s_safe - 1)) - 1
+    out >>= s_safe
+    if zero.any():
+        out = np.where(zero, v, out)
     return out if out.ndim else int(out)
 
 
@@ -49,17 +63,24 @@ def round_sat(value, shift, width):
     return saturate(round_conv(value, shift), width)
 
 
+def bit_length(magnitude):
+    """Bit length of non-negative integers, element-wise."""
+    m = _as_int(magnitude)
+    if m.size and int(m.max()) >= (1 << 52):
+        out = np.zeros(m.shape, dtype=np.int64)
+        rest = m.copy()
+        while np.any(rest):
+            out += rest != 0
+            rest = rest >> 1
+        return out
+    # Exact for magnitudes below 2^52
+    return np.frexp(m.astype(np.float64))[1].astype(np.int64)
+
+
 def bits_needed(value):
     """Smallest b with -2^(b-1) <= v < 2^(b-1), element-wise (at least 1)."""
     v = _as_int(value)
-    magnitude = np.where(v < 0, ~v, v)
-    b = np.zeros(magnitude.shape, dtype=np.int64)
-    m = magnitude.copy()
-    while np.any(m):
-        nz = m != 0
-        b = b + nz
-        m = m >> 1
-    out = b + 1
+    out = bit_length(np.where(v < 0, ~v, v)) + 1
     return out if out.ndim else int(out)
 
 

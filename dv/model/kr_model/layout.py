@@ -67,14 +67,17 @@ CFAR_CA, CFAR_GO, CFAR_SO, CFAR_OS = 0, 1, 2, 3
 
 
 def default_descriptor(**fields):
-    """Descriptor dict with the default frame (Nr 512, Nd 64, T 12)."""
+    """Descriptor dict with the default frame (Nr 512, Nd 64, T 12).
+
+    The region bases leave room for the largest frame (Nr 2048, Nd 512,
+    T 12) above 4 GB."""
     desc = {name: 0 for name, _, _, _ in DESCRIPTOR_FIELDS}
     desc.update(
         log2_nr=9, log2_nd=6, num_tx=12, train_d=8, guard_d=2, train_r=4,
         guard_r=2, rank_d=12, rank_r=6, det_limit=1024, refine_limit=64,
         record_limit=1024, log2_naz=7, log2_nel=3,
-        cube_page=0x10000, rexp_page=0x20000, dexp_page=0x21000,
-        pmap_page=0x22000, pc_page=0x23000, status_page=0x23400)
+        cube_page=0x100000, rexp_page=0x140000, dexp_page=0x150000,
+        pmap_page=0x154000, pc_page=0x155000, status_page=0x155010)
     desc.update(fields)
     return desc
 

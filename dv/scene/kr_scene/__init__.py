@@ -6,5 +6,6 @@ turns them into AXI4-Stream beats, a descriptor, tuning values and RAM
 images. See ``kr_scene.scene.make_scene``.
 """
 from .geometry import virtual_position, cal_words, grid_size
-from .scene import Target, Burst, Scene, make_scene, preset, PRESETS
-from .axis import beats_from_samples, samples_from_beats
+from .scene import (FAULTS, PRESETS, Burst, Scene, Target, inject_fault,
+                    make_scene, preset)
+from .axis import Beats, beats_from_samples, samples_from_beats

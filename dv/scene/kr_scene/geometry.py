@@ -1,15 +1,8 @@
 # ============================================================================
 # geometry.py : virtual array layout and calibration map
 # ============================================================================
-"""Uniform layout of the 12 TX x 16 RX virtual array.
-
-Positions are in half-wavelength units. The 16 RX sit on one row at azimuth
-0 to 15. TX 0 to 7 are spaced 16 apart in azimuth, so their virtual
-channels fill one uniform row of 128 elements at elevation 0. TX 8 to 11
-are raised by 1 to 4 in elevation at azimuth offset 56, which places four
-further rows of 16 elements above the centre of the azimuth row. Virtual
-channel v belongs to TX slot v // 16 and RX v % 16.
-"""
+"""Uniform layout of the 12 TX x 16 RX virtual array on a half-wavelength
+grid. Virtual channel v belongs to TX slot v // 16 and RX v % 16."""
 import numpy as np
 
 NTX = 12
@@ -20,7 +13,10 @@ EL_COLUMN_OFFSET = 56
 
 
 def virtual_position(v):
-    """(azimuth, elevation) grid cell of virtual channel v."""
+    """(azimuth, elevation) grid cell of virtual channel v.
+
+    TX 0 to 7 fill one row of 128 elements at elevation 0. TX 8 to 11 add
+    rows 1 to 4 of 16 elements starting at azimuth 56."""
     t, x = divmod(int(v), NRX)
     if t < AZ_ROW_TX:
         return NRX * t + x, 0
