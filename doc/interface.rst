@@ -379,13 +379,15 @@ Wrong TX slot               TX_SEQ       A chirp start carries a TX slot other t
 Wrong channel group         GROUP_SEQ    A beat carries the wrong channel group
 Short chirp                 SHORT_CHIRP  A chirp start arrives before Nr sample times
 Long chirp                  LONG_CHIRP   More than Nr sample times arrive before the
-                                         next chirp start or the end of the frame
+                                         next chirp start
 Short last chirp            TIMEOUT_LAST No beat within CHIRP_TIMEOUT cycles inside an
                                          incomplete chirp
 =========================== ============ ===============================================
 
 A short chirp is zero-filled and a long chirp truncated. Both end the frame
-as the table says. A short last chirp of a frame is closed by the timeout, so a
+as the table says. The frame's input ends with the last sample time of its last
+chirp, so beats that follow it belong to no frame and a long last chirp is not
+reported. A short last chirp of a frame is closed by the timeout, so a
 frame never waits for input that is not due. Chirps that arrive while no frame
 is armed are discarded and counted in DISCARD_COUNT, and raise IRQ_STATUS.ERROR.
 
