@@ -6,7 +6,8 @@
 
 A test passes when its command exits 0, prints a line starting with PASS and
 reports no failed assertion or simulator error.
-Tests named in dv/known_issues.txt are reported but do not fail the run.
+Tests listed as "test: NAME | reason" in dv/known_issues.txt are reported but
+do not fail the run.
 """
 import argparse
 import concurrent.futures
@@ -66,7 +67,11 @@ def main():
         name, command = [part.strip() for part in entry.split("|", 1)]
         if not args.filter or any(f in name for f in args.filter):
             tests.append((name, command))
-    known = set(read_list(os.path.join(ROOT, "dv", "known_issues.txt")))
+    known = set()
+    for entry in read_list(os.path.join(ROOT, "dv", "known_issues.txt")):
+        kind, _, rest = entry.partition(":")
+        if kind.strip() == "test":
+            known.add(rest.split("|", 1)[0].strip())
     if not tests:
         print("no test selected")
         print("0 passed, 1 failed")

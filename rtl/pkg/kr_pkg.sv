@@ -314,6 +314,21 @@ package kr_pkg;
     det_t                        det;
   } grid_smp_t;
 
+  // kr_afft to the refinement path: one uniform azimuth element of the
+  // detection's peak row per beat, Doppler bins n, n-1, n+1 in that order
+  typedef struct packed {
+    logic signed [17:0]          re;
+    logic signed [17:0]          im;
+    logic [4:0]                  elem;
+    logic [1:0]                  dop;
+    logic [5:0]                  exp;
+    logic                        last;
+    logic signed [15:0]          az_fft;
+    logic signed [15:0]          el_fft;
+    logic signed [15:0]          snr;
+    det_t                        det;
+  } refine_smp_t;
+
   // Matrix element into kr_jac, row-major, one element per beat
   typedef struct packed {
     logic [JFLOAT_W-1:0]         value;
