@@ -1,0 +1,383 @@
+======================
+kr_ctl Control Unit
+======================
+
+1 Design
+========
+
+``kr_ctl`` contains the APB register file, the descriptor ring, the four frame
+contexts and their scheduler, the point-cloud writer and the AXI4 manager. It
+is built from the sub-modules listed below.
+
+=================== ===========================================================
+Module              Content
+=================== ===========================================================
+kr_ctl              Wiring, merge of descriptor and tuning fields into o_ctx_cfg
+kr_ctl_regs         APB decode, registers, shadow and active banks, RAM loads
+kr_ctl_ring         Descriptor fetch and field checks
+kr_ctl_sched        Frame contexts, arm, processing start, status record, retire
+kr_ctl_pcw          Point-cloud writer and per-frame record counters
+kr_axi_mgr          Address arbitration, write buffers, write and response paths
+kr_axi_rob          Read ID pool and reorder buffer
+kr_ctl_counter      32-bit counter split into two 16-bit halves
+=================== ===========================================================
+
+This document settles the points that the interface specification leaves
+open. Everything else follows Karratha-RSP Interface, sections 2.3 to 6.
+
+2 Register port
+===============
+
+2.1 Timing
+----------
+
+PREADY is the reset input itself, so it is low while reset is asserted and high
+in the first cycle after reset ends. Read data and PSLVERR are decided in the
+setup phase and registered, and the access phase returns them with PREADY high.
+A write takes effect at the end of its access phase.
+
+A RAM_DATA write takes exactly one wait state. Its checks and its store happen
+in the first access cycle (PREADY low), and the second access cycle completes
+it. Every other transfer completes in its first access cycle.
+
+Because the checks of other writes are made in the setup phase, a RING_TAIL
+write is checked against RING_HEAD as it stands in the setup cycle.
+
+2.2 Access rules
+----------------
+
+The rules below complete section 3 of the interface specification.
+
+=============================== ===============================================
+Access                          Result
+=============================== ===============================================
+Write with PSTRB not 4'b1111    PSLVERR, no effect
+Undefined address               PSLVERR, read data zero
+Write of an RO register         No effect, no error
+Read of RAM_DATA                Zero, no error
+RING_SIZE write outside 1 to 12 PSLVERR, no effect
+RING_BASE, RING_SIZE, RING_HEAD PSLVERR, no effect, unless CTRL.ENABLE is clear
+written                         and STATUS.CONTEXTS_BUSY is zero
+RING_TAIL write                 PSLVERR, no effect, when (TAIL - HEAD) modulo
+                                2^(LOG2_ENTRIES+1) exceeds 2^LOG2_ENTRIES
+RAM_DATA write, RAM 5 to 7      PSLVERR, no effect
+RAM_DATA write past last word   PSLVERR, no effect, address unchanged
+RAM_DATA write to latched bank  PSLVERR, no effect, address unchanged
+=============================== ===============================================
+
+RING_TAIL and RING_HEAD store the written index modulo 2^(LOG2_ENTRIES+1).
+Writing RING_HEAD sets the fetch index and clears STATUS.RING_HALTED. Writing
+RING_SIZE sets RING_HEAD, RING_TAIL and the fetch index to zero and clears
+STATUS.RING_HALTED, because indices of the old size have no meaning in the new
+one.
+
+2.3 Bank latches
+----------------
+
+A bank is latched by a context from the cycle after its frame is armed (the
+first cycle with o_arm_valid high for it) to the cycle after its frame retires,
+both included. A RAM_DATA write whose first access cycle is the arm cycle
+therefore stores normally. A descriptor that is fetched but not yet armed
+latches nothing.
+
+2.4 Simultaneous events
+-----------------------
+
+Requests that meet on one register in one cycle resolve as follows.
+
+========================= ===================================================
+Register                  Outcome
+========================= ===================================================
+IRQ_STATUS                A set in the cycle of a W1C write wins
+ERR_STATUS                A capture in the cycle of a VALID clear wins, and
+                          the captured error is kept with VALID set
+Error capture             A descriptor fetch error is captured before a
+                          status write error, and that before a discard
+DISCARD_COUNT             The clear is applied before the increment, so the
+                          count reads 1
+SHADOW_COMMIT             Interface specification section 3.3
+========================= ===================================================
+
+2.5 Error registers
+-------------------
+
+The content of the error registers for each class is given below. CODE uses
+the status codes of the interface specification (section 6.6).
+
+====== ============================ ============ ================= ===========
+CLASS  Event                        CODE         ERR_RING_INDEX    FRAME_ID
+====== ============================ ============ ================= ===========
+0      Descriptor fetch error       0x20 or 0x21 Fetch index       Unknown
+1      Status record write error    0x22 or 0x23 Frame ring index  Known
+2      Chirp discarded              0x00         0                 Unknown
+====== ============================ ============ ================= ===========
+
+ERR_ADDR holds the burst address (the descriptor address for CLASS 0, the
+status record address for CLASS 1, zero for CLASS 2). Ring indices include the
+wrap bit.
+
+3 Descriptor ring
+=================
+
+3.1 Fetch
+---------
+
+One descriptor is fetched at a time, as one INCR burst of two beats at
+RING_BASE + 64 x (index mod 2^LOG2_ENTRIES). A fetch starts when CTRL.ENABLE is
+set, RING_HALTED is clear, fewer than four contexts are busy and the fetch index
+differs from RING_TAIL. Clearing ENABLE lets a fetch in flight complete and
+stops further fetches, and frames in flight continue.
+
+A descriptor that returns with an error response on either beat is not used.
+The ring halts (RING_HALTED set), the fetch index stays on the failing entry,
+no context is taken and a CLASS 0 error is captured.
+
+3.2 Checks
+----------
+
+A fetched descriptor fails when one of the conditions below holds. Nd is
+2^LOG2_ND.
+
+=========================== ====================================================
+Field                       Fails when
+=========================== ====================================================
+LOG2_NR                     below 7 or above 11
+LOG2_ND                     below 5 or above 9
+NUM_TX                      0 or above 12
+TRAIN_D, GUARD_D            TRAIN_D 0 or above 16, GUARD_D above 8
+TRAIN_R, GUARD_R            TRAIN_R 0 or above 8, GUARD_R above 4
+RANK_D                      not below 2 x TRAIN_D
+RANK_R                      not below 2 x TRAIN_R
+DET_LIMIT                   0 or above 1024
+REFINE_LIMIT                above DET_LIMIT
+RECORD_LIMIT                0 or above 1024
+LOG2_NAZ                    below 3 or above 7
+LOG2_NEL                    above 4
+Doppler window              2 x (TRAIN_D + GUARD_D) + 1 above Nd
+Reserved bits               any set (interface specification section 4.2)
+=========================== ====================================================
+
+A passing descriptor takes a context in state FETCHED. A failing one takes a
+context in state DONE with status CFG_ERROR and is never armed.
+
+4 Frame contexts
+================
+
+4.1 States
+----------
+
+Contexts are taken and released in ring order, so they form a circular queue
+of four. The states of a context are listed below.
+
+========== ================================================================
+State      Meaning
+========== ================================================================
+FREE       No frame
+FETCHED    Descriptor passed its checks, waiting for the armed slot
+ARMED      o_arm_valid high with this context
+ACQUIRING  Frame started, input not yet ended
+ACQ_END    Input ended, waiting for acq_done
+WAITING    Acquisition done, waiting for the back end
+PROCESSING Back end running the frame
+DONE       Counters complete, waiting for its turn to retire
+STATUS     Status record write issued, waiting for its response
+========== ================================================================
+
+The oldest FETCHED context is armed when no context is ARMED. A frame_start
+pulse moves the ARMED context to ACQUIRING, and o_arm_valid is low in the next
+cycle. acq_end moves it to ACQ_END, and acq_done moves it to WAITING if the
+frame has not failed, otherwise to DONE. The oldest WAITING context starts
+processing (o_proc_start for one cycle, o_proc_ctx held) when no context is
+PROCESSING and i_proc_idle is high. Two contexts can be WAITING at once when a
+frame finishes acquisition while the one before it still waits for the back
+end. A PROCESSING context goes to DONE when the point-cloud writer has closed
+the frame, i_proc_idle is high and the manager holds no transaction of the
+context. The oldest context in DONE writes its status
+record, and it retires when the write response arrives.
+
+STATUS.ACQUIRING is set while a context is ACQUIRING or ACQ_END, and it also
+keeps the cube writer's two reserved write slots. STATUS.PROCESSING is set while
+a context is PROCESSING. Bit 4+c of STATUS is set while context c is not FREE.
+
+4.2 Failures
+------------
+
+A frame keeps the status of its first failure, and later failures leave the
+status unchanged. A read error and a write error of one frame in the same cycle
+are recorded as the read error.
+
+============================== ============= ===============================
+Event                          Status        Action
+============================== ============= ===============================
+Descriptor check fails         CFG_ERROR     Context goes to DONE
+Input error in acq_end         0x10 to 0x15  None beyond the status
+acq_done with ECC_UNCORR > 0   ECC_UNCORR    Frame is not processed
+Error response, ACQUIRING      0x20 to 0x23  o_acq_abort pulse
+Error response, ACQ_END        0x20 to 0x23  None beyond the status
+Error response, PROCESSING     0x20 to 0x23  o_proc_abort pulse
+============================== ============= ===============================
+
+A frame that has failed before acq_done goes to DONE at acq_done and is not
+processed. A processing frame that fails pulses o_proc_abort once. It reaches
+DONE by the same condition as a normal frame, with the point-cloud writer
+flushing and closing the frame on the abort instead of on the eof item. The
+error address is the address of the failing burst. A read error is taken when
+its first errored beat is received, and a write error when its response is.
+
+4.3 Retiring
+------------
+
+The status record is one two-beat burst at STATUS_PAGE x 4096, written on the
+status client. When its response arrives, IRQ_STATUS.DONE is set, FRAME_COUNT
+and RING_HEAD advance by one and the context is freed. IRQ_STATUS.OVERFLOW is
+also set when LIST_OVERFLOW or RECORD_OVERFLOW is set, and IRQ_STATUS.ERROR
+when the status code is not OK. An error response to the status write captures
+a CLASS 1 error and the frame retires all the same.
+
+4.4 Status record
+-----------------
+
+The fields of the interface specification (section 6.6) are filled as follows.
+A field with no source for the frame is zero, for example the processing
+counters of a frame that failed before processing.
+
+================= ==============================================================
+Field             Source
+================= ==============================================================
+LIST_OVERFLOW     i_det_overflow in the i_det_eof cycle
+DETECTIONS        i_det_total in the i_det_eof cycle
+LISTED            DET_LIMIT when LIST_OVERFLOW is set, otherwise DETECTIONS
+RECORDS           Records accepted below RECORD_LIMIT
+DROPPED           Records past RECORD_LIMIT
+REFINED           Records with FLAGS.REFINED set and SRC_INDEX 0, dropped or not
+RECORD_OVERFLOW   DROPPED is not zero
+SATURATED,BLANKED From acq_end
+ECC_*             From acq_done
+ERR_CHIRP         From acq_end when it reports an input error
+ERR_ADDR          Address of the first failing burst of the frame
+PROC_CYCLES       Cycles the context spends in WAITING and PROCESSING
+================= ==============================================================
+
+Words 14 and 15 and every bit not listed are zero.
+
+5 Point-cloud writer
+====================
+
+The writer takes pc_item_t items of the PROCESSING frame. Record j of the frame
+is placed at PC_PAGE x 4096 + 16 j, two records to a beat with the even record
+in bytes 15 to 0. A burst covers up to 32 records and starts at a multiple of
+512 bytes from the region base, so it never crosses 4 KB. It is requested when
+its 16th beat is held, or when the frame closes with a partial burst. The last
+beat of an odd record count carries WSTRB only on bytes 15 to 0.
+
+Records past RECORD_LIMIT are dropped and counted. The eof item carries no
+record. The frame closes on the eof item or on o_proc_abort, and the writer
+reports it once every record write has its response. Items that arrive while
+no frame is open are accepted and dropped.
+
+6 AXI4 manager
+==============
+
+6.1 Clients
+-----------
+
+The manager has three read clients and four write clients. The client numbers,
+which the tests use, and the default slot limits are given below.
+
+====== ========= ===================== =====================================
+Client Direction Source                Rule
+====== ========= ===================== =====================================
+R0     read      Descriptor fetch      Round robin, at most 32 slots
+R1     read      kr_dfft               Round robin, at most 24 slots
+R2     read      kr_snap               Round robin, at most 32 slots
+W0     write     kr_cube               Strict priority, 2 slots reserved
+W1     write     kr_dfft               Round robin
+W2     write     Point-cloud writer    Round robin
+W3     write     Status writer         Round robin
+====== ========= ===================== =====================================
+
+While STATUS.ACQUIRING is set, W1 to W3 may only issue while fewer than 14
+writes are outstanding. A read slot is one read ID and its 512-byte reorder
+space. Each write client has a 32-beat data buffer, and a burst is issued only
+when the client holds all of its beats beyond those of its earlier bursts.
+
+6.2 Ordering and flow
+---------------------
+
+A read takes the lowest free ID, so its reorder space is reserved before the
+address is issued and RREADY stays high. Beats are stored by ID and delivered
+to each client in its request order, one beat per cycle over all clients. An ID
+is freed when its last beat is delivered. Write data follows the order of the
+write addresses, and the first beat of a burst is sent no earlier than the
+cycle after its address handshake. Write responses return to the clients
+in address order. A burst with an error response still delivers all its beats,
+each with err set, and a write error response still reaches its client.
+
+CTRL.STOP holds back every new read and write address. A presented address
+stays until accepted, and the data of every issued write burst is sent.
+STATUS.AXI_IDLE is set when no address is presented, no read ID is in use and
+no write burst is waiting for its data beats or its response. Write requests
+that a client has handed over but whose address is not yet issued do not
+clear AXI_IDLE.
+
+7 Verification
+==============
+
+The tests of the unit run from ``dv/ctl/tests.txt`` with Verilator and are
+listed below with their last results.
+
+=============== ============================================================= ========
+Test            Checks                                                        Result
+=============== ============================================================= ========
+ctl_axi_bw      One client on 32 slots, 16-beat reads, 533-cycle latency plus Pass,
+                0 to 64 cycles of random delay, so data returns out of order. 13.89
+                The sustained read bandwidth is measured over 20,000 cycles   GB/s
+                against 12.8 GB/s.
+ctl_axi_order   Three read clients and four write clients with random burst   Pass
+                lengths, interleaved out-of-order read return, random
+                back-pressure on every channel, SLVERR and DECERR on chosen
+                bursts. Checks read data, order, last and err per client,
+                write data in memory, response routing, error reports
+                (client, context, address), reset in mid-traffic, the
+                Doppler reader limit of 24, the cube writer's two reserved
+                write slots, and CTRL.STOP with AXI_IDLE.
+ctl_regs        Reset values, PSLVERR cases of section 2.2, RAM loads with    Pass
+                their wait state and address step, bank latches with a write
+                in the arm cycle, shadow commit with a shadow write and a
+                commit in the frame-start cycle, IRQ set against W1C clear,
+                DISCARD_COUNT clear against count, accesses in the first
+                cycle after reset.
+ctl_ring        22 frames: normal frames, CFG_ERROR frames for eight field    Pass
+                faults retiring in ring order behind an older frame, record
+                limit, 300 records across a 4 KB page, list overflow, input
+                error, cube write SLVERR with o_acq_abort, Doppler read
+                SLVERR with o_proc_abort, ECC error, status write SLVERR,
+                descriptor fetch DECERR with halt and restart, status record
+                and point record contents, interrupts, CTRL.STOP with
+                AXI_IDLE in mid-traffic, reset in mid-traffic.
+=============== ============================================================= ========
+
+The testbenches play the other units with simple models, so the handshakes
+with the real units are checked only at the top level.
+
+8 Synthesis
+===========
+
+The unit was synthesized alone with ``make synth UNIT=kr_ctl
+FILELIST=rtl/ctl/kr_ctl.f`` at the 1.876 ns clock. The results below are after
+synthesis and before placement, with only data pins timed.
+
+==================== ===================================================
+Figure               Result
+==================== ===================================================
+Cells                105,029, of them 48 register-file macros
+Flip-flops           20,049
+Area                 23,093 um^2, of it 8,478 um^2 in macros
+Setup WNS, WC corner +407.5 ps (reorder buffer delivery)
+Setup WNS, BC corner +961.1 ps
+Hold WNS, BC corner  -5.2 ps (input port to write-buffer macro)
+==================== ===================================================
+
+The hold figure is a pre-placement estimate on an input path. Placement and
+layout were not run.
+

@@ -1,0 +1,290 @@
+// ============================================================================
+// kr_tb_axi_mem.sv : AXI4 memory model for the control unit testbenches
+// ============================================================================
+
+module kr_tb_axi_mem
+  import kr_pkg::*;
+#(
+    parameter int READ_LATENCY  = 533,
+    parameter int WRITE_LATENCY = 100
+) (
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  logic                  i_awvalid,
+    output logic                  o_awready,
+    input  logic [  AXI_ID_W-1:0] i_awid,
+    input  logic [AXI_ADDR_W-1:0] i_awaddr,
+    input  logic [ AXI_LEN_W-1:0] i_awlen,
+    input  logic [           2:0] i_awsize,
+    input  logic [           1:0] i_awburst,
+    input  logic                  i_wvalid,
+    output logic                  o_wready,
+    input  logic [AXI_DATA_W-1:0] i_wdata,
+    input  logic [AXI_STRB_W-1:0] i_wstrb,
+    input  logic                  i_wlast,
+    output logic                  o_bvalid,
+    input  logic                  i_bready,
+    output logic [  AXI_ID_W-1:0] o_bid,
+    output logic [           1:0] o_bresp,
+    input  logic                  i_arvalid,
+    output logic                  o_arready,
+    input  logic [  AXI_ID_W-1:0] i_arid,
+    input  logic [AXI_ADDR_W-1:0] i_araddr,
+    input  logic [ AXI_LEN_W-1:0] i_arlen,
+    input  logic [           2:0] i_arsize,
+    input  logic [           1:0] i_arburst,
+    output logic                  o_rvalid,
+    input  logic                  i_rready,
+    output logic [  AXI_ID_W-1:0] o_rid,
+    output logic [AXI_DATA_W-1:0] o_rdata,
+    output logic [           1:0] o_rresp,
+    output logic                  o_rlast
+);
+
+  // ==========================================================================
+  // Settings, changed by the testbench
+  // ==========================================================================
+
+  int unsigned                      read_latency = READ_LATENCY;
+  int unsigned                      write_latency = WRITE_LATENCY;
+  int unsigned                      jitter = 0;
+  bit                               interleave = 0;
+  int unsigned                      stall_pct = 0;
+  int unsigned                      errors = 0;
+  int unsigned                      max_reads = 0;
+  int unsigned                      max_writes = 0;
+  longint unsigned                  read_beats = 0;
+
+  // Error windows: bursts starting inside [lo, hi) get the response
+  logic            [AXI_ADDR_W-1:0] rd_err_lo                     [$];
+  logic            [AXI_ADDR_W-1:0] rd_err_hi                     [$];
+  logic            [           1:0] rd_err_resp                   [$];
+  logic            [AXI_ADDR_W-1:0] wr_err_lo                     [$];
+  logic            [AXI_ADDR_W-1:0] wr_err_hi                     [$];
+  logic            [           1:0] wr_err_resp                   [$];
+
+  // Backing store, 32-byte words
+  logic            [AXI_DATA_W-1:0] store                         [logic [AXI_ADDR_W-6:0]];
+
+  function automatic logic [AXI_DATA_W-1:0] fill(input logic [AXI_ADDR_W-1:0] addr);
+    logic [AXI_DATA_W-1:0] word;
+    for (int k = 0; k < AXI_DATA_W / 32; k++) begin
+      word[32*k+:32] = addr[31:0] ^ (32'h9E37_79B9 * (k + 1)) ^ {24'd0, addr[39:32]};
+    end
+    return word;
+  endfunction
+
+  function automatic logic [AXI_DATA_W-1:0] peek(input logic [AXI_ADDR_W-1:0] addr);
+    if (store.exists(addr[AXI_ADDR_W-1:5])) return store[addr[AXI_ADDR_W-1:5]];
+    return fill({addr[AXI_ADDR_W-1:5], 5'd0});
+  endfunction
+
+  function automatic void poke(input logic [AXI_ADDR_W-1:0] addr,
+                               input logic [AXI_DATA_W-1:0] data);
+    store[addr[AXI_ADDR_W-1:5]] = data;
+  endfunction
+
+  function automatic logic [1:0] lookup(input logic [AXI_ADDR_W-1:0] addr, input bit is_read);
+    if (is_read) begin
+      foreach (rd_err_lo[k]) if (addr >= rd_err_lo[k] && addr < rd_err_hi[k]) return rd_err_resp[k];
+    end else begin
+      foreach (wr_err_lo[k]) if (addr >= wr_err_lo[k] && addr < wr_err_hi[k]) return wr_err_resp[k];
+    end
+    return RESP_OKAY;
+  endfunction
+
+  task automatic clear_errors();
+    rd_err_lo.delete();
+    rd_err_hi.delete();
+    rd_err_resp.delete();
+    wr_err_lo.delete();
+    wr_err_hi.delete();
+    wr_err_resp.delete();
+  endtask
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+
+  typedef struct {
+    logic [AXI_ID_W-1:0]   id;
+    logic [AXI_ADDR_W-1:0] addr;
+    int                    len;
+    int                    beat;
+    longint                due;
+    logic [1:0]            resp;
+  } burst_t;
+
+  typedef struct {
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+    bit                    last;
+  } wbeat_t;
+
+  wbeat_t                  wbeats      [$];
+  burst_t                  reads       [$];
+  burst_t                  writes      [$];
+  burst_t                  bqueue      [$];
+  int                      current;
+  bit                      in_wburst;
+  longint                  now;
+  bit     [AXI_RD_MAX-1:0] id_busy;
+  int                      writes_open;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reads.delete();
+      writes.delete();
+      bqueue.delete();
+      wbeats.delete();
+      in_wburst   = 0;
+      id_busy     = '0;
+      writes_open = 0;
+      now         = 0;
+      o_rvalid  <= 1'b0;
+      o_bvalid  <= 1'b0;
+      o_arready <= 1'b0;
+      o_awready <= 1'b0;
+      o_wready  <= 1'b0;
+      current = -1;
+    end else begin
+      now++;
+
+      // Read address
+      if (i_arvalid && o_arready) begin
+        burst_t b;
+        if (id_busy[i_arid]) begin
+          $display("ERROR: read ID %0d reused while outstanding", i_arid);
+          errors++;
+        end
+        if (i_arsize != 3'b101 || i_arburst != 2'b01) begin
+          $display("ERROR: read size or burst type");
+          errors++;
+        end
+        if ((i_araddr[11:0] + (i_arlen + 1) * 32) > 4096) begin
+          $display("ERROR: read crosses 4 KB at %h", i_araddr);
+          errors++;
+        end
+        id_busy[i_arid] = 1'b1;
+        b.id = i_arid;
+        b.addr = i_araddr;
+        b.len = int'(i_arlen);
+        b.beat = 0;
+        b.due = now + read_latency + ((jitter != 0) ? $urandom_range(jitter) : 0);
+        b.resp = lookup(i_araddr, 1'b1);
+        reads.push_back(b);
+        if ($countones(id_busy) > max_reads) max_reads = $countones(id_busy);
+      end
+
+      // Read data
+      if (o_rvalid && !i_rready) begin
+        $display("ERROR: RREADY low");
+        errors++;
+      end
+      o_rvalid <= 1'b0;
+      if (current < 0 || interleave) begin
+        int ready[$];
+        ready = {};
+        foreach (reads[k]) if (reads[k].due <= now) ready.push_back(k);
+        if (ready.size() != 0) current = ready[$urandom_range(ready.size()-1)];
+        else current = -1;
+      end
+      if (current >= 0) begin
+        o_rvalid <= 1'b1;
+        o_rid    <= reads[current].id;
+        o_rdata  <= peek(reads[current].addr + 32 * reads[current].beat);
+        o_rresp  <= reads[current].resp;
+        o_rlast  <= (reads[current].beat == reads[current].len);
+        read_beats++;
+        if (reads[current].beat == reads[current].len) begin
+          id_busy[reads[current].id] = 1'b0;
+          reads.delete(current);
+          current = -1;
+        end else begin
+          reads[current].beat++;
+        end
+      end
+
+      // Write address
+      if (i_awvalid && o_awready) begin
+        burst_t b;
+        if (i_awid != '0 || i_awsize != 3'b101 || i_awburst != 2'b01) begin
+          $display("ERROR: write ID, size or burst type");
+          errors++;
+        end
+        if ((i_awaddr[11:0] + (i_awlen + 1) * 32) > 4096) begin
+          $display("ERROR: write crosses 4 KB at %h", i_awaddr);
+          errors++;
+        end
+        b.id   = i_awid;
+        b.addr = i_awaddr;
+        b.len  = int'(i_awlen);
+        b.beat = 0;
+        b.due  = 0;
+        b.resp = lookup(i_awaddr, 1'b0);
+        writes.push_back(b);
+        writes_open++;
+        if (writes_open > max_writes) max_writes = writes_open;
+      end
+
+      // Write data, in address order
+      if (in_wburst && !i_wvalid) begin
+        $display("ERROR: WVALID gap inside a burst");
+        errors++;
+      end
+      if (i_wvalid && o_wready) begin
+        wbeat_t beat;
+        beat.data = i_wdata;
+        beat.strb = i_wstrb;
+        beat.last = i_wlast;
+        wbeats.push_back(beat);
+        in_wburst = !i_wlast;
+      end
+      if (writes.size() == 0 && wbeats.size() != 0) begin
+        $display("ERROR: write data ahead of its address");
+        errors++;
+      end
+      while (writes.size() != 0 && wbeats.size() != 0) begin
+        logic [AXI_DATA_W-1:0] word;
+        logic [AXI_ADDR_W-1:0] addr;
+        wbeat_t beat;
+        beat = wbeats.pop_front();
+        addr = writes[0].addr + 32 * writes[0].beat;
+        word = peek(addr);
+        for (int k = 0; k < AXI_STRB_W; k++) if (beat.strb[k]) word[8*k+:8] = beat.data[8*k+:8];
+        poke(addr, word);
+        if (beat.last != (writes[0].beat == writes[0].len)) begin
+          $display("ERROR: WLAST on beat %0d of %0d", writes[0].beat, writes[0].len + 1);
+          errors++;
+        end
+        if (beat.last) begin
+          writes[0].due = now + write_latency + ((jitter != 0) ? $urandom_range(jitter) : 0);
+          bqueue.push_back(writes[0]);
+          void'(writes.pop_front());
+        end else begin
+          writes[0].beat++;
+        end
+      end
+
+      // Write response, in order
+      if (o_bvalid && i_bready) begin
+        void'(bqueue.pop_front());
+        writes_open--;
+      end
+      if (!(o_bvalid && !i_bready)) begin
+        o_bvalid <= 1'b0;
+        if (bqueue.size() != 0 && bqueue[0].due <= now) begin
+          o_bvalid <= 1'b1;
+          o_bid    <= '0;
+          o_bresp  <= bqueue[0].resp;
+        end
+      end
+
+      // Ready stalls
+      o_arready <= ($urandom_range(99) >= stall_pct);
+      o_awready <= ($urandom_range(99) >= stall_pct);
+      o_wready  <= ($urandom_range(99) >= stall_pct);
+    end
+  end
+
+endmodule

@@ -1,0 +1,3 @@
+-f rtl/ctl/kr_ctl_unit.f
+dv/ctl/kr_tb_axi_mem.sv
+dv/ctl/tb_axi_mgr.sv

@@ -1,0 +1,1193 @@
+// ============================================================================
+// tb_ctl.sv : register file, ring and frame scheduler testbench
+// ============================================================================
+
+module tb_ctl;
+  import kr_pkg::*;
+
+  localparam int CLK_HALF_PS = 938;
+  localparam int NUM_FRAMES = 24;
+
+  // Register offsets
+  localparam logic [15:0] R_ID = 16'h000;
+  localparam logic [15:0] R_VERSION = 16'h004;
+  localparam logic [15:0] R_CTRL = 16'h008;
+  localparam logic [15:0] R_STATUS = 16'h00C;
+  localparam logic [15:0] R_RING_BASE_LO = 16'h010;
+  localparam logic [15:0] R_RING_BASE_HI = 16'h014;
+  localparam logic [15:0] R_RING_SIZE = 16'h018;
+  localparam logic [15:0] R_RING_TAIL = 16'h01C;
+  localparam logic [15:0] R_RING_HEAD = 16'h020;
+  localparam logic [15:0] R_IRQ_STATUS = 16'h030;
+  localparam logic [15:0] R_IRQ_ENABLE = 16'h034;
+  localparam logic [15:0] R_SHADOW_COMMIT = 16'h040;
+  localparam logic [15:0] R_DC_SHIFT = 16'h044;
+  localparam logic [15:0] R_FRAME_GAP = 16'h048;
+  localparam logic [15:0] R_CHIRP_TIMEOUT = 16'h04C;
+  localparam logic [15:0] R_INTF_THRESH = 16'h050;
+  localparam logic [15:0] R_CFAR_SCALE_D = 16'h058;
+  localparam logic [15:0] R_CFAR_SCALE_R = 16'h05C;
+  localparam logic [15:0] R_JAC_CTRL = 16'h06C;
+  localparam logic [15:0] R_ERR_STATUS = 16'h080;
+  localparam logic [15:0] R_ERR_ADDR_LO = 16'h084;
+  localparam logic [15:0] R_ERR_ADDR_HI = 16'h088;
+  localparam logic [15:0] R_ERR_RING_INDEX = 16'h08C;
+  localparam logic [15:0] R_ERR_FRAME_ID = 16'h090;
+  localparam logic [15:0] R_DISCARD_COUNT = 16'h094;
+  localparam logic [15:0] R_FRAME_COUNT = 16'h098;
+  localparam logic [15:0] R_RAM_CTRL = 16'h100;
+  localparam logic [15:0] R_RAM_DATA = 16'h104;
+
+  localparam logic [27:0] RING_PAGE = 28'h00050;
+
+  logic i_clk = 1'b0;
+  logic i_rst_n = 1'b0;
+  always #(CLK_HALF_PS) i_clk = !i_clk;
+
+  longint cycle_count = 0;
+  always @(posedge i_clk) cycle_count++;
+
+  int errors = 0;
+
+  task automatic fail(input string msg);
+    $display("ERROR: %s", msg);
+    errors++;
+  endtask
+
+  // ==========================================================================
+  // Device under test
+  // ==========================================================================
+
+  logic                         psel = 1'b0;
+  logic                         penable = 1'b0;
+  logic                         pwrite = 1'b0;
+  logic        [          15:0] paddr = '0;
+  logic        [          31:0] pwdata = '0;
+  logic        [           3:0] pstrb = '1;
+  logic        [          31:0] prdata;
+  logic                         pready;
+  logic                         pslverr;
+
+  logic                         awvalid;
+  logic                         awready;
+  logic        [  AXI_ID_W-1:0] awid;
+  logic        [AXI_ADDR_W-1:0] awaddr;
+  logic        [ AXI_LEN_W-1:0] awlen;
+  logic        [           2:0] awsize;
+  logic        [           1:0] awburst;
+  logic        [           3:0] awcache;
+  logic        [           2:0] awprot;
+  logic                         wvalid;
+  logic                         wready;
+  logic        [AXI_DATA_W-1:0] wdata_bus;
+  logic        [AXI_STRB_W-1:0] wstrb;
+  logic                         wlast;
+  logic                         bvalid;
+  logic                         bready;
+  logic        [  AXI_ID_W-1:0] bid;
+  logic        [           1:0] bresp_bus;
+  logic                         arvalid;
+  logic                         arready;
+  logic        [  AXI_ID_W-1:0] arid;
+  logic        [AXI_ADDR_W-1:0] araddr;
+  logic        [ AXI_LEN_W-1:0] arlen;
+  logic        [           2:0] arsize;
+  logic        [           1:0] arburst;
+  logic        [           3:0] arcache;
+  logic        [           2:0] arprot;
+  logic                         rvalid;
+  logic                         rready;
+  logic        [  AXI_ID_W-1:0] rid;
+  logic        [AXI_DATA_W-1:0] rdata_bus;
+  logic        [           1:0] rresp;
+  logic                         rlast;
+
+  logic                         irq_done;
+  logic                         irq_overflow;
+  logic                         irq_error;
+  frame_cfg_t  [      NCTX-1:0] ctx_cfg;
+  logic                         ram_wr_valid;
+  cfg_ram_wr_t                  ram_wr;
+  logic                         arm_valid;
+  logic        [     CTX_W-1:0] arm_ctx;
+  logic                         frame_start = 1'b0;
+  logic        [     CTX_W-1:0] frame_start_ctx = '0;
+  logic                         acq_abort;
+  logic        [     CTX_W-1:0] acq_abort_ctx;
+  logic                         acq_end_valid = 1'b0;
+  logic        [     CTX_W-1:0] acq_end_ctx = '0;
+  input_err_e                   acq_end_err = IERR_NONE;
+  logic        [          12:0] acq_end_chirp = '0;
+  logic        [          31:0] acq_end_sat = '0;
+  logic        [          31:0] acq_end_blank = '0;
+  logic                         discard_chirp = 1'b0;
+  logic                         acq_done_valid = 1'b0;
+  logic        [     CTX_W-1:0] acq_done_ctx = '0;
+  logic        [          15:0] acq_done_corr = '0;
+  logic        [          15:0] acq_done_uncorr = '0;
+  logic                         proc_start;
+  logic        [     CTX_W-1:0] proc_ctx;
+  logic                         proc_abort;
+  logic                         proc_idle = 1'b1;
+  logic        [          31:0] det_total = '0;
+  logic                         det_overflow = 1'b0;
+  logic                         det_eof = 1'b0;
+  logic                         pc_valid = 1'b0;
+  logic                         pc_ready;
+  pc_item_t                     pc_item = '0;
+  logic                         cube_wreq_valid = 1'b0;
+  logic                         cube_wreq_ready;
+  mem_req_t                     cube_wreq = '0;
+  logic                         cube_wdata_valid = 1'b0;
+  logic                         cube_wdata_ready;
+  mem_wdata_t                   cube_wdata = '0;
+  logic                         cube_bresp_valid;
+  mem_bresp_t                   cube_bresp;
+  logic                         dfft_rreq_valid = 1'b0;
+  logic                         dfft_rreq_ready;
+  mem_req_t                     dfft_rreq = '0;
+  logic                         dfft_rdata_valid;
+  mem_rdata_t                   dfft_rdata;
+  logic                         dfft_wreq_ready;
+  logic                         dfft_wdata_ready;
+  logic                         dfft_bresp_valid;
+  mem_bresp_t                   dfft_bresp;
+  logic                         snap_rreq_ready;
+  logic                         snap_rdata_valid;
+  mem_rdata_t                   snap_rdata;
+
+  kr_ctl dut (
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_apb_psel           (psel),
+      .i_apb_penable        (penable),
+      .i_apb_pwrite         (pwrite),
+      .i_apb_paddr          (paddr),
+      .i_apb_pwdata         (pwdata),
+      .i_apb_pstrb          (pstrb),
+      .i_apb_pprot          (3'b000),
+      .o_apb_prdata         (prdata),
+      .o_apb_pready         (pready),
+      .o_apb_pslverr        (pslverr),
+      .o_axi_awvalid        (awvalid),
+      .i_axi_awready        (awready),
+      .o_axi_awid           (awid),
+      .o_axi_awaddr         (awaddr),
+      .o_axi_awlen          (awlen),
+      .o_axi_awsize         (awsize),
+      .o_axi_awburst        (awburst),
+      .o_axi_awcache        (awcache),
+      .o_axi_awprot         (awprot),
+      .o_axi_wvalid         (wvalid),
+      .i_axi_wready         (wready),
+      .o_axi_wdata          (wdata_bus),
+      .o_axi_wstrb          (wstrb),
+      .o_axi_wlast          (wlast),
+      .i_axi_bvalid         (bvalid),
+      .o_axi_bready         (bready),
+      .i_axi_bid            (bid),
+      .i_axi_bresp          (bresp_bus),
+      .o_axi_arvalid        (arvalid),
+      .i_axi_arready        (arready),
+      .o_axi_arid           (arid),
+      .o_axi_araddr         (araddr),
+      .o_axi_arlen          (arlen),
+      .o_axi_arsize         (arsize),
+      .o_axi_arburst        (arburst),
+      .o_axi_arcache        (arcache),
+      .o_axi_arprot         (arprot),
+      .i_axi_rvalid         (rvalid),
+      .o_axi_rready         (rready),
+      .i_axi_rid            (rid),
+      .i_axi_rdata          (rdata_bus),
+      .i_axi_rresp          (rresp),
+      .i_axi_rlast          (rlast),
+      .o_irq_done           (irq_done),
+      .o_irq_overflow       (irq_overflow),
+      .o_irq_error          (irq_error),
+      .o_ctx_cfg            (ctx_cfg),
+      .o_ram_wr_valid       (ram_wr_valid),
+      .o_ram_wr             (ram_wr),
+      .o_arm_valid          (arm_valid),
+      .o_arm_ctx            (arm_ctx),
+      .i_frame_start        (frame_start),
+      .i_frame_start_ctx    (frame_start_ctx),
+      .o_acq_abort          (acq_abort),
+      .o_acq_abort_ctx      (acq_abort_ctx),
+      .i_acq_end_valid      (acq_end_valid),
+      .i_acq_end_ctx        (acq_end_ctx),
+      .i_acq_end_err        (acq_end_err),
+      .i_acq_end_chirp      (acq_end_chirp),
+      .i_acq_end_sat_count  (acq_end_sat),
+      .i_acq_end_blank_count(acq_end_blank),
+      .i_discard_chirp      (discard_chirp),
+      .i_acq_done_valid     (acq_done_valid),
+      .i_acq_done_ctx       (acq_done_ctx),
+      .i_acq_done_ecc_corr  (acq_done_corr),
+      .i_acq_done_ecc_uncorr(acq_done_uncorr),
+      .o_proc_start         (proc_start),
+      .o_proc_ctx           (proc_ctx),
+      .o_proc_abort         (proc_abort),
+      .i_proc_idle          (proc_idle),
+      .i_det_total          (det_total),
+      .i_det_overflow       (det_overflow),
+      .i_det_eof            (det_eof),
+      .i_pc_valid           (pc_valid),
+      .o_pc_ready           (pc_ready),
+      .i_pc                 (pc_item),
+      .i_cube_wreq_valid    (cube_wreq_valid),
+      .o_cube_wreq_ready    (cube_wreq_ready),
+      .i_cube_wreq          (cube_wreq),
+      .i_cube_wdata_valid   (cube_wdata_valid),
+      .o_cube_wdata_ready   (cube_wdata_ready),
+      .i_cube_wdata         (cube_wdata),
+      .o_cube_bresp_valid   (cube_bresp_valid),
+      .o_cube_bresp         (cube_bresp),
+      .i_dfft_rreq_valid    (dfft_rreq_valid),
+      .o_dfft_rreq_ready    (dfft_rreq_ready),
+      .i_dfft_rreq          (dfft_rreq),
+      .o_dfft_rdata_valid   (dfft_rdata_valid),
+      .i_dfft_rdata_ready   (1'b1),
+      .o_dfft_rdata         (dfft_rdata),
+      .i_dfft_wreq_valid    (1'b0),
+      .o_dfft_wreq_ready    (dfft_wreq_ready),
+      .i_dfft_wreq          ('0),
+      .i_dfft_wdata_valid   (1'b0),
+      .o_dfft_wdata_ready   (dfft_wdata_ready),
+      .i_dfft_wdata         ('0),
+      .o_dfft_bresp_valid   (dfft_bresp_valid),
+      .o_dfft_bresp         (dfft_bresp),
+      .i_snap_rreq_valid    (1'b0),
+      .o_snap_rreq_ready    (snap_rreq_ready),
+      .i_snap_rreq          ('0),
+      .o_snap_rdata_valid   (snap_rdata_valid),
+      .i_snap_rdata_ready   (1'b1),
+      .o_snap_rdata         (snap_rdata)
+  );
+
+  kr_tb_axi_mem #(
+      .READ_LATENCY (40),
+      .WRITE_LATENCY(30)
+  ) mem (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_awvalid(awvalid),
+      .o_awready(awready),
+      .i_awid   (awid),
+      .i_awaddr (awaddr),
+      .i_awlen  (awlen),
+      .i_awsize (awsize),
+      .i_awburst(awburst),
+      .i_wvalid (wvalid),
+      .o_wready (wready),
+      .i_wdata  (wdata_bus),
+      .i_wstrb  (wstrb),
+      .i_wlast  (wlast),
+      .o_bvalid (bvalid),
+      .i_bready (bready),
+      .o_bid    (bid),
+      .o_bresp  (bresp_bus),
+      .i_arvalid(arvalid),
+      .o_arready(arready),
+      .i_arid   (arid),
+      .i_araddr (araddr),
+      .i_arlen  (arlen),
+      .i_arsize (arsize),
+      .i_arburst(arburst),
+      .o_rvalid (rvalid),
+      .i_rready (rready),
+      .o_rid    (rid),
+      .o_rdata  (rdata_bus),
+      .o_rresp  (rresp),
+      .o_rlast  (rlast)
+  );
+
+  // ==========================================================================
+  // APB tasks
+  // ==========================================================================
+
+  task automatic cycles(input int n);
+    repeat (n) @(posedge i_clk);
+    @(negedge i_clk);
+  endtask
+
+  // Starts at a falling edge and ends at the falling edge after completion
+  task automatic apb(input bit write, input logic [15:0] addr, input logic [31:0] data,
+                     input logic [3:0] strb, output logic [31:0] rdata, output bit err,
+                     output int waits);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = data;
+    pstrb   = strb;
+    @(negedge i_clk);
+    penable = 1'b1;
+    waits   = 0;
+    #1;
+    while (!pready) begin
+      @(negedge i_clk);
+      #1;
+      waits++;
+    end
+    rdata = prdata;
+    err   = pslverr;
+    @(negedge i_clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic wr(input logic [15:0] addr, input logic [31:0] data, input bit expect_err = 0);
+    logic [31:0] unused_data;
+    bit err;
+    int waits;
+    apb(1'b1, addr, data, 4'hF, unused_data, err, waits);
+    if (err != expect_err)
+      fail($sformatf("write %h: PSLVERR %0b, expected %0b", addr, err, expect_err));
+  endtask
+
+  task automatic rd(input logic [15:0] addr, output logic [31:0] data, input bit expect_err = 0);
+    bit err;
+    int waits;
+    apb(1'b0, addr, '0, 4'hF, data, err, waits);
+    if (err != expect_err)
+      fail($sformatf("read %h: PSLVERR %0b, expected %0b", addr, err, expect_err));
+  endtask
+
+  task automatic expect_reg(input logic [15:0] addr, input logic [31:0] value,
+                            input logic [31:0] mask = '1);
+    logic [31:0] data;
+    rd(addr, data);
+    if ((data & mask) != (value & mask)) begin
+      fail($sformatf("register %h reads %h, expected %h", addr, data & mask, value & mask));
+    end
+  endtask
+
+  // ==========================================================================
+  // Frame plans and descriptors
+  // ==========================================================================
+
+  typedef struct {
+    bit         cfg_error;
+    int         cfg_fault;
+    input_err_e input_err;
+    int         err_chirp;
+    bit         cube_err;
+    bit         read_err;
+    bit         status_err;
+    int         ecc_uncorr;
+    int         records;
+    int         record_limit;
+    int         proc_delay;
+    int         detections;
+    bit         det_overflow;
+  } plan_t;
+
+  plan_t   plan            [NUM_FRAMES];
+  pc_rec_t sent            [NUM_FRAMES] [$];
+  int      retired_ids     [         $];
+  bit      auto_units = 0;
+  int      aborts_acq = 0;
+  int      aborts_proc = 0;
+
+  function automatic logic [27:0] cube_page(input int f);
+    return 28'h01000 + 28'(f) * 28'h10;
+  endfunction
+
+  function automatic logic [27:0] pc_page(input int f);
+    return 28'h02000 + 28'(f) * 28'h10;
+  endfunction
+
+  function automatic logic [27:0] status_page(input int f);
+    return 28'h03000 + 28'(f);
+  endfunction
+
+  function automatic logic [AXI_ADDR_W-1:0] read_err_addr(input int f);
+    return {28'h04000 + 28'(f), 12'h000};
+  endfunction
+
+  function automatic void plan_default(input int f);
+    plan[f].cfg_error    = 0;
+    plan[f].cfg_fault    = 0;
+    plan[f].input_err    = IERR_NONE;
+    plan[f].err_chirp    = 0;
+    plan[f].cube_err     = 0;
+    plan[f].read_err     = 0;
+    plan[f].status_err   = 0;
+    plan[f].ecc_uncorr   = 0;
+    plan[f].records      = 5;
+    plan[f].record_limit = 64;
+    plan[f].proc_delay   = 20;
+    plan[f].detections   = 5;
+    plan[f].det_overflow = 0;
+  endfunction
+
+  // Builds the descriptor of frame f in ring slot s
+  task automatic put_descriptor(input int slot, input int f, input bit rwin_bank = 0);
+    logic [31:0] word[16];
+    logic [AXI_ADDR_W-1:0] base;
+    logic [AXI_DATA_W-1:0] beat;
+    for (int w = 0; w < 16; w++) word[w] = '0;
+    word[0] = {1'b0, 1'b0, 1'b0, 1'b0, 4'd2, 4'd5, 4'd7, 16'(f + 16'h100)};
+    word[1] = {1'b0, 5'd3, 6'd3, 3'd2, 4'd4, 4'd2, 5'd4, 2'd0, 2'd0};
+    word[2] = {10'd0, 11'd4, 11'd64};
+    word[3] = {10'd0, 4'd0, rwin_bank, 3'd0, 3'd3, 11'(plan[f].record_limit)};
+    word[4] = {4'd0, cube_page(f)};
+    word[5] = {4'd0, 28'h05000};
+    word[6] = {4'd0, 28'h06000};
+    word[7] = {4'd0, 28'h07000};
+    word[8] = {4'd0, pc_page(f)};
+    word[9] = {4'd0, status_page(f)};
+    // Field faults; 6 is the largest Doppler window that fits Nd = 32
+    case (plan[f].cfg_fault)
+      1: word[0][19:16] = 4'd6;
+      2: word[12] = 32'h0000_0100;
+      3: word[1][12:4] = {4'd2, 5'd16};
+      4: word[2][21:11] = 11'd65;
+      5: word[1][25:20] = 6'd8;
+      6: word[1][12:4] = {4'd0, 5'd15};
+      7: word[0][27:24] = 4'd13;
+      8: word[4][28] = 1'b1;
+      default: ;
+    endcase
+    base = {RING_PAGE, 12'h000} + AXI_ADDR_W'(slot) * 64;
+    for (int b = 0; b < 2; b++) begin
+      for (int w = 0; w < 8; w++) beat[32*w+:32] = word[8*b+w];
+      mem.poke(base + 32 * b, beat);
+    end
+  endtask
+
+  // Address handshakes
+  int address_count = 0;
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && ((awvalid && awready) || (arvalid && arready))) address_count++;
+  end
+
+  // Status writes in the order they are issued
+  always @(posedge i_clk) begin
+    if (i_rst_n && awvalid && awready && awaddr[39:12] >= 28'h03000 &&
+        awaddr[39:12] < 28'h03000 + NUM_FRAMES) begin
+      retired_ids.push_back(int'(awaddr[39:12] - 28'h03000));
+    end
+  end
+
+  // ==========================================================================
+  // Unit models
+  // ==========================================================================
+
+  bit acq_abort_seen[NCTX];
+  bit proc_abort_seen;
+  int cube_outstanding = 0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      proc_abort_seen  = 0;
+      cube_outstanding = 0;
+      for (int x = 0; x < NCTX; x++) acq_abort_seen[x] = 0;
+    end else begin
+      if (acq_abort) begin
+        acq_abort_seen[acq_abort_ctx] = 1;
+        aborts_acq++;
+      end
+      if (proc_abort) begin
+        proc_abort_seen = 1;
+        aborts_proc++;
+      end
+      if (cube_bresp_valid) cube_outstanding--;
+    end
+  end
+
+  function automatic int frame_of(input logic [CTX_W-1:0] ctx);
+    return int'(ctx_cfg[ctx].frame_id) - 16'h100;
+  endfunction
+
+  // Front end: start, cube writes, end of input and acquisition done
+  task automatic front_end();
+    forever begin
+      logic [CTX_W-1:0] ctx;
+      int f;
+      @(negedge i_clk);
+      if (!auto_units || !arm_valid) continue;
+      ctx = arm_ctx;
+      f   = frame_of(ctx);
+      cycles(5);
+      frame_start     = 1'b1;
+      frame_start_ctx = ctx;
+      @(negedge i_clk);
+      frame_start = 1'b0;
+      acq_abort_seen[ctx] = 0;
+
+      // Two cube rows of two beats
+      for (int k = 0; k < 2; k++) begin
+        cube_wreq_valid = 1'b1;
+        cube_wreq.addr  = {cube_page(f), 12'h000} + AXI_ADDR_W'(k * 64);
+        cube_wreq.len   = 4'd1;
+        cube_wreq.ctx   = ctx;
+        @(negedge i_clk);
+        while (!cube_wreq_ready) @(negedge i_clk);
+        cube_wreq_valid = 1'b0;
+        cube_outstanding++;
+        for (int b = 0; b < 2; b++) begin
+          cube_wdata_valid = 1'b1;
+          cube_wdata.data  = {8{32'(f * 256 + k * 2 + b)}};
+          cube_wdata.strb  = '1;
+          cube_wdata.last  = (b == 1);
+          @(negedge i_clk);
+          while (!cube_wdata_ready) @(negedge i_clk);
+          cube_wdata_valid = 1'b0;
+        end
+      end
+      for (int t = 0; t < 60 && !acq_abort_seen[ctx]; t++) @(negedge i_clk);
+
+      acq_end_valid = 1'b1;
+      acq_end_ctx   = ctx;
+      acq_end_err   = plan[f].input_err;
+      acq_end_chirp = 13'(plan[f].err_chirp);
+      acq_end_sat   = 32'(1000 + f);
+      acq_end_blank = 32'(2000 + f);
+      @(negedge i_clk);
+      acq_end_valid = 1'b0;
+      while (cube_outstanding != 0) @(negedge i_clk);
+      cycles(10);
+      acq_done_valid  = 1'b1;
+      acq_done_ctx    = ctx;
+      acq_done_corr   = 16'(3000 + f);
+      acq_done_uncorr = 16'(plan[f].ecc_uncorr);
+      @(negedge i_clk);
+      acq_done_valid = 1'b0;
+    end
+  endtask
+
+  // Back end: one optional read, then records, detection count and eof
+  task automatic back_end();
+    forever begin
+      logic [CTX_W-1:0] ctx;
+      int f;
+      @(negedge i_clk);
+      if (!auto_units || !proc_start) continue;
+      ctx = proc_ctx;
+      f = frame_of(ctx);
+      proc_idle = 1'b0;
+      proc_abort_seen = 0;
+
+      if (plan[f].read_err) begin
+        int beats;
+        dfft_rreq_valid = 1'b1;
+        dfft_rreq.addr  = read_err_addr(f);
+        dfft_rreq.len   = 4'd3;
+        dfft_rreq.ctx   = ctx;
+        @(negedge i_clk);
+        while (!dfft_rreq_ready) @(negedge i_clk);
+        dfft_rreq_valid = 1'b0;
+        beats = 0;
+        while (beats < 4) begin
+          if (dfft_rdata_valid) begin
+            if (!dfft_rdata.err) fail("read data of an errored burst not flagged");
+            beats++;
+          end
+          @(negedge i_clk);
+        end
+        for (int t = 0; t < 20 && !proc_abort_seen; t++) @(negedge i_clk);
+        if (!proc_abort_seen) fail($sformatf("frame %0d: no processing abort", f));
+      end
+
+      sent[f].delete();
+      for (int j = 0; j < plan[f].records && !proc_abort_seen; j++) begin
+        pc_rec_t r;
+        r           = '0;
+        r.range     = 16'($urandom_range(127));
+        r.doppler   = 16'($urandom);
+        r.azimuth   = 16'($urandom);
+        r.elevation = 16'($urandom);
+        r.snr       = 16'($urandom);
+        r.flags     = 8'(j % 3 == 0 ? 8'h01 : 8'h04);
+        r.det_index = 10'(j);
+        r.src_index = 2'(j % 2);
+        r.num_src   = 4'd2;
+        cycles($urandom_range(plan[f].proc_delay));
+        pc_valid    = 1'b1;
+        pc_item.rec = r;
+        pc_item.eof = 1'b0;
+        pc_item.ctx = ctx;
+        @(negedge i_clk);
+        while (!pc_ready) @(negedge i_clk);
+        pc_valid = 1'b0;
+        sent[f].push_back(r);
+      end
+
+      if (!proc_abort_seen) begin
+        det_eof      = 1'b1;
+        det_total    = 32'(plan[f].detections);
+        det_overflow = plan[f].det_overflow;
+        @(negedge i_clk);
+        det_eof     = 1'b0;
+        pc_valid    = 1'b1;
+        pc_item     = '0;
+        pc_item.eof = 1'b1;
+        pc_item.ctx = ctx;
+        @(negedge i_clk);
+        while (!pc_ready) @(negedge i_clk);
+        pc_valid = 1'b0;
+      end
+      cycles(8);
+      proc_idle = 1'b1;
+    end
+  endtask
+
+  // ==========================================================================
+  // Checks of memory contents
+  // ==========================================================================
+
+  function automatic logic [31:0] mem_word(input logic [AXI_ADDR_W-1:0] addr);
+    logic [AXI_DATA_W-1:0] beat;
+    beat = mem.peek(addr);
+    return beat[32*addr[4:2]+:32];
+  endfunction
+
+  task automatic check_frame(input int f, input logic [AXI_ADDR_W-1:0] expect_err_addr = '0);
+    logic [AXI_ADDR_W-1:0] base;
+    logic [7:0] code;
+    int records;
+    int dropped;
+    int refined;
+    bit processed;
+    logic [31:0] w0;
+
+    processed = !plan[f].cfg_error && plan[f].input_err == IERR_NONE && !plan[f].cube_err &&
+                plan[f].ecc_uncorr == 0;
+    code = ST_OK;
+    if (plan[f].cfg_error) code = ST_CFG_ERROR;
+    else if (plan[f].cube_err) code = ST_WR_SLVERR;
+    else if (plan[f].input_err == IERR_TX_SEQ) code = ST_TX_SEQ;
+    else if (plan[f].input_err == IERR_MISSING) code = ST_MISSING;
+    else if (plan[f].ecc_uncorr != 0) code = ST_ECC_UNCORR;
+    else if (plan[f].read_err) code = ST_RD_SLVERR;
+
+    records = 0;
+    dropped = 0;
+    refined = 0;
+    if (processed) begin
+      foreach (sent[f][j]) begin
+        if (j < plan[f].record_limit) records++;
+        else dropped++;
+        if (sent[f][j].flags[PC_FLAG_REFINED] && sent[f][j].src_index == 0) refined++;
+      end
+    end
+
+    base = {status_page(f), 12'h000};
+    w0   = mem_word(base);
+    $display("frame %0d: status %h, records %0d of %0d sent, dropped %0d, proc cycles %0d", f,
+             w0[23:16], mem_word(base + 4), sent[f].size(), mem_word(base + 20), mem_word(base + 52
+             ));
+    if (w0[15:0] != 16'(f + 16'h100) || w0[23:16] != code) begin
+      fail($sformatf("frame %0d: status word 0 %h, expected id %h code %h", f, w0, f + 16'h100, code
+           ));
+    end
+    if (w0[24] != (processed && plan[f].det_overflow) || w0[25] != (dropped != 0)) begin
+      fail($sformatf("frame %0d: overflow flags %b", f, w0[25:24]));
+    end
+    if (mem_word(base + 4) != 32'(records)) fail($sformatf("frame %0d: RECORDS", f));
+    if (mem_word(base + 8) != (processed && !plan[f].read_err ? 32'(plan[f].detections) : 0)) begin
+      fail($sformatf("frame %0d: DETECTIONS", f));
+    end
+    if (processed && !plan[f].read_err) begin
+      if (mem_word(base + 12) != (plan[f].det_overflow ? 32'd64 : 32'(plan[f].detections))) begin
+        fail($sformatf("frame %0d: LISTED", f));
+      end
+    end
+    if (mem_word(base + 16) != 32'(refined)) fail($sformatf("frame %0d: REFINED", f));
+    if (mem_word(base + 20) != 32'(dropped)) fail($sformatf("frame %0d: DROPPED", f));
+    if (!plan[f].cfg_error) begin
+      if (mem_word(base + 24) != 32'(1000 + f) || mem_word(base + 28) != 32'(2000 + f)) begin
+        fail($sformatf("frame %0d: SATURATED or BLANKED", f));
+      end
+      if (mem_word(base + 32) != 32'(3000 + f) || mem_word(base + 36) != 32'(plan[f].ecc_uncorr))
+        fail($sformatf("frame %0d: ECC counts", f));
+    end
+    if (mem_word(
+            base + 40
+        ) != expect_err_addr[31:0] || mem_word(
+            base + 44
+        ) != {24'd0, expect_err_addr[39:32]}) begin
+      fail($sformatf("frame %0d: ERR_ADDR %h", f, mem_word(base + 40)));
+    end
+    if (mem_word(base + 48) != (plan[f].input_err != IERR_NONE ? 32'(plan[f].err_chirp) : 0)) begin
+      fail($sformatf("frame %0d: ERR_CHIRP", f));
+    end
+    if ((mem_word(base + 52) != 0) != processed) fail($sformatf("frame %0d: PROC_CYCLES", f));
+    if (mem_word(base + 56) != 0 || mem_word(base + 60) != 0) fail("status words 14 and 15");
+
+    // Point records
+    for (int j = 0; j < records; j++) begin
+      logic [AXI_ADDR_W-1:0] addr;
+      logic [AXI_DATA_W-1:0] beat;
+      addr = {pc_page(f), 12'h000} + AXI_ADDR_W'(16 * j);
+      beat = mem.peek(addr);
+      if (beat[128*(j%2)+:128] != sent[f][j]) fail($sformatf("frame %0d: record %0d", f, j));
+    end
+    if (records % 2 == 1) begin
+      logic [AXI_ADDR_W-1:0] addr;
+      addr = {pc_page(f), 12'h000} + AXI_ADDR_W'(16 * records);
+      if (mem.peek(addr) [255:128] != mem.fill({addr[AXI_ADDR_W-1:5], 5'd0}) [255:128]) begin
+        fail($sformatf("frame %0d: bytes past the last record were written", f));
+      end
+    end
+  endtask
+
+  task automatic setup_ring(input int log2_entries);
+    wr(R_RING_BASE_LO, {RING_PAGE[19:0], 12'h000});
+    wr(R_RING_BASE_HI, {24'd0, RING_PAGE[27:20]});
+    wr(R_RING_SIZE, 32'(log2_entries));
+  endtask
+
+  task automatic wait_frames(input int count, input int limit);
+    logic [31:0] data;
+    int waited = 0;
+    do begin
+      cycles(200);
+      waited += 200;
+      rd(R_FRAME_COUNT, data);
+    end while (data < 32'(count) && waited < limit);
+    if (data != 32'(count)) fail($sformatf("FRAME_COUNT %0d, expected %0d", data, count));
+  endtask
+
+`ifdef TB_CTL_RING
+  // ==========================================================================
+  // Ring test
+  // ==========================================================================
+
+  task automatic run_ring();
+    logic [31:0] data;
+    int addresses;
+    int order_ok;
+
+    for (int f = 0; f < NUM_FRAMES; f++) plan_default(f);
+    plan[0].records       = 9;
+    plan[0].proc_delay    = 200;
+    plan[1].cfg_error     = 1;
+    plan[1].cfg_fault     = 1;
+    plan[2].records       = 7;
+    plan[2].record_limit  = 4;
+    plan[10].det_overflow = 1;
+    plan[10].detections   = 80;
+    plan[3].input_err     = IERR_TX_SEQ;
+    plan[3].err_chirp     = 5;
+    plan[4].cube_err      = 1;
+    plan[5].read_err      = 1;
+    plan[6].ecc_uncorr    = 2;
+    plan[7].records       = 300;
+    plan[7].record_limit  = 1000;
+    plan[7].proc_delay    = 2;
+    plan[9].status_err    = 1;
+
+    mem.clear_errors();
+    mem.rd_err_lo.push_back(read_err_addr(5));
+    mem.rd_err_hi.push_back(read_err_addr(5) + 4096);
+    mem.rd_err_resp.push_back(RESP_SLVERR);
+    mem.wr_err_lo.push_back({cube_page(4), 12'h000});
+    mem.wr_err_hi.push_back({cube_page(4), 12'h000} + 4096);
+    mem.wr_err_resp.push_back(RESP_SLVERR);
+    mem.jitter = 20;
+    mem.stall_pct = 10;
+
+    auto_units = 1;
+    setup_ring(3);
+    for (int f = 0; f < 8; f++) put_descriptor(f, f);
+    wr(R_CTRL, 32'h1);
+    wr(R_RING_TAIL, 32'd8);
+
+    // Stop in mid-traffic: addresses cease, AXI_IDLE rises, frames resume
+    cycles(600);
+    wr(R_CTRL, 32'h3);
+    cycles(300);
+    expect_reg(R_STATUS, 32'h1, 32'h1);
+    addresses = address_count;
+    cycles(300);
+    if (address_count != addresses) fail("address issued while stopped");
+    wr(R_CTRL, 32'h1);
+    wait_frames(8, 60000);
+
+    // Retire order and frame contents
+    order_ok = (retired_ids.size() == 8);
+    foreach (retired_ids[k]) if (retired_ids[k] != k) order_ok = 0;
+    if (!order_ok) fail($sformatf("status records out of ring order: %p", retired_ids));
+    for (int f = 0; f < 8; f++) begin
+      logic [AXI_ADDR_W-1:0] err_addr;
+      err_addr = '0;
+      if (plan[f].cube_err) err_addr = {cube_page(f), 12'h000};
+      if (plan[f].read_err) err_addr = read_err_addr(f);
+      check_frame(f, err_addr);
+    end
+    if (aborts_acq != 1 || aborts_proc != 1) begin
+      fail($sformatf("aborts: %0d acquisition, %0d processing", aborts_acq, aborts_proc));
+    end
+    expect_reg(R_RING_HEAD, 32'd8);
+    expect_reg(R_IRQ_STATUS, 32'h7);
+    if (!irq_done || !irq_overflow || !irq_error) fail("interrupt outputs");
+    expect_reg(R_ERR_STATUS, 32'h0, 32'h8000_0000);
+    wr(R_IRQ_STATUS, 32'h7);
+    expect_reg(R_IRQ_STATUS, 32'h0);
+
+    // Status write error of frame 9, then a fetch error on index 10
+    put_descriptor(0, 8);
+    put_descriptor(1, 9);
+    mem.wr_err_lo.push_back({status_page(9), 12'h000});
+    mem.wr_err_hi.push_back({status_page(9), 12'h000} + 4096);
+    mem.wr_err_resp.push_back(RESP_SLVERR);
+    wr(R_RING_TAIL, 32'd10);
+    wait_frames(10, 20000);
+    expect_reg(R_ERR_STATUS, 32'h8000_0122, 32'h8000_03FF);
+    expect_reg(R_ERR_ADDR_LO, {status_page(9) [19:0], 12'h000});
+    expect_reg(R_ERR_ADDR_HI, 32'h0);
+    expect_reg(R_ERR_RING_INDEX, 32'd9);
+    expect_reg(R_ERR_FRAME_ID, 32'h8000_0109);
+    expect_reg(R_RING_HEAD, 32'd10);
+    expect_reg(R_IRQ_STATUS, 32'h5);
+    wr(R_ERR_STATUS, 32'h8000_0000);
+    expect_reg(R_ERR_STATUS, 32'h0, 32'h8000_0000);
+
+    mem.rd_err_lo.push_back({RING_PAGE, 12'h000} + 2 * 64);
+    mem.rd_err_hi.push_back({RING_PAGE, 12'h000} + 3 * 64);
+    mem.rd_err_resp.push_back(RESP_DECERR);
+    put_descriptor(2, 10);
+    wr(R_RING_TAIL, 32'd11);
+    cycles(400);
+    expect_reg(R_STATUS, 32'h2, 32'h2);
+    expect_reg(R_ERR_STATUS, 32'h8000_0021, 32'h8000_03FF);
+    expect_reg(R_ERR_ADDR_LO, {RING_PAGE[19:0], 12'h080});
+    expect_reg(R_ERR_RING_INDEX, 32'd10);
+    expect_reg(R_ERR_FRAME_ID, 32'h0);
+    expect_reg(R_FRAME_COUNT, 32'd10);
+
+    // Restart over the halted entry
+    mem.clear_errors();
+    wr(R_CTRL, 32'h0);
+    wr(R_RING_HEAD, 32'd10);
+    expect_reg(R_STATUS, 32'h0, 32'h2);
+    wr(R_CTRL, 32'h1);
+    wr(R_IRQ_STATUS, 32'h7);
+    wait_frames(11, 20000);
+    check_frame(10);
+    expect_reg(R_IRQ_STATUS, 32'h3);
+    check_frame(8);
+
+    // Descriptor checks, one fault a frame, and one that passes at its limit
+    for (int f = 14; f < 22; f++) begin
+      plan[f].cfg_fault = f - 13;
+      plan[f].cfg_error = (f != 19);
+      put_descriptor((f - 3) % 8, f);
+    end
+    wr(R_RING_TAIL, 32'd19);
+    wait_frames(19, 20000);
+    for (int f = 14; f < 22; f++) check_frame(f);
+
+    // Reset in mid-traffic, then one frame again
+    mem.clear_errors();
+    put_descriptor(3, 11);
+    put_descriptor(4, 12);
+    plan[11].records    = 30;
+    plan[11].proc_delay = 50;
+    wr(R_RING_TAIL, 32'd5);
+    wr(R_CTRL, 32'h1);
+    cycles(700);
+    do_reset();
+    retired_ids.delete();
+    expect_reg(R_FRAME_COUNT, 32'd0);
+    expect_reg(R_STATUS, 32'h1, 32'hFFF);
+    setup_ring(3);
+    put_descriptor(0, 13);
+    wr(R_CTRL, 32'h1);
+    wr(R_RING_TAIL, 32'd1);
+    wait_frames(1, 20000);
+    check_frame(13);
+  endtask
+
+`endif
+
+`ifdef TB_CTL_REGS
+  // ==========================================================================
+  // Register test
+  // ==========================================================================
+
+  task automatic run_regs();
+    logic [31:0] data;
+    bit err;
+    int waits;
+
+    // Reset values
+    expect_reg(R_ID, 32'h4B52_5350);
+    expect_reg(R_VERSION, 32'h0001_0000);
+    expect_reg(R_CTRL, 32'h0);
+    expect_reg(R_STATUS, 32'h1);
+    expect_reg(R_RING_SIZE, 32'h1);
+    expect_reg(R_IRQ_ENABLE, 32'h7);
+    expect_reg(R_DC_SHIFT, 32'd8);
+    expect_reg(R_FRAME_GAP, 32'd256);
+    expect_reg(R_CHIRP_TIMEOUT, 32'd65536);
+    expect_reg(R_CFAR_SCALE_D, 32'h3000);
+    expect_reg(R_CFAR_SCALE_R, 32'h3000);
+    expect_reg(R_JAC_CTRL, 32'h0616);
+
+    // Error cases
+    apb(1'b1, R_DC_SHIFT, 32'h3, 4'h3, data, err, waits);
+    if (!err) fail("partial PSTRB accepted");
+    expect_reg(R_DC_SHIFT, 32'd8);
+    rd(16'h024, data, 1);
+    if (data != 0) fail("undefined address read data");
+    wr(16'h0FC, 32'h1, 1);
+    wr(R_RING_SIZE, 32'd0, 1);
+    wr(R_RING_SIZE, 32'd13, 1);
+    expect_reg(R_RING_SIZE, 32'h1);
+    wr(R_RING_SIZE, 32'd2);
+    wr(R_RING_TAIL, 32'd4);
+    wr(R_RING_TAIL, 32'd5, 1);
+    expect_reg(R_RING_TAIL, 32'd4);
+    wr(R_RING_TAIL, 32'd0);
+    wr(R_ID, 32'h0);
+    expect_reg(R_ID, 32'h4B52_5350);
+    rd(R_RAM_DATA, data);
+    if (data != 0) fail("RAM_DATA read");
+
+    // RAM loads: one wait state, address steps, range checked
+    wr(R_RAM_CTRL, {2'd0, 14'd382, 12'd0, 1'b1, 3'd2});
+    for (int k = 0; k < 3; k++) begin
+      bit seen;
+      seen = 0;
+      fork
+        begin
+          apb(1'b1, R_RAM_DATA, 32'hCAFE_0000 + k, 4'hF, data, err, waits);
+        end
+        begin
+          repeat (4) begin
+            @(posedge i_clk);
+            if (ram_wr_valid) begin
+              seen = 1;
+              if (ram_wr.ram != RAM_CAL || !ram_wr.bank || ram_wr.addr != 14'(382 + k) ||
+                  ram_wr.data != 32'hCAFE_0000 + k)
+                fail("RAM write payload");
+            end
+          end
+        end
+      join
+      if (waits != 1) fail($sformatf("RAM_DATA write took %0d wait states", waits));
+      if (err != (k == 2) || seen != (k != 2)) fail($sformatf("RAM_DATA word %0d", k));
+    end
+    expect_reg(R_RAM_CTRL, {2'd0, 14'd384, 12'd0, 1'b1, 3'd2});
+    wr(R_RAM_CTRL, 32'h5);
+    wr(R_RAM_DATA, 32'h1, 1);
+
+    // Shadow bank: commit, then the copy at frame start
+    wr(R_FRAME_GAP, 32'd300);
+    wr(R_DC_SHIFT, 32'd5);
+    expect_reg(R_FRAME_GAP, 32'd300);
+    wr(R_SHADOW_COMMIT, 32'h1);
+    expect_reg(R_SHADOW_COMMIT, 32'h1);
+    expect_reg(R_STATUS, 32'h100, 32'h100);
+
+    // One armed frame with RWIN bank 1
+    for (int f = 0; f < NUM_FRAMES; f++) plan_default(f);
+    setup_ring(2);
+    put_descriptor(0, 0, 1'b1);
+    put_descriptor(1, 1, 1'b0);
+    wr(R_RAM_CTRL, {2'd0, 14'd20, 12'd0, 1'b1, 3'd0});
+    wr(R_CTRL, 32'h1);
+    wr(R_RING_TAIL, 32'd2);
+
+    // RAM_DATA write whose first access cycle is the arm cycle; the
+    // descriptor result is watched only to time the transfer
+    while (!dut.u_ring.desc_valid_r) @(negedge i_clk);
+    @(negedge i_clk);
+    fork
+      apb(1'b1, R_RAM_DATA, 32'h55, 4'hF, data, err, waits);
+      begin
+        @(negedge i_clk);
+        #1;
+        if (!arm_valid || !ram_wr_valid) fail("RAM_DATA write in the arm cycle did not store");
+      end
+    join
+    if (err) fail("RAM_DATA write in the arm cycle refused");
+    expect_reg(R_RAM_CTRL, {2'd0, 14'd21, 12'd0, 1'b1, 3'd0});
+    while (!arm_valid) cycles(1);
+    if (ctx_cfg[arm_ctx].frame_gap != 16'd256) fail("armed frame does not follow the active bank");
+    cycles(2);
+    wr(R_RAM_CTRL, {2'd0, 14'd10, 12'd0, 1'b1, 3'd0});
+    wr(R_RAM_DATA, 32'h1, 1);
+    expect_reg(R_RAM_CTRL, {2'd0, 14'd10, 12'd0, 1'b1, 3'd0});
+    wr(R_RAM_CTRL, {2'd0, 14'd10, 12'd0, 1'b0, 3'd0});
+    wr(R_RAM_DATA, 32'h1);
+    wr(R_CTRL, 32'h0);
+    wr(R_RING_HEAD, 32'd0, 1);
+    wr(R_RING_BASE_LO, 32'h0, 1);
+
+    // Shadow write and commit in the frame-start cycle
+    psel   = 1'b1;
+    pwrite = 1'b1;
+    paddr  = R_DC_SHIFT;
+    pwdata = 32'd9;
+    @(negedge i_clk);
+    penable         = 1'b1;
+    frame_start     = 1'b1;
+    frame_start_ctx = arm_ctx;
+    data            = 32'(arm_ctx);
+    @(negedge i_clk);
+    frame_start = 1'b0;
+    psel        = 1'b0;
+    penable     = 1'b0;
+    if (ctx_cfg[data[1:0]].frame_gap != 16'd300 || ctx_cfg[data[1:0]].dc_shift != 4'd5) begin
+      fail("starting frame did not take the committed bank");
+    end
+    expect_reg(R_STATUS, 32'h0, 32'h100);
+    expect_reg(R_DC_SHIFT, 32'd9);
+    wr(R_SHADOW_COMMIT, 32'h1);
+
+    // Second frame: commit written in its start cycle waits for the next start
+    while (!arm_valid) cycles(1);
+    psel   = 1'b1;
+    pwrite = 1'b1;
+    paddr  = R_SHADOW_COMMIT;
+    pwdata = 32'h1;
+    @(negedge i_clk);
+    penable         = 1'b1;
+    frame_start     = 1'b1;
+    frame_start_ctx = arm_ctx;
+    data            = 32'(arm_ctx);
+    @(negedge i_clk);
+    frame_start = 1'b0;
+    psel        = 1'b0;
+    penable     = 1'b0;
+    if (ctx_cfg[data[1:0]].dc_shift != 4'd9) fail("second frame did not take the pending bank");
+    expect_reg(R_STATUS, 32'h100, 32'h100);
+    if (ctx_cfg[0].dc_shift != 4'd5) fail("first frame changed its captured bank");
+
+    // Interrupt set wins over its W1C clear; discard counter clear and count meet
+    discard_chirp = 1'b1;
+    @(negedge i_clk);
+    discard_chirp = 1'b0;
+    expect_reg(R_IRQ_STATUS, 32'h4);
+    expect_reg(R_DISCARD_COUNT, 32'd1);
+    expect_reg(R_ERR_STATUS, 32'h8000_0200, 32'h8000_03FF);
+    if (!irq_error) fail("error interrupt output");
+    psel   = 1'b1;
+    pwrite = 1'b1;
+    paddr  = R_IRQ_STATUS;
+    pwdata = 32'h4;
+    @(negedge i_clk);
+    penable       = 1'b1;
+    discard_chirp = 1'b1;
+    @(negedge i_clk);
+    psel          = 1'b0;
+    penable       = 1'b0;
+    discard_chirp = 1'b0;
+    expect_reg(R_IRQ_STATUS, 32'h4);
+    psel   = 1'b1;
+    pwrite = 1'b1;
+    paddr  = R_DISCARD_COUNT;
+    pwdata = 32'h0;
+    @(negedge i_clk);
+    penable       = 1'b1;
+    discard_chirp = 1'b1;
+    @(negedge i_clk);
+    psel          = 1'b0;
+    penable       = 1'b0;
+    discard_chirp = 1'b0;
+    expect_reg(R_DISCARD_COUNT, 32'd1);
+    wr(R_IRQ_STATUS, 32'h4);
+    expect_reg(R_IRQ_STATUS, 32'h0);
+    wr(R_IRQ_ENABLE, 32'h0);
+    expect_reg(R_IRQ_ENABLE, 32'h0);
+
+    // Access phase in the first cycle after reset
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = R_ID;
+    i_rst_n = 1'b0;
+    cycles(3);
+    i_rst_n = 1'b1;
+    penable = 1'b1;
+    #1;
+    if (!pready || prdata != 32'h4B52_5350 || pslverr)
+      fail("access in the first cycle after reset");
+    @(negedge i_clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    expect_reg(R_CTRL, 32'h0);
+    expect_reg(R_IRQ_ENABLE, 32'h7);
+    expect_reg(R_DC_SHIFT, 32'd8);
+    expect_reg(R_DISCARD_COUNT, 32'd0);
+
+    // Write in the first cycle after reset
+    i_rst_n = 1'b0;
+    cycles(3);
+    i_rst_n = 1'b1;
+    wr(R_FRAME_GAP, 32'd77);
+    expect_reg(R_FRAME_GAP, 32'd77);
+  endtask
+
+`endif
+
+  // ==========================================================================
+  // Main
+  // ==========================================================================
+
+  process unit_proc[2];
+
+  task automatic start_units();
+    fork
+      begin
+        unit_proc[0] = process::self();
+        front_end();
+      end
+      begin
+        unit_proc[1] = process::self();
+        back_end();
+      end
+    join_none
+  endtask
+
+  task automatic do_reset();
+    i_rst_n = 1'b0;
+    auto_units = 0;
+    if (unit_proc[0] != null) unit_proc[0].kill();
+    if (unit_proc[1] != null) unit_proc[1].kill();
+    cycles(4);
+    frame_start      = 1'b0;
+    acq_end_valid    = 1'b0;
+    acq_done_valid   = 1'b0;
+    pc_valid         = 1'b0;
+    det_eof          = 1'b0;
+    proc_idle        = 1'b1;
+    cube_wreq_valid  = 1'b0;
+    cube_wdata_valid = 1'b0;
+    dfft_rreq_valid  = 1'b0;
+    i_rst_n          = 1'b1;
+    if (arvalid || awvalid || wvalid || arm_valid) fail("valid in the first cycle after reset");
+    auto_units = 1;
+    start_units();
+  endtask
+
+  initial begin
+    string test;
+    cycles(4);
+    i_rst_n = 1'b1;
+    start_units();
+`ifdef TB_CTL_REGS
+    test = "regs";
+    run_regs();
+`else
+    test = "ring";
+    run_ring();
+`endif
+    if (errors == 0 && mem.errors == 0) $display("PASS tb_ctl %s", test);
+    else $fatal(1, "FAIL tb_ctl %s: %0d errors, %0d memory model errors", test, errors, mem.errors);
+    $display("%0d cycles", cycle_count);
+    $finish;
+  end
+
+  initial begin
+    #(64'd1_000_000_000);
+    $fatal(1, "FAIL tb_ctl: timeout");
+  end
+
+endmodule
