@@ -16,7 +16,8 @@ followed by the frame-done interrupt.
 
 The block has one clock, ``i_clk``, and one synchronous active-low reset,
 ``i_rst_n``. Every output is driven from a flop or from a fixed function of
-flops.
+flops, except PREADY, RREADY and BREADY, which follow ``i_rst_n`` directly so
+that they are low in reset and high in the first cycle after it.
 
 2 Ports
 =======
