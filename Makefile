@@ -11,7 +11,7 @@ YOSYS     ?= yosys
 # Shipped builds: top and file list
 BUILDS    := kr_rsp:rtl/kr_rsp.f kr_jac:rtl/jac/kr_jac_unit.f
 
-.PHONY: all lint test elab clean
+.PHONY: all lint test elab synth jac_full clean
 
 all: lint test elab
 
@@ -48,6 +48,21 @@ elab:
 	    hierarchy -check -top $$top; proc; opt_clean; \
 	    check -assert -noinit -nolatches"; \
 	done
+
+# ----------------------------------------------------------------------------
+# Unit synthesis and timing (make synth UNIT=kr_cfar FILELIST=rtl/cfar/kr_cfar.f)
+# ----------------------------------------------------------------------------
+
+synth:
+	$(MAKE) -f syn/synth.mk synth BUILD=$(BUILD) UNIT=$(UNIT) \
+	  FILELIST="$(FILELIST)" PARAMS="$(PARAMS)"
+
+# ----------------------------------------------------------------------------
+# Solver accuracy over the full set of 1,000 matrices
+# ----------------------------------------------------------------------------
+
+jac_full:
+	python3 dv/jac/run_jac.py --count 1000 --seed 1000 --name full
 
 clean:
 	rm -rf $(BUILD)

@@ -450,11 +450,8 @@ source eigenvalues differ by at most 1e-4 of their value. A matrix passes when
 every eigenvalue is within 2^-16 of the largest eigenvalue magnitude of
 numpy.linalg.eigh, and the largest principal angle between the eigenvectors of
 the 16 - K smallest eigenvalues and those of numpy.linalg.eigh is below
-1e-3 rad. The full set of 1,000 matrices is run with::
-
-  python3 dv/jac/run_jac.py --count 1000 --seed 1000 --name full
-
-and prints the worst figures. The results for six sweeps are given below.
+1e-3 rad. The full set of 1,000 matrices is run by ``make jac_full``, which
+prints the worst figures. The results for six sweeps are given below.
 The rows at N = 18 and N = 20 used 50 matrices with other seeds.
 
 ========== ========== ============================ =============================
