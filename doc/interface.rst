@@ -16,8 +16,9 @@ followed by the frame-done interrupt.
 
 The block has one clock, ``i_clk``, and one synchronous active-low reset,
 ``i_rst_n``. Every output is driven from a flop or from a fixed function of
-flops, except PREADY, RREADY and BREADY, which follow ``i_rst_n`` directly so
-that they are low in reset and high in the first cycle after it.
+flops, except TREADY, PREADY, RREADY and BREADY, which are gated by
+``i_rst_n`` directly so that they are low in reset and can be high in the
+first cycle after it.
 
 2 Ports
 =======

@@ -1,1 +1,6 @@
+rtl/ingress/kr_ingress_pkg.sv
+rtl/ingress/kr_ingress_port.sv
+rtl/ingress/kr_ingress_ctrl.sv
+rtl/ingress/kr_ingress_dc.sv
+rtl/ingress/kr_ingress_win.sv
 rtl/ingress/kr_ingress.sv

@@ -1,0 +1,273 @@
+==========
+kr_ingress
+==========
+
+1 Design
+========
+
+``kr_ingress`` takes the two AXI4-Stream sample ports and delivers one channel
+sample per cycle per lane to ``kr_rfft``. Each lane has its own port logic and
+a FIFO of 256 raw beats (4 KB of sample data) followed by a two-entry head
+register. One frame controller reads both FIFOs together, so the two lanes always carry the same chirps and the same
+``eof``. Behind the controller each lane serialises its beats into channel
+samples, counts saturated samples, removes DC per channel and applies the range
+window. The window RAM (RWIN, two banks of ``NR_MAX`` 18-bit words) is shared by
+the lanes, because both lanes are at the same sample in every cycle.
+
+The unit pipeline is shown below. Interference blanking will be placed between
+DC removal and the window, and that boundary is kept as a module boundary.
+
+::
+
+  AXIS port 0 -> port logic -> FIFO --+                  +-> DC -> window -> lane 0
+                                      +-> controller ----+
+  AXIS port 1 -> port logic -> FIFO --+   (serialiser)   +-> DC -> window -> lane 1
+
+2 Ports
+=======
+
+The port list is fixed by the top level. Its signals are summarised below.
+
+======================== ====== ==================================================
+Port                     Dir    Description
+======================== ====== ==================================================
+i_axis_*[1:0]            in     Sample ports 0 and 1 (interface section 2.2)
+o_axis_tready[1:0]       out    Low in reset and while the lane FIFO is full
+i_ctx_cfg                in     Frame contexts
+i_arm_valid, i_arm_ctx   in     Armed frame, held until frame start
+o_frame_start(_ctx)      out    One-cycle pulse at frame start
+i_acq_abort(_ctx)        in     Ends the acquiring frame as for an input error
+o_acq_end_*              out    One-cycle pulse when a frame's input has ended
+o_discard_chirp          out    One-cycle pulse per chirp discarded with no arm
+i_ram_wr_valid, i_ram_wr in     Configuration RAM load bus (RWIN words only)
+o_smp_valid, o_smp[1:0]  out    ``lane_smp_t`` stream per lane to ``kr_rfft``
+i_smp_ready[1:0]         in     Ready per lane
+======================== ====== ==================================================
+
+3 Port logic
+============
+
+Every accepted beat is written to the lane FIFO with its TUSER fields and the
+number of cycles that TVALID was low immediately before it (saturated at 65535).
+The idle count starts saturated after reset. TREADY is the AND of the reset
+input and FIFO not full, so it is high in the first cycle after reset.
+
+The port logic also measures the chirp timeout. While a frame is acquiring, a
+timeout is flagged once TVALID has been low for CHIRP_TIMEOUT consecutive
+cycles since the last beat. The flag takes its place in the beat order: it is
+seen by the controller when the FIFO is empty, and if a new beat arrives first
+the beat is written with a timeout-before mark instead.
+
+4 Frame controller
+==================
+
+4.1 Frame start
+---------------
+
+A beat is a start candidate when it has chirp start set, TX slot 0, channel
+group 0, an idle count of at least FRAME_GAP of the armed context, and
+``i_arm_valid`` is high. The frame starts when both FIFO heads are candidates.
+Both beats are taken, ``o_frame_start`` pulses in the next cycle, and the frame's
+configuration is latched one cycle after that pulse, so it holds any shadow
+bank copied at the start. FRAME_GAP and CHIRP_TIMEOUT of the armed context
+before the copy decide the start.
+
+While no frame is acquiring, the heads are handled as follows.
+
+============================================== =======================================
+Head of one lane                               Action
+============================================== =======================================
+Candidate, other head not yet a candidate      Held
+Candidate, other head a chirp start that is    Both heads discarded
+not a candidate
+Anything else                                  Discarded
+============================================== =======================================
+
+``o_discard_chirp`` pulses for each chirp start discarded from lane 0 while
+``i_arm_valid`` is low. Chirps discarded while a frame is armed (no gap, or TX
+slot other than 0) are not counted.
+
+4.2 Acquisition
+---------------
+
+The controller steps both lanes together, one beat per lane and step, and a
+step needs a head on both lanes. Chirp k of the frame carries TX slot
+t = k mod T and chirp number n = k div T. The frame's input ends normally with
+the second beat of sample time Nr-1 of chirp T x Nd - 1, which carries ``eof``.
+Beats that follow belong to no frame, so a long last chirp is not reported.
+
+Each head is checked against the expected position before it is taken. The
+checks are given below in priority order. At a chirp boundary no beat of chirp
+k has been taken yet (k >= 1).
+
+==================== ===================================== =================
+Position             Head                                  Error
+==================== ===================================== =================
+Chirp boundary       Timeout flag or timeout-before mark   MISSING
+Chirp boundary       No chirp start                        LONG
+Chirp boundary       TX slot not k mod T                   TX_SEQ
+Chirp boundary       Channel group not 0                   GROUP_SEQ
+Inside a chirp       Timeout flag or timeout-before mark   TIMEOUT_LAST
+Inside a chirp       Chirp start                           SHORT
+Inside a chirp       Channel group not the expected one    GROUP_SEQ
+==================== ===================================== =================
+
+A head is either a FIFO entry or, when the FIFO is empty, a waiting timeout
+flag. Once both heads are present, an error on either lane ends the frame, and
+the lane 0 code is reported when both lanes show one. The timeout keeps a
+silent lane from stalling this decision. ``i_acq_abort`` with the acquiring
+context ends the frame the same way with code IERR_NONE, unless an input error
+is found in the same cycle. An abort for any other context is ignored.
+
+4.3 Ending a frame
+------------------
+
+After an error or an abort no further beat is taken for the frame. The
+controller completes the current chirp with zero beats and sets ``eof`` on its
+last sample. An error at a chirp boundary therefore adds one whole chirp of
+zeros. The beat that showed the error stays in the FIFO and is handled by the
+start rules of section 4.1, so the idle time before it counts towards the next
+frame gap.
+
+``o_acq_end_valid`` pulses two cycles after the step that carries ``eof``. Its
+fields are listed below.
+
+======================== ============================================================
+Field                    Value
+======================== ============================================================
+o_acq_end_ctx            Context of the frame
+o_acq_end_err            Input error code, IERR_NONE for a normal end or an abort
+o_acq_end_chirp          Chirp k at the error or abort, T x Nd after a normal end
+o_acq_end_sat_count      Saturated channel samples of the frame (section 5.1)
+o_acq_end_blank_count    Zero until interference blanking is built
+======================== ============================================================
+
+5 Lane data path
+================
+
+5.1 Serialiser and saturation count
+-----------------------------------
+
+A beat of group g yields channels 4g to 4g+3 in that order, one per cycle. Each
+output sample carries its channel, TX slot, chirp number n, context and the
+flags below.
+
+======= ==================================================================
+Flag    Set on
+======= ==================================================================
+sop     Channel 0 of sample time 0 of every chirp
+eop     Channel 7 of sample time Nr-1 of every chirp
+eof     The eop sample of the frame's last chirp, including a zero-filled one
+======= ==================================================================
+
+A channel sample is saturated when its I or Q is -32768 or 32767. The count
+covers every taken beat of both lanes and no zero-filled sample.
+
+5.2 DC removal
+--------------
+
+Each lane keeps one estimator state d per channel and per I and Q, a 27-bit
+signed value with 11 fraction bits. For a sample x (I or Q, 16 bits) with shift
+s = DC_SHIFT of the frame, using round() of the interface specification section
+7.1::
+
+  e      = round(d, 11)                       (16-bit signed)
+  y      = x - e                              (17-bit signed)
+  d_next = d + round(x * 2^11 - d, s)
+
+With s = 0 the output is y = x and d is not used. The state is taken as zero
+for the first sample of each channel in a frame (sample time 0 of chirp 0) and
+is carried across chirps for the rest of the frame. Zero-filled samples give
+y = 0 and leave d unchanged. d_next always lies between d and x * 2^11, so it
+needs no saturation.
+
+5.3 Range window
+----------------
+
+The window coefficient w of sample time m is word m of bank RWIN_BANK of the
+RWIN RAM, an 18-bit unsigned value with 17 fraction bits. The lane output is::
+
+  out = sat20(round(y * w, 13))
+
+a 20-bit signed value with 4 fraction bits (``RFFT_IN_W``), applied to I and Q
+alike. Zero-filled samples give 0. RWIN words are written from the load bus
+when the RAM field is RAM_RWIN (address bits 10:0, data bits 17:0).
+
+6 Reset and timing
+==================
+
+Reset empties both lane FIFOs and the lane pipelines, ends any frame without an
+``o_acq_end`` pulse, and returns the controller to waiting for a frame start.
+The idle counts restart saturated, so the first chirp after reset can start an
+armed frame. DC estimator state and the window RAM are not reset, because
+neither is read before it is written in a frame.
+
+The arm inputs and the FRAME_GAP of the armed context are registered before the
+start decision, which keeps the context select off the FIFO pop path. Because
+the arm is held until the start, this only delays the start by one cycle. A
+step loads a next-beat register behind the serialiser, so the step decision
+never waits for the lane pipeline. A frame starts only when the serialiser is
+empty, and its second step waits until its configuration is latched.
+
+The lane pipeline runs at one channel sample per cycle per lane. Every stage of
+both lanes advances together and stops while either lane's output buffer is
+full, which keeps the lanes in lockstep. A beat lasts four cycles, so the FIFO
+drains at a quarter of a beat per cycle against at most 40 Mbeat/s arriving.
+The DC recurrence of one channel spans four pipeline stages and the same channel
+returns after eight samples, so no stall can break it.
+
+7 Assertions
+============
+
+The unit carries the following concurrent assertions.
+
+* Each lane output follows channel, sample and chirp order exactly, with sop,
+  eop and eof where section 5.1 puts them, so every sample of a frame is
+  delivered once.
+* Both lanes carry identical channel, flag, TX, chirp and context fields at the
+  end of the shared pipeline.
+* Every beat taken from a FIFO is serialised into four samples, and no step
+  loads a busy serialiser.
+* The FIFO holds its output stable under back-pressure and never overflows.
+* ``o_acq_end_valid`` pulses once per ``o_frame_start``, in that order.
+
+8 Verification
+==============
+
+The testbench drives both ports from beat scripts with random TVALID gaps and
+random TREADY on the lane outputs. Whole frames are compared sample for sample
+with the reference model's ingress function. Sequences that span frames
+(discards, abort, reset, back-to-back frames) are compared with a beat-level
+model of sections 3 and 4 kept with the testbench. Every run uses Nr 128 and Nd
+32. The tests and their results are listed below.
+
+===================== ========================================================== ======
+Test                  Checks                                                     Result
+===================== ========================================================== ======
+ingress_normal        T = 2 and 12, both window banks, DC_SHIFT 4 and 8          pass
+ingress_backpressure  T = 3 and 7, lane ready 25 %, FIFO full, DC_SHIFT 15 and 0 pass
+ingress_errors        Every input error code, both lanes at once, short last     pass
+                      chirp closed by the timeout before the next frame
+ingress_abort         Abort at a chirp boundary, inside a chirp, and with the    pass
+                      wrong context, discards with no frame armed
+ingress_gap           Discards before arming, gap of FRAME_GAP, FRAME_GAP - 1    pass
+                      and shorter, start right after an error
+ingress_reset         Reset inside a frame after the lanes drained, reset under  pass
+                      traffic, TREADY in reset and in the first cycle after it
+===================== ========================================================== ======
+
+The assertions of section 7 were enabled in every run. Interference blanking
+is not built, so no test covers it.
+
+The timing was estimated before layout with Yosys and ABC on the ASAP7
+slow-corner RVT cells, followed by OpenROAD placement, buffering and timing
+repair with an ideal clock. The RAMs were replaced by registers and the ports
+were given 20 % of the period. The full flow has not been run. The result is
+given below. The worst path is the window partial product, which had 117 ps of
+negative slack before timing repair.
+
+========== ========== ================ =============
+Unit       Clock      Worst slack      Cells
+========== ========== ================ =============
+kr_ingress 1.876 ns   +5 ps            28,400
+========== ========== ================ =============

@@ -1,0 +1,170 @@
+#!/usr/bin/env python3
+# ============================================================================
+# cube_test.py : kr_cube stimulus, simulation and layout check
+# ============================================================================
+"""Feeds range-bin words of several frames to kr_cube and compares the
+written memory with the layout of the reference model."""
+import argparse
+import os
+import subprocess
+import sys
+
+import numpy as np
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
+
+from kr_model import layout  # noqa: E402
+
+
+def make_frame(rng, log2_nr, log2_nd, num_tx, chirps):
+    """Random range spectra and pair exponents of one frame, truncated to
+    `chirps` chirps when the frame ends early."""
+    nr, nd = 1 << log2_nr, 1 << log2_nd
+    iq = rng.integers(-32768, 32768, size=(num_tx, nd, nr, 16)) + \
+        1j * rng.integers(-32768, 32768, size=(num_tx, nd, nr, 16))
+    rexp = rng.integers(0, 32, size=(num_tx, nd, nr // 2, 16))
+    return {"log2_nr": log2_nr, "log2_nd": log2_nd, "num_tx": num_tx,
+            "iq": iq, "rexp": rexp, "chirps": chirps}
+
+
+def word_lines(frame, ctx):
+    nr, nd, num_tx = 1 << frame["log2_nr"], 1 << frame["log2_nd"], frame["num_tx"]
+    iq, rexp = frame["iq"], frame["rexp"]
+    re = np.real(iq).astype(np.int64) & 0xFFFF
+    im = np.imag(iq).astype(np.int64) & 0xFFFF
+    words32 = re | (im << 16)
+    lines = []
+    for k in range(frame["chirps"]):
+        n, t = divmod(k, num_tx)
+        for r in range(nr):
+            iq_word = 0
+            for x in range(16):
+                iq_word |= int(words32[t, n, r, x]) << (32 * x)
+            exp_word = 0
+            for x in range(16):
+                exp_word |= int(rexp[t, n, r // 2, x]) << (5 * x)
+            eop = int(r == nr - 1)
+            eof = int(eop and k == frame["chirps"] - 1)
+            lines.append("%d %d %d %d %d %d %020x %0128x" % (ctx, eof, eop, r, t, n, exp_word, iq_word))
+    return lines
+
+
+def expected_memory(frame, cube_page, rexp_page):
+    """Map of 32-byte beat address to 256-bit value, for the chirps sent."""
+    nr, nd, num_tx = 1 << frame["log2_nr"], 1 << frame["log2_nd"], frame["num_tx"]
+    cube = np.frombuffer(layout.cube_image(frame["iq"]), dtype=np.uint8)
+    rexp = np.frombuffer(layout.rexp_image(frame["rexp"]), dtype=np.uint8)
+    beats = {}
+    for k in range(frame["chirps"]):
+        n, t = divmod(k, num_tx)
+        for r in range(nr):
+            offset = int(layout.cube_offset(r, n, t, 0, nd, num_tx))
+            for half in range(2):
+                start = offset + 32 * half
+                beats[(cube_page << 12) + start] = cube[start:start + 32]
+        for g in range(nr // 8):
+            offset = layout.rexp_offset(t, n, g, nd, nr)
+            for half in range(2):
+                start = offset + 32 * half
+                beats[(rexp_page << 12) + start] = rexp[start:start + 32]
+    return {addr: int.from_bytes(bytes(data), "little") for addr, data in beats.items()}
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--name", required=True)
+    parser.add_argument("--frames", default="7:5:2,7:6:3,7:9:1",
+                        help="comma list of log2_nr:log2_nd:T[:chirps]")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--word-pct", type=int, default=70)
+    parser.add_argument("--aw-pct", type=int, default=60)
+    parser.add_argument("--w-pct", type=int, default=70)
+    parser.add_argument("--bdelay", type=int, default=200)
+    parser.add_argument("--reset-after", type=int, default=-1,
+                        help="reset after this many accepted words")
+    args = parser.parse_args()
+
+    rng = np.random.default_rng(args.seed)
+    build = os.path.join(ROOT, "build", "fe", "cube_" + args.name)
+    os.makedirs(build, exist_ok=True)
+
+    cfg_lines, lines, expected, done_order, spare_pages = [], [], {}, [], []
+    words_before = 0
+    for index, spec in enumerate(args.frames.split(",")):
+        fields = [int(v) for v in spec.split(":")]
+        log2_nr, log2_nd, num_tx = fields[:3]
+        full = num_tx << log2_nd
+        chirps = fields[3] if len(fields) > 3 else full
+        ctx = index % 4
+        cube_page = 0x100000 + 0x10000 * index
+        rexp_page = 0x800000 + 0x1000 * index
+        frame = make_frame(rng, log2_nr, log2_nd, num_tx, chirps)
+        if index < 4:
+            cfg_lines.append("%d %d %d %d %x %x" % (ctx, log2_nr, log2_nd, num_tx, cube_page, rexp_page))
+        elif index >= 4:
+            raise SystemExit("at most four frames, one per context")
+        frame_lines = word_lines(frame, ctx)
+        lines += frame_lines
+        if 0 <= args.reset_after and words_before < args.reset_after:
+            # Interrupted by the reset or before it: its writes are not checked
+            spare_pages += [cube_page, rexp_page]
+        else:
+            expected.update(expected_memory(frame, cube_page, rexp_page))
+            done_order.append(ctx)
+        words_before += len(frame_lines)
+
+    with open(os.path.join(build, "cfg.txt"), "w") as handle:
+        handle.write("\n".join(cfg_lines) + "\n")
+    with open(os.path.join(build, "words.txt"), "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+
+    sim = subprocess.run(
+        [os.path.join(ROOT, "dv", "sim.sh"), build, "tb_kr_cube", "dv/cube/tb_kr_cube.f",
+         "+dir=" + build, "+seed=%d" % args.seed, "+word_pct=%d" % args.word_pct,
+         "+aw_pct=%d" % args.aw_pct, "+w_pct=%d" % args.w_pct, "+bdelay=%d" % args.bdelay,
+         "+reset_after=%d" % args.reset_after],
+        cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    print(sim.stdout)
+    failures = []
+    if sim.returncode != 0 or "SIM-OK" not in sim.stdout:
+        failures.append("simulation reported errors")
+
+    written = {}
+    memory_file = os.path.join(build, "memory.txt")
+    if os.path.exists(memory_file):
+        with open(memory_file) as handle:
+            for line in handle:
+                addr, data = line.split()
+                written[int(addr, 16)] = int(data, 16)
+    missing = [a for a in expected if a not in written]
+    def spare(addr):
+        return any(page << 12 <= addr < (page + 0x10000) << 12 for page in spare_pages)
+    extra = [a for a in written if a not in expected and not spare(a)]
+    wrong = [a for a in expected if a in written and written[a] != expected[a]]
+    for label, items in (("missing", missing), ("unexpected", extra), ("wrong", wrong)):
+        if items:
+            failures.append("%d %s beats, first at %010x" % (len(items), label, min(items)))
+
+    done = []
+    done_file = os.path.join(build, "done.txt")
+    if os.path.exists(done_file):
+        with open(done_file) as handle:
+            done = handle.read().split()
+        if "R" in done:
+            done = done[len(done) - 1 - done[::-1].index("R") + 1:]
+        done = [int(v) for v in done]
+    if done != done_order:
+        failures.append("acq_done order %s, expected %s" % (done, done_order))
+
+    print("%d beats expected, %d written" % (len(expected), len(written)))
+    for failure in failures:
+        print("FAIL " + failure)
+    if failures:
+        return 1
+    print("PASS cube_%s" % args.name)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

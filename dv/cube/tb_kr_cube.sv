@@ -1,0 +1,351 @@
+// ============================================================================
+// tb_kr_cube.sv : kr_cube testbench with a write-only memory responder
+// ============================================================================
+
+module tb_kr_cube;
+
+  import kr_pkg::*;
+
+  logic                   clk;
+  logic                   rst_n;
+  frame_cfg_t [ NCTX-1:0] ctx_cfg;
+  logic                   word_valid;
+  logic                   word_ready;
+  rbin_word_t             word;
+  logic                   wreq_valid;
+  logic                   wreq_ready;
+  mem_req_t               wreq;
+  logic                   wdata_valid;
+  logic                   wdata_ready;
+  mem_wdata_t             wdata;
+  logic                   bresp_valid;
+  mem_bresp_t             bresp;
+  logic                   done_valid;
+  logic       [CTX_W-1:0] done_ctx;
+  logic       [     15:0] ecc_corr;
+  logic       [     15:0] ecc_uncorr;
+
+  kr_cube u_dut (
+      .i_clk                (clk),
+      .i_rst_n              (rst_n),
+      .i_ctx_cfg            (ctx_cfg),
+      .i_word_valid         (word_valid),
+      .o_word_ready         (word_ready),
+      .i_word               (word),
+      .o_wreq_valid         (wreq_valid),
+      .i_wreq_ready         (wreq_ready),
+      .o_wreq               (wreq),
+      .o_wdata_valid        (wdata_valid),
+      .i_wdata_ready        (wdata_ready),
+      .o_wdata              (wdata),
+      .i_bresp_valid        (bresp_valid),
+      .i_bresp              (bresp),
+      .o_acq_done_valid     (done_valid),
+      .o_acq_done_ctx       (done_ctx),
+      .o_acq_done_ecc_corr  (ecc_corr),
+      .o_acq_done_ecc_uncorr(ecc_uncorr)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  // ==========================================================================
+  // Settings
+  // ==========================================================================
+
+  int         word_pct;
+  int         aw_pct;
+  int         w_pct;
+  int         bdelay_max;
+  int         errors;
+  string      dir;
+
+  // ==========================================================================
+  // Word source
+  // ==========================================================================
+
+  rbin_word_t words           [$];
+  int         frames_expected;
+
+  task automatic load_inputs();
+    int                            file;
+    int                            ctx;
+    int                            log2_nr;
+    int                            log2_nd;
+    int                            num_tx;
+    int                            cube_page;
+    int                            rexp_page;
+    int                            eof;
+    int                            eop;
+    int                            bin;
+    int                            tx;
+    int                            chirp;
+    rbin_word_t                    entry;
+    logic       [   NRX*EXP_W-1:0] rexp_value;
+    logic       [NRX*2*PACK_W-1:0] iq_value;
+
+    file = $fopen({dir, "/cfg.txt"}, "r");
+    while ($fscanf(
+        file, "%d %d %d %d %h %h\n", ctx, log2_nr, log2_nd, num_tx, cube_page, rexp_page
+    ) == 6) begin
+      ctx_cfg[ctx].log2_nr   = 4'(log2_nr);
+      ctx_cfg[ctx].log2_nd   = 4'(log2_nd);
+      ctx_cfg[ctx].num_tx    = 4'(num_tx);
+      ctx_cfg[ctx].cube_page = PAGE_W'(cube_page);
+      ctx_cfg[ctx].rexp_page = PAGE_W'(rexp_page);
+    end
+    $fclose(file);
+
+    file = $fopen({dir, "/words.txt"}, "r");
+    frames_expected = 0;
+    entry = '0;
+    while ($fscanf(
+        file, "%d %d %d %d %d %d %h %h\n", ctx, eof, eop, bin, tx, chirp, rexp_value, iq_value
+    ) == 8) begin
+      entry.rexp  = rexp_value;
+      entry.iq    = iq_value;
+      entry.ctx   = CTX_W'(ctx);
+      entry.eof   = eof[0];
+      entry.eop   = eop[0];
+      entry.bin   = 11'(bin);
+      entry.tx    = 4'(tx);
+      entry.chirp = 9'(chirp);
+      words.push_back(entry);
+      if (eof != 0) frames_expected++;
+    end
+    $fclose(file);
+  endtask
+
+  int accepted;
+  int reset_after;
+  bit reset_request;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      word_valid <= 1'b0;
+    end else begin
+      if (word_valid && word_ready) begin
+        void'(words.pop_front());
+        accepted++;
+        if (accepted == reset_after) reset_request = 1'b1;
+      end
+      if (!word_valid || word_ready) begin
+        if (words.size() > 0 && $urandom_range(99) < word_pct) begin
+          word_valid <= 1'b1;
+          word       <= words[0];
+        end else begin
+          word_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Memory responder
+  // ==========================================================================
+
+  typedef struct {
+    logic [AXI_ADDR_W-1:0] addr;
+    int                    beats;
+    logic [CTX_W-1:0]      ctx;
+  } burst_t;
+
+  typedef struct {
+    logic [CTX_W-1:0] ctx;
+    longint           due;
+  } resp_t;
+
+  burst_t                  bursts     [$];
+  resp_t                   responses  [$];
+  logic   [AXI_DATA_W-1:0] memory     [logic [AXI_ADDR_W-1:0]];
+  int                      beat_index;
+  longint                  cycle;
+
+  logic                    rst_prev;
+
+  always @(posedge clk) begin
+    cycle++;
+    rst_prev <= rst_n;
+  end
+  int done_count;
+  int burst_count;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wreq_ready  <= 1'b0;
+      wdata_ready <= 1'b0;
+      bresp_valid <= 1'b0;
+      beat_index = 0;
+      bursts.delete();
+      responses.delete();
+      if (!rst_prev && (wreq_valid || wdata_valid || done_valid)) begin
+        $display("ERROR valid output in reset");
+        errors++;
+      end
+    end else begin
+      if (wreq_valid && wreq_ready) begin
+        burst_t burst;
+        burst.addr  = wreq.addr;
+        burst.beats = int'(wreq.len) + 1;
+        burst.ctx   = wreq.ctx;
+        bursts.push_back(burst);
+        burst_count++;
+        if (wreq.addr[11:0] + (int'(wreq.len) + 1) * 32 > 4096) begin
+          $display("ERROR burst crosses 4 KB at %h", wreq.addr);
+          errors++;
+        end
+      end
+
+      if (wdata_valid && wdata_ready) begin
+        logic [AXI_ADDR_W-1:0] beat_addr;
+        if (bursts.size() == 0) begin
+          $display("ERROR data beat without a burst");
+          errors++;
+        end else begin
+          beat_addr = bursts[0].addr + AXI_ADDR_W'(beat_index * 32);
+          if (memory.exists(beat_addr)) begin
+            $display("ERROR second write of %h", beat_addr);
+            errors++;
+          end
+          memory[beat_addr] = wdata.data;
+          if (wdata.strb != '1) begin
+            $display("ERROR partial strobe at %h", beat_addr);
+            errors++;
+          end
+          if (wdata.last != (beat_index == bursts[0].beats - 1)) begin
+            $display("ERROR WLAST misplaced at %h", beat_addr);
+            errors++;
+          end
+          beat_index++;
+          if (beat_index == bursts[0].beats) begin
+            resp_t resp;
+            resp.ctx = bursts[0].ctx;
+            resp.due = cycle + longint'($urandom_range(bdelay_max));
+            if (responses.size() > 0 && responses[$].due > resp.due) resp.due = responses[$].due;
+            responses.push_back(resp);
+            void'(bursts.pop_front());
+            beat_index = 0;
+          end
+        end
+      end
+
+      bresp_valid <= 1'b0;
+      if (responses.size() > 0 && responses[0].due <= cycle) begin
+        bresp_valid <= 1'b1;
+        bresp.ctx   <= responses[0].ctx;
+        bresp.err   <= 1'b0;
+        void'(responses.pop_front());
+      end
+
+      wreq_ready  <= ($urandom_range(99) < aw_pct);
+      wdata_ready <= ($urandom_range(99) < w_pct);
+
+      if (done_valid) begin
+        int file;
+        file = $fopen({dir, "/done.txt"}, "a");
+        $fwrite(file, "%0d\n", done_ctx);
+        $fclose(file);
+        done_count++;
+        foreach (bursts[i]) begin
+          if (bursts[i].ctx == done_ctx) begin
+            $display("ERROR acq_done for ctx %0d with data still to come", done_ctx);
+            errors++;
+          end
+        end
+        foreach (responses[i]) begin
+          if (responses[i].ctx == done_ctx) begin
+            $display("ERROR acq_done for ctx %0d with a response still to come", done_ctx);
+            errors++;
+          end
+        end
+        if (ecc_corr != '0 || ecc_uncorr != '0) begin
+          $display("ERROR nonzero ECC counts");
+          errors++;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Run
+  // ==========================================================================
+
+  initial begin
+    int file;
+    int seed;
+    longint limit;
+
+    if (!$value$plusargs("dir=%s", dir)) dir = ".";
+    if (!$value$plusargs("word_pct=%d", word_pct)) word_pct = 70;
+    if (!$value$plusargs("aw_pct=%d", aw_pct)) aw_pct = 60;
+    if (!$value$plusargs("w_pct=%d", w_pct)) w_pct = 70;
+    if (!$value$plusargs("bdelay=%d", bdelay_max)) bdelay_max = 200;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("reset_after=%d", reset_after)) reset_after = -1;
+    void'($urandom(seed));
+
+    errors        = 0;
+    accepted      = 0;
+    reset_request = 1'b0;
+    cycle         = 0;
+    done_count    = 0;
+    burst_count   = 0;
+    ctx_cfg       = '0;
+    file          = $fopen({dir, "/done.txt"}, "w");
+    $fclose(file);
+    load_inputs();
+
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+
+    limit = 64'd20_000_000;
+    while ((words.size() > 0 || bursts.size() > 0 || responses.size() > 0 ||
+            done_count < frames_expected) && cycle < limit) begin
+      @(posedge clk);
+      if (reset_request) begin
+        reset_request = 1'b0;
+        rst_n <= 1'b0;
+        repeat (8) @(posedge clk);
+        file = $fopen({dir, "/done.txt"}, "a");
+        $fwrite(file, "R\n");
+        $fclose(file);
+        // Drop the rest of the interrupted frame and count frames afresh
+        while (words.size() > 0 && !words[0].eof) void'(words.pop_front());
+        if (words.size() > 0) void'(words.pop_front());
+        frames_expected = 0;
+        foreach (words[i]) if (words[i].eof) frames_expected++;
+        done_count = 0;
+        rst_n <= 1'b1;
+        // The first word after reset waits while its frame configuration loads
+        begin
+          int wait_cycles;
+          wait_cycles = 0;
+          do begin
+            @(posedge clk);
+            wait_cycles++;
+          end while (!(word_valid && word_ready) && wait_cycles < 16);
+          if (wait_cycles >= 16) begin
+            $display("ERROR first word after reset not taken within 16 cycles");
+            errors++;
+          end
+        end
+      end
+    end
+    repeat (20) @(posedge clk);
+    if (cycle >= limit) begin
+      $display("ERROR timeout: %0d words, %0d bursts left, %0d frames done", words.size(),
+               bursts.size(), done_count);
+      errors++;
+    end
+
+    file = $fopen({dir, "/memory.txt"}, "w");
+    foreach (memory[addr]) $fwrite(file, "%010h %064h\n", addr, memory[addr]);
+    $fclose(file);
+    $display("tb_kr_cube: %0d bursts, %0d frames done, %0d cycles, %0d errors", burst_count,
+             done_count, cycle, errors);
+    if (errors == 0) $display("SIM-OK");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,41 @@
+// ============================================================================
+// kr_cube_pkg.sv : types and sizes local to kr_cube
+// ============================================================================
+
+package kr_cube_pkg;
+
+  import kr_pkg::*;
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+
+  localparam int STAGE_DEPTH = 256;
+  localparam int REQ_DEPTH = 128;
+  localparam int REQ_RESERVE = 8;
+  localparam int ENTRY_W = 2 * AXI_DATA_W;
+  localparam int BIN_W = 11;
+  localparam int CHIRP_W = 9;
+  localparam int ROW_UNIT_W = 22;
+  localparam int EXP_UNIT_W = 21;
+  localparam int BLOCK_SLOT_W = 13;
+  localparam int PENDING_W = 10;
+  localparam int EXP_BYTE_W = 8;
+
+  // ==========================================================================
+  // Types
+  // ==========================================================================
+
+  // Staging FIFO entry: one range-bin word or one exponent entry
+  typedef struct packed {
+    logic               last;
+    logic [ENTRY_W-1:0] data;
+  } stage_entry_t;
+
+  // Request FIFO entry
+  typedef struct packed {
+    mem_req_t req;
+    logic     eof;
+  } req_entry_t;
+
+endpackage
