@@ -9,7 +9,7 @@ SLANG     ?= slang
 YOSYS     ?= yosys
 
 # Shipped builds: top and file list
-BUILDS    := kr_rsp:rtl/kr_rsp.f kr_jac:rtl/jac/kr_jac_unit.f
+BUILDS    := kr_rsp:rtl/kr_rsp.f
 
 .PHONY: all lint test elab synth jac_full clean
 
@@ -63,6 +63,42 @@ synth:
 
 jac_full:
 	python3 dv/jac/run_jac.py --count 1000 --seed 1000 --name full
+
+# ----------------------------------------------------------------------------
+# Coverage of rtl/ by the unit and top-level tests
+# ----------------------------------------------------------------------------
+
+COV_DIR   = $(abspath $(BUILD))/coverage
+COV_JOBS ?= 4
+COV_REAL := $(shell command -v $(VERILATOR))
+COV_LISTS = $(filter-out dv/checks/% dv/model/%,$(wildcard dv/*/tests.txt))
+
+.PHONY: coverage
+
+# Tests run in a copy of the tree, so instrumented models never replace the
+# ones that make test builds and reuses.
+coverage:
+	rm -rf $(COV_DIR)
+	mkdir -p $(COV_DIR)/tree $(COV_DIR)/dat
+	tar --exclude=./build --exclude=./.git -cf - . | tar -xf - -C $(COV_DIR)/tree
+	@status=0; \
+	( cd $(COV_DIR)/tree && \
+	  PATH=$(CURDIR)/dv/coverage:$$PATH \
+	  KR_COVERAGE_VERILATOR=$(COV_REAL) \
+	  KR_COVERAGE_DIR=$(COV_DIR)/dat \
+	  python3 dv/run.py --jobs $(COV_JOBS) --list $(COV_LISTS) \
+	  >$(COV_DIR)/tests.log 2>&1 ) || status=1; \
+	cat $(COV_DIR)/tests.log; \
+	( cd $(COV_DIR)/tree && \
+	  verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/dat/*.dat && \
+	  verilator_coverage --write-info $(COV_DIR)/merged.info $(COV_DIR)/merged.dat && \
+	  verilator_coverage --annotate $(COV_DIR)/annotated $(COV_DIR)/merged.dat \
+	  >/dev/null ) || status=1; \
+	python3 dv/coverage/report.py --dat $(COV_DIR)/merged.dat \
+	  --info $(COV_DIR)/merged.info --root $(COV_DIR)/tree \
+	  --exclusions dv/coverage/exclusions.txt >$(COV_DIR)/report.txt || status=1; \
+	cat $(COV_DIR)/report.txt; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD)

@@ -17,5 +17,8 @@ throughout.
    units/kr_cfar
    units/kr_snap
    units/kr_afft
+   units/kr_refine
+   units/kr_cov
    units/kr_jac
+   units/kr_music
    units/kr_ctl

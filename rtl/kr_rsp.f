@@ -6,5 +6,7 @@
 -f rtl/cfar/kr_cfar.f
 -f rtl/snap/kr_snap.f
 -f rtl/afft/kr_afft.f
+-f rtl/jac/kr_jac.f
+-f rtl/refine/kr_refine.f
 -f rtl/ctl/kr_ctl.f
 rtl/top/kr_rsp.sv

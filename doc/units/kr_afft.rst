@@ -7,8 +7,10 @@ kr_afft Angle FFT Unit
 
 ``kr_afft`` runs a 2D FFT of Naz azimuth by Nel elevation points over each
 snapshot from ``kr_snap``, finds the strongest cell, interpolates the peak in
-both dimensions, applies the refinement rule and writes one point record per
-detection. The unit is built from the modules listed below.
+both dimensions and applies the refinement rule. A detection becomes one
+point record, or, when it is marked and the frame's refinement budget allows,
+a request to the refinement path. The unit is built from the modules listed
+below.
 
 =================== ==========================================================
 Module              Content
@@ -16,7 +18,9 @@ Module              Content
 kr_afft             Configuration latch, abort and idle, wiring
 kr_afft_az          Azimuth engine, input control, flush, transpose writes
 kr_afft_el          Elevation engine, column reads, power and peak search
-kr_afft_post        Neighbour reads, row scan, interpolation and the record
+kr_afft_post        Neighbour reads, row scan, interpolation, refinement
+                    budget and the record
+kr_afft_ref         Row store and the refinement request stream
 kr_afft_sdf         Radix-2 single-delay-feedback FFT, 1 to 128 points
 kr_afft_sdf_stage   One butterfly stage with its delay line and twiddle
 kr_afft_twiddle     Twiddle table, 64 entries of exp(-2 pi j i / 128)
@@ -29,7 +33,9 @@ Three stages overlap, each on its own detection. The azimuth engine transforms
 the used rows of one detection into one of two transpose buffers. The
 elevation engine reads the other buffer column by column, transforms it and
 writes the power of every cell into one of two power buffers, tracking the
-peak. The post stage reads the other power buffer and produces the record.
+peak. The post stage reads the other power buffer and produces either the
+record or, for a detection sent for refinement, a request built from the row
+store.
 
 The RAMs of the unit are listed below. Each sits behind ``kr_ram_1r1w``.
 
@@ -40,15 +46,41 @@ Transpose buffers   4096 x 36    Azimuth results of two detections, at
                                  {buffer, el, k}
 Power buffers       4096 x 36    Cell powers of two detections, at
                                  {buffer, k, e}
+Row store           2048 x 36    Grid elements 0 to 31 of every row of four
+                                 detections, at {slot, el, elem}
 SDF delay lines     2 to 64      One per stage of span 2 or more, in both
                     entries      engines
 =================== ============ =============================================
+
+The ports of the unit are listed below. Every stream is valid/ready.
+
+================ ====== ===================== =====================================
+Port             Dir    Type                  Description
+================ ====== ===================== =====================================
+i_clk            in     logic                 Clock
+i_rst_n          in     logic                 Synchronous reset, active low
+i_ctx_cfg        in     frame_cfg_t [NCTX]    Frame contexts
+i_start          in     logic                 Processing start pulse
+i_start_ctx      in     logic [CTX_W-1:0]     Context of the starting frame
+i_abort          in     logic                 Processing abort pulse
+o_idle           out    logic                 No frame and no detection held
+i_grid_valid     in     logic                 Grid item valid
+o_grid_ready     out    logic                 Grid item ready
+i_grid           in     grid_smp_t            Grid item from ``kr_snap``
+o_pc_valid       out    logic                 Record item valid
+i_pc_ready       in     logic                 Record item ready
+o_pc             out    pc_item_t             Record item
+o_ref_valid      out    logic                 Refinement request beat valid
+i_ref_ready      in     logic                 Refinement request beat ready
+o_ref            out    refine_smp_t          Refinement request beat
+================ ====== ===================== =====================================
 
 2 Configuration
 ===============
 
 The unit latches ``i_ctx_cfg[i_start_ctx]`` on ``i_start``. It uses log2_naz
-(La, Naz = 2^La), log2_nel (Le, Nel = 2^Le), log2_nd and refine_thresh.
+(La, Naz = 2^La), log2_nel (Le, Nel = 2^Le), log2_nd, refine_thresh,
+refine_en and refine_limit. DOP_AVG_EN is not used (section 7.1).
 
 3 FFT arithmetic
 ================
@@ -146,13 +178,61 @@ exists and::
   lg(P0) - lg(P2) <= REFINE_THRESH
 
 with REFINE_THRESH read as an unsigned Q8.8 log2 power ratio (256 is a factor
-of two, about 3 dB). The refinement path is not built, so a marked detection
-is written as its FFT point with REFINE_REQUESTED and REFINE_SKIPPED set.
+of two, about 3 dB).
 
-7 Record
+A marked detection is sent for refinement when REFINE_EN is set and fewer than
+REFINE_LIMIT detections of the frame were sent before it. The count of sent
+detections is cleared by ``i_start`` and taken in detection order. A sent
+detection leaves as a request (section 7) and has no record. A marked
+detection that is not sent is written as its FFT point with REFINE_REQUESTED
+and REFINE_SKIPPED set. REFINE_LIMIT of zero therefore sends nothing.
+
+7 Refinement request
+====================
+
+7.1 Beats
+---------
+
+A request carries elements 0 to M-1 of grid row e0 as received from
+``kr_snap``, before the angle FFT, with M = min(32, Naz). The elevation bin e0
+of the peak (section 4.1) is taken directly as the grid row number. It is M beats long,
+``elem`` 0 to M-1 in order, and ``dop`` is 0 on every beat. ``kr_snap``
+already adds the two Doppler neighbours into the grid at half weight when
+DOP_AVG_EN is set (kr_snap, section 5), so the separate neighbour rows do not
+exist in ``kr_afft`` and no beat with ``dop`` 1 or 2 is sent. The refinement
+path must therefore take D = 1 for every frame.
+
+The fields of one beat are given below.
+
+========= =====================================================================
+Field     Value
+========= =====================================================================
+re, im    Grid item at el = e0 and az = elem, or zero when row e0 was sent as
+          one ``zero_row`` item
+elem      Element number, 0 to M-1
+dop       0
+exp       ``exp`` of the detection's grid items
+last      Set on ``elem`` = M-1
+az_fft    AZIMUTH of section 4.3
+el_fft    ELEVATION of section 4.3
+snr       SNR of section 5
+det       The detection as received on the grid stream, ``ctx`` included
+========= =====================================================================
+
+7.2 Order
+---------
+
+Records and requests leave in detection order. The post stage sends every
+beat of a request before it starts the next detection, so the frame's ``eof``
+item on ``o_pc`` always follows the ``last`` beat of the frame's final
+request. ``kr_afft`` does not wait for the refinement path to finish a
+request.
+
+8 Record
 ========
 
-One record is written per detection with the fields below, in detection order.
+One record is written per detection that is not sent for refinement, with the
+fields below, in detection order.
 
 ============ =================================================================
 Field        Value
@@ -162,7 +242,8 @@ DOPPLER      det.dbin for det.dbin < Nd/2, det.dbin - Nd otherwise
 AZIMUTH      Section 4.3
 ELEVATION    Section 4.3
 SNR          Section 5
-FLAGS        REFINE_REQUESTED and REFINE_SKIPPED when marked, otherwise 0
+FLAGS        REFINE_REQUESTED and REFINE_SKIPPED when marked and not sent,
+             otherwise 0
 DET_INDEX    det.index bits 9:0
 SRC_INDEX    0
 NUM_SRC      1
@@ -171,7 +252,7 @@ NUM_SRC      1
 Reserved fields are zero. The ``eof`` item from ``kr_snap`` is passed on after
 the frame's last record as one item with ``eof`` set and a zero record.
 
-8 Timing
+9 Timing
 ========
 
 The azimuth engine takes one sample per cycle. After the last used row of a
@@ -180,6 +261,16 @@ transform, about Naz + 6 La cycles, and then restarts the transform so the
 next detection begins on a block boundary. The elevation engine reads one
 sample per cycle and flushes the same way. The post stage takes about
 Naz + 40 cycles per detection and overlaps the next detection's transforms.
+A detection sent for refinement holds the post stage for about M + 4 more
+cycles while ``i_ref_ready`` is high, so a frame in which every detection is
+sent keeps the same interval.
+
+The row store is written from the grid stream as it is accepted, in parallel
+with the azimuth engine, and costs no cycle. It has four slots, taken in
+detection order by the first item of each detection (the ``eof`` item too) and
+freed when the post stage finishes that detection. At most four detections
+are held at once, two in the transpose buffers and two in the power buffers,
+so a slot is always free when a new detection arrives.
 
 The interval per detection at a full 128 x 16 grid with every row used must
 be at most 2,300 cycles. The measured figure is given below.
@@ -189,46 +280,97 @@ Condition                                       Interval         Limit
 =============================================== ================ ============
 128 x 16, every row used, input at one item per 2,217 cycles     2,300 cycles
 cycle, no output back-pressure (afft_interval)
+As above with every detection sent for          2,217 cycles     2,300 cycles
+refinement and the request always ready
+(afft_ref_interval)
 =============================================== ================ ============
 
-9 Flow control, abort and reset
-===============================
+10 Flow control, abort and reset
+================================
 
 ``o_grid_ready`` is low while the unit has no frame, during a flush, and when
 a new detection finds both transpose buffers in use. ``o_pc_valid`` and the
-record hold until ``i_pc_ready``. On ``i_abort`` the unit drops its detections
-and returns to idle within a few cycles, because it has no memory traffic.
-``o_idle`` is high when the unit has no frame and holds no detection.
+record hold until ``i_pc_ready``, and ``o_ref_valid`` and the beat hold until
+``i_ref_ready``. While the refinement path stalls, the post stage keeps its
+power buffer. The elevation engine then stops when both power buffers are
+full, the azimuth engine when both transpose buffers are full, and
+``o_grid_ready`` falls. No item is dropped.
 
-10 Verification
+On ``i_abort`` the unit drops its detections, including a request in
+progress, and returns to idle within a few cycles, because it has no memory
+traffic. The refinement count restarts at the next ``i_start``. ``o_idle`` is
+high when the unit has no frame and holds no detection. While reset is
+asserted ``o_grid_ready``, ``o_pc_valid`` and ``o_ref_valid`` are low.
+
+11 Verification
 ===============
 
 The testbench (dv/afft) drives grid items with random gaps, applies random
-back-pressure on the records and compares each record with the reference
-model (kr_model.afft). The generator also checks the fixed-point spectrum of
-the model against numpy.fft (within 2 (La + Le + 1) LSB), and the runner
-checks every recorded angle against the same peak interpolation done in
-double precision on numpy.fft (within 0.1 bin). The tests are listed below.
+back-pressure on the records and on the request beats, and compares each
+record with the reference model (kr_model.afft). The generator applies the
+budget of section 6 to the model's refinement mark, and the expected beats of
+a request are the grid row of the model's peak (e0) taken from the stimulus.
+The testbench also checks that records and requests finish in detection
+order, that the ``eof`` item follows every request beat of its frame, and
+that no output is offered during reset. The generator checks the fixed-point
+spectrum of the model against numpy.fft (within 2 (La + Le + 1) LSB), and the
+runner checks every recorded and requested angle against the same peak
+interpolation done in double precision on numpy.fft (within 0.1 bin). In the
+refinement cases the second target of a pair is 2 dB weaker, because with
+equal powers the fixed-point and double-precision peaks can fall on different
+targets. The tests are listed below.
 
-============= ================================================================
-Test          Content
-============= ================================================================
-afft_scene    128 x 16 grid, two coherent equal-power targets in one cell
-              (twice), single targets, sparse rows, an empty grid, zero noise
-afft_sizes    Six frames, Naz from 8 to 128 and Nel from 1 to 16, random
-              targets and unused rows
-afft_interval Full grid at full rate, interval measured against 2,300 cycles
-afft_abort    Abort in mid-traffic, then the frame again and a second frame
-afft_reset    Reset in mid-traffic, an item offered in the first cycle after
-              reset, then both frames
-chain_scene   kr_snap and kr_afft on a radar scene with TDM-MIMO Doppler
-              phase (T = 8, Nd = 32, 128-element virtual array), bit-exact
-              records, azimuth within 0.05 bin of a double-precision chain,
-              and the two coherent pairs marked for refinement
-============= ================================================================
+================= ============================================================
+Test              Content
+================= ============================================================
+afft_scene        128 x 16 grid, two coherent equal-power targets in one cell
+                  (twice), single targets, sparse rows, an empty grid, zero
+                  noise
+afft_sizes        Six frames, Naz from 8 to 128 and Nel from 1 to 16, random
+                  targets and unused rows
+afft_interval     Full grid at full rate, interval measured against 2,300
+                  cycles
+afft_abort        Abort in mid-traffic, then the frame again and a second
+                  frame
+afft_reset        Reset in mid-traffic, an item offered in the first cycle
+                  after reset, then both frames
+afft_refine       REFINE_EN set with a budget of 1,024 on 128 x 16, 8 x 1,
+                  32 x 4 and 64 x 16 grids, including a peak in an unused row
+afft_limit        A budget of one, REFINE_EN clear, a budget of zero, and a
+                  budget of two with four marked detections
+afft_ref_stall    As afft_refine with 85 % back-pressure on the request beats
+afft_ref_interval Six detections, every one sent, full grid at full rate and
+                  the request always ready, interval against 2,300 cycles
+afft_ref_abort    Abort inside the second request under 60 % back-pressure,
+                  then the frame again (budget restarted) and a second frame
+afft_ref_reset    Reset inside the first request, then both frames
+chain_scene       kr_snap and kr_afft on a radar scene with TDM-MIMO Doppler
+                  phase (T = 8, Nd = 32, 128-element virtual array),
+                  bit-exact records, azimuth within 0.05 bin of a
+                  double-precision chain, and the two coherent pairs marked
+                  for refinement
+chain_refine      As chain_scene with DOP_AVG_EN and REFINE_EN set and a
+                  budget of one. The first pair is sent, and its beats must
+                  equal the row of kr_model.snap. The second pair is written
+                  with REFINE_SKIPPED.
+================= ============================================================
 
-Every test passes. Each takes about one minute on a loaded machine, most of
-it in the Verilator build. In afft_scene and
-chain_scene both coherent pairs, 2.5 and 3 bins apart, are marked with
-REFINE_THRESH at 0x0180 and 0x0100, and no single target is marked. The
-recorded angles are within 0.002 bin of the double-precision interpolation.
+Every test passes. Each takes under a minute on a loaded machine, most of it
+in the Verilator build. The measured figures are given below.
+
+================================================== ==========================
+Quantity                                           Result
+================================================== ==========================
+Recorded and requested angles against numpy.fft    within 0.001 bin
+interpolation, every afft test
+Azimuth against the double-precision chain         0.001 bin (chain_scene),
+                                                   0.023 bin (chain_refine)
+Detections sent, afft_refine and afft_ref_stall    11 of 11 marked
+Detections sent, afft_limit                        1 of 2, 0 of 3, 0 of 2 and
+                                                   2 of 4 marked
+================================================== ==========================
+
+In afft_scene and chain_scene both coherent pairs, 2.5 and 3 bins apart, are
+marked with REFINE_THRESH at 0x0180 and 0x0100, and no single target is
+marked. The larger azimuth error of chain_refine comes from the Doppler
+neighbours, which the scene fills with the TDM-MIMO phase of the centre bin.

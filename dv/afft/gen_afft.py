@@ -2,10 +2,12 @@
 # ============================================================================
 # gen_afft.py : grid stimulus and expected records for the kr_afft testbench
 # ============================================================================
-"""Writes frames.txt, grid.txt and expected.txt into a folder.
+"""Writes frames.txt, grid.txt, expected.txt and requests.txt into a folder.
 
-Expected records come from kr_model.afft (dv/model), the reference model. The
-fixed-point 2D spectrum of that model is checked here against numpy.fft.
+Expected records come from kr_model.afft (dv/model), the reference model. A
+marked detection that the frame's budget sends becomes a request whose beats
+are the grid row of the model's peak. The fixed-point 2D spectrum of the model
+is checked here against numpy.fft.
 """
 import argparse
 import json
@@ -20,6 +22,7 @@ sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 from kr_model import afft  # noqa: E402
 
 FULL = (7, 4)
+ELEM_MAX = 32
 
 
 def make_grid(rng, la, le, targets, rows_used, fill, noise):
@@ -97,20 +100,70 @@ def double_angles(items, desc):
     return az, el
 
 
+def scene_dets(second=1.0):
+    dets = []
+    # Two coherent targets in one cell, equal power in the scene case
+    dets.append(([(1.0, 0.11, 0.05, 0.0), (second, 0.11 + 2.5 / 128, 0.05, 0.0)], range(16), 0.7,
+                 0.01))
+    dets.append(([(1.0, -0.2, 0.2, 0.3), (second, -0.2 + 3.2 / 128, 0.2, 1.9)], range(16), 0.7,
+                 0.01))
+    dets.append(([(1.0, 0.31, -0.12, 0.0)], range(0, 16, 2), 0.5, 0.02))
+    dets.append(([(1.0, -0.42, 0.0, 0.0)], [3], 0.67, 0.05))
+    dets.append(([(1.0, 0.0, 0.0, 0.0)], [], 1.0, 0.0))
+    dets.append(([(0.5, 0.2, 0.3, 0.0)], range(16), 1.0, 0.3))
+    return dets
+
+
+def pair_dets(rng, count, rows, la=7):
+    """Two targets 2.5 to 3 bins apart, marked at REFINE_THRESH 0x180.
+
+    The second target is 2 dB weaker. With equal powers the fixed-point and
+    the double-precision peaks can fall on different targets, and the angle
+    check against numpy.fft would then compare different cells.
+    """
+    dets = []
+    for _ in range(count):
+        u = float(rng.uniform(-0.4, 0.4))
+        v = float(rng.uniform(-0.4, 0.4))
+        gap = float(rng.uniform(2.5, 3.0)) / (1 << la)
+        targets = [(1.0, u, v, 0.0), (0.8, u + gap, v, float(rng.uniform(0, 6.3)))]
+        dets.append((targets, rows, 1.0, 0.01))
+    return dets
+
+
 def frame_plan(case, rng):
-    """List of (log2_naz, log2_nel, log2_nd, refine_thresh, detections)."""
+    """List of (log2_naz, log2_nel, log2_nd, refine_thresh, refine_en,
+    refine_limit, detections)."""
     frames = []
     if case == "scene":
         la, le = FULL
-        dets = []
-        # Two coherent equal-power targets in one cell
-        dets.append(([(1.0, 0.11, 0.05, 0.0), (1.0, 0.11 + 2.5 / 128, 0.05, 0.0)], range(16), 0.7, 0.01))
-        dets.append(([(1.0, -0.2, 0.2, 0.3), (1.0, -0.2 + 3.2 / 128, 0.2, 1.9)], range(16), 0.7, 0.01))
-        dets.append(([(1.0, 0.31, -0.12, 0.0)], range(0, 16, 2), 0.5, 0.02))
-        dets.append(([(1.0, -0.42, 0.0, 0.0)], [3], 0.67, 0.05))
-        dets.append(([(1.0, 0.0, 0.0, 0.0)], [], 1.0, 0.0))
-        dets.append(([(0.5, 0.2, 0.3, 0.0)], range(16), 1.0, 0.3))
-        frames.append((la, le, 6, 0x0180, dets))
+        frames.append((la, le, 6, 0x0180, 0, 0, scene_dets()))
+    elif case == "refine":
+        # Every marked detection is sent, on several grid sizes
+        la, le = FULL
+        frames.append((la, le, 6, 0x0180, 1, 1024, scene_dets(0.8)))
+        for la, le in ((3, 0), (5, 2), (6, 4)):
+            dets = pair_dets(rng, 2, range(1 << le), la)
+            dets.insert(1, ([(1.0, 0.3, 0.1, 0.0)], range(1 << le), 1.0, 0.02))
+            # A single used row leaves the peak row unused for Nel > 1
+            dets.append(([(1.0, 0.1, 0.0, 0.0), (1.0, 0.1 + 2.5 / (1 << la), 0.0, 0.0)],
+                         [1 << le >> 1], 1.0, 0.0))
+            frames.append((la, le, 7, 0x0180, 1, 1024, dets))
+    elif case == "limit":
+        # Budget of one, REFINE_EN clear, budget of zero, then a budget of two
+        la, le = FULL
+        frames.append((la, le, 6, 0x0180, 1, 1, scene_dets(0.8)))
+        frames.append((6, 2, 6, 0x0180, 0, 1024, pair_dets(rng, 3, range(4), 6)))
+        frames.append((5, 1, 6, 0x0180, 1, 0, pair_dets(rng, 3, range(2), 5)))
+        frames.append((4, 3, 6, 0x0180, 1, 2, pair_dets(rng, 4, range(8), 4)))
+    elif case == "refine_interval":
+        la, le = FULL
+        frames.append((la, le, 9, 0x0180, 1, 1024, pair_dets(rng, 6, range(16))))
+    elif case == "refine_abort":
+        la, le = FULL
+        dets = pair_dets(rng, 4, range(16))
+        frames.append((la, le, 9, 0x0180, 1, 3, dets))
+        frames.append((6, 2, 7, 0x0180, 1, 1024, pair_dets(rng, 3, range(4), 6)))
     elif case == "sizes":
         for la, le in ((3, 0), (4, 1), (5, 2), (6, 3), (7, 0), (3, 4)):
             dets = []
@@ -121,17 +174,34 @@ def frame_plan(case, rng):
                            for _ in range(nt)]
                 rows = [r for r in range(1 << le) if rng.uniform() < 0.7] or [0]
                 dets.append((targets, rows, float(rng.uniform(0.4, 1.0)), 0.05))
-            frames.append((la, le, int(rng.integers(5, 10)), int(rng.integers(0, 0x400)), dets))
+            frames.append((la, le, int(rng.integers(5, 10)), int(rng.integers(0, 0x400)), 0, 0,
+                           dets))
     elif case in ("interval", "abort"):
         la, le = FULL
         dets = []
         for _ in range(6 if case == "interval" else 4):
             targets = [(1.0, float(rng.uniform(-0.5, 0.5)), float(rng.uniform(-0.5, 0.5)), 0.0)]
             dets.append((targets, range(16), 1.0, 0.05))
-        frames.append((la, le, 9, 0x100, dets))
+        frames.append((la, le, 9, 0x100, 0, 0, dets))
         if case == "abort":
-            frames.append((6, 2, 7, 0x100, [(t, range(4), 0.8, 0.05) for t, _, _, _ in dets[:3]]))
+            frames.append((6, 2, 7, 0x100, 0, 0,
+                           [(t, range(4), 0.8, 0.05) for t, _, _, _ in dets[:3]]))
     return frames
+
+
+def request_beats(items, info, record, det, la):
+    """Grid row e0 as received, elements 0 to M-1, with the record fields."""
+    count = min(ELEM_MAX, 1 << la)
+    row = {}
+    for item in items:
+        if not item["zero_row"] and item["el"] == info["e0"]:
+            row[item["az"]] = (item["re"], item["im"])
+    beats = []
+    for elem in range(count):
+        re, im = row.get(elem, (0, 0))
+        beats.append((re, im, elem, items[0]["exp"], int(elem == count - 1), record["azimuth"],
+                      record["elevation"], record["snr"], det["index"], det["rbin"], det["dbin"]))
+    return beats
 
 
 def main():
@@ -145,13 +215,17 @@ def main():
     frames_file = open(os.path.join(args.out, "frames.txt"), "w")
     grid_file = open(os.path.join(args.out, "grid.txt"), "w")
     expected_file = open(os.path.join(args.out, "expected.txt"), "w")
+    requests_file = open(os.path.join(args.out, "requests.txt"), "w")
     doubles = []
     worst = 0.0
     index = 0
-    for la, le, log2_nd, thresh, plan in frame_plan(args.case, rng):
+    sent_total = 0
+    for la, le, log2_nd, thresh, refine_en, limit, plan in frame_plan(args.case, rng):
         desc = dict(log2_naz=la, log2_nel=le, log2_nd=log2_nd)
         tuning = dict(REFINE_THRESH=thresh)
-        frames_file.write("%d %d %d %d %d\n" % (la, le, log2_nd, thresh, len(plan)))
+        sent = 0
+        frame_beats = []
+        frame_records = []
         for targets, rows, fill, noise in plan:
             rows = list(rows)
             grid, mask = make_grid(rng, la, le, targets, rows, fill, noise)
@@ -166,22 +240,35 @@ def main():
             record, info = afft.afft_detection(items, det, desc, tuning)
             # Elevation has no defined peak when a single row is used
             doubles.append(double_angles(items, desc) + (la, le if len(rows) > 1 else 0))
+            if info["marked"] and refine_en and sent < limit:
+                sent += 1
+                frame_beats += request_beats(items, info, record, det, la)
+            else:
+                frame_records.append(record)
             for item in items:
                 grid_file.write("%d %d %d %d %d %d %d %d %d %d %d %08x %08x 0\n" % (
                     item["re"], item["im"], item["az"], item["el"], item["zero_row"], item["eor"],
                     item["eod"], item["exp"], det["rbin"], det["dbin"], det["index"],
                     det["power"], det["noise"]))
+        for record in frame_records:
             expected_file.write("%d %d %d %d %d %d %d %d %d 0\n" % (
                 record["range"], record["doppler"], record["azimuth"], record["elevation"],
                 record["snr"], record["flags"], record["det_index"], record["src_index"],
                 record["num_src"]))
+        for beat in frame_beats:
+            requests_file.write(" ".join("%d" % value for value in beat) + "\n")
         grid_file.write("0 0 0 0 1 1 1 0 0 0 %d 00000000 00000000 1\n" % index)
         expected_file.write("0 0 0 0 0 0 0 0 0 1\n")
-    for handle in (frames_file, grid_file, expected_file):
+        frames_file.write("%d %d %d %d %d %d %d %d %d\n" % (
+            la, le, log2_nd, thresh, len(plan), refine_en, limit, len(frame_records) + 1,
+            len(frame_beats)))
+        sent_total += sent
+    for handle in (frames_file, grid_file, expected_file, requests_file):
         handle.close()
     with open(os.path.join(args.out, "double.json"), "w") as handle:
         json.dump(doubles, handle)
     print("model spectrum within %.2f LSB of numpy.fft" % worst)
+    print("%d detections sent for refinement" % sent_total)
 
 
 if __name__ == "__main__":

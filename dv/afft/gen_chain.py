@@ -4,7 +4,8 @@
 # ============================================================================
 """Writes the kr_snap stimulus files for a scene of point targets, the
 expected records from kr_model.snap followed by kr_model.afft, and the true
-target directions in truth.json.
+target directions in truth.json. With --refine, marked detections within the
+budget are expected as requests whose beats are the model's snapshot row.
 
 The cube holds, for each target, the TDM-MIMO Doppler phase 2 pi n t / (Nd T)
 of TX slot t, so the records are correct only if kr_snap removes it.
@@ -31,13 +32,18 @@ CUBE_PAGE = 0x00200
 DEXP_PAGE = 0x09000
 EXPONENT = 6
 REFINE_THRESH = 0x0100
+ELEM_MAX = 32
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--refine", action="store_true")
+    parser.add_argument("--refine-limit", type=int, default=1024)
+    parser.add_argument("--dop-avg", type=int, default=0)
     args = parser.parse_args()
+    refine_en = int(args.refine)
     rng = np.random.default_rng(args.seed)
     nd = 1 << LOG2_ND
     os.makedirs(args.out, exist_ok=True)
@@ -71,35 +77,51 @@ def main():
         cal[2 * v] = 16384
         cal[2 * v + 1] = (v & 0x7F) | (1 << 15)
 
-    desc = dict(num_tx=NUM_TX, log2_nd=LOG2_ND, dop_avg_en=0, log2_naz=LOG2_NAZ,
+    desc = dict(num_tx=NUM_TX, log2_nd=LOG2_ND, dop_avg_en=args.dop_avg, log2_naz=LOG2_NAZ,
                 log2_nel=LOG2_NEL)
     tuning = dict(REFINE_THRESH=REFINE_THRESH)
     mem = {}
     dets = []
     records = []
+    beats = []
+    sent = 0
     truth = []
     for index, (rbin, dbin, targets) in enumerate(scene):
         det = dict(rbin=rbin, dbin=dbin, index=index, power=(40 << 26) | (1 << 25),
                    noise=(30 << 26) | (3 << 24))
         dets.append(det)
-        entry = (DEXP_PAGE << 12) + dexp_offset(rbin, dbin // 8, nd)
-        data = bytearray(256)
-        for t in range(NUM_TX):
-            for x in range(16):
-                data[16 * t + x] = EXPONENT
-        for beat in range(8):
-            mem[(entry >> 5) + beat] = int.from_bytes(data[32 * beat:32 * beat + 32], "little")
-        for t in range(NUM_TX):
-            base = (CUBE_PAGE << 12) + int(cube_offset(rbin, dbin, t, 0, nd, NUM_TX))
-            for beat in range(2):
-                value = 0
-                for k in range(8):
-                    s = cube[t, dbin, rbin, 8 * beat + k]
-                    value |= ((int(s.real) & 0xFFFF) | ((int(s.imag) & 0xFFFF) << 16)) << (32 * k)
-                mem[(base >> 5) + beat] = value
+        bins = [(dbin - 1) % nd, dbin, (dbin + 1) % nd] if args.dop_avg else [dbin]
+        for gathered in bins:
+            entry = (DEXP_PAGE << 12) + dexp_offset(rbin, gathered // 8, nd)
+            data = bytearray(256)
+            for t in range(NUM_TX):
+                for x in range(16):
+                    data[16 * t + x] = EXPONENT
+            for beat in range(8):
+                mem[(entry >> 5) + beat] = int.from_bytes(data[32 * beat:32 * beat + 32], "little")
+            for t in range(NUM_TX):
+                base = (CUBE_PAGE << 12) + int(cube_offset(rbin, gathered, t, 0, nd, NUM_TX))
+                for beat in range(2):
+                    value = 0
+                    for k in range(8):
+                        s = cube[t, gathered, rbin, 8 * beat + k]
+                        value |= ((int(s.real) & 0xFFFF) | ((int(s.imag) & 0xFFFF) << 16)) << (32 * k)
+                    mem[(base >> 5) + beat] = value
         items, _ = snap.snap_detection(cube, dexp, cal, desc, rbin, dbin)
-        record, _ = afft.afft_detection(items, det, desc, tuning)
-        records.append(record)
+        record, info = afft.afft_detection(items, det, desc, tuning)
+        if info["marked"] and refine_en and sent < args.refine_limit:
+            # Request beats: the snapshot row of the peak, elements 0 to M-1
+            sent += 1
+            count = min(ELEM_MAX, 1 << LOG2_NAZ)
+            row = {item["az"]: item for item in items
+                   if not item["zero_row"] and item["el"] == info["e0"]}
+            for elem in range(count):
+                item = row.get(elem, dict(re=0, im=0))
+                beats.append((item["re"], item["im"], elem, items[0]["exp"], int(elem == count - 1),
+                              record["azimuth"], record["elevation"], record["snr"], index, rbin,
+                              dbin))
+        else:
+            records.append(record)
         # Double precision: exact TDM removal, FFT and the same interpolation
         n_s = dbin if dbin < nd // 2 else dbin - nd
         undo = np.exp(-2j * np.pi * n_s * np.arange(NUM_TX) / (nd * NUM_TX))[:, None]
@@ -114,8 +136,9 @@ def main():
                           pair=len(targets) == 2))
 
     with open(os.path.join(args.out, "cfg.txt"), "w") as handle:
-        handle.write("%d %d %d %d %d %d %x %x %d\n" % (NUM_TX, LOG2_ND, 0, LOG2_NAZ, LOG2_NEL, 0,
-                                                       CUBE_PAGE, DEXP_PAGE, NR_USED))
+        handle.write("%d %d %d %d %d %d %x %x %d %d %d\n" % (
+            NUM_TX, LOG2_ND, args.dop_avg, LOG2_NAZ, LOG2_NEL, 0, CUBE_PAGE, DEXP_PAGE, NR_USED,
+            refine_en, args.refine_limit))
     with open(os.path.join(args.out, "cal.txt"), "w") as handle:
         for bank in range(2):
             for word in cal:
@@ -135,9 +158,12 @@ def main():
                 record["snr"], record["flags"], record["det_index"], record["src_index"],
                 record["num_src"]))
         handle.write("0 0 0 0 0 0 0 0 0 1\n")
+    with open(os.path.join(args.out, "requests.txt"), "w") as handle:
+        for beat in beats:
+            handle.write(" ".join("%d" % value for value in beat) + "\n")
     with open(os.path.join(args.out, "truth.json"), "w") as handle:
         json.dump(dict(truth=truth, log2_naz=LOG2_NAZ, thresh=REFINE_THRESH), handle)
-    print("wrote %d detections" % len(dets))
+    print("wrote %d detections, %d sent for refinement" % (len(dets), sent))
 
 
 if __name__ == "__main__":

@@ -41,7 +41,7 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--plus", action="append", default=[])
     args = parser.parse_args()
-    build = os.path.join(ROOT, "build", "angle", args.name)
+    build = os.path.join(ROOT, "build", "afftref", args.name)
     subprocess.run([sys.executable, os.path.join(ROOT, "dv", "afft", "gen_afft.py"),
                     "--out", build, "--case", args.case, "--seed", str(args.seed)],
                    check=True)

@@ -43,10 +43,15 @@ def main():
     parser.add_argument("name")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--plus", action="append", default=[])
+    parser.add_argument("--refine-limit", type=int)
+    parser.add_argument("--dop-avg", type=int, default=0)
     args = parser.parse_args()
-    build = os.path.join(ROOT, "build", "angle", args.name)
+    options = ["--dop-avg", str(args.dop_avg)]
+    if args.refine_limit is not None:
+        options += ["--refine", "--refine-limit", str(args.refine_limit)]
+    build = os.path.join(ROOT, "build", "afftref", args.name)
     subprocess.run([sys.executable, os.path.join(ROOT, "dv", "afft", "gen_chain.py"),
-                    "--out", build, "--seed", str(args.seed)], check=True)
+                    "--out", build, "--seed", str(args.seed)] + options, check=True)
     proc = subprocess.run([os.path.join(ROOT, "dv", "sim.sh"), build, "tb_kr_chain",
                            "dv/afft/tb_kr_chain.f", "+verilator+seed+%d" % args.seed]
                           + ["+" + p for p in args.plus],

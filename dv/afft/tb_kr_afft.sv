@@ -16,28 +16,33 @@ module tb_kr_afft;
   always #1 clk = !clk;
   always @(posedge clk) cycle <= cycle + 1;
 
-  int                     stall_pct = 30;
-  int                     abort_at = 0;
-  int                     interval_limit = 0;
-  int                     max_cycles = 2000000;
-  int                     errors = 0;
-  int                     reset_at = 0;
+  int                      stall_pct = 30;
+  int                      ref_stall_pct = 30;
+  int                      abort_at = 0;
+  int                      interval_limit = 0;
+  int                      max_cycles = 2000000;
+  int                      errors = 0;
+  int                      reset_at = 0;
+  int                      cut_beats = 0;
 
   // ==========================================================================
   // Device under test
   // ==========================================================================
 
-  frame_cfg_t [ NCTX-1:0] ctx_cfg;
-  logic                   start;
-  logic       [CTX_W-1:0] start_ctx;
-  logic                   abort;
-  logic                   idle;
-  logic                   grid_valid;
-  logic                   grid_ready;
-  grid_smp_t              grid;
-  logic                   pc_valid;
-  logic                   pc_ready;
-  pc_item_t               pc;
+  frame_cfg_t  [ NCTX-1:0] ctx_cfg;
+  logic                    start;
+  logic        [CTX_W-1:0] start_ctx;
+  logic                    abort;
+  logic                    idle;
+  logic                    grid_valid;
+  logic                    grid_ready;
+  grid_smp_t               grid;
+  logic                    pc_valid;
+  logic                    pc_ready;
+  pc_item_t                pc;
+  logic                    ref_valid;
+  logic                    ref_ready;
+  refine_smp_t             ref_beat;
 
   kr_afft u_dut (
       .i_clk       (clk),
@@ -52,7 +57,10 @@ module tb_kr_afft;
       .i_grid      (grid),
       .o_pc_valid  (pc_valid),
       .i_pc_ready  (pc_ready),
-      .o_pc        (pc)
+      .o_pc        (pc),
+      .o_ref_valid (ref_valid),
+      .i_ref_ready (ref_ready),
+      .o_ref       (ref_beat)
   );
 
   // ==========================================================================
@@ -65,7 +73,25 @@ module tb_kr_afft;
     int log2_nd;
     int thresh;
     int count;
+    int refine_en;
+    int refine_limit;
+    int records;
+    int beats;
   } frame_t;
+
+  typedef struct {
+    int re;
+    int im;
+    int elem;
+    int exp;
+    int last;
+    int az_fft;
+    int el_fft;
+    int snr;
+    int det_index;
+    int rbin;
+    int dbin;
+  } beat_t;
 
   typedef struct {
     int range;
@@ -84,6 +110,7 @@ module tb_kr_afft;
   grid_smp_t items      [$];
   int        frame_first[$];
   record_t   expected   [$];
+  beat_t     requests   [$];
   int        got_file;
 
   task automatic load_vectors();
@@ -95,9 +122,29 @@ module tb_kr_afft;
 
     fd = $fopen("frames.txt", "r");
     while ($fscanf(
-        fd, "%d %d %d %d %d", v[0], v[1], v[2], v[3], v[4]
-    ) == 5) begin
-      frames.push_back('{v[0], v[1], v[2], v[3], v[4]});
+        fd, "%d %d %d %d %d %d %d %d %d", v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7], v[8]
+    ) == 9) begin
+      frames.push_back('{v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7], v[8]});
+    end
+    $fclose(fd);
+
+    fd = $fopen("requests.txt", "r");
+    while ($fscanf(
+        fd,
+        "%d %d %d %d %d %d %d %d %d %d %d",
+        v[0],
+        v[1],
+        v[2],
+        v[3],
+        v[4],
+        v[5],
+        v[6],
+        v[7],
+        v[8],
+        v[9],
+        v[10]
+    ) == 11) begin
+      requests.push_back('{v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7], v[8], v[9], v[10]});
     end
     $fclose(fd);
 
@@ -157,8 +204,8 @@ module tb_kr_afft;
       expected.push_back('{v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7], v[8], v[9]});
     end
     $fclose(fd);
-    $display("loaded %0d frames, %0d items, %0d records", frames.size(), items.size(),
-             expected.size());
+    $display("loaded %0d frames, %0d items, %0d records, %0d request beats", frames.size(),
+             items.size(), expected.size(), requests.size());
   endtask
 
   function automatic frame_cfg_t make_cfg(frame_t frame);
@@ -168,6 +215,8 @@ module tb_kr_afft;
     cfg.log2_nel      = 3'(frame.log2_nel);
     cfg.log2_nd       = 4'(frame.log2_nd);
     cfg.refine_thresh = 16'(frame.thresh);
+    cfg.refine_en     = frame.refine_en[0];
+    cfg.refine_limit  = DET_W'(frame.refine_limit);
     return cfg;
   endfunction
 
@@ -203,13 +252,44 @@ module tb_kr_afft;
   // ==========================================================================
 
   int received = 0;
+  int beats_received = 0;
+  int frame_beats_end = 0;
   int last_record_cycle = 0;
   int interval_max = 0;
   int interval_sum = 0;
   int interval_count = 0;
   int frame_records = 0;
+  int order_index = 0;
 
   always @(posedge clk) pc_ready <= ($urandom_range(99) >= stall_pct);
+  always @(posedge clk) ref_ready <= ($urandom_range(99) >= ref_stall_pct);
+
+  // No output is offered from the second cycle of reset on
+  int reset_cycles = 0;
+
+  always @(posedge clk) begin
+    reset_cycles <= rst_n ? 0 : reset_cycles + 1;
+    if (reset_cycles >= 1 && (pc_valid || ref_valid || grid_ready)) begin
+      $display("ERROR output offered in reset at cycle %0d", cycle);
+      errors++;
+    end
+  end
+
+  // A detection is finished by its record or by the last beat of its request
+  function automatic void detection_done(int index);
+    if (index < order_index) begin
+      $display("ERROR detection %0d finished after detection %0d", index, order_index);
+      errors++;
+    end
+    order_index = index;
+    frame_records++;
+    if (frame_records > 2) begin
+      interval_sum += cycle - last_record_cycle;
+      interval_count++;
+      if (cycle - last_record_cycle > interval_max) interval_max = cycle - last_record_cycle;
+    end
+    last_record_cycle = cycle;
+  endfunction
 
   always @(posedge clk) begin
     if (rst_n && pc_valid && pc_ready) begin
@@ -230,15 +310,14 @@ module tb_kr_afft;
       if (!pc.eof) begin
         $fdisplay(got_file, "%0d %0d %0d %0d", got.det_index, got.azimuth, got.elevation,
                   got.flags);
-        frame_records++;
-        if (frame_records > 2) begin
-          interval_sum += cycle - last_record_cycle;
-          interval_count++;
-          if (cycle - last_record_cycle > interval_max) interval_max = cycle - last_record_cycle;
-        end
-        last_record_cycle = cycle;
+        detection_done(got.det_index);
       end else begin
         frame_records = 0;
+        order_index   = 0;
+        if (beats_received != frame_beats_end) begin
+          $display("ERROR eof after %0d of %0d request beats", beats_received, frame_beats_end);
+          errors++;
+        end
       end
       if (received >= expected.size()) begin
         $display("ERROR extra record at cycle %0d", cycle);
@@ -253,6 +332,47 @@ module tb_kr_afft;
         end
       end
       received++;
+    end
+  end
+
+  // ==========================================================================
+  // Request sink and checks
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    if (rst_n && ref_valid && ref_ready) begin
+      beat_t want;
+      beat_t got;
+      got = '{
+          int'(ref_beat.re),
+          int'(ref_beat.im),
+          int'(ref_beat.elem),
+          int'(ref_beat.exp),
+          int'(ref_beat.last),
+          int'(ref_beat.az_fft),
+          int'(ref_beat.el_fft),
+          int'(ref_beat.snr),
+          int'(ref_beat.det.index),
+          int'(ref_beat.det.rbin),
+          int'(ref_beat.det.dbin)
+      };
+      if (ref_beat.last) begin
+        $fdisplay(got_file, "%0d %0d %0d %0d", got.det_index, got.az_fft, got.el_fft, 6);
+        detection_done(got.det_index);
+      end
+      if (beats_received >= frame_beats_end) begin
+        $display("ERROR extra request beat at cycle %0d: %p", cycle, got);
+        errors++;
+      end else begin
+        want = requests[beats_received];
+        if (got != want || ref_beat.dop != 2'd0 || ref_beat.det.ctx != start_ctx ||
+            ref_beat.det.eof) begin
+          $display("ERROR request beat %0d: got %p dop %0d", beats_received, got, ref_beat.dop);
+          $display("      expected %p", want);
+          errors++;
+        end
+      end
+      beats_received++;
     end
   end
 
@@ -276,11 +396,15 @@ module tb_kr_afft;
   initial begin
     int first_item;
     int first_record;
+    int first_beat;
     int frame_items;
     void'($value$plusargs("stall=%d", stall_pct));
+    ref_stall_pct = stall_pct;
+    void'($value$plusargs("ref_stall=%d", ref_stall_pct));
     void'($value$plusargs("abort_at=%d", abort_at));
     void'($value$plusargs("interval=%d", interval_limit));
     void'($value$plusargs("reset_at=%d", reset_at));
+    void'($value$plusargs("cut_beats=%d", cut_beats));
     load_vectors();
     got_file  = $fopen("got.txt", "w");
     ctx_cfg   = '0;
@@ -293,6 +417,7 @@ module tb_kr_afft;
 
     first_item   = 0;
     first_record = 0;
+    first_beat   = 0;
     for (int number = 0; number < frames.size(); number++) begin
       // Items of this frame: every detection plus the eof item
       frame_items = 0;
@@ -307,19 +432,25 @@ module tb_kr_afft;
       @(posedge clk);
       start <= 1'b0;
       item_next = first_item;
-      item_end  = first_item + frame_items;
+      item_end = first_item + frame_items;
+      frame_beats_end = first_beat + frames[number].beats;
       source_on <= 1'b1;
 
       if (number == 0 && reset_at > 0) begin
         repeat (reset_at) @(posedge clk);
-        $display("reset at cycle %0d after %0d records", cycle, received);
+        while (beats_received < cut_beats) @(posedge clk);
+        $display("reset at cycle %0d after %0d records and %0d request beats", cycle, received,
+                 beats_received);
         rst_n     <= 1'b0;
         source_on <= 1'b0;
         repeat (3) @(posedge clk);
         rst_n <= 1'b1;
-        received  = first_record;
+        received       = first_record;
+        beats_received = first_beat;
+        order_index    = 0;
+        frame_records  = 0;
         // Offer an item in the first cycle after reset, with no frame started
-        item_next = first_item;
+        item_next      = first_item;
         source_on <= 1'b1;
         @(posedge clk);
         #0;
@@ -340,13 +471,18 @@ module tb_kr_afft;
 
       if (number == 0 && abort_at > 0) begin
         repeat (abort_at) @(posedge clk);
-        $display("abort at cycle %0d after %0d records", cycle, received);
+        while (beats_received < cut_beats) @(posedge clk);
+        $display("abort at cycle %0d after %0d records and %0d request beats", cycle, received,
+                 beats_received);
         abort     <= 1'b1;
         source_on <= 1'b0;
         @(posedge clk);
         abort <= 1'b0;
         wait_idle(100);
-        received = first_record;
+        received             = first_record;
+        beats_received       = first_beat;
+        order_index          = 0;
+        frame_records        = 0;
         // Access right after the abort: the frame restarts at once
         ctx_cfg[number%NCTX] = make_cfg(frames[number]);
         start     <= 1'b1;
@@ -357,19 +493,29 @@ module tb_kr_afft;
         source_on <= 1'b1;
       end
 
-      while (received < first_record + frames[number].count + 1 && cycle < max_cycles) begin
+      while (received < first_record + frames[number].records && cycle < max_cycles) begin
         @(posedge clk);
       end
       source_on <= 1'b0;
       wait_idle(100);
+      if (beats_received != frame_beats_end) begin
+        $display("ERROR frame %0d: %0d of %0d request beats", number, beats_received - first_beat,
+                 frames[number].beats);
+        errors++;
+      end
       first_item += frame_items;
-      first_record += frames[number].count + 1;
+      first_record += frames[number].records;
+      first_beat += frames[number].beats;
     end
 
     repeat (20) @(posedge clk);
     $fclose(got_file);
     if (received != expected.size()) begin
       $display("ERROR received %0d of %0d records", received, expected.size());
+      errors++;
+    end
+    if (beats_received != requests.size()) begin
+      $display("ERROR received %0d of %0d request beats", beats_received, requests.size());
       errors++;
     end
     if (interval_count > 0) begin
@@ -381,7 +527,8 @@ module tb_kr_afft;
       end
     end
     if (errors == 0) begin
-      $display("PASS kr_afft %0d records in %0d cycles", received, cycle);
+      $display("PASS kr_afft %0d records and %0d request beats in %0d cycles", received,
+               beats_received, cycle);
     end else begin
       $display("FAIL kr_afft %0d errors", errors);
     end

@@ -50,6 +50,9 @@ module tb_kr_chain;
   logic                    pc_valid;
   logic                    pc_ready;
   pc_item_t                pc;
+  logic                    ref_valid;
+  logic                    ref_ready;
+  refine_smp_t             ref_beat;
 
   kr_snap u_dut (
       .i_clk         (clk),
@@ -89,7 +92,10 @@ module tb_kr_chain;
       .i_grid      (grid),
       .o_pc_valid  (pc_valid),
       .i_pc_ready  (pc_ready),
-      .o_pc        (pc)
+      .o_pc        (pc),
+      .o_ref_valid (ref_valid),
+      .i_ref_ready (ref_ready),
+      .o_ref       (ref_beat)
   );
 
   // ==========================================================================
@@ -109,6 +115,20 @@ module tb_kr_chain;
     int eof;
   } record_t;
 
+  typedef struct {
+    int re;
+    int im;
+    int elem;
+    int exp;
+    int last;
+    int az_fft;
+    int el_fft;
+    int snr;
+    int det_index;
+    int rbin;
+    int dbin;
+  } beat_t;
+
   int              num_tx;
   int              log2_nd;
   int              avg;
@@ -118,10 +138,13 @@ module tb_kr_chain;
   int              cube_page;
   int              dexp_page;
   int              nr_used;
-  logic    [ 31:0] cal_words [768];
-  logic    [255:0] memory    [longint];
-  det_t            dets      [  $];
-  record_t         expected  [  $];
+  int              refine_en;
+  int              refine_limit;
+  beat_t           requests     [  $];
+  logic    [ 31:0] cal_words    [768];
+  logic    [255:0] memory       [longint];
+  det_t            dets         [  $];
+  record_t         expected     [  $];
   int              got_file;
 
   task automatic load_vectors();
@@ -137,7 +160,7 @@ module tb_kr_chain;
     fd = $fopen("cfg.txt", "r");
     code = $fscanf(
         fd,
-        "%d %d %d %d %d %d %h %h %d",
+        "%d %d %d %d %d %d %h %h %d %d %d",
         num_tx,
         log2_nd,
         avg,
@@ -146,7 +169,9 @@ module tb_kr_chain;
         use_bank,
         cube_page,
         dexp_page,
-        nr_used
+        nr_used,
+        refine_en,
+        refine_limit
     );
     $fclose(fd);
     $readmemh("cal.txt", cal_words);
@@ -189,8 +214,28 @@ module tb_kr_chain;
                          values[6], values[7], values[8], values[9]});
     end
     $fclose(fd);
-    $display("loaded %0d beats, %0d detections, %0d records", memory.num(), dets.size(),
-             expected.size());
+    fd = $fopen("requests.txt", "r");
+    while ($fscanf(
+        fd,
+        "%d %d %d %d %d %d %d %d %d %d %d",
+        values[0],
+        values[1],
+        values[2],
+        values[3],
+        values[4],
+        values[5],
+        values[6],
+        values[7],
+        values[8],
+        values[9],
+        values[10]
+    ) == 11) begin
+      requests.push_back('{values[0], values[1], values[2], values[3], values[4], values[5],
+                         values[6], values[7], values[8], values[9], values[10]});
+    end
+    $fclose(fd);
+    $display("loaded %0d beats, %0d detections, %0d records, %0d request beats", memory.num(),
+             dets.size(), expected.size(), requests.size());
   endtask
 
   function automatic frame_cfg_t make_cfg(int ctx);
@@ -207,6 +252,8 @@ module tb_kr_chain;
     cfg.dexp_page     = PAGE_W'(dexp_page);
     cfg.frame_id      = 16'(ctx);
     cfg.refine_thresh = 16'h0100;
+    cfg.refine_en     = refine_en[0];
+    cfg.refine_limit  = DET_W'(refine_limit);
     return cfg;
   endfunction
 
@@ -325,6 +372,10 @@ module tb_kr_chain;
           int'(pc.eof)
       };
       if (!pc.eof) $fdisplay(got_file, "%0d %0d %0d", got.det_index, got.azimuth, got.flags);
+      if (pc.eof && beats_received != requests.size()) begin
+        $display("ERROR eof after %0d of %0d request beats", beats_received, requests.size());
+        errors++;
+      end
       if (received >= expected.size()) begin
         $display("ERROR extra record at cycle %0d", cycle);
         errors++;
@@ -337,6 +388,48 @@ module tb_kr_chain;
         end
       end
       received++;
+    end
+  end
+
+  // ==========================================================================
+  // Request sink and checks
+  // ==========================================================================
+
+  int beats_received = 0;
+
+  always @(posedge clk) ref_ready <= ($urandom_range(99) >= stall_pct);
+
+  always @(posedge clk) begin
+    if (rst_n && ref_valid && ref_ready) begin
+      beat_t want;
+      beat_t got;
+      got = '{
+          int'(ref_beat.re),
+          int'(ref_beat.im),
+          int'(ref_beat.elem),
+          int'(ref_beat.exp),
+          int'(ref_beat.last),
+          int'(ref_beat.az_fft),
+          int'(ref_beat.el_fft),
+          int'(ref_beat.snr),
+          int'(ref_beat.det.index),
+          int'(ref_beat.det.rbin),
+          int'(ref_beat.det.dbin)
+      };
+      // The requested mark stands in for the record's flags in the scene check
+      if (ref_beat.last) $fdisplay(got_file, "%0d %0d %0d", got.det_index, got.az_fft, 4);
+      if (beats_received >= requests.size()) begin
+        $display("ERROR extra request beat at cycle %0d: %p", cycle, got);
+        errors++;
+      end else begin
+        want = requests[beats_received];
+        if (got != want || ref_beat.dop != 2'd0 || ref_beat.det.ctx != start_ctx) begin
+          $display("ERROR request beat %0d: got %p dop %0d", beats_received, got, ref_beat.dop);
+          $display("      expected %p", want);
+          errors++;
+        end
+      end
+      beats_received++;
     end
   end
 
@@ -417,6 +510,7 @@ module tb_kr_chain;
       wait_idle(20000);
       // Items before the abort were checked as a prefix; the new frame starts over
       received = 0;
+      beats_received = 0;
       det_next = 0;
       repeat (3000) @(posedge clk);
     end
@@ -430,6 +524,7 @@ module tb_kr_chain;
       repeat (3) @(posedge clk);
       rst_n <= 1'b1;
       received = 0;
+      beats_received = 0;
       det_next = 0;
       // A detection offered from the first cycle after reset waits for a frame
       source_on <= 1'b1;
@@ -458,6 +553,10 @@ module tb_kr_chain;
       $display("ERROR received %0d of %0d records", received, expected.size());
       errors++;
     end
+    if (beats_received != requests.size()) begin
+      $display("ERROR received %0d of %0d request beats", beats_received, requests.size());
+      errors++;
+    end
     if (unmapped != 0) begin
       $display("ERROR %0d beats read from unmapped addresses", unmapped);
       errors++;
@@ -467,7 +566,8 @@ module tb_kr_chain;
       errors++;
     end
     if (errors == 0) begin
-      $display("PASS kr_snap and kr_afft %0d records in %0d cycles", received, cycle);
+      $display("PASS kr_snap and kr_afft %0d records and %0d request beats in %0d cycles",
+               received, beats_received, cycle);
     end else begin
       $display("FAIL kr_snap and kr_afft %0d errors", errors);
     end

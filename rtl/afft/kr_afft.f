@@ -5,4 +5,5 @@ rtl/afft/kr_afft_div.sv
 rtl/afft/kr_afft_az.sv
 rtl/afft/kr_afft_el.sv
 rtl/afft/kr_afft_post.sv
+rtl/afft/kr_afft_ref.sv
 rtl/afft/kr_afft.sv

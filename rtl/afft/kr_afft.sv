@@ -5,21 +5,25 @@
 module kr_afft
   import kr_pkg::*;
 (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
-    input  frame_cfg_t [ NCTX-1:0] i_ctx_cfg,
-    input  logic                   i_start,
-    input  logic       [CTX_W-1:0] i_start_ctx,
-    input  logic                   i_abort,
-    output logic                   o_idle,
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  frame_cfg_t  [ NCTX-1:0] i_ctx_cfg,
+    input  logic                    i_start,
+    input  logic        [CTX_W-1:0] i_start_ctx,
+    input  logic                    i_abort,
+    output logic                    o_idle,
     // Snapshot from kr_snap
-    input  logic                   i_grid_valid,
-    output logic                   o_grid_ready,
-    input  grid_smp_t              i_grid,
+    input  logic                    i_grid_valid,
+    output logic                    o_grid_ready,
+    input  grid_smp_t               i_grid,
     // Point records to the point-cloud writer
-    output logic                   o_pc_valid,
-    input  logic                   i_pc_ready,
-    output pc_item_t               o_pc
+    output logic                    o_pc_valid,
+    input  logic                    i_pc_ready,
+    output pc_item_t                o_pc,
+    // Refinement requests
+    output logic                    o_ref_valid,
+    input  logic                    i_ref_ready,
+    output refine_smp_t             o_ref
 );
 
   localparam int BUF_DEPTH = 2 * AZ_MAX * EL_MAX;
@@ -30,13 +34,15 @@ module kr_afft
   // Frame configuration
   // ==========================================================================
 
-  frame_cfg_t        cfg;
-  logic       [ 2:0] log2_naz_r;
-  logic       [ 2:0] log2_nel_r;
-  logic       [ 3:0] log2_nd_r;
-  logic       [15:0] refine_thresh_r;
-  logic              active_r;
-  logic              unused_cfg;
+  frame_cfg_t             cfg;
+  logic       [      2:0] log2_naz_r;
+  logic       [      2:0] log2_nel_r;
+  logic       [      3:0] log2_nd_r;
+  logic       [     15:0] refine_thresh_r;
+  logic                   refine_en_r;
+  logic       [DET_W-1:0] refine_limit_r;
+  logic                   active_r;
+  logic                   unused_cfg;
 
   assign cfg        = i_ctx_cfg[i_start_ctx];
   assign unused_cfg = ^cfg;
@@ -57,6 +63,8 @@ module kr_afft
       log2_nel_r      <= cfg.log2_nel;
       log2_nd_r       <= cfg.log2_nd;
       refine_thresh_r <= cfg.refine_thresh;
+      refine_en_r     <= cfg.refine_en;
+      refine_limit_r  <= cfg.refine_limit;
     end
   end
 
@@ -107,19 +115,31 @@ module kr_afft
   // Engines
   // ==========================================================================
 
-  logic              az_busy;
-  logic [       1:0] buf_done;
-  det_t              buf_det     [2];
-  logic [EL_MAX-1:0] buf_rows    [2];
-  logic [       1:0] buf_release;
-  logic              el_busy;
-  logic [       1:0] pw_done;
-  det_t              pw_det      [2];
-  logic [       6:0] pw_az       [2];
-  logic [       3:0] pw_el       [2];
-  logic [      35:0] pw_peak     [2];
-  logic [       1:0] pw_release;
-  logic              post_busy;
+  logic                     az_busy;
+  logic        [       1:0] buf_done;
+  det_t                     buf_det      [2];
+  logic        [EL_MAX-1:0] buf_rows     [2];
+  logic        [       1:0] buf_release;
+  logic                     el_busy;
+  logic        [       1:0] pw_done;
+  det_t                     pw_det       [2];
+  logic        [       6:0] pw_az        [2];
+  logic        [       3:0] pw_el        [2];
+  logic        [      35:0] pw_peak      [2];
+  logic        [       1:0] pw_release;
+  logic                     post_busy;
+  logic                     send;
+  logic        [       3:0] send_row;
+  logic signed [      15:0] ref_az_fft;
+  logic signed [      15:0] ref_el_fft;
+  logic signed [      15:0] ref_snr;
+  det_t                     ref_det;
+  logic                     send_done;
+  logic                     grid_fire;
+  logic                     post_release;
+
+  assign grid_fire    = i_grid_valid && o_grid_ready;
+  assign post_release = (pw_release != '0);
 
   kr_afft_az u_az (
       .i_clk        (i_clk),
@@ -168,11 +188,14 @@ module kr_afft
   kr_afft_post u_post (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
+      .i_start        (i_start),
       .i_abort        (i_abort),
       .i_log2_naz     (log2_naz_r),
       .i_log2_nel     (log2_nel_r),
       .i_log2_nd      (log2_nd_r),
       .i_refine_thresh(refine_thresh_r),
+      .i_refine_en    (refine_en_r),
+      .i_refine_limit (refine_limit_r),
       .o_busy         (post_busy),
       .i_pw_done      (pw_done),
       .i_pw_det       (pw_det),
@@ -185,7 +208,34 @@ module kr_afft
       .i_pw_rd_data   (pw_rd_data),
       .o_pc_valid     (o_pc_valid),
       .i_pc_ready     (i_pc_ready),
-      .o_pc           (o_pc)
+      .o_pc           (o_pc),
+      .o_send         (send),
+      .o_send_row     (send_row),
+      .o_az_fft       (ref_az_fft),
+      .o_el_fft       (ref_el_fft),
+      .o_snr          (ref_snr),
+      .o_det          (ref_det),
+      .i_send_done    (send_done)
+  );
+
+  kr_afft_ref u_ref (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_abort    (i_abort),
+      .i_log2_naz (log2_naz_r),
+      .i_grid_fire(grid_fire),
+      .i_grid     (i_grid),
+      .i_release  (post_release),
+      .i_send     (send),
+      .i_send_row (send_row),
+      .i_az_fft   (ref_az_fft),
+      .i_el_fft   (ref_el_fft),
+      .i_snr      (ref_snr),
+      .i_det      (ref_det),
+      .o_send_done(send_done),
+      .o_ref_valid(o_ref_valid),
+      .i_ref_ready(i_ref_ready),
+      .o_ref      (o_ref)
   );
 
   assign o_idle = !active_r && !az_busy && !el_busy && !post_busy;
@@ -200,6 +250,10 @@ module kr_afft
                    i_grid_valid && o_grid_ready |-> active_r);
   a_pc_only_in_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pc_valid |-> active_r);
+  a_ref_only_in_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ref_valid |-> active_r);
+  a_ref_before_eof :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pc_valid && o_pc.eof |-> !o_ref_valid);
 `endif
 
 endmodule

@@ -5,28 +5,39 @@
 module kr_afft_post
   import kr_pkg::*;
 (
-    input  logic            i_clk,
-    input  logic            i_rst_n,
-    input  logic            i_abort,
-    input  logic     [ 2:0] i_log2_naz,
-    input  logic     [ 2:0] i_log2_nel,
-    input  logic     [ 3:0] i_log2_nd,
-    input  logic     [15:0] i_refine_thresh,
-    output logic            o_busy,
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  logic                    i_start,
+    input  logic                    i_abort,
+    input  logic        [      2:0] i_log2_naz,
+    input  logic        [      2:0] i_log2_nel,
+    input  logic        [      3:0] i_log2_nd,
+    input  logic        [     15:0] i_refine_thresh,
+    input  logic                    i_refine_en,
+    input  logic        [DET_W-1:0] i_refine_limit,
+    output logic                    o_busy,
     // Power buffers from the elevation engine
-    input  logic     [ 1:0] i_pw_done,
-    input  det_t            i_pw_det       [2],
-    input  logic     [ 6:0] i_pw_az        [2],
-    input  logic     [ 3:0] i_pw_el        [2],
-    input  logic     [35:0] i_pw_peak      [2],
-    output logic     [ 1:0] o_pw_release,
-    output logic            o_pw_rd_en,
-    output logic     [11:0] o_pw_rd_addr,
-    input  logic     [35:0] i_pw_rd_data,
+    input  logic        [      1:0] i_pw_done,
+    input  det_t                    i_pw_det       [2],
+    input  logic        [      6:0] i_pw_az        [2],
+    input  logic        [      3:0] i_pw_el        [2],
+    input  logic        [     35:0] i_pw_peak      [2],
+    output logic        [      1:0] o_pw_release,
+    output logic                    o_pw_rd_en,
+    output logic        [     11:0] o_pw_rd_addr,
+    input  logic        [     35:0] i_pw_rd_data,
     // Point records
-    output logic            o_pc_valid,
-    input  logic            i_pc_ready,
-    output pc_item_t        o_pc
+    output logic                    o_pc_valid,
+    input  logic                    i_pc_ready,
+    output pc_item_t                o_pc,
+    // Refinement requests
+    output logic                    o_send,
+    output logic        [      3:0] o_send_row,
+    output logic signed [     15:0] o_az_fft,
+    output logic signed [     15:0] o_el_fft,
+    output logic signed [     15:0] o_snr,
+    output det_t                    o_det,
+    input  logic                    i_send_done
 );
 
   localparam int CELL_POWER_W = 36;
@@ -48,7 +59,8 @@ module kr_afft_post
     POST_ANGLE,
     POST_ROUND,
     POST_PLACE,
-    POST_OUT
+    POST_OUT,
+    POST_SEND
   } post_state_e;
 
   // ==========================================================================
@@ -316,20 +328,22 @@ module kr_afft_post
   // Angles, SNR and the record
   // ==========================================================================
 
-  logic        [ 2:0] az_round_shift;
-  logic        [ 2:0] el_round_shift;
-  logic signed [15:0] az_floor_r;
-  logic signed [15:0] el_floor_r;
-  logic               az_up_r;
-  logic               el_up_r;
-  logic signed [15:0] az_frac_r;
-  logic signed [15:0] el_frac_r;
-  logic signed [15:0] snr_r;
-  logic               refine_r;
-  pc_rec_t            record_r;
-  logic        [15:0] az_coarse;
-  logic        [15:0] el_coarse;
-  logic        [ 9:0] doppler_size;
+  logic        [      2:0] az_round_shift;
+  logic        [      2:0] el_round_shift;
+  logic signed [     15:0] az_floor_r;
+  logic signed [     15:0] el_floor_r;
+  logic                    az_up_r;
+  logic                    el_up_r;
+  logic signed [     15:0] az_frac_r;
+  logic signed [     15:0] el_frac_r;
+  logic signed [     15:0] snr_r;
+  logic                    refine_r;
+  logic                    send_r;
+  logic        [DET_W-1:0] refine_count_r;
+  pc_rec_t                 record_r;
+  logic        [     15:0] az_coarse;
+  logic        [     15:0] el_coarse;
+  logic        [      9:0] doppler_size;
 
   assign az_round_shift = i_log2_naz - 3'd1;
   assign el_round_shift = (i_log2_nel == 3'd0) ? 3'd0 : i_log2_nel - 3'd1;
@@ -351,6 +365,7 @@ module kr_afft_post
       POST_ROUND: begin
         az_frac_r <= az_floor_r + 16'(az_up_r);
         el_frac_r <= el_floor_r + 16'(el_up_r);
+        send_r    <= refine_r && i_refine_en && (refine_count_r < i_refine_limit);
       end
       POST_PLACE: begin
         record_r <= '0;
@@ -361,7 +376,7 @@ module kr_afft_post
         record_r.azimuth <= az_coarse + az_frac_r;
         record_r.elevation <= (i_log2_nel == 3'd0) ? 16'd0 : el_coarse + el_frac_r;
         record_r.snr <= snr_r;
-        record_r.flags     <= refine_r ?
+        record_r.flags     <= (refine_r && !send_r) ?
             8'((1 << PC_FLAG_REFINE_REQ) | (1 << PC_FLAG_REFINE_SKIP)) : 8'd0;
         record_r.det_index <= det_r.index[9:0];
         record_r.num_src <= 4'd1;
@@ -370,13 +385,24 @@ module kr_afft_post
     endcase
   end
 
+  // Refinement budget
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      refine_count_r <= '0;
+    end else if ((state_r == POST_PLACE) && send_r) begin
+      refine_count_r <= refine_count_r + 1'b1;
+    end
+  end
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
 
   logic out_fire;
+  logic send_end;
 
   assign out_fire = o_pc_valid && i_pc_ready;
+  assign send_end = (state_r == POST_SEND) && i_send_done;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
@@ -396,9 +422,15 @@ module kr_afft_post
         POST_WAIT:   if (el_ready_r) state_r <= POST_ANGLE;
         POST_ANGLE:  state_r <= POST_ROUND;
         POST_ROUND:  state_r <= POST_PLACE;
-        POST_PLACE:  state_r <= POST_OUT;
+        POST_PLACE:  state_r <= send_r ? POST_SEND : POST_OUT;
         POST_OUT: begin
           if (out_fire) begin
+            state_r <= POST_IDLE;
+            buf_r   <= !buf_r;
+          end
+        end
+        POST_SEND: begin
+          if (send_end) begin
             state_r <= POST_IDLE;
             buf_r   <= !buf_r;
           end
@@ -420,12 +452,18 @@ module kr_afft_post
     end
   end
 
-  assign o_pw_release = {2{out_fire}} & {buf_r, !buf_r};
+  assign o_pw_release = {2{out_fire || send_end}} & {buf_r, !buf_r};
   assign o_pc_valid   = (state_r == POST_OUT);
   assign o_pc.rec     = record_r;
   assign o_pc.eof     = det_r.eof;
   assign o_pc.ctx     = det_r.ctx;
   assign o_busy       = (state_r != POST_IDLE);
+  assign o_send       = (state_r == POST_PLACE) && send_r;
+  assign o_send_row   = peak_el_r;
+  assign o_az_fft     = record_r.azimuth;
+  assign o_el_fft     = record_r.elevation;
+  assign o_snr        = record_r.snr;
+  assign o_det        = det_r;
 
   // ==========================================================================
   // Assertions
@@ -434,7 +472,7 @@ module kr_afft_post
 `ifndef SYNTHESIS
   a_pc_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_pc_valid && !i_pc_ready |=> o_pc_valid && $stable(
+                   o_pc_valid && !i_pc_ready && !i_abort |=> o_pc_valid && $stable(
       o_pc
   ));
   a_neighbours_below_peak :
@@ -443,6 +481,13 @@ module kr_afft_post
   ) && !greater(
       az_plus_r, peak_r
   ));
+  a_send_marked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_send |-> refine_r && i_refine_en);
+  a_budget :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_send |-> refine_count_r < i_refine_limit);
+  a_no_send_eof :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_send |-> !det_r.eof);
   a_fraction_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    quot_valid |-> quot <= QUOT_W'(1 << (QUOT_W - 1)));

@@ -13,57 +13,57 @@ module kr_rsp
     // AXI4-Stream sample port 0 (RX 0 to 7)
     input  logic                    i_s0_axis_tvalid,
     output logic                    o_s0_axis_tready,
-    input  logic [AXIS_DATA_W-1:0]  i_s0_axis_tdata,
-    input  logic [AXIS_USER_W-1:0]  i_s0_axis_tuser,
+    input  logic [ AXIS_DATA_W-1:0] i_s0_axis_tdata,
+    input  logic [ AXIS_USER_W-1:0] i_s0_axis_tuser,
     // AXI4-Stream sample port 1 (RX 8 to 15)
     input  logic                    i_s1_axis_tvalid,
     output logic                    o_s1_axis_tready,
-    input  logic [AXIS_DATA_W-1:0]  i_s1_axis_tdata,
-    input  logic [AXIS_USER_W-1:0]  i_s1_axis_tuser,
+    input  logic [ AXIS_DATA_W-1:0] i_s1_axis_tdata,
+    input  logic [ AXIS_USER_W-1:0] i_s1_axis_tuser,
     // APB4 subordinate
     input  logic                    i_apb_psel,
     input  logic                    i_apb_penable,
     input  logic                    i_apb_pwrite,
-    input  logic [APB_ADDR_W-1:0]   i_apb_paddr,
-    input  logic [APB_DATA_W-1:0]   i_apb_pwdata,
+    input  logic [  APB_ADDR_W-1:0] i_apb_paddr,
+    input  logic [  APB_DATA_W-1:0] i_apb_pwdata,
     input  logic [APB_DATA_W/8-1:0] i_apb_pstrb,
-    input  logic [2:0]              i_apb_pprot,
-    output logic [APB_DATA_W-1:0]   o_apb_prdata,
+    input  logic [             2:0] i_apb_pprot,
+    output logic [  APB_DATA_W-1:0] o_apb_prdata,
     output logic                    o_apb_pready,
     output logic                    o_apb_pslverr,
     // AXI4 manager
     output logic                    o_axi_awvalid,
     input  logic                    i_axi_awready,
-    output logic [AXI_ID_W-1:0]     o_axi_awid,
-    output logic [AXI_ADDR_W-1:0]   o_axi_awaddr,
-    output logic [AXI_LEN_W-1:0]    o_axi_awlen,
-    output logic [2:0]              o_axi_awsize,
-    output logic [1:0]              o_axi_awburst,
-    output logic [3:0]              o_axi_awcache,
-    output logic [2:0]              o_axi_awprot,
+    output logic [    AXI_ID_W-1:0] o_axi_awid,
+    output logic [  AXI_ADDR_W-1:0] o_axi_awaddr,
+    output logic [   AXI_LEN_W-1:0] o_axi_awlen,
+    output logic [             2:0] o_axi_awsize,
+    output logic [             1:0] o_axi_awburst,
+    output logic [             3:0] o_axi_awcache,
+    output logic [             2:0] o_axi_awprot,
     output logic                    o_axi_wvalid,
     input  logic                    i_axi_wready,
-    output logic [AXI_DATA_W-1:0]   o_axi_wdata,
-    output logic [AXI_STRB_W-1:0]   o_axi_wstrb,
+    output logic [  AXI_DATA_W-1:0] o_axi_wdata,
+    output logic [  AXI_STRB_W-1:0] o_axi_wstrb,
     output logic                    o_axi_wlast,
     input  logic                    i_axi_bvalid,
     output logic                    o_axi_bready,
-    input  logic [AXI_ID_W-1:0]     i_axi_bid,
-    input  logic [1:0]              i_axi_bresp,
+    input  logic [    AXI_ID_W-1:0] i_axi_bid,
+    input  logic [             1:0] i_axi_bresp,
     output logic                    o_axi_arvalid,
     input  logic                    i_axi_arready,
-    output logic [AXI_ID_W-1:0]     o_axi_arid,
-    output logic [AXI_ADDR_W-1:0]   o_axi_araddr,
-    output logic [AXI_LEN_W-1:0]    o_axi_arlen,
-    output logic [2:0]              o_axi_arsize,
-    output logic [1:0]              o_axi_arburst,
-    output logic [3:0]              o_axi_arcache,
-    output logic [2:0]              o_axi_arprot,
+    output logic [    AXI_ID_W-1:0] o_axi_arid,
+    output logic [  AXI_ADDR_W-1:0] o_axi_araddr,
+    output logic [   AXI_LEN_W-1:0] o_axi_arlen,
+    output logic [             2:0] o_axi_arsize,
+    output logic [             1:0] o_axi_arburst,
+    output logic [             3:0] o_axi_arcache,
+    output logic [             2:0] o_axi_arprot,
     input  logic                    i_axi_rvalid,
     output logic                    o_axi_rready,
-    input  logic [AXI_ID_W-1:0]     i_axi_rid,
-    input  logic [AXI_DATA_W-1:0]   i_axi_rdata,
-    input  logic [1:0]              i_axi_rresp,
+    input  logic [    AXI_ID_W-1:0] i_axi_rid,
+    input  logic [  AXI_DATA_W-1:0] i_axi_rdata,
+    input  logic [             1:0] i_axi_rresp,
     input  logic                    i_axi_rlast,
     // Interrupts
     output logic                    o_irq_done,
@@ -75,58 +75,59 @@ module kr_rsp
   // Shared control
   // ==========================================================================
 
-  frame_cfg_t [NCTX-1:0] ctx_cfg;
-  logic                  ram_wr_valid;
-  cfg_ram_wr_t           ram_wr;
+  frame_cfg_t  [ NCTX-1:0] ctx_cfg;
+  logic                    ram_wr_valid;
+  cfg_ram_wr_t             ram_wr;
 
-  logic                  arm_valid;
-  logic [CTX_W-1:0]      arm_ctx;
-  logic                  frame_start;
-  logic [CTX_W-1:0]      frame_start_ctx;
-  logic                  acq_abort;
-  logic [CTX_W-1:0]      acq_abort_ctx;
-  logic                  acq_end_valid;
-  logic [CTX_W-1:0]      acq_end_ctx;
-  input_err_e            acq_end_err;
-  logic [12:0]           acq_end_chirp;
-  logic [31:0]           acq_end_sat_count;
-  logic [31:0]           acq_end_blank_count;
-  logic                  discard_chirp;
-  logic                  acq_done_valid;
-  logic [CTX_W-1:0]      acq_done_ctx;
-  logic [15:0]           acq_done_ecc_corr;
-  logic [15:0]           acq_done_ecc_uncorr;
+  logic                    arm_valid;
+  logic        [CTX_W-1:0] arm_ctx;
+  logic                    frame_start;
+  logic        [CTX_W-1:0] frame_start_ctx;
+  logic                    acq_abort;
+  logic        [CTX_W-1:0] acq_abort_ctx;
+  logic                    acq_end_valid;
+  logic        [CTX_W-1:0] acq_end_ctx;
+  input_err_e              acq_end_err;
+  logic        [     12:0] acq_end_chirp;
+  logic        [     31:0] acq_end_sat_count;
+  logic        [     31:0] acq_end_blank_count;
+  logic                    discard_chirp;
+  logic                    acq_done_valid;
+  logic        [CTX_W-1:0] acq_done_ctx;
+  logic        [     15:0] acq_done_ecc_corr;
+  logic        [     15:0] acq_done_ecc_uncorr;
 
-  logic                  proc_start;
-  logic [CTX_W-1:0]      proc_ctx;
-  logic                  proc_abort;
-  logic                  dfft_idle;
-  logic                  cfar_idle;
-  logic                  snap_idle;
-  logic                  afft_idle;
-  logic                  proc_idle;
+  logic                    proc_start;
+  logic        [CTX_W-1:0] proc_ctx;
+  logic                    proc_abort;
+  logic                    dfft_idle;
+  logic                    cfar_idle;
+  logic                    snap_idle;
+  logic                    afft_idle;
+  logic                    refine_idle;
+  logic                    proc_idle;
 
-  assign proc_idle = dfft_idle && cfar_idle && snap_idle && afft_idle;
+  assign proc_idle = dfft_idle && cfar_idle && snap_idle && afft_idle && refine_idle;
 
   // ==========================================================================
   // Front end
   // ==========================================================================
 
-  logic [NPORT-1:0]      smp_valid;
-  logic [NPORT-1:0]      smp_ready;
-  lane_smp_t [NPORT-1:0] smp;
-  logic                  rbin_valid;
-  logic                  rbin_ready;
-  rbin_word_t            rbin;
+  logic       [NPORT-1:0] smp_valid;
+  logic       [NPORT-1:0] smp_ready;
+  lane_smp_t  [NPORT-1:0] smp;
+  logic                   rbin_valid;
+  logic                   rbin_ready;
+  rbin_word_t             rbin;
 
-  logic                  cube_wreq_valid;
-  logic                  cube_wreq_ready;
-  mem_req_t              cube_wreq;
-  logic                  cube_wdata_valid;
-  logic                  cube_wdata_ready;
-  mem_wdata_t            cube_wdata;
-  logic                  cube_bresp_valid;
-  mem_bresp_t            cube_bresp;
+  logic                   cube_wreq_valid;
+  logic                   cube_wreq_ready;
+  mem_req_t               cube_wreq;
+  logic                   cube_wdata_valid;
+  logic                   cube_wdata_ready;
+  mem_wdata_t             cube_wdata;
+  logic                   cube_bresp_valid;
+  mem_bresp_t             cube_bresp;
 
   kr_ingress #(
       .NR_MAX(NR_MAX)
@@ -197,44 +198,50 @@ module kr_rsp
   // Back end
   // ==========================================================================
 
-  logic        dfft_rreq_valid;
-  logic        dfft_rreq_ready;
-  mem_req_t    dfft_rreq;
-  logic        dfft_rdata_valid;
-  logic        dfft_rdata_ready;
-  mem_rdata_t  dfft_rdata;
-  logic        dfft_wreq_valid;
-  logic        dfft_wreq_ready;
-  mem_req_t    dfft_wreq;
-  logic        dfft_wdata_valid;
-  logic        dfft_wdata_ready;
-  mem_wdata_t  dfft_wdata;
-  logic        dfft_bresp_valid;
-  mem_bresp_t  dfft_bresp;
-  logic [11:0] commit_rbins;
+  logic               dfft_rreq_valid;
+  logic               dfft_rreq_ready;
+  mem_req_t           dfft_rreq;
+  logic               dfft_rdata_valid;
+  logic               dfft_rdata_ready;
+  mem_rdata_t         dfft_rdata;
+  logic               dfft_wreq_valid;
+  logic               dfft_wreq_ready;
+  mem_req_t           dfft_wreq;
+  logic               dfft_wdata_valid;
+  logic               dfft_wdata_ready;
+  mem_wdata_t         dfft_wdata;
+  logic               dfft_bresp_valid;
+  mem_bresp_t         dfft_bresp;
+  logic        [11:0] commit_rbins;
 
-  logic        pw_valid;
-  logic        pw_ready;
-  power_word_t pw;
-  logic        det_valid;
-  logic        det_ready;
-  det_t        det;
-  logic [31:0] det_total;
-  logic        det_overflow;
+  logic               pw_valid;
+  logic               pw_ready;
+  power_word_t        pw;
+  logic               det_valid;
+  logic               det_ready;
+  det_t               det;
+  logic        [31:0] det_total;
+  logic               det_overflow;
 
-  logic        snap_rreq_valid;
-  logic        snap_rreq_ready;
-  mem_req_t    snap_rreq;
-  logic        snap_rdata_valid;
-  logic        snap_rdata_ready;
-  mem_rdata_t  snap_rdata;
-  logic        grid_valid;
-  logic        grid_ready;
-  grid_smp_t   grid;
+  logic               snap_rreq_valid;
+  logic               snap_rreq_ready;
+  mem_req_t           snap_rreq;
+  logic               snap_rdata_valid;
+  logic               snap_rdata_ready;
+  mem_rdata_t         snap_rdata;
+  logic               grid_valid;
+  logic               grid_ready;
+  grid_smp_t          grid;
 
-  logic        pc_valid;
-  logic        pc_ready;
-  pc_item_t    pc;
+  logic               ref_valid;
+  logic               ref_ready;
+  refine_smp_t        ref_smp;
+  logic               fft_pc_valid;
+  logic               fft_pc_ready;
+  pc_item_t           fft_pc;
+  logic               pc_valid;
+  logic               pc_ready;
+  pc_item_t           pc;
 
   kr_dfft #(
       .ND_MAX(ND_MAX)
@@ -324,9 +331,33 @@ module kr_rsp
       .i_grid_valid(grid_valid),
       .o_grid_ready(grid_ready),
       .i_grid      (grid),
-      .o_pc_valid  (pc_valid),
-      .i_pc_ready  (pc_ready),
-      .o_pc        (pc)
+      .o_pc_valid  (fft_pc_valid),
+      .i_pc_ready  (fft_pc_ready),
+      .o_pc        (fft_pc),
+      .o_ref_valid (ref_valid),
+      .i_ref_ready (ref_ready),
+      .o_ref       (ref_smp)
+  );
+
+  kr_refine u_refine (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_ctx_cfg     (ctx_cfg),
+      .i_start       (proc_start),
+      .i_start_ctx   (proc_ctx),
+      .i_abort       (proc_abort),
+      .o_idle        (refine_idle),
+      .i_ram_wr_valid(ram_wr_valid),
+      .i_ram_wr      (ram_wr),
+      .i_ref_valid   (ref_valid),
+      .o_ref_ready   (ref_ready),
+      .i_ref         (ref_smp),
+      .i_pc_valid    (fft_pc_valid),
+      .o_pc_ready    (fft_pc_ready),
+      .i_pc          (fft_pc),
+      .o_pc_valid    (pc_valid),
+      .i_pc_ready    (pc_ready),
+      .o_pc          (pc)
   );
 
   // ==========================================================================

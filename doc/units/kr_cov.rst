@@ -1,0 +1,181 @@
+===========================
+kr_cov Covariance Unit
+===========================
+
+1 Design
+========
+
+``kr_cov`` turns one refinement request into the real symmetric covariance
+matrix that ``kr_jac`` solves. It forms the forward-backward spatially smoothed
+covariance over subarrays of L elements, summed over the Doppler bins of the
+request, in the unitary (real) basis, and converts it to solver float. The
+modules are listed below.
+
+=================== ==========================================================
+Module              Content
+=================== ==========================================================
+kr_cov              Element buffer, subarray sequencing, matrix read-out
+kr_cov_mac          One multiply-accumulate unit with its accumulator RAM
+kr_cov_float        Fixed-point to solver float conversion
+=================== ==========================================================
+
+A request is handled in three phases. The elements are written into a buffer
+of D rows by 32 elements. The four multiply-accumulate units then sweep every
+subarray of every row, and finally the matrix is read out row by row through
+the float converter. Each phase runs at full rate, and the output waits only
+for ``kr_jac``. The solver accepts a new matrix while it solves the one
+before, so the covariance of the next request is formed during the current
+solve.
+
+2 Ports
+=======
+
+The ports are listed below.
+
+================ ====== ==================== ====================================
+Port             Dir    Type                 Description
+================ ====== ==================== ====================================
+i_clk            in     logic                Clock
+i_rst_n          in     logic                Synchronous reset, active low
+i_flush          in     logic                Drop the request in progress
+i_log2_naz       in     logic [2:0]          log2 of the grid width
+i_dop_avg        in     logic                Three Doppler rows per request
+o_idle           out    logic                No request held
+i_ref_valid      in     logic                Request beat valid
+o_ref_ready      out    logic                Request beat ready
+i_ref            in     refine_smp_t         Request beat
+o_mat_valid      out    logic                Matrix element valid
+i_mat_ready      in     logic                Matrix element ready
+o_mat            out    jac_in_t             Matrix element
+================ ====== ==================== ====================================
+
+3 Sizes
+=======
+
+The uniform element count is M = min(32, 2^log2_naz). The subarray length L
+and the number of subarrays P = M - L + 1 follow from M as given below.
+
+======== ======== ======== =====================================================
+M        L        P        Note
+======== ======== ======== =====================================================
+32       16       17
+16       8        9
+8        8        1        Forward-backward averaging only
+1 to 4   8        1        Elements M to 7 are zero, not a supported setting
+======== ======== ======== =====================================================
+
+D is 3 when DOP_AVG_EN is set and 1 otherwise. An L = 8 matrix is presented
+to the 16x16 solver in rows and columns 0 to 7, with every other element zero.
+The solver then returns eight eigenvalues near zero whose eigenvectors have no
+weight in rows 0 to 7, and ``kr_music`` accounts for them.
+
+4 Arithmetic
+============
+
+4.1 Unitary subarray vector
+---------------------------
+
+Let x(d, m) be the sample of row d and element m, with real part xr and
+imaginary part xi. With K = L/2, subarray p of row d has the elements
+s(i) = x(d, p + i) for i = 0 to L-1, and its real-basis vector z has the
+L complex entries below, for i = 0 to K-1::
+
+  zr(i)     = rnd(sr(i) + sr(L-1-i))
+  zi(i)     = rnd(si(i) + si(L-1-i))
+  zr(K + i) = rnd(si(L-1-i) - si(i))
+  zi(K + i) = rnd(sr(i) - sr(L-1-i))
+
+where rnd(v) is the convergent rounding of the interface specification
+(section 7.1) by one bit, saturated to 18 bits. Up to that rounding and a
+factor of 1/sqrt(2), z is Q^H s for the unitary matrix Q of the centro-
+symmetric array, with the phase reference at the subarray centre.
+
+4.2 Accumulation
+----------------
+
+For every pair i <= j of 0 to L-1 the unit accumulates, exactly::
+
+  C(i, j) = sum over d and p of ( zr(i) zr(j) + zi(i) zi(j) )
+
+C(j, i) equals C(i, j). Each product is an exact 18x18 signed product, and the
+accumulator is 48 bits wide, so it never overflows. With R the sum of s s^H
+over rows and subarrays, C is half the real part of Q^H R Q, which is the
+forward-backward average of R in the real basis. C is symmetric and positive
+semidefinite.
+
+4.3 Float conversion
+--------------------
+
+Each element A = C(i, j) is converted to solver float (Karratha-RSP Data Path,
+kr_jac, section 4.1) at unit scale. A = 0 gives the all-zero word. Otherwise
+the sign is that of A, and with p the bit index of the leading one of the
+magnitude of A the biased exponent is 127 + p. The magnitude bits below the
+leading one, padded on the right with zeros, form the mantissa. It is rounded
+at 22 bits by adding the next bit, which rounds ties away from zero, and a
+carry out adds one to the exponent. The magnitude is below 2^42, so the
+exponent lies between 127 and 169.
+
+5 Output
+========
+
+The matrix is sent as 256 beats in row-major order, with ``row`` and ``col``
+set to the element and ``last`` on beat 255. Elements outside rows and columns
+0 to L-1 are zero. ``tag`` holds a request count that starts at 0 at reset
+and after a flush, and increments per matrix (modulo 2^16).
+
+6 Multiply-accumulate schedule
+==============================
+
+The L(L+1)/2 upper-triangle pairs are numbered t = 0, 1, ... in row-major
+order, (0, 0), (0, 1), ..., (0, L-1), (1, 1), and so on. Unit u (u = 0 to 3)
+takes the pairs with t mod 4 = u and keeps C(i, j) at word t / 4 of its own
+accumulator RAM. One pass forms z of one subarray in two cycles (sums, then
+rounding) and then issues one pair per unit per cycle, 34 cycles for L = 16
+(the last cycle of units 0 and 1 only) and 9 cycles for L = 8. The first
+pass of a request writes the products instead of adding them, so the
+accumulators need no clearing.
+
+Each unit holds one 18x18 multiply per stage, and the 37-bit product sum and
+the 48-bit accumulation are split into 24-bit halves over two stages each.
+Pass p of a row starts one cycle after the last issue of pass p - 1, so the
+write of an accumulator word is always complete before its next read.
+
+7 Timing
+========
+
+The cycles per request are given below, for D rows.
+
+================================ ============================================
+Phase                            Cycles
+================================ ============================================
+Element input                    D x M, at one beat per cycle
+Subarray passes                  D x P x (2 + ceil(L(L+1)/8)), so 1,836 for
+                                 M = 32 and D = 3
+Pipeline drain                   8
+Matrix read-out                  256 plus 8 of latency, without back-pressure
+================================ ============================================
+
+The unit accepts the next request once the last matrix beat has left.
+
+8 Flush and reset
+=================
+
+``i_flush`` drops the request in progress in the same cycle, including a
+matrix that is partly sent. The wrapper resets ``kr_jac`` in the next cycle,
+so the solver never sees the rest of that matrix. While reset or ``i_flush``
+is asserted ``o_ref_ready`` and ``o_mat_valid`` are low.
+
+9 Verification
+==============
+
+The test cov_random (dv/cov) sends random requests with M = 32, 16 and 8 and
+D = 1 and 3, with random input gaps and output back-pressure, a flush in the
+middle of one request and a reset in the middle of another. The next request
+is offered in the first cycle after each. Each matrix element must be within 2^-22 of its
+own magnitude of C from section 4 computed in double precision. The
+eigenvalues of C must also match half those of the forward-backward smoothed
+complex covariance computed directly from the samples with
+numpy.linalg.eigh. The tolerance is 2^-14 of the largest eigenvalue lambda
+plus the effect of the rounding of z, sqrt(2 L N lambda) + L N / 2, where N
+is the number of subarray vectors D x P. Element positions, ``last`` and
+``tag`` must match exactly, and elements outside L must be zero.

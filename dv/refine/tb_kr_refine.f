@@ -1,0 +1,2 @@
+-f rtl/refine/kr_refine_unit.f
+dv/refine/tb_kr_refine.sv

@@ -1,0 +1,266 @@
+// ============================================================================
+// kr_afft_ref.sv : row store and refinement request stream
+// ============================================================================
+
+module kr_afft_ref
+  import kr_pkg::*;
+(
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    input  logic               i_abort,
+    input  logic        [ 2:0] i_log2_naz,
+    // Grid items as accepted by the azimuth engine
+    input  logic               i_grid_fire,
+    input  grid_smp_t          i_grid,
+    // Post stage
+    input  logic               i_release,
+    input  logic               i_send,
+    input  logic        [ 3:0] i_send_row,
+    input  logic signed [15:0] i_az_fft,
+    input  logic signed [15:0] i_el_fft,
+    input  logic signed [15:0] i_snr,
+    input  det_t               i_det,
+    output logic               o_send_done,
+    // Request beats
+    output logic               o_ref_valid,
+    input  logic               i_ref_ready,
+    output refine_smp_t        o_ref
+);
+
+  localparam int SLOTS = 4;
+  localparam int SLOT_W = 2;
+  localparam int ELEM_MAX = 32;
+  localparam int ELEM_W = 5;
+  localparam int ROW_W = 4;
+  localparam int GRID_W = 18;
+  localparam int STORE_W = 2 * GRID_W;
+  localparam int STORE_ADDR_W = SLOT_W + ROW_W + ELEM_W;
+  localparam int STORE_DEPTH = SLOTS * EL_MAX * ELEM_MAX;
+  localparam int GRID_EXP_W = 6;
+
+  // ==========================================================================
+  // Slot ring
+  // ==========================================================================
+
+  // One bit above the slot index tells a full ring from an empty one
+  logic [  SLOT_W:0] alloc_ptr_r;
+  logic [  SLOT_W:0] free_ptr_r;
+  logic              in_det_r;
+  logic [SLOT_W-1:0] write_slot;
+  logic [SLOT_W-1:0] read_slot;
+  logic              first_item;
+  logic              data_item;
+  logic              store_item;
+
+  // The detection fields reach the beats from the post stage instead
+  logic              unused_grid;
+
+  assign unused_grid = ^{i_grid.eor, i_grid.det};
+  assign write_slot  = alloc_ptr_r[SLOT_W-1:0];
+  assign read_slot   = free_ptr_r[SLOT_W-1:0];
+  assign first_item  = i_grid_fire && !in_det_r;
+  assign data_item   = i_grid_fire && !i_grid.zero_row;
+  assign store_item  = data_item && (i_grid.az < 7'(ELEM_MAX));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      alloc_ptr_r <= '0;
+      free_ptr_r  <= '0;
+      in_det_r    <= 1'b0;
+    end else begin
+      if (i_grid_fire) begin
+        in_det_r <= !i_grid.eod;
+        if (i_grid.eod) alloc_ptr_r <= alloc_ptr_r + 1'b1;
+      end
+      if (i_release) free_ptr_r <= free_ptr_r + 1'b1;
+    end
+  end
+
+  logic [EL_MAX-1:0] rows_r[SLOTS];
+  logic [GRID_EXP_W-1:0] exp_r[SLOTS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rows_r <= '{default: '0};
+    end else begin
+      if (first_item) rows_r[write_slot] <= '0;
+      if (data_item) rows_r[write_slot][i_grid.el] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (first_item) exp_r[write_slot] <= i_grid.exp;
+  end
+
+  // ==========================================================================
+  // Row store
+  // ==========================================================================
+
+  logic                    store_rd_en;
+  logic [STORE_ADDR_W-1:0] store_rd_addr;
+  logic [     STORE_W-1:0] store_rd_data;
+
+  kr_ram_1r1w #(
+      .DEPTH(STORE_DEPTH),
+      .WIDTH(STORE_W)
+  ) u_row_store (
+      .i_clk    (i_clk),
+      .i_wr_en  (store_item),
+      .i_wr_addr({write_slot, i_grid.el, i_grid.az[ELEM_W-1:0]}),
+      .i_wr_data({i_grid.im, i_grid.re}),
+      .i_rd_en  (store_rd_en),
+      .i_rd_addr(store_rd_addr),
+      .o_rd_data(store_rd_data)
+  );
+
+  // ==========================================================================
+  // Reads
+  // ==========================================================================
+
+  logic              sending_r;
+  logic [ ROW_W-1:0] row_r;
+  logic              row_used_r;
+  logic [ELEM_W-1:0] issue_r;
+  logic [ELEM_W-1:0] last_elem;
+  logic              fetch_r;
+  logic [ELEM_W-1:0] fetch_elem_r;
+  logic              out_valid_r;
+  logic              spare_valid_r;
+  logic              out_pop;
+  logic [       1:0] held_nxt;
+
+  assign last_elem     = (i_log2_naz >= 3'(ELEM_W)) ? ELEM_W'(ELEM_MAX - 1) :
+      ELEM_W'((6'd1 << i_log2_naz) - 6'd1);
+  assign out_pop = out_valid_r && i_ref_ready;
+  assign held_nxt = 2'(out_valid_r) + 2'(spare_valid_r) + 2'(fetch_r) - 2'(out_pop);
+  assign store_rd_en = sending_r && (held_nxt < 2'd2);
+  assign store_rd_addr = {read_slot, row_r, issue_r};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      sending_r <= 1'b0;
+    end else if (i_send) begin
+      sending_r <= 1'b1;
+    end else if (store_rd_en && (issue_r == last_elem)) begin
+      sending_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_send) begin
+      issue_r <= '0;
+    end else if (store_rd_en) begin
+      issue_r <= issue_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_send) begin
+      row_r      <= i_send_row;
+      row_used_r <= rows_r[read_slot][i_send_row];
+    end
+    fetch_elem_r <= issue_r;
+  end
+
+  // ==========================================================================
+  // Output register and spare
+  // ==========================================================================
+
+  // The read takes a cycle, so its data lands in the output register or, when
+  // that is held by back-pressure, in the spare.
+  logic [STORE_W-1:0] read_data;
+  logic [STORE_W-1:0] out_data_r;
+  logic [ ELEM_W-1:0] out_elem_r;
+  logic [STORE_W-1:0] spare_data_r;
+  logic [ ELEM_W-1:0] spare_elem_r;
+
+  assign read_data = row_used_r ? store_rd_data : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      fetch_r       <= 1'b0;
+      out_valid_r   <= 1'b0;
+      spare_valid_r <= 1'b0;
+    end else begin
+      fetch_r <= store_rd_en;
+      if (!out_valid_r || out_pop) begin
+        if (spare_valid_r) begin
+          out_valid_r   <= 1'b1;
+          spare_valid_r <= fetch_r;
+        end else begin
+          out_valid_r <= fetch_r;
+        end
+      end else if (fetch_r) begin
+        spare_valid_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!out_valid_r || out_pop) begin
+      out_data_r <= spare_valid_r ? spare_data_r : read_data;
+      out_elem_r <= spare_valid_r ? spare_elem_r : fetch_elem_r;
+      if (spare_valid_r && fetch_r) begin
+        spare_data_r <= read_data;
+        spare_elem_r <= fetch_elem_r;
+      end
+    end else if (fetch_r) begin
+      spare_data_r <= read_data;
+      spare_elem_r <= fetch_elem_r;
+    end
+  end
+
+  // ==========================================================================
+  // Request beat
+  // ==========================================================================
+
+  always_comb begin
+    o_ref        = '0;
+    o_ref.re     = out_data_r[GRID_W-1:0];
+    o_ref.im     = out_data_r[STORE_W-1:GRID_W];
+    o_ref.elem   = out_elem_r;
+    o_ref.exp    = exp_r[read_slot];
+    o_ref.last   = (out_elem_r == last_elem);
+    o_ref.az_fft = i_az_fft;
+    o_ref.el_fft = i_el_fft;
+    o_ref.snr    = i_snr;
+    o_ref.det    = i_det;
+  end
+
+  assign o_ref_valid = out_valid_r;
+  assign o_send_done = out_pop && o_ref.last;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  logic [SLOT_W:0] held_slots;
+
+  assign held_slots = alloc_ptr_r - free_ptr_r;
+
+  a_slot_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   first_item |-> held_slots < (SLOT_W + 1)'(SLOTS));
+  a_release_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_release |-> held_slots != '0);
+  a_send_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_send |-> !sending_r && !fetch_r && !out_valid_r && !spare_valid_r);
+  a_release_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_release |-> !sending_r && !fetch_r && !spare_valid_r &&
+                   (!out_valid_r || o_send_done));
+  a_ref_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_ref_valid && !i_ref_ready && !i_abort |=> o_ref_valid && $stable(
+      o_ref
+  ));
+  a_elem_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   out_pop && !o_ref.last && !i_abort |=> !o_ref_valid || (o_ref.elem == $past(
+      o_ref.elem
+  ) + 1'b1));
+`endif
+
+endmodule

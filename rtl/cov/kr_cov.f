@@ -1,0 +1,3 @@
+rtl/cov/kr_cov_mac.sv
+rtl/cov/kr_cov_float.sv
+rtl/cov/kr_cov.sv

@@ -1,0 +1,483 @@
+// ============================================================================
+// kr_cov.sv : smoothed forward-backward covariance in the real basis
+// ============================================================================
+
+module kr_cov
+  import kr_pkg::*;
+(
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    input  logic              i_flush,
+    input  logic        [2:0] i_log2_naz,
+    input  logic              i_dop_avg,
+    output logic              o_idle,
+    // Refinement request
+    input  logic              i_ref_valid,
+    output logic              o_ref_ready,
+    input  refine_smp_t       i_ref,
+    // Matrix to the solver
+    output logic              o_mat_valid,
+    input  logic              i_mat_ready,
+    output jac_in_t           o_mat
+);
+
+  localparam int M_MAX = 32;
+  localparam int D_MAX = 3;
+  localparam int L_MAX = 16;
+  localparam int SMP_W = 18;
+  localparam int SUM_W = SMP_W + 1;
+  localparam int ACC_W = 48;
+  localparam int NMAC = 4;
+  localparam int ACC_DEPTH = 34;
+  localparam int WORD_W = $clog2(ACC_DEPTH);
+  localparam int IDX_W = 5;
+  localparam int DRAIN_CYCLES = 8;
+  localparam int BEATS = L_MAX * L_MAX;
+  localparam int BEAT_W = $clog2(BEATS);
+  localparam int FIFO_DEPTH = 16;
+  localparam int FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
+  localparam int SIDE_W = 4 + 4 + 1;
+
+  typedef enum logic [2:0] {
+    ST_LOAD  = 3'd0,
+    ST_ROW   = 3'd1,
+    ST_ZSUM  = 3'd2,
+    ST_ZRND  = 3'd3,
+    ST_MAC   = 3'd4,
+    ST_DRAIN = 3'd5,
+    ST_OUT   = 3'd6
+  } state_e;
+
+  typedef struct packed {
+    logic [IDX_W-1:0] i;
+    logic [IDX_W-1:0] j;
+  } pair_t;
+
+  state_e           state_r;
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+
+  logic   [IDX_W:0] m_count;
+  logic             l16;
+  logic   [IDX_W:0] l_count;
+  logic   [IDX_W:0] p_count;
+  logic   [    1:0] d_count;
+
+  assign m_count = (i_log2_naz >= 3'd5) ? (IDX_W + 1)'(M_MAX) : (IDX_W + 1)'(1) << i_log2_naz;
+  assign l16     = (m_count == (IDX_W + 1)'(M_MAX));
+  assign l_count = l16 ? (IDX_W + 1)'(16) : (IDX_W + 1)'(8);
+  assign p_count = (m_count > l_count) ? m_count - l_count + (IDX_W + 1)'(1) : (IDX_W + 1)'(1);
+  assign d_count = i_dop_avg ? 2'd3 : 2'd1;
+
+  // ==========================================================================
+  // Element buffer
+  // ==========================================================================
+
+  logic signed [SMP_W-1:0] x_re        [D_MAX][M_MAX];
+  logic signed [SMP_W-1:0] x_im        [D_MAX][M_MAX];
+  logic                    load_beat;
+  logic                    loading_r;
+  logic        [      1:0] next_dop_r;
+  logic        [IDX_W-1:0] next_elem_r;
+
+  logic                    unused_ref;
+
+  assign o_ref_ready = i_rst_n && !i_flush && (state_r == ST_LOAD);
+  assign unused_ref  = ^{i_ref.exp, i_ref.az_fft, i_ref.el_fft, i_ref.snr, i_ref.det};
+  assign load_beat   = i_ref_valid && o_ref_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (load_beat) begin
+      x_re[i_ref.dop][i_ref.elem] <= i_ref.re;
+      x_im[i_ref.dop][i_ref.elem] <= i_ref.im;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      loading_r   <= 1'b0;
+      next_dop_r  <= '0;
+      next_elem_r <= '0;
+    end else if (load_beat) begin
+      loading_r <= !i_ref.last;
+      if (i_ref.last) begin
+        next_dop_r  <= '0;
+        next_elem_r <= '0;
+      end else if ((IDX_W + 1)'(next_elem_r) == m_count - (IDX_W + 1)'(1)) begin
+        next_dop_r  <= next_dop_r + 2'd1;
+        next_elem_r <= '0;
+      end else begin
+        next_elem_r <= next_elem_r + IDX_W'(1);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Subarray window and real-basis vector
+  // ==========================================================================
+
+  logic signed [SMP_W-1:0] row_re       [M_MAX];
+  logic signed [SMP_W-1:0] row_im       [M_MAX];
+  logic signed [SUM_W-1:0] zs_re        [L_MAX];
+  logic signed [SUM_W-1:0] zs_im        [L_MAX];
+  logic signed [SMP_W-1:0] z_re         [L_MAX];
+  logic signed [SMP_W-1:0] z_im         [L_MAX];
+  logic        [      1:0] dop_r;
+  logic        [  IDX_W:0] sub_r;
+  logic                    first_pass_r;
+
+  // Halve with convergent rounding and saturate to the sample width
+  function automatic logic signed [SMP_W-1:0] round_half(input logic signed [SUM_W-1:0] value);
+    logic signed [  SUM_W:0] biased;
+    logic signed [SUM_W-1:0] halved;
+    biased = $signed({value[SUM_W-1], value}) + $signed({{SUM_W{1'b0}}, value[1]});
+    halved = SUM_W'(biased >>> 1);
+    if (halved[SUM_W-1] != halved[SUM_W-2]) begin
+      return halved[SUM_W-1] ? {1'b1, {(SMP_W - 1) {1'b0}}} : {1'b0, {(SMP_W - 1) {1'b1}}};
+    end
+    return halved[SMP_W-1:0];
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    case (state_r)
+      ST_ROW: begin
+        for (int k = 0; k < M_MAX; k++) begin
+          row_re[k] <= ((IDX_W + 1)'(k) < m_count) ? x_re[dop_r][k] : '0;
+          row_im[k] <= ((IDX_W + 1)'(k) < m_count) ? x_im[dop_r][k] : '0;
+        end
+      end
+      ST_ZSUM: begin
+        for (int k = 0; k < M_MAX - 1; k++) begin
+          row_re[k] <= row_re[k+1];
+          row_im[k] <= row_im[k+1];
+        end
+        row_re[M_MAX-1] <= '0;
+        row_im[M_MAX-1] <= '0;
+      end
+      default: ;
+    endcase
+  end
+
+  // Sums for the symmetric half, differences times j for the other half
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_ZSUM) begin
+      if (l16) begin
+        for (int i = 0; i < 8; i++) begin
+          zs_re[i]   <= SUM_W'(row_re[i]) + SUM_W'(row_re[15-i]);
+          zs_im[i]   <= SUM_W'(row_im[i]) + SUM_W'(row_im[15-i]);
+          zs_re[8+i] <= SUM_W'(row_im[15-i]) - SUM_W'(row_im[i]);
+          zs_im[8+i] <= SUM_W'(row_re[i]) - SUM_W'(row_re[15-i]);
+        end
+      end else begin
+        for (int i = 0; i < 4; i++) begin
+          zs_re[i]   <= SUM_W'(row_re[i]) + SUM_W'(row_re[7-i]);
+          zs_im[i]   <= SUM_W'(row_im[i]) + SUM_W'(row_im[7-i]);
+          zs_re[4+i] <= SUM_W'(row_im[7-i]) - SUM_W'(row_im[i]);
+          zs_im[4+i] <= SUM_W'(row_re[i]) - SUM_W'(row_re[7-i]);
+        end
+        for (int i = 8; i < L_MAX; i++) begin
+          zs_re[i] <= '0;
+          zs_im[i] <= '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_ZRND) begin
+      for (int i = 0; i < L_MAX; i++) begin
+        z_re[i] <= round_half(zs_re[i]);
+        z_im[i] <= round_half(zs_im[i]);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Pair issue
+  // ==========================================================================
+
+  pair_t              pair_r;
+  pair_t              pair       [NMAC+1];
+  logic  [WORD_W-1:0] word_r;
+  logic  [  NMAC-1:0] issue;
+  logic               pass_done;
+  logic  [ ACC_W-1:0] mac_rd_data[  NMAC];
+  logic  [  NMAC-1:0] mac_busy;
+  logic               rd_en;
+  logic  [WORD_W-1:0] rd_word;
+
+  function automatic pair_t next_pair(input pair_t current, input logic [IDX_W:0] length);
+    pair_t result;
+    if ((IDX_W + 1)'(current.j) == length - (IDX_W + 1)'(1)) begin
+      result.i = current.i + IDX_W'(1);
+      result.j = current.i + IDX_W'(1);
+    end else begin
+      result.i = current.i;
+      result.j = current.j + IDX_W'(1);
+    end
+    return result;
+  endfunction
+
+  always_comb begin
+    pair[0] = pair_r;
+    for (int u = 1; u <= NMAC; u++) pair[u] = next_pair(pair[u-1], l_count);
+    for (int u = 0; u < NMAC; u++) begin
+      issue[u] = (state_r == ST_MAC) && ((IDX_W + 1)'(pair[u].i) < l_count);
+    end
+  end
+
+  assign pass_done = (state_r == ST_MAC) && ((IDX_W + 1)'(pair[NMAC].i) >= l_count);
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_MAC && !pass_done) begin
+      pair_r <= pair[NMAC];
+      word_r <= word_r + WORD_W'(1);
+    end else begin
+      pair_r <= '0;
+      word_r <= '0;
+    end
+  end
+
+  for (genvar u = 0; u < NMAC; u++) begin : g_mac
+    kr_cov_mac #(
+        .SMP_W(SMP_W),
+        .ACC_W(ACC_W),
+        .DEPTH(ACC_DEPTH)
+    ) u_mac (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_flush  (i_flush),
+        .i_issue  (issue[u]),
+        .i_first  (first_pass_r),
+        .i_addr   (word_r),
+        .i_a_re   (z_re[pair[u].i[3:0]]),
+        .i_a_im   (z_im[pair[u].i[3:0]]),
+        .i_b_re   (z_re[pair[u].j[3:0]]),
+        .i_b_im   (z_im[pair[u].j[3:0]]),
+        .i_rd_en  (rd_en),
+        .i_rd_addr(rd_word),
+        .o_rd_data(mac_rd_data[u]),
+        .o_busy   (mac_busy[u])
+    );
+  end
+
+  // ==========================================================================
+  // Sequencing
+  // ==========================================================================
+
+  logic              fifo_push;
+  logic [SIDE_W-1:0] float_side;
+  logic [       3:0] drain_r;
+  logic [  BEAT_W:0] beat_r;
+  logic              out_issue;
+  logic [      15:0] tag_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      state_r      <= ST_LOAD;
+      dop_r        <= '0;
+      sub_r        <= '0;
+      first_pass_r <= 1'b0;
+      drain_r      <= '0;
+      beat_r       <= '0;
+      tag_r        <= '0;
+    end else begin
+      case (state_r)
+        ST_LOAD: begin
+          if (load_beat && i_ref.last) begin
+            state_r      <= ST_ROW;
+            dop_r        <= '0;
+            first_pass_r <= 1'b1;
+          end
+        end
+        ST_ROW: begin
+          state_r <= ST_ZSUM;
+          sub_r   <= '0;
+        end
+        ST_ZSUM: state_r <= ST_ZRND;
+        ST_ZRND: state_r <= ST_MAC;
+        ST_MAC: begin
+          if (pass_done) begin
+            first_pass_r <= 1'b0;
+            if (sub_r + (IDX_W + 1)'(1) < p_count) begin
+              sub_r   <= sub_r + (IDX_W + 1)'(1);
+              state_r <= ST_ZSUM;
+            end else if (dop_r + 2'd1 < d_count) begin
+              dop_r   <= dop_r + 2'd1;
+              state_r <= ST_ROW;
+            end else begin
+              drain_r <= 4'(DRAIN_CYCLES);
+              state_r <= ST_DRAIN;
+            end
+          end
+        end
+        ST_DRAIN: begin
+          drain_r <= drain_r - 4'd1;
+          if (drain_r == 4'd1) begin
+            state_r <= ST_OUT;
+            beat_r  <= '0;
+          end
+        end
+        ST_OUT: begin
+          if (out_issue) begin
+            beat_r <= beat_r + (BEAT_W + 1)'(1);
+            if (beat_r == (BEAT_W + 1)'(BEATS - 1)) state_r <= ST_LOAD;
+          end
+        end
+        default: state_r <= ST_LOAD;
+      endcase
+      if (fifo_push && float_side[0]) tag_r <= tag_r + 16'd1;
+    end
+  end
+
+  // ==========================================================================
+  // Matrix read-out
+  // ==========================================================================
+
+  logic    [             3:0] out_row;
+  logic    [             3:0] out_col;
+  logic    [             3:0] tri_i;
+  logic    [             3:0] tri_j;
+  logic    [             7:0] tri_index;
+  logic                       out_inside;
+  logic    [FIFO_COUNT_W-1:0] fifo_count;
+  logic    [FIFO_COUNT_W-1:0] inflight_r;
+  logic                       rd_valid_r;
+  logic                       rd_zero_r;
+  logic    [             1:0] rd_unit_r;
+  logic    [      SIDE_W-1:0] rd_side_r;
+  logic    [       ACC_W-1:0] float_in;
+  logic                       float_valid;
+  logic    [    JFLOAT_W-1:0] float_value;
+  jac_in_t                    fifo_in;
+  logic                       fifo_ready;
+
+  // Offset of row i in the packed upper triangle
+  function automatic logic [7:0] tri_base(input logic [3:0] i, input logic length16);
+    logic [7:0] base;
+    if (length16) begin
+      case (i)
+        4'd0:    base = 8'd0;
+        4'd1:    base = 8'd16;
+        4'd2:    base = 8'd31;
+        4'd3:    base = 8'd45;
+        4'd4:    base = 8'd58;
+        4'd5:    base = 8'd70;
+        4'd6:    base = 8'd81;
+        4'd7:    base = 8'd91;
+        4'd8:    base = 8'd100;
+        4'd9:    base = 8'd108;
+        4'd10:   base = 8'd115;
+        4'd11:   base = 8'd121;
+        4'd12:   base = 8'd126;
+        4'd13:   base = 8'd130;
+        4'd14:   base = 8'd133;
+        default: base = 8'd135;
+      endcase
+    end else begin
+      case (i[2:0])
+        3'd0:    base = 8'd0;
+        3'd1:    base = 8'd8;
+        3'd2:    base = 8'd15;
+        3'd3:    base = 8'd21;
+        3'd4:    base = 8'd26;
+        3'd5:    base = 8'd30;
+        3'd6:    base = 8'd33;
+        default: base = 8'd35;
+      endcase
+    end
+    return base;
+  endfunction
+
+  assign out_row    = beat_r[7:4];
+  assign out_col    = beat_r[3:0];
+  assign tri_i      = (out_row < out_col) ? out_row : out_col;
+  assign tri_j      = (out_row < out_col) ? out_col : out_row;
+  assign tri_index  = tri_base(tri_i, l16) + 8'(tri_j - tri_i);
+  assign out_inside = ({1'b0, out_row} < 5'(l_count)) && ({1'b0, out_col} < 5'(l_count));
+  assign out_issue  = (state_r == ST_OUT) && (5'(fifo_count) + 5'(inflight_r) < 5'(FIFO_DEPTH));
+  assign rd_en      = out_issue && out_inside;
+  assign rd_word    = WORD_W'(tri_index[7:2]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      rd_valid_r <= 1'b0;
+      inflight_r <= '0;
+    end else begin
+      rd_valid_r <= out_issue;
+      inflight_r <= inflight_r + FIFO_COUNT_W'(out_issue) - FIFO_COUNT_W'(fifo_push);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rd_zero_r <= !out_inside;
+    rd_unit_r <= tri_index[1:0];
+    rd_side_r <= {out_row, out_col, (beat_r == (BEAT_W + 1)'(BEATS - 1))};
+  end
+
+  assign float_in = rd_zero_r ? '0 : mac_rd_data[rd_unit_r];
+
+  kr_cov_float #(
+      .IN_W  (ACC_W),
+      .SIDE_W(SIDE_W)
+  ) u_float (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(i_flush),
+      .i_valid(rd_valid_r),
+      .i_value(float_in),
+      .i_side (rd_side_r),
+      .o_valid(float_valid),
+      .o_value(float_value),
+      .o_side (float_side)
+  );
+
+  assign fifo_push     = float_valid;
+  assign fifo_in.value = float_value;
+  assign fifo_in.row   = float_side[8:5];
+  assign fifo_in.col   = float_side[4:1];
+  assign fifo_in.last  = float_side[0];
+  assign fifo_in.tag   = tag_r;
+
+  kr_fifo #(
+      .DEPTH(FIFO_DEPTH),
+      .WIDTH($bits(jac_in_t))
+  ) u_out_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n && !i_flush),
+      .i_valid(fifo_push),
+      .o_ready(fifo_ready),
+      .i_data (fifo_in),
+      .o_valid(o_mat_valid),
+      .i_ready(i_mat_ready),
+      .o_data (o_mat),
+      .o_count(fifo_count)
+  );
+
+  assign o_idle = (state_r == ST_LOAD) && !loading_r && !o_mat_valid &&
+                  (fifo_count == '0) && (inflight_r == '0) && (mac_busy == '0);
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_load_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+                   load_beat |-> i_ref.dop == next_dop_r && i_ref.elem == next_elem_r);
+  a_load_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+                   load_beat |-> i_ref.last == (next_dop_r == d_count - 2'd1 &&
+                   (IDX_W + 1)'(next_elem_r) == m_count - (IDX_W + 1)'(1)));
+  a_fifo_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) fifo_push |-> fifo_ready);
+  a_mat_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+                   o_mat_valid && !i_mat_ready |=> o_mat_valid && $stable(
+      o_mat
+  ));
+  a_readout_after_drain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+                   state_r == ST_OUT |-> mac_busy == '0);
+`endif
+
+endmodule

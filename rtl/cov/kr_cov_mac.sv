@@ -1,0 +1,152 @@
+// ============================================================================
+// kr_cov_mac.sv : covariance multiply-accumulate unit
+// ============================================================================
+
+module kr_cov_mac #(
+    parameter int SMP_W  = 18,
+    parameter int ACC_W  = 48,
+    parameter int DEPTH  = 64,
+    parameter int ADDR_W = $clog2(DEPTH)
+) (
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic                     i_flush,
+    // Pair issue
+    input  logic                     i_issue,
+    input  logic                     i_first,
+    input  logic        [ADDR_W-1:0] i_addr,
+    input  logic signed [ SMP_W-1:0] i_a_re,
+    input  logic signed [ SMP_W-1:0] i_a_im,
+    input  logic signed [ SMP_W-1:0] i_b_re,
+    input  logic signed [ SMP_W-1:0] i_b_im,
+    // Read-out
+    input  logic                     i_rd_en,
+    input  logic        [ADDR_W-1:0] i_rd_addr,
+    output logic        [ ACC_W-1:0] o_rd_data,
+    output logic                     o_busy
+);
+
+  localparam int PROD_W = 2 * SMP_W;
+  localparam int HALF_W = ACC_W / 2;
+  localparam int PHI_W = PROD_W - HALF_W;
+  localparam int SHI_W = PHI_W + 2;
+
+  // ==========================================================================
+  // Pipeline registers
+  // ==========================================================================
+
+  logic                     valid_r      [5];
+  logic                     first_r      [3];
+  logic        [ADDR_W-1:0] addr_r       [5];
+
+  logic signed [ SMP_W-1:0] a_re_r;
+  logic signed [ SMP_W-1:0] a_im_r;
+  logic signed [ SMP_W-1:0] b_re_r;
+  logic signed [ SMP_W-1:0] b_im_r;
+  logic signed [PROD_W-1:0] prod_re_r;
+  logic signed [PROD_W-1:0] prod_im_r;
+  logic        [  HALF_W:0] sum_lo_r;
+  logic signed [ PHI_W-1:0] prod_re_hi_r;
+  logic signed [ PHI_W-1:0] prod_im_hi_r;
+  logic signed [ SHI_W-1:0] sum_hi_r;
+  logic        [  HALF_W:0] acc_lo_r;
+  logic signed [HALF_W-1:0] acc_hi_r;
+  logic        [ ACC_W-1:0] acc_new_r;
+
+  logic                     ram_rd_en;
+  logic        [ADDR_W-1:0] ram_rd_addr;
+  logic        [ ACC_W-1:0] ram_rd_data;
+  logic        [ ACC_W-1:0] acc_old;
+
+  assign o_busy = valid_r[0] || valid_r[1] || valid_r[2] || valid_r[3] || valid_r[4];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      for (int k = 0; k < 5; k++) valid_r[k] <= 1'b0;
+    end else begin
+      valid_r[0] <= i_issue;
+      for (int k = 1; k < 5; k++) valid_r[k] <= valid_r[k-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    first_r[0] <= i_first;
+    addr_r[0]  <= i_addr;
+    for (int k = 1; k < 3; k++) first_r[k] <= first_r[k-1];
+    for (int k = 1; k < 5; k++) addr_r[k] <= addr_r[k-1];
+  end
+
+  // ==========================================================================
+  // Operands and products
+  // ==========================================================================
+
+  always_ff @(posedge i_clk) begin
+    a_re_r    <= i_a_re;
+    a_im_r    <= i_a_im;
+    b_re_r    <= i_b_re;
+    b_im_r    <= i_b_im;
+    prod_re_r <= a_re_r * b_re_r;
+    prod_im_r <= a_im_r * b_im_r;
+  end
+
+  // ==========================================================================
+  // Product sum, low then high half
+  // ==========================================================================
+
+  always_ff @(posedge i_clk) begin
+    sum_lo_r     <= {1'b0, prod_re_r[HALF_W-1:0]} + {1'b0, prod_im_r[HALF_W-1:0]};
+    prod_re_hi_r <= prod_re_r[PROD_W-1:HALF_W];
+    prod_im_hi_r <= prod_im_r[PROD_W-1:HALF_W];
+  end
+
+  // ==========================================================================
+  // Accumulation, low then high half
+  // ==========================================================================
+
+  assign acc_old = first_r[2] ? '0 : ram_rd_data;
+
+  always_ff @(posedge i_clk) begin
+    sum_hi_r <= SHI_W'(prod_re_hi_r) + SHI_W'(prod_im_hi_r) + SHI_W'(sum_lo_r[HALF_W]);
+    acc_lo_r <= {1'b0, acc_old[HALF_W-1:0]} + {1'b0, sum_lo_r[HALF_W-1:0]};
+    acc_hi_r <= acc_old[ACC_W-1:HALF_W];
+  end
+
+  always_ff @(posedge i_clk) begin
+    acc_new_r[HALF_W-1:0] <= acc_lo_r[HALF_W-1:0];
+    acc_new_r[ACC_W-1:HALF_W] <= acc_hi_r + HALF_W'(sum_hi_r) + HALF_W'(acc_lo_r[HALF_W]);
+  end
+
+  // ==========================================================================
+  // Accumulator RAM
+  // ==========================================================================
+
+  assign ram_rd_en   = (valid_r[1] && !first_r[1]) || i_rd_en;
+  assign ram_rd_addr = valid_r[1] ? addr_r[1] : i_rd_addr;
+  assign o_rd_data   = ram_rd_data;
+
+  kr_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(ACC_W)
+  ) u_acc_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (valid_r[4]),
+      .i_wr_addr(addr_r[4]),
+      .i_wr_data(acc_new_r),
+      .i_rd_en  (ram_rd_en),
+      .i_rd_addr(ram_rd_addr),
+      .o_rd_data(ram_rd_data)
+  );
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_readout_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_en |-> !valid_r[1]);
+  a_no_rmw_overlap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   valid_r[1] && !first_r[1] |->
+                   !(valid_r[2] && addr_r[2] == addr_r[1]) &&
+                   !(valid_r[3] && addr_r[3] == addr_r[1]) &&
+                   !(valid_r[4] && addr_r[4] == addr_r[1]));
+`endif
+
+endmodule

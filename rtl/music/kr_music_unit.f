@@ -1,0 +1,2 @@
+-f rtl/common/common.f
+-f rtl/music/kr_music.f
