@@ -8,6 +8,7 @@ Prints PASS when the test fails on the mutant (killed), FAIL when it passes
 (survivor). A mutant whose line no longer holds its old text, or that does not
 build, is reported as such and counts as neither.
 """
+import glob
 import os
 import shutil
 import subprocess
@@ -24,14 +25,16 @@ def main():
     row = next(r for r in rows if r[0] == ident)
     _, rel, number, _, _, old, new, test = row
     tests = {}
-    unit_list = os.path.join(ROOT, "dv", rel.split("/")[1], "tests.txt")
-    for line in open(unit_list):
-        line = line.split("#", 1)[0].strip()
-        if line:
-            name, command = [p.strip() for p in line.split("|", 1)]
-            tests[name] = command
-    if test not in tests:
-        print("FAIL %s: test %s not found" % (ident, test))
+    for unit_list in glob.glob(os.path.join(ROOT, "dv", "*", "tests.txt")):
+        for line in open(unit_list):
+            line = line.split("#", 1)[0].strip()
+            if line and "|" in line:
+                name, command = [p.strip() for p in line.split("|", 1)]
+                tests[name] = command
+    names = test.split("+")
+    missing = [n for n in names if n not in tests]
+    if missing:
+        print("FAIL %s: test %s not found" % (ident, " ".join(missing)))
         return 1
 
     copy = os.path.join(ROOT, "build", "mutants", ident)
@@ -39,27 +42,38 @@ def main():
     shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
     path = os.path.join(copy, rel)
     lines = open(path).read().split("\n")
+    # The drawn line is found by its text, nearest to its drawn number, because
+    # edits above it move it
     index = int(number) - 1
-    if old not in lines[index]:
-        print("LINE-GONE %s: %s:%s no longer holds its old text" % (ident, rel, number))
+    places = [k for k, text in enumerate(lines) if text.split("//", 1)[0].strip() == old]
+    if not places:
+        print("LINE-GONE %s: %s no longer holds its old text" % (ident, rel))
         return 1
+    index = min(places, key=lambda k: abs(k - index))
     lines[index] = lines[index].replace(old, new, 1)
     open(path, "w").write("\n".join(lines))
 
-    proc = subprocess.run(tests[test], shell=True, cwd=copy, stdout=subprocess.PIPE,
-                          stderr=subprocess.STDOUT, text=True, timeout=900)
-    output = proc.stdout
-    with open(os.path.join(copy, "mutant.log"), "w") as handle:
-        handle.write(output)
-    if proc.returncode == 2 and "%Error" in output and "PASS" not in output:
+    check = subprocess.run("verilator --lint-only -Wno-fatal -Wno-lint -Wno-style "
+                           "--top-module kr_rsp -f rtl/kr_rsp.f", shell=True, cwd=copy,
+                           stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    if check.returncode != 0:
         print("BUILD-ERROR %s: the mutant does not build" % ident)
         return 1
-    survived = proc.returncode == 0 and any(l.startswith("PASS") for l in output.splitlines())
-    if survived:
-        print("FAIL %s survived %s" % (ident, test))
-        return 1
-    print("PASS %s killed by %s" % (ident, test))
-    return 0
+
+    log = open(os.path.join(copy, "mutant.log"), "w")
+    for name in names:
+        proc = subprocess.run(tests[name], shell=True, cwd=copy, stdout=subprocess.PIPE,
+                              stderr=subprocess.STDOUT, text=True, timeout=900)
+        output = proc.stdout
+        log.write(output)
+        lines = output.splitlines()
+        survived = (proc.returncode == 0 and any(l.startswith("PASS") for l in lines)
+                    and not any("Assertion failed" in l for l in lines))
+        if not survived:
+            print("PASS %s killed by %s" % (ident, name))
+            return 0
+    print("FAIL %s survived %s" % (ident, test))
+    return 1
 
 
 if __name__ == "__main__":

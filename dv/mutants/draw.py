@@ -16,7 +16,8 @@ import subprocess
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
-UNITS = ["ingress", "rfft", "cube", "dfft", "cfar", "snap", "afft", "jac", "ctl"]
+UNITS = ["ingress", "rfft", "cube", "dfft", "cfar", "snap", "afft", "cov", "jac", "music",
+         "refine", "ctl"]
 
 # Fixed operator list: name, pattern, replacement
 OPERATORS = [
@@ -38,9 +39,9 @@ OPERATORS = [
 
 CONTROL_WORDS = re.compile(
     r"valid|ready|state|count|ptr|last|eof|eop|sop|busy|idle|err|done|start|abort|"
-    r"pending|full|empty|credit|slot|head|tail|_cnt|enable|req|resp|grant")
+    r"pending|full|empty|credit|slot|head|tail|_cnt|enable|req|resp|grant|rst|flush|fire")
 SKIP = re.compile(r"^\s*(//|logic|input|output|parameter|localparam|typedef|import|module|"
-                  r"endmodule|assert|assume|cover|a_|c_|`|\.|\)|\()")
+                  r"endmodule|assert|assume|cover|a_|c_|`|\.|\)|\(|for\b)")
 
 
 def candidates():
@@ -75,16 +76,26 @@ def read_table():
     return rows
 
 
+# Tests that exercise each unit's control and data paths; a mutant is killed
+# when any of them fails
+UNIT_TESTS = {
+    "ingress": "ingress_normal+ingress_errors",
+    "rfft": "rfft_frames+sdf_range_sizes",
+    "cube": "cube_layout+cube_stall",
+    "dfft": "dfft_nd32+dfft_abort",
+    "cfar": "cfar_random_1+cfar_os_edges+cfar_overflow",
+    "snap": "snap_basic+snap_abort",
+    "afft": "afft_scene+afft_refine",
+    "cov": "cov_random",
+    "jac": "jac_accuracy",
+    "music": "music_random",
+    "refine": "refine_eof+refine_pair",
+    "ctl": "ctl_ring+ctl_regs+ctl_axi_order",
+}
+
+
 def unit_test(rel):
-    unit = rel.split("/")[1]
-    path = os.path.join(ROOT, "dv", unit, "tests.txt")
-    if os.path.exists(path):
-        with open(path) as handle:
-            for line in handle:
-                line = line.split("#", 1)[0].strip()
-                if line:
-                    return line.split("|", 1)[0].strip()
-    return "none"
+    return UNIT_TESTS[rel.split("/")[1]]
 
 
 def main():
