@@ -7,13 +7,19 @@ kr_cube
 
 ``kr_cube`` writes the range-bin words of ``kr_rfft`` into the cube and the range
 exponent table in the layout of the interface specification (sections 6.2 and
-6.3). Each accepted word is written at once to a staging FIFO of 256 entries
-of 64 bytes (16 KB), and a three-stage address pipeline beside it computes the
-write addresses. An entry holds one range-bin word or one exponent entry. A
-write request enters the request FIFO only after the last entry of its burst
-has been written, so a request is only issued once all of its data is staged.
-Write responses are counted per context, and ``o_acq_done`` pulses when the
-last response of a frame returns.
+6.3). Each accepted word is written to a staging FIFO of 256 entries of 64
+bytes (16 KB), and a three-stage address pipeline beside it computes the write
+addresses. An entry holds one range-bin word or one exponent entry. A write
+request enters the request FIFO only after the last entry of its burst has been
+written, so a request is only issued once all of its data is staged. Write
+responses are counted per context, and ``o_acq_done`` pulses when the last
+response of a frame returns.
+
+The staging RAM is protected by a SECDED code over 64-bit words. Check bits
+are added in a register stage in front of the RAM and checked in two stages
+behind the FIFO output, so single-bit errors are corrected before the data
+reaches the write channel. Corrected and uncorrected errors are counted per
+frame and reported with ``o_acq_done``.
 
 2 Ports
 =======
@@ -29,7 +35,7 @@ o_word_ready             out    Ready
 o_wreq_*                 out    Write burst request (``mem_req_t``)
 o_wdata_*                out    Write data beats, full strobes
 i_bresp_valid, i_bresp   in     One response per burst, in request order
-o_acq_done_*             out    One-cycle pulse per frame, ECC counts zero
+o_acq_done_*             out    One-cycle pulse per frame with its ECC counts
 ======================== ====== =============================================
 
 3 Writes
@@ -87,28 +93,119 @@ entries cover the requests of the words still in the address pipeline, which
 never stalls. The exponent entry takes the FIFO write port in the cycle after
 its group's last word, so the unit accepts eight words in nine cycles. Its
 request enters the request FIFO once the entry is written, at the earliest one
-cycle after the row request of the same word. Between
-frames the input waits until the pipeline is empty and the next frame's
-configuration is loaded (section 3.1), so it never meets the previous frame's
-words.
+cycle after the row request of the same word. Between frames the input waits
+until the pipeline is empty and the next frame's configuration is loaded
+(section 3.1), so it never meets the previous frame's words.
+
+An entry spends one cycle in the encoder register before it is written to the
+RAM. The staging FIFO counts as having room while its entry count plus the
+encoder register is below 256, so the encoder register and the FIFO together
+hold at most 256 entries.
 
 A write burst's data is presented only after its request has been accepted. The
-data beats of consecutive bursts follow each other in request order without
-gaps inside a burst, as long as ``i_wdata_ready`` is high.
+unit keeps the number of beats of accepted requests not yet sent and presents a
+beat only while that number is nonzero. The data beats of consecutive bursts
+follow each other in request order without gaps inside a burst, as long as
+``i_wdata_ready`` is high. Beats are taken from the second decoder stage, two
+beats per entry, so the decoder adds two cycles of latency and no throughput
+loss.
 
-The staging FIFO word is 512 data bits plus a last flag. SECDED check bits
-widen this word and leave its depth and the interface unchanged.
+5 Error correction
+==================
 
-5 Reset
+5.1 Code
+--------
+
+Each staging entry is split into eight codewords, and each codeword carries 8
+check bits. The code is a Hsiao odd-weight-column SECDED code. The column of
+data bit i of a codeword is the i-th value of the list of all 8-bit values with
+exactly three bits set, in ascending order, followed by all 8-bit values with
+exactly five bits set, in ascending order. The column of check bit c is the
+value with only bit c set. Check bit c is the XOR of the data bits whose column
+has bit c set, so every row of H has even parity over the codeword.
+
+The data columns used are given below in hexadecimal, bit 0 of the column
+being check bit 0.
+
+=========== =======================================
+Data bits   Columns
+=========== =======================================
+0 to 7      07 0B 0D 0E 13 15 16 19
+8 to 15     1A 1C 23 25 26 29 2A 2C
+16 to 23    31 32 34 38 43 45 46 49
+24 to 31    4A 4C 51 52 54 58 61 62
+32 to 39    64 68 70 83 85 86 89 8A
+40 to 47    8C 91 92 94 98 A1 A2 A4
+48 to 55    A8 B0 C1 C2 C4 C8 D0 E0
+56 to 63    1F 2F 37 3B 3D 3E 4F 57
+64 to 66    5B 5D 5E
+=========== =======================================
+
+5.2 Staging word
+----------------
+
+A staging entry contains 512 data bits, the burst's last flag and the frame
+context, and is stored as a 579-bit RAM word. The codewords are made up as
+follows.
+
+========= ======================================== =========== ==================
+Codeword  Data bit i                               Code        Check bits in RAM
+========= ======================================== =========== ==================
+w = 0..6  data[64w+i]                              (72,64)     [515+8w+7:515+8w]
+7         data[448+i] for i < 64, then last (64),  (75,67)     [578:571]
+          ctx[0] (65) and ctx[1] (66)
+========= ======================================== =========== ==================
+
+In the RAM word, bits 511:0 hold the data, bit 512 the last flag and bits
+514:513 the context, followed by the check bits of codewords 0 to 7. The data
+written to memory is the data of the entry and never contains check bits.
+
+5.3 Decoding
+------------
+
+The first decoder stage registers the syndrome (the recomputed check bits XOR
+the stored ones) of every codeword, and the second stage corrects and
+classifies each codeword as listed below.
+
+======================================== ============================ ===========
+Syndrome                                 Action                       Count
+======================================== ============================ ===========
+Zero                                     None                         None
+Equal to the column of data bit i        Data bit i inverted          Corrected
+Exactly one bit set                      Data unchanged (check error) Corrected
+Any other value                          Data passed as read          Uncorrected
+======================================== ============================ ===========
+
+Any other value is a nonzero syndrome of even weight (a double error) or an
+odd weight that matches no column (three or more errors). An uncorrected entry
+is written to memory as read, and ``kr_ctl`` fails the frame.
+
+5.4 Counts
+----------
+
+Each codeword with a corrected or uncorrected error adds one to the
+corresponding count of the frame context carried by its entry, so one entry can
+add up to eight. The counts are 16 bits wide and saturate at 65,535. When
+codeword 7 is uncorrected, its context bits cannot be trusted, and the entry's
+events are counted to the context of the previous entry instead. Both counts
+of a context are output with its ``o_acq_done`` pulse and cleared in the same
+cycle. Reset clears them.
+
+The beats of a burst are counted against the length of their request, so a
+corrupted last flag changes only ``o_wdata.last`` and never the burst framing
+of the unit.
+
+6 Reset
 =======
 
-Reset empties the address pipeline and both FIFOs, clears the response counts
-and the closed flags, and drops any frame in progress without an
-``o_acq_done`` pulse. No valid output is asserted in reset. Responses to writes issued before the
-reset must not arrive after it, as the interface specification (section 5.6)
-requires of the integrator.
+Reset empties the address pipeline, both FIFOs and the encoder and decoder
+stages, clears the response counts, the ECC counts and the closed flags, and
+drops any frame in progress without an ``o_acq_done`` pulse. No valid output is
+asserted in reset. Responses to writes issued before the reset must not arrive
+after it, as the interface specification (section 5.6) requires of the
+integrator.
 
-6 Completion
+7 Completion
 ============
 
 Each context keeps the number of its accepted requests still waiting for a
@@ -119,7 +216,7 @@ frames complete in the order they entered, and the rows of a new frame can be
 written while the previous frame's responses are outstanding. An error response
 is counted like any other, because ``kr_ctl`` records the error itself.
 
-7 Assertions
+8 Assertions
 ============
 
 The unit carries the following concurrent assertions, written as clocked
@@ -133,9 +230,12 @@ them.
   3.2 computed directly from the word's bin, TX slot and chirp.
 * No write data is presented without an accepted request, and no response
   arrives for a context with nothing outstanding.
-* ``o_acq_done`` never pulses for a context without a closed frame.
+* ``o_acq_done`` never pulses for a context without a closed frame, nor while
+  an ECC event of that context is still on its way to the counts.
+* The encoder register never pushes into a full staging FIFO, and every request
+  in the request FIFO has its data staged.
 
-8 Verification
+9 Verification
 ==============
 
 The testbench feeds random range-bin words with random valid gaps and answers
@@ -143,7 +243,20 @@ the write client from a memory model with random AWREADY and WREADY, in-order
 responses after a random delay, and a check that no beat is written twice. The
 written image is compared with the cube and range exponent layout of the
 reference model. Each test runs several frames in flight with Nr 128 unless
-noted. The tests and their results are listed below.
+noted.
+
+For the ECC tests the testbench flips bits of the newest entry in the staging
+RAM array between clock edges, at most once per entry. A single error may hit
+any of the 579 bits. A double error hits two bits of one codeword, taken from
+its 64 data bits and its check bits, so the last flag and context stay intact.
+The expected counts of each frame come from the injections, and each
+``o_acq_done`` pulse is checked against them. Where double errors were
+injected, every beat that differs from the reference image must differ in one
+or two bits, and the differing bits must add up to the data bits flipped. The
+encoder and decoder test compares the check bits with a separate Python
+implementation of the column table of section 5.1.
+
+The tests and their results are listed below.
 
 ======================= ====================================================== ======
 Test                    Checks                                                 Result
@@ -156,20 +269,34 @@ cube_reset_outstanding  Reset with the previous frame's responses outstanding  p
 fe_chain                Ports to memory through kr_ingress and kr_rfft, Nd 32  pass
                         and 512, one frame ended by a short chirp, compared
                         with the reference model's range cube
+cube_secded             Encoder and decoder at 64 and 67 data bits over 64     pass
+                        words each, every single-bit error, every double-bit
+                        error of four words and a sixteenth of those of the
+                        others
+cube_ecc_single         200 single errors over three frames, image exact,      pass
+                        counts per frame
+cube_ecc_double         100 double errors over three frames, uncorrected       pass
+                        counts per frame, data written as read
+cube_ecc_mixed          300 single and 60 double errors over four frames in    pass
+                        flight with responses up to 3,000 cycles late
+cube_ecc_reset          Single errors before and after a reset in mid-frame,   pass
+                        counts of the later frames exact
 ======================= ====================================================== ======
 
-The assertions of section 7 were enabled in every run. They were also read by
-Yosys as formal checks, but no proof has been run. SECDED and the ECC counts
-are not built.
+The assertions of section 8 were enabled in every run. They were also read by
+Yosys as formal checks, but no proof has been run. Saturation of the ECC counts
+at 65,535 has not been simulated.
 
-The timing was estimated before layout with Yosys and ABC on the ASAP7
-slow-corner RVT cells, followed by OpenROAD placement, buffering and timing
-repair with an ideal clock. The RAMs were replaced by registers and the ports
-were given 20 % of the period. The full flow has not been run. The result is
-given below.
+The unit with SECDED was synthesized for ASAP7 by ``make synth`` (UNIT
+kr_cube, file list rtl/cube/kr_cube.f), with both FIFOs mapped to register-file
+macros and the ports given 20 % of the period. Only data pins are timed after
+synthesis, and placement and layout have not been run. The worst setup path
+runs from ``i_wdata_ready`` through the FIFO read control to the read enable of
+the staging RAM macros. The fast-corner hold slack of -2 ps before placement is
+left to hold repair in layout. The result is given below.
 
-========= ========== ================ =============
-Unit      Clock      Worst slack      Cells
-========= ========== ================ =============
-kr_cube   1.876 ns   +155 ps          12,400
-========= ========== ================ =============
+========= ========== ===================== ========= ========
+Unit      Clock      Setup slack (WC, BC)  Cells     Macros
+========= ========== ===================== ========= ========
+kr_cube   1.876 ns   +920 ps, +1,219 ps    24,040    21
+========= ========== ===================== ========= ========

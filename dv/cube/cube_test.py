@@ -83,10 +83,16 @@ def main():
     parser.add_argument("--bdelay", type=int, default=200)
     parser.add_argument("--reset-after", type=int, default=-1,
                         help="reset after this many accepted words")
+    parser.add_argument("--inject-single", type=int, default=0,
+                        help="single-bit errors flipped into the staging RAM")
+    parser.add_argument("--inject-double", type=int, default=0,
+                        help="double-bit errors flipped into the staging RAM")
+    parser.add_argument("--inject-pct", type=int, default=2,
+                        help="chance per cycle of an injection into the newest entry")
     args = parser.parse_args()
 
     rng = np.random.default_rng(args.seed)
-    build = os.path.join(ROOT, "build", "fe", "cube_" + args.name)
+    build = os.path.join(ROOT, "build", "ecc", "cube_" + args.name)
     os.makedirs(build, exist_ok=True)
 
     cfg_lines, lines, expected, done_order, spare_pages = [], [], {}, [], []
@@ -123,7 +129,8 @@ def main():
         [os.path.join(ROOT, "dv", "sim.sh"), build, "tb_kr_cube", "dv/cube/tb_kr_cube.f",
          "+dir=" + build, "+seed=%d" % args.seed, "+word_pct=%d" % args.word_pct,
          "+aw_pct=%d" % args.aw_pct, "+w_pct=%d" % args.w_pct, "+bdelay=%d" % args.bdelay,
-         "+reset_after=%d" % args.reset_after],
+         "+reset_after=%d" % args.reset_after, "+inject_single=%d" % args.inject_single,
+         "+inject_double=%d" % args.inject_double, "+inject_pct=%d" % args.inject_pct],
         cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     print(sim.stdout)
     failures = []
@@ -142,6 +149,20 @@ def main():
         return any(page << 12 <= addr < (page + 0x10000) << 12 for page in spare_pages)
     extra = [a for a in written if a not in expected and not spare(a)]
     wrong = [a for a in expected if a in written and written[a] != expected[a]]
+    if args.inject_double > 0:
+        # Uncorrected data is written as read: every wrong beat must differ in
+        # one or two bits, adding up to the data bits that were flipped
+        inject_file = os.path.join(build, "inject.txt")
+        data_flips = -1
+        if os.path.exists(inject_file):
+            with open(inject_file) as handle:
+                data_flips = int(handle.read().split()[2])
+        flipped = [bin(written[a] ^ expected[a]).count("1") for a in wrong]
+        if any(count > 2 for count in flipped) or sum(flipped) != data_flips:
+            failures.append("wrong beats differ in %d bits, %d data bits were flipped" %
+                            (sum(flipped), data_flips))
+        print("%d beats carry uncorrected data bits" % len(wrong))
+        wrong = []
     for label, items in (("missing", missing), ("unexpected", extra), ("wrong", wrong)):
         if items:
             failures.append("%d %s beats, first at %010x" % (len(items), label, min(items)))

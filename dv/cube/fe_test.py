@@ -36,7 +36,7 @@ def main():
 
     rng = np.random.default_rng(args.seed)
     rwin = [w[:NR_TB] for w in window_banks(rng)]
-    build = os.path.join(ROOT, "build", "fe", "fe_" + args.name)
+    build = os.path.join(ROOT, "build", "ecc", "fe_" + args.name)
     os.makedirs(build, exist_ok=True)
 
     lines = ["ARM 0"]

@@ -179,7 +179,7 @@ module tb_kr_cube;
       bursts.delete();
       responses.delete();
       if (!rst_prev && (wreq_valid || wdata_valid || done_valid)) begin
-        $display("ERROR valid output in reset");
+        $display("ERROR valid output in reset at cycle %0d", cycle);
         errors++;
       end
     end else begin
@@ -258,11 +258,92 @@ module tb_kr_cube;
             errors++;
           end
         end
-        if (ecc_corr != '0 || ecc_uncorr != '0) begin
-          $display("ERROR nonzero ECC counts");
+        if ((ecc_corr != 16'(expected_corr[done_ctx])) ||
+            (ecc_uncorr != 16'(expected_uncorr[done_ctx]))) begin
+          $display("ERROR ctx %0d ECC counts %0d and %0d, expected %0d and %0d", done_ctx,
+                   ecc_corr, ecc_uncorr, expected_corr[done_ctx], expected_uncorr[done_ctx]);
           errors++;
         end
+        reported_corr += int'(ecc_corr);
+        reported_uncorr += int'(ecc_uncorr);
+        expected_corr[done_ctx]   = 0;
+        expected_uncorr[done_ctx] = 0;
       end
+    end
+  end
+
+  // ==========================================================================
+  // Error injection into the staging RAM
+  // ==========================================================================
+
+  // Bits are flipped in the newest entry of the RAM between clock edges, at
+  // most once per entry. Double errors stay inside one codeword and off the
+  // last flag and context bits, so the burst framing and the image check
+  // stay exact.
+  localparam int ENTRY_BITS = 512;
+  localparam int CHECK_BASE = 515;
+
+  int         inject_single;
+  int         inject_double;
+  int         inject_pct;
+  int         injected_single;
+  int         injected_double;
+  int         double_data_flips;
+  int         expected_corr     [NCTX];
+  int         expected_uncorr   [NCTX];
+  int         reported_corr;
+  int         reported_uncorr;
+  int         lost_corr;
+  int         lost_uncorr;
+  logic [7:0] last_injected_ptr;
+  logic       injected_any;
+
+  function automatic int double_position(input int word, input int index);
+    return (index < 64) ? 64 * word + index : CHECK_BASE + 8 * word + (index - 64);
+  endfunction
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      injected_any = 1'b0;
+    end else if ((injected_single < inject_single || injected_double < inject_double) &&
+                 (u_dut.u_stage.u_fifo.ram_count_r != '0) &&
+                 (!injected_any || (u_dut.u_stage.u_fifo.wr_ptr_r != last_injected_ptr)) &&
+                 ($urandom_range(
+            99
+        ) < inject_pct)) begin
+      logic [7:0] address;
+      int         ctx;
+      address = u_dut.u_stage.u_fifo.wr_ptr_r - 8'd1;
+      ctx = int'(u_dut.u_stage.u_fifo.u_ram.mem[address][CHECK_BASE-1-:CTX_W]);
+      if (injected_single < inject_single && (injected_double >= inject_double || $urandom_range(
+              1
+          ) == 0)) begin
+        int position;
+        position = $urandom_range(CHECK_BASE + 8 * 8 - 1);
+        u_dut.u_stage.u_fifo.u_ram.mem[address][position] =
+            !u_dut.u_stage.u_fifo.u_ram.mem[address][position];
+        expected_corr[ctx]++;
+        injected_single++;
+      end else begin
+        int word;
+        int first;
+        int second;
+        word   = $urandom_range(7);
+        first  = $urandom_range(71);
+        second = $urandom_range(70);
+        if (second >= first) second++;
+        for (int pick = 0; pick < 2; pick++) begin
+          int position;
+          position = double_position(word, (pick == 0) ? first : second);
+          u_dut.u_stage.u_fifo.u_ram.mem[address][position] =
+              !u_dut.u_stage.u_fifo.u_ram.mem[address][position];
+          if (position < ENTRY_BITS) double_data_flips++;
+        end
+        expected_uncorr[ctx]++;
+        injected_double++;
+      end
+      last_injected_ptr = u_dut.u_stage.u_fifo.wr_ptr_r;
+      injected_any      = 1'b1;
     end
   end
 
@@ -282,6 +363,21 @@ module tb_kr_cube;
     if (!$value$plusargs("bdelay=%d", bdelay_max)) bdelay_max = 200;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("reset_after=%d", reset_after)) reset_after = -1;
+    if (!$value$plusargs("inject_single=%d", inject_single)) inject_single = 0;
+    if (!$value$plusargs("inject_double=%d", inject_double)) inject_double = 0;
+    if (!$value$plusargs("inject_pct=%d", inject_pct)) inject_pct = 2;
+    injected_single   = 0;
+    injected_double   = 0;
+    double_data_flips = 0;
+    reported_corr     = 0;
+    reported_uncorr   = 0;
+    lost_corr         = 0;
+    lost_uncorr       = 0;
+    injected_any      = 1'b0;
+    foreach (expected_corr[i]) begin
+      expected_corr[i]   = 0;
+      expected_uncorr[i] = 0;
+    end
     void'($urandom(seed));
 
     errors        = 0;
@@ -295,7 +391,9 @@ module tb_kr_cube;
     $fclose(file);
     load_inputs();
 
-    rst_n = 1'b0;
+    // Outputs are only defined from the first clock edge in reset
+    rst_prev = 1'b1;
+    rst_n    = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
 
@@ -307,6 +405,13 @@ module tb_kr_cube;
         reset_request = 1'b0;
         rst_n <= 1'b0;
         repeat (8) @(posedge clk);
+        // Errors in frames that the reset dropped are never reported
+        foreach (expected_corr[i]) begin
+          lost_corr += expected_corr[i];
+          lost_uncorr += expected_uncorr[i];
+          expected_corr[i]   = 0;
+          expected_uncorr[i] = 0;
+        end
         file = $fopen({dir, "/done.txt"}, "a");
         $fwrite(file, "R\n");
         $fclose(file);
@@ -339,11 +444,30 @@ module tb_kr_cube;
       errors++;
     end
 
+    if (injected_single != inject_single || injected_double != inject_double) begin
+      $display("ERROR injected %0d single and %0d double errors of %0d and %0d", injected_single,
+               injected_double, inject_single, inject_double);
+      errors++;
+    end
+    if ((reported_corr + lost_corr != injected_single) ||
+        (reported_uncorr + lost_uncorr != injected_double)) begin
+      $display(
+          "ERROR reported %0d corrected and %0d uncorrected, injected %0d and %0d, %0d and %0d lost in reset",
+          reported_corr, reported_uncorr, injected_single, injected_double, lost_corr, lost_uncorr);
+      errors++;
+    end
+    file = $fopen({dir, "/inject.txt"}, "w");
+    $fwrite(file, "%0d %0d %0d\n", injected_single, injected_double, double_data_flips);
+    $fclose(file);
+
     file = $fopen({dir, "/memory.txt"}, "w");
     foreach (memory[addr]) $fwrite(file, "%010h %064h\n", addr, memory[addr]);
     $fclose(file);
     $display("tb_kr_cube: %0d bursts, %0d frames done, %0d cycles, %0d errors", burst_count,
              done_count, cycle, errors);
+    $display(
+        "tb_kr_cube: ECC %0d corrected and %0d uncorrected reported, %0d and %0d lost in reset",
+        reported_corr, reported_uncorr, lost_corr, lost_uncorr);
     if (errors == 0) $display("SIM-OK");
     $finish;
   end

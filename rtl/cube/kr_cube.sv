@@ -29,8 +29,6 @@ module kr_cube
     output logic       [     15:0] o_acq_done_ecc_uncorr
 );
 
-  localparam int GRANT_W = $clog2(REQ_DEPTH + 1) + 1;
-
   // ==========================================================================
   // Address pipeline
   // ==========================================================================
@@ -63,27 +61,32 @@ module kr_cube
   // Staging and request FIFOs
   // ==========================================================================
 
-  logic                                     stage_valid;
-  logic                                     stage_pop;
-  stage_entry_t                             stage_out;
-  logic         [$clog2(STAGE_DEPTH+1)-1:0] stage_count;
-  logic                                     req_valid;
-  req_entry_t                               req_out;
-  logic         [  $clog2(REQ_DEPTH+1)-1:0] req_count;
+  logic                                   stage_valid;
+  logic                                   stage_pop;
+  stage_entry_t                           stage_out;
+  logic         [      STAGE_COUNT_W-1:0] stage_count;
+  logic                                   ecc_valid;
+  logic         [              CTX_W-1:0] ecc_ctx;
+  logic         [        ECC_COUNT_W-1:0] ecc_corr;
+  logic         [        ECC_COUNT_W-1:0] ecc_uncorr;
+  logic                                   req_valid;
+  req_entry_t                             req_out;
+  logic         [$clog2(REQ_DEPTH+1)-1:0] req_count;
 
-  kr_fifo #(
-      .DEPTH(STAGE_DEPTH),
-      .WIDTH($bits(stage_entry_t))
-  ) u_stage_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(stage_push),
-      .o_ready(stage_ready),
-      .i_data (stage_in),
-      .o_valid(stage_valid),
-      .i_ready(stage_pop),
-      .o_data (stage_out),
-      .o_count(stage_count)
+  kr_cube_stage u_stage (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push      (stage_push),
+      .i_entry     (stage_in),
+      .o_ready     (stage_ready),
+      .o_valid     (stage_valid),
+      .i_pop       (stage_pop),
+      .o_entry     (stage_out),
+      .o_count     (stage_count),
+      .o_ecc_valid (ecc_valid),
+      .o_ecc_ctx   (ecc_ctx),
+      .o_ecc_corr  (ecc_corr),
+      .o_ecc_uncorr(ecc_uncorr)
   );
 
   kr_fifo #(
@@ -108,17 +111,19 @@ module kr_cube
   // Write requests and data beats
   // ==========================================================================
 
-  logic               req_fire;
-  logic               data_fire;
-  logic               beat_hi_r;
-  logic [GRANT_W-1:0] granted_r;
+  logic              req_fire;
+  logic              data_fire;
+  logic              beat_hi_r;
+  logic [OWED_W-1:0] beats_owed_r;
 
   assign o_wreq_valid = req_valid;
   assign o_wreq = req_out.req;
   assign req_fire = req_valid && i_wreq_ready;
 
-  // Data waits for its request, so the manager never holds beats it cannot place
-  assign o_wdata_valid = stage_valid && (granted_r != '0);
+  // Data waits for its request, so the manager never holds beats it cannot
+  // place. Beats are counted against the request lengths rather than the
+  // staged last flag, which an uncorrected error may have changed.
+  assign o_wdata_valid = stage_valid && (beats_owed_r != '0);
   assign o_wdata.data  = beat_hi_r ? stage_out.data[ENTRY_W-1:AXI_DATA_W] :
                                      stage_out.data[AXI_DATA_W-1:0];
   assign o_wdata.strb = '1;
@@ -128,11 +133,12 @@ module kr_cube
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      beat_hi_r <= 1'b0;
-      granted_r <= '0;
+      beat_hi_r    <= 1'b0;
+      beats_owed_r <= '0;
     end else begin
       if (data_fire) beat_hi_r <= !beat_hi_r;
-      granted_r <= granted_r + GRANT_W'(req_fire) - GRANT_W'(data_fire && o_wdata.last);
+      beats_owed_r <= beats_owed_r + (req_fire ? OWED_W'(req_out.req.len) + 1'b1 : '0) -
+                      OWED_W'(data_fire);
     end
   end
 
@@ -145,39 +151,42 @@ module kr_cube
 
   assign unused_bresp_err = i_bresp.err;
 
-  kr_cube_done u_done (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_req_fire   (req_fire),
-      .i_req_ctx    (req_out.req.ctx),
-      .i_req_eof    (req_out.eof),
-      .i_bresp_valid(i_bresp_valid),
-      .i_bresp_ctx  (i_bresp.ctx),
-      .o_done_valid (o_acq_done_valid),
-      .o_done_ctx   (o_acq_done_ctx)
-  );
+  // The staged context is needed only for the ECC counts
+  logic [CTX_W-1:0] unused_stage_ctx;
 
-  // SECDED on the staging FIFO is not built yet, so no error is counted
-  assign o_acq_done_ecc_corr   = '0;
-  assign o_acq_done_ecc_uncorr = '0;
+  assign unused_stage_ctx = stage_out.ctx;
+
+  kr_cube_done u_done (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_req_fire       (req_fire),
+      .i_req_ctx        (req_out.req.ctx),
+      .i_req_eof        (req_out.eof),
+      .i_bresp_valid    (i_bresp_valid),
+      .i_bresp_ctx      (i_bresp.ctx),
+      .i_ecc_valid      (ecc_valid),
+      .i_ecc_ctx        (ecc_ctx),
+      .i_ecc_corr       (ecc_corr),
+      .i_ecc_uncorr     (ecc_uncorr),
+      .o_done_valid     (o_acq_done_valid),
+      .o_done_ctx       (o_acq_done_ctx),
+      .o_done_ecc_corr  (o_acq_done_ecc_corr),
+      .o_done_ecc_uncorr(o_acq_done_ecc_uncorr)
+  );
 
   // Assertions
 `ifndef SYNTHESIS
-  logic       [31:0] beats_owed_r;
-  logic              wreq_held_r;
-  mem_req_t          wreq_prev_r;
-  logic              wdata_held_r;
-  mem_wdata_t        wdata_prev_r;
+  logic       wreq_held_r;
+  mem_req_t   wreq_prev_r;
+  logic       wdata_held_r;
+  mem_wdata_t wdata_prev_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      beats_owed_r <= '0;
       wreq_held_r  <= 1'b0;
       wdata_held_r <= 1'b0;
     end else begin
-      beats_owed_r <= beats_owed_r + (req_fire ? 32'(req_out.req.len) + 32'd1 : 32'd0) -
-                      32'(data_fire);
-      wreq_held_r <= o_wreq_valid && !i_wreq_ready;
+      wreq_held_r  <= o_wreq_valid && !i_wreq_ready;
       wdata_held_r <= o_wdata_valid && !i_wdata_ready;
     end
     wreq_prev_r  <= o_wreq;
@@ -185,11 +194,9 @@ module kr_cube
   end
 
   a_data_after_request :
-  assert property (@(posedge i_clk) !i_rst_n || !o_wdata_valid || (granted_r != '0));
-  a_beats_match_requests :
-  assert property (@(posedge i_clk) !i_rst_n || !data_fire || (beats_owed_r != '0));
-  a_no_beat_owed_when_idle :
-  assert property (@(posedge i_clk) !i_rst_n || (granted_r != '0) || (beats_owed_r == '0));
+  assert property (@(posedge i_clk) !i_rst_n || !o_wdata_valid || (beats_owed_r != '0));
+  a_owed_in_range :
+  assert property (@(posedge i_clk) !i_rst_n || (beats_owed_r <= OWED_W'(2 * STAGE_DEPTH + 8)));
   a_request_data_staged :
   assert property (@(posedge i_clk) !i_rst_n || !o_wreq_valid || (stage_count != '0));
   a_wreq_hold :

@@ -175,7 +175,8 @@ module kr_cube_pipe
   end
 
   always_comb begin
-    o_stage_entry = '0;
+    o_stage_entry     = '0;
+    o_stage_entry.ctx = ctx_r;
     if (exp_pending_r) begin
       for (int pair = 0; pair < 4; pair++) begin
         for (int rx = 0; rx < NRX; rx++) begin

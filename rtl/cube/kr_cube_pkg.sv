@@ -21,6 +21,16 @@ package kr_cube_pkg;
   localparam int BLOCK_SLOT_W = 13;
   localparam int PENDING_W = 10;
   localparam int EXP_BYTE_W = 8;
+  localparam int OWED_W = 12;
+  localparam int FIFO_COUNT_W = $clog2(STAGE_DEPTH + 1);
+  localparam int STAGE_COUNT_W = $clog2(STAGE_DEPTH + 4);
+
+  // SECDED codewords of a staging entry
+  localparam int ECC_WORDS = 8;
+  localparam int ECC_WORD_W = 64;
+  localparam int ECC_TOP_W = ECC_WORD_W + 1 + CTX_W;
+  localparam int ECC_COUNT_W = 4;
+  localparam int ECC_TOTAL_W = 16;
 
   // ==========================================================================
   // Types
@@ -28,9 +38,16 @@ package kr_cube_pkg;
 
   // Staging FIFO entry: one range-bin word or one exponent entry
   typedef struct packed {
+    logic [CTX_W-1:0]   ctx;
     logic               last;
     logic [ENTRY_W-1:0] data;
   } stage_entry_t;
+
+  // Staging RAM word, check bits above the entry
+  typedef struct packed {
+    logic [ECC_WORDS-1:0][SECDED_CHECK_W-1:0] check;
+    stage_entry_t                             entry;
+  } stage_word_t;
 
   // Request FIFO entry
   typedef struct packed {

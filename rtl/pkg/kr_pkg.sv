@@ -369,4 +369,30 @@ package kr_pkg;
     return (value + bias) >>> shift;
   endfunction
 
+  // ==========================================================================
+  // SECDED code
+  // ==========================================================================
+
+  localparam int SECDED_CHECK_W  = 8;
+  localparam int SECDED_DATA_MAX = 112;
+
+  typedef logic [SECDED_DATA_MAX-1:0][SECDED_CHECK_W-1:0] secded_columns_t;
+
+  // Hsiao columns: weight-3 values in ascending order, then weight-5 values
+  function automatic secded_columns_t secded_columns();
+    int count;
+    secded_columns_t columns;
+    columns = '0;
+    count   = 0;
+    for (int weight = 3; weight <= 5; weight += 2) begin
+      for (int value = 0; value < 2 ** SECDED_CHECK_W; value++) begin
+        if ($countones(SECDED_CHECK_W'(value)) == weight) begin
+          columns[count] = SECDED_CHECK_W'(value);
+          count++;
+        end
+      end
+    end
+    return columns;
+  endfunction
+
 endpackage

@@ -1,0 +1,2 @@
+-f rtl/common/common.f
+-f rtl/cube/kr_cube.f
