@@ -70,8 +70,6 @@ fields below until the frame's ``eof`` item has left on ``o_pc``.
 Field          Use
 ============== ===============================================================
 log2_naz       Uniform element count M = min(32, 2^log2_naz) in ``kr_cov``
-dop_avg_en     Doppler neighbours in the request (D = 3 beats per element
-               when set, D = 1 otherwise)
 log2_nd        Signed Doppler bin of the records
 ucode_bank     Solver microcode bank
 jac_iter       Solver iteration count N (JAC_CTRL.ITERATIONS)
@@ -88,10 +86,12 @@ steer_bank     STEER RAM bank
 ---------
 
 A request carries the uniform azimuth elements of the detection's peak
-elevation row, taken from the virtual grid before the angle FFT. It is
-D x M beats long, sent with ``dop`` = 0 for every element first, then
-``dop`` = 1 and ``dop`` = 2 when D = 3. Within one ``dop`` the elements run
-from ``elem`` = 0 to M - 1. The fields are given below.
+elevation row, taken from the virtual grid before the angle FFT. It is M beats
+long with ``dop`` = 0, elements running from ``elem`` = 0 to M - 1. kr_snap
+already folds the neighbouring Doppler bins into the grid row when DOP_AVG_EN
+is set, so a request always holds one Doppler row (D = 1). ``kr_cov`` can
+average the outer products of three rows (D = 3), which its own tests cover,
+and ``kr_refine`` drives it with D = 1. The fields are given below.
 
 ========= =====================================================================
 Field     Content
@@ -195,12 +195,12 @@ refine_pair    Two equal-power targets half a 16-element beamwidth apart
                the same data, both taken over the trials that both resolve.
 refine_coh     Two coherent equal-power targets in one cell 1/32 cycle per
                element apart, in phase and in quadrature, at 20 dB
-               per-channel SNR with M = 32 and D = 3, all four resolved
+               per-channel SNR with M = 32 and D = 1, all four resolved
 refine_small   Six requests with M = 16 (L = 8, so the solver sees a padded
-               matrix), D = 3 and targets 1/16 cycle per element apart. The
+               matrix), D = 1 and targets 1/16 cycle per element apart. The
                number of sources of every request must equal that of the
                double-precision algorithm.
-refine_eof     Two frames (D = 3, then D = 1) of three requests and twelve FFT
+refine_eof     Two frames (DOP_AVG_EN set, then clear) of three requests and twelve FFT
                records each. The FFT records must leave unchanged and in
                order, every request must give its records, and the eof item,
                offered while requests are still in the solver, must leave

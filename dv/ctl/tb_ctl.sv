@@ -671,7 +671,10 @@ module tb_ctl;
       foreach (sent[f][j]) begin
         if (j < plan[f].record_limit) records++;
         else dropped++;
-        if (sent[f][j].flags[PC_FLAG_REFINED] && sent[f][j].src_index == 0) refined++;
+        if (sent[f][j].src_index == 0 &&
+            (sent[f][j].flags[PC_FLAG_REFINED] ||
+             (sent[f][j].flags[PC_FLAG_REFINE_REQ] && !sent[f][j].flags[PC_FLAG_REFINE_SKIP])))
+          refined++;
       end
     end
 

@@ -62,7 +62,11 @@ def fft_items(rng, count, base):
 
 
 def make_frames(case, rng, trials):
-    """Returns frames of (config, requests, fft items, truths)."""
+    """Returns frames of (config, requests, fft items, truths).
+
+    Requests carry one Doppler row even with DOP_AVG_EN set, because kr_snap
+    folds the neighbouring bins into the grid row that kr_afft forwards.
+    """
     frames = []
     if case == "pair":
         reqs, truths = [], []
@@ -74,14 +78,14 @@ def make_frames(case, rng, trials):
     elif case == "coh":
         reqs, truths = [], []
         for t, phase in enumerate([0.0, np.pi / 2, 0.0, np.pi / 2]):
-            x, az, freqs = pair_snapshot(rng, 3, phase)
+            x, az, freqs = pair_snapshot(rng, 1, phase)
             reqs.append(request(rng, x, az, t))
             truths.append(freqs)
         frames.append(((5, 1, THRESH, 1), reqs, fft_items(rng, 2, 900), truths))
     elif case == "small":
         reqs, truths = [], []
         for t in range(6):
-            x, az, freqs = pair_snapshot(rng, 3, m=16, sep=2 * SEP)
+            x, az, freqs = pair_snapshot(rng, 1, m=16, sep=2 * SEP)
             reqs.append(request(rng, x, az, t))
             truths.append(freqs)
         frames.append(((4, 1, THRESH, 1), reqs, fft_items(rng, 2, 900), truths))
@@ -89,7 +93,7 @@ def make_frames(case, rng, trials):
         for f in range(2):
             reqs, truths = [], []
             for t in range(3):
-                x, az, freqs = pair_snapshot(rng, 3 if f == 0 else 1)
+                x, az, freqs = pair_snapshot(rng, 1)
                 reqs.append(request(rng, x, az, t))
                 truths.append(freqs)
             frames.append(((5, 1 - f, THRESH, 1), reqs, fft_items(rng, 12, 900), truths))

@@ -79,7 +79,11 @@ module kr_ctl_pcw
   assign take = i_pc_valid && o_pc_ready && (state_r == PCW_RUN) && !i_pc.eof;
   assign keep = take && (count_r < limit_r);
   assign drop = take && !keep;
-  assign refined = take && i_pc.rec.flags[PC_FLAG_REFINED] && (i_pc.rec.src_index == '0);
+  // Every detection sent to refinement yields one first record, either refined
+  // or a fallback that carries REFINE_REQUESTED without REFINE_SKIPPED
+  assign refined = take && (i_pc.rec.src_index == '0) &&
+                   (i_pc.rec.flags[PC_FLAG_REFINED] ||
+                    (i_pc.rec.flags[PC_FLAG_REFINE_REQ] && !i_pc.rec.flags[PC_FLAG_REFINE_SKIP]));
   assign beat_push = (keep && even_valid_r) || ((state_r == PCW_FLUSH) && out_free && even_valid_r);
   assign burst_full = beat_push && (burst_beats_r == (BURST_LEN_W + 1)'(BURST_MAX - 1));
 
