@@ -13,7 +13,11 @@ needs NumPy only and is imported with ``PYTHONPATH=dv/model``. It is written
 from the interface specification, the microarchitecture document and the data
 path document, and it has one function per unit, so every unit testbench can
 take its expected values from it. A frame-level function chains the units and
-returns the expected memory image and status record of one frame.
+returns the expected memory image and status record of one frame. It is
+bit-exact through ``kr_afft`` and its refinement requests. The records of the
+refinement path come from the double-precision algorithm of
+``dv/refine/refine_double.py`` and are compared within tolerances (section
+1.4).
 
 The modules are listed below.
 
@@ -23,13 +27,15 @@ Module      Content
 fixed       Convergent rounding, saturation, bit counts and block exponents
 layout      Descriptor, point and status records, region addresses and images
 fft         Radix-2^2 single-delay-feedback core and its twiddle table
-ingress     Frame start and input sequence rules, DC removal, range window
+ingress     Frame start and input sequence rules, DC removal, interference
+            blanking, range window
 rfft        Range transform and pair-exponent packing
 dfft        Exponent alignment, Doppler transform, Doppler exponents, power
 power       Power word conversion and accumulation
 cfar        Doppler and range tests, local maximum, detection list
 snap        Snapshot gather, Doppler phase, CORDIC, calibration and grid
 afft        Angle transform, peak interpolation, SNR and point record
+refine      Request beats, expected refined sources and the point-cloud check
 frame       Frame-level model and the expect files of the top-level testbench
 double      Double-precision range-Doppler chain and the precision figures
 vectors     Writers of the testbench file formats
@@ -53,8 +59,10 @@ fft.core_stream(re, im, n, c,   Core output stream of interleaved channels with
 u)                              its bin and channel
 ingress.take_frame(beats, desc, Frame chirps after the start and sequence rules,
 tuning)                         error code, chirp and saturation count
-ingress.lane_datapath(frame,    Lane samples ``[k, x, s]``
-desc, tuning, rwin)
+ingress.lane_datapath(frame,    Lane samples ``[k, x, s]``, and the blanked count
+desc, tuning, rwin)             in ``frame.blanked``
+ingress.blank(y_re, y_im, h, L) Blanked samples, distance to the nearest flag
+                                and blanked count of one frame
 rfft.range_fft(lane, log2_nr)   Mantissas and pair exponents of every chirp
 dfft.doppler(cube, rexp, dwin,  Doppler cube, Doppler exponents and power words
 desc)
@@ -65,14 +73,25 @@ cal, desc, rbin, dbin)
 snap.eof_item()                 The item that passes on the list's end
 afft.afft_detection(items, det, Point record of one detection
 desc, tuning)
-frame.run_frame(beats, desc,    Status record fields and expected regions
-tuning, rams)
+refine.request_beats(items,     Beats of the refinement request of one detection
+info, record, entry, desc)
+refine.expect_request(beats,    Expected sources of one request
+desc, tuning, table)
+frame.run_frame(beats, desc,    Status record fields, expected regions, FFT
+tuning, rams, ecc)              records, requests and refinement expectations
+frame.check_point_cloud(result, Errors of a point cloud read back from memory
+data, status)
 =============================== ===================================================
 
 A frame whose descriptor fails its checks, or whose input ends with an input
 error, is not processed. Its expected image then holds the status record and,
 for an input error, the cube rows and exponent entries of the chirps that were
 delivered, including the zero-filled one.
+
+The ECC counts of the status record are zero. A test that injects staging RAM
+errors passes its counts to ``run_frame`` as ``ecc``. An uncorrected error
+gives status ECC_UNCORR and an unprocessed frame whose expected image holds
+the status record only, because the spoiled word is known to the test alone.
 
 1.3 Independent checks
 ----------------------
@@ -89,6 +108,8 @@ Angle FFT           numpy.fft, error at most L LSB for inputs up to 2^17
 Twiddle table       Quarter wave rotated by -j reproduces the whole table
 Lane data path      A sample-by-sample loop of DC removal and window, with
                     zero-filled samples
+Blanking            A sample-by-sample loop of the flag, distance and taper
+                    rules, and the flagged sample times of scene bursts
 Doppler pass        A per-channel loop of alignment, window, packing, Doppler
                     exponents and power accumulation
 CFAR                A cell-by-cell loop over random maps and configurations
@@ -101,7 +122,75 @@ Interpolation       The parabolic peak offset in floating point
 Cube layout         The interface address formula, every address exactly once
 Frame               Scene truth for range, Doppler and azimuth, and the
                     double-precision map cell by cell on strong cells
+Refinement          Scene truth for the azimuths of coherent pairs, and
+                    numpy.fft of each request row for its FFT azimuth
 =================== ==============================================================
+
+1.4 Refinement path
+-------------------
+
+A detection marked by the refinement rule of ``kr_afft`` is sent for
+refinement when REFINE_EN is set and fewer than REFINE_LIMIT detections were
+sent before it in list order. Every other detection is written as its FFT
+point, with REFINE_REQUESTED and REFINE_SKIPPED set when it is marked. The
+model keeps the FFT points bit for bit, in detection order, and for each sent
+detection the beats of its request (``kr_afft`` data path, section 7). A
+request holds the M = min(32, Naz) elements of grid row e0, all with ``dop``
+0, so the covariance is formed over one Doppler bin whether DOP_AVG_EN is set
+or not.
+
+The expected outcome of a request is computed in double precision from the
+exact integer covariance of the ``kr_cov`` data path, with numpy.linalg.eigh
+in place of the solver, then the model order, spectrum, minima and
+interpolation of the ``kr_music`` data path. STEER comes from the frame's bank
+when the scene supplies it and from the ideal table of the frame's subarray
+length otherwise. Because the solver is not exact, the model also gives the
+source counts that the solver error allows and the azimuths of every minimum
+that may be kept. The bounds used are listed below.
+
+====================== =================================================== ===========
+Quantity               Rule                                                Value
+====================== =================================================== ===========
+Eigenvalue error       Added to and taken from every eigenvalue before     2^-16 of
+                       its key is formed. Every model order that keys      the largest
+                       within these bounds can give is allowed.
+Noise-subspace angle   The root of each spectrum point moves by at most    1e-3 rad
+                       the angle times the steering vector norm
+                       sqrt(L/2), plus a fixed-point floor
+Spectrum floor         Added to the error of every spectrum point          2^-16
+Minimum                Sure when both steps exceed the error of their two
+                       points, possible when neither falls below minus it
+Azimuth                Refined AZIMUTH against the double-precision value  64 LSB
+                       of the same minimum, modulo 2^16
+====================== =================================================== ===========
+
+The first two figures are the accuracy limits of the solver (kr_jac data
+path, section 10.2), and the azimuth tolerance is that of the ``kr_refine``
+tests (kr_refine data path, section 8). A fallback record is allowed only
+where zero minima are possible.
+
+Refined records land in completion order among the FFT points, so a frame
+with a sent detection has no expected point-cloud region. Its point cloud is
+read back and checked by ``frame.check_point_cloud`` as follows.
+
+* Every record with REFINE_SKIPPED set, or REFINE_REQUESTED clear, equals one
+  FFT point exactly, and these appear once each and in detection order.
+* Every other record belongs to a sent detection. RANGE, DOPPLER, ELEVATION,
+  SNR and DET_INDEX are exact, and FLAGS is REFINED with REFINE_REQUESTED, or
+  REFINE_REQUESTED alone for a fallback. The records of one detection share
+  NUM_SRC, which must be an allowed count, and carry distinct SRC_INDEX values
+  below it.
+* When NUM_SRC equals the double-precision count, the sorted azimuths are
+  compared pairwise. Otherwise each azimuth must lie within the tolerance of a
+  possible minimum.
+* Below RECORD_LIMIT, or when DROPPED is zero, every FFT point and every
+  record of each sent detection is present. Otherwise any records may be
+  missing, and DROPPED must equal the records produced less those written
+  wherever that total is known.
+
+The status record of such a frame carries REFINED as the number of detections
+sent. RECORDS, DROPPED and RECORD_OVERFLOW are masked unless every source
+count is sure.
 
 2 Scene generator
 =================
@@ -175,7 +264,12 @@ coherent_pair   Two coherent equal-power targets in one range-Doppler cell,
                 1/32 cycle per element apart (half a 16-element beamwidth),
                 20 dB per-channel SNR
 interference    Two targets and three bursts, one straddling the boundary of
-                chirps 2 and 3
+                chirps 2 and 3, with INTF_THRESH 8000 and INTF_TAPER 8
+refine          Two coherent equal-power pairs 1/32 cycle per element apart in
+                two cells and one single target, at -30 dBFS with 20 dB SNR
+                per channel in the range-Doppler cell. REFINE_EN is set with
+                REFINE_LIMIT 1, REFINE_THRESH 0x0180, ORDER_THRESH 0x0680 and
+                MUSIC_STEP 1. The pairs are marked only at T of 4 or more.
 =============== ==============================================================
 
 Input faults are applied to a scene's beats by ``kr_scene.inject_fault``. The
@@ -214,6 +308,12 @@ The calibration word of a channel is the inverse of its gain in Q1.14.
 Channels of TX slots past T, and channels outside the frame's grid, are
 disabled. The scene sets LOG2_NAZ and LOG2_NEL to the smallest grid that holds
 the channels of its TX slots.
+
+A scene with REFINE_EN set also loads STEER and UCODE in the banks that its
+descriptor names. STEER holds the ideal table of the frame's subarray length
+(``kr_music`` data path, section 3), and UCODE the default solver program,
+assembled from ``rtl/jac/ucode/jacobi.jas``. Descriptor and tuning values given
+to a preset are added to those of the preset.
 
 3 Files
 =======
@@ -264,7 +364,15 @@ With ``--frames N`` the scenes of seeds N0 to N0 + N - 1 run back to back as
 frame IDs 0 to N - 1. They share sizes, tuning and RAM contents. The regions of
 frame i lie 4 GB x i above the default bases, and its first beat follows the
 previous frame after max(FRAME_GAP, 8 Nr + 64) + 16 idle cycles. The expect
-files of frame i carry the prefix ``fi_``. With ``--fault`` the first frame
+files of frame i carry the prefix ``fi_``. A frame with a detection sent for
+refinement gets no point-cloud compare. Its command script instead dumps the
+point cloud (RECORD_LIMIT x 4 words) and the status record into
+``pc_dump.txt`` and ``status_dump.txt``, and the model writes
+``expect_refine.json``. After the run these are checked with::
+
+  PYTHONPATH=dv/model:dv/scene python3 -m kr_model.refine DIR [PREFIX...]
+
+which prints PASS or FAIL and the first differences. With ``--fault`` the first frame
 carries one input fault of section 2.2. The missing-chirp fault is refused
 with more than one frame, because its late chirp follows an idle time longer
 than FRAME_GAP and starts the next armed frame.
@@ -287,7 +395,7 @@ sdf     sdf_in.hex {I[23:0], Q[23:0]},   sdf_out.hex {bin[10:0], ch[5:0], I[23:0
         natural order, channel fastest   in output order
 ingress stream0.txt, stream1.txt         lane0.hex, lane1.hex {sop, eop, eof, ch[2:0],
                                          I[19:0], Q[19:0]}, acq_end.txt (code, chirp,
-                                         saturated, decimal)
+                                         saturated, blanked, decimal)
 rfft    lane0.hex, lane1.hex             rbin.hex {eop, eof, bin[10:0], rexp[15..0],
                                          iq[15..0]} with iq[x] = {Q, I}
 cube    rbin.hex                         expect_cube.txt, expect_rexp.txt
@@ -375,24 +483,56 @@ model_units         Rounding, block exponents, power words, lane data path,
                     Doppler pass, CFAR and snapshot grid against loops, CORDIC,
                     TDM-MIMO phase removal, log2 and interpolation
 model_frame         Targets found at their scene positions, corner-case scenes,
-                    input faults, CFG_ERROR, fixed against double precision
+                    input faults, CFG_ERROR, ECC counts, fixed against double
+                    precision
 model_precision_128 Section 4 at Nr 128, Nd 32
 model_precision_512 Section 4 at Nr 512, Nd 64
 model_cli           Unit vector files, a two-frame paced scene with its command
                     script, descriptors, frame gap and expected power map
+model_blanking      Blanking against a per-sample loop for seven thresholds and
+                    taper lengths, with a zero-filled chirp. A burst inside
+                    chirp 5 and one across the boundary of chirps 8 and 9 are
+                    flagged at their own sample times, tapered in their own
+                    chirps only, and counted in BLANKED. Samples away from the
+                    bursts are unchanged.
+model_refine        Budget with REFINE_LIMIT 4, 1 and 0 and REFINE_EN clear,
+                    request beats against the grid row and numpy.fft, refined
+                    azimuths of six refine scenes within 1/128 cycle per
+                    element of the scene truth, the point-cloud check on
+                    accepted and spoiled clouds, the record limit, and the
+                    dump files with their check
+model_refine_rtl    The requests and FFT points of six refine scenes (T 4 and
+                    8, Nd 64) run through the kr_refine testbench with 30 %
+                    back-pressure on its records, whose output must pass the
+                    point-cloud check of section 1.4
+model_top_blanking  The interference preset (seed 1, T 2) on the top-level
+                    testbench, every region and BLANKED compared
+model_top_refine    The refine preset (seed 2, T 4) on the top-level testbench,
+                    every region compared and the point cloud checked from
+                    its dump
 =================== ============================================================
+
+The last two tests run on the shared top-level build of ``dv/top`` and remake
+it when it is stale. Every test of the table passes. In model_refine_rtl the
+RTL gave the double-precision source count for all 12 requests, and every
+refined azimuth was within 0.5 LSB of the double-precision value.
 
 6 Limits
 ========
 
 The model does not cover the following.
 
-* Interference blanking, because its arithmetic is not yet specified. The
-  model passes every sample unblanked and reports BLANKED as zero.
-* The refinement path. With REFINE_EN clear a marked detection is written as
-  its FFT point with REFINE_REQUESTED and REFINE_SKIPPED set, and REFINED is
-  zero. A frame with REFINE_EN set that marks a detection is refused by the
-  frame model.
+* The solver of the refinement path. It is replaced by numpy.linalg.eigh, so
+  refined records are checked within the bounds of section 1.4 and never bit
+  for bit. Record order in memory, and which records a full point cloud
+  drops, are not predicted.
+* Where signal eigenvalues lie more than about 48 dB above the noise
+  eigenvalues, the eigenvalue bound hides the noise floor and every model
+  order up to three is allowed. The refine preset sets its noise level
+  to avoid that.
+* SECDED. The ECC counts are zero unless a test passes its own.
+* The double-precision chain of section 4 has no blanking. The precision
+  scenes have no bursts.
 * PROC_CYCLES, and every other figure that depends on timing.
 * The chirp timeout is judged from the idle gap before each beat and after the
   last beat of a port. A FIFO that is full at the moment a timeout would be
@@ -402,3 +542,11 @@ The model does not cover the following.
 * A long last chirp is not reported, as the kr_ingress section of the data
   path document states. The LONG_CHIRP row of the interface specification
   (section 5.3) also names the end of the frame, and the two still disagree.
+* REFINED of the status record is the number of detections sent, as the
+  interface specification (section 6.6) defines it. The status record table
+  of the kr_ctl data path counts records with REFINED set and SRC_INDEX 0
+  instead, which leaves out a detection that ends in a fallback record. The
+  two disagree only when a fallback occurs.
+* The kr_refine data path (sections 3 and 4.1) takes three Doppler rows per
+  request when DOP_AVG_EN is set, but ``kr_afft`` sends one row (kr_afft
+  data path, section 7.1). The model follows ``kr_afft``.

@@ -146,7 +146,8 @@ def write_unit(args):
     if unit == "ingress":
         frame_input = result.frame_input
         with open(os.path.join(out, "acq_end.txt"), "w") as handle:
-            handle.write("%d %d %d\n" % (frame_input.err, frame_input.chirp, frame_input.sat))
+            handle.write("%d %d %d %d\n" % (frame_input.err, frame_input.chirp, frame_input.sat,
+                                             frame_input.blanked))
     if unit in ("ingress", "rfft"):
         for lane in range(2):
             vectors.write_words(os.path.join(out, "lane%d.hex" % lane),

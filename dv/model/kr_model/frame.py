@@ -13,7 +13,7 @@ import os
 
 import numpy as np
 
-from . import afft, cfar, dfft, ingress, layout, rfft, snap
+from . import afft, cfar, dfft, ingress, layout, refine, rfft, snap
 from .layout import STATUS_CODES
 
 
@@ -31,16 +31,30 @@ class FrameResult:
     doppler: object = None       # dfft.DopplerResult
     cfar: object = None          # cfar.CfarResult
     grids: list = None           # kr_snap items per listed detection
-    records: list = None         # point records in write order
+    records: list = None         # FFT point records in detection order
+    requests: list = None        # refinement request beats per sent detection
+    refined: list = None         # refine.RefineExpect per sent detection
 
 
-def run_frame(port_beats, desc, tuning, rams, ctx=0):
+def run_frame(port_beats, desc, tuning, rams, ctx=0, ecc=(0, 0)):
     """Model one frame. Returns a FrameResult.
 
+    ecc holds the corrected and uncorrected staging RAM errors that a test
+    injects, zero otherwise. An uncorrected error gives status ECC_UNCORR,
+    and the frame is not processed. Its expected image then holds the status
+    record only, because the word that the error spoils is the test's own.
+
     A frame whose descriptor fails its checks, or whose input ends with an
-    input error, is not processed, as the control unit specifies. A frame
-    with REFINE_EN set that marks a detection for refinement raises
-    NotImplementedError, because the refinement path is not modelled.
+    input error, is not processed, as the control unit specifies.
+
+    A detection sent for refinement leaves a request in ``requests`` and an
+    expectation in ``refined`` instead of a record. When any detection is
+    sent, record order in memory depends on timing, so the point cloud has
+    no region and is compared with ``check_point_cloud``. The status words
+    RECORDS and DROPPED and the RECORD_OVERFLOW bit are then masked unless
+    every source count is sure. ``rams`` may hold ``steer``, the words of the
+    frame's STEER bank, and the ideal table of the frame's subarray length
+    is used otherwise.
     """
     words = layout.pack_descriptor(desc)
     bases = layout.region_bases(desc)
@@ -70,6 +84,8 @@ def run_frame(port_beats, desc, tuning, rams, ctx=0):
     result.range_cube = cube
     result.rexp = rexp
     status["saturated"] = frame_input.sat
+    status["blanked"] = frame_input.blanked
+    status["ecc_corrected"], status["ecc_uncorrected"] = ecc
 
     if frame_input.err != ingress.IERR_NONE:
         status["status"] = STATUS_CODES[ingress.IERR_STATUS[frame_input.err]]
@@ -82,32 +98,52 @@ def run_frame(port_beats, desc, tuning, rams, ctx=0):
         result.regions["status"] = (bases["status"], layout.words_to_bytes(
             layout.pack_status(status)), _status_mask())
         return result
+    if ecc[1]:
+        status["status"] = STATUS_CODES["ECC_UNCORR"]
+        result.regions["status"] = (bases["status"], layout.words_to_bytes(
+            layout.pack_status(status)), _status_mask())
+        return result
 
     # Back end
     dop = dfft.doppler(cube, rexp, rams["dwin"], desc)
     det = cfar.cfar(dop.power, desc, tuning, ctx)
     grids = []
     records = []
+    requests = []
+    refined = []
+    table = None
     for entry in det.entries:
         items, _ = snap.snap_detection(dop.cube, dop.dexp, rams["cal"], desc,
                                        entry["rbin"], entry["dbin"])
         grids.append(items)
         record, info = afft.afft_detection(items, entry, desc, tuning)
-        if info["marked"] and desc["refine_en"]:
-            raise NotImplementedError("refinement path not modelled: detection %d is "
-                                      "marked with REFINE_EN set" % entry["index"])
+        if info["marked"] and desc["refine_en"] and len(requests) < desc["refine_limit"]:
+            if table is None:
+                table = _steer_table(rams, desc)
+            beats = refine.request_beats(items, info, record, entry, desc)
+            requests.append(beats)
+            refined.append(refine.expect_request(beats, desc, tuning, table))
+            continue
         records.append(record)
     result.doppler = dop
     result.cfar = det
     result.grids = grids
+    result.requests = requests
+    result.refined = refined
 
+    # Records of refined detections come from the double-precision path
     limit = desc["record_limit"]
-    written_records = records[:limit]
+    totals = {len(records)}
+    for expect in refined:
+        totals = {t + max(1, n) for t in totals for n in expect.allowed}
+    total = len(records) + sum(max(1, e.num_src) for e in refined)
+    sure = len(totals) == 1
+    written_records = records[:limit] if not refined else records
     result.records = written_records
-    status.update(records=len(written_records), detections=det.total,
-                  listed=len(det.entries), dropped=len(records) - len(written_records),
-                  list_overflow=det.overflow,
-                  record_overflow=int(len(records) > limit))
+    status.update(records=min(total, limit), detections=det.total,
+                  listed=len(det.entries), dropped=max(0, total - limit),
+                  refined=len(refined), list_overflow=det.overflow,
+                  record_overflow=int(total > limit))
 
     result.regions["cube"] = (bases["cube"], layout.cube_image(dop.cube), 0xFFFFFFFF)
     result.regions["rexp"] = (bases["rexp"], layout.rexp_image(rexp), 0xFFFFFFFF)
@@ -115,18 +151,55 @@ def run_frame(port_beats, desc, tuning, rams, ctx=0):
     if desc["pmap_en"]:
         result.regions["pmap"] = (bases["pmap"], layout.pmap_image(dop.power), 0xFFFFFFFF)
     pc = b"".join(layout.words_to_bytes(layout.pack_record(r)) for r in written_records)
-    if pc:
+    if pc and not refined:
         result.regions["pc"] = (bases["pc"], pc, 0xFFFFFFFF)
     result.regions["status"] = (bases["status"], layout.words_to_bytes(
-        layout.pack_status(status)), _status_mask())
+        layout.pack_status(status)), _status_mask(counts_sure=sure))
     return result
 
 
-def _status_mask():
-    """Word masks of the status record: PROC_CYCLES depends on timing."""
+def _steer_table(rams, desc):
+    """STEER table of the frame: the loaded bank, or the ideal one."""
+    if "steer" in rams:
+        return refine.steer_table(rams["steer"])
+    length = 16 if refine.elements(desc["log2_naz"]) == 32 else 8
+    return refine.steer_table(refine.steer_words(length))
+
+
+def _status_mask(counts_sure=True):
+    """Word masks of the status record. PROC_CYCLES depends on timing, and
+    the record counts depend on the refinement path unless they are sure."""
     mask = np.full(16, 0xFFFFFFFF, dtype=np.uint64)
     mask[13] = 0
+    if not counts_sure:
+        mask[0] &= ~np.uint64(1 << 25)
+        mask[1] = 0
+        mask[5] = 0
     return mask
+
+
+def check_point_cloud(result, data, status=None):
+    """Errors of a point cloud read back from memory.
+
+    data   : bytes of the point-cloud region, at least RECORDS x 16
+    status : status record fields read back, whose RECORDS sets the count
+             (the model's RECORDS otherwise)
+    """
+    count = status["records"] if status else result.status["records"]
+    words = layout.bytes_to_words(bytes(data)[:16 * count])
+    records = [layout.unpack_record(words[4 * j:4 * j + 4]) for j in range(count)]
+    errors, counts = refine.check_point_cloud(records, result.records, result.refined or [],
+                                              result.desc["record_limit"],
+                                              status["dropped"] if status else None)
+    if status:
+        if counts["dropped"] is not None and status["dropped"] != counts["dropped"]:
+            errors.append("DROPPED %d, records give %d" % (status["dropped"],
+                                                           counts["dropped"]))
+        overflow = int(status["dropped"] > 0)
+        if status["record_overflow"] != overflow:
+            errors.append("RECORD_OVERFLOW %d with DROPPED %d" % (status["record_overflow"],
+                                                                  status["dropped"]))
+    return errors
 
 
 def _partial_cube(cube, written, base, desc):
@@ -151,15 +224,20 @@ def _partial_rexp(rexp, written, base, desc):
     return base, image, mask
 
 
-def run_scene(scene, ctx=0):
+def run_scene(scene, ctx=0, ecc=(0, 0)):
     """run_frame on a kr_scene.Scene."""
-    return run_frame(scene.beats, scene.desc, scene.tuning, scene.rams, ctx)
+    return run_frame(scene.beats, scene.desc, scene.tuning, scene.rams, ctx, ecc)
 
 
 def write_expected(scene, out, result=None, prefix=""):
     """Write one expect file per region (<prefix>expect_<region>.txt) for
-    the top-level testbench, and return their names."""
+    the top-level testbench, and return their names. A frame with refined
+    detections also gets <prefix>expect_refine.json, for the point-cloud
+    check of ``python3 -m kr_model.refine``."""
     result = result or run_scene(scene)
+    if result.refined:
+        refine.write_expectation(os.path.join(out, "%sexpect_refine.json" % prefix),
+                                 result.records, result.refined, result.desc["record_limit"])
     names = []
     for name, (base, data, mask) in result.regions.items():
         masks = np.broadcast_to(np.asarray(mask, dtype=np.uint64), (len(data) // 4,))

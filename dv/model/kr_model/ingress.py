@@ -5,7 +5,8 @@
 
 ``take_frame`` applies the frame-start and sequence rules to the beats of
 both ports and returns the frame's chirps, with zero-filled samples marked.
-``lane_datapath`` applies DC removal and the range window to them.
+``lane_datapath`` applies DC removal, interference blanking and the range
+window to them.
 """
 import dataclasses
 
@@ -22,6 +23,22 @@ IDLE_MAX = 65535
 DC_FRAC = 11
 WIN_SHIFT = 13
 OUT_W = 20
+RX = 16
+TAPER_FRAC = 17
+TAPER_PHASE_SHIFT = 9
+TAPER_PHASES = 256
+TAPER_MAX = 255
+
+
+def taper_step(length):
+    """S[L] = 2^17 / (L + 1) rounded to the nearest integer, L = 1 to 255."""
+    return (2 * (1 << TAPER_FRAC) + length + 1) // (2 * (length + 1))
+
+
+def taper_gain():
+    """C[p] = 2^16 (1 - cos(pi p / 256)) rounded, p = 0 to 255."""
+    p = np.arange(TAPER_PHASES)
+    return np.floor(65536.0 * (1.0 - np.cos(np.pi * p / TAPER_PHASES)) + 0.5).astype(np.int64)
 
 
 @dataclasses.dataclass
@@ -37,6 +54,7 @@ class FrameInput:
     discards : chirp starts discarded before the frame started
     leftover : chirp starts on port 0 after the frame's input ended, which
                are discarded and counted when no further frame is armed
+    blanked  : blanked channel samples, set by ``lane_datapath``
     """
     samples: np.ndarray
     filled: np.ndarray
@@ -46,6 +64,7 @@ class FrameInput:
     chirps: int
     discards: int
     leftover: int = 0
+    blanked: int = 0
 
 
 def _decode(beat):
@@ -251,19 +270,70 @@ def dc_remove(x, filled, shift):
     return y.reshape(nchirp, nr, nch).transpose(0, 2, 1)
 
 
+def blank(y_re, y_im, threshold, taper):
+    """Interference blanking of one frame, kr_ingress data path section 5.3.
+
+    y_re, y_im : DC removal outputs ``y[k, x, s]`` (17-bit, zero where filled)
+    threshold  : INTF_THRESH h, 0 turns detection off
+    taper      : INTF_TAPER L, taper length in sample times
+    Sample time s of chirp k is flagged when env = |y_I| + |y_Q| > h on any of
+    its 16 channels. d is the distance in sample times to the nearest flagged
+    sample time of the same chirp, so a burst across a chirp boundary is
+    handled in each chirp on its own. The gain is 0 at d = 0, C[p] / 2^17 with
+    p = floor(d S[L] / 2^9) for 1 <= d <= L, and 1 otherwise, and a tapered
+    output is round(y C[p], 17) with convergent rounding.
+    Returns (z_re, z_im, distance, blanked): the outputs, ``distance[k, s]``
+    (-1 in a chirp with no flag) and the blanked channel samples, 16 per
+    sample time with 0 <= d <= L, zero-filled chirps included.
+    """
+    y_re = np.asarray(y_re, dtype=np.int64)
+    y_im = np.asarray(y_im, dtype=np.int64)
+    nchirp, _, nr = y_re.shape
+    distance = np.full((nchirp, nr), -1, dtype=np.int64)
+    if threshold == 0:
+        return y_re.copy(), y_im.copy(), distance, 0
+
+    envelope = np.abs(y_re) + np.abs(y_im)
+    flagged = (envelope > threshold).any(axis=1)  # [k, s]
+    times = np.arange(nr)
+    for k in np.flatnonzero(flagged.any(axis=1)):
+        marks = np.flatnonzero(flagged[k])
+        distance[k] = np.abs(times[:, None] - marks[None, :]).min(axis=1)
+
+    tapered = (distance >= 1) & (distance <= taper)
+    if taper >= 1:
+        phase = (distance * taper_step(taper)) >> TAPER_PHASE_SHIFT
+        gain = taper_gain()[np.clip(phase, 0, TAPER_PHASES - 1)]
+    else:
+        gain = np.zeros_like(distance)
+    z = []
+    for part in (y_re, y_im):
+        scaled = round_conv(part * gain[:, None, :], TAPER_FRAC)
+        out = np.where(tapered[:, None, :], scaled, part)
+        z.append(np.where((distance == 0)[:, None, :], 0, out))
+    blanked = RX * int(np.count_nonzero((distance >= 0) & (distance <= taper)))
+    return z[0], z[1], distance, blanked
+
+
 def lane_datapath(frame, desc, tuning, rwin):
     """Lane outputs ``out[k, x, s]`` (complex, 20-bit I and Q, 4 fraction
     bits) of a FrameInput, RX x = 8 lane + channel.
 
-    rwin : RWIN words of the frame's bank (at least Nr of them).
+    rwin   : RWIN words of the frame's bank (at least Nr of them).
+    tuning : DC_SHIFT, and INTF_THRESH and INTF_TAPER (0 when missing).
+    The blanked count of the frame is stored in ``frame.blanked``.
     """
     nr = 1 << desc["log2_nr"]
     shift = tuning["DC_SHIFT"]
     w = np.asarray(rwin[:nr], dtype=np.int64) & 0x3FFFF
+    y = [dc_remove(part.astype(np.int64), frame.filled, shift)
+         for part in (np.real(frame.samples), np.imag(frame.samples))]
+    taper = min(TAPER_MAX, tuning.get("INTF_TAPER", 0) & 0xFF)
+    z_re, z_im, _, frame.blanked = blank(y[0], y[1], tuning.get("INTF_THRESH", 0) & 0xFFFF,
+                                         taper)
     out = []
-    for part in (np.real(frame.samples), np.imag(frame.samples)):
-        y = dc_remove(part.astype(np.int64), frame.filled, shift)
-        v = saturate(round_conv(y * w[None, None, :], WIN_SHIFT), OUT_W)
+    for z in (z_re, z_im):
+        v = saturate(round_conv(z * w[None, None, :], WIN_SHIFT), OUT_W)
         v = np.where(frame.filled, 0, v)
         out.append(v)
     return out[0] + 1j * out[1]

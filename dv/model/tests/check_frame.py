@@ -103,6 +103,16 @@ bad = dict(scene.desc, log2_nr=6)
 res = frame.run_frame(scene.beats, bad, scene.tuning, scene.rams)
 expect(res.status["status"] == 0x01 and list(res.regions) == ["status"], "CFG_ERROR frame")
 
+# ECC counts are zero unless a test injects errors
+expect(result.status["ecc_corrected"] == 0 and result.status["ecc_uncorrected"] == 0,
+       "ECC counts of a clean frame")
+res = frame.run_scene(scene, ecc=(3, 0))
+expect(res.status["ecc_corrected"] == 3 and res.status["status"] == 0 and "pc" in res.regions,
+       "corrected errors change the frame")
+res = frame.run_scene(scene, ecc=(1, 2))
+expect(res.status["status"] == 0x30 and res.status["ecc_uncorrected"] == 2
+       and list(res.regions) == ["status"], "ECC_UNCORR frame")
+
 for text in failures[:20]:
     print("FAIL", text)
 if failures:

@@ -88,6 +88,7 @@ def write_scenes(scenes, out, expect=False, frame_limit=4_000_000):
 
     compares = []
     reads = []
+    dumps = []
     if expect:
         from kr_model import frame
         irq = IRQ_DONE
@@ -96,6 +97,13 @@ def write_scenes(scenes, out, expect=False, frame_limit=4_000_000):
             prefix = "f%d_" % index if len(placed) > 1 else ""
             result = frame.run_scene(scene)
             compares += frame.write_expected(scene, out, result, prefix=prefix)
+            if result.refined:
+                # Refined records land in completion order, so the point cloud
+                # is dumped and checked by python3 -m kr_model.refine
+                bases = layout.region_bases(scene.desc)
+                dumps.append((bases["pc"], 4 * scene.desc["record_limit"],
+                              prefix + "pc_dump.txt"))
+                dumps.append((bases["status"], 16, prefix + "status_dump.txt"))
             status = result.status
             if status["status"] != 0:
                 irq |= IRQ_ERROR
@@ -132,6 +140,8 @@ def write_scenes(scenes, out, expect=False, frame_limit=4_000_000):
             handle.write("IRQ %x\n" % reads[2][1])
         for name in compares:
             handle.write("COMPARE %s\n" % name)
+        for address, count, name in dumps:
+            handle.write("DUMP %010x %d %s\n" % (address, count, name))
         handle.write("END\n")
 
 

@@ -5,6 +5,10 @@
 being a complex tone whose I and Q peak at 32768 LSB."""
 import dataclasses
 import math
+import os
+import subprocess
+import sys
+import tempfile
 
 import numpy as np
 
@@ -30,8 +34,13 @@ TUNING_REGS = {
 REG_SHADOW_COMMIT = 0x040
 REG_RAM_CTRL = 0x100
 REG_RAM_DATA = 0x104
-RAM_IDS = {"rwin": 0, "dwin": 1, "cal": 2}
-RAM_BANK_FIELD = {"rwin": "rwin_bank", "dwin": "dwin_bank", "cal": "cal_bank"}
+RAM_IDS = {"rwin": 0, "dwin": 1, "cal": 2, "steer": 3, "ucode": 4}
+RAM_BANK_FIELD = {"rwin": "rwin_bank", "dwin": "dwin_bank", "cal": "cal_bank",
+                  "steer": "steer_bank", "ucode": "ucode_bank"}
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(
+    os.path.abspath(__file__)))))
+UCODE_SOURCE = os.path.join(ROOT, "rtl", "jac", "ucode", "jacobi.jas")
+UCODE_ASSEMBLER = os.path.join(ROOT, "rtl", "jac", "ucode", "jasm.py")
 
 
 @dataclasses.dataclass
@@ -93,7 +102,8 @@ class Scene:
 
     def apb_writes(self):
         """(offset, data) APB writes that load the tuning bank, commit it,
-        and load the banks of RWIN, DWIN and CAL that the descriptor names."""
+        and load the banks of RWIN, DWIN and CAL that the descriptor names,
+        and of STEER and UCODE when REFINE_EN is set."""
         writes = [(TUNING_REGS[name][0], value) for name, value in self.tuning.items()]
         writes.append((REG_SHADOW_COMMIT, 1))
         for name, words in self.rams.items():
@@ -117,6 +127,23 @@ def window_words(kind, length):
     else:
         raise ValueError("unknown window %s" % kind)
     return [int(v) for v in np.clip(np.round(w * (1 << 17)), 0, (1 << 18) - 1)]
+
+
+def solver_program():
+    """Words of the default solver program, assembled from its source."""
+    with tempfile.TemporaryDirectory() as folder:
+        image = os.path.join(folder, "jacobi.hex")
+        subprocess.run([sys.executable, UCODE_ASSEMBLER, UCODE_SOURCE, image], check=True)
+        with open(image) as handle:
+            return [int(line, 16) for line in handle if line.strip()]
+
+
+def refine_rams(desc):
+    """STEER and UCODE words of a frame with REFINE_EN set: the ideal
+    steering table of the frame's subarray length and the default program."""
+    from kr_model import refine
+    length = 16 if refine.elements(desc["log2_naz"]) == 32 else 8
+    return {"steer": refine.steer_words(length), "ucode": solver_program()}
 
 
 def default_tuning(**overrides):
@@ -222,6 +249,8 @@ def make_scene(log2_nr=7, log2_nd=5, num_tx=2, targets=(), noise_rms=4.0,
         "cal": geometry.cal_words(g, num_tx, descriptor["log2_naz"],
                                   descriptor["log2_nel"]),
     }
+    if descriptor["refine_en"]:
+        rams.update(refine_rams(descriptor))
     return Scene(desc=descriptor, tuning=tune, rams=rams, samples=samples,
                  tx_slots=tx_slots, beats=beats, targets=list(targets),
                  bursts=list(bursts), gains=g, noise_rms=noise_rms, dc=dc_arr,
@@ -255,6 +284,11 @@ def preset(name, seed=1, log2_nr=7, log2_nd=5, num_tx=2, **overrides):
     coherent_pair two equal-power coherent targets in one range-Doppler cell,
                   half a 16-element beamwidth apart, 20 dB per-channel SNR
     interference  two targets, three bursts, one straddling a chirp boundary
+    refine        two coherent equal-power pairs half a 16-element beamwidth
+                  apart in two cells and one single target, 20 dB SNR per
+                  channel in the range-Doppler cell, REFINE_EN set with a
+                  limit of one. The pairs are marked only with T of 4 or
+                  more, because a 32-point azimuth FFT does not split them.
     """
     rng = np.random.default_rng(seed + 1000)
     nr, nd = 1 << log2_nr, 1 << log2_nd
@@ -286,14 +320,34 @@ def preset(name, seed=1, log2_nr=7, log2_nd=5, num_tx=2, **overrides):
                             Burst(start=straddle, length=nr // 4, level=-3.0),
                             Burst(start=(nd - 1) * nr + 5, length=nr // 16)],
                     tuning={"INTF_THRESH": 8000, "INTF_TAPER": 8})
+    elif name == "refine":
+        level = -30.0
+        # Hann windows in both dimensions keep N / 2.25 of the noise gain
+        rms = level_to_amplitude(level) * math.sqrt(nr * nd / 2.25 / 200.0)
+        cells = [(nr / 4, nd / 8), (nr / 2 + 3, -nd / 4)]
+        targets = []
+        for number, (rbin, dbin) in enumerate(cells):
+            centre = rng.uniform(-0.2, 0.2)
+            targets += [Target(range=rbin, doppler=dbin, azimuth=centre - 1 / 64,
+                               level=level, phase=rng.uniform(0, 2 * math.pi)),
+                        Target(range=rbin, doppler=dbin, azimuth=centre + 1 / 64,
+                               level=level, phase=rng.uniform(0, 2 * math.pi))]
+        targets.append(Target(range=3 * nr / 4, doppler=3.0, azimuth=0.15, level=level))
+        args.update(noise_rms=rms, targets=targets, desc={"refine_en": 1, "refine_limit": 1},
+                    tuning={"REFINE_THRESH": 0x0180, "ORDER_THRESH": 0x0680,
+                            "MUSIC_STEP": 1, "DC_SHIFT": 0})
     else:
         raise ValueError("unknown preset %s" % name)
+    # Descriptor and tuning overrides add to those of the preset
+    for key in ("desc", "tuning"):
+        if key in args and overrides.get(key) is not None:
+            overrides[key] = dict(args[key], **overrides[key])
     args.update(overrides)
     return make_scene(**args)
 
 
 PRESETS = ("noise", "targets", "tone_noise", "dc_edge", "coherent_pair",
-           "interference")
+           "interference", "refine")
 
 
 # ============================================================================
