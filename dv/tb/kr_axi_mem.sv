@@ -177,13 +177,21 @@ module kr_axi_mem #(
     longint          due;
   } write_resp_t;
 
+  typedef struct {
+    logic [DATA_W-1:0]   data;
+    logic [DATA_W/8-1:0] strb;
+    logic                last;
+  } write_beat_t;
+
   write_burst_t write_bursts    [$];
+  write_beat_t  write_data      [$];
   write_resp_t  write_resps     [$];
   bit           write_gap_armed;
 
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
       write_bursts.delete();
+      write_data.delete();
       write_resps.delete();
       o_awready <= 1'b0;
       o_wready  <= 1'b0;
@@ -202,41 +210,64 @@ module kr_axi_mem #(
         write_bursts.push_back(burst);
       end
 
-      // Data, matched to addresses in order
+      // Data, held until its address has arrived
       if (i_wvalid && o_wready) begin
-        if (write_bursts.size() == 0) begin
-          $error("write data ahead of its address by more than the model holds");
-          protocol_errors++;
-        end else begin
-          write_burst_t burst = write_bursts[0];
-          logic [ADDR_W-1:0] addr = burst.addr + ADDR_W'(burst.beat * BEAT_BYTES);
-          logic [DATA_W-1:0] beat = peek(addr);
-          for (int b = 0; b < BEAT_BYTES; b++) begin
-            if (i_wstrb[b]) beat[b*8+:8] = i_wdata[b*8+:8];
-          end
-          if (burst.resp == 2'b00) poke(addr, beat);
-          write_beats++;
-          if (i_wlast != (burst.beat == burst.len)) begin
-            $error("WLAST on beat %0d of a %0d-beat burst", burst.beat, burst.len + 1);
-            protocol_errors++;
-          end
-          if (burst.beat == burst.len) begin
-            write_resp_t resp;
-            resp.id   = burst.id;
-            resp.resp = burst.resp;
-            resp.due  = cycle + longint'(write_latency);
-            write_resps.push_back(resp);
-            void'(write_bursts.pop_front());
-            write_gap_armed = 1'b0;
-          end else begin
-            write_bursts[0].beat++;
-            write_gap_armed = 1'b1;
-          end
-        end
+        write_beat_t early;
+        early.data = i_wdata;
+        early.strb = i_wstrb;
+        early.last = i_wlast;
+        write_data.push_back(early);
+        if (!i_wlast) write_gap_armed = 1'b1;
+        else write_gap_armed = 1'b0;
       end else if (write_gap_armed && o_wready && !i_wvalid) begin
         $error("WVALID gap inside a write burst");
         protocol_errors++;
         write_gap_armed = 1'b0;
+      end
+
+      // Data matched to addresses in order
+      while (write_bursts.size() != 0 && write_data.size() != 0) begin
+        // Block variables of an always procedure are static, so they are
+        // assigned here and not initialised in their declarations
+        write_burst_t burst;
+        write_beat_t data;
+        logic [ADDR_W-1:0] addr;
+        logic [DATA_W-1:0] beat;
+        burst = write_bursts[0];
+        data  = write_data.pop_front();
+        addr  = burst.addr + ADDR_W'(burst.beat * BEAT_BYTES);
+        beat  = peek(addr);
+        for (int b = 0; b < BEAT_BYTES; b++) begin
+          if (data.strb[b]) beat[b*8+:8] = data.data[b*8+:8];
+        end
+        if (burst.resp == 2'b00) poke(addr, beat);
+        write_beats++;
+        if (data.last != (burst.beat == burst.len)) begin
+          $error("WLAST on beat %0d of a %0d-beat burst", burst.beat, burst.len + 1);
+          protocol_errors++;
+        end
+        if (burst.beat == burst.len) begin
+          write_resp_t resp;
+          resp.id   = burst.id;
+          resp.resp = burst.resp;
+          resp.due  = cycle + longint'(write_latency);
+          write_resps.push_back(resp);
+          void'(write_bursts.pop_front());
+        end else begin
+          write_bursts[0].beat++;
+        end
+      end
+
+      // Data may lead its address by one burst at most
+      if (write_bursts.size() == 0) begin
+        int whole;
+        whole = 0;
+        foreach (write_data[k]) if (write_data[k].last) whole++;
+        if (whole > 1 || (whole == 1 && !write_data[write_data.size()-1].last)) begin
+          $error("write data leads its address by more than one burst");
+          protocol_errors++;
+          write_data.delete();
+        end
       end
 
       // Response
@@ -313,8 +344,10 @@ module kr_axi_mem #(
       if (!o_rvalid || i_rready) begin
         if (o_rvalid && o_rlast) read_id_open[o_rid] = 1'b0;
         if (!read_active) begin
-          int pick = -1;
-          int ready_count = 0;
+          int pick;
+          int ready_count;
+          pick = -1;
+          ready_count = 0;
           foreach (read_bursts[k]) begin
             if (read_bursts[k].due <= cycle) begin
               ready_count++;
@@ -330,7 +363,8 @@ module kr_axi_mem #(
           end
         end
         if (read_active && !stall_now()) begin
-          logic [ADDR_W-1:0] addr = read_current.addr + ADDR_W'(read_beat * BEAT_BYTES);
+          logic [ADDR_W-1:0] addr;
+          addr = read_current.addr + ADDR_W'(read_beat * BEAT_BYTES);
           o_rvalid <= 1'b1;
           o_rid    <= read_current.id;
           o_rdata  <= (read_current.resp == 2'b00) ? peek(addr) : {(DATA_W / 32) {32'hDEADBEEF}};

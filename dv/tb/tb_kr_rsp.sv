@@ -222,10 +222,13 @@ module tb_kr_rsp;
   // Port checks in and after reset
   // ==========================================================================
 
-  int port_errors = 0;
+  int   port_errors = 0;
+  logic rst_n_q = 1'b1;
 
+  // The reset is synchronous, so outputs are checked from the second edge
   always @(posedge clk) begin
-    if (!rst_n) begin
+    rst_n_q <= rst_n;
+    if (!rst_n && !rst_n_q) begin
       if (axis_tready != '0 || awvalid || wvalid || arvalid || pready) begin
         $error("a port accepts or offers a transfer while reset is asserted");
         port_errors++;
@@ -237,14 +240,113 @@ module tb_kr_rsp;
   // Command interpreter
   // ==========================================================================
 
-  int     errors = 0;
-  longint watchdog = 2_000_000;
-  string  dir;
+  int            errors = 0;
+  longint        watchdog = 2_000_000;
+  string         dir;
+  logic   [39:0] watched              [$];
 
-  task automatic do_reset(input int cycles);
-    rst_n = 1'b0;
+  // ==========================================================================
+  // Event log
+  // ==========================================================================
+
+  longint        last_beat_cycle = 0;
+  logic          irq_done_q = 1'b0;
+
+  bit            trace = 1'b0;
+
+  // Bus trace with +TRACE
+  always @(posedge clk) begin
+    if (trace && rst_n) begin
+      if (arvalid && arready)
+        $display("TRACE %0d AR id %0d addr %h len %0d", cycle, arid, araddr, arlen);
+      if (rvalid && rready)
+        $display("TRACE %0d R id %0d resp %0d last %b", cycle, rid, rresp, rlast);
+      if (awvalid && awready) $display("TRACE %0d AW addr %h len %0d", cycle, awaddr, awlen);
+      if (wvalid && wready) $display("TRACE %0d W last %b strb %h", cycle, wlast, wstrb);
+      if (bvalid && bready) $display("TRACE %0d B resp %0d", cycle, bresp);
+    end
+  end
+
+  always @(posedge clk) begin
+    irq_done_q <= irq_done;
+    if (rst_n && irq_done && !irq_done_q) $display("EVENT irq_done %0d", cycle);
+    if (axis_tvalid[0] && axis_tready[0]) last_beat_cycle <= cycle;
+    if (awvalid && awready) begin
+      foreach (watched[k]) begin
+        if (watched[k] == awaddr) $display("EVENT write %h %0d", awaddr, cycle);
+      end
+    end
+  end
+
+  // Reset edges are driven with nonblocking assignments to avoid a race
+  // with the design's flops on the same clock edge
+  task automatic do_reset(input int cycles, input bit with_memory);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    if (with_memory) mem_rst_n <= 1'b0;
     repeat (cycles) @(posedge clk);
-    rst_n = 1'b1;
+    rst_n     <= 1'b1;
+    mem_rst_n <= 1'b1;
+  endtask
+
+  // Reset released in the same edge as the setup phase of an APB read, and
+  // TREADY checked in the first cycle after it
+  task automatic reset_then_read(input int cycles, input bit with_memory, input logic [15:0] addr,
+                                 input logic [31:0] expect_word, input logic [31:0] mask);
+    logic [31:0] seen;
+    logic        slverr;
+    @(posedge clk);
+    rst_n <= 1'b0;
+    if (with_memory) mem_rst_n <= 1'b0;
+    repeat (cycles - 1) @(posedge clk);
+    fork
+      begin
+        @(posedge clk);
+        rst_n     <= 1'b1;
+        mem_rst_n <= 1'b1;
+        @(negedge clk);
+        if (axis_tready !== '1) begin
+          $error("TREADY %b in the first cycle after reset", axis_tready);
+          errors++;
+        end
+      end
+      u_apb.read(addr, seen, slverr);
+    join
+    if (slverr || (seen & mask) !== (expect_word & mask)) begin
+      $error("APB read %h in the first cycle after reset: expected %h seen %h slverr %b", addr,
+             expect_word, seen, slverr);
+      errors++;
+    end
+  endtask
+
+  task automatic poll(input logic [15:0] addr, input logic [31:0] value, input logic [31:0] mask,
+                      input longint limit);
+    logic   [31:0] seen;
+    longint        start = cycle;
+    do begin
+      u_apb.read_ok(addr, seen);
+    end while ((seen & mask) !== (value & mask) && cycle - start < limit);
+    if ((seen & mask) !== (value & mask)) begin
+      $error("watchdog: APB %h reads %h, not %h under mask %h, after %0d cycles", addr, seen,
+             value, mask, cycle - start);
+      errors++;
+    end else begin
+      $display("POLL %h done after %0d cycles", addr, cycle - start);
+    end
+  endtask
+
+  task automatic dump_file(input string path, input logic [39:0] addr, input int words);
+    int file;
+    file = $fopen(path, "w");
+    if (file == 0) begin
+      $error("cannot write %s", path);
+      errors++;
+      return;
+    end
+    for (int k = 0; k < words; k++) begin
+      $fwrite(file, "%h %h\n", addr + 40'(4 * k), u_mem.peek32(addr + 40'(4 * k)));
+    end
+    $fclose(file);
   endtask
 
   task automatic wait_frames(input int frames, input longint limit);
@@ -402,7 +504,45 @@ module tb_kr_rsp;
         end
         "RESET": begin
           void'($fscanf(file, "%d", n));
-          do_reset(n);
+          do_reset(n, 1'b0);
+        end
+        "MEMRESET": begin
+          void'($fscanf(file, "%d", n));
+          do_reset(n, 1'b1);
+        end
+        "RESETAPB": begin
+          void'($fscanf(file, "%d %d %h %h %h", n, k, a, d, m));
+          reset_then_read(n, k != 0, a[15:0], d, m);
+        end
+        "POLL": begin
+          void'($fscanf(file, "%h %h %h %d", a, d, m, n));
+          poll(a[15:0], d, m, longint'(n));
+        end
+        "TREADY": begin
+          void'($fscanf(file, "%h", d));
+          @(negedge clk);
+          if (axis_tready !== d[NPORT-1:0]) begin
+            $error("TREADY %b expected %b", axis_tready, d[NPORT-1:0]);
+            errors++;
+          end
+        end
+        "FLUSH": begin
+          g_source[0].u_source.beats.delete();
+          g_source[1].u_source.beats.delete();
+          g_source[0].u_source.loaded = 1'b0;
+          g_source[1].u_source.loaded = 1'b0;
+        end
+        "WATCH": begin
+          void'($fscanf(file, "%h", a));
+          watched.push_back(a);
+        end
+        "DUMP": begin
+          void'($fscanf(file, "%h %d %s", a, n, name));
+          dump_file({dir, "/", name}, a, n);
+        end
+        "CYCLE": begin
+          void'($fscanf(file, "%s", name));
+          $display("CYCLE %s %0d", name, cycle);
         end
         "NOSTALL": begin
           if (g_source[0].u_source.stall_cycles != 0 || g_source[1].u_source.stall_cycles != 0)
@@ -441,12 +581,12 @@ module tb_kr_rsp;
   initial begin
     if (!$value$plusargs("DIR=%s", dir)) dir = ".";
     void'($value$plusargs("WATCHDOG=%d", watchdog));
-    rst_n     = 1'b0;
-    mem_rst_n = 1'b0;
+    trace = $test$plusargs("TRACE");
     repeat (8) @(posedge clk);
-    mem_rst_n = 1'b1;
-    rst_n     = 1'b1;
+    mem_rst_n <= 1'b1;
+    rst_n     <= 1'b1;
     run_commands({dir, "/commands.txt"});
+    $display("EVENT last_beat %0d", last_beat_cycle);
     errors += port_errors + u_apb.errors + u_mem.protocol_errors;
     if (errors == 0) $display("PASS tb_kr_rsp %s", dir);
     else $display("FAIL tb_kr_rsp %s: %0d errors", dir, errors);

@@ -1,0 +1,762 @@
+#!/usr/bin/env python3
+# ============================================================================
+# top_test.py : top-level test cases of kr_rsp
+# ============================================================================
+"""Usage: python3 dv/top/top_test.py TEST
+
+Writes the case folders of TEST under build/top/TEST, runs tb_kr_rsp on each
+and prints PASS or FAIL. The testbench is built once into build/top/tb and
+shared by every test.
+"""
+import argparse
+import dataclasses
+import os
+import sys
+
+import numpy as np
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+sys.path[:0] = [os.path.join(ROOT, "dv", "model"), os.path.join(ROOT, "dv", "scene"),
+                os.path.dirname(os.path.abspath(__file__))]
+
+import kr_scene  # noqa: E402
+from kr_model import double, frame, layout, vectors  # noqa: E402
+
+import bench  # noqa: E402
+
+# ============================================================================
+# Registers and constants
+# ============================================================================
+
+REG_ID = 0x000
+REG_CTRL = 0x008
+REG_STATUS = 0x00C
+REG_RING_BASE_LO = 0x010
+REG_RING_BASE_HI = 0x014
+REG_RING_SIZE = 0x018
+REG_RING_TAIL = 0x01C
+REG_RING_HEAD = 0x020
+REG_IRQ_STATUS = 0x030
+REG_ERR_STATUS = 0x080
+REG_ERR_ADDR_LO = 0x084
+REG_ERR_ADDR_HI = 0x088
+REG_ERR_RING_INDEX = 0x08C
+REG_ERR_FRAME_ID = 0x090
+REG_DISCARD_COUNT = 0x094
+REG_FRAME_COUNT = 0x098
+REG_RAM_CTRL = 0x100
+REG_RAM_DATA = 0x104
+
+ID_VALUE = 0x4B525350
+CTRL_ENABLE = 1
+CTRL_STOP = 2
+STATUS_AXI_IDLE = 1 << 0
+STATUS_RING_HALTED = 1 << 1
+STATUS_ACQUIRING = 1 << 2
+STATUS_PROCESSING = 1 << 3
+STATUS_CONTEXTS = 0xF << 4
+IRQ_DONE, IRQ_OVERFLOW, IRQ_ERROR = 1, 2, 4
+ERR_VALID = 1 << 31
+ERR_KNOWN = 1 << 31
+RESP_SLVERR, RESP_DECERR = 2, 3
+CODE_RD = {RESP_SLVERR: 0x20, RESP_DECERR: 0x21}
+CODE_WR = {RESP_SLVERR: 0x22, RESP_DECERR: 0x23}
+
+RING_BASE = 0x1000
+PAGE_STRIDE = 0x100000
+REGION_PAGES = ("cube_page", "rexp_page", "dexp_page", "pmap_page", "pc_page",
+                "status_page")
+RAM_IDS = {"rwin": 0, "dwin": 1, "cal": 2}
+RAM_BANK_FIELD = {"rwin": "rwin_bank", "dwin": "dwin_bank", "cal": "cal_bank"}
+FRAME_LIMIT = 1_500_000
+FRAME_ID_BASE = 0x5A00
+LATENCY_1US = 533
+STALL_5US = 2665
+
+# Processing budget of the requirements
+BUDGET_PER_SAMPLE = 1.05
+BUDGET_PER_DETECTION = 2500
+
+
+# ============================================================================
+# Frames
+# ============================================================================
+
+def place(scene, index, frame_id=None, **fields):
+    """Scene with its frame ID, its regions 4 GB x index above the default
+    bases, and further descriptor fields."""
+    desc = dict(scene.desc, frame_id=FRAME_ID_BASE + index if frame_id is None else frame_id)
+    for name in REGION_PAGES:
+        desc[name] = scene.desc[name] + PAGE_STRIDE * index
+    desc.update(fields)
+    return dataclasses.replace(scene, desc=desc)
+
+
+def bases(scene):
+    return layout.region_bases(scene.desc)
+
+
+def flush_gap(*scenes):
+    """Idle cycles between two frames: the range FFT flush of the larger
+    frame and FRAME_GAP, with a margin."""
+    nr = max(s.nr for s in scenes)
+    return max(scenes[0].tuning["FRAME_GAP"], 8 * nr + 64) + 16
+
+
+def joined(parts):
+    """Beats of both ports from (scene or beats, gap) parts. The first beat
+    of every part gets the given gap, or keeps its own when gap is None."""
+    ports = []
+    for port in range(2):
+        gaps, users, words = [], [], []
+        for source, gap in parts:
+            beats = source.beats[port] if hasattr(source, "beats") else source[port]
+            g = beats.gap.copy()
+            if gap is not None:
+                g[0] = gap
+            gaps.append(g)
+            users.append(beats.user)
+            words.append(beats.words)
+        ports.append(kr_scene.Beats(np.concatenate(gaps), np.concatenate(users),
+                                    np.concatenate(words)))
+    return ports
+
+
+def with_fault(scene, kind, chirp):
+    return dataclasses.replace(scene, beats=kr_scene.inject_fault(scene, kind, chirp))
+
+
+def targets(seed, count, nr, nd, low=-40.0, high=-20.0):
+    rng = np.random.default_rng(seed)
+    out = []
+    for _ in range(count):
+        out.append(kr_scene.Target(range=rng.uniform(4, nr - 4),
+                                   doppler=rng.uniform(-nd / 2 + 2, nd / 2 - 2),
+                                   azimuth=rng.uniform(-0.4, 0.4),
+                                   elevation=rng.uniform(-0.2, 0.2),
+                                   level=rng.uniform(low, high),
+                                   phase=rng.uniform(0, 2 * np.pi)))
+    return out
+
+
+def scene_of(seed, log2_nr=7, log2_nd=5, num_tx=2, count=3, gains="unit", **args):
+    nr, nd = 1 << log2_nr, 1 << log2_nd
+    return kr_scene.make_scene(log2_nr=log2_nr, log2_nd=log2_nd, num_tx=num_tx,
+                               targets=targets(seed, count, nr, nd), gains=gains,
+                               seed=seed, **args)
+
+
+# ============================================================================
+# Case writer
+# ============================================================================
+
+class Case:
+    """Command script, stimulus and expect files of one testbench run."""
+
+    def __init__(self, test, name):
+        self.dir = os.path.join(ROOT, "build", "top", test, name)
+        self.name = name
+        os.makedirs(self.dir, exist_ok=True)
+        for old in os.listdir(self.dir):
+            if old.endswith(".txt"):
+                os.remove(os.path.join(self.dir, old))
+        self.lines = []
+        self.files = 0
+        self.frames = []
+
+    def add(self, text):
+        self.lines.append(text)
+
+    def write(self, offset, data):
+        self.add("W %03x %08x" % (offset, data))
+
+    def refused(self, offset, data):
+        self.add("X %03x %08x" % (offset, data))
+
+    def read(self, offset, value, mask=0xFFFFFFFF):
+        self.add("R %03x %08x %08x" % (offset, value, mask))
+
+    def poll(self, offset, value, mask, limit=FRAME_LIMIT):
+        self.add("POLL %03x %08x %08x %d" % (offset, value, mask, limit))
+
+    def wait(self, cycles):
+        self.add("WAIT %d" % cycles)
+
+    def file_name(self, stem):
+        self.files += 1
+        return "%02d_%s.txt" % (self.files, stem)
+
+    def ring(self, scenes, log2_entries=2, base=RING_BASE):
+        """Descriptors in the ring from its base, and the ring registers."""
+        ring = b"".join(layout.words_to_bytes(layout.pack_descriptor(s.desc))
+                        for s in scenes)
+        name = self.file_name("ring")
+        vectors.write_mem(os.path.join(self.dir, name), base, ring)
+        self.add("LOAD %s" % name)
+        self.write(REG_RING_BASE_LO, base & 0xFFFFF000)
+        self.write(REG_RING_BASE_HI, base >> 32)
+        self.write(REG_RING_SIZE, log2_entries)
+
+    def tuning(self, scene):
+        for name, value in scene.tuning.items():
+            self.write(kr_scene.scene.TUNING_REGS[name][0], value)
+        self.write(kr_scene.scene.REG_SHADOW_COMMIT, 1)
+
+    def rams(self, scene):
+        """RAM banks that the scene's descriptor names, loaded over APB."""
+        for name, words in scene.rams.items():
+            bank = scene.desc[RAM_BANK_FIELD[name]]
+            self.write(REG_RAM_CTRL, RAM_IDS[name] | (bank << 3))
+            for word in words:
+                self.write(REG_RAM_DATA, int(word))
+
+    def start(self, tail):
+        self.write(REG_CTRL, CTRL_ENABLE)
+        self.write(REG_RING_TAIL, tail)
+
+    def stream(self, ports, stem="stream"):
+        for port in range(2):
+            name = self.file_name("%s%d" % (stem, port))
+            vectors.write_beats(os.path.join(self.dir, name), ports[port])
+            self.add("STREAM %d %s" % (port, name))
+
+    def expect(self, scene, result=None, status_override=None):
+        """Expect files of one frame from the model. The status record may be
+        replaced by given fields, for a frame that fails in memory."""
+        result = result or frame.run_scene(scene)
+        prefix = "f%d_" % len(self.frames)
+        if status_override is not None:
+            fields = {name: 0 for name, *_ in layout.STATUS_FIELDS}
+            fields.update(frame_id=scene.desc["frame_id"], saturated=result.status["saturated"])
+            fields.update(status_override)
+            mask = np.full(16, 0xFFFFFFFF, dtype=np.uint64)
+            mask[13] = 0
+            status = (bases(scene)["status"], layout.words_to_bytes(layout.pack_status(fields)),
+                      mask)
+            result = dataclasses.replace(result, regions={"status": status})
+        names = frame.write_expected(scene, self.dir, result, prefix=prefix)
+        self.frames.append((scene, result, names))
+        return result
+
+    def zero_words(self, address, words, stem):
+        """Expect file of words that must still be zero."""
+        name = self.file_name(stem)
+        vectors.write_expect(os.path.join(self.dir, name),
+                             [(address, bytes(4 * words), 0xFFFFFFFF)])
+        return name
+
+    def compare_all(self):
+        for _, _, names in self.frames:
+            for name in names:
+                self.add("COMPARE %s" % name)
+
+    def watch_status(self):
+        for scene, _, _ in self.frames:
+            self.add("WATCH %x" % bases(scene)["status"])
+
+    def finish(self):
+        self.add("END")
+        with open(os.path.join(self.dir, "commands.txt"), "w") as handle:
+            handle.write("\n".join(self.lines) + "\n")
+
+
+def setup(case, scenes, tail, load=None, log2_entries=2, armed=True):
+    """Ring, tuning and RAM banks of the first scene (or of `load`), enable
+    and tail. With `armed`, waits until the first descriptor is fetched, so
+    the first chirp finds its frame armed at any memory latency."""
+    case.ring(scenes, log2_entries)
+    case.tuning(scenes[0])
+    for scene in (load or scenes[:1]):
+        case.rams(scene)
+    case.start(tail)
+    if armed:
+        case.poll(REG_STATUS, 1 << 4, 1 << 4, 20000)
+
+
+def final_checks(case, count, irq, discards=None):
+    """Registers after every frame retired and the streams drained."""
+    case.add("FRAMES %d %d" % (count, FRAME_LIMIT))
+    case.add("DRAIN %d" % FRAME_LIMIT)
+    case.wait(200)
+    case.read(REG_STATUS, STATUS_AXI_IDLE, 0xFF)
+    case.read(REG_FRAME_COUNT, count)
+    case.read(REG_RING_HEAD, count, 0x1FFF)
+    case.read(REG_IRQ_STATUS, irq, 0x7)
+    case.add("IRQ %x" % irq)
+    if discards is not None:
+        case.read(REG_DISCARD_COUNT, discards)
+
+
+def irq_of(results):
+    irq = IRQ_DONE
+    for result in results:
+        if result.status["status"] != 0:
+            irq |= IRQ_ERROR
+        if result.status["list_overflow"] or result.status["record_overflow"]:
+            irq |= IRQ_OVERFLOW
+    return irq
+
+
+def status_order(case, output):
+    """Status records written once each and in ring order."""
+    events = bench.events(output, "write")
+    wanted = [bases(s)["status"] for s, _, _ in case.frames]
+    seen = [int(e[0], 16) for e in events]
+    if seen != wanted:
+        return ["status writes %s, expected %s in ring order" % (
+            [hex(a) for a in seen], [hex(a) for a in wanted])]
+    return []
+
+
+# ============================================================================
+# Tests
+# ============================================================================
+
+def test_e2e(test):
+    """One reduced frame with CA-CFAR, targets on noise, at 1 us latency."""
+    case = Case(test, "frame")
+    scene = place(kr_scene.preset("targets", seed=1, num_tx=12, desc={"pmap_en": 1}), 0)
+    case.add("LATENCY %d %d" % (LATENCY_1US, LATENCY_1US))
+    setup(case, [scene], 1)
+    result = case.expect(scene)
+    case.stream(scene.beats)
+    final_checks(case, 1, irq_of([result]), discards=0)
+    case.add("DUMP %x 16 status_design.txt" % bases(scene)["status"])
+    case.compare_all()
+    case.finish()
+
+    def budget(output):
+        last = bench.events(output, "last_beat")
+        done = bench.events(output, "irq_done")
+        if not last or not done:
+            return ["no frame-done event to time"]
+        cycles = int(done[0][0]) - int(last[0][0])
+        samples = scene.nr * scene.nd * scene.num_tx * 16
+        detections = result.status["listed"]
+        limit = BUDGET_PER_SAMPLE * samples + BUDGET_PER_DETECTION * detections
+        proc = bench.dumped_words(os.path.join(case.dir, "status_design.txt"))
+        print("frame Nr %d Nd %d T %d: %d cube samples, %d detections" % (
+            scene.nr, scene.nd, scene.num_tx, samples, detections))
+        print("cycles from the last beat to frame done: %d (%.3f per cube sample), "
+              "budget %d" % (cycles, cycles / samples, limit))
+        if len(proc) == 16:
+            print("PROC_CYCLES in the status record: %d" % proc[13])
+        return [] if cycles <= limit else ["processing took %d cycles, budget %d" % (
+            cycles, limit)]
+    return [(case, budget)]
+
+
+def test_frames(test):
+    """Back-to-back frames of different sizes, CFAR types and RAM banks, with
+    the idle bank loaded while frames run."""
+    case = Case(test, "frames")
+    gains = np.exp(1j * np.deg2rad(np.random.default_rng(7).uniform(-10, 10, 192)))
+    first = place(scene_of(21, 7, 5, 2, gains=gains), 0, cfar_type_d=0, cfar_type_r=0)
+    second = place(scene_of(22, 8, 6, 3, gains=gains, dwindow="blackman"), 1,
+                   cfar_type_d=3, cfar_type_r=3, rank_d=9, rank_r=4, pmap_en=1,
+                   rwin_bank=1, dwin_bank=1, cal_bank=1)
+    third = place(scene_of(23, 7, 5, 2, gains=gains, window="blackman", dwindow="rect"), 2,
+                  cfar_type_d=1, cfar_type_r=2)
+    scenes = [first, second, third]
+    case.add("STALL 20")
+    setup(case, scenes, 1)
+    results = [case.expect(s) for s in scenes]
+    case.watch_status()
+    case.stream(first.beats)
+
+    # Bank 0 latched by the first frame
+    case.poll(REG_STATUS, STATUS_ACQUIRING, STATUS_ACQUIRING)
+    for ram in ("rwin", "dwin", "cal"):
+        ctrl = RAM_IDS[ram] | (5 << 16)
+        case.write(REG_RAM_CTRL, ctrl)
+        case.refused(REG_RAM_DATA, 0x00012345)
+        case.read(REG_RAM_CTRL, ctrl)
+
+    # Second frame loads bank 1 while the first runs
+    case.rams(second)
+    case.write(REG_RING_TAIL, 2)
+    case.stream(joined([(second, flush_gap(first, second))]))
+
+    # Third frame reloads bank 0 once the first has retired
+    case.add("FRAMES 1 %d" % FRAME_LIMIT)
+    case.read(REG_STATUS, STATUS_ACQUIRING, STATUS_ACQUIRING)
+    ctrl = RAM_IDS["rwin"] | (1 << 3) | (7 << 16)
+    case.write(REG_RAM_CTRL, ctrl)
+    case.refused(REG_RAM_DATA, 0x00012345)
+    case.read(REG_RAM_CTRL, ctrl)
+    case.rams(third)
+    case.write(REG_RING_TAIL, 3)
+    case.stream(joined([(third, flush_gap(second, third))]))
+    final_checks(case, 3, irq_of(results))
+    case.compare_all()
+    case.finish()
+    return [(case, lambda output: status_order(case, output))]
+
+
+def test_overlap(test):
+    """A frame acquired while the one before it processes, which then waits
+    for the back end."""
+    case = Case(test, "waiting")
+    first = place(scene_of(26, 7, 6, 2), 0)
+    second = place(scene_of(27, 7, 5, 1), 1, rwin_bank=1, dwin_bank=1, cal_bank=1)
+    setup(case, [first, second], 2, load=[first, second])
+    results = [case.expect(first), case.expect(second)]
+    case.watch_status()
+    case.stream(joined([(first, None), (second, flush_gap(first, second))]))
+    case.poll(REG_STATUS, STATUS_PROCESSING | (0x3 << 4),
+              STATUS_ACQUIRING | STATUS_PROCESSING | STATUS_CONTEXTS)
+    final_checks(case, 2, irq_of(results), discards=0)
+    case.compare_all()
+    case.finish()
+    return [(case, lambda output: status_order(case, output))]
+
+
+def test_overflow(test):
+    """Detection list and record region limits below the frame's targets."""
+    out = []
+    for name, seed, fields in (("list", 111, dict(det_limit=3, refine_limit=0)),
+                               ("records", 112, dict(record_limit=2))):
+        case = Case(test, name)
+        scene = place(scene_of(seed, 7, 5, 2, count=5, noise_rms=2.0), 0, **fields)
+        setup(case, [scene], 1)
+        result = case.expect(scene)
+        case.stream(scene.beats)
+        final_checks(case, 1, irq_of([result]), discards=0)
+        case.compare_all()
+        case.finish()
+        status = result.status
+        print("model %s: %d detections, %d listed, %d records, %d dropped, list overflow %d, "
+              "record overflow %d" % (name, status["detections"], status["listed"],
+                                      status["records"], status["dropped"],
+                                      status["list_overflow"], status["record_overflow"]))
+        if not (status["list_overflow"] or status["record_overflow"]):
+            raise SystemExit("FAIL the %s scene does not overflow its limit" % name)
+        out.append((case, None))
+    return out
+
+
+def test_flush(test):
+    """A frame with nothing behind it, and Nr 512 then 128 at the minimum gap."""
+    single = Case(test, "single")
+    scene = place(scene_of(31, 8, 5, 1), 0, pmap_en=1)
+    setup(single, [scene], 1)
+    result = single.expect(scene)
+    single.stream(scene.beats)
+    final_checks(single, 1, irq_of([result]), discards=0)
+    single.compare_all()
+    single.finish()
+
+    change = Case(test, "size_change")
+    large = place(scene_of(32, 9, 5, 1, pace="paced"), 0)
+    small = place(scene_of(33, 7, 5, 2, pace="paced"), 1)
+    small = place(small, 1, rwin_bank=1, dwin_bank=1, cal_bank=1)
+    setup(change, [large, small], 2, load=[large, small])
+    results = [change.expect(large), change.expect(small)]
+    change.watch_status()
+    change.stream(joined([(large, None), (small, 8 * large.nr + 64)]))
+    final_checks(change, 2, irq_of(results), discards=0)
+    change.add("NOSTALL")
+    change.compare_all()
+    change.finish()
+    return [(single, None), (change, lambda output: status_order(change, output))]
+
+
+def test_input_fault(test, kind):
+    """One input fault in a frame, then a normal frame."""
+    case = Case(test, kind)
+    tuning = {"CHIRP_TIMEOUT": 2000}
+    bad = place(scene_of(41, 7, 5, 3, tuning=tuning), 0)
+    bad = with_fault(bad, kind, 3)
+    good = place(scene_of(42, 7, 5, 3, tuning=tuning), 1)
+    case.add("STALL 10")
+    setup(case, [bad, good], 2)
+    results = [case.expect(bad), case.expect(good)]
+    case.watch_status()
+    gap = tuning["CHIRP_TIMEOUT"] + flush_gap(bad, good)
+    case.stream(joined([(bad, None), (good, gap)]))
+    final_checks(case, 2, irq_of(results))
+    case.compare_all()
+    case.finish()
+    print("model: %s fault gives status 0x%02x at chirp %d" % (
+        kind, results[0].status["status"], results[0].status["err_chirp"]))
+    return [(case, lambda output: status_order(case, output))]
+
+
+def error_window(case, low, high, resp, on_read, on_write, count=1):
+    case.add("ERROR %x %x %d %d %d %d" % (low, high, resp, int(on_read), int(on_write), count))
+
+
+def test_axi_descriptor(test):
+    """Error response to a descriptor fetch: the ring halts, then restarts."""
+    out = []
+    for resp in (RESP_SLVERR, RESP_DECERR):
+        case = Case(test, "resp%d" % resp)
+        scene = place(scene_of(51, 7, 5, 2), 0)
+        error_window(case, RING_BASE, RING_BASE + 63, resp, True, False)
+        setup(case, [scene], 1, armed=False)
+        case.poll(REG_STATUS, STATUS_RING_HALTED, STATUS_RING_HALTED, 20000)
+        case.wait(100)
+        case.read(REG_STATUS, STATUS_RING_HALTED, STATUS_RING_HALTED | STATUS_CONTEXTS)
+        case.read(REG_ERR_STATUS, ERR_VALID | CODE_RD[resp])
+        case.read(REG_ERR_ADDR_LO, RING_BASE)
+        case.read(REG_ERR_ADDR_HI, 0, 0xFF)
+        case.read(REG_ERR_RING_INDEX, 0, 0x1FFF)
+        case.read(REG_ERR_FRAME_ID, 0, ERR_KNOWN)
+        case.read(REG_IRQ_STATUS, IRQ_ERROR, 0x7)
+        case.add("IRQ %x" % IRQ_ERROR)
+        case.read(REG_FRAME_COUNT, 0)
+        case.read(REG_RING_HEAD, 0, 0x1FFF)
+
+        # Restart
+        case.write(REG_CTRL, 0)
+        case.write(REG_RING_HEAD, 0)
+        case.write(REG_ERR_STATUS, ERR_VALID)
+        case.write(REG_IRQ_STATUS, 0x7)
+        case.read(REG_STATUS, 0, STATUS_RING_HALTED)
+        case.read(REG_ERR_STATUS, 0, ERR_VALID)
+        case.write(REG_CTRL, CTRL_ENABLE)
+        case.poll(REG_STATUS, 1 << 4, STATUS_CONTEXTS, 20000)
+        result = case.expect(scene)
+        case.stream(scene.beats)
+        final_checks(case, 1, irq_of([result]), discards=0)
+        case.compare_all()
+        case.finish()
+        out.append((case, None))
+    return out
+
+
+def failed_frame_case(test, resp, code, on_read, on_write):
+    """A frame whose first cube tile answers with an error, then a normal
+    frame."""
+    case = Case(test, "resp%d" % resp)
+    bad = place(scene_of(61, 7, 5, 2), 0)
+    good = place(scene_of(62, 7, 5, 2), 1)
+    tile = bases(bad)["cube"]
+    error_window(case, tile, tile + 511, resp, on_read, on_write)
+    setup(case, [bad, good], 2)
+    case.expect(bad, status_override=dict(status=code, err_addr_lo=tile & 0xFFFFFFFF,
+                                          err_addr_hi=tile >> 32))
+    case.expect(good)
+    case.watch_status()
+    case.stream(joined([(bad, None), (good, flush_gap(bad, good))]))
+    final_checks(case, 2, IRQ_DONE | IRQ_ERROR)
+    case.read(REG_ERR_STATUS, 0, ERR_VALID)
+    case.compare_all()
+    case.finish()
+    return case, lambda output: status_order(case, output)
+
+
+def test_axi_cube(test):
+    """Error response to a cube write while the frame acquires."""
+    return [failed_frame_case(test, resp, CODE_WR[resp], False, True)
+            for resp in (RESP_SLVERR, RESP_DECERR)]
+
+
+def test_axi_doppler(test):
+    """Error response to a Doppler read while the frame processes."""
+    return [failed_frame_case(test, resp, CODE_RD[resp], True, False)
+            for resp in (RESP_SLVERR, RESP_DECERR)]
+
+
+def test_axi_status(test):
+    """Error response to a status write: not retried, the head advances."""
+    out = []
+    for resp in (RESP_SLVERR, RESP_DECERR):
+        case = Case(test, "resp%d" % resp)
+        first = place(scene_of(71, 7, 5, 2), 0)
+        second = place(scene_of(72, 7, 5, 2), 1)
+        address = bases(first)["status"]
+        error_window(case, address, address + 63, resp, False, True)
+        setup(case, [first, second], 2)
+        model = frame.run_scene(first)
+        regions = dict(model.regions)
+        del regions["status"]
+        case.expect(first, dataclasses.replace(model, regions=regions))
+        results = [model, case.expect(second)]
+        case.watch_status()
+        case.stream(joined([(first, None), (second, flush_gap(first, second))]))
+        final_checks(case, 2, irq_of(results) | IRQ_ERROR)
+        case.read(REG_ERR_STATUS, ERR_VALID | (1 << 8) | CODE_WR[resp])
+        case.read(REG_ERR_ADDR_LO, address & 0xFFFFFFFF)
+        case.read(REG_ERR_ADDR_HI, address >> 32, 0xFF)
+        case.read(REG_ERR_RING_INDEX, 0, 0x1FFF)
+        case.read(REG_ERR_FRAME_ID, ERR_KNOWN | first.desc["frame_id"], ERR_KNOWN | 0xFFFF)
+        case.compare_all()
+        case.add("COMPARE %s" % case.zero_words(address, 16, "status_unwritten"))
+        case.finish()
+        out.append((case, lambda output, case=case: status_order(case, output)))
+    return out
+
+
+def test_retire(test):
+    """A bad descriptor behind a processing frame retires after it."""
+    case = Case(test, "order")
+    first = place(scene_of(81, 7, 5, 2), 0)
+    bad = place(scene_of(82, 7, 5, 2), 1, train_d=2, rank_d=10)
+    third = place(scene_of(83, 7, 5, 2), 2)
+    if not layout.check_descriptor(layout.pack_descriptor(bad.desc)):
+        raise SystemExit("FAIL the bad descriptor passes the model's checks")
+    setup(case, [first, bad, third], 1)
+    results = [case.expect(s) for s in (first, bad, third)]
+    case.watch_status()
+    case.stream(first.beats)
+    case.poll(REG_STATUS, STATUS_PROCESSING, STATUS_PROCESSING)
+    case.write(REG_RING_TAIL, 3)
+    case.wait(2000)
+
+    # Second frame done but held behind the first
+    case.read(REG_STATUS, STATUS_PROCESSING | (0x7 << 4), 0x1FE)
+    case.read(REG_RING_HEAD, 0, 0x1FFF)
+    case.read(REG_FRAME_COUNT, 0)
+    case.add("COMPARE %s" % case.zero_words(bases(bad)["status"], 1, "held_status"))
+    case.stream(joined([(third, third.tuning["FRAME_GAP"] + 8)]))
+    final_checks(case, 3, irq_of(results))
+    case.compare_all()
+    case.finish()
+    return [(case, lambda output: status_order(case, output))]
+
+
+def reset_case(test, name, stop):
+    """Reset in mid-traffic, then an APB access, a stream beat and a new
+    frame right after it."""
+    case = Case(test, name)
+    old = place(scene_of(91, 7, 5, 2), 0)
+    new = place(scene_of(92, 7, 5, 2), 1)
+    setup(case, [old], 1)
+    case.stream(old.beats)
+    case.poll(REG_STATUS, STATUS_PROCESSING, STATUS_PROCESSING)
+    case.wait(3000)
+    if stop:
+        case.write(REG_CTRL, CTRL_ENABLE | CTRL_STOP)
+        case.poll(REG_STATUS, STATUS_AXI_IDLE, STATUS_AXI_IDLE, 50000)
+    case.add("FLUSH")
+    case.add("RESETAPB 16 %d %03x %08x ffffffff" % (0 if stop else 1, REG_ID, ID_VALUE))
+
+    # A lone chirp start with no frame armed
+    beat = kr_scene.Beats([0], [kr_scene.axis.tuser(1, 0, 0)], [[1, 2, 3, 4]])
+    case.stream([beat, beat], "lone")
+    case.wait(64)
+    case.read(REG_FRAME_COUNT, 0)
+    case.read(REG_RING_HEAD, 0, 0x1FFF)
+    case.read(REG_DISCARD_COUNT, 1)
+    case.read(REG_IRQ_STATUS, IRQ_ERROR, 0x7)
+    case.read(REG_ERR_STATUS, ERR_VALID | (2 << 8), ERR_VALID | 0x3FF)
+    case.write(REG_DISCARD_COUNT, 0)
+    case.write(REG_IRQ_STATUS, 0x7)
+    case.write(REG_ERR_STATUS, ERR_VALID)
+
+    # New frame from ring index 0
+    setup(case, [new], 1)
+    case.poll(REG_STATUS, 1 << 4, STATUS_CONTEXTS, 20000)
+    result = case.expect(new)
+    case.stream(new.beats)
+    final_checks(case, 1, irq_of([result]), discards=0)
+    case.compare_all()
+    case.finish()
+    return case
+
+
+def test_reset(test):
+    return [(reset_case(test, "stop", True), None),
+            (reset_case(test, "memory", False), None)]
+
+
+def test_ingress_rate(test):
+    """16 channels at 20 Msps with 5 us write stalls: TREADY stays high."""
+    case = Case(test, "paced")
+    scene = place(scene_of(101, 7, 5, 2, pace="paced"), 0)
+    case.add("LATENCY %d %d" % (LATENCY_1US, LATENCY_1US))
+    setup(case, [scene], 1)
+    result = case.expect(scene)
+    case.stream(scene.beats)
+    acquisition = int(sum(scene.beats[0].gap) + len(scene.beats[0]))
+    stalls = 0
+    elapsed = 0
+    while elapsed + 20000 < acquisition:
+        case.wait(15000)
+        case.add("WSTALL %d" % STALL_5US)
+        elapsed += 15000
+        stalls += 1
+    final_checks(case, 1, irq_of([result]), discards=0)
+    case.add("NOSTALL")
+    case.compare_all()
+    case.finish()
+    print("%d write stalls of %d cycles over %d cycles of input" % (stalls, STALL_5US,
+                                                                   acquisition))
+    return [(case, None)]
+
+
+def test_precision(test):
+    """Design power map against the double-precision map."""
+    out = []
+    for name in ("tone_noise", "dc_edge"):
+        case = Case(test, name)
+        scene = place(kr_scene.preset(name, seed=5, num_tx=12, desc={"pmap_en": 1},
+                                      tuning={"DC_SHIFT": 0}), 0)
+        setup(case, [scene], 1)
+        result = case.expect(scene)
+        case.stream(scene.beats)
+        final_checks(case, 1, irq_of([result]), discards=0)
+        pmap = bases(scene)["pmap"]
+        case.add("DUMP %x %d pmap_design.txt" % (pmap, scene.nr * scene.nd))
+        case.compare_all()
+        case.finish()
+
+        def figures(output, case=case, scene=scene, name=name):
+            path = os.path.join(case.dir, "pmap_design.txt")
+            if not os.path.exists(path):
+                return ["no power map dumped"]
+            with open(path) as handle:
+                words = [int(line.split()[1], 16) for line in handle if line.strip()]
+            power = np.array(words, dtype=np.int64).reshape(scene.nr, scene.nd)
+            rise, strongest, peak, cells = double.precision_figures(scene, power)
+            print("%s: noise floor %+.4f dB (limit 0.1), strongest non-target bin %+.4f dB "
+                  "(limit 1), strongest floor bin %+.4f dB (limit 1), %d noise cells" % (
+                      name, rise, strongest, peak, cells))
+            fails = []
+            if abs(rise) > 0.1:
+                fails.append("noise floor moved %.4f dB" % rise)
+            if abs(strongest) > 1.0:
+                fails.append("strongest non-target bin off by %.4f dB" % strongest)
+            if abs(peak) > 1.0:
+                fails.append("strongest floor bin off by %.4f dB" % peak)
+            return fails
+        out.append((case, figures))
+    return out
+
+
+TESTS = {
+    "e2e": test_e2e,
+    "frames": test_frames,
+    "overlap": test_overlap,
+    "overflow": test_overflow,
+    "flush": test_flush,
+    "axi_descriptor": test_axi_descriptor,
+    "axi_cube": test_axi_cube,
+    "axi_doppler": test_axi_doppler,
+    "axi_status": test_axi_status,
+    "retire": test_retire,
+    "reset": test_reset,
+    "ingress_rate": test_ingress_rate,
+    "precision": test_precision,
+}
+for _fault in kr_scene.FAULTS:
+    TESTS["input_" + _fault] = (lambda test, kind=_fault: test_input_fault(test, kind))
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("test", choices=sorted(TESTS))
+    parser.add_argument("--trace", action="store_true", help="print every AXI handshake")
+    args = parser.parse_args()
+    name = "top_" + args.test
+    cases = TESTS[args.test](name)
+    fails = bench.run_cases(name, cases, trace=args.trace)
+    for text in fails:
+        print("FAIL", text)
+    print(("FAIL %s" % name) if fails else ("PASS %s" % name))
+    return 1 if fails else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
