@@ -10,18 +10,25 @@ sample per cycle per lane to ``kr_rfft``. Each lane has its own port logic and
 a FIFO of 256 raw beats (4 KB of sample data) followed by a two-entry head
 register. One frame controller reads both FIFOs together, so the two lanes always carry the same chirps and the same
 ``eof``. Behind the controller each lane serialises its beats into channel
-samples, counts saturated samples, removes DC per channel and applies the range
-window. The window RAM (RWIN, two banks of ``NR_MAX`` 18-bit words) is shared by
-the lanes, because both lanes are at the same sample in every cycle.
+samples, counts saturated samples, removes DC per channel, blanks
+interference and applies the range window. The window RAM (RWIN, two banks of
+``NR_MAX`` 18-bit words) is shared by the lanes, because both lanes are at the
+same sample in every cycle.
 
-The unit pipeline is shown below. Interference blanking will be placed between
-DC removal and the window, and that boundary is kept as a module boundary.
+Interference is detected on the envelope of every channel sample after DC
+removal. A flagged sample time is blanked on all 16 channels, and a
+raised-cosine taper of INTF_TAPER sample times leads into and out of the
+blanked region. Both lanes therefore get the same gain, and the cube stays
+consistent across RX. The taper needs a look-ahead, so the blanking stage
+holds up to 256 sample times of both lanes in a delay line.
+
+The unit pipeline is shown below.
 
 ::
 
-  AXIS port 0 -> port logic -> FIFO --+                  +-> DC -> window -> lane 0
-                                      +-> controller ----+
-  AXIS port 1 -> port logic -> FIFO --+   (serialiser)   +-> DC -> window -> lane 1
+  AXIS port 0 -> port logic -> FIFO --+                  +-> DC -+            +-> window -> lane 0
+                                      +-> controller ----+       +-> envelope |
+  AXIS port 1 -> port logic -> FIFO --+   (serialiser)   +-> DC -+   blanking +-> window -> lane 1
 
 2 Ports
 =======
@@ -129,7 +136,10 @@ zeros. The beat that showed the error stays in the FIFO and is handled by the
 start rules of section 4.1, so the idle time before it counts towards the next
 frame gap.
 
-``o_acq_end_valid`` pulses two cycles after the step that carries ``eof``. Its
+``o_acq_end_valid`` pulses one cycle after the ``eof`` sample has left the
+blanking stage. From the step that carries ``eof`` until that pulse, the
+controller takes and discards no beat and starts no frame, so every frame's
+report comes before the next frame start and before any later discard. Its
 fields are listed below.
 
 ======================== ============================================================
@@ -139,7 +149,7 @@ o_acq_end_ctx            Context of the frame
 o_acq_end_err            Input error code, IERR_NONE for a normal end or an abort
 o_acq_end_chirp          Chirp k at the error or abort, T x Nd after a normal end
 o_acq_end_sat_count      Saturated channel samples of the frame (section 5.1)
-o_acq_end_blank_count    Zero until interference blanking is built
+o_acq_end_blank_count    Blanked channel samples of the frame (section 5.3)
 ======================== ============================================================
 
 5 Lane data path
@@ -181,13 +191,57 @@ is carried across chirps for the rest of the frame. Zero-filled samples give
 y = 0 and leave d unchanged. d_next always lies between d and x * 2^11, so it
 needs no saturation.
 
-5.3 Range window
+5.3 Interference blanking
+-------------------------
+
+Blanking works on the DC removal outputs y (I and Q, 17 bits) of one chirp at
+a time, with L = INTF_TAPER and threshold h = INTF_THRESH of the frame. The
+envelope of a channel sample is::
+
+  env = |y_I| + |y_Q|                          (17-bit unsigned)
+
+Sample time m of a chirp is flagged when h is not zero and env > h for at least
+one of its 16 channel samples (8 per lane). With h = 0 no sample time is
+flagged. Zero-filled samples have env = 0 and take part like any other sample.
+
+The distance d(m) is the number of sample times from m to the nearest flagged
+sample time of the same chirp, before or after m (0 when m itself is flagged).
+Flags of other chirps never count, so a burst that straddles a chirp boundary
+is detected and tapered separately in each of the two chirps. The gain G and
+the blanked output z of every channel sample of sample time m, I and Q alike,
+are given below.
+
+============================ ================ ===============================
+Case                         Gain G           Output z
+============================ ================ ===============================
+No flag in chirp, or d > L   1                y
+d = 0                        0                0
+1 <= d <= L                  C[p] / 2^17      round(y x C[p], 17)
+============================ ================ ===============================
+
+Here p = floor(d x S[L] / 2^9) is the taper phase, 1 to 255, and the two
+constant tables are::
+
+  S[L] = 2^17 / (L + 1), rounded to the nearest integer    (L = 1 to 255)
+  C[p] = 2^16 x (1 - cos(pi x p / 256)), rounded to the nearest integer
+
+C[p] is below 2^17, so the magnitude of z never exceeds that of y and no
+saturation is needed. For L = 1 a flagged region gets one sample time at
+C[128] = 2^16 (a gain of 1/2) on each side. The tables are generated by
+``rtl/ingress/gen_taper_rom.py`` into ``kr_ingress_taper_rom.sv``.
+
+A channel sample is blanked when its gain is below 1, that is when d <= L. The
+blanked count of a frame is 16 times the number of its sample times with
+d <= L, counted over every chirp delivered, zero-filled ones included. It is
+reported in ``o_acq_end_blank_count``.
+
+5.4 Range window
 ----------------
 
 The window coefficient w of sample time m is word m of bank RWIN_BANK of the
 RWIN RAM, an 18-bit unsigned value with 17 fraction bits. The lane output is::
 
-  out = sat20(round(y * w, 13))
+  out = sat20(round(z * w, 13))
 
 a 20-bit signed value with 4 fraction bits (``RFFT_IN_W``), applied to I and Q
 alike. Zero-filled samples give 0. RWIN words are written from the load bus
@@ -196,11 +250,12 @@ when the RAM field is RAM_RWIN (address bits 10:0, data bits 17:0).
 6 Reset and timing
 ==================
 
-Reset empties both lane FIFOs and the lane pipelines, ends any frame without an
-``o_acq_end`` pulse, and returns the controller to waiting for a frame start.
-The idle counts restart saturated, so the first chirp after reset can start an
-armed frame. DC estimator state and the window RAM are not reset, because
-neither is read before it is written in a frame.
+Reset empties both lane FIFOs, the lane pipelines and the blanking delay line,
+ends any frame without an ``o_acq_end`` pulse, and returns the controller to
+waiting for a frame start. The idle counts restart saturated, so the first
+chirp after reset can start an armed frame. DC estimator state, the delay line
+RAMs and the window RAM are not reset, because none of them is read before it
+is written in a frame.
 
 The arm inputs and the FRAME_GAP of the armed context are registered before the
 start decision, which keeps the context select off the FIFO pop path. Because
@@ -209,12 +264,34 @@ step loads a next-beat register behind the serialiser, so the step decision
 never waits for the lane pipeline. A frame starts only when the serialiser is
 empty, and its second step waits until its configuration is latched.
 
-The lane pipeline runs at one channel sample per cycle per lane. Every stage of
-both lanes advances together and stops while either lane's output buffer is
-full, which keeps the lanes in lockstep. A beat lasts four cycles, so the FIFO
-drains at a quarter of a beat per cycle against at most 40 Mbeat/s arriving.
-The DC recurrence of one channel spans four pipeline stages and the same channel
-returns after eight samples, so no stall can break it.
+The lane pipeline runs at one channel sample per cycle per lane. Both lanes
+advance together, which keeps them in lockstep. A beat lasts four cycles, so
+the FIFO drains at a quarter of a beat per cycle against at most 40 Mbeat/s
+arriving. The DC recurrence of one channel spans four pipeline stages and the
+same channel returns after eight samples, so no stall can break it.
+
+The blanking stage splits the pipeline in two. Everything in front of it
+(serialiser, DC removal, envelope) advances while the delay line has a free
+word, and everything behind it advances while both lane output buffers have
+room. The resources of the stage are listed below.
+
+========================= ============ ==================================================
+Resource                  Size         Use
+========================= ============ ==================================================
+Delay line, one per lane  2048 x 34    256 sample times of 8 channels, I and Q of y
+Sample-time RAM           256 x 31     Flag, chirp and frame marks, tags, window address
+Run-start queue           256 x 8      Slots of the first flagged sample time of each run
+========================= ============ ==================================================
+
+Sample time m leaves the delay line once sample times m+1 to m+L have passed
+the envelope detector or once its chirp has entered completely. The gain of m then needs only
+the number of sample times since the last flagged one, kept in a counter, and
+the distance to the head of the run-start queue. That head is the next flagged
+run of the chirp, because every run start is queued when it enters and removed
+when it leaves. The look-ahead delays the lane output by up to L + 1 sample
+times inside a chirp. The rest of a chirp is released at full rate once its
+last sample time has entered, so the delay adds at most 2,048 cycles to the
+end of a frame, which the lane FIFO absorbs at 40 Mbeat/s.
 
 7 Assertions
 ============
@@ -230,44 +307,72 @@ The unit carries the following concurrent assertions.
   loads a busy serialiser.
 * The FIFO holds its output stable under back-pressure and never overflows.
 * ``o_acq_end_valid`` pulses once per ``o_frame_start``, in that order.
+* The delay line is written in channel order and never overflows, a sample
+  time is released only when it has entered, and the run-start queue never
+  overflows.
+* The head of the run-start queue is never behind the released sample time,
+  and a sample time whose slot is at the head is flagged.
+* The gain is 0 exactly on flagged sample times.
 
 8 Verification
 ==============
 
 The testbench drives both ports from beat scripts with random TVALID gaps and
-random TREADY on the lane outputs. Whole frames are compared sample for sample
-with the reference model's ingress function. Sequences that span frames
-(discards, abort, reset, back-to-back frames) are compared with a beat-level
-model of sections 3 and 4 kept with the testbench. Every run uses Nr 128 and Nd
-32. The tests and their results are listed below.
+random TREADY on the lane outputs. Whole frames are compared sample for sample,
+and their ``o_acq_end`` fields including the blanked count, with the reference
+model's ingress function. Sequences that span frames (discards, abort, reset,
+back-to-back frames) are compared with a beat-level model of sections 3 and 4
+kept with the testbench. That model does not blank, so in blanking scenarios
+it checks tags, events and order, and the reference model checks values and
+counts. Every run uses Nr 128 and Nd 32.
 
-===================== ========================================================== ======
-Test                  Checks                                                     Result
-===================== ========================================================== ======
-ingress_normal        T = 2 and 12, both window banks, DC_SHIFT 4 and 8          pass
-ingress_backpressure  T = 3 and 7, lane ready 25 %, FIFO full, DC_SHIFT 15 and 0 pass
-ingress_errors        Every input error code, both lanes at once, short last     pass
-                      chirp closed by the timeout before the next frame
-ingress_abort         Abort at a chirp boundary, inside a chirp, and with the    pass
-                      wrong context, discards with no frame armed
-ingress_gap           Discards before arming, gap of FRAME_GAP, FRAME_GAP - 1    pass
-                      and shorter, start right after an error
-ingress_reset         Reset inside a frame after the lanes drained, reset under  pass
-                      traffic, TREADY in reset and in the first cycle after it
-===================== ========================================================== ======
+Blanking scenarios use INTF_THRESH 12000 and bursts of amplitude 23000 on two
+channels of one port, so every flag comes from one lane only. A few random
+full-scale samples add isolated flags. The tests and their results are listed
+below.
 
-The assertions of section 7 were enabled in every run. Interference blanking
-is not built, so no test covers it.
+======================= ========================================================== ======
+Test                    Checks                                                     Result
+======================= ========================================================== ======
+ingress_normal          T = 2 and 12, both window banks, DC_SHIFT 4 and 8          pass
+ingress_backpressure    T = 3 and 7, lane ready 25 %, FIFO full, DC_SHIFT 15 and 0 pass
+ingress_errors          Every input error code, both lanes at once, short last     pass
+                        chirp closed by the timeout before the next frame
+ingress_abort           Abort at a chirp boundary, inside a chirp, and with the    pass
+                        wrong context, discards with no frame armed
+ingress_gap             Discards before arming, gap of FRAME_GAP, FRAME_GAP - 1    pass
+                        and shorter, start right after an error
+ingress_reset           Reset inside a frame after the lanes drained, reset under  pass
+                        traffic, TREADY in reset and in the first cycle after it
+ingress_blank_burst     Bursts of 1 to 30 sample times inside chirps, also at a    pass
+                        chirp's first and last sample, INTF_TAPER 8, 1, 0, 255
+ingress_blank_straddle  Bursts across chirp boundaries (1 + 1 up to 25 + 25        pass
+                        sample times), a taper longer than the chirp, detection
+                        off with bursts present (count 0), DC_SHIFT 0
+ingress_blank_pressure  Reset in mid-traffic with the delay line holding a frame,  pass
+                        then lane ready 25 % with dense input, tapers 255, 40 and
+                        12, a short chirp zero-filled inside the taper
+ingress_blank_random    Random bursts, inside chirps and across boundaries, with   pass
+                        random INTF_THRESH, INTF_TAPER, T and DC_SHIFT per frame
+======================= ========================================================== ======
 
-The timing was estimated before layout with Yosys and ABC on the ASAP7
-slow-corner RVT cells, followed by OpenROAD placement, buffering and timing
-repair with an ideal clock. The RAMs were replaced by registers and the ports
-were given 20 % of the period. The full flow has not been run. The result is
-given below. The worst path is the window partial product, which had 117 ps of
-negative slack before timing repair.
+The assertions of section 7 were enabled in every run.
 
-========== ========== ================ =============
-Unit       Clock      Worst slack      Cells
-========== ========== ================ =============
-kr_ingress 1.876 ns   +5 ps            28,400
-========== ========== ================ =============
+The unit was synthesized with the OpenROAD flow on ASAP7 (``make synth
+UNIT=kr_ingress FILELIST=rtl/ingress/kr_ingress.f``, NR_MAX 2048). The RAMs map
+to fakeregfile macros, and the ports are given 20 % of the period. The timing
+below is taken after synthesis with an ideal clock and is checked on data pins
+only, because the reset is not buffered until placement. Placement and routing
+have not been run. The worst setup path at the slow corner is the window
+partial product behind the RWIN macro read, and no path through the blanking
+stage is worse.
+
+========== ========== ============= ============= ================ ==========
+Unit       Clock      Setup WC      Setup BC      Hold (WC / BC)   Cells
+========== ========== ============= ============= ================ ==========
+kr_ingress 1.876 ns   +237.6 ps     +983.9 ps     +15.4 / +0.9 ps  63,456
+========== ========== ============= ============= ================ ==========
+
+The cell count includes 78 register-file macros of 128 x 64 bits, which hold
+the window RAM (32), the lane FIFOs (12), the delay lines (32) and the
+sample-time RAM (2).

@@ -117,6 +117,21 @@ def frame(rng, log2_nr, log2_nd, num_tx, first_gap, chirp_gap=(8, 30), beat_gap=
     return ports
 
 
+def add_burst(ports, port, chirp, start, length, level, channels=(1, 6)):
+    """Overwrite sample times start to start+length-1 of one chirp on one port
+    with a strong tone on the given channels."""
+    for s in range(start, start + length):
+        for g in range(2):
+            beat = ports[port][chirp][2 * s + g]
+            samples = list(beat.samples)
+            for j in range(4):
+                if 4 * g + j in channels:
+                    phase = 0.7 * s + j
+                    samples[j] = (int(round(level * np.cos(phase))),
+                                  int(round(level * np.sin(phase))))
+            beat.samples = samples
+
+
 def window_banks(rng):
     n = np.arange(NR_TB)
     hann = np.rint((1 << 17) * (0.54 - 0.46 * np.cos(2 * np.pi * n / 128))).astype(np.int64)
@@ -124,9 +139,10 @@ def window_banks(rng):
     return [hann, wild]
 
 
-def config(num_tx, shift, bank, frame_gap, timeout, log2_nr=7, log2_nd=5):
+def config(num_tx, shift, bank, frame_gap, timeout, log2_nr=7, log2_nd=5, thresh=0, taper=0):
     return {"log2_nr": log2_nr, "log2_nd": log2_nd, "num_tx": num_tx, "rwin_bank": bank,
-            "dc_shift": shift, "frame_gap": frame_gap, "chirp_timeout": timeout}
+            "dc_shift": shift, "frame_gap": frame_gap, "chirp_timeout": timeout,
+            "intf_thresh": thresh, "intf_taper": taper}
 
 
 # ============================================================================
@@ -269,6 +285,109 @@ def scenario_reset(rng, rwin, args):
     return sc
 
 
+BURST_LEVEL = 23000
+THRESH = 12000
+
+
+def burst_frame(rng, num_tx, first_gap, bursts, **kwargs):
+    """A frame with bursts given as (port, chirp, start, length)."""
+    f = frame(rng, 7, 5, num_tx, first_gap, saturate_pct=0.01, **kwargs)
+    for port, chirp, start, length in bursts:
+        add_burst(f, port, chirp, start, length, BURST_LEVEL)
+    return f
+
+
+def straddle(port, chirp, before, after):
+    """Bursts on the last `before` sample times of a chirp and the first
+    `after` of the next one."""
+    return [(port, chirp, 128 - before, before), (port, chirp + 1, 0, after)]
+
+
+INSIDE = [(0, 2, 40, 6), (1, 5, 10, 1), (0, 9, 60, 30), (1, 9, 95, 2), (0, 20, 0, 3),
+          (1, 33, 125, 3), (0, 63, 64, 10)]
+
+
+def scenario_blank_burst(rng, rwin, args):
+    """Bursts inside chirps with taper lengths 8, 1, 0 and the maximum."""
+    cfg = [config(2, 4, 0, 200, 5000, thresh=THRESH, taper=8),
+           config(2, 6, 1, 200, 5000, thresh=THRESH, taper=1),
+           config(2, 8, 0, 200, 5000, thresh=THRESH, taper=0),
+           config(2, 5, 1, 200, 5000, thresh=THRESH, taper=255)]
+    sc = Scenario(rng, cfg, rwin, args.settle, rearm=True)
+    sc.event("ARM", 0)
+    for ctx in range(4):
+        sc.push(burst_frame(rng, 2, 300 + ctx, INSIDE), whole=True)
+    sc.finish()
+    return sc
+
+
+def scenario_blank_straddle(rng, rwin, args):
+    """Bursts across chirp boundaries, a taper longer than the chirp, and a
+    frame with detection off."""
+    cfg = [config(2, 4, 0, 200, 5000, thresh=THRESH, taper=20),
+           config(1, 6, 1, 200, 5000, thresh=THRESH, taper=255),
+           config(2, 5, 0, 200, 5000, thresh=0, taper=16),
+           config(2, 0, 1, 200, 5000, thresh=THRESH, taper=3)]
+    bursts = (straddle(0, 3, 5, 7) + straddle(1, 10, 1, 1) + straddle(0, 30, 12, 2)
+              + straddle(1, 40, 25, 25) + [(0, 0, 0, 4), (1, 63, 120, 8)])
+    sc = Scenario(rng, cfg, rwin, args.settle, rearm=True)
+    sc.event("ARM", 0)
+    for ctx in range(4):
+        num_tx = cfg[ctx]["num_tx"]
+        sc.push(burst_frame(rng, num_tx, 300 + ctx, [b for b in bursts if b[1] < 32 * num_tx]),
+                whole=True)
+    sc.finish()
+    return sc
+
+
+def scenario_blank_pressure(rng, rwin, args):
+    """Blanking under back-pressure and dense input after a reset in
+    mid-traffic, and a short chirp in a blanking frame."""
+    cfg = [config(2, 4, 0, 200, 20000, thresh=THRESH, taper=255),
+           config(3, 7, 1, 200, 20000, thresh=THRESH, taper=40),
+           config(2, 4, 0, 200, 20000, thresh=THRESH, taper=12),
+           config(2, 4, 1, 200, 20000, thresh=THRESH, taper=200)]
+    dense = {"chirp_gap": (0, 3), "beat_gap": (0, 1)}
+    sc = Scenario(rng, cfg, rwin, args.settle, rearm=True)
+    sc.event("ARM", 3)
+    f = burst_frame(rng, 2, 400, INSIDE, **dense)
+    sc.push([p[:6] + [p[6][:77]] for p in f])
+    sc.reset_in_traffic()
+    sc.push([[p[6][77:]] + p[7:] for p in f])
+    sc.event("ARM", 0)
+    sc.push(burst_frame(rng, 2, 400, INSIDE + straddle(1, 11, 9, 30), **dense), whole=True)
+    f = burst_frame(rng, 3, 400, [(0, 4, 100, 20)] + straddle(0, 6, 3, 3), **dense)
+    cut(f, 7, 90)
+    sc.push(f, whole=True)
+    sc.push(burst_frame(rng, 2, 400, INSIDE + straddle(0, 50, 2, 2), **dense), whole=True)
+    sc.finish()
+    return sc
+
+
+def scenario_blank_random(rng, rwin, args):
+    """Random bursts, tapers, thresholds and TX counts on four frames."""
+    cfg = []
+    for ctx in range(4):
+        cfg.append(config(int(rng.integers(1, 4)), int(rng.integers(0, 12)), ctx % 2, 200, 5000,
+                          thresh=int(rng.integers(9000, 15000)), taper=int(rng.integers(0, 256))))
+    sc = Scenario(rng, cfg, rwin, args.settle, rearm=True)
+    sc.event("ARM", 0)
+    for ctx in range(4):
+        num_tx = cfg[ctx]["num_tx"]
+        bursts = []
+        for _ in range(int(rng.integers(3, 12))):
+            chirp = int(rng.integers(0, 32 * num_tx))
+            length = int(rng.integers(1, 40))
+            start = int(rng.integers(0, 128))
+            if start + length > 128 and chirp + 1 < 32 * num_tx:
+                bursts += straddle(int(rng.integers(0, 2)), chirp, 128 - start, start + length - 128)
+            else:
+                bursts.append((int(rng.integers(0, 2)), chirp, start, min(length, 128 - start)))
+        sc.push(burst_frame(rng, num_tx, 300 + ctx, bursts), whole=True)
+    sc.finish()
+    return sc
+
+
 SCENARIOS = {
     "normal": scenario_normal,
     "backpressure": scenario_backpressure,
@@ -276,6 +395,10 @@ SCENARIOS = {
     "abort": scenario_abort,
     "gap": scenario_gap,
     "reset": scenario_reset,
+    "blank_burst": scenario_blank_burst,
+    "blank_straddle": scenario_blank_straddle,
+    "blank_pressure": scenario_blank_pressure,
+    "blank_random": scenario_blank_random,
 }
 
 
@@ -320,12 +443,14 @@ def reference_check(sc, got_events, got_lanes, rwin, failures):
                 current = []
         lanes.append(frames)
     index = 0
+    blanked_total = []
     for beats in sc.whole_frames:
         ctx = starts[index] if index < len(starts) else 0
         c = sc.cfg[ctx]
         desc = {"log2_nr": c["log2_nr"], "log2_nd": c["log2_nd"], "num_tx": c["num_tx"]}
         tuning = {"FRAME_GAP": c["frame_gap"], "CHIRP_TIMEOUT": c["chirp_timeout"],
-                  "DC_SHIFT": c["dc_shift"]}
+                  "DC_SHIFT": c["dc_shift"], "INTF_THRESH": c["intf_thresh"],
+                  "INTF_TAPER": c["intf_taper"]}
         taken = reference.take_frame(beats, desc, tuning, first_gap_saturated=False)
         if taken is None:
             continue
@@ -334,9 +459,10 @@ def reference_check(sc, got_events, got_lanes, rwin, failures):
             failures.append("reference frame %d has no DUT frame" % index)
             return
         end = [int(v) for v in ends[index][1:]]
-        if end[1:] != [taken.err, taken.chirp, taken.sat]:
+        if end[1:] != [taken.err, taken.chirp, taken.sat, taken.blanked]:
             failures.append("reference frame %d: acq_end %s, reference %s" % (
-                index, end[1:], [taken.err, taken.chirp, taken.sat]))
+                index, end[1:], [taken.err, taken.chirp, taken.sat, taken.blanked]))
+        blanked_total.append(taken.blanked)
         nr = 1 << c["log2_nr"]
         for lane in range(2):
             got = lanes[lane][index]
@@ -354,7 +480,8 @@ def reference_check(sc, got_events, got_lanes, rwin, failures):
         index += 1
     if index != len(starts):
         failures.append("%d DUT frames, %d reference frames" % (len(starts), index))
-    print("%d frames checked against the reference model" % index)
+    print("%d frames checked against the reference model, blanked counts %s" % (
+        index, blanked_total))
 
 
 def main():
@@ -368,16 +495,16 @@ def main():
     rng = np.random.default_rng(args.seed)
     rwin = window_banks(rng)
     sc = SCENARIOS[args.scenario](rng, rwin, args)
-    build = os.path.join(ROOT, "build", "fe", "ingress_" + args.scenario)
+    build = os.path.join(ROOT, "build", "intf", "ingress_" + args.scenario)
     os.makedirs(build, exist_ok=True)
 
     with open(os.path.join(build, "script.txt"), "w") as handle:
         handle.write("\n".join(sc.lines) + "\n")
     with open(os.path.join(build, "cfg.txt"), "w") as handle:
         for ctx, c in enumerate(sc.cfg):
-            handle.write("%d %d %d %d %d %d %d %d\n" % (
+            handle.write("%d %d %d %d %d %d %d %d %d %d\n" % (
                 ctx, c["log2_nr"], c["log2_nd"], c["num_tx"], c["rwin_bank"], c["dc_shift"],
-                c["frame_gap"], c["chirp_timeout"]))
+                c["frame_gap"], c["chirp_timeout"], c["intf_thresh"], c["intf_taper"]))
     with open(os.path.join(build, "rwin.txt"), "w") as handle:
         for bank in range(2):
             for addr, value in enumerate(rwin[bank]):
@@ -395,12 +522,18 @@ def main():
 
     model = sc.model
     want_events = [[str(v) for v in e] for e in model.events]
+    # The beat-level model does not blank. Values and counts of blanking frames
+    # are compared with the reference model instead.
+    blanking = any(c["intf_thresh"] != 0 for c in sc.cfg)
+    want_events = [e + ["0"] if e[0] == "E" and sc.cfg[int(e[1])]["intf_thresh"] == 0 else e
+                   for e in want_events]
     got_events = read_lines(os.path.join(build, "events.txt")) if os.path.exists(
         os.path.join(build, "events.txt")) else []
     if sc.traffic_reset:
         want_events = [e for e in after_last_reset(want_events) if e[0] != "D"]
         got_events = [e for e in after_last_reset(got_events) if e[0] != "D"]
-    compare("events", got_events, want_events, failures)
+    compare("events", [e[:5] if e[0] == "E" and sc.cfg[int(e[1])]["intf_thresh"] != 0 else e
+                       for e in got_events], want_events, failures)
 
     for lane in range(2):
         want = [[str(v) for v in item] for item in model.out[lane]]
@@ -408,14 +541,22 @@ def main():
         got = read_lines(path) if os.path.exists(path) else []
         if sc.traffic_reset:
             want, got = after_last_reset(want), after_last_reset(got)
+        if blanking:
+            want = [item[2:] for item in want]
+            got = [item[2:] for item in got]
         compare("lane %d" % lane, got, want, failures)
 
     if sc.whole_frames:
+        # Whole frames of a scenario with a reset in traffic all follow the reset
         lanes = []
         for lane in range(2):
             path = os.path.join(build, "out%d.txt" % lane)
             lanes.append(read_lines(path) if os.path.exists(path) else [])
-        reference_check(sc, got_events, lanes, rwin, failures)
+        ref_events = got_events
+        if sc.traffic_reset:
+            ref_events = after_last_reset(read_lines(os.path.join(build, "events.txt")))
+            lanes = [after_last_reset(items) for items in lanes]
+        reference_check(sc, ref_events, lanes, rwin, failures)
 
     ends = [e for e in model.events if e[0] == "E"]
     print("%d frames ended (codes %s), %d discards, %d samples per lane" % (

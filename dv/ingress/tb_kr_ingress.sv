@@ -139,11 +139,8 @@ module tb_kr_ingress;
         if (rearm_wait == 0) arm_valid <= 1'b1;
       end
       if (end_valid) begin
-        $fwrite(event_file, "E %0d %0d %0d %0d\n", end_ctx, end_err, end_chirp, end_sat);
-        if (end_blank != '0) begin
-          $display("ERROR blank count %0d", end_blank);
-          errors++;
-        end
+        $fwrite(event_file, "E %0d %0d %0d %0d %0d\n", end_ctx, end_err, end_chirp, end_sat,
+                end_blank);
       end
       if (discard) $fwrite(event_file, "D\n");
     end
@@ -234,11 +231,13 @@ module tb_kr_ingress;
     int shift;
     int frame_gap;
     int timeout;
+    int thresh;
+    int taper;
 
     file = $fopen({dir, "/cfg.txt"}, "r");
     while ($fscanf(
         file,
-        "%d %d %d %d %d %d %d %d\n",
+        "%d %d %d %d %d %d %d %d %d %d\n",
         ctx,
         log2_nr,
         log2_nd,
@@ -246,8 +245,10 @@ module tb_kr_ingress;
         bank,
         shift,
         frame_gap,
-        timeout
-    ) == 8) begin
+        timeout,
+        thresh,
+        taper
+    ) == 10) begin
       ctx_cfg[ctx].log2_nr       = 4'(log2_nr);
       ctx_cfg[ctx].log2_nd       = 4'(log2_nd);
       ctx_cfg[ctx].num_tx        = 4'(num_tx);
@@ -255,6 +256,8 @@ module tb_kr_ingress;
       ctx_cfg[ctx].dc_shift      = 4'(shift);
       ctx_cfg[ctx].frame_gap     = 16'(frame_gap);
       ctx_cfg[ctx].chirp_timeout = 24'(timeout);
+      ctx_cfg[ctx].intf_thresh   = 16'(thresh);
+      ctx_cfg[ctx].intf_taper    = 8'(taper);
     end
     $fclose(file);
   endtask

@@ -78,51 +78,160 @@ module kr_ingress
   // Frame controller
   // ==========================================================================
 
-  logic                                 advance;
-  logic                                 smp_valid;
-  logic     [  NPORT-1:0][SAMPLE_W-1:0] smp_re;
-  logic     [  NPORT-1:0][SAMPLE_W-1:0] smp_im;
-  smp_tag_t                             smp_tag;
-  dc_ctl_t                              smp_dc;
-  logic     [NR_ADDR_W:0]               win_addr;
+  logic                                     advance_up;
+  logic                                     advance_down;
+  logic                                     smp_valid;
+  logic     [      NPORT-1:0][SAMPLE_W-1:0] smp_re;
+  logic     [      NPORT-1:0][SAMPLE_W-1:0] smp_im;
+  smp_tag_t                                 smp_tag;
+  dc_ctl_t                                  smp_dc;
+  logic     [    NR_ADDR_W:0]               win_addr;
+  logic     [   THRESH_W-1:0]               thresh;
+  logic     [    TAPER_W-1:0]               taper;
+  logic     [LOG2_NR_MAX-1:0]               frame_smp_last;
+  logic                                     blank_end;
+  logic     [BLANK_CNT_W-1:0]               blank_count;
 
   kr_ingress_ctrl #(
       .NR_MAX(NR_MAX)
   ) u_ctrl (
-      .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
-      .i_ctx_cfg          (i_ctx_cfg),
-      .i_arm_valid        (i_arm_valid),
-      .i_arm_ctx          (i_arm_ctx),
-      .o_frame_start      (o_frame_start),
-      .o_frame_start_ctx  (o_frame_start_ctx),
-      .i_acq_abort        (i_acq_abort),
-      .i_acq_abort_ctx    (i_acq_abort_ctx),
-      .o_acq_end_valid    (o_acq_end_valid),
-      .o_acq_end_ctx      (o_acq_end_ctx),
-      .o_acq_end_err      (o_acq_end_err),
-      .o_acq_end_chirp    (o_acq_end_chirp),
-      .o_acq_end_sat_count(o_acq_end_sat_count),
-      .o_discard_chirp    (o_discard_chirp),
-      .i_head_valid       (head_valid),
-      .i_head             (head),
-      .o_head_pop         (head_pop),
-      .i_empty            (fifo_empty),
-      .i_timeout          (timeout_flag),
-      .o_timeout_take     (timeout_take),
-      .o_timing           (timing),
-      .o_timeout          (timeout_limit),
-      .i_advance          (advance),
-      .o_smp_valid        (smp_valid),
-      .o_smp_re           (smp_re),
-      .o_smp_im           (smp_im),
-      .o_smp_tag          (smp_tag),
-      .o_smp_dc           (smp_dc),
-      .o_win_addr         (win_addr)
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_ctx_cfg            (i_ctx_cfg),
+      .i_arm_valid          (i_arm_valid),
+      .i_arm_ctx            (i_arm_ctx),
+      .o_frame_start        (o_frame_start),
+      .o_frame_start_ctx    (o_frame_start_ctx),
+      .i_acq_abort          (i_acq_abort),
+      .i_acq_abort_ctx      (i_acq_abort_ctx),
+      .o_acq_end_valid      (o_acq_end_valid),
+      .o_acq_end_ctx        (o_acq_end_ctx),
+      .o_acq_end_err        (o_acq_end_err),
+      .o_acq_end_chirp      (o_acq_end_chirp),
+      .o_acq_end_sat_count  (o_acq_end_sat_count),
+      .o_acq_end_blank_count(o_acq_end_blank_count),
+      .o_discard_chirp      (o_discard_chirp),
+      .i_head_valid         (head_valid),
+      .i_head               (head),
+      .o_head_pop           (head_pop),
+      .i_empty              (fifo_empty),
+      .i_timeout            (timeout_flag),
+      .o_timeout_take       (timeout_take),
+      .o_timing             (timing),
+      .o_timeout            (timeout_limit),
+      .i_advance            (advance_up),
+      .o_smp_valid          (smp_valid),
+      .o_smp_re             (smp_re),
+      .o_smp_im             (smp_im),
+      .o_smp_tag            (smp_tag),
+      .o_smp_dc             (smp_dc),
+      .o_win_addr           (win_addr),
+      .o_thresh             (thresh),
+      .o_taper              (taper),
+      .o_smp_last           (frame_smp_last),
+      .i_blank_end          (blank_end),
+      .i_blank_count        (blank_count)
   );
 
-  // Interference blanking is not built yet, so nothing is blanked
-  assign o_acq_end_blank_count = '0;
+  // ==========================================================================
+  // DC removal
+  // ==========================================================================
+
+  localparam int DC_STAGES = 4;
+
+  logic     [  NPORT-1:0]               dc_valid;
+  logic     [  NPORT-1:0][DC_OUT_W-1:0] dc_re;
+  logic     [  NPORT-1:0][DC_OUT_W-1:0] dc_im;
+  smp_tag_t [  NPORT-1:0]               dc_tag;
+  logic     [NR_ADDR_W:0]               dc_addr_r[DC_STAGES];
+
+  for (genvar lane = 0; lane < NPORT; lane++) begin : g_dc
+    kr_ingress_dc u_dc (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_advance(advance_up),
+        .i_valid  (smp_valid),
+        .i_re     (smp_re[lane]),
+        .i_im     (smp_im[lane]),
+        .i_tag    (smp_tag),
+        .i_ctl    (smp_dc),
+        .o_valid  (dc_valid[lane]),
+        .o_re     (dc_re[lane]),
+        .o_im     (dc_im[lane]),
+        .o_tag    (dc_tag[lane])
+    );
+  end
+
+  // Window address alongside the DC removal stages
+  always_ff @(posedge i_clk) begin
+    if (advance_up) begin
+      dc_addr_r[0] <= win_addr;
+      for (int stage = 1; stage < DC_STAGES; stage++) begin
+        dc_addr_r[stage] <= dc_addr_r[stage-1];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Interference detection and blanking, shared by both lanes
+  // ==========================================================================
+
+  logic                                 env_valid;
+  logic     [  NPORT-1:0][DC_OUT_W-1:0] env_re;
+  logic     [  NPORT-1:0][DC_OUT_W-1:0] env_im;
+  smp_tag_t                             env_tag;
+  logic     [NR_ADDR_W:0]               env_addr;
+  logic                                 env_over;
+
+  kr_ingress_env #(
+      .ADDR_W(NR_ADDR_W + 1)
+  ) u_env (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_advance(advance_up),
+      .i_thresh (thresh),
+      .i_valid  (dc_valid[0]),
+      .i_re     (dc_re),
+      .i_im     (dc_im),
+      .i_tag    (dc_tag[0]),
+      .i_addr   (dc_addr_r[DC_STAGES-1]),
+      .o_valid  (env_valid),
+      .o_re     (env_re),
+      .o_im     (env_im),
+      .o_tag    (env_tag),
+      .o_addr   (env_addr),
+      .o_over   (env_over)
+  );
+
+  logic                                 blank_valid;
+  logic     [  NPORT-1:0][DC_OUT_W-1:0] blank_re;
+  logic     [  NPORT-1:0][DC_OUT_W-1:0] blank_im;
+  smp_tag_t                             blank_tag;
+  logic     [NR_ADDR_W:0]               blank_win_addr;
+
+  kr_ingress_blank #(
+      .NR_MAX(NR_MAX)
+  ) u_blank (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_taper      (taper),
+      .i_smp_last   (frame_smp_last),
+      .i_valid      (env_valid),
+      .o_ready      (advance_up),
+      .i_re         (env_re),
+      .i_im         (env_im),
+      .i_tag        (env_tag),
+      .i_addr       (env_addr),
+      .i_over       (env_over),
+      .i_advance    (advance_down),
+      .o_valid      (blank_valid),
+      .o_re         (blank_re),
+      .o_im         (blank_im),
+      .o_tag        (blank_tag),
+      .o_win_addr   (blank_win_addr),
+      .o_end        (blank_end),
+      .o_blank_count(blank_count)
+  );
 
   // ==========================================================================
   // Range window RAM, shared by both lanes
@@ -130,15 +239,14 @@ module kr_ingress
 
   logic               win_wr_en;
   logic [NR_ADDR_W:0] win_wr_addr;
-  logic [  WIN_W-1:0] coef_1;
-  logic [  WIN_W-1:0] coef_2_r;
-  logic [  WIN_W-1:0] coef_3_r;
-  logic [  WIN_W-1:0] coef_4_r;
+  logic [  WIN_W-1:0] coef;
 
   assign win_wr_en   = i_ram_wr_valid && (i_ram_wr.ram == RAM_RWIN) &&
                        (i_ram_wr.addr < CFG_RAM_ADDR_W'(NR_MAX));
   assign win_wr_addr = {i_ram_wr.bank, i_ram_wr.addr[NR_ADDR_W-1:0]};
 
+  // The read is issued one stage ahead, so the coefficient meets its sample
+  // at the window input.
   kr_ram_1r1w #(
       .DEPTH(2 * NR_MAX),
       .WIDTH(WIN_W)
@@ -147,65 +255,35 @@ module kr_ingress
       .i_wr_en  (win_wr_en),
       .i_wr_addr(win_wr_addr),
       .i_wr_data(i_ram_wr.data[WIN_W-1:0]),
-      .i_rd_en  (advance),
-      .i_rd_addr(win_addr),
-      .o_rd_data(coef_1)
+      .i_rd_en  (advance_down),
+      .i_rd_addr(blank_win_addr),
+      .o_rd_data(coef)
   );
 
-  // Align the coefficient with the DC removal output
-  always_ff @(posedge i_clk) begin
-    if (advance) begin
-      coef_2_r <= coef_1;
-      coef_3_r <= coef_2_r;
-      coef_4_r <= coef_3_r;
-    end
-  end
-
   // ==========================================================================
-  // Lane data paths
+  // Lane windows and output buffers
   // ==========================================================================
 
-  logic [NPORT-1:0] skid_ready;
-  logic [NPORT-1:0] win_valid;
+  logic     [NPORT-1:0] skid_ready;
+  logic     [NPORT-1:0] win_valid;
   smp_tag_t [NPORT-1:0] win_tag;
 
-  assign advance = &skid_ready;
+  assign advance_down = &skid_ready;
 
   for (genvar lane = 0; lane < NPORT; lane++) begin : g_lane
-    logic                        dc_valid;
-    logic signed [ DC_OUT_W-1:0] dc_re;
-    logic signed [ DC_OUT_W-1:0] dc_im;
-    smp_tag_t                    dc_tag;
     logic signed [RFFT_IN_W-1:0] win_re;
     logic signed [RFFT_IN_W-1:0] win_im;
     lane_smp_t                   lane_smp;
 
-    kr_ingress_dc u_dc (
-        .i_clk    (i_clk),
-        .i_rst_n  (i_rst_n),
-        .i_advance(advance),
-        .i_valid  (smp_valid),
-        .i_re     (smp_re[lane]),
-        .i_im     (smp_im[lane]),
-        .i_tag    (smp_tag),
-        .i_ctl    (smp_dc),
-        .o_valid  (dc_valid),
-        .o_re     (dc_re),
-        .o_im     (dc_im),
-        .o_tag    (dc_tag)
-    );
-
-    // Interference blanking goes here, between DC removal and the window
-
     kr_ingress_win u_win (
         .i_clk    (i_clk),
         .i_rst_n  (i_rst_n),
-        .i_advance(advance),
-        .i_valid  (dc_valid),
-        .i_re     (dc_re),
-        .i_im     (dc_im),
-        .i_tag    (dc_tag),
-        .i_coef   (coef_4_r),
+        .i_advance(advance_down),
+        .i_valid  (blank_valid),
+        .i_re     (signed'(blank_re[lane])),
+        .i_im     (signed'(blank_im[lane])),
+        .i_tag    (blank_tag),
+        .i_coef   (coef),
         .o_valid  (win_valid[lane]),
         .o_re     (win_re),
         .o_im     (win_im),
@@ -229,7 +307,7 @@ module kr_ingress
     ) u_skid (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_valid(win_valid[lane] && advance),
+        .i_valid(win_valid[lane] && advance_down),
         .o_ready(skid_ready[lane]),
         .i_data (lane_smp),
         .o_valid(o_smp_valid[lane]),
@@ -243,6 +321,9 @@ module kr_ingress
   a_lanes_in_lockstep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (win_valid[0] == win_valid[1]) && (!win_valid[0] || (win_tag[0] == win_tag[1])));
+  a_dc_in_lockstep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (dc_valid[0] == dc_valid[1]) && (!dc_valid[0] || (dc_tag[0] == dc_tag[1])));
 
   // Output order per lane: channel, sample time and chirp
   for (genvar lane = 0; lane < NPORT; lane++) begin : g_order

@@ -7,50 +7,58 @@ module kr_ingress_ctrl
   import kr_ingress_pkg::*;
 #(
     parameter int NR_MAX    = kr_pkg::NR_MAX,
-    parameter int NR_ADDR_W = $clog2(NR_MAX)
+    parameter int NR_ADDR_W = $clog2(NR_MAX),
+    parameter int SMP_W     = LOG2_NR_MAX
 ) (
-    input  logic                                     i_clk,
-    input  logic                                     i_rst_n,
+    input  logic                                       i_clk,
+    input  logic                                       i_rst_n,
     // Frame contexts and arming
-    input  frame_cfg_t [     NCTX-1:0]               i_ctx_cfg,
-    input  logic                                     i_arm_valid,
-    input  logic       [    CTX_W-1:0]               i_arm_ctx,
-    output logic                                     o_frame_start,
-    output logic       [    CTX_W-1:0]               o_frame_start_ctx,
-    input  logic                                     i_acq_abort,
-    input  logic       [    CTX_W-1:0]               i_acq_abort_ctx,
-    output logic                                     o_acq_end_valid,
-    output logic       [    CTX_W-1:0]               o_acq_end_ctx,
-    output input_err_e                               o_acq_end_err,
-    output logic       [         12:0]               o_acq_end_chirp,
-    output logic       [         31:0]               o_acq_end_sat_count,
-    output logic                                     o_discard_chirp,
+    input  frame_cfg_t [       NCTX-1:0]               i_ctx_cfg,
+    input  logic                                       i_arm_valid,
+    input  logic       [      CTX_W-1:0]               i_arm_ctx,
+    output logic                                       o_frame_start,
+    output logic       [      CTX_W-1:0]               o_frame_start_ctx,
+    input  logic                                       i_acq_abort,
+    input  logic       [      CTX_W-1:0]               i_acq_abort_ctx,
+    output logic                                       o_acq_end_valid,
+    output logic       [      CTX_W-1:0]               o_acq_end_ctx,
+    output input_err_e                                 o_acq_end_err,
+    output logic       [           12:0]               o_acq_end_chirp,
+    output logic       [           31:0]               o_acq_end_sat_count,
+    output logic       [           31:0]               o_acq_end_blank_count,
+    output logic                                       o_discard_chirp,
     // Lane FIFO heads
-    input  logic       [    NPORT-1:0]               i_head_valid,
-    input  beat_t      [    NPORT-1:0]               i_head,
-    output logic       [    NPORT-1:0]               o_head_pop,
-    input  logic       [    NPORT-1:0]               i_empty,
-    input  logic       [    NPORT-1:0]               i_timeout,
-    output logic       [    NPORT-1:0]               o_timeout_take,
-    output logic                                     o_timing,
-    output logic       [TIMEOUT_W-1:0]               o_timeout,
+    input  logic       [      NPORT-1:0]               i_head_valid,
+    input  beat_t      [      NPORT-1:0]               i_head,
+    output logic       [      NPORT-1:0]               o_head_pop,
+    input  logic       [      NPORT-1:0]               i_empty,
+    input  logic       [      NPORT-1:0]               i_timeout,
+    output logic       [      NPORT-1:0]               o_timeout_take,
+    output logic                                       o_timing,
+    output logic       [  TIMEOUT_W-1:0]               o_timeout,
     // Serialised samples, one channel per cycle and lane
-    input  logic                                     i_advance,
-    output logic                                     o_smp_valid,
-    output logic       [    NPORT-1:0][SAMPLE_W-1:0] o_smp_re,
-    output logic       [    NPORT-1:0][SAMPLE_W-1:0] o_smp_im,
-    output smp_tag_t                                 o_smp_tag,
-    output dc_ctl_t                                  o_smp_dc,
-    output logic       [  NR_ADDR_W:0]               o_win_addr
+    input  logic                                       i_advance,
+    output logic                                       o_smp_valid,
+    output logic       [      NPORT-1:0][SAMPLE_W-1:0] o_smp_re,
+    output logic       [      NPORT-1:0][SAMPLE_W-1:0] o_smp_im,
+    output smp_tag_t                                   o_smp_tag,
+    output dc_ctl_t                                    o_smp_dc,
+    output logic       [    NR_ADDR_W:0]               o_win_addr,
+    // Blanking settings and the frame's exit from the blanking stage
+    output logic       [   THRESH_W-1:0]               o_thresh,
+    output logic       [    TAPER_W-1:0]               o_taper,
+    output logic       [      SMP_W-1:0]               o_smp_last,
+    input  logic                                       i_blank_end,
+    input  logic       [BLANK_CNT_W-1:0]               i_blank_count
 );
 
   typedef enum logic [1:0] {
     CTRL_HUNT,
     CTRL_ACQ,
-    CTRL_FILL
+    CTRL_FILL,
+    CTRL_DRAIN
   } ctrl_state_e;
 
-  localparam int SMP_W = LOG2_NR_MAX;
   localparam int CHIRP_W = 9;
   localparam int INDEX_W = 13;
 
@@ -72,6 +80,8 @@ module kr_ingress_ctrl
   logic                        bank_r;
   logic        [          3:0] shift_r;
   logic        [TIMEOUT_W-1:0] timeout_r;
+  logic        [ THRESH_W-1:0] thresh_r;
+  logic        [  TAPER_W-1:0] taper_r;
   logic                        timing_r;
 
   always_ff @(posedge i_clk) begin
@@ -82,6 +92,8 @@ module kr_ingress_ctrl
       bank_r       <= 1'b0;
       shift_r      <= '0;
       timeout_r    <= '0;
+      thresh_r     <= '0;
+      taper_r      <= '0;
     end else if (cfg_load_r) begin
       smp_last_r   <= SMP_W'((1 << i_ctx_cfg[ctx_r].log2_nr) - 1);
       chirp_last_r <= CHIRP_W'((1 << i_ctx_cfg[ctx_r].log2_nd) - 1);
@@ -89,11 +101,16 @@ module kr_ingress_ctrl
       bank_r       <= i_ctx_cfg[ctx_r].rwin_bank;
       shift_r      <= i_ctx_cfg[ctx_r].dc_shift;
       timeout_r    <= i_ctx_cfg[ctx_r].chirp_timeout;
+      thresh_r     <= i_ctx_cfg[ctx_r].intf_thresh;
+      taper_r      <= i_ctx_cfg[ctx_r].intf_taper;
     end
   end
 
-  assign o_timing  = timing_r;
-  assign o_timeout = timeout_r;
+  assign o_timing   = timing_r;
+  assign o_timeout  = timeout_r;
+  assign o_thresh   = thresh_r;
+  assign o_taper    = taper_r;
+  assign o_smp_last = smp_last_r;
 
   // ==========================================================================
   // Position in the frame
@@ -249,6 +266,8 @@ module kr_ingress_ctrl
         err_r       <= input_error ? error_code : IERR_NONE;
         err_index_r <= index_r;
       end else if (frame_end) begin
+        state_r <= CTRL_DRAIN;
+      end else if (i_blank_end) begin
         state_r <= CTRL_HUNT;
       end
 
@@ -296,11 +315,12 @@ module kr_ingress_ctrl
   // Saturation count and end report
   // ==========================================================================
 
-  logic [SAT_INC_W-1:0] sat_inc;
-  logic [SAT_INC_W-1:0] sat_inc_r;
-  logic [SAT_CNT_W-1:0] sat_count_r;
-  logic                 end_r;
-  logic                 discard_r;
+  logic [  SAT_INC_W-1:0] sat_inc;
+  logic [  SAT_INC_W-1:0] sat_inc_r;
+  logic [  SAT_CNT_W-1:0] sat_count_r;
+  logic                   end_r;
+  logic                   discard_r;
+  logic [BLANK_CNT_W-1:0] blank_count_r;
 
   always_comb begin
     sat_inc = '0;
@@ -327,13 +347,15 @@ module kr_ingress_ctrl
       o_acq_end_ctx   <= '0;
       o_acq_end_err   <= IERR_NONE;
       o_acq_end_chirp <= '0;
+      blank_count_r   <= '0;
     end else begin
       sat_inc_r <= (start || data_step) ? sat_inc : '0;
       sat_count_r <= start ? '0 : sat_count_r + SAT_CNT_W'(sat_inc_r);
       end_r <= frame_end;
       discard_r       <= (state_r == CTRL_HUNT) && o_head_pop[0] && !start && i_head[0].soc &&
                          !arm_valid_r;
-      o_acq_end_valid <= end_r;
+      o_acq_end_valid <= (state_r == CTRL_DRAIN) && i_blank_end;
+      if (i_blank_end) blank_count_r <= i_blank_count;
       if (end_r) begin
         o_acq_end_ctx   <= ctx_r;
         o_acq_end_err   <= err_r;
@@ -342,8 +364,9 @@ module kr_ingress_ctrl
     end
   end
 
-  assign o_acq_end_sat_count = 32'(sat_count_r);
-  assign o_discard_chirp     = discard_r;
+  assign o_acq_end_sat_count   = 32'(sat_count_r);
+  assign o_acq_end_blank_count = 32'(blank_count_r);
+  assign o_discard_chirp       = discard_r;
 
   // ==========================================================================
   // Beat serialiser
@@ -474,11 +497,13 @@ module kr_ingress_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_frame_start |-> !frame_open_r);
   a_end_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_acq_end_valid |-> frame_open_r);
+  a_blank_end_in_drain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_blank_end |-> state_r == CTRL_DRAIN);
   a_eof_ends_chirp :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) frame_end |-> chirp_end);
   a_counters_in_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (state_r != CTRL_HUNT) && !hold |-> (smp_r <= smp_last_r) && (tx_r <= tx_last_r) &&
+                   ((state_r == CTRL_ACQ) || (state_r == CTRL_FILL)) && !hold |-> (smp_r <= smp_last_r) && (tx_r <= tx_last_r) &&
                    (chirp_r <= chirp_last_r));
 `endif
 

@@ -24,6 +24,26 @@ package kr_ingress_pkg;
   localparam int SAT_CNT_W = 28;
 
   // ==========================================================================
+  // Interference blanking
+  // ==========================================================================
+
+  localparam int THRESH_W = 16;
+  localparam int TAPER_W = 8;
+  localparam int ENV_W = DC_OUT_W;
+  localparam int SLOTS = 1 << TAPER_W;
+  localparam int SLOT_W = TAPER_W;
+  localparam int CH_W = 3;
+  localparam int DELAY_ADDR_W = SLOT_W + CH_W;
+  localparam int DELAY_WORDS = 1 << DELAY_ADDR_W;
+  localparam int DIST_W = TAPER_W + 1;
+  localparam int STEP_W = 17;
+  localparam int GAIN_W = 17;
+  localparam int GAIN_FRAC = 17;
+  localparam int PHASE_SHIFT = 9;
+  localparam int BLANK_PRODUCT_W = DC_OUT_W + GAIN_W + 1;
+  localparam int BLANK_CNT_W = 28;
+
+  // ==========================================================================
   // Types
   // ==========================================================================
 
@@ -47,6 +67,18 @@ package kr_ingress_pkg;
     logic             eof;
     logic [CTX_W-1:0] ctx;
   } smp_tag_t;
+
+  // Per-sample-time entry of the blanking stage
+  typedef struct packed {
+    logic                 flag;
+    logic                 sop;
+    logic                 eop;
+    logic                 eof;
+    logic [3:0]           tx;
+    logic [8:0]           chirp;
+    logic [CTX_W-1:0]     ctx;
+    logic [LOG2_NR_MAX:0] addr;
+  } slot_info_t;
 
   // Per-sample controls of DC removal
   typedef struct packed {
