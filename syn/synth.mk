@@ -1,0 +1,40 @@
+# ============================================================================
+# synth.mk : unit synthesis and timing through the OpenROAD flow
+# ============================================================================
+
+PARAMS    ?=
+BUILD     ?= build
+FLOW_HOME ?= /opt/orfs/flow
+
+# ----------------------------------------------------------------------------
+# Sources
+# ----------------------------------------------------------------------------
+
+# File lists nest with "-f" and name files from the repository root. slang
+# reads all files at once, so sorting only removes repeats.
+kr_expand = $(foreach word,$(subst -f ,-f:,$(file <$(1))),$(if $(filter -f:%,$(word)),$(call kr_expand,$(patsubst -f:%,%,$(word))),$(word)))
+
+KR_SOURCES := $(abspath $(sort $(foreach list,rtl/common/common.f $(FILELIST),$(call kr_expand,$(list)))))
+KR_SYN_DIR := $(abspath syn)
+KR_WORK    := $(abspath $(BUILD)/syn/$(UNIT))
+
+export KR_UNIT    = $(UNIT)
+export KR_SOURCES
+export KR_SYN_DIR
+export KR_PARAMS  = $(PARAMS)
+export TMPDIR     = /tmp
+
+ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+	DESIGN_CONFIG=$(KR_SYN_DIR)/config.mk WORK_HOME=$(KR_WORK)
+
+# ----------------------------------------------------------------------------
+# Targets
+# ----------------------------------------------------------------------------
+
+.PHONY: synth
+synth:
+	@test -n "$(UNIT)" -a -n "$(FILELIST)" || \
+	  { echo "usage: make synth UNIT=<top> FILELIST=<.f> [PARAMS=\"NAME VALUE\"]"; exit 1; }
+	$(ORFS) clean_synth
+	$(ORFS) synth
+	$(ORFS) run RUN_SCRIPT=$(KR_SYN_DIR)/report.tcl RUN_LOG_NAME_STEM=kr_timing
