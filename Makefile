@@ -11,7 +11,7 @@ YOSYS     ?= yosys
 # Shipped builds: top and file list
 BUILDS    := kr_rsp:rtl/kr_rsp.f
 
-.PHONY: all lint test elab synth jac_full clean
+.PHONY: all lint test elab synth jac_full refine_full clean
 
 all: lint test elab
 
@@ -64,6 +64,10 @@ synth:
 jac_full:
 	python3 dv/jac/run_jac.py --count 1000 --seed 1000 --name full
 
+# Two targets half a beamwidth apart, 500 trials through kr_refine
+refine_full:
+	python3 dv/refine/run_refine.py --case pair --trials 500 --seed 500
+
 # ----------------------------------------------------------------------------
 # Coverage of rtl/ by the unit and top-level tests
 # ----------------------------------------------------------------------------
@@ -76,7 +80,8 @@ COV_LISTS = $(filter-out dv/checks/% dv/model/%,$(wildcard dv/*/tests.txt))
 .PHONY: coverage
 
 # Tests run in a copy of the tree, so instrumented models never replace the
-# ones that make test builds and reuses.
+# ones that make test builds and reuses. The test timeout is raised because
+# the first test of each testbench carries its instrumented build.
 coverage:
 	rm -rf $(COV_DIR)
 	mkdir -p $(COV_DIR)/tree $(COV_DIR)/dat
@@ -86,7 +91,7 @@ coverage:
 	  PATH=$(CURDIR)/dv/coverage:$$PATH \
 	  KR_COVERAGE_VERILATOR=$(COV_REAL) \
 	  KR_COVERAGE_DIR=$(COV_DIR)/dat \
-	  python3 dv/run.py --jobs $(COV_JOBS) --list $(COV_LISTS) \
+	  python3 dv/run.py --jobs $(COV_JOBS) --timeout 3600 --list $(COV_LISTS) \
 	  >$(COV_DIR)/tests.log 2>&1 ) || status=1; \
 	cat $(COV_DIR)/tests.log; \
 	( cd $(COV_DIR)/tree && \
@@ -98,6 +103,29 @@ coverage:
 	  --info $(COV_DIR)/merged.info --root $(COV_DIR)/tree \
 	  --exclusions dv/coverage/exclusions.txt >$(COV_DIR)/report.txt || status=1; \
 	cat $(COV_DIR)/report.txt; \
+	exit $$status
+
+# ----------------------------------------------------------------------------
+# Formal proofs, one entry per SymbiYosys file and task
+# ----------------------------------------------------------------------------
+
+SBY         ?= sby
+FORMAL_RUNS := ctl/kr_ctl_regs:prove ctl/kr_ctl_sched:control ctl/kr_ctl_sched:descriptor \
+               cube/kr_cube_pipe:cells_bmc cube/kr_cube_pipe:cells_cover \
+               cube/kr_cube_pipe:regions_bmc
+
+.PHONY: formal
+
+# A run that fails, times out or returns no status fails the target.
+formal:
+	@mkdir -p $(BUILD)/formal
+	@status=0; for run in $(FORMAL_RUNS); do \
+	  file=$${run%%:*}; task=$${run#*:}; name=$$(basename $$file)_$$task; \
+	  start=$$(date +%s); \
+	  if $(SBY) -f formal/$$file.sby -d $(BUILD)/formal/$$name $$task \
+	    >$(BUILD)/formal/$$name.log 2>&1; then result=PASS; else result=FAIL; status=1; fi; \
+	  echo "$$result $$name $$(( $$(date +%s) - start )) s"; \
+	done; \
 	exit $$status
 
 clean:

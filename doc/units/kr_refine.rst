@@ -218,9 +218,7 @@ request has as many sources as in the double-precision algorithm, each
 refined azimuth must also be within 64 LSB (2^-10 cycle per element) of the
 double-precision value.
 
-The full 500-trial run of the resolution target is::
-
-  python3 dv/refine/run_refine.py --case pair --trials 500 --seed 500
+The full 500-trial run of the resolution target is ``make refine_full``.
 
 9 Results
 =========

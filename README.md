@@ -1,0 +1,110 @@
+# Karratha-RSP
+
+Karratha-RSP (`kr_rsp`) is an imaging-radar signal processor for a four-chip
+cascaded front end with 12 transmitters and 16 receivers (192 TDM-MIMO virtual
+channels). It takes two AXI4-Stream sample ports, writes the range-transformed
+radar cube to memory over one AXI4 manager, runs the Doppler pass, 2D CFAR,
+snapshot gather and 2D angle FFTs, refines marked detections with a
+floating-point CORDIC eigen-solver and MUSIC, and writes a point cloud. It has
+one clock (533 MHz target on ASAP7), one synchronous active-low reset and an
+APB4 register port.
+
+```
+ AXIS0 -+                                                    +------------- APB4
+ AXIS1 -+- kr_ingress -- kr_rfft -- kr_cube --+              |
+                                              |   +--------- kr_ctl -------- IRQ x3
+                                              +---+ AXI4     | registers, ring,
+                                                  | manager  | contexts, scheduler,
+      +-------------------------------------------+          | point-cloud writer
+      |                                                      |
+   kr_dfft -- kr_cfar -- kr_snap -- kr_afft ---- FFT points --+
+                                       |                      |
+                                       +-- kr_refine ---------+
+                                           kr_cov - kr_jac - kr_music
+```
+
+## Features
+
+- Two 128-bit AXI4-Stream sample ports, four 16-bit I/Q channels per beat,
+  frame start on TX slot 0 after a programmed idle gap, per-chirp TX slot and
+  channel group checks, chirp timeout, short and long chirp handling.
+- Per-channel DC removal and saturation counts, range window from an 18-bit
+  two-bank coefficient RAM.
+- Two channel-interleaved radix-2^2 SDF range FFTs (128 to 2,048 points,
+  24-bit paths, 18-bit twiddles, convergent rounding) with a 5-bit block
+  exponent per chirp, RX and pair of range bins.
+- Corner-turn cube writer with 512-byte tiles, 16 KB staging FIFO and
+  exactly-once addressing assertions.
+- Two-lane Doppler pass (32 to 512 points) at 2 samples per cycle with
+  exponent alignment, in-place write-back with a block exponent per group of
+  eight Doppler bins, and a 32-bit floating-point non-coherent power map.
+- 2D CFAR: cell averaging, greatest-of, smallest-of and ordered statistic
+  with a run-time rank, Doppler wrap and range clipping, 3x3 local maxima,
+  detection list of up to 1,024 entries with overflow count.
+- Snapshot gather with TDM-MIMO Doppler phase compensation on a CORDIC
+  rotator, complex calibration, virtual-grid mapping, and zero-filled 2D
+  angle FFT up to 128 x 16 with interpolated peaks.
+- Refinement of marked detections: forward-backward smoothed covariance,
+  unitary transform, folded 4x4 CORDIC Jacobi eigen-solver with microcode,
+  MUSIC over a 64-point local grid, up to three sources per detection.
+- Descriptor ring with four frame contexts, in-order retirement, shadow and
+  active tuning banks, two-bank configuration RAMs, status records, frame-done,
+  overflow and error interrupts.
+- AXI4 manager with 32 reads outstanding on distinct IDs, a 32-burst reorder
+  buffer, 16 writes outstanding, strict cube-writer priority and per-client
+  slot limits, stop-and-drain for reset.
+
+## Layout
+
+| Folder | Content |
+|---|---|
+| `rtl/` | SystemVerilog RTL, one folder per unit, `.f` file lists (`rtl/kr_rsp.f` is the whole block) |
+| `dv/` | Testbenches, reference model (`dv/model`), scene generator (`dv/scene`), test lists, mutant table |
+| `doc/` | Interface specification, microarchitecture, data path, verification, review table |
+| `syn/` | OpenROAD flow configuration for ASAP7 |
+| `sw/` | Register header `kr_rsp_regs.h` |
+
+## Build and test
+
+The test command is
+
+```
+make test
+```
+
+It runs every test listed in `dv/*/tests.txt` (lint, elaboration, unit and
+top-level tests, model self-checks and the mutants) and ends with a line
+`N passed, N failed`. Tests listed in `dv/known_issues.txt` are reported but do
+not fail the run. `make lint` runs Verilator `-Wall` and slang on the block,
+and `make elab` reads it with Yosys and checks for latches, loops, undriven and
+multiply driven nets. The tools are Verilator, slang, Yosys and Python 3 with
+NumPy; `.ci/run` checks for them and installs NumPy if it is missing.
+
+## Measured results
+
+The figures below were measured by the named make target or test.
+
+| Figure | Result | Target | Measured by |
+|---|---|---|---|
+| Processing after the last chirp, Nr 128, Nd 32, T 12, 5 targets | 0.523 cycles per cube sample | 1.05 cycles per sample plus 2,500 per detection | `top_e2e` (`make test`) |
+| Power-map noise floor against double precision, -1 dBFS tone on 4 LSB rms noise | +0.0016 dB | at most 0.1 dB | `top_precision` (`make test`) |
+| Strongest non-target bin against double precision | -0.0001 dB | within 1 dB | `top_precision` (`make test`) |
+| Noise floor, DC plus -0.5 dBFS tone at the block-exponent edge | -0.0002 dB | at most 0.1 dB | `top_precision` (`make test`) |
+| AXI read bandwidth, one client, 1 us latency, out-of-order return | 13.89 GB/s | 12.8 GB/s | `ctl_axi_bw` (`make test`) |
+| Doppler pass throughput in steady state | 2.000 samples per cycle | 2 | `dfft_throughput` (`make test`) |
+| Angle FFT interval per detection, 128 x 16 grid | 2,217 cycles | 2,300 | `afft_interval` (`make test`) |
+| Solver eigenvalue error, 1,000 matrices, 40 dB spread, 6 sweeps | 2.68e-6 of the largest (2^-18.5) | 2^-16 | `make jac_full` |
+| Solver noise-subspace angle, same set | 6.89e-5 rad | 1e-3 rad | `make jac_full` |
+| Solver interval per matrix, load and unload overlapped | 55,058 cycles | 60,000 | `make jac_full` |
+| Two targets half a beamwidth apart, 20 dB SNR, 500 trials | 500 resolved, RMSE 1.000 x double precision | 90 %, within 10 % | `make refine_full` |
+| Refinement interval per detection | 55,004 cycles at most | 60,000 | `refine_pair` (`make test`) |
+| Ingress at 16 channels x 20 Msps with 5 us write stalls | TREADY never fell, cube exact | lossless | `top_ingress_rate` (`make test`) |
+
+Timing after synthesis (no placement) is in `doc/synthesis.rst`, measured by
+`make synth` per unit. Several units miss the 1,876 ps clock at the slow
+corner there, as listed in `dv/known_issues.txt`.
+
+## Known issues
+
+Every failing test, missed target and feature not yet built is listed in
+`dv/known_issues.txt`, one line and a reason each.
