@@ -437,8 +437,10 @@ asserted until the ring is enabled.
 6.1 Regions
 -----------
 
-Each region base is 4 KB aligned. Regions of frames in flight must not overlap.
-A violation corrupts data but never hangs the block. The regions are listed
+Each region base is 4 KB aligned, and every region must end at or below
+2^40. Regions of frames in flight must not overlap. Addresses are formed modulo
+2^40, so a region that runs past the top of the address space wraps to address
+zero. Either violation corrupts data but never hangs the block. The regions are listed
 below with their sizes in bytes.
 
 ================== ================================ ========================================

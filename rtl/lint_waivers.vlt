@@ -12,3 +12,5 @@ lint_off -rule UNUSEDPARAM -file "rtl/pkg/kr_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cfar/kr_cfar.sv" -match "*'cfg'*"
 // The alignment shift is at least three, so the top bits of the shifted mantissa are zero
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cfar/kr_cfar_align.sv" -match "*'shifted'*"
+// Proof harness registers start from a declared value, which the solver takes as the first state
+lint_off -rule PROCASSINIT -file "*formal/*"

@@ -1,0 +1,5 @@
+-f dv/ctl/tb_ctl_ring.f
+formal/ctl/kr_ctl_regs_props.sv
+formal/ctl/kr_ctl_sched_props.sv
+formal/ctl/kr_ctl_regs_bind.sv
+formal/ctl/kr_ctl_sched_bind.sv

@@ -1,0 +1,103 @@
+// ============================================================================
+// kr_cube_pipe_formal.sv : cube address pipeline proof harness
+// ============================================================================
+
+module kr_cube_pipe_formal
+  import kr_pkg::*;
+  import kr_cube_pkg::*;
+#(
+    parameter logic [3:0] PROOF_LOG2_NR = 4'd7,
+    parameter logic [3:0] PROOF_LOG2_ND = 4'd5,
+    parameter logic [3:0] PROOF_TX_MAX = 4'd2,
+    parameter logic [27:0] PROOF_CUBE_PAGE = 28'h0001000,
+    parameter logic [27:0] PROOF_REXP_PAGE = 28'h0002000
+) (
+    input logic                  i_clk,
+    input logic                  i_rst_n,
+    input frame_cfg_t [NCTX-1:0] i_ctx_cfg,
+    input logic                  i_word_valid,
+    input rbin_word_t            i_word,
+    input logic                  i_stage_ready,
+    input logic                  i_req_ready,
+    input logic                  i_req_room
+);
+
+`ifdef KR_FORMAL_CELLS
+  localparam bit FIXED_PAGES = 1'b1;
+`else
+  localparam bit FIXED_PAGES = 1'b0;
+`endif
+  localparam int SPAN_W = AXI_ADDR_W + 1;
+  localparam int CUBE_SHIFT = int'(PROOF_LOG2_NR) + int'(PROOF_LOG2_ND) + 6;
+  localparam int REXP_SHIFT = int'(PROOF_LOG2_NR) + int'(PROOF_LOG2_ND) + 3;
+  localparam logic [SPAN_W-1:0] SPACE_END = SPAN_W'(1) << AXI_ADDR_W;
+
+  // ==========================================================================
+  // Design under proof
+  // ==========================================================================
+
+  logic         word_ready;
+  logic         stage_push;
+  stage_entry_t stage_entry;
+  logic         req_push;
+  req_entry_t   req_entry;
+
+  kr_cube_pipe u_pipe (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_ctx_cfg    (i_ctx_cfg),
+      .i_word_valid (i_word_valid),
+      .o_word_ready (word_ready),
+      .i_word       (i_word),
+      .o_stage_push (stage_push),
+      .o_stage_entry(stage_entry),
+      .i_stage_ready(i_stage_ready),
+      .o_req_push   (req_push),
+      .o_req_entry  (req_entry),
+      .i_req_ready  (i_req_ready),
+      .i_req_room   (i_req_room)
+  );
+
+  // Outputs outside the proved properties
+  logic unused_outputs;
+
+  assign unused_outputs = ^{word_ready, stage_push, stage_entry, req_push, req_entry};
+
+  // ==========================================================================
+  // Environment
+  // ==========================================================================
+
+  logic first_r = 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    first_r <= 1'b0;
+  end
+
+  // Reset in the first cycle, free afterwards
+  e_reset_first :
+  assume property (@(posedge i_clk) !first_r || !i_rst_n);
+
+  // Small frame sizes. The other fields are free in every cycle, because
+  // the pipeline reads a context's configuration only in its load cycle.
+  for (genvar c = 0; c < NCTX; c++) begin : g_context
+    e_cfg_size :
+    assume property (@(posedge i_clk) (i_ctx_cfg[c].log2_nr == PROOF_LOG2_NR) &&
+                     (i_ctx_cfg[c].log2_nd == PROOF_LOG2_ND) &&
+                     (i_ctx_cfg[c].num_tx != '0) && (i_ctx_cfg[c].num_tx <= PROOF_TX_MAX));
+
+    // Fixed pages, added alike to the cell and to every request address
+    e_fixed_pages :
+    assume property (@(posedge i_clk) !FIXED_PAGES ||
+                     ((i_ctx_cfg[c].cube_page == PROOF_CUBE_PAGE) &&
+                      (i_ctx_cfg[c].rexp_page == PROOF_REXP_PAGE)));
+
+    // Regions inside the 40-bit address space, which the pipeline wraps at its top
+    e_cube_in_space :
+    assume property (@(posedge i_clk) ({1'b0, i_ctx_cfg[c].cube_page, 12'h000} +
+                                       (SPAN_W'(PROOF_TX_MAX) << CUBE_SHIFT)) <= SPACE_END);
+    e_rexp_in_space :
+    assume property (@(posedge i_clk) ({1'b0, i_ctx_cfg[c].rexp_page, 12'h000} +
+                                       (SPAN_W'(PROOF_TX_MAX) << REXP_SHIFT)) <= SPACE_END);
+  end
+
+endmodule
