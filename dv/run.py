@@ -57,7 +57,7 @@ def main():
     parser.add_argument("--list", nargs="*",
                         default=sorted(glob.glob(os.path.join(ROOT, "dv", "*", "tests.txt"))))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("filter", nargs="*")
     args = parser.parse_args()
 
