@@ -142,8 +142,10 @@ module kr_dfft
   // Data path state is cleared at every start and after an abort
   assign work_rst_n = i_rst_n && !clear_r;
   assign run = (state_r == ST_RUN) && !clear_r;
-  assign frame_done = (commit_blocks == num_blocks_r) && (power_blocks_out == num_blocks_r) &&
-                      pw_empty;
+  // The counters still hold the previous frame in the clear cycle, so a frame
+  // of the same size would otherwise end at once
+  assign frame_done = !clear_r && (commit_blocks == num_blocks_r) &&
+                      (power_blocks_out == num_blocks_r) && pw_empty;
   assign drained = (rd_outstanding_r == '0) && writer_quiet && !o_rreq_valid;
   assign o_idle = (state_r == ST_IDLE);
 
