@@ -193,13 +193,15 @@ def main():
                         help="fail when fewer sweeps start in the previous one")
     parser.add_argument("--filelist", default=os.path.join(ROOT, "dv", "cfar", "tb_kr_cfar.f"))
     parser.add_argument("--sim-dir", default=os.path.join(ROOT, "build", "cfar", "sim"))
+    parser.add_argument("--out-root", default=os.path.join(ROOT, "build", "cfar"),
+                        help="folder that receives the folder of each test")
     args = parser.parse_args()
 
     rng = np.random.default_rng(args.seed)
     if args.random_config:
         random_config(args, rng)
     nr, nd = 1 << args.log2_nr, 1 << args.log2_nd
-    build = os.path.join(ROOT, "build", "cfar", args.name)
+    build = os.path.join(os.path.abspath(args.out_root), args.name)
     os.makedirs(build, exist_ok=True)
 
     words = make_scene(rng, nr, nd, args.scene, args.targets)

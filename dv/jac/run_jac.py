@@ -55,7 +55,7 @@ def principal_angle(basis_a, basis_b):
 # ============================================================================
 
 def run(args):
-    build = os.path.join(ROOT, "build", "jac", args.name)
+    build = os.path.join(os.path.abspath(args.out_root), args.name)
     os.makedirs(build, exist_ok=True)
     ucode = os.path.join(build, "jacobi.hex")
     subprocess.run([sys.executable, os.path.join(ROOT, "rtl/jac/ucode/jasm.py"),
@@ -165,6 +165,8 @@ def main():
     parser.add_argument("--sweeps", type=int, default=6)
     parser.add_argument("--reset-at", type=int, default=0)
     parser.add_argument("--name", default="accuracy")
+    parser.add_argument("--out-root", default=os.path.join(ROOT, "build", "jac"),
+                        help="folder that receives the folder of each test")
     return run(parser.parse_args())
 
 

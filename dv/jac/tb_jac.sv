@@ -50,6 +50,8 @@ module tb_jac;
   string         ucode_path;
   string         matrix_path;
   string         out_path;
+  string         iter_path;
+  logic          iter_per_matrix;
   int            count;
   int            iter_setting;
   int            sweep_setting;
@@ -58,8 +60,9 @@ module tb_jac;
   int            out_stall_pct;
   int            timeout;
   int            ucode_words;
-  logic   [31:0] ucode         [                MAX_UCODE];
-  logic   [31:0] elements      [MAX_MATRICES * ELEM_BEATS];
+  logic   [31:0] ucode           [                MAX_UCODE];
+  logic   [31:0] elements        [MAX_MATRICES * ELEM_BEATS];
+  logic   [ 4:0] iter_of         [             MAX_MATRICES];
   int            out_file;
   int            errors;
   longint        cycle;
@@ -76,6 +79,11 @@ module tb_jac;
     if (!$value$plusargs("out_stall=%d", out_stall_pct)) out_stall_pct = 30;
     if (!$value$plusargs("timeout=%d", timeout)) timeout = 100000 * (count + 2);
     if (count > MAX_MATRICES) $fatal(1, "too many matrices");
+
+    // Optional iteration count per matrix
+    iter_per_matrix = $value$plusargs("iters=%s", iter_path);
+    if (iter_per_matrix) $readmemh(iter_path, iter_of, 0, count - 1);
+
     for (int index = 0; index < MAX_UCODE; index++) ucode[index] = '0;
     $readmemh(ucode_path, ucode);
     $readmemh(matrix_path, elements, 0, count * ELEM_BEATS - 1);
@@ -165,7 +173,7 @@ module tb_jac;
     mat.last   = (element_index == ELEM_BEATS - 1);
     mat.tag    = 16'(matrix_index);
     ucode_bank = matrix_index[0];
-    iter       = 5'(iter_setting);
+    iter       = iter_per_matrix ? iter_of[matrix_index] : 5'(iter_setting);
     sweeps     = 4'(sweep_setting);
   end
 
