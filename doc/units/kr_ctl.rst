@@ -130,7 +130,10 @@ stops further fetches, and frames in flight continue.
 
 A descriptor that returns with an error response on either beat is not used.
 The ring halts (RING_HALTED set), the fetch index stays on the failing entry,
-no context is taken and a CLASS 0 error is captured.
+no context is taken and a CLASS 0 error is captured. No fetch starts from the
+cycle of the error report until software restarts the ring, even when the
+entry would now read without error. A RING_TAIL write while halted fetches
+nothing.
 
 3.2 Checks
 ----------
@@ -194,6 +197,12 @@ end. A PROCESSING context goes to DONE when the point-cloud writer has closed
 the frame, i_proc_idle is high and the manager holds no transaction of the
 context. The oldest context in DONE writes its status
 record, and it retires when the write response arrives.
+
+A waiting frame's o_proc_start comes two cycles after the cycle in which the
+previous frame meets the DONE condition, before that frame's status record is
+written. Each back-end unit must therefore take a start in any cycle in which
+its o_idle is high, and nothing left from the previous frame (a counter or a
+done flag) may end the new frame early.
 
 STATUS.ACQUIRING is set while a context is ACQUIRING or ACQ_END, and it also
 keeps the cube writer's two reserved write slots. STATUS.PROCESSING is set while
@@ -341,6 +350,18 @@ ctl_axi_order   Three read clients and four write clients with random burst   Pa
                 (client, context, address), reset in mid-traffic, the
                 Doppler reader limit of 24, the cube writer's two reserved
                 write slots, and CTRL.STOP with AXI_IDLE.
+ctl_overlap     Six frames, each acquired while the one before it processes,  Pass
+                so two can wait for the back end. STATUS while a frame waits,
+                one o_proc_start per frame, each waiting frame started within
+                200 cycles of i_proc_idle rising with i_proc_idle rising
+                before and after the point-cloud writer closes the frame,
+                retire order and status records.
+ctl_halt        SLVERR on a descriptor fetch with no frame in flight and      Pass
+                DECERR on one behind a frame in flight, each answered once so
+                that a second fetch would succeed. Exactly one fetch, no
+                context, RING_HALTED and the CLASS 0 registers, no fetch on a
+                RING_TAIL advance while halted, RING_HEAD restart accepted,
+                and the frames after the restart.
 ctl_regs        Reset values, PSLVERR cases of section 2.2, RAM loads with    Pass
                 their wait state and address step, bank latches with a write
                 in the arm cycle, shadow commit with a shadow write and a

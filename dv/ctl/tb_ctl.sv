@@ -379,14 +379,20 @@ module tb_ctl;
     int         records;
     int         record_limit;
     int         proc_delay;
+    int         idle_tail;
     int         detections;
     bit         det_overflow;
   } plan_t;
 
-  plan_t   plan            [NUM_FRAMES];
-  pc_rec_t sent            [NUM_FRAMES] [$];
-  int      retired_ids     [         $];
+  plan_t   plan                [NUM_FRAMES];
+  pc_rec_t sent                [NUM_FRAMES] [$];
+  int      retired_ids         [         $];
   bit      auto_units = 0;
+  longint  done_cycle          [NUM_FRAMES];
+  longint  idle_cycle          [NUM_FRAMES];
+  longint  start_cycle         [NUM_FRAMES];
+  int      back_end_frames = 0;
+  int      start_pulses = 0;
   int      aborts_acq = 0;
   int      aborts_proc = 0;
 
@@ -418,12 +424,14 @@ module tb_ctl;
     plan[f].records      = 5;
     plan[f].record_limit = 64;
     plan[f].proc_delay   = 20;
+    plan[f].idle_tail    = 8;
     plan[f].detections   = 5;
     plan[f].det_overflow = 0;
   endfunction
 
   // Builds the descriptor of frame f in ring slot s
-  task automatic put_descriptor(input int slot, input int f, input bit rwin_bank = 0);
+  task automatic put_descriptor(input int slot, input int f, input bit rwin_bank = 0,
+                                input bit steer_bank = 0);
     logic [31:0] word[16];
     logic [AXI_ADDR_W-1:0] base;
     logic [AXI_DATA_W-1:0] beat;
@@ -432,6 +440,7 @@ module tb_ctl;
     word[1] = {1'b0, 5'd3, 6'd3, 3'd2, 4'd4, 4'd2, 5'd4, 2'd0, 2'd0};
     word[2] = {10'd0, 11'd4, 11'd64};
     word[3] = {10'd0, 4'd0, rwin_bank, 3'd0, 3'd3, 11'(plan[f].record_limit)};
+    word[3][20] = steer_bank;
     word[4] = {4'd0, cube_page(f)};
     word[5] = {4'd0, 28'h05000};
     word[6] = {4'd0, 28'h06000};
@@ -494,6 +503,11 @@ module tb_ctl;
         proc_abort_seen = 1;
         aborts_proc++;
       end
+      if (proc_start) begin
+        start_pulses++;
+        start_cycle[frame_of(proc_ctx)] = cycle_count;
+      end
+      if (acq_done_valid) done_cycle[frame_of(acq_done_ctx)] = cycle_count;
       if (cube_bresp_valid) cube_outstanding--;
     end
   end
@@ -630,8 +644,10 @@ module tb_ctl;
         while (!pc_ready) @(negedge i_clk);
         pc_valid = 1'b0;
       end
-      cycles(8);
+      cycles(plan[f].idle_tail);
       proc_idle = 1'b1;
+      idle_cycle[f] = cycle_count;
+      back_end_frames++;
     end
   endtask
 
@@ -908,6 +924,236 @@ module tb_ctl;
 
 `endif
 
+`ifdef TB_CTL_OVERLAP
+  // ==========================================================================
+  // Overlap test
+  // ==========================================================================
+
+  task automatic run_overlap();
+    int idle_tails[6] = '{0, 40, 0, 20, 1, 8};
+    int waited;
+    int order_ok;
+
+    for (int f = 0; f < NUM_FRAMES; f++) plan_default(f);
+    for (int f = 0; f < 6; f++) begin
+      plan[f].records    = 9;
+      plan[f].proc_delay = 150;
+      plan[f].idle_tail  = idle_tails[f];
+      done_cycle[f]      = 0;
+      idle_cycle[f]      = 0;
+      start_cycle[f]     = 0;
+    end
+    mem.clear_errors();
+    mem.jitter    = 20;
+    mem.stall_pct = 10;
+
+    auto_units = 1;
+    setup_ring(3);
+    for (int f = 0; f < 6; f++) put_descriptor(f, f);
+    wr(R_CTRL, 32'h1);
+    wr(R_RING_TAIL, 32'd6);
+
+    // Frame 1 waits for the back end while frame 0 processes
+    waited = 0;
+    while (done_cycle[1] == 0 && waited < 20000) begin
+      cycles(1);
+      waited++;
+    end
+    if (start_cycle[1] != 0 || idle_cycle[0] != 0) fail("frame 1 did not wait for frame 0");
+    expect_reg(R_STATUS, 32'h38, 32'h38);
+    wait_frames(6, 40000);
+
+    // Every waiting frame starts soon after the frame before it leaves the back end
+    waited = 0;
+    for (int f = 1; f < 6; f++) begin
+      if (done_cycle[f] < idle_cycle[f-1]) begin
+        waited++;
+        if (start_cycle[f] < idle_cycle[f-1] || start_cycle[f] > idle_cycle[f-1] + 200) begin
+          fail($sformatf(
+               "frame %0d started at %0d, back end idle at %0d", f, start_cycle[f], idle_cycle[f-1]
+               ));
+        end
+      end
+    end
+    if (waited < 3) fail($sformatf("only %0d frames waited for the back end", waited));
+    if (start_pulses != 6 || back_end_frames != 6) begin
+      fail($sformatf("%0d start pulses, %0d frames processed", start_pulses, back_end_frames));
+    end
+
+    order_ok = (retired_ids.size() == 6);
+    foreach (retired_ids[k]) if (retired_ids[k] != k) order_ok = 0;
+    if (!order_ok) fail($sformatf("status records out of ring order: %p", retired_ids));
+    for (int f = 0; f < 6; f++) check_frame(f);
+    expect_reg(R_STATUS, 32'h1, 32'hFF);
+  endtask
+
+`endif
+
+`ifdef TB_CTL_HALT
+  // ==========================================================================
+  // Descriptor fetch error test
+  // ==========================================================================
+
+  int ring_fetches = 0;
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && arvalid && arready && araddr[39:12] == RING_PAGE) ring_fetches++;
+  end
+
+  // The error answers one fetch only, so a refetch would succeed
+  task automatic fetch_error_once(input int slot, input logic [1:0] resp, input int fetches);
+    mem.rd_err_lo.push_back({RING_PAGE, 12'h000} + AXI_ADDR_W'(slot * 64));
+    mem.rd_err_hi.push_back({RING_PAGE, 12'h000} + AXI_ADDR_W'(slot * 64 + 64));
+    mem.rd_err_resp.push_back(resp);
+    while (ring_fetches < fetches) cycles(1);
+    mem.clear_errors();
+  endtask
+
+  task automatic run_halt();
+    for (int f = 0; f < NUM_FRAMES; f++) plan_default(f);
+    mem.clear_errors();
+    mem.jitter    = 20;
+    mem.stall_pct = 10;
+
+    auto_units = 1;
+    setup_ring(2);
+    for (int f = 0; f < 4; f++) put_descriptor(f, f);
+
+    // SLVERR on the first descriptor with no frame in flight
+    wr(R_CTRL, 32'h1);
+    wr(R_RING_TAIL, 32'd1);
+    fetch_error_once(0, RESP_SLVERR, 1);
+    cycles(1000);
+    if (ring_fetches != 1) fail($sformatf("%0d fetches after the error, expected 1", ring_fetches));
+    expect_reg(R_STATUS, 32'h3, 32'hFFF);
+    expect_reg(R_ERR_STATUS, 32'h8000_0020, 32'h8000_03FF);
+    expect_reg(R_ERR_ADDR_LO, {RING_PAGE[19:0], 12'h000});
+    expect_reg(R_ERR_RING_INDEX, 32'd0);
+    expect_reg(R_ERR_FRAME_ID, 32'h0);
+    expect_reg(R_IRQ_STATUS, 32'h4);
+
+    // A tail advance while halted fetches nothing
+    wr(R_RING_TAIL, 32'd2);
+    cycles(500);
+    if (ring_fetches != 1) fail("fetch while the ring is halted");
+    expect_reg(R_STATUS, 32'h3, 32'hFFF);
+
+    // Restart at the failed entry
+    wr(R_CTRL, 32'h0);
+    wr(R_RING_HEAD, 32'd0);
+    expect_reg(R_STATUS, 32'h1, 32'hFFF);
+    wr(R_ERR_STATUS, 32'h8000_0000);
+    wr(R_IRQ_STATUS, 32'h7);
+    wr(R_CTRL, 32'h1);
+    wait_frames(2, 20000);
+    check_frame(0);
+    check_frame(1);
+    if (ring_fetches != 3)
+      fail($sformatf("%0d fetches after the restart, expected 3", ring_fetches));
+
+    // DECERR on the descriptor behind a frame in flight
+    wr(R_RING_TAIL, 32'd4);
+    fetch_error_once(3, RESP_DECERR, 5);
+    wait_frames(3, 20000);
+    cycles(500);
+    if (ring_fetches != 5) fail($sformatf("%0d fetches after the error, expected 5", ring_fetches));
+    check_frame(2);
+    expect_reg(R_STATUS, 32'h3, 32'hFFF);
+    expect_reg(R_RING_HEAD, 32'd3);
+    expect_reg(R_ERR_STATUS, 32'h8000_0021, 32'h8000_03FF);
+    expect_reg(R_ERR_ADDR_LO, {RING_PAGE[19:0], 12'h0C0});
+    expect_reg(R_ERR_RING_INDEX, 32'd3);
+    wr(R_CTRL, 32'h0);
+    wr(R_RING_HEAD, 32'd3);
+    wr(R_CTRL, 32'h1);
+    wait_frames(4, 20000);
+    check_frame(3);
+    expect_reg(R_STATUS, 32'h1, 32'hFFF);
+  endtask
+
+`endif
+
+`ifdef TB_CTL_STEER
+  // ==========================================================================
+  // Steering-vector RAM loads
+  // ==========================================================================
+
+  localparam int STEER_LAST = 8191;
+
+  // One RAM_DATA write with the store it causes, if any
+  task automatic steer_write(input bit bank, input int addr, input logic [31:0] value,
+                             input bit expect_err);
+    logic [31:0] data;
+    bit err;
+    int waits;
+    bit seen;
+    seen = 0;
+    fork
+      apb(1'b1, R_RAM_DATA, value, 4'hF, data, err, waits);
+      begin
+        repeat (4) begin
+          @(posedge i_clk);
+          if (ram_wr_valid) begin
+            seen = 1;
+            if (ram_wr.ram != RAM_STEER || ram_wr.bank != bank ||
+                ram_wr.addr != CFG_RAM_ADDR_W'(addr) || ram_wr.data != value)
+              fail($sformatf("STEER bank %0d word %0d: wrong store payload", bank, addr));
+          end
+        end
+      end
+    join
+    if (err != expect_err || seen == expect_err) begin
+      fail($sformatf("STEER bank %0d word %0d: PSLVERR %0b, stored %0b", bank, addr, err, seen));
+    end
+  endtask
+
+  function automatic logic [31:0] steer_ctrl(input bit bank, input int addr);
+    return {2'd0, CFG_RAM_ADDR_W'(addr), 12'd0, bank, 3'(RAM_STEER)};
+  endfunction
+
+  task automatic run_steer();
+    for (int f = 0; f < NUM_FRAMES; f++) plan_default(f);
+
+    // First word and the last two of each bank, then one past the end
+    for (int bank = 0; bank < 2; bank++) begin
+      wr(R_RAM_CTRL, steer_ctrl(bank[0], 0));
+      steer_write(bank[0], 0, 32'h0001_0000 + 32'(bank), 1'b0);
+      expect_reg(R_RAM_CTRL, steer_ctrl(bank[0], 1));
+      wr(R_RAM_CTRL, steer_ctrl(bank[0], STEER_LAST - 1));
+      for (int k = 0; k < 3; k++) begin
+        steer_write(bank[0], STEER_LAST - 1 + k, 32'h0003_FF00 + 32'(16 * bank + k), k == 2);
+      end
+      expect_reg(R_RAM_CTRL, steer_ctrl(bank[0], STEER_LAST + 1));
+      steer_write(bank[0], STEER_LAST + 1, 32'h1, 1'b1);
+      expect_reg(R_RAM_CTRL, steer_ctrl(bank[0], STEER_LAST + 1));
+    end
+
+    // Armed frame latches STEER bank 1, the other banks are bank 0
+    setup_ring(2);
+    put_descriptor(0, 0, 1'b0, 1'b1);
+    wr(R_CTRL, 32'h1);
+    wr(R_RING_TAIL, 32'd1);
+    while (!arm_valid) cycles(1);
+    if (ctx_cfg[arm_ctx].steer_bank != 1'b1) fail("armed frame does not carry STEER bank 1");
+    cycles(2);
+    wr(R_RAM_CTRL, steer_ctrl(1'b1, 100));
+    steer_write(1'b1, 100, 32'h123, 1'b1);
+    expect_reg(R_RAM_CTRL, steer_ctrl(1'b1, 100));
+    wr(R_RAM_CTRL, steer_ctrl(1'b0, 100));
+    steer_write(1'b0, 100, 32'h124, 1'b0);
+    expect_reg(R_RAM_CTRL, steer_ctrl(1'b0, 101));
+
+    // The latch is released when the frame retires
+    auto_units = 1;
+    wait_frames(1, 20000);
+    check_frame(0);
+    wr(R_RAM_CTRL, steer_ctrl(1'b1, 100));
+    steer_write(1'b1, 100, 32'h125, 1'b0);
+    expect_reg(R_RAM_CTRL, steer_ctrl(1'b1, 101));
+  endtask
+
+`endif
+
 `ifdef TB_CTL_REGS
   // ==========================================================================
   // Register test
@@ -1178,6 +1424,15 @@ module tb_ctl;
 `ifdef TB_CTL_REGS
     test = "regs";
     run_regs();
+`elsif TB_CTL_OVERLAP
+    test = "overlap";
+    run_overlap();
+`elsif TB_CTL_HALT
+    test = "halt";
+    run_halt();
+`elsif TB_CTL_STEER
+    test = "steer";
+    run_steer();
 `else
     test = "ring";
     run_ring();

@@ -20,7 +20,7 @@ sys.path[:0] = [os.path.join(ROOT, "dv", "model"), os.path.join(ROOT, "dv", "sce
                 os.path.dirname(os.path.abspath(__file__))]
 
 import kr_scene  # noqa: E402
-from kr_model import double, frame, layout, vectors  # noqa: E402
+from kr_model import afft, double, frame, layout, refine, vectors  # noqa: E402
 
 import bench  # noqa: E402
 
@@ -66,8 +66,9 @@ RING_BASE = 0x1000
 PAGE_STRIDE = 0x100000
 REGION_PAGES = ("cube_page", "rexp_page", "dexp_page", "pmap_page", "pc_page",
                 "status_page")
-RAM_IDS = {"rwin": 0, "dwin": 1, "cal": 2}
-RAM_BANK_FIELD = {"rwin": "rwin_bank", "dwin": "dwin_bank", "cal": "cal_bank"}
+RAM_IDS = {"rwin": 0, "dwin": 1, "cal": 2, "steer": 3, "ucode": 4}
+RAM_BANK_FIELD = {"rwin": "rwin_bank", "dwin": "dwin_bank", "cal": "cal_bank",
+                  "steer": "steer_bank", "ucode": "ucode_bank"}
 FRAME_LIMIT = 1_500_000
 FRAME_ID_BASE = 0x5A00
 LATENCY_1US = 533
@@ -76,6 +77,11 @@ STALL_5US = 2665
 # Processing budget of the requirements
 BUDGET_PER_SAMPLE = 1.05
 BUDGET_PER_DETECTION = 2500
+
+# Point-cloud writer bursts
+RECORD_BYTES = 16
+RECORDS_PER_BURST = 32
+PAGE_BYTES = 4096
 
 
 # ============================================================================
@@ -273,10 +279,10 @@ def setup(case, scenes, tail, load=None, log2_entries=2, armed=True):
         case.poll(REG_STATUS, 1 << 4, 1 << 4, 20000)
 
 
-def final_checks(case, count, irq, discards=None):
+def final_checks(case, count, irq, discards=None, limit=FRAME_LIMIT):
     """Registers after every frame retired and the streams drained."""
-    case.add("FRAMES %d %d" % (count, FRAME_LIMIT))
-    case.add("DRAIN %d" % FRAME_LIMIT)
+    case.add("FRAMES %d %d" % (count, limit))
+    case.add("DRAIN %d" % limit)
     case.wait(200)
     case.read(REG_STATUS, STATUS_AXI_IDLE, 0xFF)
     case.read(REG_FRAME_COUNT, count)
@@ -725,6 +731,272 @@ def test_precision(test):
     return out
 
 
+# ============================================================================
+# Design-review cases
+# ============================================================================
+
+def dump_refined(case):
+    """DUMP commands for the point cloud and status record of every frame
+    with a detection sent for refinement. Returns their file prefixes."""
+    prefixes = []
+    for index, (scene, result, _) in enumerate(case.frames):
+        if not result.refined:
+            continue
+        prefix = "f%d_" % index
+        base = bases(scene)
+        case.add("DUMP %x %d %spc_dump.txt" % (base["pc"], 4 * scene.desc["record_limit"],
+                                               prefix))
+        case.add("DUMP %x 16 %sstatus_dump.txt" % (base["status"], prefix))
+        prefixes.append(prefix)
+    return prefixes
+
+
+def refined_cloud(case, prefixes):
+    """Dumped point clouds against the refinement tolerances of the model."""
+    fails = []
+    for prefix in prefixes:
+        errors = refine.check_dump(case.dir, prefix)
+        status = layout.unpack_status(layout.bytes_to_words(refine.read_dump(
+            os.path.join(case.dir, prefix + "status_dump.txt"))))
+        print("%sstatus: RECORDS %d, DROPPED %d, REFINED %d, RECORD_OVERFLOW %d" % (
+            prefix, status["records"], status["dropped"], status["refined"],
+            status["record_overflow"]))
+        fails += ["%s%s" % (prefix, text) for text in errors]
+    return fails
+
+
+def triple_targets(seed, nr, nd, level=-30.0):
+    """Three coherent targets 1/32 cycle per element apart in each of three
+    cells, and two single targets."""
+    rng = np.random.default_rng(seed)
+    out = []
+    for rbin, dbin in ((nr / 4, nd / 8), (nr / 2 + 3, -nd / 4), (3 * nr / 4, 3.0)):
+        centre = rng.uniform(-0.15, 0.15)
+        for offset in (-1 / 32, 0.0, 1 / 32):
+            out.append(kr_scene.Target(range=rbin, doppler=dbin, azimuth=centre + offset,
+                                       level=level, phase=rng.uniform(0, 2 * np.pi)))
+    out.append(kr_scene.Target(range=nr / 8 + 1, doppler=-5.0, azimuth=0.1, level=level))
+    out.append(kr_scene.Target(range=5 * nr / 8, doppler=10.0, azimuth=-0.2, level=level))
+    return out
+
+
+def test_record_limit(test):
+    """Reduced form of the 1,024-detection case of the record limit: three
+    refined detections of three sources each and two FFT points against a
+    RECORD_LIMIT of 7."""
+    case = Case(test, "triples")
+    limit = 7
+    seed = 2
+    scene = place(kr_scene.preset("refine", seed=seed, num_tx=4,
+                                  targets=triple_targets(seed, 128, 32),
+                                  desc={"refine_limit": 3, "record_limit": limit},
+                                  tuning={"MUSIC_STEP": 2}), 0)
+    setup(case, [scene], 1)
+    result = case.expect(scene)
+    counts = [sorted(e.allowed) for e in result.refined]
+    print("model: %d FFT points, %d refined detections with allowed source counts %s, "
+          "RECORDS %d, DROPPED %d" % (len(result.records), len(result.refined), counts,
+                                      result.status["records"], result.status["dropped"]))
+    if len(result.refined) != 3 or any(c != [3] for c in counts):
+        raise SystemExit("FAIL the scene does not give three sure three-source detections")
+    case.stream(scene.beats)
+    final_checks(case, 1, irq_of([result]), discards=0)
+    prefixes = dump_refined(case)
+    past = bases(scene)["pc"] + RECORD_BYTES * limit
+    words = (PAGE_BYTES - RECORD_BYTES * limit) // 4
+    case.compare_all()
+    case.add("COMPARE %s" % case.zero_words(past, words, "past_limit"))
+    case.finish()
+    return [(case, lambda output: refined_cloud(case, prefixes))]
+
+
+def interpolation_tolerance(log2_naz):
+    """Largest azimuth error, in 2^-16 cycle per element, of the model's
+    angle FFT and peak interpolation for a noise-free tone on a full row,
+    swept across one bin in steps of 1/64 bin."""
+    naz = 1 << log2_naz
+    desc = dict(log2_naz=log2_naz, log2_nel=0, log2_nd=5)
+    det = dict(rbin=0, dbin=0, power=1 << 25, noise=1 << 25, index=0)
+    worst = 0.0
+    for step in range(65):
+        freq = (naz // 4 + step / 64.0) / naz
+        row = (1 << 15) * np.exp(2j * np.pi * freq * np.arange(naz))
+        items = [dict(el=0, az=k, re=int(round(v.real)), im=int(round(v.imag)),
+                      zero_row=0, exp=0) for k, v in enumerate(row)]
+        record, _ = afft.afft_detection(items, det, desc, {"REFINE_THRESH": 0})
+        worst = max(worst, abs(record["azimuth"] - freq * 65536))
+    return int(np.ceil(worst))
+
+
+def test_strong_weak(test):
+    """A -1 dBFS static reflector and a moving target at 20 dB per-channel
+    SNR in one range bin: the weak target survives the Doppler write-back."""
+    case = Case(test, "static_moving")
+    rbin, dbin, azimuth = 40, 12, 0.2
+    weak = 20 * np.log10(4.0 * np.sqrt(2) * 10 / 32768)
+    tones = [kr_scene.Target(range=float(rbin), doppler=0.0, azimuth=-0.1, level=-1.0,
+                             phase=0.3),
+             kr_scene.Target(range=float(rbin), doppler=float(dbin), azimuth=azimuth,
+                             level=weak, phase=1.1)]
+    scene = place(kr_scene.make_scene(log2_nr=7, log2_nd=5, num_tx=8, targets=tones,
+                                      noise_rms=4.0, seed=13), 0)
+    setup(case, [scene], 1)
+    result = case.expect(scene)
+    if not any(r["range"] == rbin and r["doppler"] == dbin for r in result.records):
+        raise SystemExit("FAIL the model does not detect the moving target")
+    case.stream(scene.beats)
+    final_checks(case, 1, irq_of([result]), discards=0)
+    base = bases(scene)
+    for slot in range(scene.num_tx):
+        address = base["cube"] + int(layout.cube_offset(rbin, dbin, slot, 0, scene.nd,
+                                                        scene.num_tx))
+        case.add("DUMP %x 16 cell_tx%02d.txt" % (address, slot))
+    case.add("DUMP %x %d pc_design.txt" % (base["pc"], 4 * len(result.records)))
+    case.compare_all()
+    case.finish()
+    tolerance = interpolation_tolerance(scene.desc["log2_naz"]) + 4
+    truth = int(round(azimuth * 65536))
+    print("weak target %.1f dBFS on 4 LSB rms noise, azimuth %d, tolerance %d LSB" % (
+        weak, truth, tolerance))
+
+    def check(output):
+        fails = []
+        samples = []
+        for slot in range(scene.num_tx):
+            samples += bench.dumped_words(os.path.join(case.dir, "cell_tx%02d.txt" % slot))
+        zero = sum(1 for word in samples if word == 0)
+        print("stored Doppler samples of the moving target: %d, %d zero" % (len(samples), zero))
+        if len(samples) != 16 * scene.num_tx or zero:
+            fails.append("%d of %d stored Doppler samples of the moving target are zero" % (
+                zero, len(samples)))
+        words = bench.dumped_words(os.path.join(case.dir, "pc_design.txt"))
+        records = [layout.unpack_record(words[4 * j:4 * j + 4]) for j in range(len(words) // 4)]
+        moving = [r for r in records if r["range"] == rbin and r["doppler"] == dbin]
+        if not moving:
+            return fails + ["no point record for the moving target"]
+        error = abs((moving[0]["azimuth"] - truth + 32768) % 65536 - 32768)
+        print("moving target record azimuth %d, scene %d, error %d LSB (tolerance %d)" % (
+            moving[0]["azimuth"], truth, error, tolerance))
+        if error > tolerance:
+            fails.append("moving target azimuth %d, scene %d, tolerance %d" % (
+                moving[0]["azimuth"], truth, tolerance))
+        return fails
+    return [(case, check)]
+
+
+def lattice_targets(seed, rows, per_row, nd, level=-45.0):
+    """On-bin targets on odd range bins from 1, per_row to a row with the
+    Doppler offset stepping by 3 from row to row, so that no two targets
+    share a range or Doppler window cell."""
+    rng = np.random.default_rng(seed)
+    spacing = nd // per_row
+    out = []
+    for row in range(rows):
+        for column in range(per_row):
+            dbin = (spacing * column + 3 * (row % 3)) % nd
+            out.append(kr_scene.Target(range=float(1 + 2 * row),
+                                       doppler=float(dbin if dbin < nd // 2 else dbin - nd),
+                                       azimuth=rng.uniform(-0.4, 0.4),
+                                       elevation=rng.uniform(-0.2, 0.2), level=level,
+                                       phase=rng.uniform(0, 2 * np.pi)))
+    return out
+
+
+def test_interval_avg(test):
+    """Detection interval with DOP_AVG_EN during the Doppler pass, from the
+    write times of full point-cloud bursts."""
+    case = Case(test, "dop_avg")
+    scene = place(kr_scene.make_scene(log2_nr=7, log2_nd=6, num_tx=12,
+                                      targets=lattice_targets(17, 16, 8, 64),
+                                      noise_rms=4.0, seed=17,
+                                      desc={"dop_avg_en": 1, "log2_nel": 4}), 0)
+    setup(case, [scene], 1)
+    result = case.expect(scene)
+    base = bases(scene)
+    tile_rows = min(8, 2048 // scene.nd)
+    tiles_per_block = scene.num_tx * scene.nd * 64 * tile_rows // 512
+    blocks = scene.nr // tile_rows
+    last_tiles = [base["cube"] + ((b + 1) * tiles_per_block - 1) * 512 for b in range(blocks)]
+    bursts = len(result.records) // RECORDS_PER_BURST
+    burst_addresses = [base["pc"] + k * RECORDS_PER_BURST * RECORD_BYTES
+                       for k in range(bursts)]
+    for address in burst_addresses + last_tiles:
+        case.add("WATCH %x" % address)
+    case.stream(scene.beats)
+    final_checks(case, 1, irq_of([result]), discards=0, limit=4 * FRAME_LIMIT)
+    case.compare_all()
+    case.finish()
+    print("model: %d detections, %d full point-cloud bursts" % (len(result.records), bursts))
+
+    def check(output):
+        times = {}
+        for address, cycle in bench.events(output, "write"):
+            times.setdefault(int(address, 16), []).append(int(cycle))
+        if any(a not in times for a in burst_addresses + last_tiles):
+            return ["missing write events of the watched addresses"]
+        # The last write of a block's final tile is its Doppler write-back
+        committed = [times[a][-1] for a in last_tiles]
+        pass_end = committed[-1]
+        starts = [times[a][0] for a in burst_addresses]
+        intervals = []
+        for k in range(1, bursts):
+            first = result.records[k * RECORDS_PER_BURST]
+            newest = result.records[(k + 1) * RECORDS_PER_BURST - 1]
+            queued = committed[newest["range"] // tile_rows] < starts[k - 1]
+            during = starts[k] < pass_end
+            interval = (starts[k] - starts[k - 1]) / RECORDS_PER_BURST
+            print("detections %d to %d (range bins %d to %d): %.0f cycles per detection "
+                  "against %d, %s, %s" % (
+                      k * RECORDS_PER_BURST, (k + 1) * RECORDS_PER_BURST - 1, first["range"],
+                      newest["range"], interval, BUDGET_PER_DETECTION,
+                      "queued" if queued else "waiting for commits",
+                      "during the Doppler pass" if during else "after the Doppler pass"))
+            if queued and during:
+                intervals.append(interval)
+        print("Doppler pass write-back ends at cycle %d" % pass_end)
+        if not intervals:
+            return ["no burst interval with queued detections during the Doppler pass"]
+        worst = max(intervals)
+        if worst > BUDGET_PER_DETECTION:
+            return ["interval %.0f cycles per detection, budget %d" % (
+                worst, BUDGET_PER_DETECTION)]
+        return []
+    return [(case, check)]
+
+
+def test_refine_multi(test):
+    """Two refine frames, REFINE_LIMIT 1 and 2, back to back so that the
+    second is acquired while the first processes, and again with the second
+    started only after the first has retired."""
+    out = []
+    for name, overlap in (("back_to_back", True), ("after_retire", False)):
+        case = Case(test, name)
+        first = place(kr_scene.preset("refine", seed=2, num_tx=4), 0)
+        second = place(kr_scene.preset("refine", seed=3, num_tx=4), 1, refine_limit=2)
+        setup(case, [first, second], 2)
+        results = [case.expect(first), case.expect(second)]
+        for index, result in enumerate(results):
+            print("model %s frame %d: %d FFT points, %d sent for refinement, allowed source "
+                  "counts %s" % (name, index, len(result.records), len(result.refined),
+                                 [sorted(e.allowed) for e in result.refined]))
+        if not all(r.refined for r in results):
+            raise SystemExit("FAIL a frame sends no detection for refinement")
+        case.watch_status()
+        if overlap:
+            case.stream(joined([(first, None), (second, flush_gap(first, second))]))
+        else:
+            case.stream(first.beats)
+            case.add("FRAMES 1 %d" % FRAME_LIMIT)
+            case.stream(joined([(second, flush_gap(first, second))]))
+        final_checks(case, 2, irq_of(results), discards=0)
+        prefixes = dump_refined(case)
+        case.compare_all()
+        case.finish()
+        out.append((case, lambda output, case=case, prefixes=prefixes: (
+            status_order(case, output) + refined_cloud(case, prefixes))))
+    return out
+
+
 TESTS = {
     "e2e": test_e2e,
     "frames": test_frames,
@@ -739,6 +1011,10 @@ TESTS = {
     "reset": test_reset,
     "ingress_rate": test_ingress_rate,
     "precision": test_precision,
+    "record_limit": test_record_limit,
+    "strong_weak": test_strong_weak,
+    "interval_avg": test_interval_avg,
+    "refine_multi": test_refine_multi,
 }
 for _fault in kr_scene.FAULTS:
     TESTS["input_" + _fault] = (lambda test, kind=_fault: test_input_fault(test, kind))

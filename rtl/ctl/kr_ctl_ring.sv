@@ -61,6 +61,7 @@ module kr_ctl_ring
   logic         [   INDEX_W-1:0] fetch_r;
   logic                          restart_r;
   logic                          desc_valid_r;
+  logic                          fetch_err_r;
   logic         [   INDEX_W-1:0] index_mask;
   logic         [   INDEX_W-2:0] slot;
   logic         [AXI_ADDR_W-1:0] addr_r;
@@ -95,8 +96,8 @@ module kr_ctl_ring
 
       case (state_r)
         FETCH_IDLE: begin
-          if (i_enable && !i_ring_halted && i_ctx_free && !restart_r && !desc_valid_r &&
-              (fetch_r != i_ring_tail)) begin
+          if (i_enable && !i_ring_halted && !fetch_err_r && i_ctx_free && !restart_r &&
+              !desc_valid_r && (fetch_r != i_ring_tail)) begin
             state_r <= FETCH_REQ;
           end
         end
@@ -231,7 +232,6 @@ module kr_ctl_ring
   logic                     desc_ok_r;
   frame_cfg_t               desc_cfg_r;
   logic       [INDEX_W-1:0] desc_index_r;
-  logic                     fetch_err_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -275,6 +275,9 @@ module kr_ctl_ring
   a_two_beats :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_rdata_valid && i_rdata.last |-> beat_r);
+  a_halt_stops_fetch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   state_r == FETCH_IDLE && (fetch_err_r || i_ring_halted) |=> state_r == FETCH_IDLE);
   a_fetch_not_at_tail :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rreq_valid |-> i_ctx_free);
 `endif

@@ -1,0 +1,4 @@
+-f rtl/ctl/kr_ctl_unit.f
++define+TB_CTL_OVERLAP
+dv/ctl/kr_tb_axi_mem.sv
+dv/ctl/tb_ctl.sv
