@@ -152,25 +152,33 @@ whose test does not exist yet says so.
 2 Coverage
 ==========
 
-The table below names the test that covers each finding and its state on the
-design.
+The table below names the tests that cover each finding and their state on
+the design. All tests named here are in ``make test``.
 
-======= ==================================================== ================================
-No.     Test                                                 State
-======= ==================================================== ================================
-R1      none yet                                             not run
-R2      none yet                                             not run
-R3      none yet                                             not run
-R4      none yet                                             not run
-R5      none yet                                             not run
-R6      none yet                                             not run
-R7      none yet                                             not run
-R8      none yet                                             not run
-R9      none yet                                             not run
-R10     none yet                                             not run
-R11     none yet                                             not run
-R12     none yet                                             not run
-R13     none yet                                             not run
-R14     none yet                                             not run
-R15     none yet                                             not run
-======= ==================================================== ================================
+===== ============================================================ ==========================================
+No.   Test                                                         State
+===== ============================================================ ==========================================
+R1    top_flush (idle stream after a frame, Nr 512 then 128 at     pass
+      the minimum gap), rfft_change, rfft_gap, dfft_flush
+R2    top_precision, model_precision_128, model_precision_512      pass, +0.0016 dB floor at the top level
+R3    top_record_limit (three-source refinements past              pass; the 1,024-detection case is run only
+      RECORD_LIMIT 7), top_overflow, ctl_ring                      in this reduced form
+R4    top_retire, ctl_ring                                         pass
+R5    top_frames, top_flush, top_input_short, _long, _missing,     pass
+      _tx, _group, _timeout_last
+R6    top_axi_descriptor, top_axi_status, ctl_halt, ctl_ring       pass
+R7    top_frames (idle bank loaded while frames run, PSLVERR on    pass
+      a latched bank), ctl_regs, ctl_steer
+R8    top_ingress_rate (Nd 32, 16 channels x 20 Msps, 5 us write   pass at Nd 32; Nd 512 with an overlapping
+      stalls), cube_fullrate                                       Doppler pass is not run (the testbench is
+                                                                   built with ND_MAX 64)
+R9    ctl_axi_bw                                                   pass, 13.89 GB/s
+R10   top_interval_avg (DOP_AVG_EN set, during the Doppler pass)   pass, 2,093 cycles per detection
+R11   jac_accuracy, make jac_full                                  pass, 55,058 cycles
+R12   top_input_timeout_last, ingress_errors                       pass
+R13   top_strong_weak                                              pass, no stored sample of the weak
+                                                                   target is zero
+R14   top_reset (STOP and AXI_IDLE before reset, and a reset of    pass
+      the memory model with the block), ctl_axi_order
+R15   top_precision, model_precision_128, model_precision_512      pass
+===== ============================================================ ==========================================
