@@ -43,9 +43,11 @@ File                                   Content
 ====================================== ========================================
 
 ``make formal`` runs every proof in turn and writes its log to
-``build/formal``. It fails when any run returns anything but PASS, which
-includes a counterexample, an engine error and the SymbiYosys timeout of
-600 s.
+``build/formal``. ``make test`` runs the same proofs in parallel with the other
+tests. Either fails when any run returns anything but PASS, which includes a
+counterexample, an engine error and the SymbiYosys timeout of 1,500 s, set
+well above the unloaded run times because CI runs the proofs beside the
+simulations.
 
 2 Shadow and active banks
 =========================

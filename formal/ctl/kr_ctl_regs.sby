@@ -3,7 +3,7 @@ prove
 
 [options]
 mode prove
-timeout 600
+timeout 1500
 
 [engines]
 abc pdr

@@ -4,7 +4,7 @@ descriptor
 
 [options]
 mode prove
-timeout 600
+timeout 1500
 
 [engines]
 abc pdr

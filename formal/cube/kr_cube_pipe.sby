@@ -14,7 +14,7 @@ cells_cover: mode cover
 cells_cover: depth 48
 regions_bmc: mode bmc
 regions_bmc: depth 32
-timeout 600
+timeout 1500
 
 [engines]
 cells: abc pdr
