@@ -265,8 +265,14 @@ A detection sent for refinement holds the post stage for about M + 4 more
 cycles while ``i_ref_ready`` is high, so a frame in which every detection is
 sent keeps the same interval.
 
-The row store is written from the grid stream as it is accepted, in parallel
-with the azimuth engine, and costs no cycle. It has four slots, taken in
+Transpose buffer writes are registered, so a result is written one cycle
+after it leaves the azimuth transform, and the buffer passes to the elevation
+engine one cycle after the flush ends. The elevation engine registers the
+transpose buffer output before its transform. None of these registers changes
+the interval.
+
+The row store is written from the input register as the azimuth engine takes
+each item, and costs no cycle. It has four slots, taken in
 detection order by the first item of each detection (the ``eof`` item too) and
 freed when the post stage finishes that detection. At most four detections
 are held at once, two in the transpose buffers and two in the power buffers,
@@ -288,8 +294,11 @@ refinement and the request always ready
 10 Flow control, abort and reset
 ================================
 
-``o_grid_ready`` is low while the unit has no frame, during a flush, and when
-a new detection finds both transpose buffers in use. ``o_pc_valid`` and the
+A grid item is registered at the input before it reaches the azimuth engine
+and the row store. ``o_grid_ready`` is low while the unit has no frame, and
+otherwise high when the input register is empty or the engine takes its item.
+The engine does not take an item during a flush or when a new detection finds
+both transpose buffers in use. ``o_pc_valid`` and the
 record hold until ``i_pc_ready``, and ``o_ref_valid`` and the beat hold until
 ``i_ref_ready``. While the refinement path stalls, the post stage keeps its
 power buffer. The elevation engine then stops when both power buffers are

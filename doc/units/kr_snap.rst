@@ -197,6 +197,11 @@ or when its elevation cell (bits 11:8) is Nel or more. Otherwise w is added to
 the 27-bit accumulator of its cell, in channel order. Every cell starts a
 detection at zero.
 
+The accumulator is read in one cycle, registered, and added and written in the
+next. A channel whose cell was written in either of the two cycles before its
+add takes the written value instead of the RAM output, so channels mapped to
+one cell on consecutive cycles sum exactly.
+
 6 Output
 ========
 
@@ -273,6 +278,8 @@ snap_small   T = 1, Nd = 128, 8 x 1 grid, 60 % back-pressure
 snap_abort   Abort in mid-traffic, then the whole list in a new frame
 snap_reset   Reset in mid-traffic, a detection offered from the first cycle
              after reset, then the whole list
+snap_collide Doppler averaging, T = 12, 64 x 8 grid, runs of three
+             consecutive channels mapped to one cell, 30 % back-pressure
 chain_scene  kr_snap and kr_afft on a scene, see the kr_afft section
 ============ ================================================================
 

@@ -24,13 +24,16 @@ CASES = {
     "avg": (3, 9, 1, 7, 4, 5),
     "abort": (8, 5, 1, 5, 2, 6),
     "small": (1, 7, 0, 3, 0, 4),
+    "collide": (12, 6, 1, 6, 3, 6),
 }
+# Cases whose map puts runs of three consecutive channels on one cell
+RUN_CASES = {"collide"}
 NR_USED = 24
 CUBE_PAGE = 0x00100
 DEXP_PAGE = 0x08000
 
 
-def cal_bank(rng, num_tx, naz, nel, collide):
+def cal_bank(rng, num_tx, naz, nel, collide, runs=False):
     """384 CAL words: coefficients near unity, a few disabled or off-grid."""
     words = np.zeros(384, dtype=np.int64)
     for v in range(192):
@@ -39,7 +42,7 @@ def cal_bank(rng, num_tx, naz, nel, collide):
         g_re = int(np.clip(round(mag * np.cos(ang) * 16384), -32768, 32767))
         g_im = int(np.clip(round(mag * np.sin(ang) * 16384), -32768, 32767))
         words[2 * v] = (g_re & 0xFFFF) | ((g_im & 0xFFFF) << 16)
-        tx, rx = divmod(v, 16)
+        tx, rx = divmod(v - v % 3 if runs else v, 16)
         az = (tx * 4 + rx % 8) % naz
         el = (rx // 8 + tx // 4) % nel
         if collide and v % 7 == 3:
@@ -72,7 +75,7 @@ def main():
                         + 1j * rng.integers(-40, 40, size=(num_tx, nd, 16)))
     dexp = rng.integers(0, 14, size=(NR_USED, nd // 8, num_tx, 16))
     banks = [cal_bank(rng, num_tx, 1 << la, 1 << le, False),
-             cal_bank(rng, num_tx, 1 << la, 1 << le, True)]
+             cal_bank(rng, num_tx, 1 << la, 1 << le, True, args.case in RUN_CASES)]
     use_bank = 1
 
     # Detections in range order, with the Doppler edges included

@@ -138,8 +138,32 @@ module kr_afft
   logic                     grid_fire;
   logic                     post_release;
 
-  assign grid_fire    = i_grid_valid && o_grid_ready;
   assign post_release = (pw_release != '0);
+
+  // ==========================================================================
+  // Grid input register
+  // ==========================================================================
+
+  logic      grid_valid_r;
+  grid_smp_t grid_r;
+  logic      az_ready;
+
+  assign o_grid_ready = active_r && (!grid_valid_r || az_ready);
+  assign grid_fire    = grid_valid_r && az_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      grid_valid_r <= 1'b0;
+    end else if (o_grid_ready) begin
+      grid_valid_r <= i_grid_valid;
+    end else if (grid_fire) begin
+      grid_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_grid_valid && o_grid_ready) grid_r <= i_grid;
+  end
 
   kr_afft_az u_az (
       .i_clk        (i_clk),
@@ -148,9 +172,9 @@ module kr_afft
       .i_active     (active_r),
       .i_log2_naz   (log2_naz_r),
       .o_busy       (az_busy),
-      .i_grid_valid (i_grid_valid),
-      .o_grid_ready (o_grid_ready),
-      .i_grid       (i_grid),
+      .i_grid_valid (grid_valid_r),
+      .o_grid_ready (az_ready),
+      .i_grid       (grid_r),
       .o_tp_wr_en   (tp_wr_en),
       .o_tp_wr_addr (tp_wr_addr),
       .o_tp_wr_data (tp_wr_data),
@@ -224,7 +248,7 @@ module kr_afft
       .i_abort    (i_abort),
       .i_log2_naz (log2_naz_r),
       .i_grid_fire(grid_fire),
-      .i_grid     (i_grid),
+      .i_grid     (grid_r),
       .i_release  (post_release),
       .i_send     (send),
       .i_send_row (send_row),
@@ -248,6 +272,11 @@ module kr_afft
   a_grid_only_in_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_grid_valid && o_grid_ready |-> active_r);
+  a_grid_reg_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+                   grid_valid_r && !az_ready |=> grid_valid_r && $stable(
+      grid_r
+  ));
   a_pc_only_in_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pc_valid |-> active_r);
   a_ref_only_in_frame :

@@ -43,6 +43,8 @@ module kr_afft_az
   logic               has_rows_r;
   logic               flush_r;
   logic               flush_buf_r;
+  logic               flush_done_r;
+  logic               done_buf_r;
   logic        [11:0] fed_r;
   logic        [11:0] written_r;
   logic        [ 1:0] busy_r;
@@ -65,13 +67,15 @@ module kr_afft_az
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
-      write_buf_r <= 1'b0;
-      in_det_r    <= 1'b0;
-      has_rows_r  <= 1'b0;
-      flush_r     <= 1'b0;
-      busy_r      <= '0;
-      done_r      <= '0;
+      write_buf_r  <= 1'b0;
+      in_det_r     <= 1'b0;
+      has_rows_r   <= 1'b0;
+      flush_r      <= 1'b0;
+      flush_done_r <= 1'b0;
+      busy_r       <= '0;
+      done_r       <= '0;
     end else begin
+      flush_done_r <= flush_end;
       if (fire) begin
         if (!in_det_r) busy_r[write_buf_r] <= 1'b1;
         if (i_grid.eod) begin
@@ -89,10 +93,8 @@ module kr_afft_az
           if (data_item) has_rows_r <= 1'b1;
         end
       end
-      if (flush_end) begin
-        flush_r             <= 1'b0;
-        done_r[flush_buf_r] <= 1'b1;
-      end
+      if (flush_end) flush_r <= 1'b0;
+      if (flush_done_r) done_r[done_buf_r] <= 1'b1;
       for (int buffer = 0; buffer < 2; buffer++) begin
         if (i_buf_release[buffer]) begin
           busy_r[buffer] <= 1'b0;
@@ -100,6 +102,10 @@ module kr_afft_az
         end
       end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    done_buf_r <= flush_buf_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -172,9 +178,23 @@ module kr_afft_az
     end
   end
 
-  assign o_tp_wr_en   = sdf_valid;
-  assign o_tp_wr_addr = {sdf_user.buffer, sdf_user.row, reversed >> (3'(LOG2_AZ) - i_log2_naz)};
-  assign o_tp_wr_data = {sdf_im, sdf_re};
+  // The write is registered because its address and data fan out to every
+  // bank of the buffer. The buffer is handed over one cycle after the flush
+  // ends, so the last row is written before it can be read.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      o_tp_wr_en <= 1'b0;
+    end else begin
+      o_tp_wr_en <= sdf_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (sdf_valid) begin
+      o_tp_wr_addr <= {sdf_user.buffer, sdf_user.row, reversed >> (3'(LOG2_AZ) - i_log2_naz)};
+      o_tp_wr_data <= {sdf_im, sdf_re};
+    end
+  end
 
   // ==========================================================================
   // Assertions
@@ -200,6 +220,9 @@ module kr_afft_az
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_buf_release[0] |-> done_r[0]);
   a_no_write_released :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sdf_valid |-> busy_r[sdf_user.buffer]);
+  a_no_write_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_tp_wr_en |-> busy_r[o_tp_wr_addr[11]] && !done_r[o_tp_wr_addr[11]]);
 `endif
 
 endmodule

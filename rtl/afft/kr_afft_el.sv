@@ -122,21 +122,32 @@ module kr_afft_el
   assign o_tp_rd_addr  = {read_buf_r, row_r, col_r};
 
   // Unused rows were never written, so they read as zero here
-  logic data_valid_r;
-  logic data_last_r;
-  logic data_used_r;
+  logic               data_valid_r;
+  logic               data_last_r;
+  logic               data_used_r;
+  logic               feed_valid_r;
+  logic               feed_last_r;
+  logic signed [17:0] feed_re_r;
+  logic signed [17:0] feed_im_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
       data_valid_r <= 1'b0;
+      feed_valid_r <= 1'b0;
     end else begin
       data_valid_r <= reading_r;
+      feed_valid_r <= data_valid_r;
     end
   end
 
+  // RAM output registered before the transform, whose inactive stages would
+  // otherwise pass it straight to the squares
   always_ff @(posedge i_clk) begin
     data_last_r <= read_last;
     data_used_r <= i_buf_rows[read_buf_r][row_r];
+    feed_last_r <= data_last_r;
+    feed_re_r   <= data_used_r ? i_tp_rd_data[17:0] : 18'sd0;
+    feed_im_r   <= data_used_r ? i_tp_rd_data[35:18] : 18'sd0;
   end
 
   kr_afft_sdf #(
@@ -146,12 +157,12 @@ module kr_afft_el
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_restart(i_abort || flush_end),
-      .i_en     (data_valid_r || flush_r),
+      .i_en     (feed_valid_r || flush_r),
       .i_log2_n (i_log2_nel),
-      .i_valid  (data_valid_r),
-      .i_user   (data_last_r),
-      .i_re     (data_used_r ? i_tp_rd_data[17:0] : 18'sd0),
-      .i_im     (data_used_r ? i_tp_rd_data[35:18] : 18'sd0),
+      .i_valid  (feed_valid_r),
+      .i_user   (feed_last_r),
+      .i_re     (feed_re_r),
+      .i_im     (feed_im_r),
       .o_valid  (sdf_valid),
       .o_user   (sdf_last),
       .o_re     (sdf_re),

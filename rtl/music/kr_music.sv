@@ -42,6 +42,10 @@ module kr_music
   localparam int VEC_ADDR_W = 8;
   localparam int STEER_ADDR_W = 1 + STEER_POINT_W + 4;
   localparam int STEER_WORDS = STEER_POINTS * STEER_ELEMS;
+  localparam int STEER_GROUP_W = 3;
+  localparam int STEER_GROUPS = 1 << STEER_GROUP_W;
+  localparam int STEER_LOCAL_W = STEER_ADDR_W - STEER_GROUP_W;
+  localparam int STEER_GROUP_WORDS = 1 << STEER_LOCAL_W;
   localparam int FIX_SHIFT_BASE = 132;
   localparam int EXP_ONE = 127;
   localparam int EXP_TINY = 108;
@@ -232,8 +236,8 @@ module kr_music
   // RAMs
   // ==========================================================================
 
-  logic                    steer_wr_en;
-  logic [STEER_ADDR_W-1:0] steer_wr_addr;
+  logic                    steer_load;
+  logic [STEER_ADDR_W-1:0] steer_load_addr;
   logic                    steer_rd_en;
   logic [STEER_ADDR_W-1:0] steer_rd_addr;
   logic [       SMP_W-1:0] steer_rd_data;
@@ -248,23 +252,64 @@ module kr_music
   logic [         P_W-1:0] spec_rd_data;
   logic                    unused_ram_wr;
 
-  assign steer_wr_en   = i_ram_wr_valid && (i_ram_wr.ram == RAM_STEER) &&
-                         (i_ram_wr.addr < CFG_RAM_ADDR_W'(STEER_WORDS));
-  assign steer_wr_addr = {i_ram_wr.bank, i_ram_wr.addr[STEER_ADDR_W-2:0]};
+  assign steer_load      = i_ram_wr_valid && (i_ram_wr.ram == RAM_STEER) &&
+                           (i_ram_wr.addr < CFG_RAM_ADDR_W'(STEER_WORDS));
+  assign steer_load_addr = {i_ram_wr.bank, i_ram_wr.addr[STEER_ADDR_W-2:0]};
   assign unused_ram_wr = ^i_ram_wr.data[APB_DATA_W-1:SMP_W];
 
-  kr_ram_1r1w #(
-      .DEPTH(2 * STEER_WORDS),
-      .WIDTH(SMP_W)
-  ) u_steer_ram (
-      .i_clk    (i_clk),
-      .i_wr_en  (steer_wr_en),
-      .i_wr_addr(steer_wr_addr),
-      .i_wr_data(i_ram_wr.data[SMP_W-1:0]),
-      .i_rd_en  (steer_rd_en),
-      .i_rd_addr(steer_rd_addr),
-      .o_rd_data(steer_rd_data)
-  );
+  // Each group registers its own copy of the load, so no port or flop drives
+  // the pins of more than one group. The copies load under different enables
+  // and are never merged in synthesis.
+  logic [STEER_GROUP_W-1:0] steer_load_group;
+  logic [STEER_GROUP_W-1:0] steer_rd_group;
+  logic [STEER_GROUP_W-1:0] steer_rd_group_r;
+  logic [ STEER_GROUPS-1:0] steer_wr_en_r;
+  logic [STEER_LOCAL_W-1:0] steer_wr_addr_r  [STEER_GROUPS];
+  logic [        SMP_W-1:0] steer_wr_data_r  [STEER_GROUPS];
+  logic [        SMP_W-1:0] steer_group_data [STEER_GROUPS];
+
+  assign steer_load_group = steer_load_addr[STEER_ADDR_W-1-:STEER_GROUP_W];
+  assign steer_rd_group   = steer_rd_addr[STEER_ADDR_W-1-:STEER_GROUP_W];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      steer_wr_en_r <= '0;
+    end else begin
+      for (int group = 0; group < STEER_GROUPS; group++) begin
+        steer_wr_en_r[group] <= steer_load && (steer_load_group == STEER_GROUP_W'(group));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int group = 0; group < STEER_GROUPS; group++) begin
+      if (steer_load && (steer_load_group == STEER_GROUP_W'(group))) begin
+        steer_wr_addr_r[group] <= steer_load_addr[STEER_LOCAL_W-1:0];
+        steer_wr_data_r[group] <= i_ram_wr.data[SMP_W-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (steer_rd_en) steer_rd_group_r <= steer_rd_group;
+  end
+
+  for (genvar group = 0; group < STEER_GROUPS; group++) begin : g_steer
+    kr_ram_1r1w #(
+        .DEPTH(STEER_GROUP_WORDS),
+        .WIDTH(SMP_W)
+    ) u_steer_ram (
+        .i_clk    (i_clk),
+        .i_wr_en  (steer_wr_en_r[group]),
+        .i_wr_addr(steer_wr_addr_r[group]),
+        .i_wr_data(steer_wr_data_r[group]),
+        .i_rd_en  (steer_rd_en && (steer_rd_group == STEER_GROUP_W'(group))),
+        .i_rd_addr(steer_rd_addr[STEER_LOCAL_W-1:0]),
+        .o_rd_data(steer_group_data[group])
+    );
+  end
+
+  assign steer_rd_data = steer_group_data[steer_rd_group_r];
 
   kr_ram_1r1w #(
       .DEPTH(NVEC * NVEC),
@@ -299,33 +344,48 @@ module kr_music
   logic        [              7:0] count_r;
   logic        [              3:0] group_r;
   logic        [STEER_POINT_W-1:0] point_r;
-  logic signed [        SMP_W-1:0] steer_r       [NMAC] [STEER_ELEMS];
+  logic signed [        SMP_W-1:0] steer_r            [NMAC] [STEER_ELEMS];
   logic                            steer_valid_r;
   logic        [              5:0] steer_slot_r;
   logic                            proj_valid_r;
   logic        [              7:0] proj_slot_r;
   logic        [         NMAC-1:0] mac_valid;
-  logic        [          P_W-1:0] mac_power     [NMAC];
+  logic        [          P_W-1:0] mac_power          [NMAC];
   logic        [         NMAC-1:0] mac_busy;
 
-  assign steer_rd_en   = (state_r == MU_STEER);
-  assign steer_rd_addr = {i_steer_bank, point_r, count_r[3:0]};
-  assign vec_rd_en     = (state_r == MU_PROJ);
-  assign vec_rd_addr   = count_r;
+  // The steering read is issued one cycle after its state, from its own
+  // registers, because the read address reaches every macro of the table.
+  // The last element is still in place before the projection reads it.
+  logic                            steer_issue_r;
+  logic        [              5:0] steer_issue_slot_r;
+
+  assign vec_rd_en   = (state_r == MU_PROJ);
+  assign vec_rd_addr = count_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
+      steer_issue_r <= 1'b0;
       steer_valid_r <= 1'b0;
       proj_valid_r  <= 1'b0;
     end else begin
-      steer_valid_r <= steer_rd_en;
+      steer_issue_r <= (state_r == MU_STEER);
+      steer_valid_r <= steer_issue_r;
       proj_valid_r  <= vec_rd_en;
     end
   end
 
+  assign steer_rd_en = steer_issue_r;
+
+  // The enable keeps synthesis from merging the address with the slot
+  // registers, which would load the projection select with the macro pins.
   always_ff @(posedge i_clk) begin
-    steer_slot_r <= count_r[5:0];
-    proj_slot_r  <= count_r;
+    if (state_r == MU_STEER) steer_rd_addr <= {i_steer_bank, point_r, count_r[3:0]};
+  end
+
+  always_ff @(posedge i_clk) begin
+    steer_issue_slot_r <= count_r[5:0];
+    steer_slot_r       <= steer_issue_slot_r;
+    proj_slot_r        <= count_r;
     if (steer_valid_r) steer_r[steer_slot_r[5:4]][steer_slot_r[3:0]] <= $signed(steer_rd_data);
   end
 
@@ -508,6 +568,11 @@ module kr_music
 
   // Assertions
 `ifndef SYNTHESIS
+  a_steer_one_group :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(steer_wr_en_r));
+  a_steer_before_proj :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+                   steer_valid_r && (state_r == MU_PROJ) |-> count_r <= 8'd1);
   a_meta_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
                    state_r == MU_ORDER1 |-> i_meta_valid);

@@ -95,6 +95,14 @@ module kr_snap_grid
   // Accumulation
   // ==========================================================================
 
+  logic                          read_valid_r;
+  logic                          read_last_r;
+  logic                          read_skip_r;
+  logic                          read_bank_r;
+  logic        [CELL_ADDR_W-1:0] read_addr_r;
+  logic signed [           18:0] read_re_r;
+  logic signed [           18:0] read_im_r;
+  logic        [   2*CELL_W-1:0] read_cell_r;
   logic                          acc_valid_r;
   logic                          acc_last_r;
   logic                          acc_skip_r;
@@ -106,6 +114,8 @@ module kr_snap_grid
   logic                          prev_bank_r;
   logic        [CELL_ADDR_W-1:0] prev_addr_r;
   logic        [   2*CELL_W-1:0] prev_data_r;
+  logic                          read_hit;
+  logic                          acc_hit_r;
   logic        [   2*CELL_W-1:0] old_cell;
   logic signed [     CELL_W-1:0] sum_re;
   logic signed [     CELL_W-1:0] sum_im;
@@ -113,30 +123,52 @@ module kr_snap_grid
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
+      read_valid_r <= 1'b0;
       acc_valid_r  <= 1'b0;
       prev_valid_r <= 1'b0;
     end else begin
-      acc_valid_r  <= i_valid;
+      read_valid_r <= i_valid;
+      acc_valid_r  <= read_valid_r;
       prev_valid_r <= acc_write;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    acc_last_r  <= i_last;
-    acc_skip_r  <= i_skip;
-    acc_bank_r  <= i_bank;
-    acc_addr_r  <= {i_el, i_az};
-    acc_re_r    <= i_re;
-    acc_im_r    <= i_im;
+    read_last_r <= i_last;
+    read_skip_r <= i_skip;
+    read_bank_r <= i_bank;
+    read_addr_r <= {i_el, i_az};
+    read_re_r   <= i_re;
+    read_im_r   <= i_im;
+    acc_last_r  <= read_last_r;
+    acc_skip_r  <= read_skip_r;
+    acc_bank_r  <= read_bank_r;
+    acc_addr_r  <= read_addr_r;
+    acc_re_r    <= read_re_r;
+    acc_im_r    <= read_im_r;
     prev_bank_r <= acc_bank_r;
     prev_addr_r <= acc_addr_r;
     prev_data_r <= {sum_im, sum_re};
   end
 
-  // The previous write lands in the same edge as this cell's read, so it is
-  // forwarded.
-  assign old_cell = (prev_valid_r && (prev_bank_r == acc_bank_r) && (prev_addr_r == acc_addr_r)) ?
-      prev_data_r : ram_rd_data[acc_bank_r];
+  // Read data is registered before the add, so two writes can land between
+  // the read and the add. The write at the read edge is merged into the read
+  // register, and the write one cycle later is forwarded at the add.
+  assign read_hit = prev_valid_r && (prev_bank_r == read_bank_r) && (prev_addr_r == read_addr_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      acc_hit_r <= 1'b0;
+    end else begin
+      acc_hit_r <= acc_write && (acc_bank_r == read_bank_r) && (acc_addr_r == read_addr_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    read_cell_r <= read_hit ? prev_data_r : ram_rd_data[read_bank_r];
+  end
+
+  assign old_cell = acc_hit_r ? prev_data_r : read_cell_r;
   assign sum_re = $signed(old_cell[CELL_W-1:0]) + CELL_W'(acc_re_r);
   assign sum_im = $signed(old_cell[2*CELL_W-1:CELL_W]) + CELL_W'(acc_im_r);
   assign acc_write = acc_valid_r && !acc_skip_r;
@@ -384,6 +416,10 @@ module kr_snap_grid
   a_write_not_streamed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    acc_write |-> !(stream_r && (stream_bank_r == acc_bank_r)));
+  a_acc_hit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   acc_valid_r |-> acc_hit_r == (prev_valid_r && (prev_bank_r == acc_bank_r) &&
+                   (prev_addr_r == acc_addr_r)));
   a_no_stream_while_clearing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) clearing_r |-> !stream_r);
 `endif
