@@ -151,17 +151,17 @@ Hold is the worst hold slack of both corners.
 ========== ======= ====== ========== ================ ======== =========== ======== ====
 Unit       Cells   Macros Area (um2) Macro area (um2) WC setup WC TNS      BC setup Hold
 ========== ======= ====== ========== ================ ======== =========== ======== ====
-kr_rfft    278,803 124    68,595     32,329           -395.0   -92,752     605.3    -2.0
+kr_rfft    289,385 124    70,076     32,329           106.4    0           1034.2   -2.3
 kr_cfar    474,686 16     67,189     4,494            297.3    0           924.0    19.1
-kr_dfft    495,660 447    186,029    122,343          -5772.2  -20,452,258 -3154.1  -3.1
+kr_dfft    510,606 447    188,258    122,343          17.2     0           937.7    -3.3
 kr_ingress 61,897  54     23,534     15,168           208.2    0           962.3    0.9
 kr_cube    24,040  21     9,344      5,899            920.5    0           1219.1   -1.9
 kr_ctl     105,940 48     23,163     8,478            89.6     0           975.9    -5.2
-kr_snap    40,427  44     17,105     11,644           -253.3   -99,019     753.1    -4.6
-kr_afft    139,098 80     40,278     22,472           -199.7   -35,024     807.1    23.6
+kr_snap    40,476  44     17,156     11,644           131.7    0           824.3    -4.6
+kr_afft    139,500 80     40,366     22,472           -90.8    -2,905      985.4    22.3
 kr_jac     477,791 8      60,276     2,247            702.5    0           1283.7   12.4
 kr_cov     98,827  0      13,646     0                187.9    0           925.0    36.7
-kr_music   50,586  130    42,803     36,516           -598.8   -1,918,098  606.4    1.1
+kr_music   51,507  130    42,962     36,516           40.7     0           892.5    1.1
 ========== ======= ====== ========== ================ ======== =========== ======== ====
 
 The make command of each run is given below.
@@ -175,7 +175,7 @@ kr_dfft    ``make synth UNIT=kr_dfft FILELIST=rtl/dfft/kr_dfft_unit.f PARAMS="ND
 kr_ingress ``make synth UNIT=kr_ingress FILELIST=rtl/ingress/kr_ingress.f PARAMS="NR_MAX 512"``
 kr_cube    ``make synth UNIT=kr_cube FILELIST=rtl/cube/kr_cube.f``
 kr_ctl     ``make synth UNIT=kr_ctl FILELIST=rtl/ctl/kr_ctl.f``
-kr_snap    ``make synth UNIT=kr_snap FILELIST=rtl/snap/kr_snap.f``
+kr_snap    ``make synth UNIT=kr_snap FILELIST=rtl/snap/kr_snap_unit.f``
 kr_afft    ``make synth UNIT=kr_afft FILELIST=rtl/afft/kr_afft_unit.f``
 kr_jac     ``make synth UNIT=kr_jac FILELIST=rtl/jac/kr_jac_unit.f``
 kr_cov     ``make synth UNIT=kr_cov FILELIST=rtl/cov/kr_cov_unit.f``
@@ -197,101 +197,30 @@ expected to remove them, and they need no RTL change.
 The failing setup paths at the slow corner are grouped below by the structure
 they share. Slack is the worst of the group in picoseconds, and Endpoints is
 the number of failing endpoints in the group. The endpoint list of a run
-stops at 2,000 paths, so the ``kr_dfft`` and ``kr_music`` counts are lower
-bounds. Item refers
-to the descriptions that follow the table.
+stops at 2,000 paths. Item refers to the descriptions that follow the
+table.
 
 ==== ======== ======= =========================== ========================== =========
 Item Unit     Slack   Start point                 End point                  Endpoints
 ==== ======== ======= =========================== ========================== =========
-1    kr_rfft  -395.0  ``u_core.g_memory[8]`` read ``u_core.g_memory[8]``     232
-                      bank (``rd_bank_r``)        write data
-2    kr_rfft  -381.2  ``i_smp``                   ``u_core.g_memory[8]``     208
-                                                  write data
-3    kr_rfft  -106.6  ``u_lane.o_tag_log2_nr``    ``u_reorder`` read address 192
-4    kr_snap  -253.3  ``u_grid`` RAM read data    ``u_grid`` RAM write data  576
-                      and read bank
-5    kr_dfft  -5772.2 ``u_fft.log2_ch_r``         ``u_fft.g_memory[8]``      1,872+
-                      ``log2_r_r``                addresses and write data,
-                                                  ``u_out.u_exp_store`` read
+7    kr_afft  -90.8   ``log2_nel_r``              ``u_power_ram`` read       32
                                                   address
-6    kr_dfft  -2955.7 ``u_fft.g_memory[8]`` read  ``u_fft.g_memory[8]``      128
-                      bank (``rd_bank_r``)        write data
-7    kr_afft  -199.7  ``log2_naz_r``              ``u_transpose_ram`` write  96
-                                                  address
-8    kr_afft  -108.9  ``i_grid``                  ``u_transpose_ram`` write  320
-                                                  data
-9    kr_afft  -27.3   ``i_grid``                  ``u_az.u_sdf`` first stage 60
-                                                  delay registers
-10   kr_music -598.8  ``i_ram_wr``                ``u_steer_ram`` write      2,000+
-                                                  address and data
 ==== ======== ======= =========================== ========================== =========
 
 The logic on the worst path of each group is described below.
 
-1. ``kr_rfft`` delay feedback. The stage of each ``kr_fft_sdf`` with the
-   longest delay (``g_memory[8]``, 2,048 words at this size) reads its delay
-   RAM and writes the butterfly result back in the same cycle. The path runs
-   from the registered read bank, buffered to the mux selects (about 270 ps),
-   through the 16-bank read mux of the mapped RAM, the 24-bit butterfly add and
-   the output select (about 1,330 ps together), and then drives the write data
-   of 16 macros from one gate (about 520 ps). A single 2,048-word macro would
-   remove the bank mux and most of the fanout, but the RAM read, the add and
-   the RAM write would still share one cycle. Registering the butterfly output
-   before the delay write, or the RAM output before the butterfly, breaks it.
-2. ``kr_rfft`` input into the first butterfly. ``i_smp`` enters the first
-   stage's butterfly without a register, so the 375 ps input budget, the
-   butterfly add (about 1,200 ps) and the same 16-macro write fanout add up.
-   A register on ``i_smp`` at the lane input removes the group.
-3. ``kr_rfft`` reorder read address. The address logic is four gates deep,
-   but one gate drives 48 macro pins (240 fF, about 1,560 ps). Placement
-   buffering is expected to repair this net, and a registered copy of the
-   read address per macro column would also remove it.
-4. ``kr_snap`` grid accumulation. A grid cell is read, added to the incoming
-   channel value and written back in one cycle. From the macro output
-   (218 ps clock-to-output) the path goes through the 16-bank read mux (about
-   280 ps), a ripple add of about 20 carry stages (about 820 ps), the result
-   select (about 240 ps) and a 16-macro write fanout (about 520 ps).
-   Registering the read data before the add, with a bypass for a cell written
-   in the cycles in between, would break it.
-5. ``kr_dfft`` configuration fanout. ``log2_ch_r`` in the ``kr_fft_sdf`` of
-   each lane (``u_fft``) selects the channel count and reaches the address,
-   input select and butterfly logic of every delay RAM. ABC buffers it as a
-   chain of about 30 buffers (about 1,500 ps), and one gate then drives 64 or
-   65 macro pins (2,000 to 3,900 ps). ``log2_r_r`` reaches the exponent store
-   read address through two gates, and one gate drives 96 macro pins
-   (3,100 ps). Both registers hold still during a frame, so a registered copy
-   placed next to each RAM removes the fanout from these paths.
-6. ``kr_dfft`` delay feedback. This is the structure of item 1 on the
-   8,192-word delay of each lane, which the mapping builds from 64 banks. The
-   bank select is buffered for about 1,240 ps, the read mux and the output
-   select take about 400 ps, and one gate drives the write data of 64 macros
-   (about 3,040 ps). A single compiled RAM of that depth would remove most of
-   the select and write fanout, but the read, add and write in one cycle
-   remain, as in item 1.
-7. ``kr_afft`` transpose RAM write address. ``log2_naz_r`` is buffered for
-   about 820 ps, passes three gates, and one gate then drives 32 macro
-   address pins (about 1,050 ps). A registered write address, or a registered
-   copy of the size next to the RAM, removes it.
-8. ``kr_afft`` grid input into the transpose RAM. ``i_grid`` drives 17 pins
-   straight from the port (about 260 ps after the 375 ps input budget), passes
-   three gates, and one gate drives the write data of 32 macros (about
-   1,050 ps).
-9. ``kr_afft`` grid input into the azimuth FFT. ``i_grid`` enters the first
-   butterfly of ``u_az.u_sdf`` without a register, and the port fanout, a
-   ripple add of about 15 carry stages (about 700 ps) and the write select
-   exceed the cycle by 27 ps. A register on ``i_grid`` at the unit input
-   removes items 8 and 9.
-10. ``kr_music`` steering RAM load. The write address and data of the
-    steering-vector RAM come straight from the ``i_ram_wr`` port, and each
-    input pin drives 128 macro pins with no gate in between (640 fF, about
-    2,050 ps after the 375 ps input budget). A register stage on the RAM load
-    port, feeding the banks from local copies, removes the group.
+7. ``kr_afft`` power RAM read address. ``log2_nel_r`` is buffered for about
+   750 ps on its way to the read address logic of ``u_post``, and one gate
+   then drives the same address bit of all 32 macros (about 1,060 ps). This
+   is the structure that the transpose write address had before it was
+   registered. A registered read address in ``u_post``, or a registered copy
+   of the size next to the RAM, removes it.
 
-Item 6 and much of item 5 come from tiling deep arrays out of 128-word
-register files. The ``kr_dfft`` slack is therefore far worse than a build with
-compiled RAMs would show, while the one-cycle read, add and write structure is
-real.
+The ``kr_dfft`` delay memories and output buffers are tiled from 128-word
+register files, 64 banks for an 8,192-word delay. The unit meets timing with
+them because every port of a deep delay memory is registered and the memory
+is split into RAMs of 2,048 words, each with its own port registers. A build
+with compiled RAMs would have far less select and fanout logic.
 
 ``kr_ctl`` has no failing path in the run above. An earlier run, on a
 ``kr_ctl`` without the latest point-cloud writer and ring changes, failed by
@@ -305,6 +234,58 @@ levels and now has 229 ps of slack, but in the earlier run one unbuffered net
 of fanout 29 on it cost about 690 ps. Its margin therefore depends on
 buffering, and computing ``eligible`` and the head's last beat one cycle
 ahead from registered state would make it robust.
+
+7.1 Repaired Paths
+------------------
+
+The paths below failed in an earlier run and were repaired in the RTL without
+changing the arithmetic. Slack is the worst slow-corner slack of the unit in
+picoseconds, before and after the change.
+
+======== ================================ ======= ======= =========================================
+Unit     Path                             Before  After   Change
+======== ================================ ======= ======= =========================================
+kr_snap  Grid read, add and write-back    -253.3  131.7   Read data registered before the add.
+                                                          Writes of the two cycles in between are
+                                                          forwarded.
+kr_afft  ``log2_naz_r`` to the transpose  -199.7  -90.8   Transpose RAM write registered in
+         write address                                    ``u_az``. The buffer is handed over one
+                                                          cycle later.
+kr_afft  ``i_grid`` to the transpose      -108.9  -90.8   ``i_grid`` registered at the unit input
+         write data and ``u_az.u_sdf``                    (one item, full rate).
+kr_afft  Transpose RAM read data to the   -96.9   -90.8   RAM output registered in ``u_el``
+         ``u_el`` squares                                 before its transform.
+kr_music ``i_ram_wr`` to the steering     -598.8  40.7    Load registered per group of 16 macros.
+         RAM write port                                   Read address registered on its own.
+kr_rfft  ``u_core.g_memory[8]`` read,     -395.0  106.4   Delay RAM read two steps ahead and its
+         butterfly add and write-back                     output registered. Write port
+                                                          registered.
+kr_rfft  ``i_smp`` to the first           -381.2  106.4   Lane input registered in a two-entry
+         butterfly and delay write                        register slice.
+kr_rfft  ``o_tag_log2_nr`` to the         -106.6  106.4   Read address computed a cycle ahead
+         reorder read address                             and registered.
+kr_dfft  ``u_fft.log2_ch_r`` and          -5772.2 17.2    Delay RAM ports registered, delays over
+         ``log2_r_r`` to the delay RAM                    2,048 words split into 2,048-word RAMs,
+         ports and the exponent store                     sizes decoded per stage. Exponent store
+                                                          read port registered in the lane.
+kr_dfft  ``u_fft.g_memory[8]`` read,      -2955.7 17.2    Delay RAM read two steps ahead and its
+         butterfly add and write-back                     output registered. Write port
+                                                          registered.
+======== ================================ ======= ======= =========================================
+
+After the load was registered, ``kr_music`` failed by 70.4 ps on the steering
+read address. One counter bit drove the 128 macro address pins together with
+the spectrum RAM read mux. The read is now issued one cycle later from its own
+address register, which is loaded only in the steering state so that synthesis
+does not merge it with the slot registers.
+
+The first ``kr_afft`` run after the input and write registers failed by
+96.9 ps from the transpose RAM output into the ``u_el`` squares, through the
+bypass muxes of the inactive transform stages, and by up to 35.1 ps on the
+twiddle lookup and product of the first SDF stages. The second row of the
+table above removed the first group. The twiddle paths did not fail in the
+second run, so their margin depends on how ABC maps the unit. The ``kr_afft``
+figure after the changes is set by item 7.
 
 8 Not Run
 =========

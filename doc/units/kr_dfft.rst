@@ -56,6 +56,15 @@ Power accumulator      4         1024 x 32      131     Two range blocks per lan
 Beat and write FIFOs   5         16 to 32 x 256 33      Lane beats, three sources
 ====================== ========= ============== ======= ==========================
 
+The output buffer of a lane has a registered write port, so a word is written
+in the cycle after it is complete, which is still before the read of the next
+job starts. Its read address is computed a cycle ahead. The Doppler exponent
+store registers its read address and enable next to the RAM, because the
+drain sends one address to both lanes. The drain
+therefore receives the data of a read two cycles after it issues it, and it
+starts a Doppler exponent beat only while the writer's exponent FIFO has room
+for four more beats.
+
 2 Ports
 =======
 
@@ -119,14 +128,14 @@ in ascending address order. The requests of job j + 1 follow those of job j
 without waiting for its data. Range bin r of the frame lies in range block
 r / R, and its range group is g = r / 8.
 
-===== ================================ ============================== ========
-Order Content                          First address                  Bursts
-===== ================================ ============================== ========
+===== ================================ =============================== ========
+Order Content                          First address                   Bursts
+===== ================================ =============================== ========
 1     Range exponent entries of chirps REXP + (t x Nr/8 + g) x Nd x 64 Nd / 8
       0 to Nd-1 (interface 6.3)
-2     Cube tiles of the job            CUBE + (b x T + t) x Nd x R x  Nd R / 8
+2     Cube tiles of the job            CUBE + (b x T + t) x Nd x R x   Nd R / 8
       (interface 6.2)                  64
-===== ================================ ============================== ========
+===== ================================ =============================== ========
 
 For R = 4 a job uses only pairs q = 0 and 1 (even block) or 2 and 3 (odd
 block) of each entry. Read data flagged ``err`` is processed as it arrives.

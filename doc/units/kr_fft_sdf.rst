@@ -36,6 +36,18 @@ range configuration and 16,352 in the Doppler configuration). A word holds the
 25-bit I and Q of a stored input or of an unrounded butterfly difference, and
 the user field.
 
+Each delay memory is read two steps ahead of use, and its output is
+registered on the next step, so the RAM read and the butterfly add fall in
+separate cycles. The write address, write data and read address of every RAM
+are registered in front of it, so a word is written in the cycle after its
+step. This needs a delay of at least four words. The two-word delay of stage
+p = 0 at c = 1 is therefore held in two registers, and its memory is not
+read. A memory of more than 2,048 words is split into RAMs of 2,048 words,
+each with its own port registers, so no address or data net reaches more
+than one RAM. Every stage keeps its own decoded copy of the sizes, taken in
+the restart cycle, and the core registers the memory shift (c = B + 1) with
+the sizes. None of these registers adds a cycle to the latency of a stage.
+
 Every butterfly, rounding step and multiplier step is a register stage with a
 valid bit, and each holds at most one 18x18 multiply or one add of up to 27
 bits. The 24x18 twiddle products are built from an 18x18 product of the upper

@@ -25,7 +25,7 @@ The module files are listed below.
 Module       Content
 ============ ===========================================================
 kr_rfft      Lanes, lockstep reader, output FIFO
-kr_rfft_lane Input control, flush, core, chirp tags, writer, reorder RAM
+kr_rfft_lane Input register, flush, core, chirp tags, writer, reorder RAM
 kr_rfft_pack Pair exponents and 16-bit packing
 kr_fft_sdf   FFT core (Karratha-RSP Data Path, kr_fft_sdf section)
 ============ ===========================================================
@@ -94,6 +94,11 @@ eof         Set on bin Nr-1 of the chirp whose last sample carried ``eof``
 4.1 Input and flush
 -------------------
 
+Each lane takes its input through a two-entry register slice, so the first
+butterfly of the core works on a registered sample. The slice accepts up to
+two samples while the lane behind it is busy, and the timing below is taken
+behind it.
+
 A lane takes Nr from ``i_ctx_cfg[ctx].log2_nr`` at the first sample of a frame
 and keeps it to the frame's ``eof``. Samples must arrive as whole chirps of
 Nr x 8 samples, channel fastest. After the sample with ``eof`` the lane stops
@@ -133,8 +138,10 @@ waits, the core stalls, and so does the lane input.
 
 The reader starts a chirp once both lanes hold a complete chirp, and fetches
 one bin per cycle from both buffers while the output FIFO has room for every
-word in flight. The tags of the output words come from lane 0. The two lanes
-must carry the same chirps with the same tags, which an assertion checks.
+word in flight. The address of the next read is computed a cycle ahead and held
+in a register, which drives the reorder RAMs of both lanes. The tags of the
+output words come from lane 0. The two lanes must carry the same chirps with
+the same tags, which an assertion checks.
 
 5 Verification
 ==============

@@ -67,15 +67,18 @@ module tb_kr_rfft;
   // Output monitor
   // ==========================================================================
 
-  // Lane 0 time from a frame's last sample to the next frame's first
+  // Lane 0 time from a frame's last sample to the next frame's first. The
+  // samples are timed where the lane takes them, behind its input register,
+  // because that register accepts two samples while the lane is still busy.
   longint cycle;
   longint eof_cycle;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (rst_n && smp_valid[0] && smp_ready[0]) begin
-      if (smp[0].eof) eof_cycle <= cycle;
-      if (smp[0].sop && smp[0].chirp == 0 && eof_cycle >= 0) begin
+    if (rst_n && u_dut.g_lane[0].u_lane.take) begin
+      if (u_dut.g_lane[0].u_lane.smp.eof) eof_cycle <= cycle;
+      if (u_dut.g_lane[0].u_lane.smp.sop && u_dut.g_lane[0].u_lane.smp.chirp == 0 &&
+          eof_cycle >= 0) begin
         $fwrite(out_file, "B %0d\n", cycle - eof_cycle);
       end
     end

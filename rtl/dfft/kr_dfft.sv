@@ -149,7 +149,7 @@ module kr_dfft
   assign drained = (rd_outstanding_r == '0) && writer_quiet && !o_rreq_valid;
   assign o_idle = (state_r == ST_IDLE);
 
-  assign o_commit_rbins = 12'(commit_blocks) << log2_r_r;
+  assign o_commit_rbins = clear_r ? '0 : 12'(commit_blocks) << log2_r_r;
 
   // ==========================================================================
   // Read data routing and outstanding reads

@@ -208,7 +208,7 @@ module kr_dfft_drain
                        (xd_block_r < exp_done_r[1]);
   assign xd_zero = xd_beat_r >= 3'd6;
   assign xd_beat_end = xd_zero || (xd_step_r == 2'd3);
-  assign xd_issue = xd_ready && ((xd_step_r != '0) || i_dexp_count <= 6'(OUT_DEPTH - 3));
+  assign xd_issue = xd_ready && ((xd_step_r != '0) || i_dexp_count <= 6'(OUT_DEPTH - 4));
   assign xd_lane = (xd_rbin_r >> rl_bits) != '0;
   assign xd_tx = {xd_beat_r, xd_step_r[1]};
 
@@ -246,6 +246,32 @@ module kr_dfft_drain
 
   assign o_exp_blocks_out = xd_block_r;
 
+  // Read in flight, two cycles because the lanes register the read port
+  logic       xq_valid_r;
+  logic       xq_zero_r;
+  logic       xq_end_r;
+  logic       xq_lane_r;
+  logic       xq_used_r;
+  logic [1:0] xq_step_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      xq_valid_r <= 1'b0;
+    end else begin
+      xq_valid_r <= xd_issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (xd_issue) begin
+      xq_zero_r <= xd_zero;
+      xq_end_r  <= xd_beat_end;
+      xq_lane_r <= xd_lane;
+      xq_step_r <= xd_step_r;
+      xq_used_r <= xd_tx < i_num_tx;
+    end
+  end
+
   // Assemble 16 bytes per TX slot from two 8-RX reads
   logic                  xr_valid_r;
   logic                  xr_zero_r;
@@ -260,17 +286,17 @@ module kr_dfft_drain
     if (!i_rst_n) begin
       xr_valid_r <= 1'b0;
     end else begin
-      xr_valid_r <= xd_issue;
+      xr_valid_r <= xq_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (xd_issue) begin
-      xr_zero_r <= xd_zero;
-      xr_end_r  <= xd_beat_end;
-      xr_lane_r <= xd_lane;
-      xr_step_r <= xd_step_r;
-      xr_used_r <= xd_tx < i_num_tx;
+    if (xq_valid_r) begin
+      xr_zero_r <= xq_zero_r;
+      xr_end_r  <= xq_end_r;
+      xr_lane_r <= xq_lane_r;
+      xr_step_r <= xq_step_r;
+      xr_used_r <= xq_used_r;
     end
   end
 

@@ -185,15 +185,28 @@ module kr_dfft_lane_out
     end
   end
 
-  // Even jobs are stored in bin order, odd jobs in output order
+  // Even jobs are stored in bin order, odd jobs in output order. The write
+  // port is registered, so a word lands a cycle after it is complete, which
+  // is still before the read of the next job starts.
   logic                   buf_wr_en;
   logic [WORD_ADDR_W-1:0] buf_wr_addr;
   logic [     WORD_W-1:0] buf_wr_data;
 
-  assign buf_wr_en = word_done;
-  assign buf_wr_addr = WORD_ADDR_W'(((wr_mode_r ? 12'(wr_pos) : 12'(wr_bin)) << i_log2_r) |
-                                    12'(wr_word_in_bin));
-  assign buf_wr_data = {i_im, i_re, word_r};
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      buf_wr_en <= 1'b0;
+    end else begin
+      buf_wr_en <= word_done;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (word_done) begin
+      buf_wr_addr <= WORD_ADDR_W'(((wr_mode_r ? 12'(wr_pos) : 12'(wr_bin)) << i_log2_r) |
+                                  12'(wr_word_in_bin));
+      buf_wr_data <= {i_im, i_re, word_r};
+    end
+  end
 
   // ==========================================================================
   // Doppler block exponent, read-modify-write per group of 8 bins
@@ -300,9 +313,33 @@ module kr_dfft_lane_out
 
   assign rd_bin = 9'(rd_seq_r >> i_log2_r);
   assign rd_word_in_bin = 3'(rd_seq_r & ((12'd1 << i_log2_r) - 1'b1));
-  assign buf_rd_addr = WORD_ADDR_W'(((rd_mode_r ? 12'(bit_reverse(
-      rd_bin, i_log2_nd
-  )) : 12'(rd_bin)) << i_log2_r) | 12'(rd_word_in_bin));
+  // The buffer address of the next read is computed a cycle ahead and held in
+  // a register, because it drives every macro of the output buffer. Word 0 of
+  // a job has address 0 in both orders.
+  logic [           11:0] next_seq;
+  logic [            8:0] next_bin;
+  logic [            2:0] next_word_in_bin;
+  logic [WORD_ADDR_W-1:0] next_buf_rd_addr;
+  logic [WORD_ADDR_W-1:0] buf_rd_addr_r;
+
+  assign next_seq = rd_seq_r + 12'd1;
+  assign next_bin = 9'(next_seq >> i_log2_r);
+  assign next_word_in_bin = 3'(next_seq & ((12'd1 << i_log2_r) - 1'b1));
+  assign next_buf_rd_addr = WORD_ADDR_W'(((rd_mode_r ? 12'(bit_reverse(
+      next_bin, i_log2_nd
+  )) : 12'(next_bin)) << i_log2_r) | 12'(next_word_in_bin));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      buf_rd_addr_r <= '0;
+    end else if (job_done) begin
+      buf_rd_addr_r <= '0;
+    end else if (rd_issue) begin
+      buf_rd_addr_r <= next_buf_rd_addr;
+    end
+  end
+
+  assign buf_rd_addr = buf_rd_addr_r;
   assign rd_et_addr = ETAB_ADDR_W'((12'(rd_bin >> 3) << i_log2_r) | 12'(rd_word_in_bin));
 
   // Three words can be in the read pipeline
@@ -470,6 +507,23 @@ module kr_dfft_lane_out
   // Doppler exponent store, two blocks
   // ==========================================================================
 
+  // The read port is registered here, next to the RAM, because the drain
+  // drives one address to both lanes. The drain allows for the extra cycle.
+  logic        xs_rd_en_r;
+  logic [12:0] xs_rd_addr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      xs_rd_en_r <= 1'b0;
+    end else begin
+      xs_rd_en_r <= i_xs_rd_en;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_xs_rd_en) xs_rd_addr_r <= i_xs_rd_addr;
+  end
+
   kr_ram_1r1w #(
       .DEPTH(2 * XS_BANK),
       .WIDTH(XS_W)
@@ -478,8 +532,8 @@ module kr_dfft_lane_out
       .i_wr_en  (p1_valid_r && p1_first_r),
       .i_wr_addr(p1_xs_addr_r),
       .i_wr_data(p1_x_r),
-      .i_rd_en  (i_xs_rd_en),
-      .i_rd_addr(i_xs_rd_addr),
+      .i_rd_en  (xs_rd_en_r),
+      .i_rd_addr(xs_rd_addr_r),
       .o_rd_data(o_xs_rd_data)
   );
 
@@ -534,6 +588,11 @@ module kr_dfft_lane_out
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_exp_valid |-> o_exp_space);
   a_beat_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) p2_valid_r |-> fifo_in_ready);
+  a_buffer_read_address :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   rd_issue |-> buf_rd_addr_r == WORD_ADDR_W'(((rd_mode_r ? 12'(bit_reverse(
+      rd_bin, i_log2_nd
+  )) : 12'(rd_bin)) << i_log2_r) | 12'(rd_word_in_bin)));
   a_banks_differ :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    word_done && rd_issue |-> wr_mode_r != rd_mode_r);

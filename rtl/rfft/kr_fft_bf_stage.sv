@@ -32,7 +32,8 @@ module kr_fft_bf_stage
     output logic                         o_mem_en,
     output logic        [LOG2_TOTAL-1:0] o_mem_wr_addr,
     output logic        [    WORD_W-1:0] o_mem_wr_data,
-    output logic        [LOG2_TOTAL-1:0] o_mem_rd_addr,
+    output logic                         o_mem_rd_load,
+    output logic        [LOG2_TOTAL-1:0] o_mem_rd_next,
     input  logic        [    WORD_W-1:0] i_mem_rd_data
 );
 
@@ -47,22 +48,41 @@ module kr_fft_bf_stage
   // Stage mode
   // ==========================================================================
 
-  logic             active;
-  logic             partner;
-  logic             scaled;
-  logic [      4:0] delay_log2;
-  logic [POS_W-1:0] delay_mask;
+  logic             active_r;
+  logic             partner_r;
+  logic             scaled_r;
+  logic [      4:0] delay_log2_r;
+  logic [POS_W-1:0] delay_mask_r;
+  logic [      4:0] new_delay_log2;
+  logic [POS_W-1:0] new_delay_mask;
   logic [POS_W-1:0] preset;
 
-  assign active = i_log2_n > 4'(SPAN_LOG2);
-  assign partner = IS_BF2 && (i_log2_n > 4'(SPAN_LOG2 + 1));
-  assign scaled = active && (5'(i_log2_n) > 5'(SPAN_LOG2 + UNSCALED));
-  assign delay_log2 = 5'(SPAN_LOG2) + 5'(i_log2_ch);
-  assign delay_mask = POS_W'((32'd1 << delay_log2) - 32'd1);
+  assign new_delay_log2 = 5'(SPAN_LOG2) + 5'(i_log2_ch);
+  assign new_delay_mask = POS_W'((32'd1 << new_delay_log2) - 32'd1);
 
   // The first input after a restart is block position -(N - 2L) x C, so each
   // stage starts its own sub-block on its first input.
-  assign preset = POS_W'((32'd1 << (delay_log2 + 5'd1)) - (32'd1 << (5'(i_log2_n) + 5'(i_log2_ch))));
+  assign preset = POS_W'((32'd1 << (new_delay_log2 + 5'd1)) -
+                         (32'd1 << (5'(i_log2_n) + 5'(i_log2_ch))));
+
+  // The sizes hold still between restarts. Each stage keeps its own decoded
+  // copy, taken in the restart cycle, to keep the size registers of the core
+  // off its address and butterfly paths.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_r     <= 1'b0;
+      partner_r    <= 1'b0;
+      scaled_r     <= 1'b0;
+      delay_log2_r <= '0;
+      delay_mask_r <= '0;
+    end else if (i_restart) begin
+      active_r     <= i_log2_n > 4'(SPAN_LOG2);
+      partner_r    <= IS_BF2 && (i_log2_n > 4'(SPAN_LOG2 + 1));
+      scaled_r     <= 5'(i_log2_n) > 5'(SPAN_LOG2 + UNSCALED);
+      delay_log2_r <= new_delay_log2;
+      delay_mask_r <= new_delay_mask;
+    end
+  end
 
   // ==========================================================================
   // Position and delay memory
@@ -79,10 +99,10 @@ module kr_fft_bf_stage
   logic signed [ RAW_W-1:0] held_im;
   logic        [USER_W-1:0] held_user;
 
-  assign step        = i_run && i_valid && active;
-  assign pos_shifted = 2'(pos_r >> delay_log2);
+  assign step        = i_run && i_valid && active_r;
+  assign pos_shifted = 2'(pos_r >> delay_log2_r);
   assign second_half = pos_shifted[0];
-  assign rotate      = partner && pos_shifted[1] && pos_shifted[0];
+  assign rotate      = partner_r && pos_shifted[1] && pos_shifted[0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -94,17 +114,41 @@ module kr_fft_bf_stage
     end
   end
 
-  // Read one step ahead. The RAM output holds between steps, and a delay of at
-  // least two words keeps the read clear of the write in the same cycle.
-  assign o_mem_en      = step;
-  assign o_mem_wr_addr = pos_r & delay_mask;
+  // Read two steps ahead and register the RAM output on the next step, so the
+  // RAM read and the butterfly add sit in separate cycles. The core registers
+  // both RAM ports, so it is given the read address of the next step, and a
+  // word lands a cycle after its own step. A delay of at least four words
+  // keeps every read clear of a pending write.
+  assign o_mem_en = step;
+  assign o_mem_wr_addr = pos_r & delay_mask_r;
   assign o_mem_wr_data = write_word;
-  assign o_mem_rd_addr = (pos_r + POS_W'(1)) & delay_mask;
-  assign read_word     = i_mem_rd_data;
+  assign o_mem_rd_load = i_restart || step;
+  assign o_mem_rd_next = i_restart ? ((preset + POS_W'(2)) & new_delay_mask) :
+                                     ((pos_r + POS_W'(3)) & delay_mask_r);
 
-  assign held_re       = read_word[WORD_W-1-:RAW_W];
-  assign held_im       = read_word[WORD_W-1-RAW_W-:RAW_W];
-  assign held_user     = read_word[USER_W-1:0];
+  if (SPAN_LOG2 == 0) begin : g_short
+    logic              bypass;
+    logic [WORD_W-1:0] write_word_r;
+
+    // A two-word delay cannot go through the RAM, because the read would meet
+    // the write of the same word. It runs through two registers instead.
+    assign bypass = delay_log2_r == 5'd1;
+
+    always_ff @(posedge i_clk) begin
+      if (step) begin
+        write_word_r <= write_word;
+        read_word    <= bypass ? write_word_r : i_mem_rd_data;
+      end
+    end
+  end else begin : g_long
+    always_ff @(posedge i_clk) begin
+      if (step) read_word <= i_mem_rd_data;
+    end
+  end
+
+  assign held_re   = read_word[WORD_W-1-:RAW_W];
+  assign held_im   = read_word[WORD_W-1-RAW_W-:RAW_W];
+  assign held_user = read_word[USER_W-1:0];
 
   // ==========================================================================
   // Butterfly
@@ -154,11 +198,20 @@ module kr_fft_bf_stage
     logic [           1:0] quarter;
     logic [           1:0] factor;
     logic [EXPONENT_W-1:0] exponent;
+    logic [           2:0] log2_ch_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        log2_ch_r <= '0;
+      end else if (i_restart) begin
+        log2_ch_r <= i_log2_ch;
+      end
+    end
 
     // The output leaves one delay behind the input, so its quarter is one less
-    assign q = Q_W'(pos_r >> i_log2_ch);
+    assign q = Q_W'(pos_r >> log2_ch_r);
     assign quarter = pos_shifted[1:0] - 2'd1;
-    assign factor = {quarter[0], quarter[1] && partner};
+    assign factor = {quarter[0], quarter[1] && partner_r};
     assign exponent = (factor[0] ? EXPONENT_W'(q) : '0) + (factor[1] ? EXPONENT_W'({q, 1'b0}) : '0);
 
     if (SPAN_LOG2 <= 9) begin : g_up
@@ -190,7 +243,7 @@ module kr_fft_bf_stage
 
   always_ff @(posedge i_clk) begin
     if (i_run && i_valid) begin
-      if (!active) begin
+      if (!active_r) begin
         bf_re_r   <= in_re;
         bf_im_r   <= in_im;
         bf_user_r <= i_user;
@@ -237,8 +290,8 @@ module kr_fft_bf_stage
 
   always_ff @(posedge i_clk) begin
     if (i_run && bf_valid_r) begin
-      o_re       <= reduce(bf_re_r, scaled);
-      o_im       <= reduce(bf_im_r, scaled);
+      o_re       <= reduce(bf_re_r, scaled_r);
+      o_im       <= reduce(bf_im_r, scaled_r);
       o_user     <= bf_user_r;
       o_tw_index <= bf_tw_r;
     end
@@ -253,7 +306,7 @@ module kr_fft_bf_stage
 
 `ifndef SYNTHESIS
   a_delay_two_words :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) active |-> delay_log2 >= 5'd1);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) active_r |-> delay_log2_r >= 5'd1);
   a_no_step_in_restart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_restart |-> !(i_run && i_valid));
 `endif

@@ -50,6 +50,7 @@ module kr_fft_sdf
   logic [           3:0] log2_n_r;
   logic [           2:0] log2_ch_r;
   logic                  restart_r;
+  logic                  shifted_r;
   logic                  size_pending;
   logic [LOG2_N_MAX-1:0] stage_busy;
   logic                  out_valid_r;
@@ -65,12 +66,14 @@ module kr_fft_sdf
     if (!i_rst_n) begin
       log2_n_r  <= i_log2_n;
       log2_ch_r <= i_log2_ch;
+      shifted_r <= i_log2_ch > 3'(BASE_CH);
       restart_r <= 1'b1;
     end else begin
       restart_r <= 1'b0;
       if (size_pending && !restart_r && (stage_busy == '0)) begin
         log2_n_r  <= i_log2_n;
         log2_ch_r <= i_log2_ch;
+        shifted_r <= i_log2_ch > 3'(BASE_CH);
         restart_r <= 1'b1;
       end
     end
@@ -80,21 +83,19 @@ module kr_fft_sdf
   // Stage chain
   // ==========================================================================
 
-  logic              shifted;
-  logic              mem_en       [LOG2_N_MAX];
-  logic [ POS_W-1:0] mem_wr_addr  [LOG2_N_MAX];
-  logic [WORD_W-1:0] mem_wr_data  [LOG2_N_MAX];
-  logic [ POS_W-1:0] mem_rd_addr  [LOG2_N_MAX];
-  logic [WORD_W-1:0] mem_rd_data  [LOG2_N_MAX];
-  logic [WORD_W-1:0] stage_rd_data[LOG2_N_MAX];
-
-  assign shifted = log2_ch_r > 3'(BASE_CH);
+  logic                     mem_en       [  LOG2_N_MAX];
+  logic        [ POS_W-1:0] mem_wr_addr  [  LOG2_N_MAX];
+  logic        [WORD_W-1:0] mem_wr_data  [  LOG2_N_MAX];
+  logic                     mem_rd_load  [  LOG2_N_MAX];
+  logic        [ POS_W-1:0] mem_rd_next  [  LOG2_N_MAX];
+  logic        [WORD_W-1:0] mem_rd_data  [  LOG2_N_MAX];
+  logic        [WORD_W-1:0] stage_rd_data[  LOG2_N_MAX];
 
   // Link p + 1 feeds stage p, and link LOG2_N_MAX is the core input
-  logic                     link_valid[LOG2_N_MAX+1];
-  logic signed [ FFT_W-1:0] link_re   [LOG2_N_MAX+1];
-  logic signed [ FFT_W-1:0] link_im   [LOG2_N_MAX+1];
-  logic        [USER_W-1:0] link_user [LOG2_N_MAX+1];
+  logic                     link_valid   [LOG2_N_MAX+1];
+  logic signed [ FFT_W-1:0] link_re      [LOG2_N_MAX+1];
+  logic signed [ FFT_W-1:0] link_im      [LOG2_N_MAX+1];
+  logic        [USER_W-1:0] link_user    [LOG2_N_MAX+1];
 
   assign link_valid[LOG2_N_MAX] = accept;
   assign link_re[LOG2_N_MAX]    = i_re;
@@ -136,7 +137,8 @@ module kr_fft_sdf
         .o_mem_en     (mem_en[p]),
         .o_mem_wr_addr(mem_wr_addr[p]),
         .o_mem_wr_data(mem_wr_data[p]),
-        .o_mem_rd_addr(mem_rd_addr[p]),
+        .o_mem_rd_load(mem_rd_load[p]),
+        .o_mem_rd_next(mem_rd_next[p]),
         .i_mem_rd_data(stage_rd_data[p])
     );
 
@@ -177,43 +179,120 @@ module kr_fft_sdf
   // Delay memories
   // ==========================================================================
 
+  // Delays deeper than 2^RAM_LOG2_MAX words are split over several RAMs, each
+  // with its own port registers, so no address or data net reaches more than
+  // one RAM. The registers of different RAMs load on different enables, which
+  // keeps synthesis from merging them.
+  localparam int RAM_LOG2_MAX = 11;
+
   for (genvar k = 0; k < LOG2_N_MAX; k++) begin : g_memory
     localparam int DEPTH_LOG2 = k + BASE_CH;
     localparam int ADDR_W = (DEPTH_LOG2 > 0) ? DEPTH_LOG2 : 1;
+    localparam int RAM_LOG2 = (ADDR_W > RAM_LOG2_MAX) ? RAM_LOG2_MAX : ADDR_W;
+    localparam int RAMS = 1 << (ADDR_W - RAM_LOG2);
+    localparam int SEL_W = (RAMS > 1) ? $clog2(RAMS) : 1;
 
     logic              ram_en;
     logic [ADDR_W-1:0] ram_wr_addr;
     logic [WORD_W-1:0] ram_wr_data;
-    logic [ADDR_W-1:0] ram_rd_addr;
+    logic              ram_rd_load;
+    logic [ADDR_W-1:0] ram_rd_next;
 
     if (k > 0) begin : g_shared
-      assign ram_en      = shifted ? mem_en[k-1] : mem_en[k];
-      assign ram_wr_addr = ADDR_W'(shifted ? mem_wr_addr[k-1] : mem_wr_addr[k]);
-      assign ram_wr_data = shifted ? mem_wr_data[k-1] : mem_wr_data[k];
-      assign ram_rd_addr = ADDR_W'(shifted ? mem_rd_addr[k-1] : mem_rd_addr[k]);
+      assign ram_en      = shifted_r ? mem_en[k-1] : mem_en[k];
+      assign ram_wr_addr = ADDR_W'(shifted_r ? mem_wr_addr[k-1] : mem_wr_addr[k]);
+      assign ram_wr_data = shifted_r ? mem_wr_data[k-1] : mem_wr_data[k];
+      assign ram_rd_load = shifted_r ? mem_rd_load[k-1] : mem_rd_load[k];
+      assign ram_rd_next = ADDR_W'(shifted_r ? mem_rd_next[k-1] : mem_rd_next[k]);
     end else begin : g_own
       assign ram_en      = mem_en[k];
       assign ram_wr_addr = ADDR_W'(mem_wr_addr[k]);
       assign ram_wr_data = mem_wr_data[k];
-      assign ram_rd_addr = ADDR_W'(mem_rd_addr[k]);
+      assign ram_rd_load = mem_rd_load[k];
+      assign ram_rd_next = ADDR_W'(mem_rd_next[k]);
     end
 
-    kr_ram_1r1w #(
-        .DEPTH (1 << DEPTH_LOG2),
-        .WIDTH (WORD_W),
-        .ADDR_W(ADDR_W)
-    ) u_delay (
-        .i_clk    (i_clk),
-        .i_wr_en  (ram_en),
-        .i_wr_addr(ram_wr_addr),
-        .i_wr_data(ram_wr_data),
-        .i_rd_en  (ram_en),
-        .i_rd_addr(ram_rd_addr),
-        .o_rd_data(mem_rd_data[k])
-    );
+    // RAM select
+    logic [ SEL_W-1:0] wr_sel;
+    logic [ SEL_W-1:0] rd_next_sel;
+    logic [ SEL_W-1:0] rd_sel_r;
+    logic [ SEL_W-1:0] out_sel_r;
+    logic [WORD_W-1:0] ram_rd_data [RAMS];
+
+    if (RAMS > 1) begin : g_split
+      assign wr_sel      = ram_wr_addr[ADDR_W-1:RAM_LOG2];
+      assign rd_next_sel = ram_rd_next[ADDR_W-1:RAM_LOG2];
+    end else begin : g_whole
+      assign wr_sel      = '0;
+      assign rd_next_sel = '0;
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        rd_sel_r  <= '0;
+        out_sel_r <= '0;
+      end else begin
+        if (ram_rd_load) rd_sel_r <= rd_next_sel;
+        if (ram_en) out_sel_r <= rd_sel_r;
+      end
+    end
+
+    for (genvar r = 0; r < RAMS; r++) begin : g_ram
+      logic                wr_hit;
+      logic                rd_hit;
+      logic                wr_en_r;
+      logic [RAM_LOG2-1:0] wr_addr_r;
+      logic [  WORD_W-1:0] wr_data_r;
+      logic [RAM_LOG2-1:0] rd_addr_r;
+      logic                rd_en;
+
+      assign wr_hit = ram_en && (wr_sel == SEL_W'(r));
+      assign rd_hit = ram_rd_load && (rd_next_sel == SEL_W'(r));
+      assign rd_en  = ram_en && (rd_sel_r == SEL_W'(r));
+
+      // Port registers
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          wr_en_r   <= 1'b0;
+          rd_addr_r <= '0;
+        end else begin
+          wr_en_r <= wr_hit;
+          if (rd_hit) rd_addr_r <= RAM_LOG2'(ram_rd_next);
+        end
+      end
+
+      always_ff @(posedge i_clk) begin
+        if (wr_hit) begin
+          wr_addr_r <= RAM_LOG2'(ram_wr_addr);
+          wr_data_r <= ram_wr_data;
+        end
+      end
+
+      kr_ram_1r1w #(
+          .DEPTH (1 << RAM_LOG2),
+          .WIDTH (WORD_W),
+          .ADDR_W(RAM_LOG2)
+      ) u_delay (
+          .i_clk    (i_clk),
+          .i_wr_en  (wr_en_r),
+          .i_wr_addr(wr_addr_r),
+          .i_wr_data(wr_data_r),
+          .i_rd_en  (rd_en),
+          .i_rd_addr(rd_addr_r),
+          .o_rd_data(ram_rd_data[r])
+      );
+
+`ifndef SYNTHESIS
+      a_read_clear_of_write :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                       !(rd_en && wr_en_r && (rd_addr_r == wr_addr_r)));
+`endif
+    end
+
+    assign mem_rd_data[k] = ram_rd_data[out_sel_r];
 
     if (k < LOG2_N_MAX - 1) begin : g_select
-      assign stage_rd_data[k] = shifted ? mem_rd_data[k+1] : mem_rd_data[k];
+      assign stage_rd_data[k] = shifted_r ? mem_rd_data[k+1] : mem_rd_data[k];
     end else begin : g_top
       assign stage_rd_data[k] = mem_rd_data[k];
     end
@@ -289,7 +368,7 @@ module kr_fft_sdf
   a_channels_fit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) log2_ch_r <= 3'(BASE_CH + 1));
   a_top_stage_idle_when_shifted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) shifted |-> log2_n_r < 4'(LOG2_N_MAX));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) shifted_r |-> log2_n_r < 4'(LOG2_N_MAX));
   a_restart_when_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) restart_r |-> (stage_busy == '0));
 `endif

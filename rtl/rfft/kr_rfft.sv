@@ -39,8 +39,8 @@ module kr_rfft
   logic [LANE_W-1:0] lane_rd_data [NPORT];
   logic              read_done;
   logic [  ADDR_W:0] read_count_r;
+  logic [ADDR_W-1:0] read_addr_r;
   logic              issue;
-  logic [ADDR_W-1:0] read_addr;
 
   for (genvar port = 0; port < NPORT; port++) begin : g_lane
     kr_rfft_lane #(
@@ -62,7 +62,7 @@ module kr_rfft
         .i_read_done  (read_done),
         .i_read_count (read_count_r),
         .i_rd_en      (issue),
-        .i_rd_addr    (read_addr),
+        .i_rd_addr    (read_addr_r),
         .o_rd_data    (lane_rd_data[port])
     );
   end
@@ -72,7 +72,9 @@ module kr_rfft
   // ==========================================================================
 
   logic [  ADDR_W-1:0] read_bin;
-  logic [  ADDR_W-1:0] read_reversed;
+  logic [  ADDR_W-1:0] next_bin;
+  logic [  ADDR_W-1:0] next_reversed;
+  logic [  ADDR_W-1:0] next_addr;
   logic [  ADDR_W-1:0] last_bin;
   logic                read_mode_r;
   logic [FLIGHT_W-1:0] in_flight_r;
@@ -85,25 +87,33 @@ module kr_rfft
       (FLIGHT_W'(in_flight_r) + FLIGHT_W'(fifo_count) < FLIGHT_W'(OUT_DEPTH));
   assign read_done = issue && (read_bin == last_bin);
 
+  // The next read address is computed a cycle early and held in a register,
+  // because the address fans out to every reorder macro of both lanes. The
+  // first bin of a chirp is 0 in both orders.
+  assign next_bin = read_bin + ADDR_W'(1);
+
   always_comb begin
     for (int i = 0; i < ADDR_W; i++) begin
-      read_reversed[ADDR_W-1-i] = read_bin[i];
+      next_reversed[ADDR_W-1-i] = next_bin[i];
     end
   end
 
-  assign read_addr = read_mode_r ? (read_reversed >> (4'(ADDR_W) - lane_log2_nr[0])) : read_bin;
+  assign next_addr = read_mode_r ? (next_reversed >> (4'(ADDR_W) - lane_log2_nr[0])) : next_bin;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       read_count_r <= '0;
       read_mode_r  <= 1'b0;
+      read_addr_r  <= '0;
       in_flight_r  <= '0;
     end else begin
       if (read_done) begin
         read_count_r <= '0;
         read_mode_r  <= !read_mode_r;
+        read_addr_r  <= '0;
       end else if (issue) begin
         read_count_r <= read_count_r + (ADDR_W + 1)'(1);
+        read_addr_r  <= next_addr;
       end
       in_flight_r <= in_flight_r + FLIGHT_W'(issue) - FLIGHT_W'(pack_valid);
     end
@@ -184,6 +194,19 @@ module kr_rfft
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  logic [ADDR_W-1:0] read_reversed;
+  logic [ADDR_W-1:0] read_addr;
+
+  always_comb begin
+    for (int i = 0; i < ADDR_W; i++) begin
+      read_reversed[ADDR_W-1-i] = read_bin[i];
+    end
+  end
+
+  assign read_addr = read_mode_r ? (read_reversed >> (4'(ADDR_W) - lane_log2_nr[0])) : read_bin;
+
+  a_read_addr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> read_addr_r == read_addr);
   a_push_has_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pack_valid |-> fifo_ready);
   a_lanes_agree :

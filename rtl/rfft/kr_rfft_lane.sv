@@ -39,6 +39,29 @@ module kr_rfft_lane
   localparam int TAG_DEPTH = 4;
 
   // ==========================================================================
+  // Input register
+  // ==========================================================================
+
+  // A sample goes straight into the first butterfly add of the core, so it is
+  // taken from a local register rather than from the port.
+  logic      smp_valid;
+  logic      smp_ready;
+  lane_smp_t smp;
+
+  kr_skid #(
+      .WIDTH($bits(lane_smp_t))
+  ) u_input (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_smp_valid),
+      .o_ready(o_smp_ready),
+      .i_data (i_smp),
+      .o_valid(smp_valid),
+      .i_ready(smp_ready),
+      .o_data (smp)
+  );
+
+  // ==========================================================================
   // Frame size and flush
   // ==========================================================================
 
@@ -54,11 +77,11 @@ module kr_rfft_lane
   logic               take;
   logic               flush_step;
 
-  assign head_log2_nr = i_ctx_cfg[i_smp.ctx].log2_nr;
+  assign head_log2_nr = i_ctx_cfg[smp.ctx].log2_nr;
   assign smp_log2_nr  = in_frame_r ? log2_nr_r : head_log2_nr;
-  assign core_log2_n  = (in_frame_r || flushing_r || !i_smp_valid) ? log2_nr_r : head_log2_nr;
-  assign o_smp_ready  = !flushing_r && core_in_ready && tags_ready;
-  assign take         = i_smp_valid && o_smp_ready;
+  assign core_log2_n  = (in_frame_r || flushing_r || !smp_valid) ? log2_nr_r : head_log2_nr;
+  assign smp_ready    = !flushing_r && core_in_ready && tags_ready;
+  assign take         = smp_valid && smp_ready;
   assign flush_step   = flushing_r && core_in_ready;
 
   always_ff @(posedge i_clk) begin
@@ -70,8 +93,8 @@ module kr_rfft_lane
     end else begin
       if (take) begin
         log2_nr_r  <= smp_log2_nr;
-        in_frame_r <= !i_smp.eof;
-        if (i_smp.eof) begin
+        in_frame_r <= !smp.eof;
+        if (smp.eof) begin
           flushing_r   <= 1'b1;
           flush_left_r <= FLUSH_W'((32'd1 << (5'(smp_log2_nr) + 5'(LOG2_LANE_CH))) - 32'd1);
         end
@@ -106,10 +129,10 @@ module kr_rfft_lane
       .i_rst_n  (i_rst_n),
       .i_log2_n (core_log2_n),
       .i_log2_ch(3'(LOG2_LANE_CH)),
-      .i_valid  (flushing_r || i_smp_valid),
+      .i_valid  (flushing_r || smp_valid),
       .o_ready  (core_in_ready),
-      .i_re     (flushing_r ? '0 : FFT_W'(i_smp.re)),
-      .i_im     (flushing_r ? '0 : FFT_W'(i_smp.im)),
+      .i_re     (flushing_r ? '0 : FFT_W'(smp.re)),
+      .i_im     (flushing_r ? '0 : FFT_W'(smp.im)),
       .i_user   (flushing_r),
       .o_valid  (core_out_valid),
       .i_ready  (core_out_ready),
@@ -144,7 +167,7 @@ module kr_rfft_lane
   ) u_size_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(take && i_smp.sop),
+      .i_valid(take && smp.sop),
       .o_ready(size_ready),
       .i_data (smp_log2_nr),
       .o_valid(size_valid),
@@ -159,9 +182,9 @@ module kr_rfft_lane
   ) u_tag_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(take && i_smp.eop),
+      .i_valid(take && smp.eop),
       .o_ready(tag_ready),
-      .i_data ({i_smp.tx, i_smp.chirp, i_smp.eof, i_smp.ctx}),
+      .i_data ({smp.tx, smp.chirp, smp.eof, smp.ctx}),
       .o_valid(tag_valid),
       .i_ready(chirp_done),
       .o_data (tag_head),
@@ -272,9 +295,9 @@ module kr_rfft_lane
   a_done_when_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_read_done |-> pending_r);
   a_chirp_starts_at_channel_0 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) take && i_smp.sop |-> i_smp.ch == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take && smp.sop |-> smp.ch == '0);
   a_flush_no_input :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) flushing_r |-> !o_smp_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flushing_r |-> !smp_ready);
 `endif
 
 endmodule
