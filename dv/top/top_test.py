@@ -668,28 +668,34 @@ def test_reset(test):
 
 
 def test_ingress_rate(test):
-    """16 channels at 20 Msps with 5 us write stalls: TREADY stays high."""
-    case = Case(test, "paced")
-    scene = place(scene_of(101, 7, 5, 2, pace="paced"), 0)
-    case.add("LATENCY %d %d" % (LATENCY_1US, LATENCY_1US))
-    setup(case, [scene], 1)
-    result = case.expect(scene)
-    case.stream(scene.beats)
-    acquisition = int(sum(scene.beats[0].gap) + len(scene.beats[0]))
-    stalls = 0
-    elapsed = 0
-    while elapsed + 20000 < acquisition:
-        case.wait(15000)
-        case.add("WSTALL %d" % STALL_5US)
-        elapsed += 15000
-        stalls += 1
-    final_checks(case, 1, irq_of([result]), discards=0)
-    case.add("NOSTALL")
-    case.compare_all()
-    case.finish()
-    print("%d write stalls of %d cycles over %d cycles of input" % (stalls, STALL_5US,
-                                                                   acquisition))
-    return [(case, None)]
+    """16 channels at 20 Msps with 5 us write stalls: TREADY stays high.
+
+    Runs at Nd 32 and Nd 64; the testbench is built with ND_MAX 64.
+    """
+    out = []
+    for log2_nd in (5, 6):
+        case = Case(test, "paced_nd%d" % (1 << log2_nd))
+        scene = place(scene_of(101, 7, log2_nd, 2, pace="paced"), 0)
+        case.add("LATENCY %d %d" % (LATENCY_1US, LATENCY_1US))
+        setup(case, [scene], 1)
+        result = case.expect(scene)
+        case.stream(scene.beats)
+        acquisition = int(sum(scene.beats[0].gap) + len(scene.beats[0]))
+        stalls = 0
+        elapsed = 0
+        while elapsed + 20000 < acquisition:
+            case.wait(15000)
+            case.add("WSTALL %d" % STALL_5US)
+            elapsed += 15000
+            stalls += 1
+        final_checks(case, 1, irq_of([result]), discards=0)
+        case.add("NOSTALL")
+        case.compare_all()
+        case.finish()
+        print("Nd %d: %d write stalls of %d cycles over %d cycles of input" %
+              (1 << log2_nd, stalls, STALL_5US, acquisition))
+        out.append((case, None))
+    return out
 
 
 def test_precision(test):
