@@ -169,9 +169,9 @@ R5    top_frames, top_flush, top_input_short, _long, _missing,     pass
 R6    top_axi_descriptor, top_axi_status, ctl_halt, ctl_ring       pass
 R7    top_frames (idle bank loaded while frames run, PSLVERR on    pass
       a latched bank), ctl_regs, ctl_steer
-R8    top_ingress_rate (Nd 32, 16 channels x 20 Msps, 5 us write   pass at Nd 32; Nd 512 with an overlapping
-      stalls), cube_fullrate                                       Doppler pass is not run (the testbench is
-                                                                   built with ND_MAX 64)
+R8    top_ingress_rate (Nd 32 and 64, 16 channels x 20 Msps,       pass at Nd 32 and 64; Nd 512 with an
+      5 us write stalls), cube_fullrate                            overlapping Doppler pass is not run (the
+                                                                   testbench is built with ND_MAX 64)
 R9    ctl_axi_bw                                                   pass, 13.89 GB/s
 R10   top_interval_avg (DOP_AVG_EN set, during the Doppler pass)   pass, 2,093 cycles per detection
 R11   jac_accuracy, make jac_full                                  pass, 55,058 cycles
