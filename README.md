@@ -61,7 +61,8 @@ APB4 register port.
 | `rtl/` | SystemVerilog RTL, one folder per unit, `.f` file lists (`rtl/kr_rsp.f` is the whole block) |
 | `dv/` | Testbenches, reference model (`dv/model`), scene generator (`dv/scene`), test lists, mutant table |
 | `doc/` | Interface specification, microarchitecture, data path, verification, review table |
-| `syn/` | OpenROAD flow configuration for ASAP7 |
+| `syn/` | OpenROAD flow configuration for ASAP7 (`make synth UNIT=... FILELIST=...`) |
+| `formal/` | SymbiYosys proofs and their property modules |
 | `sw/` | Register header `kr_rsp_regs.h` |
 
 ## Build and test
@@ -73,12 +74,14 @@ make test
 ```
 
 It runs every test listed in `dv/*/tests.txt` (lint, elaboration, unit and
-top-level tests, model self-checks and the mutants) and ends with a line
-`N passed, N failed`. Tests listed in `dv/known_issues.txt` are reported but do
+top-level tests, model self-checks, formal proofs and the mutants) in parallel
+and ends with a line `N passed, N failed`. It takes about 25 minutes on eight
+cores. Tests listed in `dv/known_issues.txt` are reported but do
 not fail the run. `make lint` runs Verilator `-Wall` and slang on the block,
 and `make elab` reads it with Yosys and checks for latches, loops, undriven and
-multiply driven nets. The tools are Verilator, slang, Yosys and Python 3 with
-NumPy; `.ci/run` checks for them and installs NumPy if it is missing.
+multiply driven nets. The tools are Verilator, slang, Yosys, SymbiYosys, eqy
+and Python 3 with NumPy; `.ci/run` checks for them and installs NumPy if it is
+missing.
 
 ## Measured results
 
@@ -100,9 +103,33 @@ The figures below were measured by the named make target or test.
 | Refinement interval per detection | 55,004 cycles at most | 60,000 | `refine_pair` (`make test`) |
 | Ingress at 16 channels x 20 Msps with 5 us write stalls | TREADY never fell, cube exact | lossless | `top_ingress_rate` (`make test`) |
 
-Timing after synthesis (no placement) is in `doc/synthesis.rst`, measured by
-`make synth` per unit. Several units miss the 1,876 ps clock at the slow
-corner there, as listed in `dv/known_issues.txt`.
+Each unit was synthesized on its own for ASAP7 with the OpenROAD flow scripts
+(`make synth`, reduced sizes NR_MAX 512 and ND_MAX 64) and timed at the
+1,876 ps clock before placement. The worst setup slack at the slow corner is
+given below. The full table, commands and remaining failing path are in
+`doc/synthesis.rst`. No unit has been placed or routed.
+
+| Unit | Cells | Slow-corner setup slack (ps) |
+|---|---|---|
+| kr_ingress | 61,897 | +208.2 |
+| kr_rfft | 289,385 | +106.4 |
+| kr_cube | 24,040 | +920.5 |
+| kr_dfft | 510,606 | +17.2 |
+| kr_cfar | 474,686 | +297.3 |
+| kr_snap | 40,476 | +131.7 |
+| kr_afft | 139,500 | -90.8 (listed in `dv/known_issues.txt`) |
+| kr_cov | 98,827 | +187.9 |
+| kr_jac | 477,791 | +702.5 |
+| kr_music | 51,507 | +40.7 |
+| kr_ctl | 105,940 | +89.6 |
+
+Formal proofs (SymbiYosys, in `make test` and `make formal`) cover the
+shadow-bank swap and the frame-context rules by induction and exactly-once cube
+addressing as a bounded proof, as `doc/formal.rst` states. `make coverage`
+measured 98.4 % of lines and 93.9 % of branches on its last full run
+(`doc/coverage.rst`). Of the 30 mutants in `dv/mutants/mutants.tsv`, 27 are
+killed by their tests, two are proved equivalent by eqy and one is waived
+(`doc/mutation.rst`).
 
 ## Known issues
 
