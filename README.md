@@ -75,7 +75,7 @@ make test
 
 It runs every test listed in `dv/*/tests.txt` (lint, elaboration, unit and
 top-level tests, model self-checks, formal proofs and the mutants) in parallel
-and ends with a line `N passed, N failed`. It takes about 25 minutes on eight
+and ends with a line `N passed, N failed`. A clean run took about 20 minutes on eight
 cores. Tests listed in `dv/known_issues.txt` are reported but do
 not fail the run. `make lint` runs Verilator `-Wall` and slang on the block,
 and `make elab` reads it with Yosys and checks for latches, loops, undriven and
