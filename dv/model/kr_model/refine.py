@@ -64,25 +64,46 @@ def elements(log2_naz):
     return min(MAX_ELEMENTS, 1 << log2_naz)
 
 
-def request_beats(items, info, record, entry, desc):
+def request_beats(items, info, record, entry, desc, side=None):
     """Beats of the request of one detection, as kr_afft sends them.
 
     items : grid items of the detection, info : afft_detection info,
-    record : the detection's FFT record fields, entry : its list entry.
+    record : the detection's FFT record fields, entry : its list entry,
+    side : the neighbour rows of snap_detection (``info["side"]`` there),
+    given when the frame has DOP_AVG_EN set. The centre row goes first with
+    dop 0, then bin n-1 with dop 1 and bin n+1 with dop 2, each as elements
+    0 to M-1.
     """
     count = elements(desc["log2_naz"])
     e0 = info["e0"]
-    row = np.zeros(count, dtype=complex)
+    rows = [np.zeros(count, dtype=complex)]
     for item in items:
         if item["el"] == e0 and not item["zero_row"] and item["az"] < count:
-            row[item["az"]] = complex(item["re"], item["im"])
+            rows[0][item["az"]] = complex(item["re"], item["im"])
+    if desc.get("dop_avg_en"):
+        if side is None:
+            raise ValueError("DOP_AVG_EN set but no neighbour rows given")
+        rows += [side[0][e0][:count], side[1][e0][:count]]
     beats = []
-    for elem in range(count):
-        beats.append(dict(re=int(row[elem].real), im=int(row[elem].imag), elem=elem, dop=0,
-                          exp=items[0]["exp"], last=int(elem == count - 1),
-                          az_fft=record["azimuth"], el_fft=record["elevation"],
-                          snr=record["snr"], det=dict(entry)))
+    total = len(rows) * count
+    for dop, row in enumerate(rows):
+        for elem in range(count):
+            beats.append(dict(re=int(row[elem].real), im=int(row[elem].imag), elem=elem,
+                              dop=dop, exp=items[0]["exp"],
+                              last=int(dop * count + elem == total - 1),
+                              az_fft=record["azimuth"], el_fft=record["elevation"],
+                              snr=record["snr"], det=dict(entry)))
     return beats
+
+
+def request_rows(beats):
+    """Samples of a request as a D x M complex array, row dop d in row d."""
+    rows = 1 + max(b["dop"] for b in beats)
+    count = 1 + max(b["elem"] for b in beats)
+    samples = np.zeros((rows, count), dtype=complex)
+    for b in beats:
+        samples[b["dop"], b["elem"]] = complex(b["re"], b["im"])
+    return samples
 
 
 def steer_table(words):
@@ -167,8 +188,7 @@ def expect_request(beats, desc, tuning, table):
                   elevation=first["el_fft"], snr=first["snr"],
                   det_index=det["index"] & 0x3FF)
     az_fft = first["az_fft"] & 0xFFFF
-    samples = np.array([[complex(b["re"], b["im"]) for b in beats]])
-    c = rd.covariance(samples, desc["log2_naz"])
+    c = rd.covariance(request_rows(beats), desc["log2_naz"])
     length = c.shape[0]
     thresh = tuning["ORDER_THRESH"]
     values, vectors = np.linalg.eigh(rd.matrix16(c.astype(float)))

@@ -56,22 +56,57 @@ def cordic_rotate(a_re, a_im, phi):
     return round_conv(x, 4), round_conv(y, 4)
 
 
+def _accumulate(cells, w_re, w_im, size):
+    """Sum the weights into `size` cells in channel order.
+
+    Returns (acc_re, acc_im, width), width being the bit count of the widest
+    partial sum, 0 when nothing is added."""
+    acc_re = np.zeros(size, dtype=np.int64)
+    acc_im = np.zeros(size, dtype=np.int64)
+    if not cells.size:
+        return acc_re, acc_im, 0
+    sort = np.argsort(cells, kind="stable")
+    sorted_cells = cells[sort]
+    cum_re = np.cumsum(w_re[sort])
+    cum_im = np.cumsum(w_im[sort])
+    first = np.r_[True, sorted_cells[1:] != sorted_cells[:-1]]
+    starts = np.flatnonzero(first)
+    group = np.cumsum(first) - 1
+    part_re = cum_re - np.r_[0, cum_re][starts][group]
+    part_im = cum_im - np.r_[0, cum_im][starts][group]
+    width = int(max(bits_needed(part_re).max(), bits_needed(part_im).max()))
+    ends = np.r_[starts[1:] - 1, len(sorted_cells) - 1]
+    acc_re[sorted_cells[ends]] = part_re[ends]
+    acc_im[sorted_cells[ends]] = part_im[ends]
+    return acc_re, acc_im, width
+
+
+def side_elements(log2_naz):
+    """Cells per elevation row of a neighbour accumulator, M = min(32, Naz)."""
+    return min(32, 1 << log2_naz)
+
+
 def snap_detection(cube, dexp, cal, desc, rbin, dbin):
     """Grid items of one detection at (rbin, dbin).
 
     Returns (items, info). Each item is a dict with re, im, az, el,
-    zero_row, eor, eod and exp. `info` holds the intermediate values
-    (xmax, shift, grid) for debugging.
+    zero_row, eor, eod and exp. The items carry the centre bin alone.
+    `info` holds xmax, shift, width, the unscaled centre grid and, with
+    Doppler averaging, ``side``: the scaled neighbour rows as a complex
+    array [2, Nel, M], bin n-1 first (request dop 1), then bin n+1 (dop 2).
     """
     num_tx = desc["num_tx"]
     log2_nd = desc["log2_nd"]
     nd = 1 << log2_nd
     naz = 1 << desc["log2_naz"]
     nel = 1 << desc["log2_nel"]
+    count = side_elements(desc["log2_naz"])
     if desc["dop_avg_en"]:
         bins = [(dbin - 1) % nd, dbin, (dbin + 1) % nd]
+        centre = 1
     else:
         bins = [dbin]
+        centre = 0
     nbins = len(bins)
 
     # Common exponent
@@ -102,44 +137,36 @@ def snap_detection(cube, dexp, cal, desc, rbin, dbin):
     q_re = round_conv(c_re * g_re - c_im * g_im, 15)
     q_im = round_conv(c_re * g_im + c_im * g_re, 15)
 
-    if nbins == 3:
-        side = i_idx != 1
-        q_re = np.where(side, -round_conv(q_re, 1), q_re)
-        q_im = np.where(side, -round_conv(q_im, 1), q_im)
-
     mapword = cal[2 * v + 1]
     az = mapword & 0x7F
     el = (mapword >> 8) & 0xF
     placed = (((mapword >> 15) & 1) == 1) & (az < naz) & (el < nel)
 
-    # Accumulate in channel order, tracking every partial sum
-    cell = el * naz + az
-    grid_re = np.zeros(nel * naz, dtype=np.int64)
-    grid_im = np.zeros(nel * naz, dtype=np.int64)
-    order = np.flatnonzero(placed)
-    width = 0
-    if order.size:
-        cells = cell[order]
-        sort = np.argsort(cells, kind="stable")
-        sorted_cells = cells[sort]
-        weight_re = q_re[order][sort]
-        weight_im = q_im[order][sort]
-        cum_re = np.cumsum(weight_re)
-        cum_im = np.cumsum(weight_im)
-        starts = np.flatnonzero(np.r_[True, sorted_cells[1:] != sorted_cells[:-1]])
-        group = np.cumsum(np.r_[True, sorted_cells[1:] != sorted_cells[:-1]]) - 1
-        base_re = np.r_[0, cum_re][starts][group]
-        base_im = np.r_[0, cum_im][starts][group]
-        part_re = cum_re - base_re
-        part_im = cum_im - base_im
-        width = int(max(bits_needed(part_re).max(), bits_needed(part_im).max()))
-        ends = np.r_[starts[1:] - 1, len(sorted_cells) - 1]
-        grid_re[sorted_cells[ends]] = part_re[ends]
-        grid_im[sorted_cells[ends]] = part_im[ends]
+    # Centre grid from bin n alone
+    own = np.flatnonzero(placed & (i_idx == centre))
+    grid_re, grid_im, width = _accumulate(el[own] * naz + az[own], q_re[own], q_im[own],
+                                          nel * naz)
+
+    # Neighbour rows, elements 0 to M-1 of every elevation row
+    sides = []
+    for i in range(nbins):
+        if i == centre:
+            continue
+        near = np.flatnonzero(placed & (i_idx == i) & (az < count))
+        side_re, side_im, side_width = _accumulate(el[near] * count + az[near], q_re[near],
+                                                   q_im[near], nel * count)
+        sides.append((side_re, side_im))
+        width = max(width, side_width)
+
+    # One shift and exponent for all three rows
     out_shift = max(0, width - (OUT_W - 1))
     out_re = round_conv(grid_re, out_shift)
     out_im = round_conv(grid_im, out_shift)
     exponent = xmax + out_shift
+    side = None
+    if sides:
+        side = np.array([(round_conv(s_re, out_shift) + 1j * round_conv(s_im, out_shift))
+                         .reshape(nel, count) for s_re, s_im in sides])
 
     used = np.zeros(nel, dtype=bool)
     used[np.unique(el[placed])] = True
@@ -155,7 +182,7 @@ def snap_detection(cube, dexp, cal, desc, rbin, dbin):
             items.append(dict(re=0, im=0, az=0, el=row, zero_row=1, eor=1, eod=0,
                               exp=exponent))
     items[-1]["eod"] = 1
-    info = dict(xmax=xmax, shift=out_shift, width=width,
+    info = dict(xmax=xmax, shift=out_shift, width=width, used=used, side=side,
                 grid=(grid_re + 1j * grid_im).reshape(nel, naz))
     return items, info
 

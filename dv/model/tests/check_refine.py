@@ -78,6 +78,63 @@ for beats, exp in zip(result.requests, result.refined):
            "row peak %d against FFT azimuth %d" % (peak_az, record["azimuth"]))
 
 # ----------------------------------------------------------------------------
+# Request beats with Doppler averaging
+# ----------------------------------------------------------------------------
+
+from kr_model import snap  # noqa: E402
+import refine_double as rd  # noqa: E402
+
+for tx in (4, 8):
+    scene = kr_scene.preset("refine", num_tx=tx, seed=2,
+                            desc=dict(refine_limit=4, dop_avg_en=1))
+    result = frame.run_scene(scene)
+    desc = scene.desc
+    count = refine.elements(desc["log2_naz"])
+    expect(len(result.requests) == 2, "averaged T %d: %d sent" % (tx, len(result.requests)))
+    for beats, exp in zip(result.requests, result.refined):
+        index = beats[0]["det"]["index"]
+        entry = result.cfar.entries[index]
+        items, grid_info = snap.snap_detection(result.doppler.cube, result.doppler.dexp,
+                                               scene.rams["cal"], desc, entry["rbin"],
+                                               entry["dbin"])
+        record, info = afft.afft_detection(items, entry, desc, scene.tuning)
+        e0 = info["e0"]
+        expect(len(beats) == 3 * count, "averaged request of %d beats" % len(beats))
+        expect([(b["dop"], b["elem"]) for b in beats]
+               == [(d, m) for d in range(3) for m in range(count)], "averaged beat order")
+        expect([b["last"] for b in beats] == [0] * (3 * count - 1) + [1], "averaged last flag")
+        row = {it["az"]: complex(it["re"], it["im"]) for it in items
+               if it["el"] == e0 and not it["zero_row"]}
+        side = grid_info["side"]
+        for b in beats:
+            want = (row.get(b["elem"], 0) if b["dop"] == 0
+                    else side[b["dop"] - 1][e0][b["elem"]])
+            expect(complex(b["re"], b["im"]) == want, "averaged beat dop %d elem %d"
+                   % (b["dop"], b["elem"]))
+        expect(all(b["exp"] == items[0]["exp"] for b in beats), "averaged beat exponent")
+        # C sums the outer products of the three rows, with no division
+        samples = refine.request_rows(beats)
+        single = sum(rd.covariance(samples[d:d + 1], desc["log2_naz"]) for d in range(3))
+        expect(np.array_equal(exp.covariance, single), "averaged covariance is not the sum")
+        # The neighbour rows carry the same pair, whose two peaks are 2 bins apart
+        for d in (1, 2):
+            centre = samples[0] / max(np.linalg.norm(samples[0]), 1.0)
+            other = samples[d] / max(np.linalg.norm(samples[d]), 1.0)
+            spec0 = np.abs(np.fft.fft(centre, 64))
+            spec1 = np.abs(np.fft.fft(other, 64))
+            offset = (int(np.argmax(spec0)) - int(np.argmax(spec1)) + 32) % 64 - 32
+            expect(abs(offset) <= 3,
+                   "neighbour row %d peaks elsewhere" % d)
+        truth = sorted(wrap(t.azimuth * 65536) for t in scene.targets
+                       if abs(t.range - exp.fields["range"]) < 1)
+        got = sorted(wrap(a) for a in exp.azimuths)
+        worst = max(abs(a - b) for a, b in zip(got, truth)) if len(got) == 2 else None
+        expect(exp.num_src == 2 and worst is not None and worst < 512,
+               "averaged T %d: sources %s for %s" % (tx, got, truth))
+        print("averaged T %d range %3d: sources %s, truth %s, shift %d"
+              % (tx, exp.fields["range"], got, truth, grid_info["shift"]))
+
+# ----------------------------------------------------------------------------
 # Expected sources against scene truth
 # ----------------------------------------------------------------------------
 

@@ -211,10 +211,13 @@ def snap_ref(cube, dexp, cal, desc, rbin, dbin):
     num_tx, log2_nd = desc["num_tx"], desc["log2_nd"]
     nd = 1 << log2_nd
     naz, nel = 1 << desc["log2_naz"], 1 << desc["log2_nel"]
+    count = min(32, naz)
     bins = [(dbin - 1) % nd, dbin, (dbin + 1) % nd] if desc["dop_avg_en"] else [dbin]
+    centre = 1 if desc["dop_avg_en"] else 0
     xmax = max(int(dexp[rbin, b // 8, t, x]) & 31 for b in bins
                for t in range(num_tx) for x in range(16))
     acc = {}
+    side = {}
     width = 0
     for i, b in enumerate(bins):
         for t in range(num_tx):
@@ -232,15 +235,19 @@ def snap_ref(cube, dexp, cal, desc, rbin, dbin):
                 g_im = (((cal[2 * v] >> 16) & 0xFFFF) ^ 0x8000) - 0x8000
                 q = (int(round_conv(c[0] * g_re - c[1] * g_im, 15)),
                      int(round_conv(c[0] * g_im + c[1] * g_re, 15)))
-                if len(bins) == 3 and i != 1:
-                    q = (-int(round_conv(q[0], 1)), -int(round_conv(q[1], 1)))
                 word = cal[2 * v + 1]
                 az, el = word & 0x7F, (word >> 8) & 0xF
                 if not (word >> 15) & 1 or az >= naz or el >= nel:
                     continue
-                old = acc.get((el, az), (0, 0))
+                if i == centre:
+                    target, key = acc, (el, az)
+                elif az < count:
+                    target, key = side, (i, el, az)
+                else:
+                    continue
+                old = target.get(key, (0, 0))
                 new = (old[0] + q[0], old[1] + q[1])
-                acc[(el, az)] = new
+                target[key] = new
                 for value in new:
                     width = max(width, (value if value >= 0 else ~value).bit_length() + 1)
     shift = max(0, width - 17)
@@ -254,7 +261,11 @@ def snap_ref(cube, dexp, cal, desc, rbin, dbin):
                               az, el, 0))
         else:
             items.append((0, 0, 0, el, 1))
-    return items, xmax + shift
+    sides = None
+    if desc["dop_avg_en"]:
+        sides = [[[tuple(int(round_conv(w, shift)) for w in side.get((i, el, az), (0, 0)))
+                   for az in range(count)] for el in range(nel)] for i in (0, 2)]
+    return items, xmax + shift, sides
 
 
 import kr_scene  # noqa: E402
@@ -271,12 +282,39 @@ for trial in range(6):
     desc = dict(num_tx=num_tx, log2_nd=5, log2_naz=la, log2_nel=max(le, trial % 3),
                 dop_avg_en=trial % 2)
     rbin, dbin = int(rng.integers(0, nr)), int(rng.integers(0, nd))
-    items, _ = snap.snap_detection(cube_t, dexp, cal, desc, rbin, dbin)
-    ref, exponent = snap_ref(cube_t, dexp, cal, desc, rbin, dbin)
+    items, info = snap.snap_detection(cube_t, dexp, cal, desc, rbin, dbin)
+    ref, exponent, ref_sides = snap_ref(cube_t, dexp, cal, desc, rbin, dbin)
     got = [(i["re"], i["im"], i["az"], i["el"], i["zero_row"]) for i in items]
     expect(got == ref, "snapshot trial %d grid" % trial)
+    if desc["dop_avg_en"]:
+        side = info["side"]
+        got_sides = [[[(int(v.real), int(v.imag)) for v in row] for row in side[k]]
+                     for k in range(2)]
+        expect(got_sides == ref_sides, "snapshot trial %d neighbour rows" % trial)
+    else:
+        expect(info["side"] is None, "snapshot trial %d has no neighbour rows" % trial)
     expect(all(i["exp"] == exponent for i in items), "snapshot trial %d exponent" % trial)
     expect(items[-1]["eod"] == 1 and sum(i["eod"] for i in items) == 1, "snapshot eod")
+
+# Strong neighbours alone set the shift of all three rows
+num_tx, nd, nr = 4, 32, 4
+cube_t = (rng.integers(-64, 64, (num_tx, nd, nr, 16))
+          + 1j * rng.integers(-64, 64, (num_tx, nd, nr, 16)))
+cube_t[:, [4, 6], 2, :] = 32767 - 32767j
+dexp = np.full((nr, nd // 8, num_tx, 16), 3)
+la, le = 6, 1
+cal = np.zeros(384, dtype=np.int64)
+for v in range(192):
+    cal[2 * v] = 16384
+    cal[2 * v + 1] = (1 << 15) | ((v % 2) << 8) | (v % 4 if v % 3 else 40 + v % 8)
+desc = dict(num_tx=num_tx, log2_nd=5, log2_naz=la, log2_nel=le, dop_avg_en=1)
+items, info = snap.snap_detection(cube_t, dexp, cal, desc, 2, 5)
+ref, exponent, ref_sides = snap_ref(cube_t, dexp, cal, desc, 2, 5)
+expect([(i["re"], i["im"], i["az"], i["el"], i["zero_row"]) for i in items] == ref,
+       "neighbour shift grid")
+expect(info["shift"] > 0 and exponent == items[0]["exp"] == 3 + info["shift"],
+       "neighbour shift %d, exponent %d" % (info["shift"], items[0]["exp"]))
+expect(max(abs(i["re"]) for i in items) < 1 << 10, "centre grid not scaled with neighbours")
 
 # A target on a whole Doppler bin lines up on the grid after phase removal
 scene = kr_scene.make_scene(log2_nr=7, log2_nd=5, num_tx=4, noise_rms=0.0,
