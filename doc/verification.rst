@@ -403,8 +403,9 @@ dfft    mem_init.txt                     expect_cube.txt, expect_dexp.txt, power
 cfar    power.hex, range major           det.hex {index[10:0], rbin[10:0], dbin[8:0],
                                          power, noise}, det_end.txt (listed, total,
                                          overflow, decimal)
-snap    mem_init.txt, det.hex            grid.hex {exp[5:0], eod, eor, zero_row, el[3:0],
-                                         az[6:0], re[17:0], im[17:0]}
+snap    mem_init.txt, det.hex            grid.hex {lo_re, lo_im, hi_re, hi_im, exp[5:0],
+                                         eod, eor, zero_row, el[3:0], az[6:0], re, im},
+                                         every value 18 bits
 afft    grid.hex, det.hex                records.hex, one 128-bit record a line, word 3
                                          at the top
 frame   stream0.txt, stream1.txt,        expect files of every region

@@ -71,13 +71,12 @@ def _rbin_words(result):
 
 
 def _grid_words(items):
-    """Grid item words {exp[5:0], eod, eor, zero_row, el[3:0], az[6:0],
-    re[17:0], im[17:0]}."""
-    return _hex_words([[i["exp"] for i in items], [i["eod"] for i in items],
-                       [i["eor"] for i in items], [i["zero_row"] for i in items],
-                       [i["el"] for i in items], [i["az"] for i in items],
-                       [i["re"] for i in items], [i["im"] for i in items]],
-                      [6, 1, 1, 1, 4, 7, 18, 18])
+    """Grid item words {lo_re[17:0], lo_im[17:0], hi_re[17:0], hi_im[17:0],
+    exp[5:0], eod, eor, zero_row, el[3:0], az[6:0], re[17:0], im[17:0]}."""
+    names = ["lo_re", "lo_im", "hi_re", "hi_im", "exp", "eod", "eor", "zero_row", "el", "az",
+             "re", "im"]
+    return _hex_words([[i[name] for i in items] for name in names],
+                      [18, 18, 18, 18, 6, 1, 1, 1, 4, 7, 18, 18])
 
 
 def _det_words(entries):
@@ -171,7 +170,7 @@ def write_unit(args):
     if unit in ("snap", "afft") and processed:
         vectors.write_words(os.path.join(out, "det.hex"), _det_words(result.cfar.entries), 95)
         items = [item for grid in result.grids for item in grid]
-        vectors.write_words(os.path.join(out, "grid.hex"), _grid_words(items), 55)
+        vectors.write_words(os.path.join(out, "grid.hex"), _grid_words(items), 127)
     if unit == "snap" and processed:
         _mem_file(out, "mem_init.txt", [
             (bases["cube"], layout.cube_image(result.doppler.cube)),

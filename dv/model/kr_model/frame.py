@@ -113,14 +113,14 @@ def run_frame(port_beats, desc, tuning, rams, ctx=0, ecc=(0, 0)):
     refined = []
     table = None
     for entry in det.entries:
-        items, grid_info = snap.snap_detection(dop.cube, dop.dexp, rams["cal"], desc,
-                                               entry["rbin"], entry["dbin"])
+        items, _ = snap.snap_detection(dop.cube, dop.dexp, rams["cal"], desc,
+                                       entry["rbin"], entry["dbin"])
         grids.append(items)
         record, info = afft.afft_detection(items, entry, desc, tuning)
         if info["marked"] and desc["refine_en"] and len(requests) < desc["refine_limit"]:
             if table is None:
                 table = _steer_table(rams, desc)
-            beats = refine.request_beats(items, info, record, entry, desc, grid_info["side"])
+            beats = refine.request_beats(items, info, record, entry, desc)
             requests.append(beats)
             refined.append(refine.expect_request(beats, desc, tuning, table))
             continue

@@ -64,28 +64,27 @@ def elements(log2_naz):
     return min(MAX_ELEMENTS, 1 << log2_naz)
 
 
-def request_beats(items, info, record, entry, desc, side=None):
+def request_beats(items, info, record, entry, desc):
     """Beats of the request of one detection, as kr_afft sends them.
 
     items : grid items of the detection, info : afft_detection info,
-    record : the detection's FFT record fields, entry : its list entry,
-    side : the neighbour rows of snap_detection (``info["side"]`` there),
-    given when the frame has DOP_AVG_EN set. The centre row goes first with
-    dop 0, then bin n-1 with dop 1 and bin n+1 with dop 2, each as elements
-    0 to M-1.
+    record : the detection's FFT record fields, entry : its list entry.
+    The centre row goes first with dop 0 and, when the frame has DOP_AVG_EN
+    set, bin n-1 follows with dop 1 and bin n+1 with dop 2, each as elements
+    0 to M-1 of grid row e0.
     """
     count = elements(desc["log2_naz"])
     e0 = info["e0"]
-    rows = [np.zeros(count, dtype=complex)]
+    fields = [("re", "im"), ("lo_re", "lo_im"), ("hi_re", "hi_im")]
+    if not desc.get("dop_avg_en"):
+        fields = fields[:1]
+    rows = np.zeros((len(fields), count), dtype=complex)
     for item in items:
         if item["el"] == e0 and not item["zero_row"] and item["az"] < count:
-            rows[0][item["az"]] = complex(item["re"], item["im"])
-    if desc.get("dop_avg_en"):
-        if side is None:
-            raise ValueError("DOP_AVG_EN set but no neighbour rows given")
-        rows += [side[0][e0][:count], side[1][e0][:count]]
+            for dop, (re, im) in enumerate(fields):
+                rows[dop][item["az"]] = complex(item.get(re, 0), item.get(im, 0))
     beats = []
-    total = len(rows) * count
+    total = len(fields) * count
     for dop, row in enumerate(rows):
         for elem in range(count):
             beats.append(dict(re=int(row[elem].real), im=int(row[elem].imag), elem=elem,

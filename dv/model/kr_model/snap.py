@@ -89,11 +89,12 @@ def side_elements(log2_naz):
 def snap_detection(cube, dexp, cal, desc, rbin, dbin):
     """Grid items of one detection at (rbin, dbin).
 
-    Returns (items, info). Each item is a dict with re, im, az, el,
-    zero_row, eor, eod and exp. The items carry the centre bin alone.
-    `info` holds xmax, shift, width, the unscaled centre grid and, with
-    Doppler averaging, ``side``: the scaled neighbour rows as a complex
-    array [2, Nel, M], bin n-1 first (request dop 1), then bin n+1 (dop 2).
+    Returns (items, info). Each item is a dict with re, im, lo_re, lo_im,
+    hi_re, hi_im, az, el, zero_row, eor, eod and exp. re and im hold the
+    centre bin alone, lo and hi the n-1 and n+1 rows for az < M (zero
+    otherwise and without Doppler averaging). `info` holds xmax, shift,
+    width, the unscaled centre grid and ``side``, the scaled neighbour rows
+    as a complex array [2, Nel, M] (None without Doppler averaging).
     """
     num_tx = desc["num_tx"]
     log2_nd = desc["log2_nd"]
@@ -174,13 +175,17 @@ def snap_detection(cube, dexp, cal, desc, rbin, dbin):
     for row in range(nel):
         if used[row]:
             for col in range(naz):
-                items.append(dict(re=int(out_re[row * naz + col]),
-                                  im=int(out_im[row * naz + col]), az=col, el=row,
-                                  zero_row=0, eor=int(col == naz - 1), eod=0,
-                                  exp=exponent))
+                item = dict(re=int(out_re[row * naz + col]), im=int(out_im[row * naz + col]),
+                            lo_re=0, lo_im=0, hi_re=0, hi_im=0, az=col, el=row, zero_row=0,
+                            eor=int(col == naz - 1), eod=0, exp=exponent)
+                if side is not None and col < count:
+                    lo, hi = side[0][row][col], side[1][row][col]
+                    item.update(lo_re=int(lo.real), lo_im=int(lo.imag), hi_re=int(hi.real),
+                                hi_im=int(hi.imag))
+                items.append(item)
         else:
-            items.append(dict(re=0, im=0, az=0, el=row, zero_row=1, eor=1, eod=0,
-                              exp=exponent))
+            items.append(dict(re=0, im=0, lo_re=0, lo_im=0, hi_re=0, hi_im=0, az=0, el=row,
+                              zero_row=1, eor=1, eod=0, exp=exponent))
     items[-1]["eod"] = 1
     info = dict(xmax=xmax, shift=out_shift, width=width, used=used, side=side,
                 grid=(grid_re + 1j * grid_im).reshape(nel, naz))
@@ -189,4 +194,5 @@ def snap_detection(cube, dexp, cal, desc, rbin, dbin):
 
 def eof_item():
     """The item that passes the list's eof element on."""
-    return dict(re=0, im=0, az=0, el=0, zero_row=1, eor=1, eod=1, exp=0)
+    return dict(re=0, im=0, lo_re=0, lo_im=0, hi_re=0, hi_im=0, az=0, el=0, zero_row=1,
+                eor=1, eod=1, exp=0)

@@ -291,8 +291,17 @@ for trial in range(6):
         got_sides = [[[(int(v.real), int(v.imag)) for v in row] for row in side[k]]
                      for k in range(2)]
         expect(got_sides == ref_sides, "snapshot trial %d neighbour rows" % trial)
+        count = min(32, 1 << la)
+        for i in items:
+            lo = hi = (0, 0)
+            if not i["zero_row"] and i["az"] < count:
+                lo, hi = ref_sides[0][i["el"]][i["az"]], ref_sides[1][i["el"]][i["az"]]
+            expect((i["lo_re"], i["lo_im"], i["hi_re"], i["hi_im"]) == lo + hi,
+                   "snapshot trial %d item neighbours at %d, %d" % (trial, i["el"], i["az"]))
     else:
-        expect(info["side"] is None, "snapshot trial %d has no neighbour rows" % trial)
+        expect(info["side"] is None and not any(i["lo_re"] or i["lo_im"] or i["hi_re"]
+                                                or i["hi_im"] for i in items),
+               "snapshot trial %d has neighbour values" % trial)
     expect(all(i["exp"] == exponent for i in items), "snapshot trial %d exponent" % trial)
     expect(items[-1]["eod"] == 1 and sum(i["eod"] for i in items) == 1, "snapshot eod")
 
