@@ -43,17 +43,42 @@ def make_grid(rng, la, le, targets, rows_used, fill, noise):
     return np.round(grid * scale).astype(complex), mask
 
 
-def items_of(grid, mask, rows_used):
+def neighbour_rows(rng, grid, mask):
+    """Bins n-1 and n+1 of a grid: the same cells with their own gain, phase
+    and noise, elements 0 to M-1 only, as kr_snap fills them."""
     nel, naz = grid.shape
+    count = min(ELEM_MAX, naz)
+    rows = []
+    for _ in range(2):
+        gain = rng.uniform(0.3, 0.9) * np.exp(1j * rng.uniform(0, 2 * np.pi))
+        side = grid[:, :count] * gain
+        side = side + 200 * (rng.standard_normal(side.shape) + 1j * rng.standard_normal(side.shape))
+        side = np.where(mask[:, :count], side, 0)
+        side = np.clip(np.round(side.real), -65536, 65536) + \
+            1j * np.clip(np.round(side.imag), -65536, 65536)
+        rows.append(side)
+    return rows
+
+
+def items_of(grid, mask, rows_used, sides=None):
+    nel, naz = grid.shape
+    count = min(ELEM_MAX, naz)
     items = []
     for row in range(nel):
         if row in rows_used:
             for col in range(naz):
                 value = grid[row, col] if mask[row, col] else 0
-                items.append(dict(re=int(np.real(value)), im=int(np.imag(value)), az=col, el=row,
-                                  zero_row=0, eor=int(col == naz - 1), eod=0, exp=7))
+                item = dict(re=int(np.real(value)), im=int(np.imag(value)), lo_re=0, lo_im=0,
+                            hi_re=0, hi_im=0, az=col, el=row, zero_row=0,
+                            eor=int(col == naz - 1), eod=0, exp=7)
+                if sides is not None and col < count:
+                    lo, hi = sides[0][row, col], sides[1][row, col]
+                    item.update(lo_re=int(lo.real), lo_im=int(lo.imag), hi_re=int(hi.real),
+                                hi_im=int(hi.imag))
+                items.append(item)
         else:
-            items.append(dict(re=0, im=0, az=0, el=row, zero_row=1, eor=1, eod=0, exp=7))
+            items.append(dict(re=0, im=0, lo_re=0, lo_im=0, hi_re=0, hi_im=0, az=0, el=row,
+                              zero_row=1, eor=1, eod=0, exp=7))
     items[-1]["eod"] = 1
     return items
 
@@ -133,7 +158,7 @@ def pair_dets(rng, count, rows, la=7):
 
 def frame_plan(case, rng):
     """List of (log2_naz, log2_nel, log2_nd, refine_thresh, refine_en,
-    refine_limit, detections)."""
+    refine_limit, detections), with DOP_AVG_EN as an optional eighth field."""
     frames = []
     if case == "scene":
         la, le = FULL
@@ -159,6 +184,21 @@ def frame_plan(case, rng):
     elif case == "refine_interval":
         la, le = FULL
         frames.append((la, le, 9, 0x0180, 1, 1024, pair_dets(rng, 6, range(16))))
+    elif case == "refine_avg":
+        # Three-row requests on several sizes, then a frame without averaging
+        la, le = FULL
+        frames.append((la, le, 6, 0x0180, 1, 1024, scene_dets(0.8), 1))
+        for la, le in ((3, 0), (5, 2), (6, 4)):
+            dets = pair_dets(rng, 2, range(1 << le), la)
+            dets.insert(1, ([(1.0, 0.3, 0.1, 0.0)], range(1 << le), 1.0, 0.02))
+            dets.append(([(1.0, 0.1, 0.0, 0.0), (1.0, 0.1 + 2.5 / (1 << la), 0.0, 0.0)],
+                         [1 << le >> 1], 1.0, 0.0))
+            frames.append((la, le, 7, 0x0180, 1, 1024, dets, 1))
+        frames.append((6, 2, 6, 0x0180, 1, 1024, pair_dets(rng, 3, range(4), 6), 0))
+        frames.append((6, 2, 6, 0x0180, 1, 2, pair_dets(rng, 3, range(4), 6), 1))
+    elif case == "refine_avg_interval":
+        la, le = FULL
+        frames.append((la, le, 9, 0x0180, 1, 1024, pair_dets(rng, 6, range(16)), 1))
     elif case == "refine_abort":
         la, le = FULL
         dets = pair_dets(rng, 4, range(16))
@@ -189,18 +229,24 @@ def frame_plan(case, rng):
     return frames
 
 
-def request_beats(items, info, record, det, la):
-    """Grid row e0 as received, elements 0 to M-1, with the record fields."""
+def request_beats(items, info, record, det, la, avg):
+    """Grid row e0 as received, elements 0 to M-1, with the record fields,
+    followed by its n-1 and n+1 rows when the frame averages."""
     count = min(ELEM_MAX, 1 << la)
+    fields = [("re", "im"), ("lo_re", "lo_im"), ("hi_re", "hi_im")][:3 if avg else 1]
     row = {}
     for item in items:
         if not item["zero_row"] and item["el"] == info["e0"]:
-            row[item["az"]] = (item["re"], item["im"])
+            row[item["az"]] = item
     beats = []
-    for elem in range(count):
-        re, im = row.get(elem, (0, 0))
-        beats.append((re, im, elem, items[0]["exp"], int(elem == count - 1), record["azimuth"],
-                      record["elevation"], record["snr"], det["index"], det["rbin"], det["dbin"]))
+    for dop, (re, im) in enumerate(fields):
+        for elem in range(count):
+            item = row.get(elem)
+            value = (item[re], item[im]) if item else (0, 0)
+            last = int(dop == len(fields) - 1 and elem == count - 1)
+            beats.append(value + (elem, items[0]["exp"], last, record["azimuth"],
+                                  record["elevation"], record["snr"], det["index"], det["rbin"],
+                                  det["dbin"], dop))
     return beats
 
 
@@ -220,7 +266,8 @@ def main():
     worst = 0.0
     index = 0
     sent_total = 0
-    for la, le, log2_nd, thresh, refine_en, limit, plan in frame_plan(args.case, rng):
+    for la, le, log2_nd, thresh, refine_en, limit, plan, *rest in frame_plan(args.case, rng):
+        avg = rest[0] if rest else 0
         desc = dict(log2_naz=la, log2_nel=le, log2_nd=log2_nd)
         tuning = dict(REFINE_THRESH=thresh)
         sent = 0
@@ -229,7 +276,7 @@ def main():
         for targets, rows, fill, noise in plan:
             rows = list(rows)
             grid, mask = make_grid(rng, la, le, targets, rows, fill, noise)
-            items = items_of(grid, mask, rows)
+            items = items_of(grid, mask, rows, neighbour_rows(rng, grid, mask) if avg else None)
             nd = 1 << log2_nd
             det = dict(rbin=int(rng.integers(0, 2048)), dbin=int(rng.integers(0, nd)), index=index,
                        power=int(rng.integers(0, 1 << 32)), noise=int(rng.integers(0, 1 << 32)))
@@ -242,14 +289,15 @@ def main():
             doubles.append(double_angles(items, desc) + (la, le if len(rows) > 1 else 0))
             if info["marked"] and refine_en and sent < limit:
                 sent += 1
-                frame_beats += request_beats(items, info, record, det, la)
+                frame_beats += request_beats(items, info, record, det, la, avg)
             else:
                 frame_records.append(record)
             for item in items:
-                grid_file.write("%d %d %d %d %d %d %d %d %d %d %d %08x %08x 0\n" % (
+                grid_file.write("%d %d %d %d %d %d %d %d %d %d %d %08x %08x 0 %d %d %d %d\n" % (
                     item["re"], item["im"], item["az"], item["el"], item["zero_row"], item["eor"],
                     item["eod"], item["exp"], det["rbin"], det["dbin"], det["index"],
-                    det["power"], det["noise"]))
+                    det["power"], det["noise"], item["lo_re"], item["lo_im"], item["hi_re"],
+                    item["hi_im"]))
         for record in frame_records:
             expected_file.write("%d %d %d %d %d %d %d %d %d 0\n" % (
                 record["range"], record["doppler"], record["azimuth"], record["elevation"],
@@ -257,11 +305,11 @@ def main():
                 record["num_src"]))
         for beat in frame_beats:
             requests_file.write(" ".join("%d" % value for value in beat) + "\n")
-        grid_file.write("0 0 0 0 1 1 1 0 0 0 %d 00000000 00000000 1\n" % index)
+        grid_file.write("0 0 0 0 1 1 1 0 0 0 %d 00000000 00000000 1 0 0 0 0\n" % index)
         expected_file.write("0 0 0 0 0 0 0 0 0 1\n")
-        frames_file.write("%d %d %d %d %d %d %d %d %d\n" % (
+        frames_file.write("%d %d %d %d %d %d %d %d %d %d\n" % (
             la, le, log2_nd, thresh, len(plan), refine_en, limit, len(frame_records) + 1,
-            len(frame_beats)))
+            len(frame_beats), avg))
         sent_total += sent
     for handle in (frames_file, grid_file, expected_file, requests_file):
         handle.close()

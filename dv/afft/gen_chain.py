@@ -20,7 +20,7 @@ import numpy as np
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 
-from kr_model import afft, snap  # noqa: E402
+from kr_model import afft, refine, snap  # noqa: E402
 from kr_model.layout import cube_offset, dexp_offset  # noqa: E402
 
 NUM_TX = 8
@@ -32,7 +32,6 @@ CUBE_PAGE = 0x00200
 DEXP_PAGE = 0x09000
 EXPONENT = 6
 REFINE_THRESH = 0x0100
-ELEM_MAX = 32
 
 
 def main():
@@ -110,16 +109,12 @@ def main():
         items, _ = snap.snap_detection(cube, dexp, cal, desc, rbin, dbin)
         record, info = afft.afft_detection(items, det, desc, tuning)
         if info["marked"] and refine_en and sent < args.refine_limit:
-            # Request beats: the snapshot row of the peak, elements 0 to M-1
+            # Request beats: the snapshot rows of the peak, elements 0 to M-1
             sent += 1
-            count = min(ELEM_MAX, 1 << LOG2_NAZ)
-            row = {item["az"]: item for item in items
-                   if not item["zero_row"] and item["el"] == info["e0"]}
-            for elem in range(count):
-                item = row.get(elem, dict(re=0, im=0))
-                beats.append((item["re"], item["im"], elem, items[0]["exp"], int(elem == count - 1),
+            for beat in refine.request_beats(items, info, record, det, desc):
+                beats.append((beat["re"], beat["im"], beat["elem"], beat["exp"], beat["last"],
                               record["azimuth"], record["elevation"], record["snr"], index, rbin,
-                              dbin))
+                              dbin, beat["dop"]))
         else:
             records.append(record)
         # Double precision: exact TDM removal, FFT and the same interpolation

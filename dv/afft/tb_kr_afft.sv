@@ -77,6 +77,7 @@ module tb_kr_afft;
     int refine_limit;
     int records;
     int beats;
+    int dop_avg;
   } frame_t;
 
   typedef struct {
@@ -91,6 +92,7 @@ module tb_kr_afft;
     int det_index;
     int rbin;
     int dbin;
+    int dop;
   } beat_t;
 
   typedef struct {
@@ -115,23 +117,34 @@ module tb_kr_afft;
 
   task automatic load_vectors();
     int fd;
-    int v[14];
+    int v[18];
     logic [31:0] power;
     logic [31:0] noise;
     grid_smp_t item;
 
     fd = $fopen("frames.txt", "r");
     while ($fscanf(
-        fd, "%d %d %d %d %d %d %d %d %d", v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7], v[8]
-    ) == 9) begin
-      frames.push_back('{v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7], v[8]});
+        fd,
+        "%d %d %d %d %d %d %d %d %d %d",
+        v[0],
+        v[1],
+        v[2],
+        v[3],
+        v[4],
+        v[5],
+        v[6],
+        v[7],
+        v[8],
+        v[9]
+    ) == 10) begin
+      frames.push_back('{v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7], v[8], v[9]});
     end
     $fclose(fd);
 
     fd = $fopen("requests.txt", "r");
     while ($fscanf(
         fd,
-        "%d %d %d %d %d %d %d %d %d %d %d",
+        "%d %d %d %d %d %d %d %d %d %d %d %d",
         v[0],
         v[1],
         v[2],
@@ -142,16 +155,18 @@ module tb_kr_afft;
         v[7],
         v[8],
         v[9],
-        v[10]
-    ) == 11) begin
-      requests.push_back('{v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7], v[8], v[9], v[10]});
+        v[10],
+        v[11]
+    ) == 12) begin
+      requests.push_back('{v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7], v[8], v[9], v[10],
+                          v[11]});
     end
     $fclose(fd);
 
     fd = $fopen("grid.txt", "r");
     while ($fscanf(
         fd,
-        "%d %d %d %d %d %d %d %d %d %d %d %h %h %d",
+        "%d %d %d %d %d %d %d %d %d %d %d %h %h %d %d %d %d %d",
         v[0],
         v[1],
         v[2],
@@ -165,8 +180,12 @@ module tb_kr_afft;
         v[10],
         power,
         noise,
-        v[11]
-    ) == 14) begin
+        v[11],
+        v[12],
+        v[13],
+        v[14],
+        v[15]
+    ) == 18) begin
       item           = '0;
       item.re        = 18'(v[0]);
       item.im        = 18'(v[1]);
@@ -182,6 +201,10 @@ module tb_kr_afft;
       item.det.power = power;
       item.det.noise = noise;
       item.det.eof   = v[11][0];
+      item.lo_re     = 18'(v[12]);
+      item.lo_im     = 18'(v[13]);
+      item.hi_re     = 18'(v[14]);
+      item.hi_im     = 18'(v[15]);
       items.push_back(item);
     end
     $fclose(fd);
@@ -217,6 +240,7 @@ module tb_kr_afft;
     cfg.refine_thresh = 16'(frame.thresh);
     cfg.refine_en     = frame.refine_en[0];
     cfg.refine_limit  = DET_W'(frame.refine_limit);
+    cfg.dop_avg_en    = frame.dop_avg[0];
     return cfg;
   endfunction
 
@@ -354,7 +378,8 @@ module tb_kr_afft;
           int'(ref_beat.snr),
           int'(ref_beat.det.index),
           int'(ref_beat.det.rbin),
-          int'(ref_beat.det.dbin)
+          int'(ref_beat.det.dbin),
+          int'(ref_beat.dop)
       };
       if (ref_beat.last) begin
         $fdisplay(got_file, "%0d %0d %0d %0d", got.det_index, got.az_fft, got.el_fft, 6);
@@ -365,9 +390,8 @@ module tb_kr_afft;
         errors++;
       end else begin
         want = requests[beats_received];
-        if (got != want || ref_beat.dop != 2'd0 || ref_beat.det.ctx != start_ctx ||
-            ref_beat.det.eof) begin
-          $display("ERROR request beat %0d: got %p dop %0d", beats_received, got, ref_beat.dop);
+        if (got != want || ref_beat.det.ctx != start_ctx || ref_beat.det.eof) begin
+          $display("ERROR request beat %0d: got %p", beats_received, got);
           $display("      expected %p", want);
           errors++;
         end

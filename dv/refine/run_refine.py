@@ -12,6 +12,7 @@ import numpy as np
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.path.insert(0, os.path.join(ROOT, "dv", "refine"))
 import refine_double as rd  # noqa: E402
+import avg_scene  # noqa: E402
 
 THRESH = 0x0680
 AMP = 2.0 ** 14
@@ -64,8 +65,8 @@ def fft_items(rng, count, base):
 def make_frames(case, rng, trials):
     """Returns frames of (config, requests, fft items, truths).
 
-    Requests carry one Doppler row even with DOP_AVG_EN set, because kr_snap
-    folds the neighbouring bins into the grid row that kr_afft forwards.
+    A frame with DOP_AVG_EN set (second config field) sends requests of
+    three Doppler rows, one row otherwise.
     """
     frames = []
     if case == "pair":
@@ -78,14 +79,14 @@ def make_frames(case, rng, trials):
     elif case == "coh":
         reqs, truths = [], []
         for t, phase in enumerate([0.0, np.pi / 2, 0.0, np.pi / 2]):
-            x, az, freqs = pair_snapshot(rng, 1, phase)
+            x, az, freqs = pair_snapshot(rng, 3, phase)
             reqs.append(request(rng, x, az, t))
             truths.append(freqs)
         frames.append(((5, 1, THRESH, 1), reqs, fft_items(rng, 2, 900), truths))
     elif case == "small":
         reqs, truths = [], []
         for t in range(6):
-            x, az, freqs = pair_snapshot(rng, 1, m=16, sep=2 * SEP)
+            x, az, freqs = pair_snapshot(rng, 3, m=16, sep=2 * SEP)
             reqs.append(request(rng, x, az, t))
             truths.append(freqs)
         frames.append(((4, 1, THRESH, 1), reqs, fft_items(rng, 2, 900), truths))
@@ -93,10 +94,21 @@ def make_frames(case, rng, trials):
         for f in range(2):
             reqs, truths = [], []
             for t in range(3):
-                x, az, freqs = pair_snapshot(rng, 1)
+                x, az, freqs = pair_snapshot(rng, 3 if f == 0 else 1)
                 reqs.append(request(rng, x, az, t))
                 truths.append(freqs)
             frames.append(((5, 1 - f, THRESH, 1), reqs, fft_items(rng, 12, 900), truths))
+    elif case == "avg":
+        # The same trials without and with Doppler averaging
+        plain, averaged, truths = [], [], []
+        for t in range(trials):
+            rows, freqs = avg_scene.pair_requests(rng, SEP)
+            plain.append(request(rng, rows[0][0], rows[0][1], t))
+            averaged.append(dict(plain[-1], x=rows[1][0], az=rows[1][1]))
+            truths.append(freqs)
+        for avg, reqs in ((0, plain), (1, averaged)):
+            frames.append(((avg_scene.LOG2_NAZ, avg, THRESH, 1), reqs, fft_items(rng, 2, 900),
+                           truths))
     return frames
 
 
@@ -159,7 +171,7 @@ def resolved(azimuths, freqs):
 def check(frames, got, case):
     ok = True
     stats = dict(trials=0, hw=0, dp=0, err_hw=[], err_dp=[], intervals=[], compared=0,
-                 count_diff=0, worst_lsb=0.0)
+                 count_diff=0, worst_lsb=0.0, by_avg={})
     table = {16: rd.steer_table(16), 8: rd.steer_table(8)}
     for f, (cfg, reqs, items, truths) in enumerate(frames):
         out = got.get(f, [])
@@ -199,22 +211,50 @@ def check(frames, got, case):
             else:
                 for a, b in zip(sorted(signed16(v) for v in az_hw), sorted(az_dp)):
                     stats["worst_lsb"] = max(stats["worst_lsb"], abs(a - b))
-            stats["trials"] += 1
             e_hw = resolved(az_hw, truths[q])
             e_dp = resolved(az_dp, truths[q])
-            stats["hw"] += e_hw is not None
-            stats["dp"] += e_dp is not None
-            if e_hw is not None and e_dp is not None:
-                stats["err_hw"] += e_hw
-                stats["err_dp"] += e_dp
+            part = stats["by_avg"].setdefault(cfg[1], dict(trials=0, hw=0, dp=0, err_hw=[],
+                                                           err_dp=[]))
+            for group in (stats, part):
+                group["trials"] += 1
+                group["hw"] += e_hw is not None
+                group["dp"] += e_dp is not None
+                if e_hw is not None and e_dp is not None:
+                    group["err_hw"] += e_hw
+                    group["err_dp"] += e_dp
         cycles = [last_cycle[k] for k in sorted(last_cycle)]
         stats["intervals"] += list(np.diff(cycles))
     return ok, stats
 
 
+def rmse(errors):
+    return float(np.sqrt(np.mean(np.square(errors)))) if errors else float("nan")
+
+
+def report_avg(stats):
+    """Resolution and RMSE with and without DOP_AVG_EN. Each rate must meet
+    the 90 % target and each RMSE must be within 10 % of double precision."""
+    ok = True
+    for avg in (0, 1):
+        part = stats["by_avg"].get(avg)
+        if not part:
+            print("DOP_AVG_EN %d: no trials" % avg)
+            ok = False
+            continue
+        ratio = rmse(part["err_hw"]) / rmse(part["err_dp"])
+        print("DOP_AVG_EN %d: resolved %d of %d (%.1f %%), double precision %d, azimuth RMSE "
+              "%.3e cycle/element, double precision %.3e, ratio %.3f"
+              % (avg, part["hw"], part["trials"], 100.0 * part["hw"] / part["trials"], part["dp"],
+                 rmse(part["err_hw"]), rmse(part["err_dp"]), ratio))
+        if part["hw"] < 0.9 * part["trials"] or not ratio <= 1.1:
+            ok = False
+    return ok
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--case", default="pair", choices=("pair", "coh", "small", "eof", "abort"))
+    parser.add_argument("--case", default="pair",
+                        choices=("pair", "coh", "small", "eof", "abort", "avg"))
     parser.add_argument("--name", default=None)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--trials", type=int, default=20)
@@ -264,7 +304,9 @@ def main():
         print("interval per refined detection: median %d, max %d cycles"
               % (int(np.median(stats["intervals"])), int(np.max(stats["intervals"]))))
     # The L = 8 case checks agreement with double precision, not resolution
-    if args.case == "small":
+    if args.case == "avg":
+        ok = report_avg(stats) and ok
+    elif args.case == "small":
         if stats["count_diff"] != 0:
             ok = False
     elif stats["hw"] < (0.9 if args.case == "pair" else 1.0) * trials:

@@ -91,6 +91,13 @@ def main():
         dets.append(dict(rbin=int(r), dbin=n, index=index,
                          power=int(rng.integers(1, 1 << 32)), noise=int(rng.integers(1, 1 << 32))))
 
+    # A weak centre bin between full-scale neighbours, so the neighbours set the shift
+    if avg and ndet > 2:
+        weak = dets[2]
+        cube[:, weak["dbin"], weak["rbin"], :] = (
+            rng.integers(-300, 300, size=(num_tx, 16)) + 1j * rng.integers(-300, 300, size=(num_tx, 16)))
+        dexp[weak["rbin"], :, :, :] = 9
+
     # Memory image of every beat read
     mem = {}
     cube_base = CUBE_PAGE << 12
@@ -145,9 +152,10 @@ def main():
     with open(os.path.join(args.out, "expected.txt"), "w") as handle:
         for item in expected:
             det = item["det"]
-            handle.write("%d %d %d %d %d %d %d %d %d %d %d %d\n" % (
+            handle.write("%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n" % (
                 item["re"], item["im"], item["az"], item["el"], item["zero_row"], item["eor"],
-                item["eod"], item["exp"], det["rbin"], det["dbin"], det["index"], item["eof"]))
+                item["eod"], item["exp"], det["rbin"], det["dbin"], det["index"], item["eof"],
+                item["lo_re"], item["lo_im"], item["hi_re"], item["hi_im"]))
     print("wrote %d detections, %d items, %d beats" % (ndet, len(expected), len(mem)))
 
 

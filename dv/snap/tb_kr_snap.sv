@@ -89,6 +89,10 @@ module tb_kr_snap;
     int dbin;
     int index;
     int eof;
+    int lo_re;
+    int lo_im;
+    int hi_re;
+    int hi_im;
   } item_t;
 
   int            num_tx;
@@ -110,7 +114,7 @@ module tb_kr_snap;
     int code;
     longint addr;
     logic [255:0] data;
-    int values[12];
+    int values[16];
     det_t entry;
     logic [31:0] power;
     logic [31:0] noise;
@@ -154,7 +158,7 @@ module tb_kr_snap;
     fd = $fopen("expected.txt", "r");
     while ($fscanf(
         fd,
-        "%d %d %d %d %d %d %d %d %d %d %d %d",
+        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
         values[0],
         values[1],
         values[2],
@@ -166,10 +170,15 @@ module tb_kr_snap;
         values[8],
         values[9],
         values[10],
-        values[11]
-    ) == 12) begin
+        values[11],
+        values[12],
+        values[13],
+        values[14],
+        values[15]
+    ) == 16) begin
       expected.push_back('{values[0], values[1], values[2], values[3], values[4], values[5],
-                         values[6], values[7], values[8], values[9], values[10], values[11]});
+                         values[6], values[7], values[8], values[9], values[10], values[11],
+                         values[12], values[13], values[14], values[15]});
     end
     $fclose(fd);
     $display("loaded %0d beats, %0d detections, %0d items", memory.num(), dets.size(),
@@ -316,7 +325,9 @@ module tb_kr_snap;
             int'(grid.eor) != want.eor || int'(grid.eod) != want.eod ||
             (!want.eof && int'(grid.exp) != want.exp) || int'(grid.det.rbin) != want.rbin ||
             int'(grid.det.dbin) != want.dbin || int'(grid.det.index) != want.index ||
-            int'(grid.det.eof) != want.eof) begin
+            int'(grid.det.eof) != want.eof || int'($signed(grid.lo_re)) != want.lo_re ||
+            int'($signed(grid.lo_im)) != want.lo_im || int'($signed(grid.hi_re)) != want.hi_re ||
+            int'($signed(grid.hi_im)) != want.hi_im) begin
           if (errors < 10) begin
             $display(
                 "ERROR item %0d: got re %0d im %0d az %0d el %0d zr %0d eor %0d eod %0d exp %0d det %0d/%0d/%0d eof %0d",
@@ -326,6 +337,10 @@ module tb_kr_snap;
                 "      expected re %0d im %0d az %0d el %0d zr %0d eor %0d eod %0d exp %0d det %0d/%0d/%0d eof %0d",
                 want.re, want.im, want.az, want.el, want.zero_row, want.eor, want.eod, want.exp,
                 want.rbin, want.dbin, want.index, want.eof);
+            $display("      got lo %0d %0d hi %0d %0d, expected lo %0d %0d hi %0d %0d",
+                     $signed(grid.lo_re), $signed(grid.lo_im), $signed(grid.hi_re),
+                     $signed(grid.hi_im), want.lo_re, want.lo_im, want.hi_re,
+                     want.hi_im);
           end
           errors++;
         end
