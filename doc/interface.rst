@@ -285,7 +285,8 @@ Word  Bits    Field          Meaning
 0     27:24   NUM_TX         TX slots T, 1 to 12
 0     28      PMAP_EN        Write the range-Doppler power map
 0     29      REFINE_EN      Allow refinement of marked detections
-0     30      DOP_AVG_EN     Add the neighbouring Doppler bins in the snapshot
+0     30      DOP_AVG_EN     Average the covariance of refined detections over
+                             Doppler bins n-1, n and n+1
 1     1:0     CFAR_TYPE_D    Doppler test: 0 CA, 1 GO, 2 SO, 3 OS
 1     3:2     CFAR_TYPE_R    Range test, coded as CFAR_TYPE_D
 1     8:4     TRAIN_D        Doppler training cells per side, 1 to 16

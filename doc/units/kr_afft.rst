@@ -46,8 +46,9 @@ Transpose buffers   4096 x 36    Azimuth results of two detections, at
                                  {buffer, el, k}
 Power buffers       4096 x 36    Cell powers of two detections, at
                                  {buffer, k, e}
-Row store           2048 x 36    Grid elements 0 to 31 of every row of four
-                                 detections, at {slot, el, elem}
+Row store           2048 x 108   Grid elements 0 to 31 of every row of four
+                                 detections with their n-1 and n+1 values,
+                                 at {slot, el, elem}
 SDF delay lines     2 to 64      One per stage of span 2 or more, in both
                     entries      engines
 =================== ============ =============================================
@@ -80,7 +81,8 @@ o_ref            out    refine_smp_t          Refinement request beat
 
 The unit latches ``i_ctx_cfg[i_start_ctx]`` on ``i_start``. It uses log2_naz
 (La, Naz = 2^La), log2_nel (Le, Nel = 2^Le), log2_nd, refine_thresh,
-refine_en and refine_limit. DOP_AVG_EN is not used (section 7.1).
+refine_en, refine_limit and dop_avg_en. DOP_AVG_EN sets the number of Doppler
+rows D of a request (section 7.1) and has no effect on the angle FFT.
 
 3 FFT arithmetic
 ================
@@ -195,24 +197,34 @@ and REFINE_SKIPPED set. REFINE_LIMIT of zero therefore sends nothing.
 
 A request carries elements 0 to M-1 of grid row e0 as received from
 ``kr_snap``, before the angle FFT, with M = min(32, Naz). The elevation bin e0
-of the peak (section 4.1) is taken directly as the grid row number. It is M beats long,
-``elem`` 0 to M-1 in order, and ``dop`` is 0 on every beat. ``kr_snap``
-already adds the two Doppler neighbours into the grid at half weight when
-DOP_AVG_EN is set (kr_snap, section 5), so the separate neighbour rows do not
-exist in ``kr_afft`` and no beat with ``dop`` 1 or 2 is sent. The refinement
-path must therefore take D = 1 for every frame.
+of the peak (section 4.1) is taken directly as the grid row number. A request
+holds D Doppler rows of M beats each, with D = 3 when DOP_AVG_EN is set and
+D = 1 otherwise. The rows are sent in the order below, each with ``elem`` 0
+to M-1.
+
+===== ===== ==================================================================
+Row   dop   Source in the grid items of row e0
+===== ===== ==================================================================
+1     0     ``re`` and ``im``, Doppler bin n
+2     1     ``lo_re`` and ``lo_im``, Doppler bin n-1 (DOP_AVG_EN set only)
+3     2     ``hi_re`` and ``hi_im``, Doppler bin n+1 (DOP_AVG_EN set only)
+===== ===== ==================================================================
+
+A request is therefore D x M beats long. When row e0 was sent as one
+``zero_row`` item, every beat of all D rows is zero.
 
 The fields of one beat are given below.
 
 ========= =====================================================================
 Field     Value
 ========= =====================================================================
-re, im    Grid item at el = e0 and az = elem, or zero when row e0 was sent as
-          one ``zero_row`` item
+re, im    Value of row ``dop`` at el = e0 and az = elem, taken from the item
+          field given in the table above, or zero when row e0 was sent as one
+          ``zero_row`` item
 elem      Element number, 0 to M-1
-dop       0
+dop       Doppler row, 0 for bin n, 1 for bin n-1 and 2 for bin n+1
 exp       ``exp`` of the detection's grid items
-last      Set on ``elem`` = M-1
+last      Set on the final beat, ``dop`` = D-1 and ``elem`` = M-1
 az_fft    AZIMUTH of section 4.3
 el_fft    ELEVATION of section 4.3
 snr       SNR of section 5
@@ -261,9 +273,10 @@ transform, about Naz + 6 La cycles, and then restarts the transform so the
 next detection begins on a block boundary. The elevation engine reads one
 sample per cycle and flushes the same way. The post stage takes about
 Naz + 40 cycles per detection and overlaps the next detection's transforms.
-A detection sent for refinement holds the post stage for about M + 4 more
-cycles while ``i_ref_ready`` is high, so a frame in which every detection is
-sent keeps the same interval.
+A detection sent for refinement holds the post stage for about D x M + 4 more
+cycles while ``i_ref_ready`` is high, at most 100 cycles with Doppler
+averaging, so a frame in which every detection is sent keeps the same
+interval.
 
 Transpose buffer writes are registered, so a result is written one cycle
 after it leaves the azimuth transform, and the buffer passes to the elevation
@@ -272,7 +285,8 @@ transpose buffer output before its transform. None of these registers changes
 the interval.
 
 The row store is written from the input register as the azimuth engine takes
-each item, and costs no cycle. It has four slots, taken in
+each item, and costs no cycle. One word holds the centre, n-1 and n+1 values
+of one element, and a request reads it once per Doppler row. It has four slots, taken in
 detection order by the first item of each detection (the ``eof`` item too) and
 freed when the post stage finishes that detection. At most four detections
 are held at once, two in the transpose buffers and two in the power buffers,

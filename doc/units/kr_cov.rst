@@ -20,7 +20,8 @@ kr_cov_float        Fixed-point to solver float conversion
 =================== ==========================================================
 
 A request is handled in three phases. The elements are written into a buffer
-of D rows by 32 elements. The four multiply-accumulate units then sweep every
+of D rows by 32 elements. They arrive row by row, ``dop`` = 0 to D-1, each
+row with ``elem`` = 0 to M-1, and ``last`` is set on the final beat only. The four multiply-accumulate units then sweep every
 subarray of every row, and finally the matrix is read out row by row through
 the float converter. Each phase runs at full rate, and the output waits only
 for ``kr_jac``. The solver accepts a new matrix while it solves the one
@@ -64,7 +65,9 @@ M        L        P        Note
 1 to 4   8        1        Elements M to 7 are zero, not a supported setting
 ======== ======== ======== =====================================================
 
-D is 3 when DOP_AVG_EN is set and 1 otherwise. An L = 8 matrix is presented
+D is 3 when DOP_AVG_EN of the request's frame is set and 1 otherwise.
+``kr_refine`` drives ``i_dop_avg`` from the frame configuration, and the input
+must not change while a request is held. An L = 8 matrix is presented
 to the 16x16 solver in rows and columns 0 to 7, with every other element zero.
 The solver then returns eight eigenvalues near zero whose eigenvectors have no
 weight in rows 0 to 7, and ``kr_music`` accounts for them.
@@ -97,7 +100,8 @@ For every pair i <= j of 0 to L-1 the unit accumulates, exactly::
 
   C(i, j) = sum over d and p of ( zr(i) zr(j) + zi(i) zi(j) )
 
-C(j, i) equals C(i, j). Each product is an exact 18x18 signed product, and the
+C(j, i) equals C(i, j). The sum is not divided by D, so a matrix of three
+rows is about three times that of one row. Each product is an exact 18x18 signed product, and the
 accumulator is 48 bits wide, so it never overflows. With R the sum of s s^H
 over rows and subarrays, C is half the real part of Q^H R Q, which is the
 forward-backward average of R in the real basis. C is symmetric and positive

@@ -108,7 +108,10 @@ the number of r in 0, 1 and 2 with::
   k_r - k_ref > ORDER_THRESH
 
 and at least 1. ORDER_THRESH is read as an unsigned Q8.8 log2 ratio (256 is a
-factor of two). The recommended value is 0x0680, about 19.6 dB. The model
+factor of two). The rule compares eigenvalues of one matrix with each other,
+so a common scale of the covariance cancels. The factor D of a request with
+three Doppler rows (``kr_cov`` data path, section 4.2) therefore needs no
+change of ORDER_THRESH. The recommended value is 0x0680, about 19.6 dB. The model
 order Kmax is at most 3. The eigenvectors of the Kmax largest eigenvalues form
 the signal subspace and the other 16 - Kmax the noise subspace. For L = 8 the
 noise subspace includes the eight padding vectors of the solver, which have no

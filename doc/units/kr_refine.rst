@@ -71,6 +71,8 @@ Field          Use
 ============== ===============================================================
 log2_naz       Uniform element count M = min(32, 2^log2_naz) in ``kr_cov``
 log2_nd        Signed Doppler bin of the records
+dop_avg_en     Doppler rows per request D in ``kr_cov``, 3 when set and 1
+               otherwise
 ucode_bank     Solver microcode bank
 jac_iter       Solver iteration count N (JAC_CTRL.ITERATIONS)
 jac_sweeps     Solver sweeps (JAC_CTRL.SWEEPS)
@@ -86,12 +88,11 @@ steer_bank     STEER RAM bank
 ---------
 
 A request carries the uniform azimuth elements of the detection's peak
-elevation row, taken from the virtual grid before the angle FFT. It is M beats
-long with ``dop`` = 0, elements running from ``elem`` = 0 to M - 1. kr_snap
-already folds the neighbouring Doppler bins into the grid row when DOP_AVG_EN
-is set, so a request always holds one Doppler row (D = 1). ``kr_cov`` can
-average the outer products of three rows (D = 3), which its own tests cover,
-and ``kr_refine`` drives it with D = 1. The fields are given below.
+elevation row, taken from the virtual grid before the angle FFT. It holds D
+Doppler rows of M beats each, D = 3 when DOP_AVG_EN of the frame is set and
+D = 1 otherwise. The rows are sent in the order ``dop`` = 0, 1, 2, and each
+row runs from ``elem`` = 0 to M - 1. The three rows share one scale. The
+fields are given below.
 
 ========= =====================================================================
 Field     Content
@@ -111,6 +112,12 @@ det       The detection, as received by ``kr_afft``
 request. The wrapper stores them from the ``last`` beat. The covariance is
 scale-free for the model-order rule and the spectrum, so the samples of one
 request must share one exponent but its value is not used.
+
+D is taken from the frame configuration latched at ``i_start``, like every
+other setting. Every request of a frame has produced its records before the
+frame's ``eof`` item leaves, and the next ``i_start`` comes only after that,
+so a request and its covariance are always formed with the setting of their
+own frame.
 
 4.2 Ordering with the FFT records
 ---------------------------------

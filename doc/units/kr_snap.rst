@@ -10,16 +10,19 @@ virtual grid. For every detection it reads the cell's 192 channel samples and
 their Doppler exponents from the cube, aligns them to one exponent, removes the
 TDM-MIMO Doppler phase of each TX slot on a pipelined CORDIC rotator,
 multiplies by the channel calibration and adds the result into the grid cell
-named by the channel map. The finished grid is streamed to ``kr_afft`` row by
-row. The unit is built from the modules listed below.
+named by the channel map. With Doppler averaging the two neighbouring Doppler
+bins are gathered as well and accumulated into two neighbour rows of their
+own, which travel with the grid items. The finished grid is streamed to
+``kr_afft`` row by row. The unit is built from the modules listed below.
 
 =================== ==========================================================
 Module              Content
 =================== ==========================================================
 kr_snap             Configuration latch, calibration RAMs, abort and idle
 kr_snap_gather      Commit check, read requests, exponent store, channel feed
-kr_snap_chan        Alignment, phase, CORDIC, calibration and weight pipeline
-kr_snap_grid        Two grid banks, accumulation and the output stream
+kr_snap_chan        Alignment, phase, CORDIC, calibration and placement
+kr_snap_grid        Two grid banks with their neighbour accumulators,
+                    accumulation and the output stream
 kr_cordic_stage     One CORDIC micro-rotation
 kr_cmul             Pipelined complex multiply with convergent rounding
 =================== ==========================================================
@@ -38,7 +41,9 @@ Coefficients        512 x 32     CAL words 2v of both banks, at {bank, v}
 Map                 512 x 16     CAL words 2v+1 of both banks, at {bank, v}
 Exponent store      32 x 160     Exponent beats of the current detection
 Grid bank 0 and 1   2048 x 54    27-bit I and Q accumulators, at {el, az}
-Output FIFO         8 x 154      Grid items
+Neighbour banks     4 x 512 x 54 Bins n-1 and n+1 of grid banks 0 and 1,
+                                 27-bit I and Q, at {el, az}, az < 32
+Output FIFO         8 x 226      Grid items
 =================== ============ =============================================
 
 2 Configuration
@@ -52,7 +57,7 @@ Field        Use
 ============ ================================================================
 log2_nd      Doppler size Nd, tile shape R = min(8, 2^(11 - log2_nd)), C = 8/R
 num_tx       TX slots T
-dop_avg_en   Doppler averaging (section 5)
+dop_avg_en   Doppler averaging (sections 3 and 5)
 log2_naz     Grid width Naz = 2^log2_naz
 log2_nel     Grid height Nel = 2^log2_nel
 cal_bank     CAL RAM bank
@@ -71,6 +76,7 @@ Detections are taken in list order. A detection at range bin r is gathered
 only when ``i_commit_rbins`` is greater than r. The bins gathered for Doppler
 bin n are n alone, or n-1, n and n+1 modulo Nd when Doppler averaging is
 enabled. These are bins i = 0, 1, 2 in that order (a single bin is bin 0).
+Bin n is the centre bin, and bins n-1 and n+1 are the neighbour bins.
 
 The read requests of one detection are issued in the order below. Every
 exponent entry comes first, so the common exponent is known before any sample
@@ -181,26 +187,37 @@ rotated sample::
 
 Both fit 18 bits for every input, so no saturation occurs.
 
-5 Doppler averaging and placement
-=================================
+5 Placement
+===========
 
-The grid contribution of a channel is w = q for bin 1 of an averaged detection
-and for the single bin of a plain one. For bins 0 and 2 of an averaged
-detection it is w = -round(q, 1). The neighbours are subtracted at half weight
-because a Hann-family Doppler window leaves a target in the two adjacent bins
-at about half amplitude and opposite sign, so they add in phase with the
-centre bin.
+5.1 Centre grid
+---------------
 
-The map word of channel v (CAL word 2v+1) places it. The channel is skipped
-when ENABLE (bit 15) is clear, when its azimuth cell (bits 6:0) is Naz or more,
-or when its elevation cell (bits 11:8) is Nel or more. Otherwise w is added to
-the 27-bit accumulator of its cell, in channel order. Every cell starts a
-detection at zero.
+The grid contribution of a channel is w = q for every bin. Channels of the
+centre bin are added into the centre grid. The map word of channel v (CAL word
+2v+1) places it. The channel is skipped when ENABLE (bit 15) is clear, when
+its azimuth cell (bits 6:0) is Naz or more, or when its elevation cell (bits
+11:8) is Nel or more. Otherwise w is added to the 27-bit accumulator of its
+cell, in channel order. Every cell starts a detection at zero.
 
-The accumulator is read in one cycle, registered, and added and written in the
-next. A channel whose cell was written in either of the two cycles before its
-add takes the written value instead of the RAM output, so channels mapped to
-one cell on consecutive cycles sum exactly.
+5.2 Neighbour rows
+------------------
+
+With Doppler averaging the channels of bin n-1 are added into the n-1
+accumulator and those of bin n+1 into the n+1 accumulator, also with w = q.
+Each neighbour accumulator holds the cells with az < M of every elevation row,
+where M = min(32, Naz). A neighbour channel is placed by the rules of section
+5.1 and is also skipped when its azimuth cell is M or more. The neighbour bins
+do not change the centre grid, so the angle FFT always sees bin n alone.
+Without Doppler averaging nothing is written to the neighbour accumulators.
+
+5.3 Accumulation
+----------------
+
+Every accumulator is read in one cycle, registered, and added and written in
+the next. A channel whose cell of the same accumulator was written in either
+of the two cycles before its add takes the written value instead of the RAM
+output, so channels mapped to one cell on consecutive cycles sum exactly.
 
 6 Output
 ========
@@ -209,11 +226,12 @@ one cell on consecutive cycles sum exactly.
 -----------
 
 Let B be the largest bit count needed by any value written to an accumulator
-during the detection, over both I and Q and over every partial sum (the
-smallest B with -2^(B-1) <= v < 2^(B-1)). B is 0 when nothing is written. The
-grid is sent with the shift s = max(0, B - 17), each cell as round(v, s). The
-largest output magnitude is therefore 2^16. The exponent field of every item
-is EXP = Xmax + s.
+during the detection, over the centre grid and both neighbour accumulators,
+over both I and Q and over every partial sum (the smallest B with
+-2^(B-1) <= v < 2^(B-1)). B is 0 when nothing is written. The grid and both
+neighbour rows are sent with the one shift s = max(0, B - 17), each cell as
+round(v, s), so the three rows share one scale. The largest output magnitude
+is therefore 2^16. The exponent field of every item is EXP = Xmax + s.
 
 6.2 Order
 ---------
@@ -221,23 +239,31 @@ is EXP = Xmax + s.
 Rows are sent for elevation 0 to Nel-1. A row is used when at least one
 channel was placed in it. A used row is sent as Naz items, azimuth 0 to
 Naz-1, and an unused row as one item with ``zero_row`` set, ``az`` zero and
-zero data. The fields of one item are listed below.
+zero data. The rows used are those of the centre grid. A neighbour channel is
+placed only in a row that the same channel of the centre bin also uses, so an
+unused row is zero in the neighbour accumulators as well. The fields of one
+item are listed below.
 
-========== =========================================================
-Field      Content
-========== =========================================================
-re, im     Scaled cell value, 18 bits
-az, el     Cell of the item
-zero_row   The row has no placed channel, one item stands for it
-eor        Last item of the row
-eod        Last item of the detection
-exp        EXP of section 6.1
-det        The detection as received from kr_cfar
-========== =========================================================
+============ =========================================================
+Field        Content
+============ =========================================================
+re, im       Scaled centre-grid cell value, 18 bits
+lo_re, lo_im Scaled cell value of the n-1 accumulator, 18 bits. Zero
+             when az is M or more, in a ``zero_row`` item, and in
+             every item of a detection without Doppler averaging
+hi_re, hi_im Scaled cell value of the n+1 accumulator, zero as for
+             lo_re and lo_im
+az, el       Cell of the item
+zero_row     The row has no placed channel, one item stands for it
+eor          Last item of the row
+eod          Last item of the detection
+exp          EXP of section 6.1
+det          The detection as received from kr_cfar
+============ =========================================================
 
 The list's ``eof`` element is passed on, after the last detection, as one item
-with ``det`` copied, ``zero_row``, ``eor`` and ``eod`` set, and zero data and
-exponent.
+with ``det`` copied, ``zero_row``, ``eor`` and ``eod`` set, and zero data
+(neighbour fields included) and exponent.
 
 7 Flow control, abort and reset
 ===============================
@@ -249,7 +275,8 @@ item hold until ``i_grid_ready``. ``o_rdata_ready`` is low outside the exponent
 and sample phases of a detection, so read data of a prefetched detection waits
 in the AXI manager.
 
-After reset the unit writes zero to both grid banks, which takes 2,048 cycles.
+After reset the unit writes zero to both grid banks and their neighbour
+accumulators, which takes 2,048 cycles.
 On ``i_abort`` it drops its queued detections, completes a read request that is
 already presented, accepts and drops every outstanding read beat, empties the
 output FIFO and clears both banks again. A detection of a new frame waits for
