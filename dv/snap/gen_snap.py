@@ -145,8 +145,9 @@ def main():
     with open(os.path.join(args.out, "expected.txt"), "w") as handle:
         for item in expected:
             det = item["det"]
-            handle.write("%d %d %d %d %d %d %d %d %d %d %d %d\n" % (
-                item["re"], item["im"], item["az"], item["el"], item["zero_row"], item["eor"],
+            handle.write("%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n" % (
+                item["re"], item["im"], item["lo_re"], item["lo_im"], item["hi_re"],
+                item["hi_im"], item["az"], item["el"], item["zero_row"], item["eor"],
                 item["eod"], item["exp"], det["rbin"], det["dbin"], det["index"], item["eof"]))
     print("wrote %d detections, %d items, %d beats" % (ndet, len(expected), len(mem)))
 

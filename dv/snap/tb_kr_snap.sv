@@ -79,6 +79,10 @@ module tb_kr_snap;
   typedef struct {
     int re;
     int im;
+    int lo_re;
+    int lo_im;
+    int hi_re;
+    int hi_im;
     int az;
     int el;
     int zero_row;
@@ -110,7 +114,7 @@ module tb_kr_snap;
     int code;
     longint addr;
     logic [255:0] data;
-    int values[12];
+    int values[16];
     det_t entry;
     logic [31:0] power;
     logic [31:0] noise;
@@ -154,7 +158,7 @@ module tb_kr_snap;
     fd = $fopen("expected.txt", "r");
     while ($fscanf(
         fd,
-        "%d %d %d %d %d %d %d %d %d %d %d %d",
+        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
         values[0],
         values[1],
         values[2],
@@ -166,10 +170,15 @@ module tb_kr_snap;
         values[8],
         values[9],
         values[10],
-        values[11]
-    ) == 12) begin
+        values[11],
+        values[12],
+        values[13],
+        values[14],
+        values[15]
+    ) == 16) begin
       expected.push_back('{values[0], values[1], values[2], values[3], values[4], values[5],
-                         values[6], values[7], values[8], values[9], values[10], values[11]});
+                         values[6], values[7], values[8], values[9], values[10], values[11],
+                         values[12], values[13], values[14], values[15]});
     end
     $fclose(fd);
     $display("loaded %0d beats, %0d detections, %0d items", memory.num(), dets.size(),
@@ -311,7 +320,10 @@ module tb_kr_snap;
         errors++;
       end else begin
         want = expected[received];
-        if (int'(grid.re) != want.re || int'(grid.im) != want.im || int'(grid.az) != want.az ||
+        if (int'(grid.re) != want.re || int'(grid.im) != want.im ||
+            int'(grid.lo_re) != want.lo_re || int'(grid.lo_im) != want.lo_im ||
+            int'(grid.hi_re) != want.hi_re || int'(grid.hi_im) != want.hi_im ||
+            int'(grid.az) != want.az ||
             int'(grid.el) != want.el || int'(grid.zero_row) != want.zero_row ||
             int'(grid.eor) != want.eor || int'(grid.eod) != want.eod ||
             (!want.eof && int'(grid.exp) != want.exp) || int'(grid.det.rbin) != want.rbin ||
@@ -319,12 +331,13 @@ module tb_kr_snap;
             int'(grid.det.eof) != want.eof) begin
           if (errors < 10) begin
             $display(
-                "ERROR item %0d: got re %0d im %0d az %0d el %0d zr %0d eor %0d eod %0d exp %0d det %0d/%0d/%0d eof %0d",
-                received, grid.re, grid.im, grid.az, grid.el, grid.zero_row, grid.eor, grid.eod,
+                "ERROR item %0d: got re %0d im %0d lo %0d %0d hi %0d %0d az %0d el %0d zr %0d eor %0d eod %0d exp %0d det %0d/%0d/%0d eof %0d",
+                received, grid.re, grid.im, grid.lo_re, grid.lo_im, grid.hi_re, grid.hi_im,
+                grid.az, grid.el, grid.zero_row, grid.eor, grid.eod,
                 grid.exp, grid.det.rbin, grid.det.dbin, grid.det.index, grid.det.eof);
             $display(
-                "      expected re %0d im %0d az %0d el %0d zr %0d eor %0d eod %0d exp %0d det %0d/%0d/%0d eof %0d",
-                want.re, want.im, want.az, want.el, want.zero_row, want.eor, want.eod, want.exp,
+                "      expected re %0d im %0d lo %0d %0d hi %0d %0d az %0d el %0d zr %0d eor %0d eod %0d exp %0d det %0d/%0d/%0d eof %0d",
+                want.re, want.im, want.lo_re, want.lo_im, want.hi_re, want.hi_im, want.az, want.el, want.zero_row, want.eor, want.eod, want.exp,
                 want.rbin, want.dbin, want.index, want.eof);
           end
           errors++;

@@ -301,10 +301,25 @@ package kr_pkg;
   // Angle path and solver streams
   // ==========================================================================
 
-  // kr_snap to kr_afft: one virtual-grid sample; fields owned by kr_snap
+  // Doppler rows of a refinement request
+  localparam int DOP_ROW_W      = 2;
+  localparam int DOP_ROW_CENTRE = 0;
+  localparam int DOP_ROW_LOW    = 1;
+  localparam int DOP_ROW_HIGH   = 2;
+  localparam int DOP_ROWS_AVG   = 3;
+
+  // Uniform elements of a refinement row
+  localparam int REF_ELEM_MAX   = 32;
+
+  // kr_snap to kr_afft: one virtual-grid sample; fields owned by kr_snap.
+  // lo and hi are bins n-1 and n+1, zero outside az < REF_ELEM_MAX.
   typedef struct packed {
     logic signed [17:0]          re;
     logic signed [17:0]          im;
+    logic signed [17:0]          lo_re;
+    logic signed [17:0]          lo_im;
+    logic signed [17:0]          hi_re;
+    logic signed [17:0]          hi_im;
     logic [6:0]                  az;
     logic [3:0]                  el;
     logic                        zero_row;
@@ -320,7 +335,7 @@ package kr_pkg;
     logic signed [17:0]          re;
     logic signed [17:0]          im;
     logic [4:0]                  elem;
-    logic [1:0]                  dop;
+    logic [DOP_ROW_W-1:0]        dop;
     logic [5:0]                  exp;
     logic                        last;
     logic signed [15:0]          az_fft;

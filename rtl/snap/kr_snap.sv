@@ -126,24 +126,24 @@ module kr_snap
   // Gather
   // ==========================================================================
 
-  logic                       draining;
-  logic                       outstanding;
-  logic        [         1:0] bank_free;
-  logic                       start;
-  logic                       start_bank;
-  det_t                       start_det;
-  logic        [   EXP_W-1:0] start_xmax;
-  logic                       tok_valid;
-  logic                       tok_last;
-  logic                       tok_skip;
-  logic                       tok_bank;
-  logic                       tok_side;
-  logic signed [         9:0] tok_doppler;
-  logic        [         3:0] tok_tx;
-  logic        [         3:0] tok_rx;
-  logic signed [SAMPLE_W-1:0] tok_re;
-  logic signed [SAMPLE_W-1:0] tok_im;
-  logic        [         4:0] tok_shift;
+  logic                        draining;
+  logic                        outstanding;
+  logic        [          1:0] bank_free;
+  logic                        start;
+  logic                        start_bank;
+  det_t                        start_det;
+  logic        [    EXP_W-1:0] start_xmax;
+  logic                        tok_valid;
+  logic                        tok_last;
+  logic                        tok_skip;
+  logic                        tok_bank;
+  logic        [DOP_ROW_W-1:0] tok_row;
+  logic signed [          9:0] tok_doppler;
+  logic        [          3:0] tok_tx;
+  logic        [          3:0] tok_rx;
+  logic signed [ SAMPLE_W-1:0] tok_re;
+  logic signed [ SAMPLE_W-1:0] tok_im;
+  logic        [          4:0] tok_shift;
 
   kr_snap_gather u_gather (
       .i_clk         (i_clk),
@@ -176,7 +176,7 @@ module kr_snap
       .o_tok_last    (tok_last),
       .o_tok_skip    (tok_skip),
       .o_tok_bank    (tok_bank),
-      .o_tok_side    (tok_side),
+      .o_tok_row     (tok_row),
       .o_tok_doppler (tok_doppler),
       .o_tok_tx      (tok_tx),
       .o_tok_rx      (tok_rx),
@@ -189,14 +189,15 @@ module kr_snap
   // Channel pipeline
   // ==========================================================================
 
-  logic               chan_valid;
-  logic               chan_last;
-  logic               chan_skip;
-  logic               chan_bank;
-  logic        [ 3:0] chan_el;
-  logic        [ 6:0] chan_az;
-  logic signed [18:0] chan_re;
-  logic signed [18:0] chan_im;
+  logic                        chan_valid;
+  logic                        chan_last;
+  logic                        chan_skip;
+  logic                        chan_bank;
+  logic        [DOP_ROW_W-1:0] chan_row;
+  logic        [          3:0] chan_el;
+  logic        [          6:0] chan_az;
+  logic signed [         18:0] chan_re;
+  logic signed [         18:0] chan_im;
 
   kr_snap_chan #(
       .CAL_ADDR_W(CAL_ADDR_W)
@@ -213,7 +214,7 @@ module kr_snap
       .i_last       (tok_last),
       .i_skip       (tok_skip),
       .i_bank       (tok_bank),
-      .i_side       (tok_side),
+      .i_row        (tok_row),
       .i_doppler    (tok_doppler),
       .i_tx         (tok_tx),
       .i_rx         (tok_rx),
@@ -228,6 +229,7 @@ module kr_snap
       .o_last       (chan_last),
       .o_skip       (chan_skip),
       .o_bank       (chan_bank),
+      .o_row        (chan_row),
       .o_el         (chan_el),
       .o_az         (chan_az),
       .o_re         (chan_re),
@@ -256,6 +258,7 @@ module kr_snap
       .i_last      (chan_last),
       .i_skip      (chan_skip),
       .i_bank      (chan_bank),
+      .i_row       (chan_row),
       .i_el        (chan_el),
       .i_az        (chan_az),
       .i_re        (chan_re),

@@ -21,7 +21,7 @@ module kr_snap_chan
     input  logic                         i_last,
     input  logic                         i_skip,
     input  logic                         i_bank,
-    input  logic                         i_side,
+    input  logic        [ DOP_ROW_W-1:0] i_row,
     input  logic signed [           9:0] i_doppler,
     input  logic        [           3:0] i_tx,
     input  logic        [           3:0] i_rx,
@@ -38,6 +38,7 @@ module kr_snap_chan
     output logic                         o_last,
     output logic                         o_skip,
     output logic                         o_bank,
+    output logic        [ DOP_ROW_W-1:0] o_row,
     output logic        [           3:0] o_el,
     output logic        [           6:0] o_az,
     output logic signed [          18:0] o_re,
@@ -84,11 +85,11 @@ module kr_snap_chan
   // ==========================================================================
 
   typedef struct packed {
-    logic       last;
-    logic       skip;
-    logic       bank;
-    logic       side;
-    logic [7:0] chan;
+    logic                 last;
+    logic                 skip;
+    logic                 bank;
+    logic [DOP_ROW_W-1:0] row;
+    logic [7:0]           chan;
   } token_t;
 
   logic   [ST_LAST:0] valid_r;
@@ -103,13 +104,7 @@ module kr_snap_chan
   end
 
   always_ff @(posedge i_clk) begin
-    token_r[0] <= '{
-        last: i_last,
-        skip: i_skip,
-        bank: i_bank,
-        side: i_side,
-        chan: {i_tx, i_rx}
-    };
+    token_r[0] <= '{last: i_last, skip: i_skip, bank: i_bank, row: i_row, chan: {i_tx, i_rx}};
     for (int stage = 1; stage <= ST_LAST; stage++) begin
       token_r[stage] <= token_r[stage-1];
     end
@@ -296,33 +291,27 @@ module kr_snap_chan
   assign cal_im = (ROT_W + 1)'(cal_out_im);
 
   // ==========================================================================
-  // Doppler weight and placement
+  // Placement
   // ==========================================================================
+
+  localparam int NEIGHBOUR_AZ_W = $clog2(REF_ELEM_MAX);
 
   logic [15:0] map_word;
   logic        unused_map;
   logic        place_ok;
+  logic        neighbour_ok;
 
   assign map_word = map_r[ST_CAL];
   assign unused_map = |{map_word[14:12], map_word[7]};
   assign place_ok = map_word[15] && ((map_word[6:0] >> i_log2_naz) == '0) &&
       ((map_word[11:8] >> i_log2_nel) == '0);
-
-  logic signed [ROT_W:0] half_re;
-  logic signed [ROT_W:0] half_im;
-
-  assign half_re = cal_re >>> 1;
-  assign half_im = cal_im >>> 1;
+  assign neighbour_ok = (token_r[ST_CAL].row == DOP_ROW_W'(DOP_ROW_CENTRE)) ||
+      (map_word[6:NEIGHBOUR_AZ_W] == '0);
 
   always_ff @(posedge i_clk) begin
-    if (token_r[ST_CAL].side) begin
-      o_re <= ~half_re + $signed({18'd0, !(cal_re[0] && cal_re[1])});
-      o_im <= ~half_im + $signed({18'd0, !(cal_im[0] && cal_im[1])});
-    end else begin
-      o_re <= cal_re;
-      o_im <= cal_im;
-    end
-    o_skip <= token_r[ST_CAL].skip || !place_ok;
+    o_re   <= cal_re;
+    o_im   <= cal_im;
+    o_skip <= token_r[ST_CAL].skip || !place_ok || !neighbour_ok;
     o_el   <= map_word[11:8];
     o_az   <= map_word[6:0];
   end
@@ -330,5 +319,6 @@ module kr_snap_chan
   assign o_valid = valid_r[ST_LAST];
   assign o_last  = token_r[ST_LAST].last;
   assign o_bank  = token_r[ST_LAST].bank;
+  assign o_row   = token_r[ST_LAST].row;
 
 endmodule

@@ -5,48 +5,48 @@
 module kr_snap_gather
   import kr_pkg::*;
 (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  logic                       i_active,
-    input  logic                       i_abort,
-    output logic                       o_draining,
-    output logic                       o_outstanding,
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_active,
+    input  logic                        i_abort,
+    output logic                        o_draining,
+    output logic                        o_outstanding,
     // Frame configuration
-    input  logic        [         3:0] i_log2_nd,
-    input  logic        [         3:0] i_num_tx,
-    input  logic                       i_dop_avg_en,
-    input  logic        [  PAGE_W-1:0] i_cube_page,
-    input  logic        [  PAGE_W-1:0] i_dexp_page,
+    input  logic        [          3:0] i_log2_nd,
+    input  logic        [          3:0] i_num_tx,
+    input  logic                        i_dop_avg_en,
+    input  logic        [   PAGE_W-1:0] i_cube_page,
+    input  logic        [   PAGE_W-1:0] i_dexp_page,
     // Detections
-    input  logic                       i_det_valid,
-    output logic                       o_det_ready,
-    input  det_t                       i_det,
-    input  logic        [        11:0] i_commit_rbins,
+    input  logic                        i_det_valid,
+    output logic                        o_det_ready,
+    input  det_t                        i_det,
+    input  logic        [         11:0] i_commit_rbins,
     // Read client
-    output logic                       o_rreq_valid,
-    input  logic                       i_rreq_ready,
-    output mem_req_t                   o_rreq,
-    input  logic                       i_rdata_valid,
-    output logic                       o_rdata_ready,
-    input  mem_rdata_t                 i_rdata,
+    output logic                        o_rreq_valid,
+    input  logic                        i_rreq_ready,
+    output mem_req_t                    o_rreq,
+    input  logic                        i_rdata_valid,
+    output logic                        o_rdata_ready,
+    input  mem_rdata_t                  i_rdata,
     // Grid banks
-    input  logic        [         1:0] i_bank_free,
-    output logic                       o_start,
-    output logic                       o_start_bank,
-    output det_t                       o_start_det,
-    output logic        [   EXP_W-1:0] o_start_xmax,
+    input  logic        [          1:0] i_bank_free,
+    output logic                        o_start,
+    output logic                        o_start_bank,
+    output det_t                        o_start_det,
+    output logic        [    EXP_W-1:0] o_start_xmax,
     // Channel tokens
-    output logic                       o_tok_valid,
-    output logic                       o_tok_last,
-    output logic                       o_tok_skip,
-    output logic                       o_tok_bank,
-    output logic                       o_tok_side,
-    output logic signed [         9:0] o_tok_doppler,
-    output logic        [         3:0] o_tok_tx,
-    output logic        [         3:0] o_tok_rx,
-    output logic signed [SAMPLE_W-1:0] o_tok_re,
-    output logic signed [SAMPLE_W-1:0] o_tok_im,
-    output logic        [         4:0] o_tok_shift
+    output logic                        o_tok_valid,
+    output logic                        o_tok_last,
+    output logic                        o_tok_skip,
+    output logic                        o_tok_bank,
+    output logic        [DOP_ROW_W-1:0] o_tok_row,
+    output logic signed [          9:0] o_tok_doppler,
+    output logic        [          3:0] o_tok_tx,
+    output logic        [          3:0] o_tok_rx,
+    output logic signed [ SAMPLE_W-1:0] o_tok_re,
+    output logic signed [ SAMPLE_W-1:0] o_tok_im,
+    output logic        [          4:0] o_tok_shift
 );
 
   localparam int OUTSTANDING_W = 7;
@@ -96,6 +96,12 @@ module kr_snap_gather
     logic [9:0] size;
     size = 10'd1 << log2_nd;
     return (10'(bin) >= (size >> 1)) ? $signed(10'(bin) - size) : $signed(10'(bin));
+  endfunction
+
+  // Accumulator row of gather bin index
+  function automatic logic [DOP_ROW_W-1:0] dop_row_of(input logic [1:0] index, input logic avg);
+    if (!avg || (index == 2'd1)) return DOP_ROW_W'(DOP_ROW_CENTRE);
+    return (index == 2'd0) ? DOP_ROW_W'(DOP_ROW_LOW) : DOP_ROW_W'(DOP_ROW_HIGH);
   endfunction
 
   // ==========================================================================
@@ -333,7 +339,7 @@ module kr_snap_gather
   logic                         beat_half_r;
   logic                         beat_last_r;
   logic signed [           9:0] beat_doppler_r;
-  logic                         beat_side_r;
+  logic        [ DOP_ROW_W-1:0] beat_row_r;
   logic                         beat_end;
   logic                         beat_final;
   logic        [     EXP_W-1:0] chan_exp;
@@ -447,7 +453,7 @@ module kr_snap_gather
       beat_doppler_r <= signed_bin(
           bin_of(head.dbin, data_index_r, i_dop_avg_en, i_log2_nd), i_log2_nd
       );
-      beat_side_r <= i_dop_avg_en && (data_index_r != 2'd1);
+      beat_row_r <= dop_row_of(data_index_r, i_dop_avg_en);
     end else if (beat_valid_r) begin
       beat_chan_r <= beat_chan_r + 3'd1;
     end
@@ -483,7 +489,7 @@ module kr_snap_gather
     o_tok_last    <= beat_valid_r ? (beat_end && beat_last_r) : 1'b1;
     o_tok_skip    <= !beat_valid_r;
     o_tok_bank    <= bank_r;
-    o_tok_side    <= beat_side_r;
+    o_tok_row     <= beat_row_r;
     o_tok_doppler <= beat_doppler_r;
     o_tok_tx      <= beat_tx_r;
     o_tok_rx      <= {beat_half_r, beat_chan_r};

@@ -5,37 +5,40 @@
 module kr_snap_grid
   import kr_pkg::*;
 (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
-    input  logic                    i_abort,
-    output logic                    o_clearing,
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_abort,
+    output logic                        o_clearing,
     // Frame configuration
-    input  logic        [      2:0] i_log2_naz,
-    input  logic        [      2:0] i_log2_nel,
+    input  logic        [          2:0] i_log2_naz,
+    input  logic        [          2:0] i_log2_nel,
     // Detection start from the gather
-    output logic        [      1:0] o_bank_free,
-    input  logic                    i_start,
-    input  logic                    i_start_bank,
-    input  det_t                    i_start_det,
-    input  logic        [EXP_W-1:0] i_start_xmax,
+    output logic        [          1:0] o_bank_free,
+    input  logic                        i_start,
+    input  logic                        i_start_bank,
+    input  det_t                        i_start_det,
+    input  logic        [    EXP_W-1:0] i_start_xmax,
     // Contributions from the channel pipeline
-    input  logic                    i_valid,
-    input  logic                    i_last,
-    input  logic                    i_skip,
-    input  logic                    i_bank,
-    input  logic        [      3:0] i_el,
-    input  logic        [      6:0] i_az,
-    input  logic signed [     18:0] i_re,
-    input  logic signed [     18:0] i_im,
+    input  logic                        i_valid,
+    input  logic                        i_last,
+    input  logic                        i_skip,
+    input  logic                        i_bank,
+    input  logic        [DOP_ROW_W-1:0] i_row,
+    input  logic        [          3:0] i_el,
+    input  logic        [          6:0] i_az,
+    input  logic signed [         18:0] i_re,
+    input  logic signed [         18:0] i_im,
     // Grid stream
-    output logic                    o_grid_valid,
-    input  logic                    i_grid_ready,
-    output grid_smp_t               o_grid
+    output logic                        o_grid_valid,
+    input  logic                        i_grid_ready,
+    output grid_smp_t                   o_grid
 );
 
   localparam int CELL_W = 27;
   localparam int CELLS = AZ_MAX * EL_MAX;
   localparam int CELL_ADDR_W = $clog2(CELLS);
+  localparam int NEIGHBOUR_CELLS = REF_ELEM_MAX * EL_MAX;
+  localparam int NEIGHBOUR_AZ_W = $clog2(REF_ELEM_MAX);
   localparam int GRID_W = 18;
   localparam int OUT_BITS = 17;
   localparam int FIFO_DEPTH = 8;
@@ -45,22 +48,23 @@ module kr_snap_grid
   // Bank state
   // ==========================================================================
 
-  logic [            1:0] busy_r;
-  logic [            1:0] full_r;
-  det_t                   det_r        [2];
-  logic [      EXP_W-1:0] xmax_r       [2];
-  logic [     EL_MAX-1:0] rows_r       [2];
-  logic [            4:0] bits_r       [2];
-  logic                   clearing_r;
-  logic [CELL_ADDR_W-1:0] clear_addr_r;
+  logic [             1:0] busy_r;
+  logic [             1:0] full_r;
+  det_t                    det_r        [2];
+  logic [       EXP_W-1:0] xmax_r       [2];
+  logic [      EL_MAX-1:0] rows_r       [2];
+  logic [             4:0] bits_r       [2];
+  logic                    clearing_r;
+  logic [ CELL_ADDR_W-1:0] clear_addr_r;
 
-  // RAM ports per bank
-  logic [            1:0] ram_wr_en;
-  logic [CELL_ADDR_W-1:0] ram_wr_addr  [2];
-  logic [   2*CELL_W-1:0] ram_wr_data  [2];
-  logic [            1:0] ram_rd_en;
-  logic [CELL_ADDR_W-1:0] ram_rd_addr  [2];
-  logic [   2*CELL_W-1:0] ram_rd_data  [2];
+  // RAM ports per bank and Doppler row. The neighbour rows drop the azimuth
+  // bits above 31.
+  logic [DOP_ROWS_AVG-1:0] ram_wr_en    [2];
+  logic [ CELL_ADDR_W-1:0] ram_wr_addr  [2] [DOP_ROWS_AVG];
+  logic [    2*CELL_W-1:0] ram_wr_data  [2] [DOP_ROWS_AVG];
+  logic [DOP_ROWS_AVG-1:0] ram_rd_en    [2];
+  logic [ CELL_ADDR_W-1:0] ram_rd_addr  [2] [DOP_ROWS_AVG];
+  logic [    2*CELL_W-1:0] ram_rd_data  [2] [DOP_ROWS_AVG];
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
     kr_ram_1r1w #(
@@ -68,13 +72,40 @@ module kr_snap_grid
         .WIDTH(2 * CELL_W)
     ) u_ram (
         .i_clk    (i_clk),
-        .i_wr_en  (ram_wr_en[bank]),
-        .i_wr_addr(ram_wr_addr[bank]),
-        .i_wr_data(ram_wr_data[bank]),
-        .i_rd_en  (ram_rd_en[bank]),
-        .i_rd_addr(ram_rd_addr[bank]),
-        .o_rd_data(ram_rd_data[bank])
+        .i_wr_en  (ram_wr_en[bank][DOP_ROW_CENTRE]),
+        .i_wr_addr(ram_wr_addr[bank][DOP_ROW_CENTRE]),
+        .i_wr_data(ram_wr_data[bank][DOP_ROW_CENTRE]),
+        .i_rd_en  (ram_rd_en[bank][DOP_ROW_CENTRE]),
+        .i_rd_addr(ram_rd_addr[bank][DOP_ROW_CENTRE]),
+        .o_rd_data(ram_rd_data[bank][DOP_ROW_CENTRE])
     );
+
+    for (genvar row = DOP_ROW_LOW; row <= DOP_ROW_HIGH; row++) begin : g_neighbour
+      localparam int NEIGHBOUR_ADDR_W = $clog2(NEIGHBOUR_CELLS);
+
+      logic [NEIGHBOUR_ADDR_W-1:0] wr_cell;
+      logic [NEIGHBOUR_ADDR_W-1:0] rd_cell;
+
+      assign wr_cell = {
+        ram_wr_addr[bank][row][CELL_ADDR_W-1-:4], ram_wr_addr[bank][row][NEIGHBOUR_AZ_W-1:0]
+      };
+      assign rd_cell = {
+        ram_rd_addr[bank][row][CELL_ADDR_W-1-:4], ram_rd_addr[bank][row][NEIGHBOUR_AZ_W-1:0]
+      };
+
+      kr_ram_1r1w #(
+          .DEPTH(NEIGHBOUR_CELLS),
+          .WIDTH(2 * CELL_W)
+      ) u_ram (
+          .i_clk    (i_clk),
+          .i_wr_en  (ram_wr_en[bank][row]),
+          .i_wr_addr(wr_cell),
+          .i_wr_data(ram_wr_data[bank][row]),
+          .i_rd_en  (ram_rd_en[bank][row]),
+          .i_rd_addr(rd_cell),
+          .o_rd_data(ram_rd_data[bank][row])
+      );
+    end
   end
 
   assign o_clearing  = clearing_r;
@@ -99,6 +130,7 @@ module kr_snap_grid
   logic                          read_last_r;
   logic                          read_skip_r;
   logic                          read_bank_r;
+  logic        [  DOP_ROW_W-1:0] read_row_r;
   logic        [CELL_ADDR_W-1:0] read_addr_r;
   logic signed [           18:0] read_re_r;
   logic signed [           18:0] read_im_r;
@@ -107,11 +139,13 @@ module kr_snap_grid
   logic                          acc_last_r;
   logic                          acc_skip_r;
   logic                          acc_bank_r;
+  logic        [  DOP_ROW_W-1:0] acc_row_r;
   logic        [CELL_ADDR_W-1:0] acc_addr_r;
   logic signed [           18:0] acc_re_r;
   logic signed [           18:0] acc_im_r;
   logic                          prev_valid_r;
   logic                          prev_bank_r;
+  logic        [  DOP_ROW_W-1:0] prev_row_r;
   logic        [CELL_ADDR_W-1:0] prev_addr_r;
   logic        [   2*CELL_W-1:0] prev_data_r;
   logic                          read_hit;
@@ -137,16 +171,19 @@ module kr_snap_grid
     read_last_r <= i_last;
     read_skip_r <= i_skip;
     read_bank_r <= i_bank;
+    read_row_r  <= i_row;
     read_addr_r <= {i_el, i_az};
     read_re_r   <= i_re;
     read_im_r   <= i_im;
     acc_last_r  <= read_last_r;
     acc_skip_r  <= read_skip_r;
     acc_bank_r  <= read_bank_r;
+    acc_row_r   <= read_row_r;
     acc_addr_r  <= read_addr_r;
     acc_re_r    <= read_re_r;
     acc_im_r    <= read_im_r;
     prev_bank_r <= acc_bank_r;
+    prev_row_r  <= acc_row_r;
     prev_addr_r <= acc_addr_r;
     prev_data_r <= {sum_im, sum_re};
   end
@@ -154,18 +191,20 @@ module kr_snap_grid
   // Read data is registered before the add, so two writes can land between
   // the read and the add. The write at the read edge is merged into the read
   // register, and the write one cycle later is forwarded at the add.
-  assign read_hit = prev_valid_r && (prev_bank_r == read_bank_r) && (prev_addr_r == read_addr_r);
+  assign read_hit = prev_valid_r && (prev_bank_r == read_bank_r) && (prev_row_r == read_row_r) &&
+      (prev_addr_r == read_addr_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
       acc_hit_r <= 1'b0;
     end else begin
-      acc_hit_r <= acc_write && (acc_bank_r == read_bank_r) && (acc_addr_r == read_addr_r);
+      acc_hit_r <= acc_write && (acc_bank_r == read_bank_r) && (acc_row_r == read_row_r) &&
+          (acc_addr_r == read_addr_r);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    read_cell_r <= read_hit ? prev_data_r : ram_rd_data[read_bank_r];
+    read_cell_r <= read_hit ? prev_data_r : ram_rd_data[read_bank_r][read_row_r];
   end
 
   assign old_cell = acc_hit_r ? prev_data_r : read_cell_r;
@@ -230,6 +269,7 @@ module kr_snap_grid
   logic        [             3:0] shift_r;
   logic                           issue;
   logic                           issue_read;
+  logic                           issue_neighbour;
   logic                           issue_row_end;
   logic                           issue_end;
   logic        [FIFO_COUNT_W-1:0] fifo_count;
@@ -239,20 +279,22 @@ module kr_snap_grid
   grid_smp_t                      pipe1_r;
   grid_smp_t                      pipe2_r;
   logic                           pipe1_read_r;
+  logic                           pipe1_neighbour_r;
   logic                           pipe1_bank_r;
   logic        [             3:0] pipe1_shift_r;
-  logic signed [      CELL_W-1:0] floor_re_r;
-  logic signed [      CELL_W-1:0] floor_im_r;
-  logic                           up_re_r;
-  logic                           up_im_r;
+  logic signed [      CELL_W-1:0] floor_re_r        [DOP_ROWS_AVG];
+  logic signed [      CELL_W-1:0] floor_im_r        [DOP_ROWS_AVG];
+  logic                           up_re_r           [DOP_ROWS_AVG];
+  logic                           up_im_r           [DOP_ROWS_AVG];
   det_t                           stream_det;
-  logic        [    2*CELL_W-1:0] read_cell;
+  logic        [    2*CELL_W-1:0] read_cell         [DOP_ROWS_AVG];
   grid_smp_t                      fifo_in;
 
   assign stream_det = det_r[stream_bank_r];
   assign issue = stream_r &&
       ((32'(fifo_count) + 32'(pipe1_valid_r) + 32'(pipe2_valid_r)) < FIFO_DEPTH);
   assign issue_read = issue && !stream_det.eof && rows_r[stream_bank_r][row_r];
+  assign issue_neighbour = issue_read && (col_r[6:NEIGHBOUR_AZ_W] == '0);
   assign issue_row_end = stream_det.eof || !rows_r[stream_bank_r][row_r] ||
       (col_r == 7'((8'd1 << i_log2_naz) - 8'd1));
   assign issue_end = stream_det.eof ||
@@ -303,33 +345,40 @@ module kr_snap_grid
       rows_r[i_start_bank] <= '0;
       bits_r[i_start_bank] <= '0;
     end
-    if (acc_write) rows_r[acc_bank_r][acc_addr_r[CELL_ADDR_W-1-:4]] <= 1'b1;
+    if (acc_write && (acc_row_r == DOP_ROW_W'(DOP_ROW_CENTRE))) begin
+      rows_r[acc_bank_r][acc_addr_r[CELL_ADDR_W-1-:4]] <= 1'b1;
+    end
     if (stat_valid_r && stat_write_r && (stat_bits > bits_r[stat_bank_r])) begin
       bits_r[stat_bank_r] <= stat_bits;
     end
   end
 
-  // RAM port selection
+  // RAM port selection. The stream reads and clears the neighbour cells of
+  // azimuth 0 to 31 only, because higher columns alias them.
   always_comb begin
     for (int bank = 0; bank < 2; bank++) begin
-      ram_rd_en[bank]   = 1'b0;
-      ram_rd_addr[bank] = {i_el, i_az};
-      ram_wr_en[bank]   = 1'b0;
-      ram_wr_addr[bank] = acc_addr_r;
-      ram_wr_data[bank] = {sum_im, sum_re};
-      if (clearing_r) begin
-        ram_wr_en[bank]   = 1'b1;
-        ram_wr_addr[bank] = clear_addr_r;
-        ram_wr_data[bank] = '0;
-      end else if (issue_read && (stream_bank_r == 1'(bank))) begin
-        ram_rd_en[bank]   = 1'b1;
-        ram_rd_addr[bank] = {row_r, col_r};
-        ram_wr_en[bank]   = 1'b1;
-        ram_wr_addr[bank] = {row_r, col_r};
-        ram_wr_data[bank] = '0;
-      end else begin
-        ram_rd_en[bank] = i_valid && !i_skip && (i_bank == 1'(bank));
-        ram_wr_en[bank] = acc_write && (acc_bank_r == 1'(bank));
+      for (int row = 0; row < DOP_ROWS_AVG; row++) begin
+        ram_rd_en[bank][row]   = 1'b0;
+        ram_rd_addr[bank][row] = {i_el, i_az};
+        ram_wr_en[bank][row]   = 1'b0;
+        ram_wr_addr[bank][row] = acc_addr_r;
+        ram_wr_data[bank][row] = {sum_im, sum_re};
+        if (clearing_r) begin
+          ram_wr_en[bank][row]   = 1'b1;
+          ram_wr_addr[bank][row] = clear_addr_r;
+          ram_wr_data[bank][row] = '0;
+        end else if (stream_r && (stream_bank_r == 1'(bank))) begin
+          ram_rd_en[bank][row]   = (row == DOP_ROW_CENTRE) ? issue_read : issue_neighbour;
+          ram_rd_addr[bank][row] = {row_r, col_r};
+          ram_wr_en[bank][row]   = (row == DOP_ROW_CENTRE) ? issue_read : issue_neighbour;
+          ram_wr_addr[bank][row] = {row_r, col_r};
+          ram_wr_data[bank][row] = '0;
+        end else begin
+          ram_rd_en[bank][row] = i_valid && !i_skip && (i_bank == 1'(bank)) &&
+              (i_row == DOP_ROW_W'(row));
+          ram_wr_en[bank][row] = acc_write && (acc_bank_r == 1'(bank)) &&
+              (acc_row_r == DOP_ROW_W'(row));
+        end
       end
     end
   end
@@ -346,17 +395,18 @@ module kr_snap_grid
   end
 
   always_ff @(posedge i_clk) begin
-    pipe1_r          <= '0;
-    pipe1_r.az       <= issue_read ? col_r : 7'd0;
-    pipe1_r.el       <= stream_det.eof ? 4'd0 : row_r;
-    pipe1_r.zero_row <= !issue_read;
-    pipe1_r.eor      <= issue_row_end;
-    pipe1_r.eod      <= issue_end;
-    pipe1_r.exp      <= stream_det.eof ? 6'd0 : 6'(xmax_r[stream_bank_r]) + 6'(shift_r);
-    pipe1_r.det      <= stream_det;
-    pipe1_read_r     <= issue_read;
-    pipe1_bank_r     <= stream_bank_r;
-    pipe1_shift_r    <= shift_r;
+    pipe1_r           <= '0;
+    pipe1_r.az        <= issue_read ? col_r : 7'd0;
+    pipe1_r.el        <= stream_det.eof ? 4'd0 : row_r;
+    pipe1_r.zero_row  <= !issue_read;
+    pipe1_r.eor       <= issue_row_end;
+    pipe1_r.eod       <= issue_end;
+    pipe1_r.exp       <= stream_det.eof ? 6'd0 : 6'(xmax_r[stream_bank_r]) + 6'(shift_r);
+    pipe1_r.det       <= stream_det;
+    pipe1_read_r      <= issue_read;
+    pipe1_neighbour_r <= issue_neighbour;
+    pipe1_bank_r      <= stream_bank_r;
+    pipe1_shift_r     <= shift_r;
   end
 
   function automatic logic round_bit(input logic [CELL_W-1:0] value, input logic [3:0] shift);
@@ -368,20 +418,32 @@ module kr_snap_grid
     return value[position] && ((below_half != '0) || value[position+5'd1]);
   endfunction
 
-  assign read_cell = pipe1_read_r ? ram_rd_data[pipe1_bank_r] : '0;
-
-  always_ff @(posedge i_clk) begin
-    pipe2_r    <= pipe1_r;
-    floor_re_r <= $signed(read_cell[CELL_W-1:0]) >>> pipe1_shift_r;
-    floor_im_r <= $signed(read_cell[2*CELL_W-1:CELL_W]) >>> pipe1_shift_r;
-    up_re_r    <= round_bit(read_cell[CELL_W-1:0], pipe1_shift_r);
-    up_im_r    <= round_bit(read_cell[2*CELL_W-1:CELL_W], pipe1_shift_r);
+  always_comb begin
+    read_cell[DOP_ROW_CENTRE] = pipe1_read_r ? ram_rd_data[pipe1_bank_r][DOP_ROW_CENTRE] : '0;
+    for (int row = DOP_ROW_LOW; row <= DOP_ROW_HIGH; row++) begin
+      read_cell[row] = pipe1_neighbour_r ? ram_rd_data[pipe1_bank_r][row] : '0;
+    end
   end
 
+  always_ff @(posedge i_clk) begin
+    pipe2_r <= pipe1_r;
+    for (int row = 0; row < DOP_ROWS_AVG; row++) begin
+      floor_re_r[row] <= $signed(read_cell[row][CELL_W-1:0]) >>> pipe1_shift_r;
+      floor_im_r[row] <= $signed(read_cell[row][2*CELL_W-1:CELL_W]) >>> pipe1_shift_r;
+      up_re_r[row]    <= round_bit(read_cell[row][CELL_W-1:0], pipe1_shift_r);
+      up_im_r[row]    <= round_bit(read_cell[row][2*CELL_W-1:CELL_W], pipe1_shift_r);
+    end
+  end
+
+  // Rounded rows into the item
   always_comb begin
-    fifo_in    = pipe2_r;
-    fifo_in.re = GRID_W'(floor_re_r + CELL_W'(up_re_r));
-    fifo_in.im = GRID_W'(floor_im_r + CELL_W'(up_im_r));
+    fifo_in       = pipe2_r;
+    fifo_in.re    = GRID_W'(floor_re_r[DOP_ROW_CENTRE] + CELL_W'(up_re_r[DOP_ROW_CENTRE]));
+    fifo_in.im    = GRID_W'(floor_im_r[DOP_ROW_CENTRE] + CELL_W'(up_im_r[DOP_ROW_CENTRE]));
+    fifo_in.lo_re = GRID_W'(floor_re_r[DOP_ROW_LOW] + CELL_W'(up_re_r[DOP_ROW_LOW]));
+    fifo_in.lo_im = GRID_W'(floor_im_r[DOP_ROW_LOW] + CELL_W'(up_im_r[DOP_ROW_LOW]));
+    fifo_in.hi_re = GRID_W'(floor_re_r[DOP_ROW_HIGH] + CELL_W'(up_re_r[DOP_ROW_HIGH]));
+    fifo_in.hi_im = GRID_W'(floor_im_r[DOP_ROW_HIGH] + CELL_W'(up_im_r[DOP_ROW_HIGH]));
   end
 
   kr_fifo #(
@@ -419,7 +481,12 @@ module kr_snap_grid
   a_acc_hit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    acc_valid_r |-> acc_hit_r == (prev_valid_r && (prev_bank_r == acc_bank_r) &&
-                   (prev_addr_r == acc_addr_r)));
+                   (prev_row_r == acc_row_r) && (prev_addr_r == acc_addr_r)));
+  a_neighbour_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   acc_write && (acc_row_r != DOP_ROW_W'(DOP_ROW_CENTRE)) |->
+                   (acc_row_r <= DOP_ROW_W'(DOP_ROW_HIGH)) &&
+                   (acc_addr_r[6:NEIGHBOUR_AZ_W] == '0));
   a_no_stream_while_clearing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) clearing_r |-> !stream_r);
 `endif
