@@ -23,6 +23,9 @@ from kr_model import afft  # noqa: E402
 
 FULL = (7, 4)
 ELEM_MAX = 32
+# Frames of each case that set DOP_AVG_EN, by position in the case
+DOP_AVG_FRAMES = {"refine": (0, 2), "limit": (0,), "refine_interval": (0,),
+                  "refine_abort": (0,)}
 
 
 def make_grid(rng, la, le, targets, rows_used, fill, noise):
@@ -43,17 +46,38 @@ def make_grid(rng, la, le, targets, rows_used, fill, noise):
     return np.round(grid * scale).astype(complex), mask
 
 
-def items_of(grid, mask, rows_used):
+def neighbour_rows(rng, grid, mask):
+    """Bins n-1 and n+1: the centre grid at about half amplitude with its own
+    phase and noise, on the used cells with az below 32."""
     nel, naz = grid.shape
+    keep = mask & (np.arange(naz)[None, :] < ELEM_MAX)
+    rows = []
+    for _ in range(2):
+        gain = rng.uniform(0.3, 0.6) * np.exp(1j * rng.uniform(0, 2 * np.pi))
+        noise = 300 * (rng.standard_normal(grid.shape) + 1j * rng.standard_normal(grid.shape))
+        value = np.round(grid * gain + noise)
+        value = np.clip(value.real, -65536, 65535) + 1j * np.clip(value.imag, -65536, 65535)
+        rows.append(np.where(keep, value, 0))
+    return rows
+
+
+def items_of(grid, mask, rows_used, lo=None, hi=None):
+    nel, naz = grid.shape
+    lo = np.zeros_like(grid) if lo is None else lo
+    hi = np.zeros_like(grid) if hi is None else hi
     items = []
     for row in range(nel):
         if row in rows_used:
             for col in range(naz):
                 value = grid[row, col] if mask[row, col] else 0
-                items.append(dict(re=int(np.real(value)), im=int(np.imag(value)), az=col, el=row,
-                                  zero_row=0, eor=int(col == naz - 1), eod=0, exp=7))
+                items.append(dict(re=int(np.real(value)), im=int(np.imag(value)),
+                                  lo_re=int(lo[row, col].real), lo_im=int(lo[row, col].imag),
+                                  hi_re=int(hi[row, col].real), hi_im=int(hi[row, col].imag),
+                                  az=col, el=row, zero_row=0, eor=int(col == naz - 1), eod=0,
+                                  exp=7))
         else:
-            items.append(dict(re=0, im=0, az=0, el=row, zero_row=1, eor=1, eod=0, exp=7))
+            items.append(dict(re=0, im=0, lo_re=0, lo_im=0, hi_re=0, hi_im=0, az=0, el=row,
+                              zero_row=1, eor=1, eod=0, exp=7))
     items[-1]["eod"] = 1
     return items
 
@@ -189,18 +213,23 @@ def frame_plan(case, rng):
     return frames
 
 
-def request_beats(items, info, record, det, la):
-    """Grid row e0 as received, elements 0 to M-1, with the record fields."""
+def request_beats(items, info, record, det, la, dop_avg):
+    """Grid row e0 as received, elements 0 to M-1 of each Doppler row (bin n,
+    then n-1 and n+1 with averaging), with the record fields."""
     count = min(ELEM_MAX, 1 << la)
-    row = {}
-    for item in items:
-        if not item["zero_row"] and item["el"] == info["e0"]:
-            row[item["az"]] = (item["re"], item["im"])
+    fields = [("re", "im"), ("lo_re", "lo_im"), ("hi_re", "hi_im")][:3 if dop_avg else 1]
     beats = []
-    for elem in range(count):
-        re, im = row.get(elem, (0, 0))
-        beats.append((re, im, elem, items[0]["exp"], int(elem == count - 1), record["azimuth"],
-                      record["elevation"], record["snr"], det["index"], det["rbin"], det["dbin"]))
+    for dop, (key_re, key_im) in enumerate(fields):
+        row = {}
+        for item in items:
+            if not item["zero_row"] and item["el"] == info["e0"]:
+                row[item["az"]] = (item[key_re], item[key_im])
+        for elem in range(count):
+            re, im = row.get(elem, (0, 0))
+            last = int(elem == count - 1 and dop == len(fields) - 1)
+            beats.append((re, im, elem, dop, items[0]["exp"], last, record["azimuth"],
+                          record["elevation"], record["snr"], det["index"], det["rbin"],
+                          det["dbin"]))
     return beats
 
 
@@ -220,8 +249,10 @@ def main():
     worst = 0.0
     index = 0
     sent_total = 0
-    for la, le, log2_nd, thresh, refine_en, limit, plan in frame_plan(args.case, rng):
-        desc = dict(log2_naz=la, log2_nel=le, log2_nd=log2_nd)
+    for position, (la, le, log2_nd, thresh, refine_en, limit, plan) in enumerate(
+            frame_plan(args.case, rng)):
+        dop_avg = int(position in DOP_AVG_FRAMES.get(args.case, ()))
+        desc = dict(log2_naz=la, log2_nel=le, log2_nd=log2_nd, dop_avg_en=dop_avg)
         tuning = dict(REFINE_THRESH=thresh)
         sent = 0
         frame_beats = []
@@ -229,7 +260,8 @@ def main():
         for targets, rows, fill, noise in plan:
             rows = list(rows)
             grid, mask = make_grid(rng, la, le, targets, rows, fill, noise)
-            items = items_of(grid, mask, rows)
+            lo, hi = neighbour_rows(rng, grid, mask) if dop_avg else (None, None)
+            items = items_of(grid, mask, rows, lo, hi)
             nd = 1 << log2_nd
             det = dict(rbin=int(rng.integers(0, 2048)), dbin=int(rng.integers(0, nd)), index=index,
                        power=int(rng.integers(0, 1 << 32)), noise=int(rng.integers(0, 1 << 32)))
@@ -242,12 +274,13 @@ def main():
             doubles.append(double_angles(items, desc) + (la, le if len(rows) > 1 else 0))
             if info["marked"] and refine_en and sent < limit:
                 sent += 1
-                frame_beats += request_beats(items, info, record, det, la)
+                frame_beats += request_beats(items, info, record, det, la, dop_avg)
             else:
                 frame_records.append(record)
             for item in items:
-                grid_file.write("%d %d %d %d %d %d %d %d %d %d %d %08x %08x 0\n" % (
-                    item["re"], item["im"], item["az"], item["el"], item["zero_row"], item["eor"],
+                grid_file.write("%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %08x %08x 0\n" % (
+                    item["re"], item["im"], item["lo_re"], item["lo_im"], item["hi_re"],
+                    item["hi_im"], item["az"], item["el"], item["zero_row"], item["eor"],
                     item["eod"], item["exp"], det["rbin"], det["dbin"], det["index"],
                     det["power"], det["noise"]))
         for record in frame_records:
@@ -257,11 +290,11 @@ def main():
                 record["num_src"]))
         for beat in frame_beats:
             requests_file.write(" ".join("%d" % value for value in beat) + "\n")
-        grid_file.write("0 0 0 0 1 1 1 0 0 0 %d 00000000 00000000 1\n" % index)
+        grid_file.write("0 0 0 0 0 0 0 0 1 1 1 0 0 0 %d 00000000 00000000 1\n" % index)
         expected_file.write("0 0 0 0 0 0 0 0 0 1\n")
-        frames_file.write("%d %d %d %d %d %d %d %d %d\n" % (
+        frames_file.write("%d %d %d %d %d %d %d %d %d %d\n" % (
             la, le, log2_nd, thresh, len(plan), refine_en, limit, len(frame_records) + 1,
-            len(frame_beats)))
+            len(frame_beats), dop_avg))
         sent_total += sent
     for handle in (frames_file, grid_file, expected_file, requests_file):
         handle.close()

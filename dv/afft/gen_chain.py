@@ -5,7 +5,8 @@
 """Writes the kr_snap stimulus files for a scene of point targets, the
 expected records from kr_model.snap followed by kr_model.afft, and the true
 target directions in truth.json. With --refine, marked detections within the
-budget are expected as requests whose beats are the model's snapshot row.
+budget are expected as requests whose beats are the model's snapshot row,
+followed with Doppler averaging by its n-1 and n+1 rows.
 
 The cube holds, for each target, the TDM-MIMO Doppler phase 2 pi n t / (Nd T)
 of TX slot t, so the records are correct only if kr_snap removes it.
@@ -110,16 +111,20 @@ def main():
         items, _ = snap.snap_detection(cube, dexp, cal, desc, rbin, dbin)
         record, info = afft.afft_detection(items, det, desc, tuning)
         if info["marked"] and refine_en and sent < args.refine_limit:
-            # Request beats: the snapshot row of the peak, elements 0 to M-1
+            # Request beats: the snapshot rows of the peak, elements 0 to M-1
             sent += 1
             count = min(ELEM_MAX, 1 << LOG2_NAZ)
             row = {item["az"]: item for item in items
                    if not item["zero_row"] and item["el"] == info["e0"]}
-            for elem in range(count):
-                item = row.get(elem, dict(re=0, im=0))
-                beats.append((item["re"], item["im"], elem, items[0]["exp"], int(elem == count - 1),
-                              record["azimuth"], record["elevation"], record["snr"], index, rbin,
-                              dbin))
+            fields = [("re", "im"), ("lo_re", "lo_im"), ("hi_re", "hi_im")]
+            fields = fields if args.dop_avg else fields[:1]
+            for dop, (key_re, key_im) in enumerate(fields):
+                for elem in range(count):
+                    item = row.get(elem, {key_re: 0, key_im: 0})
+                    last = int(elem == count - 1 and dop == len(fields) - 1)
+                    beats.append((item[key_re], item[key_im], elem, dop, items[0]["exp"], last,
+                                  record["azimuth"], record["elevation"], record["snr"], index,
+                                  rbin, dbin))
         else:
             records.append(record)
         # Double precision: exact TDM removal, FFT and the same interpolation

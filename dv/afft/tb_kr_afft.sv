@@ -77,12 +77,14 @@ module tb_kr_afft;
     int refine_limit;
     int records;
     int beats;
+    int dop_avg;
   } frame_t;
 
   typedef struct {
     int re;
     int im;
     int elem;
+    int dop;
     int exp;
     int last;
     int az_fft;
@@ -115,23 +117,15 @@ module tb_kr_afft;
 
   task automatic load_vectors();
     int fd;
-    int v[14];
+    int v[18];
     logic [31:0] power;
     logic [31:0] noise;
     grid_smp_t item;
 
     fd = $fopen("frames.txt", "r");
     while ($fscanf(
-        fd, "%d %d %d %d %d %d %d %d %d", v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7], v[8]
-    ) == 9) begin
-      frames.push_back('{v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7], v[8]});
-    end
-    $fclose(fd);
-
-    fd = $fopen("requests.txt", "r");
-    while ($fscanf(
         fd,
-        "%d %d %d %d %d %d %d %d %d %d %d",
+        "%d %d %d %d %d %d %d %d %d %d",
         v[0],
         v[1],
         v[2],
@@ -141,17 +135,16 @@ module tb_kr_afft;
         v[6],
         v[7],
         v[8],
-        v[9],
-        v[10]
-    ) == 11) begin
-      requests.push_back('{v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7], v[8], v[9], v[10]});
+        v[9]
+    ) == 10) begin
+      frames.push_back('{v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7], v[8], v[9]});
     end
     $fclose(fd);
 
-    fd = $fopen("grid.txt", "r");
+    fd = $fopen("requests.txt", "r");
     while ($fscanf(
         fd,
-        "%d %d %d %d %d %d %d %d %d %d %d %h %h %d",
+        "%d %d %d %d %d %d %d %d %d %d %d %d",
         v[0],
         v[1],
         v[2],
@@ -163,25 +156,55 @@ module tb_kr_afft;
         v[8],
         v[9],
         v[10],
+        v[11]
+    ) == 12) begin
+      requests.push_back('{v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7], v[8], v[9], v[10],
+                         v[11]});
+    end
+    $fclose(fd);
+
+    fd = $fopen("grid.txt", "r");
+    while ($fscanf(
+        fd,
+        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %h %h %d",
+        v[0],
+        v[1],
+        v[2],
+        v[3],
+        v[4],
+        v[5],
+        v[6],
+        v[7],
+        v[8],
+        v[9],
+        v[10],
+        v[11],
+        v[12],
+        v[13],
+        v[14],
         power,
         noise,
-        v[11]
-    ) == 14) begin
+        v[15]
+    ) == 18) begin
       item           = '0;
       item.re        = 18'(v[0]);
       item.im        = 18'(v[1]);
-      item.az        = 7'(v[2]);
-      item.el        = 4'(v[3]);
-      item.zero_row  = v[4][0];
-      item.eor       = v[5][0];
-      item.eod       = v[6][0];
-      item.exp       = 6'(v[7]);
-      item.det.rbin  = 11'(v[8]);
-      item.det.dbin  = 9'(v[9]);
-      item.det.index = DET_W'(v[10]);
+      item.lo_re     = 18'(v[2]);
+      item.lo_im     = 18'(v[3]);
+      item.hi_re     = 18'(v[4]);
+      item.hi_im     = 18'(v[5]);
+      item.az        = 7'(v[6]);
+      item.el        = 4'(v[7]);
+      item.zero_row  = v[8][0];
+      item.eor       = v[9][0];
+      item.eod       = v[10][0];
+      item.exp       = 6'(v[11]);
+      item.det.rbin  = 11'(v[12]);
+      item.det.dbin  = 9'(v[13]);
+      item.det.index = DET_W'(v[14]);
       item.det.power = power;
       item.det.noise = noise;
-      item.det.eof   = v[11][0];
+      item.det.eof   = v[15][0];
       items.push_back(item);
     end
     $fclose(fd);
@@ -217,6 +240,7 @@ module tb_kr_afft;
     cfg.refine_thresh = 16'(frame.thresh);
     cfg.refine_en     = frame.refine_en[0];
     cfg.refine_limit  = DET_W'(frame.refine_limit);
+    cfg.dop_avg_en    = frame.dop_avg[0];
     return cfg;
   endfunction
 
@@ -347,6 +371,7 @@ module tb_kr_afft;
           int'(ref_beat.re),
           int'(ref_beat.im),
           int'(ref_beat.elem),
+          int'(ref_beat.dop),
           int'(ref_beat.exp),
           int'(ref_beat.last),
           int'(ref_beat.az_fft),
@@ -365,9 +390,8 @@ module tb_kr_afft;
         errors++;
       end else begin
         want = requests[beats_received];
-        if (got != want || ref_beat.dop != 2'd0 || ref_beat.det.ctx != start_ctx ||
-            ref_beat.det.eof) begin
-          $display("ERROR request beat %0d: got %p dop %0d", beats_received, got, ref_beat.dop);
+        if (got != want || ref_beat.det.ctx != start_ctx || ref_beat.det.eof) begin
+          $display("ERROR request beat %0d: got %p", beats_received, got);
           $display("      expected %p", want);
           errors++;
         end

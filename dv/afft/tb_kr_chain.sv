@@ -119,6 +119,7 @@ module tb_kr_chain;
     int re;
     int im;
     int elem;
+    int dop;
     int exp;
     int last;
     int az_fft;
@@ -217,7 +218,7 @@ module tb_kr_chain;
     fd = $fopen("requests.txt", "r");
     while ($fscanf(
         fd,
-        "%d %d %d %d %d %d %d %d %d %d %d",
+        "%d %d %d %d %d %d %d %d %d %d %d %d",
         values[0],
         values[1],
         values[2],
@@ -228,10 +229,11 @@ module tb_kr_chain;
         values[7],
         values[8],
         values[9],
-        values[10]
-    ) == 11) begin
+        values[10],
+        values[11]
+    ) == 12) begin
       requests.push_back('{values[0], values[1], values[2], values[3], values[4], values[5],
-                         values[6], values[7], values[8], values[9], values[10]});
+                         values[6], values[7], values[8], values[9], values[10], values[11]});
     end
     $fclose(fd);
     $display("loaded %0d beats, %0d detections, %0d records, %0d request beats", memory.num(),
@@ -407,6 +409,7 @@ module tb_kr_chain;
           int'(ref_beat.re),
           int'(ref_beat.im),
           int'(ref_beat.elem),
+          int'(ref_beat.dop),
           int'(ref_beat.exp),
           int'(ref_beat.last),
           int'(ref_beat.az_fft),
@@ -423,8 +426,8 @@ module tb_kr_chain;
         errors++;
       end else begin
         want = requests[beats_received];
-        if (got != want || ref_beat.dop != 2'd0 || ref_beat.det.ctx != start_ctx) begin
-          $display("ERROR request beat %0d: got %p dop %0d", beats_received, got, ref_beat.dop);
+        if (got != want || ref_beat.det.ctx != start_ctx) begin
+          $display("ERROR request beat %0d: got %p", beats_received, got);
           $display("      expected %p", want);
           errors++;
         end

@@ -64,8 +64,8 @@ def fft_items(rng, count, base):
 def make_frames(case, rng, trials):
     """Returns frames of (config, requests, fft items, truths).
 
-    Requests carry one Doppler row even with DOP_AVG_EN set, because kr_snap
-    folds the neighbouring bins into the grid row that kr_afft forwards.
+    A request carries three Doppler rows when its frame sets DOP_AVG_EN and
+    one row otherwise.
     """
     frames = []
     if case == "pair":
@@ -81,19 +81,19 @@ def make_frames(case, rng, trials):
             x, az, freqs = pair_snapshot(rng, 1, phase)
             reqs.append(request(rng, x, az, t))
             truths.append(freqs)
-        frames.append(((5, 1, THRESH, 1), reqs, fft_items(rng, 2, 900), truths))
+        frames.append(((5, 0, THRESH, 1), reqs, fft_items(rng, 2, 900), truths))
     elif case == "small":
         reqs, truths = [], []
         for t in range(6):
             x, az, freqs = pair_snapshot(rng, 1, m=16, sep=2 * SEP)
             reqs.append(request(rng, x, az, t))
             truths.append(freqs)
-        frames.append(((4, 1, THRESH, 1), reqs, fft_items(rng, 2, 900), truths))
+        frames.append(((4, 0, THRESH, 1), reqs, fft_items(rng, 2, 900), truths))
     elif case in ("eof", "abort"):
         for f in range(2):
             reqs, truths = [], []
             for t in range(3):
-                x, az, freqs = pair_snapshot(rng, 1)
+                x, az, freqs = pair_snapshot(rng, 3 if f == 0 else 1)
                 reqs.append(request(rng, x, az, t))
                 truths.append(freqs)
             frames.append(((5, 1 - f, THRESH, 1), reqs, fft_items(rng, 12, 900), truths))

@@ -41,6 +41,7 @@ module kr_afft
   logic       [     15:0] refine_thresh_r;
   logic                   refine_en_r;
   logic       [DET_W-1:0] refine_limit_r;
+  logic                   dop_avg_en_r;
   logic                   active_r;
   logic                   unused_cfg;
 
@@ -65,6 +66,7 @@ module kr_afft
       refine_thresh_r <= cfg.refine_thresh;
       refine_en_r     <= cfg.refine_en;
       refine_limit_r  <= cfg.refine_limit;
+      dop_avg_en_r    <= cfg.dop_avg_en;
     end
   end
 
@@ -247,6 +249,7 @@ module kr_afft
       .i_rst_n    (i_rst_n),
       .i_abort    (i_abort),
       .i_log2_naz (log2_naz_r),
+      .i_dop_avg  (dop_avg_en_r),
       .i_grid_fire(grid_fire),
       .i_grid     (grid_r),
       .i_release  (post_release),

@@ -50,7 +50,7 @@ module kr_afft_az
   logic        [ 1:0] busy_r;
   logic        [ 1:0] done_r;
   logic               fire;
-  logic               unused_exp;
+  logic               unused_grid;
   logic               data_item;
   logic               flush_end;
   logic               sdf_valid;
@@ -116,10 +116,10 @@ module kr_afft_az
     if (data_item) o_buf_rows[write_buf_r][i_grid.el] <= 1'b1;
   end
 
-  // The exponent of the grid does not enter the record
-  assign unused_exp = ^i_grid.exp;
-  assign o_buf_done = done_r;
-  assign o_busy     = in_det_r || flush_r || (busy_r != '0);
+  // The exponent and the Doppler neighbours do not enter the transform
+  assign unused_grid = ^{i_grid.exp, i_grid.lo_re, i_grid.lo_im, i_grid.hi_re, i_grid.hi_im};
+  assign o_buf_done  = done_r;
+  assign o_busy      = in_det_r || flush_r || (busy_r != '0);
 
   // ==========================================================================
   // Row transform

@@ -9,6 +9,7 @@ module kr_afft_ref
     input  logic               i_rst_n,
     input  logic               i_abort,
     input  logic        [ 2:0] i_log2_naz,
+    input  logic               i_dop_avg,
     // Grid items as accepted by the azimuth engine
     input  logic               i_grid_fire,
     input  grid_smp_t          i_grid,
@@ -29,11 +30,12 @@ module kr_afft_ref
 
   localparam int SLOTS = 4;
   localparam int SLOT_W = 2;
-  localparam int ELEM_MAX = 32;
+  localparam int ELEM_MAX = REF_ELEM_MAX;
   localparam int ELEM_W = 5;
   localparam int ROW_W = 4;
   localparam int GRID_W = 18;
-  localparam int STORE_W = 2 * GRID_W;
+  localparam int VALUE_W = 2 * GRID_W;
+  localparam int STORE_W = DOP_ROWS_AVG * VALUE_W;
   localparam int STORE_ADDR_W = SLOT_W + ROW_W + ELEM_W;
   localparam int STORE_DEPTH = SLOTS * EL_MAX * ELEM_MAX;
   localparam int GRID_EXP_W = 6;
@@ -107,7 +109,7 @@ module kr_afft_ref
       .i_clk    (i_clk),
       .i_wr_en  (store_item),
       .i_wr_addr({write_slot, i_grid.el, i_grid.az[ELEM_W-1:0]}),
-      .i_wr_data({i_grid.im, i_grid.re}),
+      .i_wr_data({i_grid.hi_im, i_grid.hi_re, i_grid.lo_im, i_grid.lo_re, i_grid.im, i_grid.re}),
       .i_rd_en  (store_rd_en),
       .i_rd_addr(store_rd_addr),
       .o_rd_data(store_rd_data)
@@ -117,20 +119,26 @@ module kr_afft_ref
   // Reads
   // ==========================================================================
 
-  logic              sending_r;
-  logic [ ROW_W-1:0] row_r;
-  logic              row_used_r;
-  logic [ELEM_W-1:0] issue_r;
-  logic [ELEM_W-1:0] last_elem;
-  logic              fetch_r;
-  logic [ELEM_W-1:0] fetch_elem_r;
-  logic              out_valid_r;
-  logic              spare_valid_r;
-  logic              out_pop;
-  logic [       1:0] held_nxt;
+  logic                 sending_r;
+  logic [    ROW_W-1:0] row_r;
+  logic                 row_used_r;
+  logic [   ELEM_W-1:0] issue_r;
+  logic [DOP_ROW_W-1:0] issue_dop_r;
+  logic [   ELEM_W-1:0] last_elem;
+  logic [DOP_ROW_W-1:0] last_dop;
+  logic                 issue_row_end;
+  logic                 fetch_r;
+  logic [   ELEM_W-1:0] fetch_elem_r;
+  logic [DOP_ROW_W-1:0] fetch_dop_r;
+  logic                 out_valid_r;
+  logic                 spare_valid_r;
+  logic                 out_pop;
+  logic [          1:0] held_nxt;
 
   assign last_elem     = (i_log2_naz >= 3'(ELEM_W)) ? ELEM_W'(ELEM_MAX - 1) :
       ELEM_W'((6'd1 << i_log2_naz) - 6'd1);
+  assign last_dop = i_dop_avg ? DOP_ROW_W'(DOP_ROWS_AVG - 1) : DOP_ROW_W'(DOP_ROW_CENTRE);
+  assign issue_row_end = (issue_r == last_elem);
   assign out_pop = out_valid_r && i_ref_ready;
   assign held_nxt = 2'(out_valid_r) + 2'(spare_valid_r) + 2'(fetch_r) - 2'(out_pop);
   assign store_rd_en = sending_r && (held_nxt < 2'd2);
@@ -141,16 +149,23 @@ module kr_afft_ref
       sending_r <= 1'b0;
     end else if (i_send) begin
       sending_r <= 1'b1;
-    end else if (store_rd_en && (issue_r == last_elem)) begin
+    end else if (store_rd_en && issue_row_end && (issue_dop_r == last_dop)) begin
       sending_r <= 1'b0;
     end
   end
 
+  // Element walk, one Doppler row after the other
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_send) begin
-      issue_r <= '0;
+      issue_r     <= '0;
+      issue_dop_r <= DOP_ROW_W'(DOP_ROW_CENTRE);
     end else if (store_rd_en) begin
-      issue_r <= issue_r + 1'b1;
+      if (issue_row_end) begin
+        issue_r     <= '0;
+        issue_dop_r <= issue_dop_r + 1'b1;
+      end else begin
+        issue_r <= issue_r + 1'b1;
+      end
     end
   end
 
@@ -160,6 +175,7 @@ module kr_afft_ref
       row_used_r <= rows_r[read_slot][i_send_row];
     end
     fetch_elem_r <= issue_r;
+    fetch_dop_r  <= issue_dop_r;
   end
 
   // ==========================================================================
@@ -168,13 +184,25 @@ module kr_afft_ref
 
   // The read takes a cycle, so its data lands in the output register or, when
   // that is held by back-pressure, in the spare.
-  logic [STORE_W-1:0] read_data;
-  logic [STORE_W-1:0] out_data_r;
-  logic [ ELEM_W-1:0] out_elem_r;
-  logic [STORE_W-1:0] spare_data_r;
-  logic [ ELEM_W-1:0] spare_elem_r;
+  logic [  VALUE_W-1:0] read_data;
+  logic [  VALUE_W-1:0] out_data_r;
+  logic [   ELEM_W-1:0] out_elem_r;
+  logic [DOP_ROW_W-1:0] out_dop_r;
+  logic [  VALUE_W-1:0] spare_data_r;
+  logic [   ELEM_W-1:0] spare_elem_r;
+  logic [DOP_ROW_W-1:0] spare_dop_r;
 
-  assign read_data = row_used_r ? store_rd_data : '0;
+  // Doppler row of the fetched word
+  always_comb begin
+    read_data = '0;
+    if (row_used_r) begin
+      case (fetch_dop_r)
+        DOP_ROW_W'(DOP_ROW_LOW):  read_data = store_rd_data[DOP_ROW_LOW*VALUE_W+:VALUE_W];
+        DOP_ROW_W'(DOP_ROW_HIGH): read_data = store_rd_data[DOP_ROW_HIGH*VALUE_W+:VALUE_W];
+        default:                  read_data = store_rd_data[DOP_ROW_CENTRE*VALUE_W+:VALUE_W];
+      endcase
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
@@ -200,13 +228,16 @@ module kr_afft_ref
     if (!out_valid_r || out_pop) begin
       out_data_r <= spare_valid_r ? spare_data_r : read_data;
       out_elem_r <= spare_valid_r ? spare_elem_r : fetch_elem_r;
+      out_dop_r  <= spare_valid_r ? spare_dop_r : fetch_dop_r;
       if (spare_valid_r && fetch_r) begin
         spare_data_r <= read_data;
         spare_elem_r <= fetch_elem_r;
+        spare_dop_r  <= fetch_dop_r;
       end
     end else if (fetch_r) begin
       spare_data_r <= read_data;
       spare_elem_r <= fetch_elem_r;
+      spare_dop_r  <= fetch_dop_r;
     end
   end
 
@@ -217,10 +248,11 @@ module kr_afft_ref
   always_comb begin
     o_ref        = '0;
     o_ref.re     = out_data_r[GRID_W-1:0];
-    o_ref.im     = out_data_r[STORE_W-1:GRID_W];
+    o_ref.im     = out_data_r[VALUE_W-1:GRID_W];
     o_ref.elem   = out_elem_r;
+    o_ref.dop    = out_dop_r;
     o_ref.exp    = exp_r[read_slot];
-    o_ref.last   = (out_elem_r == last_elem);
+    o_ref.last   = (out_elem_r == last_elem) && (out_dop_r == last_dop);
     o_ref.az_fft = i_az_fft;
     o_ref.el_fft = i_el_fft;
     o_ref.snr    = i_snr;
@@ -258,9 +290,21 @@ module kr_afft_ref
   ));
   a_elem_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   out_pop && !o_ref.last && !i_abort |=> !o_ref_valid || (o_ref.elem == $past(
+                   out_pop && !o_ref.last && (o_ref.elem != last_elem) && !i_abort |=>
+                   !o_ref_valid || ((o_ref.elem == $past(
       o_ref.elem
-  ) + 1'b1));
+  ) + 1'b1) && (o_ref.dop == $past(
+      o_ref.dop
+  ))));
+  a_row_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   out_pop && !o_ref.last && (o_ref.elem == last_elem) && !i_abort |=>
+                   !o_ref_valid || ((o_ref.elem == '0) &&
+                   (o_ref.dop == $past(
+      o_ref.dop
+  ) + 1'b1)));
+  a_dop_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ref_valid |-> o_ref.dop <= last_dop);
 `endif
 
 endmodule

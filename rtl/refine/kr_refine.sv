@@ -36,6 +36,7 @@ module kr_refine
   frame_cfg_t             cfg;
   logic       [      2:0] log2_naz_r;
   logic       [      3:0] log2_nd_r;
+  logic                   dop_avg_en_r;
   logic                   ucode_bank_r;
   logic       [      4:0] jac_iter_r;
   logic       [      3:0] jac_sweeps_r;
@@ -56,6 +57,7 @@ module kr_refine
     if (i_start) begin
       log2_naz_r     <= cfg.log2_naz;
       log2_nd_r      <= cfg.log2_nd;
+      dop_avg_en_r   <= cfg.dop_avg_en;
       ucode_bank_r   <= cfg.ucode_bank;
       jac_iter_r     <= cfg.jac_iter;
       jac_sweeps_r   <= cfg.jac_sweeps;
@@ -142,14 +144,12 @@ module kr_refine
   logic     rec_ready;
   pc_item_t rec;
 
-  // kr_snap already folds the Doppler neighbours into the grid row, so every
-  // request carries one Doppler bin and the covariance averages none.
   kr_cov u_cov (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_flush    (flush),
       .i_log2_naz (log2_naz_r),
-      .i_dop_avg  (1'b0),
+      .i_dop_avg  (dop_avg_en_r),
       .o_idle     (cov_idle),
       .i_ref_valid(i_ref_valid && accept_ok),
       .o_ref_ready(cov_ref_ready),
@@ -257,6 +257,9 @@ module kr_refine
   ));
   a_no_ref_without_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ref_beat |-> active_r);
+  a_start_between_frames :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || flush)
+                   i_start |-> !active_r && cov_idle && (meta_count == '0));
   a_meta_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || flush)
                    ref_beat && i_ref.last |-> meta_push_ready);
