@@ -69,20 +69,40 @@ def request_beats(items, info, record, entry, desc):
 
     items : grid items of the detection, info : afft_detection info,
     record : the detection's FFT record fields, entry : its list entry.
+    The centre row goes first with dop 0 and, when the frame has DOP_AVG_EN
+    set, bin n-1 follows with dop 1 and bin n+1 with dop 2, each as elements
+    0 to M-1 of grid row e0.
     """
     count = elements(desc["log2_naz"])
     e0 = info["e0"]
-    row = np.zeros(count, dtype=complex)
+    fields = [("re", "im"), ("lo_re", "lo_im"), ("hi_re", "hi_im")]
+    if not desc.get("dop_avg_en"):
+        fields = fields[:1]
+    rows = np.zeros((len(fields), count), dtype=complex)
     for item in items:
         if item["el"] == e0 and not item["zero_row"] and item["az"] < count:
-            row[item["az"]] = complex(item["re"], item["im"])
+            for dop, (re, im) in enumerate(fields):
+                rows[dop][item["az"]] = complex(item.get(re, 0), item.get(im, 0))
     beats = []
-    for elem in range(count):
-        beats.append(dict(re=int(row[elem].real), im=int(row[elem].imag), elem=elem, dop=0,
-                          exp=items[0]["exp"], last=int(elem == count - 1),
-                          az_fft=record["azimuth"], el_fft=record["elevation"],
-                          snr=record["snr"], det=dict(entry)))
+    total = len(fields) * count
+    for dop, row in enumerate(rows):
+        for elem in range(count):
+            beats.append(dict(re=int(row[elem].real), im=int(row[elem].imag), elem=elem,
+                              dop=dop, exp=items[0]["exp"],
+                              last=int(dop * count + elem == total - 1),
+                              az_fft=record["azimuth"], el_fft=record["elevation"],
+                              snr=record["snr"], det=dict(entry)))
     return beats
+
+
+def request_rows(beats):
+    """Samples of a request as a D x M complex array, row dop d in row d."""
+    rows = 1 + max(b["dop"] for b in beats)
+    count = 1 + max(b["elem"] for b in beats)
+    samples = np.zeros((rows, count), dtype=complex)
+    for b in beats:
+        samples[b["dop"], b["elem"]] = complex(b["re"], b["im"])
+    return samples
 
 
 def steer_table(words):
@@ -167,8 +187,7 @@ def expect_request(beats, desc, tuning, table):
                   elevation=first["el_fft"], snr=first["snr"],
                   det_index=det["index"] & 0x3FF)
     az_fft = first["az_fft"] & 0xFFFF
-    samples = np.array([[complex(b["re"], b["im"]) for b in beats]])
-    c = rd.covariance(samples, desc["log2_naz"])
+    c = rd.covariance(request_rows(beats), desc["log2_naz"])
     length = c.shape[0]
     thresh = tuning["ORDER_THRESH"]
     values, vectors = np.linalg.eigh(rd.matrix16(c.astype(float)))
