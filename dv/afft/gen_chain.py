@@ -5,7 +5,8 @@
 """Writes the kr_snap stimulus files for a scene of point targets, the
 expected records from kr_model.snap followed by kr_model.afft, and the true
 target directions in truth.json. With --refine, marked detections within the
-budget are expected as requests whose beats are the model's snapshot row.
+budget are expected as requests whose beats are the model's snapshot row,
+followed with Doppler averaging by its n-1 and n+1 rows.
 
 The cube holds, for each target, the TDM-MIMO Doppler phase 2 pi n t / (Nd T)
 of TX slot t, so the records are correct only if kr_snap removes it.
@@ -20,7 +21,7 @@ import numpy as np
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 
-from kr_model import afft, refine, snap  # noqa: E402
+from kr_model import afft, snap  # noqa: E402
 from kr_model.layout import cube_offset, dexp_offset  # noqa: E402
 
 NUM_TX = 8
@@ -32,6 +33,7 @@ CUBE_PAGE = 0x00200
 DEXP_PAGE = 0x09000
 EXPONENT = 6
 REFINE_THRESH = 0x0100
+ELEM_MAX = 32
 
 
 def main():
@@ -111,10 +113,18 @@ def main():
         if info["marked"] and refine_en and sent < args.refine_limit:
             # Request beats: the snapshot rows of the peak, elements 0 to M-1
             sent += 1
-            for beat in refine.request_beats(items, info, record, det, desc):
-                beats.append((beat["re"], beat["im"], beat["elem"], beat["exp"], beat["last"],
-                              record["azimuth"], record["elevation"], record["snr"], index, rbin,
-                              dbin, beat["dop"]))
+            count = min(ELEM_MAX, 1 << LOG2_NAZ)
+            row = {item["az"]: item for item in items
+                   if not item["zero_row"] and item["el"] == info["e0"]}
+            fields = [("re", "im"), ("lo_re", "lo_im"), ("hi_re", "hi_im")]
+            fields = fields if args.dop_avg else fields[:1]
+            for dop, (key_re, key_im) in enumerate(fields):
+                for elem in range(count):
+                    item = row.get(elem, {key_re: 0, key_im: 0})
+                    last = int(elem == count - 1 and dop == len(fields) - 1)
+                    beats.append((item[key_re], item[key_im], elem, dop, items[0]["exp"], last,
+                                  record["azimuth"], record["elevation"], record["snr"], index,
+                                  rbin, dbin))
         else:
             records.append(record)
         # Double precision: exact TDM removal, FFT and the same interpolation

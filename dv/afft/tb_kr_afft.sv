@@ -84,6 +84,7 @@ module tb_kr_afft;
     int re;
     int im;
     int elem;
+    int dop;
     int exp;
     int last;
     int az_fft;
@@ -92,7 +93,6 @@ module tb_kr_afft;
     int det_index;
     int rbin;
     int dbin;
-    int dop;
   } beat_t;
 
   typedef struct {
@@ -159,14 +159,14 @@ module tb_kr_afft;
         v[11]
     ) == 12) begin
       requests.push_back('{v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7], v[8], v[9], v[10],
-                          v[11]});
+                         v[11]});
     end
     $fclose(fd);
 
     fd = $fopen("grid.txt", "r");
     while ($fscanf(
         fd,
-        "%d %d %d %d %d %d %d %d %d %d %d %h %h %d %d %d %d %d",
+        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %h %h %d",
         v[0],
         v[1],
         v[2],
@@ -178,33 +178,33 @@ module tb_kr_afft;
         v[8],
         v[9],
         v[10],
-        power,
-        noise,
         v[11],
         v[12],
         v[13],
         v[14],
+        power,
+        noise,
         v[15]
     ) == 18) begin
       item           = '0;
       item.re        = 18'(v[0]);
       item.im        = 18'(v[1]);
-      item.az        = 7'(v[2]);
-      item.el        = 4'(v[3]);
-      item.zero_row  = v[4][0];
-      item.eor       = v[5][0];
-      item.eod       = v[6][0];
-      item.exp       = 6'(v[7]);
-      item.det.rbin  = 11'(v[8]);
-      item.det.dbin  = 9'(v[9]);
-      item.det.index = DET_W'(v[10]);
+      item.lo_re     = 18'(v[2]);
+      item.lo_im     = 18'(v[3]);
+      item.hi_re     = 18'(v[4]);
+      item.hi_im     = 18'(v[5]);
+      item.az        = 7'(v[6]);
+      item.el        = 4'(v[7]);
+      item.zero_row  = v[8][0];
+      item.eor       = v[9][0];
+      item.eod       = v[10][0];
+      item.exp       = 6'(v[11]);
+      item.det.rbin  = 11'(v[12]);
+      item.det.dbin  = 9'(v[13]);
+      item.det.index = DET_W'(v[14]);
       item.det.power = power;
       item.det.noise = noise;
-      item.det.eof   = v[11][0];
-      item.lo_re     = 18'(v[12]);
-      item.lo_im     = 18'(v[13]);
-      item.hi_re     = 18'(v[14]);
-      item.hi_im     = 18'(v[15]);
+      item.det.eof   = v[15][0];
       items.push_back(item);
     end
     $fclose(fd);
@@ -371,6 +371,7 @@ module tb_kr_afft;
           int'(ref_beat.re),
           int'(ref_beat.im),
           int'(ref_beat.elem),
+          int'(ref_beat.dop),
           int'(ref_beat.exp),
           int'(ref_beat.last),
           int'(ref_beat.az_fft),
@@ -378,8 +379,7 @@ module tb_kr_afft;
           int'(ref_beat.snr),
           int'(ref_beat.det.index),
           int'(ref_beat.det.rbin),
-          int'(ref_beat.det.dbin),
-          int'(ref_beat.dop)
+          int'(ref_beat.det.dbin)
       };
       if (ref_beat.last) begin
         $fdisplay(got_file, "%0d %0d %0d %0d", got.det_index, got.az_fft, got.el_fft, 6);

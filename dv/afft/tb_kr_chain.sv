@@ -119,6 +119,7 @@ module tb_kr_chain;
     int re;
     int im;
     int elem;
+    int dop;
     int exp;
     int last;
     int az_fft;
@@ -127,7 +128,6 @@ module tb_kr_chain;
     int det_index;
     int rbin;
     int dbin;
-    int dop;
   } beat_t;
 
   int              num_tx;
@@ -409,6 +409,7 @@ module tb_kr_chain;
           int'(ref_beat.re),
           int'(ref_beat.im),
           int'(ref_beat.elem),
+          int'(ref_beat.dop),
           int'(ref_beat.exp),
           int'(ref_beat.last),
           int'(ref_beat.az_fft),
@@ -416,8 +417,7 @@ module tb_kr_chain;
           int'(ref_beat.snr),
           int'(ref_beat.det.index),
           int'(ref_beat.det.rbin),
-          int'(ref_beat.det.dbin),
-          int'(ref_beat.dop)
+          int'(ref_beat.det.dbin)
       };
       // The requested mark stands in for the record's flags in the scene check
       if (ref_beat.last) $fdisplay(got_file, "%0d %0d %0d", got.det_index, got.az_fft, 4);

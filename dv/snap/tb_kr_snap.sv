@@ -79,6 +79,10 @@ module tb_kr_snap;
   typedef struct {
     int re;
     int im;
+    int lo_re;
+    int lo_im;
+    int hi_re;
+    int hi_im;
     int az;
     int el;
     int zero_row;
@@ -89,10 +93,6 @@ module tb_kr_snap;
     int dbin;
     int index;
     int eof;
-    int lo_re;
-    int lo_im;
-    int hi_re;
-    int hi_im;
   } item_t;
 
   int            num_tx;
@@ -320,27 +320,25 @@ module tb_kr_snap;
         errors++;
       end else begin
         want = expected[received];
-        if (int'(grid.re) != want.re || int'(grid.im) != want.im || int'(grid.az) != want.az ||
+        if (int'(grid.re) != want.re || int'(grid.im) != want.im ||
+            int'(grid.lo_re) != want.lo_re || int'(grid.lo_im) != want.lo_im ||
+            int'(grid.hi_re) != want.hi_re || int'(grid.hi_im) != want.hi_im ||
+            int'(grid.az) != want.az ||
             int'(grid.el) != want.el || int'(grid.zero_row) != want.zero_row ||
             int'(grid.eor) != want.eor || int'(grid.eod) != want.eod ||
             (!want.eof && int'(grid.exp) != want.exp) || int'(grid.det.rbin) != want.rbin ||
             int'(grid.det.dbin) != want.dbin || int'(grid.det.index) != want.index ||
-            int'(grid.det.eof) != want.eof || int'($signed(grid.lo_re)) != want.lo_re ||
-            int'($signed(grid.lo_im)) != want.lo_im || int'($signed(grid.hi_re)) != want.hi_re ||
-            int'($signed(grid.hi_im)) != want.hi_im) begin
+            int'(grid.det.eof) != want.eof) begin
           if (errors < 10) begin
             $display(
-                "ERROR item %0d: got re %0d im %0d az %0d el %0d zr %0d eor %0d eod %0d exp %0d det %0d/%0d/%0d eof %0d",
-                received, grid.re, grid.im, grid.az, grid.el, grid.zero_row, grid.eor, grid.eod,
+                "ERROR item %0d: got re %0d im %0d lo %0d %0d hi %0d %0d az %0d el %0d zr %0d eor %0d eod %0d exp %0d det %0d/%0d/%0d eof %0d",
+                received, grid.re, grid.im, grid.lo_re, grid.lo_im, grid.hi_re, grid.hi_im,
+                grid.az, grid.el, grid.zero_row, grid.eor, grid.eod,
                 grid.exp, grid.det.rbin, grid.det.dbin, grid.det.index, grid.det.eof);
             $display(
-                "      expected re %0d im %0d az %0d el %0d zr %0d eor %0d eod %0d exp %0d det %0d/%0d/%0d eof %0d",
-                want.re, want.im, want.az, want.el, want.zero_row, want.eor, want.eod, want.exp,
+                "      expected re %0d im %0d lo %0d %0d hi %0d %0d az %0d el %0d zr %0d eor %0d eod %0d exp %0d det %0d/%0d/%0d eof %0d",
+                want.re, want.im, want.lo_re, want.lo_im, want.hi_re, want.hi_im, want.az, want.el, want.zero_row, want.eor, want.eod, want.exp,
                 want.rbin, want.dbin, want.index, want.eof);
-            $display("      got lo %0d %0d hi %0d %0d, expected lo %0d %0d hi %0d %0d",
-                     $signed(grid.lo_re), $signed(grid.lo_im), $signed(grid.hi_re),
-                     $signed(grid.hi_im), want.lo_re, want.lo_im, want.hi_re,
-                     want.hi_im);
           end
           errors++;
         end
