@@ -11,7 +11,7 @@ YOSYS     ?= yosys
 # Shipped builds: top and file list
 BUILDS    := kr_rsp:rtl/kr_rsp.f
 
-.PHONY: all lint test elab synth jac_full refine_full clean
+.PHONY: all lint test elab synth jac_full refine_full refine_avg clean
 
 all: lint test elab
 
@@ -67,6 +67,11 @@ jac_full:
 # Two targets half a beamwidth apart, 500 trials through kr_refine
 refine_full:
 	python3 dv/refine/run_refine.py --case pair --trials 500 --seed 500
+
+# The same pair between two Doppler bins, without and with DOP_AVG_EN
+AVG_TRIALS ?= 500
+refine_avg:
+	python3 dv/refine/run_refine.py --case avg --trials $(AVG_TRIALS) --seed 600 --name avg
 
 # ----------------------------------------------------------------------------
 # Coverage of rtl/ by the unit and top-level tests

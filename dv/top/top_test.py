@@ -1003,6 +1003,34 @@ def test_refine_multi(test):
     return out
 
 
+def test_refine_avg(test):
+    """A refine frame with DOP_AVG_EN set and REFINE_LIMIT 2, followed back to
+    back by one without averaging, so three-row and one-row requests meet in
+    the refinement path of overlapping frames."""
+    case = Case(test, "dop_avg")
+    first = place(kr_scene.preset("refine", seed=2, num_tx=4,
+                                  desc={"dop_avg_en": 1, "refine_limit": 2}), 0)
+    second = place(kr_scene.preset("refine", seed=3, num_tx=4, desc={"refine_limit": 2}), 1)
+    setup(case, [first, second], 2)
+    results = [case.expect(first), case.expect(second)]
+    for index, result in enumerate(results):
+        rows = {len(beats) // refine.elements(result.desc["log2_naz"])
+                for beats in result.requests}
+        print("model frame %d: DOP_AVG_EN %d, %d FFT points, %d sent for refinement with %s "
+              "Doppler rows, allowed source counts %s" % (
+                  index, result.desc["dop_avg_en"], len(result.records), len(result.refined),
+                  sorted(rows), [sorted(e.allowed) for e in result.refined]))
+    if not all(len(r.refined) == 2 for r in results):
+        raise SystemExit("FAIL a frame does not send two detections for refinement")
+    case.watch_status()
+    case.stream(joined([(first, None), (second, flush_gap(first, second))]))
+    final_checks(case, 2, irq_of(results), discards=0)
+    prefixes = dump_refined(case)
+    case.compare_all()
+    case.finish()
+    return [(case, lambda output: status_order(case, output) + refined_cloud(case, prefixes))]
+
+
 TESTS = {
     "e2e": test_e2e,
     "frames": test_frames,
@@ -1021,6 +1049,7 @@ TESTS = {
     "strong_weak": test_strong_weak,
     "interval_avg": test_interval_avg,
     "refine_multi": test_refine_multi,
+    "refine_avg": test_refine_avg,
 }
 for _fault in kr_scene.FAULTS:
     TESTS["input_" + _fault] = (lambda test, kind=_fault: test_input_fault(test, kind))
