@@ -25,6 +25,7 @@ CASES = {
     "abort": (8, 5, 1, 5, 2, 6),
     "small": (1, 7, 0, 3, 0, 4),
     "collide": (12, 6, 1, 6, 3, 6),
+    "partial": (4, 6, 1, 6, 1, 4),
 }
 # Cases whose map puts runs of three consecutive channels on one cell
 RUN_CASES = {"collide"}
@@ -56,6 +57,32 @@ def cal_bank(rng, num_tx, naz, nel, collide, runs=False):
     return words
 
 
+def partial_bank(num_tx):
+    """Unity coefficients, the 16 RX of TX slot t on cell (az t, el t mod 2)."""
+    words = np.zeros(384, dtype=np.int64)
+    for v in range(16 * num_tx):
+        words[2 * v] = 16384
+        words[2 * v + 1] = (1 << 15) | (((v // 16) % 2) << 8) | (v // 16)
+    return words
+
+
+def partial_cube(rng, cube, dexp, dets, nd):
+    """A weak centre bin and neighbours whose RX 0 to 7 carry one full-scale
+    value and RX 8 to 15 its negation, so every cell sums to about zero after
+    a partial sum of about 8 channels."""
+    for det in dets:
+        r, n = det["rbin"], det["dbin"]
+        dexp[r] = 4
+        for b in ((n - 1) % nd, (n + 1) % nd):
+            value = (rng.integers(20000, 32767, size=cube.shape[0])
+                     * np.exp(1j * rng.uniform(0, 2 * np.pi, size=cube.shape[0])))
+            value = np.round(value.real) + 1j * np.round(value.imag)
+            cube[:, b, r, :8] = value[:, None]
+            cube[:, b, r, 8:] = -value[:, None]
+        cube[:, n, r, :] = (rng.integers(-50, 50, size=cube[:, n, r, :].shape)
+                            + 1j * rng.integers(-50, 50, size=cube[:, n, r, :].shape))
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
@@ -77,6 +104,8 @@ def main():
     banks = [cal_bank(rng, num_tx, 1 << la, 1 << le, False),
              cal_bank(rng, num_tx, 1 << la, 1 << le, True, args.case in RUN_CASES)]
     use_bank = 1
+    if args.case == "partial":
+        banks[use_bank] = partial_bank(num_tx)
 
     # Detections in range order, with the Doppler edges included
     rbins = np.sort(rng.choice(np.arange(NR_USED), size=ndet, replace=False))
@@ -97,6 +126,10 @@ def main():
         cube[:, weak["dbin"], weak["rbin"], :] = (
             rng.integers(-300, 300, size=(num_tx, 16)) + 1j * rng.integers(-300, 300, size=(num_tx, 16)))
         dexp[weak["rbin"], :, :, :] = 9
+
+    # Neighbour partial sums that cancel, so only a partial sum sets the shift
+    if args.case == "partial":
+        partial_cube(rng, cube, dexp, dets, nd)
 
     # Memory image of every beat read
     mem = {}
