@@ -301,8 +301,8 @@ Condition                                       Interval         Limit
 128 x 16, every row used, input at one item per 2,217 cycles     2,300 cycles
 cycle, no output back-pressure (afft_interval)
 As above with every detection sent for          2,217 cycles     2,300 cycles
-refinement and the request always ready
-(afft_ref_interval)
+refinement with DOP_AVG_EN set and the request
+always ready (afft_ref_interval)
 =============================================== ================ ============
 
 10 Flow control, abort and reset
@@ -358,14 +358,19 @@ afft_abort        Abort in mid-traffic, then the frame again and a second
 afft_reset        Reset in mid-traffic, an item offered in the first cycle
                   after reset, then both frames
 afft_refine       REFINE_EN set with a budget of 1,024 on 128 x 16, 8 x 1,
-                  32 x 4 and 64 x 16 grids, including a peak in an unused row
-afft_limit        A budget of one, REFINE_EN clear, a budget of zero, and a
-                  budget of two with four marked detections
+                  32 x 4 and 64 x 16 grids, including a peak in an unused row.
+                  DOP_AVG_EN is set on the 128 x 16 and 32 x 4 grids, whose
+                  items carry random n-1 and n+1 rows
+afft_limit        A budget of one with DOP_AVG_EN set, REFINE_EN clear, a
+                  budget of zero, and a budget of two with four marked
+                  detections
 afft_ref_stall    As afft_refine with 85 % back-pressure on the request beats
-afft_ref_interval Six detections, every one sent, full grid at full rate and
-                  the request always ready, interval against 2,300 cycles
-afft_ref_abort    Abort inside the second request under 60 % back-pressure,
-                  then the frame again (budget restarted) and a second frame
+afft_ref_interval Six detections, every one sent with DOP_AVG_EN set (96
+                  beats each), full grid at full rate and the request always
+                  ready, interval against 2,300 cycles
+afft_ref_abort    Abort inside the second request of a frame with DOP_AVG_EN
+                  set, under 60 % back-pressure, then the frame again (budget
+                  restarted) and a second frame
 afft_ref_reset    Reset inside the first request, then both frames
 chain_scene       kr_snap and kr_afft on a radar scene with TDM-MIMO Doppler
                   phase (T = 8, Nd = 32, 128-element virtual array),
@@ -374,8 +379,8 @@ chain_scene       kr_snap and kr_afft on a radar scene with TDM-MIMO Doppler
                   for refinement
 chain_refine      As chain_scene with DOP_AVG_EN and REFINE_EN set and a
                   budget of one. The first pair is sent, and its beats must
-                  equal the row of kr_model.snap. The second pair is written
-                  with REFINE_SKIPPED.
+                  equal the centre, n-1 and n+1 rows of kr_model.snap. The
+                  second pair is written with REFINE_SKIPPED.
 ================= ============================================================
 
 Every test passes. Each takes under a minute on a loaded machine, most of it
@@ -386,8 +391,8 @@ Quantity                                           Result
 ================================================== ==========================
 Recorded and requested angles against numpy.fft    within 0.001 bin
 interpolation, every afft test
-Azimuth against the double-precision chain         0.001 bin (chain_scene),
-                                                   0.023 bin (chain_refine)
+Azimuth against the double-precision chain         0.001 bin (chain_scene and
+                                                   chain_refine)
 Detections sent, afft_refine and afft_ref_stall    11 of 11 marked
 Detections sent, afft_limit                        1 of 2, 0 of 3, 0 of 2 and
                                                    2 of 4 marked
@@ -395,5 +400,4 @@ Detections sent, afft_limit                        1 of 2, 0 of 3, 0 of 2 and
 
 In afft_scene and chain_scene both coherent pairs, 2.5 and 3 bins apart, are
 marked with REFINE_THRESH at 0x0180 and 0x0100, and no single target is
-marked. The larger azimuth error of chain_refine comes from the Doppler
-neighbours, which the scene fills with the TDM-MIMO phase of the centre bin.
+marked.

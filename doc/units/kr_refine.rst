@@ -207,11 +207,12 @@ refine_small   Six requests with M = 16 (L = 8, so the solver sees a padded
                matrix), D = 1 and targets 1/16 cycle per element apart. The
                number of sources of every request must equal that of the
                double-precision algorithm.
-refine_eof     Two frames (DOP_AVG_EN set, then clear) of three requests and twelve FFT
-               records each. The FFT records must leave unchanged and in
-               order, every request must give its records, and the eof item,
-               offered while requests are still in the solver, must leave
-               last and once
+refine_eof     Two frames of three requests and twelve FFT records each, the
+               first with DOP_AVG_EN set and three Doppler rows per request
+               (D = 3), the second with one row. The FFT records must leave
+               unchanged and in order, every request must give its records,
+               and the eof item, offered while requests are still in the
+               solver, must leave last and once
 refine_abort   Abort in the second solve of a frame, with the third request
                in ``kr_cov``, then the frame again and a second frame, all
                checked as in refine_eof
