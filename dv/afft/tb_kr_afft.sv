@@ -158,8 +158,8 @@ module tb_kr_afft;
         v[10],
         v[11]
     ) == 12) begin
-      requests.push_back('{v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7], v[8], v[9], v[10],
-                         v[11]});
+      requests.push_back('{v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7], v[8], v[9], v[10], v[11]
+                         });
     end
     $fclose(fd);
 

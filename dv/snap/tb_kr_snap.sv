@@ -333,12 +333,13 @@ module tb_kr_snap;
             $display(
                 "ERROR item %0d: got re %0d im %0d lo %0d %0d hi %0d %0d az %0d el %0d zr %0d eor %0d eod %0d exp %0d det %0d/%0d/%0d eof %0d",
                 received, grid.re, grid.im, grid.lo_re, grid.lo_im, grid.hi_re, grid.hi_im,
-                grid.az, grid.el, grid.zero_row, grid.eor, grid.eod,
-                grid.exp, grid.det.rbin, grid.det.dbin, grid.det.index, grid.det.eof);
+                grid.az, grid.el, grid.zero_row, grid.eor, grid.eod, grid.exp, grid.det.rbin,
+                grid.det.dbin, grid.det.index, grid.det.eof);
             $display(
                 "      expected re %0d im %0d lo %0d %0d hi %0d %0d az %0d el %0d zr %0d eor %0d eod %0d exp %0d det %0d/%0d/%0d eof %0d",
-                want.re, want.im, want.lo_re, want.lo_im, want.hi_re, want.hi_im, want.az, want.el, want.zero_row, want.eor, want.eod, want.exp,
-                want.rbin, want.dbin, want.index, want.eof);
+                want.re, want.im, want.lo_re, want.lo_im, want.hi_re, want.hi_im, want.az, want.el,
+                want.zero_row, want.eor, want.eod, want.exp, want.rbin, want.dbin, want.index,
+                want.eof);
           end
           errors++;
         end
