@@ -91,6 +91,13 @@ def main():
         dets.append(dict(rbin=int(r), dbin=n, index=index,
                          power=int(rng.integers(1, 1 << 32)), noise=int(rng.integers(1, 1 << 32))))
 
+    # A weak centre bin between full-scale neighbours, so the neighbours set the shift
+    if avg and ndet > 2:
+        weak = dets[2]
+        cube[:, weak["dbin"], weak["rbin"], :] = (
+            rng.integers(-300, 300, size=(num_tx, 16)) + 1j * rng.integers(-300, 300, size=(num_tx, 16)))
+        dexp[weak["rbin"], :, :, :] = 9
+
     # Memory image of every beat read
     mem = {}
     cube_base = CUBE_PAGE << 12
