@@ -202,9 +202,11 @@ refine_pair    Two equal-power targets half a 16-element beamwidth apart
                the same data, both taken over the trials that both resolve.
 refine_coh     Two coherent equal-power targets in one cell 1/32 cycle per
                element apart, in phase and in quadrature, at 20 dB
-               per-channel SNR with M = 32 and D = 1, all four resolved
+               per-channel SNR with M = 32 and DOP_AVG_EN set, so D = 3
+               with the pair's phase relation equal in all three rows, all
+               four resolved
 refine_small   Six requests with M = 16 (L = 8, so the solver sees a padded
-               matrix), D = 1 and targets 1/16 cycle per element apart. The
+               matrix), D = 3 and targets 1/16 cycle per element apart. The
                number of sources of every request must equal that of the
                double-precision algorithm.
 refine_eof     Two frames of three requests and twelve FFT records each, the

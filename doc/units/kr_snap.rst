@@ -307,6 +307,9 @@ snap_reset   Reset in mid-traffic, a detection offered from the first cycle
              after reset, then the whole list
 snap_collide Doppler averaging, T = 12, 64 x 8 grid, runs of three
              consecutive channels mapped to one cell, 30 % back-pressure
+snap_partial Doppler averaging, T = 4, 64 x 2 grid, a weak centre bin and
+             neighbour channels that cancel within each cell, so that only
+             neighbour partial sums set the shift (s = 2)
 chain_scene  kr_snap and kr_afft on a scene, see the kr_afft section
 ============ ================================================================
 
