@@ -372,6 +372,9 @@ afft_ref_abort    Abort inside the second request of a frame with DOP_AVG_EN
                   set, under 60 % back-pressure, then the frame again (budget
                   restarted) and a second frame
 afft_ref_reset    Reset inside the first request, then both frames
+afft_ref_narrow   DOP_AVG_EN set on 8 x 1, 16 x 2 and 16 x 8 grids, so every
+                  request has three rows of M = 8 or 16 elements, under 50 %
+                  back-pressure on the request beats
 chain_scene       kr_snap and kr_afft on a radar scene with TDM-MIMO Doppler
                   phase (T = 8, Nd = 32, 128-element virtual array),
                   bit-exact records, azimuth within 0.05 bin of a

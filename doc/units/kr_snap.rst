@@ -310,6 +310,8 @@ snap_collide Doppler averaging, T = 12, 64 x 8 grid, runs of three
 snap_partial Doppler averaging, T = 4, 64 x 2 grid, a weak centre bin and
              neighbour channels that cancel within each cell, so that only
              neighbour partial sums set the shift (s = 2)
+snap_narrow  Doppler averaging, T = 2, 16 x 4 grid, so M = 16, with one
+             channel on azimuth 17, 40 % back-pressure
 chain_scene  kr_snap and kr_afft on a scene, see the kr_afft section
 ============ ================================================================
 

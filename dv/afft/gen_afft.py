@@ -25,7 +25,7 @@ FULL = (7, 4)
 ELEM_MAX = 32
 # Frames of each case that set DOP_AVG_EN, by position in the case
 DOP_AVG_FRAMES = {"refine": (0, 2), "limit": (0,), "refine_interval": (0,),
-                  "refine_abort": (0,)}
+                  "refine_abort": (0,), "refine_narrow": (0, 1, 2)}
 
 
 def make_grid(rng, la, le, targets, rows_used, fill, noise):
@@ -170,6 +170,13 @@ def frame_plan(case, rng):
             dets = pair_dets(rng, 2, range(1 << le), la)
             dets.insert(1, ([(1.0, 0.3, 0.1, 0.0)], range(1 << le), 1.0, 0.02))
             # A single used row leaves the peak row unused for Nel > 1
+            dets.append(([(1.0, 0.1, 0.0, 0.0), (1.0, 0.1 + 2.5 / (1 << la), 0.0, 0.0)],
+                         [1 << le >> 1], 1.0, 0.0))
+            frames.append((la, le, 7, 0x0180, 1, 1024, dets))
+    elif case == "refine_narrow":
+        # Three-row requests of fewer than 32 elements
+        for la, le in ((3, 0), (4, 1), (4, 3)):
+            dets = pair_dets(rng, 3, range(1 << le), la)
             dets.append(([(1.0, 0.1, 0.0, 0.0), (1.0, 0.1 + 2.5 / (1 << la), 0.0, 0.0)],
                          [1 << le >> 1], 1.0, 0.0))
             frames.append((la, le, 7, 0x0180, 1, 1024, dets))

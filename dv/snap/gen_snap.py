@@ -26,6 +26,7 @@ CASES = {
     "small": (1, 7, 0, 3, 0, 4),
     "collide": (12, 6, 1, 6, 3, 6),
     "partial": (4, 6, 1, 6, 1, 4),
+    "narrow": (2, 5, 1, 4, 2, 6),
 }
 # Cases whose map puts runs of three consecutive channels on one cell
 RUN_CASES = {"collide"}
