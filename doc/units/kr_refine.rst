@@ -230,6 +230,17 @@ double-precision value.
 
 The full 500-trial run of the resolution target is ``make refine_full``.
 
+``make refine_avg`` runs the same pair at a Doppler frequency half-way
+between bins n and n+1, without and with DOP_AVG_EN, on the same 500 trials
+(seed 600, AVG_TRIALS sets the count). Each trial is a Doppler cube of T = 2
+and Nd = 32 with white slow-time noise and a Hann Doppler window. Its noise
+gives 20 dB SNR per channel and target in bin n. The requests are formed from
+the cube by the reference model of ``kr_snap`` and ``kr_afft``, with the 32
+virtual channels on grid elements 0 to 31, so with averaging they carry the
+rows of bins n, n-1 and n+1. Each setting must resolve 90 % of its trials,
+and its azimuth RMSE must be within 10 % of the double-precision algorithm on
+the same requests.
+
 9 Results
 =========
 
@@ -248,4 +259,12 @@ Azimuth RMSE, 500 trials                  5.56e-4 cycle per   within 10 % of
                                           1.000 to double
                                           precision
 Coherent pairs resolved (refine_coh)      4 of 4              all
+Pair between bins, DOP_AVG_EN clear,      500 of 500          90 %
+500 trials (make refine_avg)
+Azimuth RMSE of that run                  8.57e-4, ratio      within 10 % of
+                                          1.000               double precision
+Pair between bins, DOP_AVG_EN set,        500 of 500          90 %
+500 trials (make refine_avg)
+Azimuth RMSE of that run                  5.15e-4, ratio      within 10 % of
+                                          1.000               double precision
 ========================================= =================== ================

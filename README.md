@@ -45,8 +45,9 @@ APB4 register port.
   rotator, complex calibration, virtual-grid mapping, and zero-filled 2D
   angle FFT up to 128 x 16 with interpolated peaks.
 - Refinement of marked detections: forward-backward smoothed covariance,
-  unitary transform, folded 4x4 CORDIC Jacobi eigen-solver with microcode,
-  MUSIC over a 64-point local grid, up to three sources per detection.
+  optionally averaged over the neighbouring Doppler bins, unitary transform,
+  folded 4x4 CORDIC Jacobi eigen-solver with microcode, MUSIC over a
+  64-point local grid, up to three sources per detection.
 - Descriptor ring with four frame contexts, in-order retirement, shadow and
   active tuning banks, two-bank configuration RAMs, status records, frame-done,
   overflow and error interrupts.
@@ -100,6 +101,8 @@ The figures below were measured by the named make target or test.
 | Solver noise-subspace angle, same set | 6.89e-5 rad | 1e-3 rad | `make jac_full` |
 | Solver interval per matrix, load and unload overlapped | 55,058 cycles | 60,000 | `make jac_full` |
 | Two targets half a beamwidth apart, 20 dB SNR, 500 trials | 500 resolved, RMSE 1.000 x double precision | 90 %, within 10 % | `make refine_full` |
+| Same pair between two Doppler bins, DOP_AVG_EN clear, 500 trials | 500 resolved, RMSE 8.57e-4 cycle per element, 1.000 x double precision | 90 %, within 10 % | `make refine_avg` |
+| Same pair and trials, DOP_AVG_EN set | 500 resolved, RMSE 5.15e-4 cycle per element, 1.000 x double precision | 90 %, within 10 % | `make refine_avg` |
 | Refinement interval per detection | 55,004 cycles at most | 60,000 | `refine_pair` (`make test`) |
 | Ingress at 16 channels x 20 Msps with 5 us write stalls | TREADY never fell, cube exact | lossless | `top_ingress_rate` (`make test`) |
 
