@@ -173,7 +173,7 @@ R8    top_ingress_rate (Nd 32 and 64, 16 channels x 20 Msps,       pass at Nd 32
       5 us write stalls), cube_fullrate                            overlapping Doppler pass is not run (the
                                                                    testbench is built with ND_MAX 64)
 R9    ctl_axi_bw                                                   pass, 13.89 GB/s
-R10   top_interval_avg (DOP_AVG_EN set, during the Doppler pass)   pass, 2,093 cycles per detection
+R10   top_interval_avg (DOP_AVG_EN set, during the Doppler pass)   pass, 2,094 cycles per detection
 R11   jac_accuracy, make jac_full                                  pass, 55,058 cycles
 R12   top_input_timeout_last, ingress_errors                       pass
 R13   top_strong_weak                                              pass, no stored sample of the weak

@@ -202,9 +202,9 @@ refine_pair    Two equal-power targets half a 16-element beamwidth apart
                the same data, both taken over the trials that both resolve.
 refine_coh     Two coherent equal-power targets in one cell 1/32 cycle per
                element apart, in phase and in quadrature, at 20 dB
-               per-channel SNR with M = 32 and D = 1, all four resolved
+               per-channel SNR with M = 32 and D = 3, all four resolved
 refine_small   Six requests with M = 16 (L = 8, so the solver sees a padded
-               matrix), D = 1 and targets 1/16 cycle per element apart. The
+               matrix), D = 3 and targets 1/16 cycle per element apart. The
                number of sources of every request must equal that of the
                double-precision algorithm.
 refine_eof     Two frames of three requests and twelve FFT records each, the
@@ -227,6 +227,10 @@ refined azimuth must also be within 64 LSB (2^-10 cycle per element) of the
 double-precision value.
 
 The full 500-trial run of the resolution target is ``make refine_full``.
+``make refine_avg`` runs a pair of targets between two Doppler bins, with the
+requests built by the reference model from a Doppler cube, once without and
+once with DOP_AVG_EN. Each setting must resolve 90 % of the trials with an
+azimuth RMSE within 10 % of the double-precision algorithm.
 
 9 Results
 =========
