@@ -135,9 +135,10 @@ sent before it in list order. Every other detection is written as its FFT
 point, with REFINE_REQUESTED and REFINE_SKIPPED set when it is marked. The
 model keeps the FFT points bit for bit, in detection order, and for each sent
 detection the beats of its request (``kr_afft`` data path, section 7). A
-request holds the M = min(32, Naz) elements of grid row e0, all with ``dop``
-0, so the covariance is formed over one Doppler bin whether DOP_AVG_EN is set
-or not.
+request holds the M = min(32, Naz) elements of grid row e0 for Doppler bin n,
+followed by the rows of bins n-1 and n+1 when DOP_AVG_EN is set, so the
+covariance is formed over D = 3 bins with averaging and over one bin
+without.
 
 The expected outcome of a request is computed in double precision from the
 exact integer covariance of the ``kr_cov`` data path, with numpy.linalg.eigh
@@ -548,6 +549,3 @@ The model does not cover the following.
   of the kr_ctl data path counts records with REFINED set and SRC_INDEX 0
   instead, which leaves out a detection that ends in a fallback record. The
   two disagree only when a fallback occurs.
-* The kr_refine data path (sections 3 and 4.1) takes three Doppler rows per
-  request when DOP_AVG_EN is set, but ``kr_afft`` sends one row (kr_afft
-  data path, section 7.1). The model follows ``kr_afft``.
