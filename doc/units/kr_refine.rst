@@ -229,10 +229,6 @@ refined azimuth must also be within 64 LSB (2^-10 cycle per element) of the
 double-precision value.
 
 The full 500-trial run of the resolution target is ``make refine_full``.
-``make refine_avg`` runs a pair of targets between two Doppler bins, with the
-requests built by the reference model from a Doppler cube, once without and
-once with DOP_AVG_EN. Each setting must resolve 90 % of the trials with an
-azimuth RMSE within 10 % of the double-precision algorithm.
 
 ``make refine_avg`` runs the same pair at a Doppler frequency half-way
 between bins n and n+1, without and with DOP_AVG_EN, on the same 500 trials
