@@ -189,8 +189,10 @@ def main():
     parser.add_argument("--min-detections", type=int, default=1)
     parser.add_argument("--max-cycles", type=int, default=0,
                         help="fail when the frame takes more cycles")
-    parser.add_argument("--min-overlapped", type=int, default=0,
-                        help="fail when fewer sweeps start in the previous one")
+    parser.add_argument("--required-per-cell", type=float, default=0,
+                        help="fail when the frame takes more cycles a cell")
+    parser.add_argument("--max-idle", type=int, default=-1,
+                        help="fail when the sweep engine waits longer for rows")
     parser.add_argument("--filelist", default=os.path.join(ROOT, "dv", "cfar", "tb_kr_cfar.f"))
     parser.add_argument("--sim-dir", default=os.path.join(ROOT, "build", "cfar", "sim"))
     parser.add_argument("--out-root", default=os.path.join(ROOT, "build", "cfar"),
@@ -252,15 +254,21 @@ def main():
         errors.append("eof entry (index, total, overflow): got %s, expected %s" %
                       (closing, want_closing))
     frame = re.findall(r"frame done in (\d+) cycles", log)
-    sweeps = re.findall(r"sweeps: (\d+) overlapped, (\d+) fresh", log)
+    sweeps = re.findall(r"sweeps: (\d+) started, (\d+) idle cycles", log)
     cycles = int(frame[-1]) if frame else 0
-    overlapped = int(sweeps[-1][0]) if sweeps else 0
-    print("frame: %d cycles for %d cells, %d sweeps overlapped" % (cycles, nr * nd, overlapped))
+    started = int(sweeps[-1][0]) if sweeps else 0
+    idle = int(sweeps[-1][1]) if sweeps else -1
+    print("frame: %d cycles for %d cells (%.2f a cell), %d sweeps, %d idle cycles" %
+          (cycles, nr * nd, cycles / (nr * nd), started, idle))
     if args.max_cycles and cycles > args.max_cycles:
         errors.append("frame took %d cycles, limit %d" % (cycles, args.max_cycles))
-    if overlapped < args.min_overlapped:
-        errors.append("%d overlapped sweeps, at least %d expected" %
-                      (overlapped, args.min_overlapped))
+    if args.required_per_cell and cycles > args.required_per_cell * nr * nd:
+        errors.append("frame took %.2f cycles a cell, required rate %.2f" %
+                      (cycles / (nr * nd), args.required_per_cell))
+    if args.max_idle >= 0 and not 0 <= idle <= args.max_idle:
+        errors.append("sweep engine idle for %d cycles, limit %d" % (idle, args.max_idle))
+    if not frame or started != nr:
+        errors.append("%d sweeps started for %d rows" % (started, nr))
     if expected.total < args.min_detections:
         errors.append("scene too quiet: %d detections" % expected.total)
 

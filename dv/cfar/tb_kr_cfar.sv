@@ -163,19 +163,22 @@ module tb_kr_cfar;
   end
 
   // ==========================================================================
-  // Sweep starts
+  // Sweep engine use
   // ==========================================================================
 
-  int overlapped_starts;
-  int fresh_starts;
+  // Idle cycles count from the first sweep start to the start of the last row
+  int sweeps_started;
+  int idle_cycles;
 
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
-      overlapped_starts <= 0;
-      fresh_starts <= 0;
+      sweeps_started <= 0;
+      idle_cycles <= 0;
     end else begin
-      if (u_dut.start_overlap) overlapped_starts <= overlapped_starts + 1;
-      if (u_dut.start_fresh) fresh_starts <= fresh_starts + 1;
+      if (u_dut.sweep_start) sweeps_started <= sweeps_started + 1;
+      if (!u_dut.sweep_active_r && u_dut.next_row_r != '0 && 32'(u_dut.next_row_r) < nr) begin
+        idle_cycles <= idle_cycles + 1;
+      end
     end
   end
 
@@ -209,7 +212,7 @@ module tb_kr_cfar;
       errors++;
     end
     $display("frame done in %0d cycles", cycles);
-    $display("sweeps: %0d overlapped, %0d fresh", overlapped_starts, fresh_starts);
+    $display("sweeps: %0d started, %0d idle cycles", sweeps_started, idle_cycles);
   endtask
 
   initial begin

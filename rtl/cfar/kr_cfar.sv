@@ -36,23 +36,34 @@ module kr_cfar
   localparam int TRAIN_R_MAX = 8;
   localparam int GUARD_R_MAX = 4;
   localparam int EXTENT_MAX = TRAIN_R_MAX + GUARD_R_MAX;
-  // Two slots beyond the deepest range window keep the writer a row ahead
-  // while two sweeps overlap
-  localparam int SLOTS = 2 * EXTENT_MAX + 3;
+  // One slot beyond the deepest range window and the row being written. The
+  // count is a multiple of BANKS, so any column of all slots is read in
+  // GROUPS cycles with one read per bank.
+  localparam int BANKS = 9;
+  localparam int GROUPS = 3;
+  localparam int SLOTS = BANKS * GROUPS;
   localparam int SLOT_W = $clog2(SLOTS);
+  localparam int BANK_W = $clog2(BANKS);
+  localparam int GROUP_W = $clog2(GROUPS + 1);
   localparam int COL_W = $clog2(ND_MAX);
   localparam int ROW_W = $clog2(NR_MAX);
-  localparam int STEP_W = COL_W + 2;
+  localparam int LB_ADDR_W = GROUP_W + COL_W;
   localparam int ALIGN_W = 23;
   localparam int SUM_W = 27;
   localparam int COUNT_W = 6;
   localparam int RANGE_CELLS = 2 * TRAIN_R_MAX;
-  localparam int SPAN_MAX = TRAIN_D_MAX + GUARD_D_MAX;
-  localparam int ENGINES = 2;
-  // Stages from the read of a cell's window step to the join of both tests
-  localparam int JOIN_STAGE = 14;
-  // Stages from range stage 3 to the range threshold result
+  // A full step reads the column in GROUPS cycles and the Doppler word in one
+  localparam int PHASE_LAST = GROUPS;
+  // Stages from a Doppler word entering the window to the join of both tests
+  localparam int JOIN_STAGE = 13;
+  // Stages from the range column feed to the range threshold result
   localparam int RANGE_TAIL = 12;
+  // The range column of a cell is fed one full step before its last Doppler
+  // word enters, so its result waits the difference
+  localparam int RANGE_WAIT = JOIN_STAGE + PHASE_LAST + 1 - RANGE_TAIL;
+  // Stages from the feed of the column after a cell to its local maximum
+  localparam int LOCAL_MAX_STAGE = 1;
+  localparam int LOCAL_MAX_WAIT = RANGE_TAIL - (PHASE_LAST + 1) - LOCAL_MAX_STAGE;
 
   typedef enum logic [1:0] {
     ST_IDLE,
@@ -66,6 +77,18 @@ module kr_cfar
     logic [ROW_W-1:0] row;
     logic [COL_W-1:0] col;
   } step_t;
+
+  function automatic logic [GROUP_W-1:0] group_of(input logic [SLOT_W-1:0] slot);
+    if (slot >= SLOT_W'(2 * BANKS)) return GROUP_W'(2);
+    if (slot >= SLOT_W'(BANKS)) return GROUP_W'(1);
+    return '0;
+  endfunction
+
+  function automatic logic [BANK_W-1:0] bank_of(input logic [SLOT_W-1:0] slot);
+    if (slot >= SLOT_W'(2 * BANKS)) return BANK_W'(slot - SLOT_W'(2 * BANKS));
+    if (slot >= SLOT_W'(BANKS)) return BANK_W'(slot - SLOT_W'(BANKS));
+    return BANK_W'(slot);
+  endfunction
 
   // ==========================================================================
   // Frame configuration
@@ -204,168 +227,162 @@ module kr_cfar
   // Sweep sequencer
   // ==========================================================================
 
-  // A sweep of row r runs Nd + 2 span steps. Step s reads column s - span of
-  // every slot. Its Doppler window completes cell s - 2 span, and the range
-  // path works on column s - span. The next row starts at step Nd of the
-  // current one in the other window, so the read column runs on unbroken.
-  logic [ENGINES-1:0]             sweep_active_r;
-  logic [ENGINES-1:0][   ROW_W:0] sweep_row_r;
-  logic [ENGINES-1:0][SLOT_W-1:0] sweep_slot_r;
-  logic [ENGINES-1:0][STEP_W-1:0] step_r;
-  logic [ENGINES-1:0]             sweep_end;
-  logic [ENGINES-1:0]             handover;
-  logic [    ROW_W:0]             next_row_r;
-  logic [ SLOT_W-1:0]             next_slot_r;
-  logic                           next_engine_r;
-  logic [  COL_W-1:0]             read_col_r;
-  logic [ STEP_W-1:0]             sweep_len;
-  logic [ STEP_W-1:0]             lead_in;
-  logic [    ROW_W:0]             rows_needed;
-  logic                           rows_ready;
-  logic                           start_fresh;
-  logic                           start_overlap;
-  logic                           sweep_start;
+  // A sweep of row r first enters 2 span - 2 Doppler words, one a cycle. It
+  // then runs Nd + 2 full steps of four cycles. Full step j reads column
+  // j - 1 of every slot in three cycles and enters one more Doppler word in
+  // the fourth, which completes cell j - 2. Columns -1 and Nd are read only
+  // for the local maximum of the end cells.
+  logic                   sweep_active_r;
+  logic                   sweep_full_r;
+  logic [     ROW_W:0]    sweep_row_r;
+  logic [   SLOT_W-1:0]   sweep_slot_r;
+  logic [POWER_EXP_W-1:0] sweep_exp_r;
+  logic [          5:0]   lead_left_r;
+  logic [      COL_W:0]   full_step_r;
+  logic [  GROUP_W-1:0]   phase_r;
+  logic [    COL_W-1:0]   entry_col_r;
+  logic [    COL_W-1:0]   gather_col_r;
+  logic [     ROW_W:0]    next_row_r;
+  logic [   SLOT_W-1:0]   next_slot_r;
+  logic [     ROW_W:0]    rows_needed;
+  logic                   rows_ready;
+  logic                   entry_step;
+  logic                   sweep_end;
+  logic                   sweep_start;
 
-  assign sweep_len = STEP_W'(nd_r) + STEP_W'({span_r, 1'b0});
-  assign lead_in   = STEP_W'({span_r, 1'b0});
-
-  always_comb begin
-    for (int e = 0; e < ENGINES; e++) begin
-      sweep_end[e] = sweep_active_r[e] && (step_r[e] == sweep_len - STEP_W'(1));
-      handover[e]  = sweep_active_r[e] && (step_r[e] == STEP_W'(nd_r) - STEP_W'(1));
-    end
-  end
+  assign entry_step = sweep_active_r && (!sweep_full_r || phase_r == GROUP_W'(PHASE_LAST));
+  assign sweep_end = sweep_active_r && sweep_full_r && phase_r == GROUP_W'(PHASE_LAST) &&
+      full_step_r == nd_r + (COL_W + 1)'(1);
 
   assign rows_needed = (next_row_r + (ROW_W + 1)'(extent_r) + (ROW_W + 1)'(1) < nr_r) ?
       next_row_r + (ROW_W + 1)'(extent_r) + (ROW_W + 1)'(1) : nr_r;
   assign rows_ready = (state_r == ST_SWEEP) && (next_row_r < nr_r) && (rows_in_r >= rows_needed);
-
-  // A row that misses the handover waits for the current sweep to end,
-  // because a late start would need a second read column
-  assign start_fresh = rows_ready && (sweep_active_r == '0 || sweep_active_r == sweep_end);
-  assign start_overlap = rows_ready && (|handover) && !sweep_active_r[next_engine_r];
-  assign sweep_start = start_fresh || start_overlap;
+  assign sweep_start = rows_ready && (!sweep_active_r || sweep_end);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start || i_abort) begin
-      sweep_active_r <= '0;
+      sweep_active_r <= 1'b0;
+      sweep_full_r   <= 1'b0;
       sweep_row_r    <= '0;
       sweep_slot_r   <= '0;
-      step_r         <= '0;
+      sweep_exp_r    <= '0;
+      lead_left_r    <= '0;
+      full_step_r    <= '0;
+      phase_r        <= '0;
+      entry_col_r    <= '0;
+      gather_col_r   <= '0;
       next_row_r     <= '0;
       next_slot_r    <= '0;
-      next_engine_r  <= 1'b0;
-      read_col_r     <= '0;
-    end else begin
-      for (int e = 0; e < ENGINES; e++) begin
-        if (sweep_active_r[e]) begin
-          step_r[e] <= step_r[e] + STEP_W'(1);
-          if (sweep_end[e]) sweep_active_r[e] <= 1'b0;
-        end
+    end else if (sweep_start) begin
+      sweep_active_r <= 1'b1;
+      sweep_full_r   <= span_r == 6'd1;
+      sweep_row_r    <= next_row_r;
+      sweep_slot_r   <= next_slot_r;
+      sweep_exp_r    <= row_exp_r[next_slot_r];
+      lead_left_r    <= {span_r[4:0], 1'b0} - 6'd2;
+      full_step_r    <= '0;
+      phase_r        <= '0;
+      entry_col_r    <= COL_W'(nd_r - (COL_W + 1)'(span_r));
+      gather_col_r   <= col_mask_r;
+      next_row_r     <= next_row_r + (ROW_W + 1)'(1);
+      next_slot_r    <= (next_slot_r == SLOT_W'(SLOTS - 1)) ? '0 : next_slot_r + SLOT_W'(1);
+    end else if (sweep_end) begin
+      sweep_active_r <= 1'b0;
+    end else if (sweep_active_r) begin
+      if (!sweep_full_r) begin
+        lead_left_r <= lead_left_r - 6'd1;
+        if (lead_left_r == 6'd1) sweep_full_r <= 1'b1;
+      end else begin
+        phase_r <= (phase_r == GROUP_W'(PHASE_LAST)) ? '0 : phase_r + GROUP_W'(1);
       end
-      if (sweep_start) begin
-        sweep_active_r[next_engine_r] <= 1'b1;
-        sweep_row_r[next_engine_r] <= next_row_r;
-        sweep_slot_r[next_engine_r] <= next_slot_r;
-        step_r[next_engine_r] <= '0;
-        next_row_r <= next_row_r + (ROW_W + 1)'(1);
-        next_slot_r <= (next_slot_r == SLOT_W'(SLOTS - 1)) ? '0 : next_slot_r + SLOT_W'(1);
-        next_engine_r <= !next_engine_r;
+      if (entry_step) entry_col_r <= (entry_col_r + COL_W'(1)) & col_mask_r;
+      if (sweep_full_r && phase_r == GROUP_W'(PHASE_LAST)) begin
+        full_step_r  <= full_step_r + (COL_W + 1)'(1);
+        gather_col_r <= (gather_col_r + COL_W'(1)) & col_mask_r;
       end
-      if (start_fresh) read_col_r <= COL_W'(nd_r - (COL_W + 1)'(span_r));
-      else if (|sweep_active_r) read_col_r <= (read_col_r + COL_W'(1)) & col_mask_r;
     end
   end
 
   // Oldest row still read, or the next row when no sweep runs
-  always_comb begin
-    guard_row = next_row_r;
-    for (int e = ENGINES - 1; e >= 0; e--) begin
-      if (sweep_active_r[e] && (sweep_row_r[e] < guard_row)) guard_row = sweep_row_r[e];
-    end
-  end
+  assign guard_row = sweep_active_r ? sweep_row_r : next_row_r;
 
   // ==========================================================================
   // Line buffer
   // ==========================================================================
 
-  logic [SLOTS-1:0][POWER_W-1:0] slot_data;
+  // Slot s sits in bank s mod 9 at row group s / 9. Every bank reads the same
+  // address, which is the column group of a full step or the group of the
+  // swept row for a Doppler word.
+  logic [    GROUP_W-1:0]              write_group;
+  logic [     BANK_W-1:0]              write_bank;
+  logic [  LB_ADDR_W-1:0]              read_addr;
+  logic                                read_en;
+  logic [      BANKS-1:0][POWER_W-1:0] bank_data;
 
-  for (genvar i = 0; i < SLOTS; i++) begin : g_slot
+  assign write_group = group_of(slot_in_r);
+  assign write_bank = bank_of(slot_in_r);
+  assign read_en = sweep_active_r;
+  assign read_addr = entry_step ? {group_of(sweep_slot_r), entry_col_r} : {phase_r, gather_col_r};
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
     kr_ram_1r1w #(
-        .DEPTH(ND_MAX),
+        .DEPTH(GROUPS * ND_MAX),
         .WIDTH(POWER_W)
     ) u_ram (
         .i_clk    (i_clk),
-        .i_wr_en  (accept && slot_in_r == SLOT_W'(i)),
-        .i_wr_addr(col_in_r),
+        .i_wr_en  (accept && write_bank == BANK_W'(b)),
+        .i_wr_addr({write_group, col_in_r}),
         .i_wr_data(i_pw.power),
-        .i_rd_en  (|sweep_active_r),
-        .i_rd_addr(read_col_r),
-        .o_rd_data(slot_data[i])
+        .i_rd_en  (read_en),
+        .i_rd_addr(read_addr),
+        .o_rd_data(bank_data[b])
     );
   end
 
   // ==========================================================================
-  // Step tags
+  // Read tags
   // ==========================================================================
 
-  step_t                                cell_0;
-  logic                                 range_valid_0;
-  logic  [  ROW_W-1:0]                  range_row_0;
-  logic  [  COL_W-1:0]                  range_col_0;
-  logic  [ SLOT_W-1:0]                  range_slot_0;
-  logic  [ENGINES-1:0]                  window_valid_1_r;
-  logic  [ENGINES-1:0]                  window_first_1_r;
-  logic  [ENGINES-1:0]                  window_cut_1_r;
-  logic  [ENGINES-1:0][     SLOT_W-1:0] window_slot_1_r;
-  logic  [ENGINES-1:0][POWER_EXP_W-1:0] window_exp_1_r;
-  logic  [ENGINES-1:0][    POWER_W-1:0] window_word;
-
-  // Only one window completes cells at a time, and only one sweep is in its
-  // range phase at a time
-  always_comb begin
-    cell_0 = '0;
-    range_valid_0 = 1'b0;
-    range_row_0 = '0;
-    range_col_0 = '0;
-    range_slot_0 = '0;
-    for (int e = 0; e < ENGINES; e++) begin
-      if (sweep_active_r[e] && step_r[e] >= lead_in) begin
-        cell_0.valid = 1'b1;
-        cell_0.last  = sweep_end[e] && (sweep_row_r[e] == nr_r - (ROW_W + 1)'(1));
-        cell_0.row   = sweep_row_r[e][ROW_W-1:0];
-        cell_0.col   = COL_W'(step_r[e] - lead_in);
-      end
-      if (sweep_active_r[e] && step_r[e] >= STEP_W'(span_r) &&
-          step_r[e] < STEP_W'(nd_r) + STEP_W'(span_r)) begin
-        range_valid_0 = 1'b1;
-        range_row_0   = sweep_row_r[e][ROW_W-1:0];
-        range_col_0   = COL_W'(step_r[e] - STEP_W'(span_r));
-        range_slot_0  = sweep_slot_r[e];
-      end
-    end
-  end
+  // Each read carries what its data is for to the cycle the data returns
+  logic                   gather_1_r;
+  logic [  GROUP_W-1:0]   gather_group_1_r;
+  logic [      COL_W:0]   gather_step_1_r;
+  logic [    ROW_W-1:0]   gather_row_1_r;
+  logic                   entry_1_r;
+  logic                   entry_first_1_r;
+  logic [   BANK_W-1:0]   entry_bank_1_r;
+  logic [POWER_EXP_W-1:0] entry_exp_1_r;
+  step_t                  entry_cell_1_r;
+  logic                   gather_feed_r;
+  logic [      COL_W:0]   gather_step_2_r;
+  logic [    ROW_W-1:0]   gather_row_2_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
-      window_valid_1_r <= '0;
+      gather_1_r    <= 1'b0;
+      entry_1_r     <= 1'b0;
+      gather_feed_r <= 1'b0;
     end else begin
-      window_valid_1_r <= sweep_active_r;
+      gather_1_r    <= sweep_active_r && sweep_full_r && !entry_step;
+      entry_1_r     <= entry_step;
+      gather_feed_r <= gather_1_r && gather_group_1_r == GROUP_W'(GROUPS - 1);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int e = 0; e < ENGINES; e++) begin
-      window_first_1_r[e] <= step_r[e] == '0;
-      window_cut_1_r[e]   <= step_r[e] >= lead_in;
-      window_slot_1_r[e]  <= sweep_slot_r[e];
-      window_exp_1_r[e]   <= row_exp_r[sweep_slot_r[e]];
-    end
-  end
-
-  always_comb begin
-    for (int e = 0; e < ENGINES; e++) window_word[e] = slot_data[window_slot_1_r[e]];
+    gather_group_1_r     <= phase_r;
+    gather_step_1_r      <= full_step_r;
+    gather_row_1_r       <= sweep_row_r[ROW_W-1:0];
+    entry_first_1_r      <= !sweep_full_r ? lead_left_r == {span_r[4:0], 1'b0} - 6'd2 :
+        full_step_r == '0 && span_r == 6'd1;
+    entry_bank_1_r       <= bank_of(sweep_slot_r);
+    entry_exp_1_r        <= sweep_exp_r;
+    entry_cell_1_r.valid <= sweep_full_r && full_step_r >= (COL_W + 1)'(2);
+    entry_cell_1_r.last  <= sweep_end && (sweep_row_r == nr_r - (ROW_W + 1)'(1));
+    entry_cell_1_r.row   <= sweep_row_r[ROW_W-1:0];
+    entry_cell_1_r.col   <= COL_W'(full_step_r - (COL_W + 1)'(2));
+    gather_step_2_r      <= gather_step_1_r;
+    gather_row_2_r       <= gather_row_1_r;
   end
 
   // ==========================================================================
@@ -389,11 +406,11 @@ module kr_cfar
       .i_train   (train_d_r),
       .i_guard   (guard_d_r),
       .i_rank    (rank_d_r),
-      .i_valid   (window_valid_1_r),
-      .i_first   (window_first_1_r),
-      .i_cut_step(window_cut_1_r),
-      .i_word    (window_word),
-      .i_exp     (window_exp_1_r),
+      .i_valid   (entry_1_r),
+      .i_first   (entry_first_1_r),
+      .i_cut_step(entry_cell_1_r.valid),
+      .i_word    (bank_data[entry_bank_1_r]),
+      .i_exp     (entry_exp_1_r),
       .o_sum_lag (dop_sum_lag),
       .o_sum_lead(dop_sum_lead),
       .o_ordered (dop_ordered),
@@ -419,39 +436,41 @@ module kr_cfar
     return (word_mant > other_mant) || (or_equal && word_mant == other_mant);
   endfunction
 
-  step_t                                range_3;
-  logic  [RANGE_CELLS-1:0][POWER_W-1:0] train_3;
-  logic  [RANGE_CELLS-1:0]              train_present_3;
-  logic  [    POWER_W-1:0]              cut_3;
-  logic                                 local_max_4;
+  step_t                                range_feed;
+  logic  [RANGE_CELLS-1:0][POWER_W-1:0] train_feed;
+  logic  [RANGE_CELLS-1:0]              train_present_feed;
+  logic  [    POWER_W-1:0]              cut_feed;
+  logic                                 local_max;
 
   kr_cfar_column #(
       .SLOTS    (SLOTS),
+      .BANKS    (BANKS),
       .TRAIN_MAX(TRAIN_R_MAX),
-      .ROW_W    (ROW_W),
-      .COL_W    (COL_W)
+      .ROW_W    (ROW_W)
   ) u_column (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_flush    (i_abort),
-      .i_guard    (guard_r_r),
-      .i_train    (train_r_r),
-      .i_nr       (nr_r),
-      .i_valid    (range_valid_0),
-      .i_row      (range_row_0),
-      .i_col      (range_col_0),
-      .i_slot     (range_slot_0),
-      .i_slot_data(slot_data),
-      .o_valid    (range_3.valid),
-      .o_row      (range_3.row),
-      .o_col      (range_3.col),
-      .o_train    (train_3),
-      .o_present  (train_present_3),
-      .o_cut      (cut_3),
-      .o_local_max(local_max_4)
+      .i_clk       (i_clk),
+      .i_guard     (guard_r_r),
+      .i_train     (train_r_r),
+      .i_nr        (nr_r),
+      .i_row       (sweep_row_r[ROW_W-1:0]),
+      .i_slot      (sweep_slot_r),
+      .i_load      (gather_1_r),
+      .i_load_group(gather_group_1_r),
+      .i_bank_data (bank_data),
+      .i_feed      (gather_feed_r),
+      .o_train     (train_feed),
+      .o_present   (train_present_feed),
+      .o_cut       (cut_feed),
+      .o_local_max (local_max)
   );
 
-  assign range_3.last = 1'b0;
+  // Full step j feeds column j - 1 to the range test and completes the
+  // neighbourhood of column j - 2
+  assign range_feed.valid = gather_feed_r && gather_step_2_r != '0 &&
+      gather_step_2_r <= (COL_W + 1)'(nd_r);
+  assign range_feed.last = 1'b0;
+  assign range_feed.row = gather_row_2_r;
+  assign range_feed.col = COL_W'(gather_step_2_r - (COL_W + 1)'(1));
 
   // ==========================================================================
   // Range test inputs
@@ -474,10 +493,10 @@ module kr_cfar
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_rank      (rank_r_r),
-      .i_valid     (range_3.valid),
-      .i_words     (train_3),
-      .i_present   (train_present_3),
-      .i_cut_word  (cut_3),
+      .i_valid     (range_feed.valid),
+      .i_words     (train_feed),
+      .i_present   (train_present_feed),
+      .i_cut_word  (cut_feed),
       .o_sum_lag   (range_sum_lag),
       .o_count_lag (range_count_lag),
       .o_sum_lead  (range_sum_lead),
@@ -546,50 +565,46 @@ module kr_cfar
     logic [POWER_W-1:0] noise;
   } range_result_t;
 
-  step_t                                       range_line_r     [RANGE_TAIL];
-  logic          [RANGE_TAIL-1:0][POWER_W-1:0] power_line_r;
-  logic          [RANGE_TAIL-2:0]              local_max_line_r;
-  range_result_t                               range_result;
+  step_t                                        range_line_r       [RANGE_TAIL];
+  logic          [ RANGE_TAIL-1:0][POWER_W-1:0] power_line_r;
+  logic          [LOCAL_MAX_WAIT-1:0]           local_max_line_r;
+  range_result_t                                range_result;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
       for (int i = 0; i < RANGE_TAIL; i++) range_line_r[i] <= '0;
     end else begin
-      range_line_r[0] <= range_3;
+      range_line_r[0] <= range_feed;
       for (int i = 1; i < RANGE_TAIL; i++) range_line_r[i] <= range_line_r[i-1];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    power_line_r     <= {power_line_r[RANGE_TAIL-2:0], cut_3};
-    local_max_line_r <= {local_max_line_r[RANGE_TAIL-3:0], local_max_4};
+    power_line_r     <= {power_line_r[RANGE_TAIL-2:0], cut_feed};
+    local_max_line_r <= {local_max_line_r[LOCAL_MAX_WAIT-2:0], local_max};
   end
 
   assign range_result = '{
           step: range_line_r[RANGE_TAIL-1],
           pass: range_pass,
-          local_max: local_max_line_r[RANGE_TAIL-2],
+          local_max: local_max_line_r[LOCAL_MAX_WAIT-1],
           power: power_line_r[RANGE_TAIL-1],
           noise: range_noise
       };
 
-  // The range result of a column is ready span - 1 cycles before the Doppler
-  // result of the same cell
-  localparam int DELAY_W = $clog2(SPAN_MAX - 1);
-
-  range_result_t result_delay_r[SPAN_MAX-1];
+  range_result_t result_delay_r[RANGE_WAIT];
   range_result_t range_joined;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
-      for (int i = 0; i < SPAN_MAX - 1; i++) result_delay_r[i] <= '0;
+      for (int i = 0; i < RANGE_WAIT; i++) result_delay_r[i] <= '0;
     end else begin
       result_delay_r[0] <= range_result;
-      for (int i = 1; i < SPAN_MAX - 1; i++) result_delay_r[i] <= result_delay_r[i-1];
+      for (int i = 1; i < RANGE_WAIT; i++) result_delay_r[i] <= result_delay_r[i-1];
     end
   end
 
-  assign range_joined = (span_r == 6'd1) ? range_result : result_delay_r[DELAY_W'(span_r-6'd2)];
+  assign range_joined = result_delay_r[RANGE_WAIT-1];
 
   // ==========================================================================
   // Join
@@ -602,7 +617,7 @@ module kr_cfar
     if (!i_rst_n || i_abort) begin
       for (int i = 0; i < JOIN_STAGE; i++) cell_line_r[i] <= '0;
     end else begin
-      cell_line_r[0] <= cell_0;
+      cell_line_r[0] <= entry_1_r ? entry_cell_1_r : '0;
       for (int i = 1; i < JOIN_STAGE; i++) cell_line_r[i] <= cell_line_r[i-1];
     end
   end
@@ -684,21 +699,25 @@ module kr_cfar
                               && i_pw.eor == (col_in_r == col_mask_r)
                               && i_pw.eof == (col_in_r == col_mask_r
                                               && rows_in_r == nr_r - (ROW_W + 1)'(1)));
-  for (genvar e = 0; e < ENGINES; e++) begin : g_sweep_checks
-    a_sweep_rows_written :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     sweep_active_r[e] |-> rows_in_r == nr_r
-                                           || rows_in_r > sweep_row_r[e] + (ROW_W + 1)'(extent_r));
-    a_sweep_slot_unwritten :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     sweep_active_r[e] && accept
-                     |-> rows_in_r > sweep_row_r[e] + (ROW_W + 1)'(extent_r)
-                         && rows_in_r + (ROW_W + 1)'(extent_r)
-                            < sweep_row_r[e] + (ROW_W + 1)'(SLOTS));
-  end
+  a_sweep_rows_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   sweep_active_r |-> rows_in_r == nr_r
+                                      || rows_in_r > sweep_row_r + (ROW_W + 1)'(extent_r));
+  a_sweep_slot_unwritten :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   sweep_active_r && accept
+                   |-> rows_in_r > sweep_row_r + (ROW_W + 1)'(extent_r)
+                       && rows_in_r + (ROW_W + 1)'(extent_r) < sweep_row_r + (ROW_W + 1)'(SLOTS));
   a_config_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    state_r != ST_IDLE |-> (COL_W + 1)'({span_r, 1'b0}) < nd_r);
+  a_entry_column :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   entry_step && sweep_full_r
+                   |-> entry_col_r == ((gather_col_r + COL_W'(span_r) - COL_W'(1)) & col_mask_r));
+  a_lead_in_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   sweep_active_r && !sweep_full_r |-> lead_left_r != '0);
   a_join_same_cell :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    cell_join.valid |-> range_joined.step.valid

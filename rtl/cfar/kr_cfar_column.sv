@@ -6,32 +6,32 @@ module kr_cfar_column
   import kr_pkg::*;
 #(
     parameter  int SLOTS     = 27,
+    parameter  int BANKS     = 9,
     parameter  int TRAIN_MAX = 8,
     parameter  int ROW_W     = 11,
-    parameter  int COL_W     = 9,
     localparam int SLOT_W    = $clog2(SLOTS),
+    localparam int BANK_W    = $clog2(BANKS),
+    localparam int GROUP_W   = $clog2(SLOTS / BANKS + 1),
     localparam int CELLS     = 2 * TRAIN_MAX
 ) (
     input  logic                            i_clk,
-    input  logic                            i_rst_n,
-    input  logic                            i_flush,
     // Static for the frame
     input  logic [        2:0]              i_guard,
     input  logic [        3:0]              i_train,
     input  logic [    ROW_W:0]              i_nr,
-    // Column being read and the slot of its centre row
-    input  logic                            i_valid,
+    // Row being swept and the slot that holds it
     input  logic [  ROW_W-1:0]              i_row,
-    input  logic [  COL_W-1:0]              i_col,
     input  logic [ SLOT_W-1:0]              i_slot,
-    input  logic [  SLOTS-1:0][POWER_W-1:0] i_slot_data,
-    // Range cells and CUT three cycles later, local maximum one more
-    output logic                            o_valid,
-    output logic [  ROW_W-1:0]              o_row,
-    output logic [  COL_W-1:0]              o_col,
+    // One row group of the column returns from the banks
+    input  logic                            i_load,
+    input  logic [GROUP_W-1:0]              i_load_group,
+    input  logic [  BANKS-1:0][POWER_W-1:0] i_bank_data,
+    // Column complete: taps valid, neighbourhood history moves on
+    input  logic                            i_feed,
     output logic [  CELLS-1:0][POWER_W-1:0] o_train,
     output logic [  CELLS-1:0]              o_present,
     output logic [POWER_W-1:0]              o_cut,
+    // Local maximum of the column before the fed one, one cycle later
     output logic                            o_local_max
 );
 
@@ -56,9 +56,18 @@ module kr_cfar_column
     return total[SLOT_W-1:0];
   endfunction
 
+  // ==========================================================================
+  // Tap slots
+  // ==========================================================================
+
+  // Taps depend only on the row, so they are registered once a cycle and
+  // settle before the first column of a sweep returns
   logic [TRAIN_MAX-1:0][       4:0] tap_offset;
   logic [     TAPS-1:0][SLOT_W-1:0] tap_slot;
   logic [     TAPS-1:0]             tap_present;
+  logic [     TAPS-1:0][BANK_W-1:0] tap_bank_r;
+  logic [     TAPS-1:0][GROUP_W-1:0] tap_group_r;
+  logic [     TAPS-1:0]             tap_present_r;
 
   always_comb begin
     for (int k = 0; k < TRAIN_MAX; k++) begin
@@ -77,82 +86,61 @@ module kr_cfar_column
     tap_present[TAP_CENTRE] = 1'b1;
   end
 
-  // The tap selects follow the column two cycles, to the stage where the
-  // columns after and before it are also held
-  logic                          valid_1_r;
-  logic                          valid_2_r;
-  logic [ROW_W-1:0]              row_1_r;
-  logic [ROW_W-1:0]              row_2_r;
-  logic [COL_W-1:0]              col_1_r;
-  logic [COL_W-1:0]              col_2_r;
-  logic [ TAPS-1:0][ SLOT_W-1:0] tap_slot_1_r;
-  logic [ TAPS-1:0][ SLOT_W-1:0] tap_slot_2_r;
-  logic [ TAPS-1:0]              tap_present_1_r;
-  logic [ TAPS-1:0]              tap_present_2_r;
-  logic [SLOTS-1:0][POWER_W-1:0] column_here_r;
-  logic [SLOTS-1:0][POWER_W-1:0] column_prev_r;
+  // Slot s is in bank s mod BANKS, row group s / BANKS
+  always_ff @(posedge i_clk) begin
+    for (int t = 0; t < TAPS; t++) begin
+      tap_group_r[t] <= '0;
+      tap_bank_r[t]  <= BANK_W'(tap_slot[t]);
+      for (int g = 1; g < SLOTS / BANKS; g++) begin
+        if (tap_slot[t] >= SLOT_W'(g * BANKS)) begin
+          tap_group_r[t] <= GROUP_W'(g);
+          tap_bank_r[t]  <= BANK_W'(tap_slot[t] - SLOT_W'(g * BANKS));
+        end
+      end
+    end
+    tap_present_r <= tap_present;
+  end
+
+  // ==========================================================================
+  // Taps
+  // ==========================================================================
+
+  logic [TAPS-1:0][POWER_W-1:0] tap_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      valid_1_r <= 1'b0;
-      valid_2_r <= 1'b0;
-      o_valid   <= 1'b0;
-    end else begin
-      valid_1_r <= i_valid;
-      valid_2_r <= valid_1_r;
-      o_valid   <= valid_2_r;
+    for (int t = 0; t < TAPS; t++) begin
+      if (i_load && i_load_group == tap_group_r[t]) tap_r[t] <= i_bank_data[tap_bank_r[t]];
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    row_1_r <= i_row;
-    row_2_r <= row_1_r;
-    o_row   <= row_2_r;
-    col_1_r <= i_col;
-    col_2_r <= col_1_r;
-    o_col   <= col_2_r;
-  end
-
-  always_ff @(posedge i_clk) begin
-    tap_slot_1_r    <= tap_slot;
-    tap_slot_2_r    <= tap_slot_1_r;
-    tap_present_1_r <= tap_present;
-    tap_present_2_r <= tap_present_1_r;
-    column_here_r   <= i_slot_data;
-    column_prev_r   <= column_here_r;
-  end
-
-  // Training cells, CUT and 3x3 neighbourhood
-  logic [2:0][POWER_W-1:0] row_up_3_r;
-  logic [2:0][POWER_W-1:0] row_down_3_r;
-  logic [1:0][POWER_W-1:0] row_centre_3_r;
-  logic                    up_present_3_r;
-  logic                    down_present_3_r;
-
-  always_ff @(posedge i_clk) begin
-    for (int i = 0; i < CELLS; i++) o_train[i] <= column_here_r[tap_slot_2_r[i]];
-    o_present <= tap_present_2_r[CELLS-1:0];
-    o_cut <= column_here_r[tap_slot_2_r[TAP_CENTRE]];
-    row_up_3_r <= {
-      i_slot_data[tap_slot_2_r[TAP_UP]],
-      column_here_r[tap_slot_2_r[TAP_UP]],
-      column_prev_r[tap_slot_2_r[TAP_UP]]
-    };
-    row_down_3_r <= {
-      i_slot_data[tap_slot_2_r[TAP_DOWN]],
-      column_here_r[tap_slot_2_r[TAP_DOWN]],
-      column_prev_r[tap_slot_2_r[TAP_DOWN]]
-    };
-    row_centre_3_r <= {
-      i_slot_data[tap_slot_2_r[TAP_CENTRE]], column_prev_r[tap_slot_2_r[TAP_CENTRE]]
-    };
-    up_present_3_r <= tap_present_2_r[TAP_UP];
-    down_present_3_r <= tap_present_2_r[TAP_DOWN];
-  end
+  assign o_train   = tap_r[CELLS-1:0];
+  assign o_present = tap_present_r[CELLS-1:0];
+  assign o_cut     = tap_r[TAP_CENTRE];
 
   // ==========================================================================
   // Local maximum
   // ==========================================================================
+
+  // Index 0 of each row is the column two feeds back, 1 the previous one and
+  // 2 the column being fed
+  logic [1:0][POWER_W-1:0] up_history_r;
+  logic [1:0][POWER_W-1:0] centre_history_r;
+  logic [1:0][POWER_W-1:0] down_history_r;
+  logic [2:0][POWER_W-1:0] row_up;
+  logic [2:0][POWER_W-1:0] row_centre;
+  logic [2:0][POWER_W-1:0] row_down;
+
+  always_ff @(posedge i_clk) begin
+    if (i_feed) begin
+      up_history_r     <= {tap_r[TAP_UP], up_history_r[1]};
+      centre_history_r <= {tap_r[TAP_CENTRE], centre_history_r[1]};
+      down_history_r   <= {tap_r[TAP_DOWN], down_history_r[1]};
+    end
+  end
+
+  assign row_up     = {tap_r[TAP_UP], up_history_r};
+  assign row_centre = {tap_r[TAP_CENTRE], centre_history_r};
+  assign row_down   = {tap_r[TAP_DOWN], down_history_r};
 
   // Power words compare as unsigned integers. Exponent and mantissa are
   // compared apart to keep each comparator within one add width.
@@ -170,14 +158,13 @@ module kr_cfar_column
 
   logic local_max;
 
-  // A tie is won by the neighbour in the previous row or the previous bin.
-  // Index 0 of each row is the previous bin, 2 the next one.
+  // A tie is won by the neighbour in the previous row or the previous bin
   always_comb begin
-    local_max = word_above(o_cut, row_centre_3_r[0], 1'b0) &&
-        word_above(o_cut, row_centre_3_r[1], 1'b1);
+    local_max = word_above(row_centre[1], row_centre[0], 1'b0) &&
+        word_above(row_centre[1], row_centre[2], 1'b1);
     for (int j = 0; j < 3; j++) begin
-      if (up_present_3_r) local_max = local_max && word_above(o_cut, row_up_3_r[j], 1'b0);
-      if (down_present_3_r) local_max = local_max && word_above(o_cut, row_down_3_r[j], 1'b1);
+      if (tap_present_r[TAP_UP]) local_max = local_max && word_above(row_centre[1], row_up[j], 1'b0);
+      if (tap_present_r[TAP_DOWN]) local_max = local_max && word_above(row_centre[1], row_down[j], 1'b1);
     end
   end
 
@@ -188,7 +175,9 @@ module kr_cfar_column
   // Assertions
 `ifndef SYNTHESIS
   a_centre_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> i_slot < SLOT_W'(SLOTS));
+  assert property (@(posedge i_clk) i_load |-> i_slot < SLOT_W'(SLOTS));
+  a_load_group :
+  assert property (@(posedge i_clk) i_load |-> i_load_group < GROUP_W'(SLOTS / BANKS));
 `endif
 
 endmodule
