@@ -7,27 +7,28 @@ kr_cfar Detection Unit
 
 ``kr_cfar`` runs two-dimensional CFAR on the power rows of a frame and keeps
 the detection list. Each power row (one range bin, Nd words in natural Doppler
-order) is written into a line buffer of 27 row slots. Once every row that a
-range window needs has arrived, the row is swept once. A sweep reads one
-Doppler column of every slot per cycle. The centre row's words enter a sliding
-Doppler window, which wraps at the ends of the row, and the whole column feeds
-the range test, which clips at the range edges. Two Doppler windows take
-alternate rows, so the next row fills its window while the current one still
-completes cells and the unit completes one cell per cycle. A cell is detected
-when it passes both tests and is a local maximum of its 3x3 neighbourhood.
-Detections go into the list, which streams to ``kr_snap`` as they are found.
+order) is written into a line buffer of 27 row slots held in nine RAM banks.
+Once every row that a range window needs has arrived, the row is swept once
+by a single engine. A sweep enters the row's words one by one into a sliding
+Doppler window, which wraps at the ends of the row, and reads each column of
+all 27 slots for the range test, which clips at the range edges. A cell is
+detected when it passes both tests and is a local maximum of its 3x3
+neighbourhood. Detections go into the list, which streams to ``kr_snap`` as
+they are found.
 
-The unit is built from the modules listed below.
+The unit completes one cell per full step of four cycles, which is about twice
+the rate that the Doppler pass can deliver (section 7.1). The unit is built
+from the modules listed below.
 
 ==================== ==========================================================
 Module               Content
 ==================== ==========================================================
 kr_cfar              Configuration, frame state, line buffer, sweep sequencer
                      and the join of both tests
-kr_cfar_column       Range cells of a column and the local maximum
-kr_cfar_doppler      Two Doppler windows and the ordered statistic
+kr_cfar_column       Range taps of a column from the banks, local maximum
+kr_cfar_doppler      Doppler window and the ordered statistic of its cells
 kr_cfar_window       Doppler window register, sliding sums, sorted windows
-kr_cfar_sorted       Sorted array of registers, one insert and delete per cycle
+kr_cfar_sorted       Sorted array of registers, one insert and delete per entry
 kr_cfar_os_merge     Ordered statistic of two sorted arrays
 kr_cfar_range        Range training cells, alignment, sums, ordered statistic
 kr_cfar_os_rank      Ordered statistic of up to 16 unsorted values
@@ -236,31 +237,73 @@ that entry is presented and hold until the next ``i_start``.
 7 Timing
 ========
 
-7.1 Line buffer and sweeps
+7.1 Required rate
+-----------------
+
+``kr_dfft`` accumulates power in two banks per lane, one range block of R
+range bins each. Its drain sends block b to ``kr_cfar`` while the lanes
+accumulate block b + 1, and the lanes start the first TX slot of block b + 2
+only after the drain has issued the last word of block b (kr_dfft Doppler
+Unit, sections 1 and 6.1). The drain has a FIFO of eight words, so any time
+that ``o_pw_ready`` is held low beyond that delays the Doppler pass once the
+block in progress is done.
+
+A range block holds T jobs of R x Nd x 16 samples, which the Doppler pass
+reads at 2 samples per cycle in 8 x T x R x Nd cycles. Its R x Nd power words
+must be taken in that time, so the Doppler pass is not slowed as long as the
+unit takes one power word per 8 x T cycles on average. The smallest frame has
+T = 1, which sets the required rate at one cell per 8 cycles. At T = 12 (the
+default frame) one cell is due every 96 cycles.
+
+The unit therefore sweeps rows at one cell per four cycles plus a fixed cost
+per row, as given in section 7.2. The sweep time per cell is largest at
+Nd = 32 with the widest Doppler window that fits (L = 15), where it is
+5.2 cycles. Any slower rate would eat into the margin needed for rows that
+arrive in bursts at one word per cycle when ``kr_dfft`` releases a block.
+
+After the last power word of the frame, the unit still sweeps the rows that
+waited for it, which are the last block of R rows and the E rows before it.
+That tail is at most (R + E) x (4 Nd + 2 L + 6) cycles plus the pipeline,
+6,200 cycles at Nd = 64 (R = 8) and 33,600 at Nd = 512 (R = 4) with the
+widest windows. The default frame allows 6.6 million cycles after its last
+chirp, and even the smallest frame of each size leaves more than ten times
+the tail in the 0.55 cycles per cube sample that the Doppler pass does not
+use.
+
+7.2 Line buffer and sweeps
 --------------------------
 
-Row r is written into slot r mod 27. With E = GR + TR and L = GD + TD, the
-sweep of row r runs Nd + 2L steps. Step s reads column (s - L) mod Nd of every
-slot. That word of row r enters the Doppler window, which completes cell
-s - 2L from step 2L on, and the range test and the local maximum are worked
-out for column s - L from step L on. Range results wait L - 1 cycles for the
-Doppler result of the same cell.
+Row r is written into slot s = r mod 27, which is in bank s mod 9 at word
+(s / 9) x ND_MAX + d. Every bank reads the same address in a cycle, so one
+row group of 9 slots of a column is read per cycle. With E = GR + TR and
+L = GD + TD, the sweep of row r is made of the steps listed below.
 
-The sweep of row r starts once rows 0 to min(r + E, Nr - 1) have arrived, in
-one of two ways. If the rows are in when the sweep of row r - 1 reaches step
-Nd - 1, row r starts in the other window with the next step, so the two sweeps
-overlap by 2L steps, read the same column and complete cells without a gap.
-Otherwise row r starts in the cycle after the sweep of row r - 1 ends, because
-a start in between would need a second read column. A word of row w is
-accepted only when w + E <= g + 26, where g is the oldest row being swept or,
-when no sweep runs, the next row to sweep.
+================ ======= ============ ===========================================
+Steps            Count   Cycles each  Reads
+================ ======= ============ ===========================================
+Lead-in          2L - 2  1            One Doppler word of row r
+Full step j      Nd + 2  4            Column j - 1 of every slot in three
+                                      cycles, then one Doppler word of row r
+================ ======= ============ ===========================================
 
-With input at one word per cycle every sweep after the first overlaps the one
-before, so a frame takes Nr x Nd cycles plus the first E + 1 rows and the
-pipeline. The input from ``kr_dfft`` is far slower, and then each sweep starts
-as soon as its last row is in.
+The Doppler words are entered in column order from (Nd - L) mod Nd on, so the
+word entered at full step j completes Doppler cell j - 2. The column read at
+full step j is fed to the range test for cell j - 1, and it completes the
+3x3 neighbourhood of cell j - 2. Full steps 0 and Nd + 1 read columns Nd - 1
+and 0 again for the neighbourhoods of the end cells. Range results wait five
+cycles and local maxima twelve for the Doppler result of the same cell.
 
-7.2 Abort and idle
+A sweep takes 4 Nd + 2 L + 6 cycles. The sweep of row r starts once rows 0
+to min(r + E, Nr - 1) have arrived, at the earliest in the last cycle of the
+sweep before, so sweeps follow each other without a gap when rows are in. A
+word of row w is accepted only when w + E <= g + 26, where g is the row being
+swept or, when no sweep runs, the next row to sweep.
+
+With input at one word per cycle, a frame takes Nr x (4 Nd + 2 L + 6) cycles
+plus the first E + 1 rows and the pipeline. The unit tests check that figure
+in section 8.
+
+7.3 Abort and idle
 ------------------
 
 On ``i_abort`` the unit drops its frame in the next cycle, with its line buffer
@@ -304,15 +347,30 @@ cfar_reset                Reset in mid-frame, then a frame started in the first 
 cfar_reset_list           Reset while the list drains under 95 % output stalls
 cfar_abort                Abort in mid-frame, then a full frame
 cfar_random_1 to 6        Random configurations, limits and scenes on fixed seeds
-cfar_full_rate            No input gaps or output stalls with E = 1. At least 120 sweeps
-                          must overlap and the frame must end within Nr x Nd + (E + 2) x
-                          Nd + 100 cycles
+cfar_full_rate            No input gaps or output stalls with E = 1. The sweep engine must
+                          never wait for a row after the first sweep, and the frame must
+                          end within Nr x (4 Nd + 2 L + 6) + (E + 1) x Nd + 100 cycles
+                          and within 8 cycles a cell
 cfar_full_rate_window_max As cfar_full_rate with the widest windows (E = 12, L = 24)
 cfar_full_rate_nd32       As cfar_full_rate with Nd = 32 and L = 15
 cfar_full_rate_exponents  As cfar_full_rate on the exponent scene with OS in Doppler
+cfar_counts_ca            CA in Doppler at every TD, with every range type and TR
+cfar_counts_side          GO and SO in Doppler at every TD, CA in range at every TR
 ========================= ==============================================================
 
-Every test passes. ``verilator -Wall`` and ``slang`` accept the unit with the
-waivers in the shared waiver file, and Yosys elaborates it with no latch,
-loop, undriven or multiply driven net. Synthesis and timing of the unit have
-not been run.
+The frame lengths measured by the full-rate tests are listed below.
+
+========================= =========== ============ ============== =============
+Test                      Nr x Nd     Cycles       Limit          Cycles a cell
+========================= =========== ============ ============== =============
+cfar_full_rate            128 x 64    36,244       36,324         4.42
+cfar_full_rate_window_max 128 x 64    40,532       40,612         4.95
+cfar_full_rate_nd32       128 x 32    21,108       21,188         5.15
+cfar_full_rate_exponents  128 x 64    34,580       34,660         4.22
+========================= =========== ============ ============== =============
+
+Every test passes (``python3 dv/run.py --list dv/cfar/tests.txt``).
+``verilator -Wall`` and ``slang`` accept the unit with the waivers in the
+shared waiver file, and Yosys elaborates it with no latch, loop, undriven or
+multiply driven net.
+

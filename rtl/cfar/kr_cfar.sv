@@ -54,16 +54,23 @@ module kr_cfar
   localparam int RANGE_CELLS = 2 * TRAIN_R_MAX;
   // A full step reads the column in GROUPS cycles and the Doppler word in one
   localparam int PHASE_LAST = GROUPS;
-  // Stages from a Doppler word entering the window to the join of both tests
-  localparam int JOIN_STAGE = 13;
-  // Stages from the range column feed to the range threshold result
-  localparam int RANGE_TAIL = 12;
+  // Stages from a Doppler word entering the window, and from the range column
+  // feed, to the test inputs, and through the threshold
+  localparam int DOPPLER_LATENCY = 10;
+  localparam int RANGE_LATENCY = 5;
+  localparam int THRESH_LATENCY = 7;
+  localparam int JOIN_STAGE = DOPPLER_LATENCY + THRESH_LATENCY;
+  localparam int RANGE_TAIL = RANGE_LATENCY + THRESH_LATENCY;
   // The range column of a cell is fed one full step before its last Doppler
   // word enters, so its result waits the difference
   localparam int RANGE_WAIT = JOIN_STAGE + PHASE_LAST + 1 - RANGE_TAIL;
   // Stages from the feed of the column after a cell to its local maximum
   localparam int LOCAL_MAX_STAGE = 1;
   localparam int LOCAL_MAX_WAIT = RANGE_TAIL - (PHASE_LAST + 1) - LOCAL_MAX_STAGE;
+
+  if (SLOTS < 2 * EXTENT_MAX + 2) begin : g_slots_check
+    $error("line buffer needs %0d slots", 2 * EXTENT_MAX + 2);
+  end
 
   typedef enum logic [1:0] {
     ST_IDLE,
@@ -234,17 +241,17 @@ module kr_cfar
   // for the local maximum of the end cells.
   logic                   sweep_active_r;
   logic                   sweep_full_r;
-  logic [     ROW_W:0]    sweep_row_r;
-  logic [   SLOT_W-1:0]   sweep_slot_r;
+  logic [        ROW_W:0] sweep_row_r;
+  logic [     SLOT_W-1:0] sweep_slot_r;
   logic [POWER_EXP_W-1:0] sweep_exp_r;
-  logic [          5:0]   lead_left_r;
-  logic [      COL_W:0]   full_step_r;
-  logic [  GROUP_W-1:0]   phase_r;
-  logic [    COL_W-1:0]   entry_col_r;
-  logic [    COL_W-1:0]   gather_col_r;
-  logic [     ROW_W:0]    next_row_r;
-  logic [   SLOT_W-1:0]   next_slot_r;
-  logic [     ROW_W:0]    rows_needed;
+  logic [            5:0] lead_left_r;
+  logic [        COL_W:0] full_step_r;
+  logic [    GROUP_W-1:0] phase_r;
+  logic [      COL_W-1:0] entry_col_r;
+  logic [      COL_W-1:0] gather_col_r;
+  logic [        ROW_W:0] next_row_r;
+  logic [     SLOT_W-1:0] next_slot_r;
+  logic [        ROW_W:0] rows_needed;
   logic                   rows_ready;
   logic                   entry_step;
   logic                   sweep_end;
@@ -313,11 +320,11 @@ module kr_cfar
   // Slot s sits in bank s mod 9 at row group s / 9. Every bank reads the same
   // address, which is the column group of a full step or the group of the
   // swept row for a Doppler word.
-  logic [    GROUP_W-1:0]              write_group;
-  logic [     BANK_W-1:0]              write_bank;
-  logic [  LB_ADDR_W-1:0]              read_addr;
-  logic                                read_en;
-  logic [      BANKS-1:0][POWER_W-1:0] bank_data;
+  logic [  GROUP_W-1:0]              write_group;
+  logic [   BANK_W-1:0]              write_bank;
+  logic [LB_ADDR_W-1:0]              read_addr;
+  logic                              read_en;
+  logic [    BANKS-1:0][POWER_W-1:0] bank_data;
 
   assign write_group = group_of(slot_in_r);
   assign write_bank = bank_of(slot_in_r);
@@ -344,18 +351,20 @@ module kr_cfar
   // ==========================================================================
 
   // Each read carries what its data is for to the cycle the data returns
-  logic                   gather_1_r;
-  logic [  GROUP_W-1:0]   gather_group_1_r;
-  logic [      COL_W:0]   gather_step_1_r;
-  logic [    ROW_W-1:0]   gather_row_1_r;
-  logic                   entry_1_r;
-  logic                   entry_first_1_r;
-  logic [   BANK_W-1:0]   entry_bank_1_r;
-  logic [POWER_EXP_W-1:0] entry_exp_1_r;
-  step_t                  entry_cell_1_r;
-  logic                   gather_feed_r;
-  logic [      COL_W:0]   gather_step_2_r;
-  logic [    ROW_W-1:0]   gather_row_2_r;
+  logic                    gather_1_r;
+  logic  [    GROUP_W-1:0] gather_group_1_r;
+  logic  [        COL_W:0] gather_step_1_r;
+  logic  [      ROW_W-1:0] gather_row_1_r;
+  logic                    entry_1_r;
+  logic                    entry_first_1_r;
+  logic  [     BANK_W-1:0] entry_bank_1_r;
+  logic  [POWER_EXP_W-1:0] entry_exp_1_r;
+  step_t                   entry_cell_1_r;
+  logic                    gather_feed_r;
+  logic  [        COL_W:0] gather_step_2_r;
+  logic  [      ROW_W-1:0] gather_row_2_r;
+  step_t                   range_line_r     [RANGE_TAIL];
+  step_t                   cell_line_r      [JOIN_STAGE];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
@@ -370,19 +379,19 @@ module kr_cfar
   end
 
   always_ff @(posedge i_clk) begin
-    gather_group_1_r     <= phase_r;
-    gather_step_1_r      <= full_step_r;
-    gather_row_1_r       <= sweep_row_r[ROW_W-1:0];
+    gather_group_1_r <= phase_r;
+    gather_step_1_r <= full_step_r;
+    gather_row_1_r <= sweep_row_r[ROW_W-1:0];
     entry_first_1_r      <= !sweep_full_r ? lead_left_r == {span_r[4:0], 1'b0} - 6'd2 :
         full_step_r == '0 && span_r == 6'd1;
-    entry_bank_1_r       <= bank_of(sweep_slot_r);
-    entry_exp_1_r        <= sweep_exp_r;
+    entry_bank_1_r <= bank_of(sweep_slot_r);
+    entry_exp_1_r <= sweep_exp_r;
     entry_cell_1_r.valid <= sweep_full_r && full_step_r >= (COL_W + 1)'(2);
-    entry_cell_1_r.last  <= sweep_end && (sweep_row_r == nr_r - (ROW_W + 1)'(1));
-    entry_cell_1_r.row   <= sweep_row_r[ROW_W-1:0];
-    entry_cell_1_r.col   <= COL_W'(full_step_r - (COL_W + 1)'(2));
-    gather_step_2_r      <= gather_step_1_r;
-    gather_row_2_r       <= gather_row_1_r;
+    entry_cell_1_r.last <= sweep_end && (sweep_row_r == nr_r - (ROW_W + 1)'(1));
+    entry_cell_1_r.row <= sweep_row_r[ROW_W-1:0];
+    entry_cell_1_r.col <= COL_W'(full_step_r - (COL_W + 1)'(2));
+    gather_step_2_r <= gather_step_1_r;
+    gather_row_2_r <= gather_row_1_r;
   end
 
   // ==========================================================================
@@ -507,50 +516,71 @@ module kr_cfar
   );
 
   // ==========================================================================
-  // Thresholds
+  // Threshold
   // ==========================================================================
 
-  logic               dop_pass;
-  logic [POWER_W-1:0] dop_noise;
-  logic               range_pass;
-  logic [POWER_W-1:0] range_noise;
+  // Both tests share one threshold pipeline. Within a row the Doppler inputs
+  // of a cell arrive 9 cycles after its range inputs, which is never a
+  // multiple of the four-cycle step, and a new row starts its range inputs
+  // only after the last Doppler inputs of the row before.
+  logic                         dop_to_thresh;
+  logic                         range_to_thresh;
+  cfar_type_e                   thresh_type;
+  logic       [           15:0] thresh_scale;
+  logic       [      SUM_W-1:0] thresh_sum_lag;
+  logic       [    COUNT_W-1:0] thresh_count_lag;
+  logic       [      SUM_W-1:0] thresh_sum_lead;
+  logic       [    COUNT_W-1:0] thresh_count_lead;
+  logic       [    ALIGN_W-1:0] thresh_ordered;
+  logic       [    ALIGN_W-1:0] thresh_cut;
+  logic       [POWER_EXP_W-1:0] thresh_exp;
+  logic                         thresh_pass;
+  logic       [    POWER_W-1:0] thresh_noise;
+
+  assign dop_to_thresh   = cell_line_r[DOPPLER_LATENCY-1].valid;
+  assign range_to_thresh = range_line_r[RANGE_LATENCY-1].valid;
+
+  always_comb begin
+    if (dop_to_thresh) begin
+      thresh_type       = type_d_r;
+      thresh_scale      = scale_d_r;
+      thresh_sum_lag    = dop_sum_lag;
+      thresh_count_lag  = COUNT_W'(train_d_r);
+      thresh_sum_lead   = dop_sum_lead;
+      thresh_count_lead = COUNT_W'(train_d_r);
+      thresh_ordered    = dop_ordered;
+      thresh_cut        = dop_cut;
+      thresh_exp        = dop_exp;
+    end else begin
+      thresh_type       = type_r_r;
+      thresh_scale      = scale_r_r;
+      thresh_sum_lag    = range_sum_lag;
+      thresh_count_lag  = range_count_lag;
+      thresh_sum_lead   = range_sum_lead;
+      thresh_count_lead = range_count_lead;
+      thresh_ordered    = range_ordered;
+      thresh_cut        = range_cut;
+      thresh_exp        = range_exp;
+    end
+  end
 
   kr_cfar_thresh #(
       .ALIGN_W(ALIGN_W),
       .SUM_W  (SUM_W),
       .COUNT_W(COUNT_W)
-  ) u_thresh_doppler (
+  ) u_thresh (
       .i_clk       (i_clk),
-      .i_type      (type_d_r),
-      .i_scale     (scale_d_r),
-      .i_sum_lag   (dop_sum_lag),
-      .i_count_lag (COUNT_W'(train_d_r)),
-      .i_sum_lead  (dop_sum_lead),
-      .i_count_lead(COUNT_W'(train_d_r)),
-      .i_ordered   (dop_ordered),
-      .i_cut       (dop_cut),
-      .i_exp       (dop_exp),
-      .o_pass      (dop_pass),
-      .o_noise     (dop_noise)
-  );
-
-  kr_cfar_thresh #(
-      .ALIGN_W(ALIGN_W),
-      .SUM_W  (SUM_W),
-      .COUNT_W(COUNT_W)
-  ) u_thresh_range (
-      .i_clk       (i_clk),
-      .i_type      (type_r_r),
-      .i_scale     (scale_r_r),
-      .i_sum_lag   (range_sum_lag),
-      .i_count_lag (range_count_lag),
-      .i_sum_lead  (range_sum_lead),
-      .i_count_lead(range_count_lead),
-      .i_ordered   (range_ordered),
-      .i_cut       (range_cut),
-      .i_exp       (range_exp),
-      .o_pass      (range_pass),
-      .o_noise     (range_noise)
+      .i_type      (thresh_type),
+      .i_scale     (thresh_scale),
+      .i_sum_lag   (thresh_sum_lag),
+      .i_count_lag (thresh_count_lag),
+      .i_sum_lead  (thresh_sum_lead),
+      .i_count_lead(thresh_count_lead),
+      .i_ordered   (thresh_ordered),
+      .i_cut       (thresh_cut),
+      .i_exp       (thresh_exp),
+      .o_pass      (thresh_pass),
+      .o_noise     (thresh_noise)
   );
 
   // ==========================================================================
@@ -565,10 +595,9 @@ module kr_cfar
     logic [POWER_W-1:0] noise;
   } range_result_t;
 
-  step_t                                        range_line_r       [RANGE_TAIL];
-  logic          [ RANGE_TAIL-1:0][POWER_W-1:0] power_line_r;
-  logic          [LOCAL_MAX_WAIT-1:0]           local_max_line_r;
-  range_result_t                                range_result;
+  logic          [    RANGE_TAIL-1:0][POWER_W-1:0] power_line_r;
+  logic          [LOCAL_MAX_WAIT-1:0]              local_max_line_r;
+  range_result_t                                   range_result;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
@@ -586,10 +615,10 @@ module kr_cfar
 
   assign range_result = '{
           step: range_line_r[RANGE_TAIL-1],
-          pass: range_pass,
+          pass: thresh_pass,
           local_max: local_max_line_r[LOCAL_MAX_WAIT-1],
           power: power_line_r[RANGE_TAIL-1],
-          noise: range_noise
+          noise: thresh_noise
       };
 
   range_result_t result_delay_r[RANGE_WAIT];
@@ -610,7 +639,6 @@ module kr_cfar
   // Join
   // ==========================================================================
 
-  step_t cell_line_r[JOIN_STAGE];
   step_t cell_join;
 
   always_ff @(posedge i_clk) begin
@@ -636,7 +664,7 @@ module kr_cfar
   logic [  COL_W-1:0] push_col_r;
   logic               detected;
 
-  assign detected = cell_join.valid && dop_pass && range_joined.pass && range_joined.local_max;
+  assign detected = cell_join.valid && thresh_pass && range_joined.pass && range_joined.local_max;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) push_r <= 1'b0;
@@ -646,8 +674,8 @@ module kr_cfar
   always_ff @(posedge i_clk) begin
     push_power_r <= range_joined.power;
     push_noise_r <= word_above(
-        dop_noise, range_joined.noise, 1'b0
-    ) ? dop_noise : range_joined.noise;
+        thresh_noise, range_joined.noise, 1'b0
+    ) ? thresh_noise : range_joined.noise;
     push_row_r <= cell_join.row;
     push_col_r <= cell_join.col;
   end
@@ -723,6 +751,8 @@ module kr_cfar
                    cell_join.valid |-> range_joined.step.valid
                                        && range_joined.step.row == cell_join.row
                                        && range_joined.step.col == cell_join.col);
+  a_one_test_a_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(dop_to_thresh && range_to_thresh));
   a_no_det_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_idle |-> !o_det_valid);
 `endif

@@ -62,12 +62,12 @@ module kr_cfar_column
 
   // Taps depend only on the row, so they are registered once a cycle and
   // settle before the first column of a sweep returns
-  logic [TRAIN_MAX-1:0][       4:0] tap_offset;
-  logic [     TAPS-1:0][SLOT_W-1:0] tap_slot;
-  logic [     TAPS-1:0]             tap_present;
-  logic [     TAPS-1:0][BANK_W-1:0] tap_bank_r;
+  logic [TRAIN_MAX-1:0][        4:0] tap_offset;
+  logic [     TAPS-1:0][ SLOT_W-1:0] tap_slot;
+  logic [     TAPS-1:0]              tap_present;
+  logic [     TAPS-1:0][ BANK_W-1:0] tap_bank_r;
   logic [     TAPS-1:0][GROUP_W-1:0] tap_group_r;
-  logic [     TAPS-1:0]             tap_present_r;
+  logic [     TAPS-1:0]              tap_present_r;
 
   always_comb begin
     for (int k = 0; k < TRAIN_MAX; k++) begin
@@ -163,8 +163,10 @@ module kr_cfar_column
     local_max = word_above(row_centre[1], row_centre[0], 1'b0) &&
         word_above(row_centre[1], row_centre[2], 1'b1);
     for (int j = 0; j < 3; j++) begin
-      if (tap_present_r[TAP_UP]) local_max = local_max && word_above(row_centre[1], row_up[j], 1'b0);
-      if (tap_present_r[TAP_DOWN]) local_max = local_max && word_above(row_centre[1], row_down[j], 1'b1);
+      if (tap_present_r[TAP_UP])
+        local_max = local_max && word_above(row_centre[1], row_up[j], 1'b0);
+      if (tap_present_r[TAP_DOWN])
+        local_max = local_max && word_above(row_centre[1], row_down[j], 1'b1);
     end
   end
 

@@ -22,7 +22,7 @@ module kr_cfar_doppler
     input  logic                   i_cut_step,
     input  logic [    POWER_W-1:0] i_word,
     input  logic [POWER_EXP_W-1:0] i_exp,
-    // Test inputs of the completed cell, six cycles after entry
+    // Test inputs of the completed cell, ten cycles after entry
     output logic [      SUM_W-1:0] o_sum_lag,
     output logic [      SUM_W-1:0] o_sum_lead,
     output logic [    ALIGN_W-1:0] o_ordered,
@@ -32,6 +32,7 @@ module kr_cfar_doppler
 
   localparam int KEY_W = ALIGN_W + 1;
   localparam int CUT_DELAY = 3;
+  localparam int MERGE_LATENCY = 7;
 
   // ==========================================================================
   // Window
@@ -98,34 +99,27 @@ module kr_cfar_doppler
   // Output alignment
   // ==========================================================================
 
-  logic [      SUM_W-1:0] sum_lag_6_r;
-  logic [      SUM_W-1:0] sum_lead_6_r;
-  logic [      SUM_W-1:0] sum_lag_7_r;
-  logic [      SUM_W-1:0] sum_lead_7_r;
-  logic [    ALIGN_W-1:0] cut_5_r;
-  logic [    ALIGN_W-1:0] cut_6_r;
-  logic [    ALIGN_W-1:0] cut_7_r;
-  logic [POWER_EXP_W-1:0] exp_5_r;
-  logic [POWER_EXP_W-1:0] exp_6_r;
-  logic [POWER_EXP_W-1:0] exp_7_r;
+  // The sums leave the window one cycle after the centre, and both wait for
+  // the ordered statistic
+  localparam int SUM_DELAY = MERGE_LATENCY - 1;
+  localparam int CUT_LINE = MERGE_LATENCY;
+
+  logic [SUM_DELAY-1:0][      SUM_W-1:0] sum_lag_line_r;
+  logic [SUM_DELAY-1:0][      SUM_W-1:0] sum_lead_line_r;
+  logic [ CUT_LINE-1:0][    ALIGN_W-1:0] cut_line_value_r;
+  logic [ CUT_LINE-1:0][POWER_EXP_W-1:0] exp_line_r;
 
   always_ff @(posedge i_clk) begin
-    sum_lag_6_r  <= sum_lag;
-    sum_lead_6_r <= sum_lead;
-    sum_lag_7_r  <= sum_lag_6_r;
-    sum_lead_7_r <= sum_lead_6_r;
-    cut_5_r      <= cut_value;
-    cut_6_r      <= cut_5_r;
-    cut_7_r      <= cut_6_r;
-    exp_5_r      <= exp_value;
-    exp_6_r      <= exp_5_r;
-    exp_7_r      <= exp_6_r;
+    sum_lag_line_r   <= {sum_lag_line_r[SUM_DELAY-2:0], sum_lag};
+    sum_lead_line_r  <= {sum_lead_line_r[SUM_DELAY-2:0], sum_lead};
+    cut_line_value_r <= {cut_line_value_r[CUT_LINE-2:0], cut_value};
+    exp_line_r       <= {exp_line_r[CUT_LINE-2:0], exp_value};
   end
 
-  assign o_sum_lag = sum_lag_7_r;
-  assign o_sum_lead = sum_lead_7_r;
-  assign o_cut = cut_7_r;
-  assign o_exp = exp_7_r;
+  assign o_sum_lag = sum_lag_line_r[SUM_DELAY-1];
+  assign o_sum_lead = sum_lead_line_r[SUM_DELAY-1];
+  assign o_cut = cut_line_value_r[CUT_LINE-1];
+  assign o_exp = exp_line_r[CUT_LINE-1];
 
   // Assertions
 `ifndef SYNTHESIS

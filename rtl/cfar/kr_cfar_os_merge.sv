@@ -5,7 +5,8 @@
 module kr_cfar_os_merge #(
     parameter int DEPTH  = 16,
     parameter int KEY_W  = 24,
-    parameter int RANK_W = 6
+    parameter int RANK_W = 6,
+    parameter int PASSES = 4
 ) (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
@@ -16,36 +17,93 @@ module kr_cfar_os_merge #(
     output logic [ KEY_W-2:0]            o_value
 );
 
+  localparam int GROUP = DEPTH / PASSES;
+  localparam int PASS_W = $clog2(PASSES);
+  localparam int INDEX_W = $clog2(DEPTH);
+
   // ==========================================================================
-  // Pairwise compare
+  // Capture
   // ==========================================================================
 
-  // lead_below_r[i][j] is set when lead key j sorts before lag key i. Ties put
-  // the lag key first, so every valid key gets its own merged position.
-  logic [DEPTH-1:0][DEPTH-1:0] lead_below_r;
-  logic [DEPTH-1:0][KEY_W-1:0] lag_r;
-  logic [DEPTH-1:0][KEY_W-1:0] lead_r;
+  // Both arrays are held while one group of lag keys a cycle is compared with
+  // every lead key
+  logic                         busy_r;
+  logic [PASS_W-1:0]            pass_r;
+  logic [ DEPTH-1:0][KEY_W-1:0] lag_r;
+  logic [ DEPTH-1:0][KEY_W-1:0] lead_r;
+  logic [RANK_W-1:0]            rank_r;
+  logic                         last_pass;
+
+  assign last_pass = busy_r && pass_r == PASS_W'(PASSES - 1);
 
   always_ff @(posedge i_clk) begin
-    for (int i = 0; i < DEPTH; i++) begin
-      for (int j = 0; j < DEPTH; j++) begin
-        lead_below_r[i][j] <= i_lead[j] < i_lag[i];
-      end
+    if (!i_rst_n) begin
+      busy_r <= 1'b0;
+      pass_r <= '0;
+    end else if (i_valid) begin
+      busy_r <= 1'b1;
+      pass_r <= '0;
+    end else if (busy_r) begin
+      busy_r <= !last_pass;
+      pass_r <= pass_r + PASS_W'(1);
     end
-    lag_r  <= i_lag;
-    lead_r <= i_lead;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      lag_r  <= i_lag;
+      lead_r <= i_lead;
+      rank_r <= i_rank;
+    end
   end
 
   // ==========================================================================
-  // Merged positions
+  // Pass compare
   // ==========================================================================
 
-  logic [DEPTH-1:0][RANK_W-1:0] lag_position;
-  logic [DEPTH-1:0][RANK_W-1:0] lead_position;
-  logic [DEPTH-1:0]             lag_hit_r;
-  logic [DEPTH-1:0]             lead_hit_r;
-  logic [DEPTH-1:0][ KEY_W-2:0] lag_hold_r;
-  logic [DEPTH-1:0][ KEY_W-2:0] lead_hold_r;
+  // below_1_r[i][j] is set when lead key j sorts before lag key i of the
+  // group. Ties put the lag key first, so every valid key gets its own merged
+  // position.
+  logic                         pass_1_r;
+  logic                         first_1_r;
+  logic                         last_1_r;
+  logic [PASS_W-1:0]            group_1_r;
+  logic [ GROUP-1:0][DEPTH-1:0] below_1_r;
+  logic [ GROUP-1:0][KEY_W-1:0] key_1_r;
+  logic [RANK_W-1:0]            rank_1_r;
+  logic [ DEPTH-1:0][KEY_W-2:0] lead_hold_r;
+  logic [ GROUP-1:0][KEY_W-1:0] group_lag;
+
+  always_comb begin
+    for (int i = 0; i < GROUP; i++) group_lag[i] = lag_r[GROUP*int'(pass_r)+i];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) pass_1_r <= 1'b0;
+    else pass_1_r <= busy_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    first_1_r <= pass_r == '0;
+    last_1_r  <= last_pass;
+    group_1_r <= pass_r;
+    rank_1_r  <= rank_r;
+    for (int i = 0; i < GROUP; i++) begin
+      for (int j = 0; j < DEPTH; j++) below_1_r[i][j] <= lead_r[j] < group_lag[i];
+    end
+    key_1_r <= group_lag;
+  end
+
+  // The next capture may replace lead_r right after the last pass
+  always_ff @(posedge i_clk) begin
+    if (last_pass) begin
+      for (int j = 0; j < DEPTH; j++) lead_hold_r[j] <= lead_r[j][KEY_W-2:0];
+    end
+  end
+
+  // ==========================================================================
+  // Lag positions
+  // ==========================================================================
 
   // Counts are summed as balanced trees to keep the stage short
   function automatic logic [RANK_W-1:0] count_ones(input logic [DEPTH-1:0] bits);
@@ -56,27 +114,45 @@ module kr_cfar_os_merge #(
     return node[1];
   endfunction
 
-  logic [DEPTH-1:0][DEPTH-1:0] lag_not_below;
+  logic [ GROUP-1:0][RANK_W-1:0] lag_position;
+  logic [RANK_W-1:0]             lag_ahead;
+  logic                          done_2_r;
+  logic [RANK_W-1:0]             rank_2_r;
+  logic [RANK_W-1:0]             lag_ahead_2_r;
+  logic                          lag_hit_2_r;
+  logic [ KEY_W-2:0]             lag_value_2_r;
 
+  // Only keys present can match, because the rank is below the cell count,
+  // and an empty lag key always sorts past the rank
   always_comb begin
-    for (int i = 0; i < DEPTH; i++) begin
-      for (int j = 0; j < DEPTH; j++) lag_not_below[j][i] = !lead_below_r[i][j];
-    end
-    for (int i = 0; i < DEPTH; i++) begin
-      lag_position[i]  = RANK_W'(i) + count_ones(lead_below_r[i]);
-      lead_position[i] = RANK_W'(i) + count_ones(lag_not_below[i]);
+    lag_ahead = '0;
+    for (int i = 0; i < GROUP; i++) begin
+      lag_position[i] = RANK_W'(GROUP * int'(group_1_r) + i) + count_ones(below_1_r[i]);
+      lag_ahead += RANK_W'(lag_position[i] < rank_1_r);
     end
   end
 
-  // Only keys present can match, because the rank is below the cell count
   always_ff @(posedge i_clk) begin
-    for (int i = 0; i < DEPTH; i++) begin
-      lag_hit_r[i]  <= lag_position[i] == i_rank && !(&lag_r[i]);
-      lead_hit_r[i] <= lead_position[i] == i_rank && !(&lead_r[i]);
-    end
-    for (int i = 0; i < DEPTH; i++) begin
-      lag_hold_r[i]  <= lag_r[i][KEY_W-2:0];
-      lead_hold_r[i] <= lead_r[i][KEY_W-2:0];
+    if (!i_rst_n) done_2_r <= 1'b0;
+    else done_2_r <= pass_1_r && last_1_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pass_1_r) begin
+      rank_2_r <= rank_1_r;
+      if (first_1_r) begin
+        lag_ahead_2_r <= lag_ahead;
+        lag_hit_2_r   <= 1'b0;
+        lag_value_2_r <= '0;
+      end else begin
+        lag_ahead_2_r <= lag_ahead_2_r + lag_ahead;
+      end
+      for (int i = 0; i < GROUP; i++) begin
+        if (lag_position[i] == rank_1_r && !(&key_1_r[i])) begin
+          lag_hit_2_r   <= 1'b1;
+          lag_value_2_r <= key_1_r[i][KEY_W-2:0];
+        end
+      end
     end
   end
 
@@ -84,42 +160,25 @@ module kr_cfar_os_merge #(
   // Select
   // ==========================================================================
 
-  logic [2*DEPTH-1:0][KEY_W-2:0] hit_value;
-  logic [  KEY_W-2:0]            value_nxt;
+  // Without a lag key at the rank, the ranked key is the lead key that has
+  // every lag key ahead of the rank before it
+  logic [RANK_W-1:0] lead_index;
 
-  function automatic logic [KEY_W-2:0] or_tree(input logic [2*DEPTH-1:0][KEY_W-2:0] values);
-    logic [KEY_W-2:0] node[4*DEPTH];
-    node[0] = '0;
-    for (int i = 0; i < 2 * DEPTH; i++) node[2*DEPTH+i] = values[i];
-    for (int i = 2 * DEPTH - 1; i >= 1; i--) node[i] = node[2*i] | node[2*i+1];
-    return node[1];
-  endfunction
-
-  always_comb begin
-    for (int i = 0; i < DEPTH; i++) begin
-      hit_value[i]       = lag_hit_r[i] ? lag_hold_r[i] : '0;
-      hit_value[DEPTH+i] = lead_hit_r[i] ? lead_hold_r[i] : '0;
-    end
-    value_nxt = or_tree(hit_value);
-  end
+  assign lead_index = rank_2_r - lag_ahead_2_r;
 
   always_ff @(posedge i_clk) begin
-    o_value <= value_nxt;
+    if (done_2_r) begin
+      o_value <= lag_hit_2_r ? lag_value_2_r : lead_hold_r[INDEX_W'(lead_index)];
+    end
   end
 
   // Assertions
 `ifndef SYNTHESIS
-  logic [1:0] valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) valid_r <= '0;
-    else valid_r <= {valid_r[0], i_valid};
-  end
-
-  a_one_hit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[1] |-> $onehot0(
-      {lag_hit_r, lead_hit_r}
-  ));
+  a_one_at_a_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !busy_r || last_pass);
+  a_lead_in_array :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   done_2_r && !lag_hit_2_r |-> lead_index < RANK_W'(DEPTH));
 `endif
 
 endmodule

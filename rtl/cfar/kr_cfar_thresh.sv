@@ -81,6 +81,7 @@ module kr_cfar_thresh
   // ==========================================================================
 
   cfar_type_e                   type_1_r;
+  logic       [    SCALE_W-1:0] scale_1_r;
   logic       [    TOTAL_W-1:0] sum_a_1_r;
   logic       [    TOTAL_W-1:0] sum_b_1_r;
   logic       [    RECIP_W-1:0] recip_a_1_r;
@@ -95,7 +96,8 @@ module kr_cfar_thresh
   assign count_total = i_count_lag + i_count_lead;
 
   always_ff @(posedge i_clk) begin
-    type_1_r <= i_type;
+    type_1_r  <= i_type;
+    scale_1_r <= i_scale;
     if (i_type == CFAR_CA) begin
       sum_a_1_r   <= TOTAL_W'(i_sum_lag) + TOTAL_W'(i_sum_lead);
       recip_a_1_r <= reciprocal_of(count_total);
@@ -117,6 +119,7 @@ module kr_cfar_thresh
   // ==========================================================================
 
   cfar_type_e                   type_2_r;
+  logic       [    SCALE_W-1:0] scale_2_r;
   logic       [    TOTAL_W-1:0] product_a_high_2_r;
   logic       [  PRODUCT_W-1:0] product_a_low_2_r;
   logic       [    TOTAL_W-1:0] product_b_high_2_r;
@@ -129,6 +132,7 @@ module kr_cfar_thresh
 
   always_ff @(posedge i_clk) begin
     type_2_r           <= type_1_r;
+    scale_2_r          <= scale_1_r;
     product_a_high_2_r <= TOTAL_W'(sum_a_1_r[TOTAL_W-1:HALF_W] * recip_a_1_r);
     product_a_low_2_r  <= sum_a_1_r[HALF_W-1:0] * recip_a_1_r;
     product_b_high_2_r <= TOTAL_W'(sum_b_1_r[TOTAL_W-1:HALF_W] * recip_b_1_r);
@@ -148,6 +152,7 @@ module kr_cfar_thresh
   logic       [    TOTAL_W-1:0] average_a_sum;
   logic       [    TOTAL_W-1:0] average_b_sum;
   cfar_type_e                   type_3_r;
+  logic       [    SCALE_W-1:0] scale_3_r;
   logic       [    NOISE_W-1:0] average_a_3_r;
   logic       [    NOISE_W-1:0] average_b_3_r;
   logic                         lag_empty_3_r;
@@ -161,6 +166,7 @@ module kr_cfar_thresh
 
   always_ff @(posedge i_clk) begin
     type_3_r       <= type_2_r;
+    scale_3_r      <= scale_2_r;
     average_a_3_r  <= NOISE_W'(average_a_sum >> (RECIP_FRAC - HALF_W));
     average_b_3_r  <= NOISE_W'(average_b_sum >> (RECIP_FRAC - HALF_W));
     lag_empty_3_r  <= lag_empty_2_r;
@@ -176,6 +182,7 @@ module kr_cfar_thresh
 
   logic [    NOISE_W-1:0] noise_nxt;
   logic [    NOISE_W-1:0] noise_4_r;
+  logic [    SCALE_W-1:0] scale_4_r;
   logic [    ALIGN_W-1:0] cut_4_r;
   logic [POWER_EXP_W-1:0] exp_4_r;
 
@@ -201,6 +208,7 @@ module kr_cfar_thresh
   always_ff @(posedge i_clk) begin
     noise_4_r <= noise_nxt;
     cut_4_r   <= cut_3_r;
+    scale_4_r <= scale_3_r;
     exp_4_r   <= exp_3_r;
   end
 
@@ -243,8 +251,8 @@ module kr_cfar_thresh
   end
 
   always_ff @(posedge i_clk) begin
-    scaled_high_5_r <= i_scale * noise_4_r[NOISE_W-1:SCALE_FRAC];
-    scaled_low_5_r  <= i_scale * noise_4_r[SCALE_FRAC-1:0];
+    scaled_high_5_r <= scale_4_r * noise_4_r[NOISE_W-1:SCALE_FRAC];
+    scaled_low_5_r  <= scale_4_r * noise_4_r[SCALE_FRAC-1:0];
     noise_5_r       <= noise_4_r;
     exp_sum_5_r     <= EXP_SUM_W'(exp_4_r) + EXP_SUM_W'(noise_length);
     length_5_r      <= noise_length;
