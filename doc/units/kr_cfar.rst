@@ -23,19 +23,33 @@ from the modules listed below.
 ==================== ==========================================================
 Module               Content
 ==================== ==========================================================
-kr_cfar              Configuration, frame state, line buffer, sweep sequencer
-                     and the join of both tests
+kr_cfar              Configuration, frame state, line buffer, sweep sequencer,
+                     threshold input select and the join of both tests
 kr_cfar_column       Range taps of a column from the banks, local maximum
 kr_cfar_doppler      Doppler window and the ordered statistic of its cells
 kr_cfar_window       Doppler window register, sliding sums, sorted windows
 kr_cfar_sorted       Sorted array of registers, one insert and delete per entry
-kr_cfar_os_merge     Ordered statistic of two sorted arrays
+kr_cfar_os_merge     Ordered statistic of two sorted arrays, four lag keys a
+                     cycle
 kr_cfar_range        Range training cells, alignment, sums, ordered statistic
 kr_cfar_os_rank      Ordered statistic of up to 16 unsorted values
-kr_cfar_thresh       Noise estimate, threshold and noise power word
+kr_cfar_thresh       Noise estimate, threshold and noise power word, shared by
+                     both tests
 kr_cfar_align        Mantissa alignment to a common exponent
 kr_cfar_list         Detection list RAM, counts and output stream
 ==================== ==========================================================
+
+A cell needs its Doppler test and its range test once per full step, so the
+two tests share one threshold pipeline, and the ordered statistic of the
+Doppler window merges its two sorted arrays over four cycles. The RAMs are
+listed below. Both are ``kr_ram_1r1w`` instances.
+
+=============== ========= ================ ==================================
+RAM             Instances Words x bits     Content
+=============== ========= ================ ==================================
+Line buffer     9         3 ND_MAX x 32    Three row slots per bank
+Detection list  1         1024 x 84        Power, noise, range and Doppler bin
+=============== ========= ================ ==================================
 
 The sweep pipeline never stalls. Input is throttled by ``o_pw_ready`` when
 the line buffer is full, and the list RAM holds every entry that a frame can
@@ -251,15 +265,15 @@ block in progress is done.
 A range block holds T jobs of R x Nd x 16 samples, which the Doppler pass
 reads at 2 samples per cycle in 8 x T x R x Nd cycles. Its R x Nd power words
 must be taken in that time, so the Doppler pass is not slowed as long as the
-unit takes one power word per 8 x T cycles on average. The smallest frame has
-T = 1, which sets the required rate at one cell per 8 cycles. At T = 12 (the
+unit takes one power word per 8 x T cycles on average. A frame with one TX
+slot (T = 1) sets the required rate at one cell per 8 cycles. At T = 12 (the
 default frame) one cell is due every 96 cycles.
 
-The unit therefore sweeps rows at one cell per four cycles plus a fixed cost
-per row, as given in section 7.2. The sweep time per cell is largest at
-Nd = 32 with the widest Doppler window that fits (L = 15), where it is
-5.2 cycles. Any slower rate would eat into the margin needed for rows that
-arrive in bursts at one word per cycle when ``kr_dfft`` releases a block.
+The unit sweeps rows at one cell per four cycles plus a fixed cost per row
+(section 7.2). The sweep time per cell is largest at Nd = 32 with the widest
+Doppler window that fits (L = 15), where it is 5.1 cycles. The margin against
+8 cycles lets the unit catch up after the bursts in which ``kr_dfft`` sends
+a whole block at one word per cycle.
 
 After the last power word of the frame, the unit still sweeps the rows that
 waited for it, which are the last block of R rows and the E rows before it.
@@ -290,8 +304,9 @@ The Doppler words are entered in column order from (Nd - L) mod Nd on, so the
 word entered at full step j completes Doppler cell j - 2. The column read at
 full step j is fed to the range test for cell j - 1, and it completes the
 3x3 neighbourhood of cell j - 2. Full steps 0 and Nd + 1 read columns Nd - 1
-and 0 again for the neighbourhoods of the end cells. Range results wait five
-cycles and local maxima twelve for the Doppler result of the same cell.
+and 0 again for the neighbourhoods of the end cells. The range inputs of a
+cell reach the threshold pipeline 9 cycles before its Doppler inputs, and
+the range result waits for the Doppler result in a delay line of 9 stages.
 
 A sweep takes 4 Nd + 2 L + 6 cycles. The sweep of row r starts once rows 0
 to min(r + E, Nr - 1) have arrived, at the earliest in the last cycle of the
@@ -301,7 +316,7 @@ swept or, when no sweep runs, the next row to sweep.
 
 With input at one word per cycle, a frame takes Nr x (4 Nd + 2 L + 6) cycles
 plus the first E + 1 rows and the pipeline. The unit tests check that figure
-in section 8.
+in section 9.
 
 7.3 Abort and idle
 ------------------
@@ -311,7 +326,44 @@ contents, pipeline and list, and ``o_idle`` goes high. ``o_idle`` is low from
 ``i_start`` until the eof entry is accepted or the frame is aborted.
 ``o_pw_ready`` is low while the unit has no frame.
 
-8 Verification
+8 Area
+======
+
+The unit was synthesized with its hierarchy kept, so that the flow's own
+statistics report (``synth_stat.txt``) lists every submodule, by::
+
+    make synth UNIT=kr_cfar FILELIST=rtl/cfar/kr_cfar.f PARAMS="ND_MAX 64" SYNTH_HIERARCHICAL=1
+
+The cells, flops and macros of each submodule at ND_MAX 64 are listed below.
+Cells include flops and macros. Each row counts the module's own cells,
+without the submodules that have rows of their own.
+
+==================== ======== ====== ====== ================================
+Module               Cells    Flops  Macros Main content
+==================== ======== ====== ====== ================================
+kr_cfar_window       18,314   1,918  0      Window register, five taps and
+                                            aligners, sliding sums
+kr_cfar_column       14,801   933    0      19 taps loaded from nine banks,
+                                            local maximum
+kr_cfar_os_merge     9,828    1,372  0      Held arrays, 64 comparators
+kr_cfar_thresh       9,818    739    0      Averages, scale product, noise
+                                            word
+kr_cfar_sorted (2)   9,546    768    0      Two sorted arrays of 16 keys
+kr_cfar_range        9,433    1,825  0      17 aligners, sums, pipeline
+kr_cfar_os_rank      9,391    916    0      120 comparators, positions
+kr_cfar              7,880    2,338  0      Sequencer, delay lines, join
+kr_cfar_list         2,253    271    16     List RAM (1024 x 84) and queue
+kr_ram_1r1w (9)      747      9      18     Line buffer banks (192 x 32)
+Total                92,011   11,089 34
+==================== ======== ====== ====== ================================
+
+The whole unit has an area of 21,683 um2, of which 9,551 um2 are macros, and
+it meets the 533 MHz clock after synthesis with 469.4 ps of setup slack at the
+slow corner and 19.1 ps of hold slack. The same unit with one cell per cycle
+had 474,686 cells, most of them the 27 line-buffer slots of 2,048 bits in
+flops and their read multiplexers (Karratha-RSP Synthesis, section 6).
+
+9 Verification
 ==============
 
 The unit has its own testbench in ``dv/cfar``. Each test builds a power map,
@@ -363,10 +415,10 @@ The frame lengths measured by the full-rate tests are listed below.
 ========================= =========== ============ ============== =============
 Test                      Nr x Nd     Cycles       Limit          Cycles a cell
 ========================= =========== ============ ============== =============
-cfar_full_rate            128 x 64    36,244       36,324         4.42
-cfar_full_rate_window_max 128 x 64    40,532       40,612         4.95
-cfar_full_rate_nd32       128 x 32    21,108       21,188         5.15
-cfar_full_rate_exponents  128 x 64    34,580       34,660         4.22
+cfar_full_rate            128 x 64    36,248       36,324         4.42
+cfar_full_rate_window_max 128 x 64    40,536       40,612         4.95
+cfar_full_rate_nd32       128 x 32    21,112       21,188         5.15
+cfar_full_rate_exponents  128 x 64    34,584       34,660         4.22
 ========================= =========== ============ ============== =============
 
 Every test passes (``python3 dv/run.py --list dv/cfar/tests.txt``).
