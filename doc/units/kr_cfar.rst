@@ -387,6 +387,7 @@ cfar_os_edges             OS in both dimensions at the range edges and the Doppl
 cfar_os_rank_min          OS rank 0 with guard 0 in both dimensions
 cfar_os_rank_max          OS ranks 31 and 15 with maximum training and guard
 cfar_ca_window_max        CA and GO with maximum training and guard
+cfar_window_min           TD = 1, GD = 0 and TR = 1, GR = 0, so sweeps have no lead-in
 cfar_nd32_window_max      Nd = 32 with the widest Doppler window that fits
 cfar_nd512                Nd = 512 with OS over the maximum Doppler window
 cfar_exponents_ca         Exponent scene with CA
