@@ -314,84 +314,135 @@ module kr_cfar
   assign guard_row = sweep_active_r ? sweep_row_r : next_row_r;
 
   // ==========================================================================
+  // Read tags
+  // ==========================================================================
+
+  // Each read carries what its data is for to the cycle the data returns, two
+  // cycles after the sequencer issues it
+  typedef struct packed {
+    logic                   gather;
+    logic [GROUP_W-1:0]     group;
+    logic [COL_W:0]         step;
+    logic [ROW_W-1:0]       row;
+    logic                   entry;
+    logic                   first;
+    logic [BANK_W-1:0]      bank;
+    logic [POWER_EXP_W-1:0] exp;
+    step_t                  target;
+  } read_tag_t;
+
+  read_tag_t              read_tag;
+  read_tag_t              read_tag_1_r;
+  read_tag_t              read_tag_2_r;
+  logic      [SLOT_W-1:0] read_slot_1_r;
+  logic                   gather_feed_r;
+  logic      [   COL_W:0] gather_step_feed_r;
+  logic      [ ROW_W-1:0] gather_row_feed_r;
+  step_t                  range_line_r       [RANGE_TAIL];
+  step_t                  cell_line_r        [JOIN_STAGE];
+
+  always_comb begin
+    read_tag.gather = sweep_active_r && sweep_full_r && !entry_step;
+    read_tag.group = phase_r;
+    read_tag.step = full_step_r;
+    read_tag.row = sweep_row_r[ROW_W-1:0];
+    read_tag.entry = entry_step;
+    read_tag.first = !sweep_full_r ? lead_left_r == {span_r[4:0], 1'b0} - 6'd2 :
+        full_step_r == '0 && span_r == 6'd1;
+    read_tag.bank = bank_of(sweep_slot_r);
+    read_tag.exp = sweep_exp_r;
+    read_tag.target.valid = sweep_full_r && full_step_r >= (COL_W + 1)'(2);
+    read_tag.target.last = sweep_end && (sweep_row_r == nr_r - (ROW_W + 1)'(1));
+    read_tag.target.row = sweep_row_r[ROW_W-1:0];
+    read_tag.target.col = COL_W'(full_step_r - (COL_W + 1)'(2));
+  end
+
+  always_ff @(posedge i_clk) begin
+    read_slot_1_r <= sweep_slot_r;
+    read_tag_1_r  <= read_tag;
+    read_tag_2_r  <= read_tag_1_r;
+    if (!i_rst_n || i_abort) begin
+      read_tag_1_r.gather <= 1'b0;
+      read_tag_1_r.entry  <= 1'b0;
+      read_tag_2_r.gather <= 1'b0;
+      read_tag_2_r.entry  <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      gather_feed_r <= 1'b0;
+    end else begin
+      gather_feed_r <= read_tag_2_r.gather && read_tag_2_r.group == GROUP_W'(GROUPS - 1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    gather_step_feed_r <= read_tag_2_r.step;
+    gather_row_feed_r  <= read_tag_2_r.row;
+  end
+
+  // ==========================================================================
   // Line buffer
   // ==========================================================================
 
-  // Slot s sits in bank s mod 9 at row group s / 9. Every bank reads the same
-  // address, which is the column group of a full step or the group of the
-  // swept row for a Doppler word.
-  logic [  GROUP_W-1:0]              write_group;
-  logic [   BANK_W-1:0]              write_bank;
-  logic [LB_ADDR_W-1:0]              read_addr;
-  logic                              read_en;
-  logic [    BANKS-1:0][POWER_W-1:0] bank_data;
+  // Slot s sits in bank s mod 9 at row group s / 9. Every bank reads the
+  // column group of a full step, and the bank of the swept row reads its
+  // Doppler word. Both ports are registered per bank, because one address net
+  // would otherwise drive every macro of the buffer.
+  logic [  GROUP_W-1:0]                write_group;
+  logic [   BANK_W-1:0]                write_bank;
+  logic [LB_ADDR_W-1:0]                gather_addr;
+  logic [LB_ADDR_W-1:0]                entry_addr;
+  logic [    BANKS-1:0]                write_en_r;
+  logic [    BANKS-1:0][LB_ADDR_W-1:0] write_addr_r;
+  logic [    BANKS-1:0][  POWER_W-1:0] write_data_r;
+  logic [    BANKS-1:0]                read_en_r;
+  logic [    BANKS-1:0][LB_ADDR_W-1:0] read_addr_r;
+  logic [    BANKS-1:0][  POWER_W-1:0] bank_data;
 
   assign write_group = group_of(slot_in_r);
-  assign write_bank = bank_of(slot_in_r);
-  assign read_en = sweep_active_r;
-  assign read_addr = entry_step ? {group_of(sweep_slot_r), entry_col_r} : {phase_r, gather_col_r};
+  assign write_bank  = bank_of(slot_in_r);
+  assign gather_addr = {phase_r, gather_col_r};
+  assign entry_addr  = {group_of(sweep_slot_r), entry_col_r};
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    logic write_here;
+    logic entry_here;
+
+    assign write_here = accept && write_bank == BANK_W'(b);
+    assign entry_here = entry_step && read_tag.bank == BANK_W'(b);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        write_en_r[b] <= 1'b0;
+        read_en_r[b]  <= 1'b0;
+      end else begin
+        write_en_r[b] <= write_here;
+        read_en_r[b]  <= sweep_active_r && (!entry_step || entry_here);
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (write_here) begin
+        write_addr_r[b] <= {write_group, col_in_r};
+        write_data_r[b] <= i_pw.power;
+      end
+      read_addr_r[b] <= entry_here ? entry_addr : gather_addr;
+    end
+
     kr_ram_1r1w #(
         .DEPTH(GROUPS * ND_MAX),
         .WIDTH(POWER_W)
     ) u_ram (
         .i_clk    (i_clk),
-        .i_wr_en  (accept && write_bank == BANK_W'(b)),
-        .i_wr_addr({write_group, col_in_r}),
-        .i_wr_data(i_pw.power),
-        .i_rd_en  (read_en),
-        .i_rd_addr(read_addr),
+        .i_wr_en  (write_en_r[b]),
+        .i_wr_addr(write_addr_r[b]),
+        .i_wr_data(write_data_r[b]),
+        .i_rd_en  (read_en_r[b]),
+        .i_rd_addr(read_addr_r[b]),
         .o_rd_data(bank_data[b])
     );
-  end
-
-  // ==========================================================================
-  // Read tags
-  // ==========================================================================
-
-  // Each read carries what its data is for to the cycle the data returns
-  logic                    gather_1_r;
-  logic  [    GROUP_W-1:0] gather_group_1_r;
-  logic  [        COL_W:0] gather_step_1_r;
-  logic  [      ROW_W-1:0] gather_row_1_r;
-  logic                    entry_1_r;
-  logic                    entry_first_1_r;
-  logic  [     BANK_W-1:0] entry_bank_1_r;
-  logic  [POWER_EXP_W-1:0] entry_exp_1_r;
-  step_t                   entry_cell_1_r;
-  logic                    gather_feed_r;
-  logic  [        COL_W:0] gather_step_2_r;
-  logic  [      ROW_W-1:0] gather_row_2_r;
-  step_t                   range_line_r     [RANGE_TAIL];
-  step_t                   cell_line_r      [JOIN_STAGE];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_abort) begin
-      gather_1_r    <= 1'b0;
-      entry_1_r     <= 1'b0;
-      gather_feed_r <= 1'b0;
-    end else begin
-      gather_1_r    <= sweep_active_r && sweep_full_r && !entry_step;
-      entry_1_r     <= entry_step;
-      gather_feed_r <= gather_1_r && gather_group_1_r == GROUP_W'(GROUPS - 1);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    gather_group_1_r <= phase_r;
-    gather_step_1_r <= full_step_r;
-    gather_row_1_r <= sweep_row_r[ROW_W-1:0];
-    entry_first_1_r      <= !sweep_full_r ? lead_left_r == {span_r[4:0], 1'b0} - 6'd2 :
-        full_step_r == '0 && span_r == 6'd1;
-    entry_bank_1_r <= bank_of(sweep_slot_r);
-    entry_exp_1_r <= sweep_exp_r;
-    entry_cell_1_r.valid <= sweep_full_r && full_step_r >= (COL_W + 1)'(2);
-    entry_cell_1_r.last <= sweep_end && (sweep_row_r == nr_r - (ROW_W + 1)'(1));
-    entry_cell_1_r.row <= sweep_row_r[ROW_W-1:0];
-    entry_cell_1_r.col <= COL_W'(full_step_r - (COL_W + 1)'(2));
-    gather_step_2_r <= gather_step_1_r;
-    gather_row_2_r <= gather_row_1_r;
   end
 
   // ==========================================================================
@@ -415,11 +466,11 @@ module kr_cfar
       .i_train   (train_d_r),
       .i_guard   (guard_d_r),
       .i_rank    (rank_d_r),
-      .i_valid   (entry_1_r),
-      .i_first   (entry_first_1_r),
-      .i_cut_step(entry_cell_1_r.valid),
-      .i_word    (bank_data[entry_bank_1_r]),
-      .i_exp     (entry_exp_1_r),
+      .i_valid   (read_tag_2_r.entry),
+      .i_first   (read_tag_2_r.first),
+      .i_cut_step(read_tag_2_r.target.valid),
+      .i_word    (bank_data[read_tag_2_r.bank]),
+      .i_exp     (read_tag_2_r.exp),
       .o_sum_lag (dop_sum_lag),
       .o_sum_lead(dop_sum_lead),
       .o_ordered (dop_ordered),
@@ -461,10 +512,10 @@ module kr_cfar
       .i_guard     (guard_r_r),
       .i_train     (train_r_r),
       .i_nr        (nr_r),
-      .i_row       (sweep_row_r[ROW_W-1:0]),
-      .i_slot      (sweep_slot_r),
-      .i_load      (gather_1_r),
-      .i_load_group(gather_group_1_r),
+      .i_row       (read_tag_1_r.row),
+      .i_slot      (read_slot_1_r),
+      .i_load      (read_tag_2_r.gather),
+      .i_load_group(read_tag_2_r.group),
       .i_bank_data (bank_data),
       .i_feed      (gather_feed_r),
       .o_train     (train_feed),
@@ -475,11 +526,11 @@ module kr_cfar
 
   // Full step j feeds column j - 1 to the range test and completes the
   // neighbourhood of column j - 2
-  assign range_feed.valid = gather_feed_r && gather_step_2_r != '0 &&
-      gather_step_2_r <= (COL_W + 1)'(nd_r);
+  assign range_feed.valid = gather_feed_r && gather_step_feed_r != '0 &&
+      gather_step_feed_r <= (COL_W + 1)'(nd_r);
   assign range_feed.last = 1'b0;
-  assign range_feed.row = gather_row_2_r;
-  assign range_feed.col = COL_W'(gather_step_2_r - (COL_W + 1)'(1));
+  assign range_feed.row = gather_row_feed_r;
+  assign range_feed.col = COL_W'(gather_step_feed_r - (COL_W + 1)'(1));
 
   // ==========================================================================
   // Range test inputs
@@ -645,7 +696,7 @@ module kr_cfar
     if (!i_rst_n || i_abort) begin
       for (int i = 0; i < JOIN_STAGE; i++) cell_line_r[i] <= '0;
     end else begin
-      cell_line_r[0] <= entry_1_r ? entry_cell_1_r : '0;
+      cell_line_r[0] <= read_tag_2_r.entry ? read_tag_2_r.target : '0;
       for (int i = 1; i < JOIN_STAGE; i++) cell_line_r[i] <= cell_line_r[i-1];
     end
   end
