@@ -16,8 +16,8 @@ detected when it passes both tests and is a local maximum of its 3x3
 neighbourhood. Detections go into the list, which streams to ``kr_snap`` as
 they are found.
 
-The unit completes one cell per full step of four cycles, which is about twice
-the rate that the Doppler pass can deliver (section 7.1). The unit is built
+The unit completes one cell per full step of four cycles, about twice the
+highest rate at which the Doppler pass delivers cells (section 7.1). The unit is built
 from the modules listed below.
 
 ==================== ==========================================================
@@ -288,9 +288,14 @@ use.
 --------------------------
 
 Row r is written into slot s = r mod 27, which is in bank s mod 9 at word
-(s / 9) x ND_MAX + d. Every bank reads the same address in a cycle, so one
-row group of 9 slots of a column is read per cycle. With E = GR + TR and
-L = GD + TD, the sweep of row r is made of the steps listed below.
+(s / 9) x ND_MAX + d. In a column read every bank reads the same word, so one
+row group of 9 slots of a column is read per cycle. A Doppler word is read
+from the bank of the swept row alone. The read and write ports of each bank
+are registered next to it, because one net to all of its macros would not
+meet the clock at ND_MAX 512. A word is therefore written in the cycle after
+it is accepted, and read data returns two cycles after the sequencer issues
+the read. With E = GR + TR and L = GD + TD, the sweep of row r is made of the
+steps listed below.
 
 ================ ======= ============ ===========================================
 Steps            Count   Cycles each  Reads
@@ -416,10 +421,10 @@ The frame lengths measured by the full-rate tests are listed below.
 ========================= =========== ============ ============== =============
 Test                      Nr x Nd     Cycles       Limit          Cycles a cell
 ========================= =========== ============ ============== =============
-cfar_full_rate            128 x 64    36,248       36,324         4.42
-cfar_full_rate_window_max 128 x 64    40,536       40,612         4.95
-cfar_full_rate_nd32       128 x 32    21,112       21,188         5.15
-cfar_full_rate_exponents  128 x 64    34,584       34,660         4.22
+cfar_full_rate            128 x 64    36,249       36,324         4.42
+cfar_full_rate_window_max 128 x 64    40,537       40,612         4.95
+cfar_full_rate_nd32       128 x 32    21,113       21,188         5.15
+cfar_full_rate_exponents  128 x 64    34,585       34,660         4.22
 ========================= =========== ============ ============== =============
 
 Every test passes (``python3 dv/run.py --list dv/cfar/tests.txt``).
