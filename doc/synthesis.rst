@@ -152,7 +152,7 @@ Hold is the worst hold slack of both corners.
 Unit       Cells   Macros Area (um2) Macro area (um2) WC setup WC TNS      BC setup Hold
 ========== ======= ====== ========== ================ ======== =========== ======== ====
 kr_rfft    289,385 124    70,076     32,329           106.4    0           1034.2   -2.3
-kr_cfar    474,686 16     67,189     4,494            297.3    0           924.0    19.1
+kr_cfar    93,767  34     21,989     9,551            469.4    0           1151.3   1.1
 kr_dfft    510,606 447    188,258    122,343          17.2     0           937.7    -3.3
 kr_ingress 61,897  54     23,534     15,168           208.2    0           962.3    0.9
 kr_cube    24,040  21     9,344      5,899            920.5    0           1219.1   -1.9
@@ -170,7 +170,7 @@ The make command of each run is given below.
 Unit       Command
 ========== ====================================================================================
 kr_rfft    ``make synth UNIT=kr_rfft FILELIST=rtl/rfft/kr_rfft.f PARAMS="NR_MAX 512"``
-kr_cfar    ``make synth UNIT=kr_cfar FILELIST=rtl/cfar/kr_cfar.f PARAMS="ND_MAX 64"``
+kr_cfar    ``make synth UNIT=kr_cfar FILELIST=rtl/cfar/kr_cfar.f PARAMS="ND_MAX 64" SYNTH_HIERARCHICAL=1``
 kr_dfft    ``make synth UNIT=kr_dfft FILELIST=rtl/dfft/kr_dfft_unit.f PARAMS="ND_MAX 64"``
 kr_ingress ``make synth UNIT=kr_ingress FILELIST=rtl/ingress/kr_ingress.f PARAMS="NR_MAX 512"``
 kr_cube    ``make synth UNIT=kr_cube FILELIST=rtl/cube/kr_cube.f``

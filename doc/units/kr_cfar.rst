@@ -338,35 +338,56 @@ The unit was synthesized with its hierarchy kept, so that the flow's own
 statistics report (``synth_stat.txt``) lists every submodule, by::
 
     make synth UNIT=kr_cfar FILELIST=rtl/cfar/kr_cfar.f PARAMS="ND_MAX 64" SYNTH_HIERARCHICAL=1
+    make synth UNIT=kr_cfar FILELIST=rtl/cfar/kr_cfar.f PARAMS="ND_MAX 512" SYNTH_HIERARCHICAL=1
 
-The cells, flops and macros of each submodule at ND_MAX 64 are listed below.
-Cells include flops and macros. Each row counts the module's own cells,
-without the submodules that have rows of their own.
+The cells, flops and macros of each submodule are listed below. Cells include
+flops and macros. Each row counts the module's own cells, without the
+submodules that have rows of their own. Only the line buffer and the
+sequencer change with ND_MAX.
 
-==================== ======== ====== ====== ================================
-Module               Cells    Flops  Macros Main content
-==================== ======== ====== ====== ================================
-kr_cfar_window       18,314   1,918  0      Window register, five taps and
-                                            aligners, sliding sums
-kr_cfar_column       14,801   933    0      19 taps loaded from nine banks,
-                                            local maximum
-kr_cfar_os_merge     9,828    1,372  0      Held arrays, 64 comparators
-kr_cfar_thresh       9,818    739    0      Averages, scale product, noise
-                                            word
-kr_cfar_sorted (2)   9,546    768    0      Two sorted arrays of 16 keys
-kr_cfar_range        9,433    1,825  0      17 aligners, sums, pipeline
-kr_cfar_os_rank      9,391    916    0      120 comparators, positions
-kr_cfar              7,880    2,338  0      Sequencer, delay lines, join
-kr_cfar_list         2,253    271    16     List RAM (1024 x 84) and queue
-kr_ram_1r1w (9)      747      9      18     Line buffer banks (192 x 32)
-Total                92,011   11,089 34
-==================== ======== ====== ====== ================================
+================== ====== ====== ====== ======= ====== ===============================
+Module             Cells  Flops  Macros Cells   Macros Main content
+                   (64)   (64)   (64)   (512)   (512)
+================== ====== ====== ====== ======= ====== ===============================
+kr_cfar_window     18,242 1,918  0      18,368  0      Window register, five taps and
+                                                       aligners, sliding sums
+kr_cfar_column     14,926 933    0      14,926  0      19 taps loaded from nine
+                                                       banks, local maximum
+kr_cfar_os_merge   9,891  1,372  0      9,891   0      Held arrays, 64 comparators
+kr_cfar_thresh     9,818  739    0      9,818   0      Averages, scale product, noise
+                                                       word
+kr_cfar_sorted (2) 9,546  768    0      9,546   0      Two sorted arrays of 16 keys
+kr_cfar_range      9,544  1,825  0      9,384   0      17 aligners, sums, pipeline
+kr_cfar_os_rank    9,422  916    0      9,422   0      120 comparators, positions
+kr_cfar            9,378  2,833  0      9,870   0      Sequencer, bank ports, delay
+                                                       lines, join
+kr_cfar_list       2,253  271    16     2,253   16     List RAM (1024 x 84) and queue
+kr_ram_1r1w (9)    747    9      18     6,795   108    Line buffer banks
+Total              93,767 11,584 34     100,273 124
+================== ====== ====== ====== ======= ====== ===============================
 
-The whole unit has an area of 21,683 um2, of which 9,551 um2 are macros, and
-it meets the 533 MHz clock after synthesis with 469.4 ps of setup slack at the
-slow corner and 19.1 ps of hold slack. The same unit with one cell per cycle
-had 474,686 cells, most of them the 27 line-buffer slots of 2,048 bits in
-flops and their read multiplexers (Karratha-RSP Synthesis, section 6).
+The results for the whole unit are given below. Area is in um2 and slack in
+picoseconds. Hold is the worst hold slack of both corners.
+
+======= ======= ====== ========== ========== ======== ======== ====
+ND_MAX  Cells   Macros Area       Macro area WC setup BC setup Hold
+======= ======= ====== ========== ========== ======== ======== ====
+64      93,767  34     21,989     9,551      469.4    1151.3   1.1
+512     100,273 124    47,925     34,831     469.4    1162.5   16.7
+======= ======= ====== ========== ========== ======== ======== ====
+
+No path fails at either corner. The worst setup path at both sizes runs from
+the Doppler select of the threshold inputs into the first adder of
+``kr_cfar_thresh``. The same unit with one cell per cycle had 474,686 cells at
+ND_MAX 64, most of them the 27 line-buffer slots of 2,048 bits in flops and
+their read multiplexers (Karratha-RSP Synthesis, section 6).
+
+Before the line-buffer ports were registered per bank, the ND_MAX 512 run
+failed by 2,041.5 ps at the slow corner, because one gate drove each read
+address bit of all 108 line-buffer macros and ``i_pw`` drove their write data
+directly. The unit is still larger than one layout run on these machines can
+take (about 60,000 cells). The Doppler window taps and the range column taps
+are the largest parts left, and placement and routing have not been run.
 
 9 Verification
 ==============
@@ -427,7 +448,10 @@ cfar_full_rate_nd32       128 x 32    21,113       21,188         5.15
 cfar_full_rate_exponents  128 x 64    34,585       34,660         4.22
 ========================= =========== ============ ============== =============
 
-Every test passes (``python3 dv/run.py --list dv/cfar/tests.txt``).
+Every test passes (``python3 dv/run.py --list dv/cfar/tests.txt``). Of the
+top-level tests, ``top_e2e``, ``top_overflow`` and ``top_frames`` (which runs
+OS-CFAR in both dimensions) were run on this unit and pass. The other
+top-level tests were not run.
 ``verilator -Wall`` and ``slang`` accept the unit with the waivers in the
 shared waiver file, and Yosys elaborates it with no latch, loop, undriven or
 multiply driven net.
