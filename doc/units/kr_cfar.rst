@@ -7,34 +7,49 @@ kr_cfar Detection Unit
 
 ``kr_cfar`` runs two-dimensional CFAR on the power rows of a frame and keeps
 the detection list. Each power row (one range bin, Nd words in natural Doppler
-order) is written into a line buffer of 27 row slots. Once every row that a
-range window needs has arrived, the row is swept once. A sweep reads one
-Doppler column of every slot per cycle. The centre row's words enter a sliding
-Doppler window, which wraps at the ends of the row, and the whole column feeds
-the range test, which clips at the range edges. Two Doppler windows take
-alternate rows, so the next row fills its window while the current one still
-completes cells and the unit completes one cell per cycle. A cell is detected
-when it passes both tests and is a local maximum of its 3x3 neighbourhood.
-Detections go into the list, which streams to ``kr_snap`` as they are found.
+order) is written into a line buffer of 27 row slots held in nine RAM banks.
+Once every row that a range window needs has arrived, the row is swept once
+by a single engine. A sweep enters the row's words one by one into a sliding
+Doppler window, which wraps at the ends of the row, and reads each column of
+all 27 slots for the range test, which clips at the range edges. A cell is
+detected when it passes both tests and is a local maximum of its 3x3
+neighbourhood. Detections go into the list, which streams to ``kr_snap`` as
+they are found.
 
-The unit is built from the modules listed below.
+The unit completes one cell per full step of four cycles, about twice the
+highest rate at which the Doppler pass delivers cells (section 7.1). The unit is built
+from the modules listed below.
 
 ==================== ==========================================================
 Module               Content
 ==================== ==========================================================
-kr_cfar              Configuration, frame state, line buffer, sweep sequencer
-                     and the join of both tests
-kr_cfar_column       Range cells of a column and the local maximum
-kr_cfar_doppler      Two Doppler windows and the ordered statistic
+kr_cfar              Configuration, frame state, line buffer, sweep sequencer,
+                     threshold input select and the join of both tests
+kr_cfar_column       Range taps of a column from the banks, local maximum
+kr_cfar_doppler      Doppler window and the ordered statistic of its cells
 kr_cfar_window       Doppler window register, sliding sums, sorted windows
-kr_cfar_sorted       Sorted array of registers, one insert and delete per cycle
-kr_cfar_os_merge     Ordered statistic of two sorted arrays
+kr_cfar_sorted       Sorted array of registers, one insert and delete per entry
+kr_cfar_os_merge     Ordered statistic of two sorted arrays, four lag keys a
+                     cycle
 kr_cfar_range        Range training cells, alignment, sums, ordered statistic
 kr_cfar_os_rank      Ordered statistic of up to 16 unsorted values
-kr_cfar_thresh       Noise estimate, threshold and noise power word
+kr_cfar_thresh       Noise estimate, threshold and noise power word, shared by
+                     both tests
 kr_cfar_align        Mantissa alignment to a common exponent
 kr_cfar_list         Detection list RAM, counts and output stream
 ==================== ==========================================================
+
+A cell needs its Doppler test and its range test once per full step, so the
+two tests share one threshold pipeline, and the ordered statistic of the
+Doppler window merges its two sorted arrays over four cycles. The RAMs are
+listed below. Both are ``kr_ram_1r1w`` instances.
+
+=============== ========= ================ ==================================
+RAM             Instances Words x bits     Content
+=============== ========= ================ ==================================
+Line buffer     9         3 ND_MAX x 32    Three row slots per bank
+Detection list  1         1024 x 84        Power, noise, range and Doppler bin
+=============== ========= ================ ==================================
 
 The sweep pipeline never stalls. Input is throttled by ``o_pw_ready`` when
 the line buffer is full, and the list RAM holds every entry that a frame can
@@ -236,31 +251,79 @@ that entry is presented and hold until the next ``i_start``.
 7 Timing
 ========
 
-7.1 Line buffer and sweeps
+7.1 Required rate
+-----------------
+
+``kr_dfft`` accumulates power in two banks per lane, one range block of R
+range bins each. Its drain sends block b to ``kr_cfar`` while the lanes
+accumulate block b + 1, and the lanes start the first TX slot of block b + 2
+only after the drain has issued the last word of block b (kr_dfft Doppler
+Unit, sections 1 and 6.1). The drain has a FIFO of eight words, so any time
+that ``o_pw_ready`` is held low beyond that delays the Doppler pass once the
+block in progress is done.
+
+A range block holds T jobs of R x Nd x 16 samples, which the Doppler pass
+reads at 2 samples per cycle in 8 x T x R x Nd cycles. Its R x Nd power words
+must be taken in that time, so the Doppler pass is not slowed as long as the
+unit takes one power word per 8 x T cycles on average. A frame with one TX
+slot (T = 1) sets the required rate at one cell per 8 cycles. At T = 12 (the
+default frame) one cell is due every 96 cycles.
+
+The unit sweeps rows at one cell per four cycles plus a fixed cost per row
+(section 7.2). The sweep time per cell is largest at Nd = 32 with the widest
+Doppler window that fits (L = 15), where it is 5.1 cycles. The margin against
+8 cycles lets the unit catch up after the bursts in which ``kr_dfft`` sends
+a whole block at one word per cycle.
+
+After the last power word of the frame, the unit still sweeps the rows that
+waited for it, which are the last block of R rows and the E rows before it.
+That tail is at most (R + E) x (4 Nd + 2 L + 6) cycles plus the pipeline,
+6,200 cycles at Nd = 64 (R = 8) and 33,600 at Nd = 512 (R = 4) with the
+widest windows. The default frame allows 6.6 million cycles after its last
+chirp, and even the smallest frame of each size leaves more than ten times
+the tail in the 0.55 cycles per cube sample that the Doppler pass does not
+use.
+
+7.2 Line buffer and sweeps
 --------------------------
 
-Row r is written into slot r mod 27. With E = GR + TR and L = GD + TD, the
-sweep of row r runs Nd + 2L steps. Step s reads column (s - L) mod Nd of every
-slot. That word of row r enters the Doppler window, which completes cell
-s - 2L from step 2L on, and the range test and the local maximum are worked
-out for column s - L from step L on. Range results wait L - 1 cycles for the
-Doppler result of the same cell.
+Row r is written into slot s = r mod 27, which is in bank s mod 9 at word
+(s / 9) x ND_MAX + d. In a column read every bank reads the same word, so one
+row group of 9 slots of a column is read per cycle. A Doppler word is read
+from the bank of the swept row alone. The read and write ports of each bank
+are registered next to it, because one net to all of its macros would not
+meet the clock at ND_MAX 512. A word is therefore written in the cycle after
+it is accepted, and read data returns two cycles after the sequencer issues
+the read. With E = GR + TR and L = GD + TD, the sweep of row r is made of the
+steps listed below.
 
-The sweep of row r starts once rows 0 to min(r + E, Nr - 1) have arrived, in
-one of two ways. If the rows are in when the sweep of row r - 1 reaches step
-Nd - 1, row r starts in the other window with the next step, so the two sweeps
-overlap by 2L steps, read the same column and complete cells without a gap.
-Otherwise row r starts in the cycle after the sweep of row r - 1 ends, because
-a start in between would need a second read column. A word of row w is
-accepted only when w + E <= g + 26, where g is the oldest row being swept or,
-when no sweep runs, the next row to sweep.
+================ ======= ============ ===========================================
+Steps            Count   Cycles each  Reads
+================ ======= ============ ===========================================
+Lead-in          2L - 2  1            One Doppler word of row r
+Full step j      Nd + 2  4            Column j - 1 of every slot in three
+                                      cycles, then one Doppler word of row r
+================ ======= ============ ===========================================
 
-With input at one word per cycle every sweep after the first overlaps the one
-before, so a frame takes Nr x Nd cycles plus the first E + 1 rows and the
-pipeline. The input from ``kr_dfft`` is far slower, and then each sweep starts
-as soon as its last row is in.
+The Doppler words are entered in column order from (Nd - L) mod Nd on, so the
+word entered at full step j completes Doppler cell j - 2. The column read at
+full step j is fed to the range test for cell j - 1, and it completes the
+3x3 neighbourhood of cell j - 2. Full steps 0 and Nd + 1 read columns Nd - 1
+and 0 again for the neighbourhoods of the end cells. The range inputs of a
+cell reach the threshold pipeline 9 cycles before its Doppler inputs, and
+the range result waits for the Doppler result in a delay line of 9 stages.
 
-7.2 Abort and idle
+A sweep takes 4 Nd + 2 L + 6 cycles. The sweep of row r starts once rows 0
+to min(r + E, Nr - 1) have arrived, at the earliest in the last cycle of the
+sweep before, so sweeps follow each other without a gap when rows are in. A
+word of row w is accepted only when w + E <= g + 26, where g is the row being
+swept or, when no sweep runs, the next row to sweep.
+
+With input at one word per cycle, a frame takes Nr x (4 Nd + 2 L + 6) cycles
+plus the first E + 1 rows and the pipeline. The unit tests check that figure
+in section 9.
+
+7.3 Abort and idle
 ------------------
 
 On ``i_abort`` the unit drops its frame in the next cycle, with its line buffer
@@ -268,7 +331,65 @@ contents, pipeline and list, and ``o_idle`` goes high. ``o_idle`` is low from
 ``i_start`` until the eof entry is accepted or the frame is aborted.
 ``o_pw_ready`` is low while the unit has no frame.
 
-8 Verification
+8 Area
+======
+
+The unit was synthesized with its hierarchy kept, so that the flow's own
+statistics report (``synth_stat.txt``) lists every submodule, by::
+
+    make synth UNIT=kr_cfar FILELIST=rtl/cfar/kr_cfar.f PARAMS="ND_MAX 64" SYNTH_HIERARCHICAL=1
+    make synth UNIT=kr_cfar FILELIST=rtl/cfar/kr_cfar.f PARAMS="ND_MAX 512" SYNTH_HIERARCHICAL=1
+
+The cells, flops and macros of each submodule are listed below. Cells include
+flops and macros. Each row counts the module's own cells, without the
+submodules that have rows of their own. Only the line buffer and the
+sequencer change with ND_MAX.
+
+================== ====== ====== ====== ======= ====== ===============================
+Module             Cells  Flops  Macros Cells   Macros Main content
+                   (64)   (64)   (64)   (512)   (512)
+================== ====== ====== ====== ======= ====== ===============================
+kr_cfar_window     18,242 1,918  0      18,368  0      Window register, five taps and
+                                                       aligners, sliding sums
+kr_cfar_column     14,926 933    0      14,926  0      19 taps loaded from nine
+                                                       banks, local maximum
+kr_cfar_os_merge   9,891  1,372  0      9,891   0      Held arrays, 64 comparators
+kr_cfar_thresh     9,818  739    0      9,818   0      Averages, scale product, noise
+                                                       word
+kr_cfar_sorted (2) 9,546  768    0      9,546   0      Two sorted arrays of 16 keys
+kr_cfar_range      9,544  1,825  0      9,384   0      17 aligners, sums, pipeline
+kr_cfar_os_rank    9,422  916    0      9,422   0      120 comparators, positions
+kr_cfar            9,378  2,833  0      9,870   0      Sequencer, bank ports, delay
+                                                       lines, join
+kr_cfar_list       2,253  271    16     2,253   16     List RAM (1024 x 84) and queue
+kr_ram_1r1w (9)    747    9      18     6,795   108    Line buffer banks
+Total              93,767 11,584 34     100,273 124
+================== ====== ====== ====== ======= ====== ===============================
+
+The results for the whole unit are given below. Area is in um2 and slack in
+picoseconds. Hold is the worst hold slack of both corners.
+
+======= ======= ====== ========== ========== ======== ======== ====
+ND_MAX  Cells   Macros Area       Macro area WC setup BC setup Hold
+======= ======= ====== ========== ========== ======== ======== ====
+64      93,767  34     21,989     9,551      469.4    1151.3   1.1
+512     100,273 124    47,925     34,831     469.4    1162.5   16.7
+======= ======= ====== ========== ========== ======== ======== ====
+
+No path fails at either corner. The worst setup path at both sizes runs from
+the Doppler select of the threshold inputs into the first adder of
+``kr_cfar_thresh``. The same unit with one cell per cycle had 474,686 cells at
+ND_MAX 64, most of them the 27 line-buffer slots of 2,048 bits in flops and
+their read multiplexers (Karratha-RSP Synthesis, section 6).
+
+Before the line-buffer ports were registered per bank, the ND_MAX 512 run
+failed by 2,041.5 ps at the slow corner, because one gate drove each read
+address bit of all 108 line-buffer macros and ``i_pw`` drove their write data
+directly. The unit is still larger than one layout run on these machines can
+take (about 60,000 cells). The Doppler window taps and the range column taps
+are the largest parts left, and placement and routing have not been run.
+
+9 Verification
 ==============
 
 The unit has its own testbench in ``dv/cfar``. Each test builds a power map,
@@ -292,6 +413,7 @@ cfar_os_edges             OS in both dimensions at the range edges and the Doppl
 cfar_os_rank_min          OS rank 0 with guard 0 in both dimensions
 cfar_os_rank_max          OS ranks 31 and 15 with maximum training and guard
 cfar_ca_window_max        CA and GO with maximum training and guard
+cfar_window_min           TD = 1, GD = 0 and TR = 1, GR = 0, so sweeps have no lead-in
 cfar_nd32_window_max      Nd = 32 with the widest Doppler window that fits
 cfar_nd512                Nd = 512 with OS over the maximum Doppler window
 cfar_exponents_ca         Exponent scene with CA
@@ -304,15 +426,33 @@ cfar_reset                Reset in mid-frame, then a frame started in the first 
 cfar_reset_list           Reset while the list drains under 95 % output stalls
 cfar_abort                Abort in mid-frame, then a full frame
 cfar_random_1 to 6        Random configurations, limits and scenes on fixed seeds
-cfar_full_rate            No input gaps or output stalls with E = 1. At least 120 sweeps
-                          must overlap and the frame must end within Nr x Nd + (E + 2) x
-                          Nd + 100 cycles
+cfar_full_rate            No input gaps or output stalls with E = 1. The sweep engine must
+                          never wait for a row after the first sweep, and the frame must
+                          end within Nr x (4 Nd + 2 L + 6) + (E + 1) x Nd + 100 cycles
+                          and within 8 cycles a cell
 cfar_full_rate_window_max As cfar_full_rate with the widest windows (E = 12, L = 24)
 cfar_full_rate_nd32       As cfar_full_rate with Nd = 32 and L = 15
 cfar_full_rate_exponents  As cfar_full_rate on the exponent scene with OS in Doppler
+cfar_counts_ca            CA in Doppler at every TD, with every range type and TR
+cfar_counts_side          GO and SO in Doppler at every TD, CA in range at every TR
 ========================= ==============================================================
 
-Every test passes. ``verilator -Wall`` and ``slang`` accept the unit with the
-waivers in the shared waiver file, and Yosys elaborates it with no latch,
-loop, undriven or multiply driven net. Synthesis and timing of the unit have
-not been run.
+The frame lengths measured by the full-rate tests are listed below.
+
+========================= =========== ============ ============== =============
+Test                      Nr x Nd     Cycles       Limit          Cycles a cell
+========================= =========== ============ ============== =============
+cfar_full_rate            128 x 64    36,249       36,324         4.42
+cfar_full_rate_window_max 128 x 64    40,537       40,612         4.95
+cfar_full_rate_nd32       128 x 32    21,113       21,188         5.15
+cfar_full_rate_exponents  128 x 64    34,585       34,660         4.22
+========================= =========== ============ ============== =============
+
+Every test passes (``python3 dv/run.py --list dv/cfar/tests.txt``). Of the
+top-level tests, ``top_e2e``, ``top_overflow`` and ``top_frames`` (which runs
+OS-CFAR in both dimensions) were run on this unit and pass. The other
+top-level tests were not run.
+``verilator -Wall`` and ``slang`` accept the unit with the waivers in the
+shared waiver file, and Yosys elaborates it with no latch, loop, undriven or
+multiply driven net.
+
