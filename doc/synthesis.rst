@@ -157,7 +157,7 @@ kr_dfft    510,606 447    188,258    122,343          17.2     0           937.7
 kr_ingress 61,897  54     23,534     15,168           208.2    0           962.3    0.9
 kr_cube    24,040  21     9,344      5,899            920.5    0           1219.1   -1.9
 kr_ctl     105,940 48     23,163     8,478            89.6     0           975.9    -5.2
-kr_snap    40,476  44     17,156     11,644           131.7    0           824.3    -4.6
+kr_snap    47,800  60     22,545     16,139           124.4    0           812.6    -4.6
 kr_afft    139,500 80     40,366     22,472           -90.8    -2,905      985.4    22.3
 kr_jac     477,791 8      60,276     2,247            702.5    0           1283.7   12.4
 kr_cov     98,827  0      13,646     0                187.9    0           925.0    36.7
@@ -248,6 +248,10 @@ Unit     Path                             Before  After   Change
 kr_snap  Grid read, add and write-back    -253.3  131.7   Read data registered before the add.
                                                           Writes of the two cycles in between are
                                                           forwarded.
+kr_snap  Accumulator add to the write     -51.0   124.4   Write port registered, because the
+         data of the neighbour RAMs                       neighbour accumulators raise the load
+                                                          to 48 macros. A third forward covers
+                                                          the later write.
 kr_afft  ``log2_naz_r`` to the transpose  -199.7  -90.8   Transpose RAM write registered in
          write address                                    ``u_az``. The buffer is handed over one
                                                           cycle later.

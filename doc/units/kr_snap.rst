@@ -214,10 +214,11 @@ Without Doppler averaging nothing is written to the neighbour accumulators.
 5.3 Accumulation
 ----------------
 
-Every accumulator is read in one cycle, registered, and added and written in
-the next. A channel whose cell of the same accumulator was written in either
-of the two cycles before its add takes the written value instead of the RAM
-output, so channels mapped to one cell on consecutive cycles sum exactly.
+Every accumulator is read in one cycle and registered. The add follows in the
+next cycle, and the registered sum is written in the cycle after that. A
+channel whose cell of the same accumulator was updated by any of the three
+channels before it takes the newest of those sums instead of the RAM output,
+so channels mapped to one cell on consecutive cycles sum exactly.
 
 6 Output
 ========

@@ -148,7 +148,13 @@ module kr_snap_grid
   logic        [  DOP_ROW_W-1:0] prev_row_r;
   logic        [CELL_ADDR_W-1:0] prev_addr_r;
   logic        [   2*CELL_W-1:0] prev_data_r;
+  logic                          late_valid_r;
+  logic                          late_bank_r;
+  logic        [  DOP_ROW_W-1:0] late_row_r;
+  logic        [CELL_ADDR_W-1:0] late_addr_r;
+  logic        [   2*CELL_W-1:0] late_data_r;
   logic                          read_hit;
+  logic                          late_hit;
   logic                          acc_hit_r;
   logic        [   2*CELL_W-1:0] old_cell;
   logic signed [     CELL_W-1:0] sum_re;
@@ -160,10 +166,12 @@ module kr_snap_grid
       read_valid_r <= 1'b0;
       acc_valid_r  <= 1'b0;
       prev_valid_r <= 1'b0;
+      late_valid_r <= 1'b0;
     end else begin
       read_valid_r <= i_valid;
       acc_valid_r  <= read_valid_r;
       prev_valid_r <= acc_write;
+      late_valid_r <= prev_valid_r;
     end
   end
 
@@ -186,13 +194,20 @@ module kr_snap_grid
     prev_row_r  <= acc_row_r;
     prev_addr_r <= acc_addr_r;
     prev_data_r <= {sum_im, sum_re};
+    late_bank_r <= prev_bank_r;
+    late_row_r  <= prev_row_r;
+    late_addr_r <= prev_addr_r;
+    late_data_r <= prev_data_r;
   end
 
-  // Read data is registered before the add, so two writes can land between
-  // the read and the add. The write at the read edge is merged into the read
-  // register, and the write one cycle later is forwarded at the add.
+  // The sum is written to the RAM from the prev registers, a cycle after the
+  // add, because it fans out to every accumulator macro. A read therefore
+  // misses the three sums before it. The newest is forwarded at the add, and
+  // the two older ones are merged into the read register, newer first.
   assign read_hit = prev_valid_r && (prev_bank_r == read_bank_r) && (prev_row_r == read_row_r) &&
       (prev_addr_r == read_addr_r);
+  assign late_hit = late_valid_r && (late_bank_r == read_bank_r) && (late_row_r == read_row_r) &&
+      (late_addr_r == read_addr_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
@@ -204,7 +219,13 @@ module kr_snap_grid
   end
 
   always_ff @(posedge i_clk) begin
-    read_cell_r <= read_hit ? prev_data_r : ram_rd_data[read_bank_r][read_row_r];
+    if (read_hit) begin
+      read_cell_r <= prev_data_r;
+    end else if (late_hit) begin
+      read_cell_r <= late_data_r;
+    end else begin
+      read_cell_r <= ram_rd_data[read_bank_r][read_row_r];
+    end
   end
 
   assign old_cell = acc_hit_r ? prev_data_r : read_cell_r;
@@ -361,8 +382,8 @@ module kr_snap_grid
         ram_rd_en[bank][row]   = 1'b0;
         ram_rd_addr[bank][row] = {i_el, i_az};
         ram_wr_en[bank][row]   = 1'b0;
-        ram_wr_addr[bank][row] = acc_addr_r;
-        ram_wr_data[bank][row] = {sum_im, sum_re};
+        ram_wr_addr[bank][row] = prev_addr_r;
+        ram_wr_data[bank][row] = prev_data_r;
         if (clearing_r) begin
           ram_wr_en[bank][row]   = 1'b1;
           ram_wr_addr[bank][row] = clear_addr_r;
@@ -376,8 +397,8 @@ module kr_snap_grid
         end else begin
           ram_rd_en[bank][row] = i_valid && !i_skip && (i_bank == 1'(bank)) &&
               (i_row == DOP_ROW_W'(row));
-          ram_wr_en[bank][row] = acc_write && (acc_bank_r == 1'(bank)) &&
-              (acc_row_r == DOP_ROW_W'(row));
+          ram_wr_en[bank][row] = prev_valid_r && (prev_bank_r == 1'(bank)) &&
+              (prev_row_r == DOP_ROW_W'(row));
         end
       end
     end
@@ -477,7 +498,7 @@ module kr_snap_grid
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !busy_r[i_start_bank]);
   a_write_not_streamed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   acc_write |-> !(stream_r && (stream_bank_r == acc_bank_r)));
+                   prev_valid_r |-> !(stream_r && (stream_bank_r == prev_bank_r)));
   a_acc_hit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    acc_valid_r |-> acc_hit_r == (prev_valid_r && (prev_bank_r == acc_bank_r) &&
