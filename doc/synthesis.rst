@@ -158,7 +158,7 @@ kr_ingress 61,897  54     23,534     15,168           208.2    0           962.3
 kr_cube    24,040  21     9,344      5,899            920.5    0           1219.1   -1.9
 kr_ctl     105,940 48     23,163     8,478            89.6     0           975.9    -5.2
 kr_snap    47,800  60     22,545     16,139           124.4    0           812.6    -4.6
-kr_afft    139,500 80     40,366     22,472           -90.8    -2,905      985.4    22.3
+kr_afft    142,210 96     45,112     26,966           -74.9    -2,398      992.5    22.3
 kr_jac     477,791 8      60,276     2,247            702.5    0           1283.7   12.4
 kr_cov     98,827  0      13,646     0                187.9    0           925.0    36.7
 kr_music   51,507  130    42,962     36,516           40.7     0           892.5    1.1
@@ -203,7 +203,7 @@ table.
 ==== ======== ======= =========================== ========================== =========
 Item Unit     Slack   Start point                 End point                  Endpoints
 ==== ======== ======= =========================== ========================== =========
-7    kr_afft  -90.8   ``log2_nel_r``              ``u_power_ram`` read       32
+7    kr_afft  -74.9   ``log2_nel_r``              ``u_power_ram`` read       32
                                                   address
 ==== ======== ======= =========================== ========================== =========
 
