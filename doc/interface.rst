@@ -56,16 +56,16 @@ i_s1_axis_*                  \-     \-    Port 1, as port 0
 The fields of one beat are given in the next table. Samples are two's
 complement.
 
-=============== ============ ================================================
-Field           Bits         Meaning
-=============== ============ ================================================
-I of channel k  32k+15:32k   In-phase sample of channel 4g+k, k = 0 to 3
+=============== ============= ================================================
+Field           Bits          Meaning
+=============== ============= ================================================
+I of channel k  32k+15:32k    In-phase sample of channel 4g+k, k = 0 to 3
 Q of channel k  32k+31:32k+16 Quadrature sample of channel 4g+k
-TUSER[0]        \-           Chirp start, set on the first beat of a chirp
-TUSER[4:1]      \-           TX slot of the chirp, 0 to 11
-TUSER[5]        \-           Channel group g
-TUSER[7:6]      \-           Reserved, ignored
-=============== ============ ================================================
+TUSER[0]        \-            Chirp start, set on the first beat of a chirp
+TUSER[4:1]      \-            TX slot of the chirp, 0 to 11
+TUSER[5]        \-            Channel group g
+TUSER[7:6]      \-            Reserved, ignored
+=============== ============= ================================================
 
 TREADY is low while reset is asserted and while the lane FIFO is full. It stays
 high at 16 channels x 20 Msps with write stalls of up to 5 us in memory and at
@@ -109,23 +109,20 @@ and 16 writes are outstanding. RREADY and BREADY are high whenever reset is not
 asserted, and a write burst's data beats follow without gaps once the first has
 been sent. Write data never leads its address by more than one burst.
 
-============================ ====== ===== ==========================================
-Port                         Dir    Width Description
-============================ ====== ===== ==========================================
-o_axi_aw{valid,id,addr,len,  out    \-    Write address channel
-size,burst,cache,prot}
-i_axi_awready                in     1
-o_axi_w{valid,data,strb,last} out   \-    Write data channel
-i_axi_wready                 in     1
-i_axi_b{valid,id,resp}       in     \-    Write response channel
-o_axi_bready                 out    1
-o_axi_ar{valid,id,addr,len,  out    \-    Read address channel
-size,burst,cache,prot}
-i_axi_arready                in     1
-i_axi_r{valid,id,data,resp,  in     \-    Read data channel
-last}
-o_axi_rready                 out    1
-============================ ====== ===== ==========================================
+================================================= === ===== ==========================================
+Port                                              Dir Width Description
+================================================= === ===== ==========================================
+o_axi_aw{valid,id,addr,len,size,burst,cache,prot} out \-    Write address channel
+i_axi_awready                                     in  1
+o_axi_w{valid,data,strb,last}                     out \-    Write data channel
+i_axi_wready                                      in  1
+i_axi_b{valid,id,resp}                            in  \-    Write response channel
+o_axi_bready                                      out 1
+o_axi_ar{valid,id,addr,len,size,burst,cache,prot} out \-    Read address channel
+i_axi_arready                                     in  1
+i_axi_r{valid,id,data,resp,last}                  in  \-    Read data channel
+o_axi_rready                                      out 1
+================================================= === ===== ==========================================
 
 2.5 Interrupts
 --------------
