@@ -111,8 +111,8 @@ coverage:
 
 SBY         ?= sby
 FORMAL_RUNS := ctl/kr_ctl_regs:prove ctl/kr_ctl_sched:control ctl/kr_ctl_sched:descriptor \
-               cube/kr_cube_pipe:cells_bmc cube/kr_cube_pipe:cells_cover \
-               cube/kr_cube_pipe:regions_bmc
+               cube/kr_cube_pipe:cells cube/kr_cube_pipe:cells_cover \
+               cube/kr_cube_pipe:regions
 
 .PHONY: formal
 

@@ -1,34 +1,26 @@
 [tasks]
 cells
-cells_bmc
-cells_cover
 regions
-regions_bmc
+cells_cover
 
 [options]
 cells: mode prove
+cells: depth 6
 regions: mode prove
-cells_bmc: mode bmc
-cells_bmc: depth 48
+regions: depth 6
 cells_cover: mode cover
 cells_cover: depth 48
-regions_bmc: mode bmc
-regions_bmc: depth 32
 timeout 1500
 
 [engines]
-cells: abc pdr
-regions: abc pdr
-cells_bmc: abc bmc3
+cells: smtbmc yices
+regions: smtbmc yices
 cells_cover: smtbmc bitwuzla
-regions_bmc: abc bmc3
 
 [script]
-cells: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_CELLS --top kr_cube_pipe_formal -f formal/cube/kr_cube_pipe.f
-cells_bmc: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_CELLS -G PROOF_LOG2_NR=3 -G PROOF_LOG2_ND=1 --top kr_cube_pipe_formal -f formal/cube/kr_cube_pipe.f
+cells: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_CELLS -G PROOF_TX_MAX=12 --top kr_cube_pipe_formal -f formal/cube/kr_cube_pipe.f
+regions: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_REGIONS -G PROOF_TX_MAX=12 --top kr_cube_pipe_formal -f formal/cube/kr_cube_pipe.f
 cells_cover: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_CELLS -G PROOF_LOG2_NR=3 -G PROOF_LOG2_ND=1 --top kr_cube_pipe_formal -f formal/cube/kr_cube_pipe.f
-regions: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_REGIONS --top kr_cube_pipe_formal -f formal/cube/kr_cube_pipe.f
-regions_bmc: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_REGIONS -G PROOF_LOG2_NR=3 -G PROOF_LOG2_ND=1 --top kr_cube_pipe_formal -f formal/cube/kr_cube_pipe.f
 prep -top kr_cube_pipe_formal
 
 [files]

@@ -7,7 +7,9 @@ module kr_cube_pipe_formal
   import kr_cube_pkg::*;
 #(
     parameter logic [3:0] PROOF_LOG2_NR = 4'd7,
+    parameter logic [3:0] PROOF_LOG2_NR_MAX = PROOF_LOG2_NR,
     parameter logic [3:0] PROOF_LOG2_ND = 4'd5,
+    parameter logic [3:0] PROOF_LOG2_ND_MAX = PROOF_LOG2_ND,
     parameter logic [3:0] PROOF_TX_MAX = 4'd2,
     parameter logic [27:0] PROOF_CUBE_PAGE = 28'h0001000,
     parameter logic [27:0] PROOF_REXP_PAGE = 28'h0002000
@@ -28,8 +30,8 @@ module kr_cube_pipe_formal
   localparam bit FIXED_PAGES = 1'b0;
 `endif
   localparam int SPAN_W = AXI_ADDR_W + 1;
-  localparam int CUBE_SHIFT = int'(PROOF_LOG2_NR) + int'(PROOF_LOG2_ND) + 6;
-  localparam int REXP_SHIFT = int'(PROOF_LOG2_NR) + int'(PROOF_LOG2_ND) + 3;
+  localparam int CUBE_SHIFT = int'(PROOF_LOG2_NR_MAX) + int'(PROOF_LOG2_ND_MAX) + 6;
+  localparam int REXP_SHIFT = int'(PROOF_LOG2_NR_MAX) + int'(PROOF_LOG2_ND_MAX) + 3;
   localparam logic [SPAN_W-1:0] SPACE_END = SPAN_W'(1) << AXI_ADDR_W;
 
   // ==========================================================================
@@ -81,8 +83,10 @@ module kr_cube_pipe_formal
   // the pipeline reads a context's configuration only in its load cycle.
   for (genvar c = 0; c < NCTX; c++) begin : g_context
     e_cfg_size :
-    assume property (@(posedge i_clk) (i_ctx_cfg[c].log2_nr == PROOF_LOG2_NR) &&
-                     (i_ctx_cfg[c].log2_nd == PROOF_LOG2_ND) &&
+    assume property (@(posedge i_clk) (i_ctx_cfg[c].log2_nr >= PROOF_LOG2_NR) &&
+                     (i_ctx_cfg[c].log2_nr <= PROOF_LOG2_NR_MAX) &&
+                     (i_ctx_cfg[c].log2_nd >= PROOF_LOG2_ND) &&
+                     (i_ctx_cfg[c].log2_nd <= PROOF_LOG2_ND_MAX) &&
                      (i_ctx_cfg[c].num_tx != '0) && (i_ctx_cfg[c].num_tx <= PROOF_TX_MAX));
 
     // Fixed pages, added alike to the cell and to every request address
@@ -99,5 +103,33 @@ module kr_cube_pipe_formal
     assume property (@(posedge i_clk) ({1'b0, i_ctx_cfg[c].rexp_page, 12'h000} +
                                        (SPAN_W'(PROOF_TX_MAX) << REXP_SHIFT)) <= SPACE_END);
   end
+
+  // ==========================================================================
+  // Size lemmas
+  // ==========================================================================
+
+  // Once a context is loaded, and until its frame has left the pipeline, the
+  // latched configuration is one that the environment allows.
+  logic config_active;
+  logic config_held;
+
+  assign config_active = u_pipe.cfg_loaded_r || u_pipe.frame_open_r || u_pipe.a_valid_r ||
+      u_pipe.b_valid_r || u_pipe.c_valid_r || u_pipe.exp_pending_r || u_pipe.exp_req_pending_r;
+  assign config_held = (u_pipe.log2_nr_r >= PROOF_LOG2_NR) &&
+      (u_pipe.log2_nr_r <= PROOF_LOG2_NR_MAX) && (u_pipe.log2_nd_r >= PROOF_LOG2_ND) &&
+      (u_pipe.log2_nd_r <= PROOF_LOG2_ND_MAX) && (u_pipe.num_tx_r != '0) &&
+      (u_pipe.num_tx_r <= PROOF_TX_MAX) &&
+      (u_pipe.r8_r == (u_pipe.log2_nd_r != 4'(LOG2_ND_MAX))) &&
+      (u_pipe.bin_last_r == BIN_W'((1 << u_pipe.log2_nr_r) - 1)) &&
+      (u_pipe.chirp_last_r == CHIRP_W'((1 << u_pipe.log2_nd_r) - 1)) &&
+      (!FIXED_PAGES ||
+       ((u_pipe.cube_page_r == PROOF_CUBE_PAGE) && (u_pipe.rexp_page_r == PROOF_REXP_PAGE))) &&
+      (({1'b0, u_pipe.cube_page_r, 12'h000} + (SPAN_W'(PROOF_TX_MAX) << CUBE_SHIFT)) <=
+       SPACE_END) &&
+      (({1'b0, u_pipe.rexp_page_r, 12'h000} + (SPAN_W'(PROOF_TX_MAX) << REXP_SHIFT)) <=
+       SPACE_END);
+
+  f_config_held :
+  assert property (@(posedge i_clk) !i_rst_n || !config_active || config_held);
 
 endmodule
