@@ -12,6 +12,7 @@ module kr_axi_mgr
     parameter  int RD_LIMIT_2   = 32,
     parameter  int WR_RESERVED  = 2,
     parameter  int WR_BUF_BEATS = 32,
+    parameter  int WR_MAX       = AXI_WR_MAX,
     localparam int CLIENT_W     = 2
 ) (
     input  logic                        i_clk,
@@ -85,8 +86,8 @@ module kr_axi_mgr
 
   localparam int SLOT_W = AXI_ID_W + 1;
   localparam int NUM_IDS = AXI_RD_MAX;
-  localparam int WOUT_W = $clog2(AXI_WR_MAX + 1);
-  localparam int QUEUE_PTR_W = $clog2(AXI_WR_MAX) + 1;
+  localparam int WOUT_W = $clog2(WR_MAX + 1);
+  localparam int QUEUE_PTR_W = $clog2(WR_MAX) + 1;
   localparam int BUF_COUNT_W = $clog2(WR_BUF_BEATS + 1) + 1;
   localparam int WBEAT_W = AXI_DATA_W + AXI_STRB_W;
   localparam int CTX_COUNT_W = 7;
@@ -238,6 +239,10 @@ module kr_axi_mgr
   assign o_rd_err_resp   = rd_err_resp_r;
   assign o_rd_err_addr   = rd_err_addr_r;
 
+  logic [NUM_RD-1:0][AXI_DATA_W-1:0] rob_data;
+  logic [NUM_RD-1:0]                 rob_last;
+  logic [NUM_RD-1:0]                 rob_err;
+
   kr_axi_rob #(
       .NUM_CLIENTS(NUM_RD)
   ) u_rob (
@@ -259,8 +264,18 @@ module kr_axi_mgr
       .o_release_id  (release_id_num),
       .o_rdata_valid (o_rdata_valid),
       .i_rdata_ready (i_rdata_ready),
-      .o_rdata       (o_rdata)
+      .o_rdata_data  (rob_data),
+      .o_rdata_last  (rob_last),
+      .o_rdata_err   (rob_err)
   );
+
+  always_comb begin
+    for (int c = 0; c < NUM_RD; c++) begin
+      o_rdata[c].data = rob_data[c];
+      o_rdata[c].last = rob_last[c];
+      o_rdata[c].err  = rob_err[c];
+    end
+  end
 
   // ==========================================================================
   // Write requests and data buffers
@@ -334,8 +349,8 @@ module kr_axi_mgr
       logic [BUF_COUNT_W-1:0] unclaimed;
       logic                   slot_free;
       unclaimed = buf_count[c] - pending_r[c];
-      slot_free = (c == 0) ? (wr_out_r < WOUT_W'(AXI_WR_MAX)) :
-                  (wr_out_r < WOUT_W'(i_acquiring ? AXI_WR_MAX - WR_RESERVED : AXI_WR_MAX));
+      slot_free = (c == 0) ? (wr_out_r < WOUT_W'(WR_MAX)) :
+                  (wr_out_r < WOUT_W'(i_acquiring ? WR_MAX - WR_RESERVED : WR_MAX));
       wr_eligible[c] = req_valid[c] && slot_free && (unclaimed > BUF_COUNT_W'(req_head[c].len));
     end
   end
@@ -403,8 +418,8 @@ module kr_axi_mgr
   // Write data
   // ==========================================================================
 
-  logic [   CLIENT_W-1:0] wburst_client_r[AXI_WR_MAX];
-  logic [BURST_LEN_W-1:0] wburst_len_r   [AXI_WR_MAX];
+  logic [   CLIENT_W-1:0] wburst_client_r[WR_MAX];
+  logic [BURST_LEN_W-1:0] wburst_len_r   [WR_MAX];
   logic [QUEUE_PTR_W-1:0] wburst_wr_r;
   logic [QUEUE_PTR_W-1:0] wburst_rd_r;
   logic                   wburst_valid;
@@ -457,9 +472,9 @@ module kr_axi_mgr
   // Write response
   // ==========================================================================
 
-  logic       [   CLIENT_W-1:0] resp_client_r   [AXI_WR_MAX];
-  logic       [      CTX_W-1:0] resp_ctx_r      [AXI_WR_MAX];
-  logic       [ AXI_ADDR_W-1:0] resp_addr_r     [AXI_WR_MAX];
+  logic       [   CLIENT_W-1:0] resp_client_r   [WR_MAX];
+  logic       [      CTX_W-1:0] resp_ctx_r      [WR_MAX];
+  logic       [ AXI_ADDR_W-1:0] resp_addr_r     [WR_MAX];
   logic       [QUEUE_PTR_W-1:0] resp_wr_r;
   logic       [QUEUE_PTR_W-1:0] resp_rd_r;
   logic       [   CLIENT_W-1:0] b_client;
@@ -601,7 +616,7 @@ module kr_axi_mgr
   a_w_no_gap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) w_fire && !o_axi_wlast |=> o_axi_wvalid);
   a_wr_out_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_out_r <= WOUT_W'(AXI_WR_MAX));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_out_r <= WOUT_W'(WR_MAX));
   a_b_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_axi_bvalid |-> resp_wr_r != resp_rd_r && i_axi_bid == '0);
@@ -611,7 +626,7 @@ module kr_axi_mgr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_stop |-> !rd_grant && !wr_grant);
   a_ctx_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   ctx_count_r[0] <= CTX_COUNT_W'(AXI_RD_MAX + AXI_WR_MAX + 2 * NUM_WR));
+                   ctx_count_r[0] <= CTX_COUNT_W'(AXI_RD_MAX + WR_MAX + 2 * NUM_WR));
 `endif
 
 endmodule

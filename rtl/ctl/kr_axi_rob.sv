@@ -7,42 +7,48 @@ module kr_axi_rob
 #(
     parameter  int NUM_CLIENTS = 3,
     parameter  int OUT_DEPTH   = 8,
+    parameter  int ID_W        = AXI_ID_W,
+    parameter  int LEN_W       = BURST_LEN_W,
+    parameter  int DATA_W      = AXI_DATA_W,
     localparam int CLIENT_W    = 2,
-    localparam int SLOT_W      = AXI_ID_W + 1
+    localparam int SLOT_W      = ID_W + 1
 ) (
-    input  logic                                     i_clk,
-    input  logic                                     i_rst_n,
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
     // ID allocation
-    output logic                                     o_free_valid,
-    output logic       [   AXI_ID_W-1:0]             o_free_id,
-    input  logic                                     i_alloc,
-    input  logic       [   CLIENT_W-1:0]             i_alloc_client,
-    input  logic       [BURST_LEN_W-1:0]             i_alloc_len,
-    output logic       [NUM_CLIENTS-1:0][SLOT_W-1:0] o_client_slots,
-    output logic                                     o_all_free,
+    output logic                               o_free_valid,
+    output logic [       ID_W-1:0]             o_free_id,
+    input  logic                               i_alloc,
+    input  logic [   CLIENT_W-1:0]             i_alloc_client,
+    input  logic [      LEN_W-1:0]             i_alloc_len,
+    output logic [NUM_CLIENTS-1:0][SLOT_W-1:0] o_client_slots,
+    output logic                               o_all_free,
     // Registered read data beat
-    input  logic                                     i_beat_valid,
-    input  logic       [   AXI_ID_W-1:0]             i_beat_id,
-    input  logic       [ AXI_DATA_W-1:0]             i_beat_data,
-    input  logic                                     i_beat_err,
-    input  logic                                     i_beat_last,
+    input  logic                               i_beat_valid,
+    input  logic [       ID_W-1:0]             i_beat_id,
+    input  logic [     DATA_W-1:0]             i_beat_data,
+    input  logic                               i_beat_err,
+    input  logic                               i_beat_last,
     // ID release
-    output logic                                     o_release,
-    output logic       [   AXI_ID_W-1:0]             o_release_id,
+    output logic                               o_release,
+    output logic [       ID_W-1:0]             o_release_id,
     // Client read data
-    output logic       [NUM_CLIENTS-1:0]             o_rdata_valid,
-    input  logic       [NUM_CLIENTS-1:0]             i_rdata_ready,
-    output mem_rdata_t [NUM_CLIENTS-1:0]             o_rdata
+    output logic [NUM_CLIENTS-1:0]             o_rdata_valid,
+    input  logic [NUM_CLIENTS-1:0]             i_rdata_ready,
+    output logic [NUM_CLIENTS-1:0][DATA_W-1:0] o_rdata_data,
+    output logic [NUM_CLIENTS-1:0]             o_rdata_last,
+    output logic [NUM_CLIENTS-1:0]             o_rdata_err
 );
 
-  localparam int NUM_IDS = AXI_RD_MAX;
-  localparam int ROB_DEPTH = NUM_IDS * BURST_MAX;
-  localparam int ROB_ADDR_W = $clog2(ROB_DEPTH);
-  localparam int ROB_W = AXI_DATA_W + 1;
-  localparam int BEAT_W = BURST_LEN_W + 1;
-  localparam int QUEUE_PTR_W = AXI_ID_W + 1;
+  localparam int NUM_IDS = 1 << ID_W;
+  localparam int BEATS_MAX = 1 << LEN_W;
+  localparam int ROB_DEPTH = NUM_IDS * BEATS_MAX;
+  localparam int ROB_ADDR_W = ID_W + LEN_W;
+  localparam int ROB_W = DATA_W + 1;
+  localparam int BEAT_W = LEN_W + 1;
+  localparam int QUEUE_PTR_W = ID_W + 1;
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
-  localparam int OUT_W = $bits(mem_rdata_t);
+  localparam int OUT_W = DATA_W + 2;
 
   // ==========================================================================
   // ID table
@@ -50,7 +56,7 @@ module kr_axi_rob
 
   logic [    NUM_IDS-1:0]             free_r;
   logic [   CLIENT_W-1:0]             id_client_r[NUM_IDS];
-  logic [BURST_LEN_W-1:0]             id_len_r   [NUM_IDS];
+  logic [      LEN_W-1:0]             id_len_r   [NUM_IDS];
   logic [     BEAT_W-1:0]             arrived_r  [NUM_IDS];
   logic [NUM_CLIENTS-1:0][SLOT_W-1:0] slots_r;
 
@@ -61,7 +67,7 @@ module kr_axi_rob
     for (int id = NUM_IDS - 1; id >= 0; id--) begin
       if (free_r[id]) begin
         o_free_valid = 1'b1;
-        o_free_id    = AXI_ID_W'(id);
+        o_free_id    = ID_W'(id);
       end
     end
   end
@@ -78,7 +84,7 @@ module kr_axi_rob
   logic [     ROB_W-1:0] ram_rd_data;
   logic                  launch;
 
-  assign ram_wr_addr = {i_beat_id, arrived_r[i_beat_id][BURST_LEN_W-1:0]};
+  assign ram_wr_addr = {i_beat_id, arrived_r[i_beat_id][LEN_W-1:0]};
 
   kr_ram_1r1w #(
       .DEPTH(ROB_DEPTH),
@@ -97,28 +103,32 @@ module kr_axi_rob
   // Per-client request order
   // ==========================================================================
 
-  logic [   AXI_ID_W-1:0] queue_r         [NUM_CLIENTS] [NUM_IDS];
+  logic [       ID_W-1:0] queue_r         [NUM_CLIENTS] [NUM_IDS];
   logic [QUEUE_PTR_W-1:0] queue_wr_r      [NUM_CLIENTS];
   logic [QUEUE_PTR_W-1:0] queue_rd_r      [NUM_CLIENTS];
-  logic [BURST_LEN_W-1:0] beat_r          [NUM_CLIENTS];
+  logic [      LEN_W-1:0] beat_r          [NUM_CLIENTS];
   logic [NUM_CLIENTS-1:0] inflight_r;
   logic                   inflight_last_r;
   logic [   CLIENT_W-1:0] rr_r;
 
-  logic [   AXI_ID_W-1:0] head_id         [NUM_CLIENTS];
-  logic [   AXI_ID_W-1:0] head_id_r       [NUM_CLIENTS];
+  // Head of each queue, with its length, its arrived beats and the two
+  // delivery flags, all kept one cycle ahead
+  logic [       ID_W-1:0] head_id_r       [NUM_CLIENTS];
+  logic [      LEN_W-1:0] head_len_r      [NUM_CLIENTS];
+  logic [     BEAT_W-1:0] head_arrived_r  [NUM_CLIENTS];
+  logic [NUM_CLIENTS-1:0] head_ready_r;
+  logic [NUM_CLIENTS-1:0] head_last_r;
+
   logic [NUM_CLIENTS-1:0] eligible;
   logic [NUM_CLIENTS-1:0] out_ready;
   logic [OUT_COUNT_W-1:0] out_count       [NUM_CLIENTS];
   logic [   CLIENT_W-1:0] pick;
   logic                   pick_last;
-  logic [   AXI_ID_W-1:0] pick_id;
+  logic [       ID_W-1:0] pick_id;
 
   always_comb begin
     for (int c = 0; c < NUM_CLIENTS; c++) begin
-      head_id[c] = head_id_r[c];
-      eligible[c] = (queue_wr_r[c] != queue_rd_r[c]) &&
-                    (arrived_r[head_id[c]] > {1'b0, beat_r[c]}) &&
+      eligible[c] = head_ready_r[c] &&
                     ((OUT_COUNT_W + 1)'(out_count[c]) + (OUT_COUNT_W + 1)'(inflight_r[c]) <
                      (OUT_COUNT_W + 1)'(OUT_DEPTH));
     end
@@ -139,11 +149,61 @@ module kr_axi_rob
     end
   end
 
-  assign pick_id      = head_id[pick];
-  assign pick_last    = (beat_r[pick] == id_len_r[pick_id]);
+  assign pick_id      = head_id_r[pick];
+  assign pick_last    = head_last_r[pick];
   assign ram_rd_addr  = {pick_id, beat_r[pick]};
   assign o_release    = launch && pick_last;
   assign o_release_id = pick_id;
+
+  // ==========================================================================
+  // Head look-ahead
+  // ==========================================================================
+
+  // The next head's state is built from registers only: the second queue
+  // entry and its table row, and the beat arriving in this cycle. The pick
+  // then only selects among the prepared values.
+  logic [       ID_W-1:0] head_id_nxt     [NUM_CLIENTS];
+  logic [      LEN_W-1:0] head_len_nxt    [NUM_CLIENTS];
+  logic [     BEAT_W-1:0] head_arrived_nxt[NUM_CLIENTS];
+  logic [      LEN_W-1:0] beat_nxt        [NUM_CLIENTS];
+  logic [NUM_CLIENTS-1:0] held_nxt;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLIENTS; c++) begin
+      logic [QUEUE_PTR_W-1:0] held;
+      logic [       ID_W-1:0] second_id;
+      logic                   push;
+      logic                   deliver;
+      logic                   pop;
+      held      = queue_wr_r[c] - queue_rd_r[c];
+      second_id = queue_r[c][queue_rd_r[c][ID_W-1:0]+1'b1];
+      push      = i_alloc && (int'(i_alloc_client) == c);
+      deliver   = launch && (int'(pick) == c);
+      pop       = deliver && head_last_r[c];
+
+      if (pop && (held > QUEUE_PTR_W'(1))) begin
+        head_id_nxt[c] = second_id;
+        head_len_nxt[c] = id_len_r[second_id];
+        head_arrived_nxt[c] = arrived_r[second_id] +
+                              BEAT_W'(i_beat_valid && (i_beat_id == second_id));
+      end else if (push && (held == (pop ? QUEUE_PTR_W'(1) : '0))) begin
+        head_id_nxt[c]      = o_free_id;
+        head_len_nxt[c]     = i_alloc_len;
+        head_arrived_nxt[c] = '0;
+      end else begin
+        head_id_nxt[c] = head_id_r[c];
+        head_len_nxt[c] = head_len_r[c];
+        head_arrived_nxt[c] = head_arrived_r[c] +
+                              BEAT_W'(i_beat_valid && (i_beat_id == head_id_r[c]));
+      end
+
+      if (pop) beat_nxt[c] = '0;
+      else if (deliver) beat_nxt[c] = beat_r[c] + 1'b1;
+      else beat_nxt[c] = beat_r[c];
+
+      held_nxt[c] = (held + QUEUE_PTR_W'(push) - QUEUE_PTR_W'(pop)) != '0;
+    end
+  end
 
   // ==========================================================================
   // State update
@@ -156,6 +216,8 @@ module kr_axi_rob
       inflight_r      <= '0;
       inflight_last_r <= 1'b0;
       rr_r            <= '0;
+      head_ready_r    <= '0;
+      head_last_r     <= '0;
       for (int id = 0; id < NUM_IDS; id++) begin
         arrived_r[id] <= '0;
       end
@@ -183,13 +245,17 @@ module kr_axi_rob
         inflight_r[pick] <= 1'b1;
         rr_r             <= (int'(pick) == NUM_CLIENTS - 1) ? '0 : pick + 1'b1;
         if (pick_last) begin
-          beat_r[pick]       <= '0;
           queue_rd_r[pick]   <= queue_rd_r[pick] + 1'b1;
           free_r[pick_id]    <= 1'b1;
           arrived_r[pick_id] <= '0;
-        end else begin
-          beat_r[pick] <= beat_r[pick] + 1'b1;
         end
+      end
+
+      // Heads one cycle ahead
+      for (int c = 0; c < NUM_CLIENTS; c++) begin
+        beat_r[c]       <= beat_nxt[c];
+        head_ready_r[c] <= held_nxt[c] && (head_arrived_nxt[c] > {1'b0, beat_nxt[c]});
+        head_last_r[c]  <= (beat_nxt[c] == head_len_nxt[c]);
       end
 
       // Slots per client
@@ -205,25 +271,15 @@ module kr_axi_rob
     if (i_alloc) begin
       id_client_r[o_free_id] <= i_alloc_client;
       id_len_r[o_free_id]    <= i_alloc_len;
-      queue_r[i_alloc_client][queue_wr_r[i_alloc_client][AXI_ID_W-1:0]] <= o_free_id;
+      queue_r[i_alloc_client][queue_wr_r[i_alloc_client][ID_W-1:0]] <= o_free_id;
     end
   end
 
-  // The head of each queue is kept in a register, so that delivery does not
-  // index the queue and the ID table in one cycle.
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < NUM_CLIENTS; c++) begin
-      logic [QUEUE_PTR_W-1:0] held;
-      logic                   push;
-      logic                   pop;
-      held = queue_wr_r[c] - queue_rd_r[c];
-      push = i_alloc && (int'(i_alloc_client) == c);
-      pop  = launch && pick_last && (int'(pick) == c);
-      if (pop && (held > QUEUE_PTR_W'(1))) begin
-        head_id_r[c] <= queue_r[c][queue_rd_r[c][AXI_ID_W-1:0]+1'b1];
-      end else if (push && (held == (pop ? QUEUE_PTR_W'(1) : '0))) begin
-        head_id_r[c] <= o_free_id;
-      end
+      head_id_r[c]      <= head_id_nxt[c];
+      head_len_r[c]     <= head_len_nxt[c];
+      head_arrived_r[c] <= head_arrived_nxt[c];
     end
   end
 
@@ -232,11 +288,10 @@ module kr_axi_rob
   // ==========================================================================
 
   for (genvar c = 0; c < NUM_CLIENTS; c++) begin : g_out
-    mem_rdata_t out_beat;
+    logic [OUT_W-1:0] out_beat;
+    logic [OUT_W-1:0] out_head;
 
-    assign out_beat.data = ram_rd_data[AXI_DATA_W-1:0];
-    assign out_beat.err  = ram_rd_data[AXI_DATA_W];
-    assign out_beat.last = inflight_last_r;
+    assign out_beat = {inflight_last_r, ram_rd_data};
 
     kr_fifo #(
         .DEPTH(OUT_DEPTH),
@@ -249,9 +304,13 @@ module kr_axi_rob
         .i_data (out_beat),
         .o_valid(o_rdata_valid[c]),
         .i_ready(i_rdata_ready[c]),
-        .o_data (o_rdata[c]),
+        .o_data (out_head),
         .o_count(out_count[c])
     );
+
+    assign o_rdata_data[c] = out_head[DATA_W-1:0];
+    assign o_rdata_err[c]  = out_head[DATA_W];
+    assign o_rdata_last[c] = out_head[DATA_W+1];
   end
 
   // ==========================================================================
@@ -277,10 +336,25 @@ module kr_axi_rob
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(inflight_r));
 
   for (genvar c = 0; c < NUM_CLIENTS; c++) begin : g_head_check
+    logic held;
+
+    assign held = (queue_wr_r[c] != queue_rd_r[c]);
+
     a_head_matches_queue :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     (queue_wr_r[c] != queue_rd_r[c]) |->
-                     head_id_r[c] == queue_r[c][queue_rd_r[c][AXI_ID_W-1:0]]);
+                     held |-> head_id_r[c] == queue_r[c][queue_rd_r[c][ID_W-1:0]]);
+    a_head_len :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     held |-> head_len_r[c] == id_len_r[head_id_r[c]]);
+    a_head_arrived :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     held |-> head_arrived_r[c] == arrived_r[head_id_r[c]]);
+    a_head_ready :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     head_ready_r[c] == (held && (arrived_r[head_id_r[c]] > {1'b0, beat_r[c]})));
+    a_head_last :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     held |-> head_last_r[c] == (beat_r[c] == id_len_r[head_id_r[c]]));
   end
 `endif
 

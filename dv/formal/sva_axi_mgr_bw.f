@@ -1,0 +1,5 @@
+-f dv/ctl/tb_axi_mgr_bw.f
+formal/ctl/kr_axi_rob_props.sv
+formal/ctl/kr_axi_rob_bind.sv
+formal/ctl/kr_axi_mgr_props.sv
+formal/ctl/kr_axi_mgr_bind.sv

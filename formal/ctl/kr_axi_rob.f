@@ -1,0 +1,6 @@
+rtl/pkg/kr_pkg.sv
+rtl/common/kr_ram_1r1w.sv
+rtl/common/kr_fifo.sv
+rtl/ctl/kr_axi_rob.sv
+formal/ctl/kr_axi_rob_props.sv
+formal/ctl/kr_axi_rob_formal.sv

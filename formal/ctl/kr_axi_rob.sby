@@ -1,0 +1,33 @@
+[tasks]
+ids
+order
+order_cover
+
+[options]
+ids: mode prove
+ids: depth 4
+order: mode bmc
+order: depth 30
+order_cover: mode cover
+order_cover: depth 24
+timeout 1500
+
+[engines]
+ids: smtbmc yices
+order: abc bmc3
+order_cover: smtbmc bitwuzla
+
+[script]
+ids: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_IDS --top kr_axi_rob_formal -f formal/ctl/kr_axi_rob.f
+order: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_ORDER --top kr_axi_rob_formal -f formal/ctl/kr_axi_rob.f
+order_cover: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_ORDER --top kr_axi_rob_formal -f formal/ctl/kr_axi_rob.f
+prep -top kr_axi_rob_formal
+
+[files]
+rtl/pkg/kr_pkg.sv rtl/pkg/kr_pkg.sv
+rtl/common/kr_ram_1r1w.sv rtl/common/kr_ram_1r1w.sv
+rtl/common/kr_fifo.sv rtl/common/kr_fifo.sv
+rtl/ctl/kr_axi_rob.sv rtl/ctl/kr_axi_rob.sv
+formal/ctl/kr_axi_rob_props.sv formal/ctl/kr_axi_rob_props.sv
+formal/ctl/kr_axi_rob_formal.sv formal/ctl/kr_axi_rob_formal.sv
+formal/ctl/kr_axi_rob.f formal/ctl/kr_axi_rob.f

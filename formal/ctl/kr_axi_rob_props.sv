@@ -1,0 +1,190 @@
+// ============================================================================
+// kr_axi_rob_props.sv : read reorder ordering and ID properties
+// ============================================================================
+
+module kr_axi_rob_props
+  import kr_pkg::*;
+#(
+    parameter  int NUM_CLIENTS = 3,
+    parameter  int ID_W        = AXI_ID_W,
+    parameter  int LEN_W       = BURST_LEN_W,
+    parameter  int DATA_W      = AXI_DATA_W,
+    localparam int CLIENT_W    = 2
+) (
+    input logic                               i_clk,
+    input logic                               i_rst_n,
+    input logic                               i_track,
+    input logic                               i_free_valid,
+    input logic [       ID_W-1:0]             i_free_id,
+    input logic                               i_alloc,
+    input logic [   CLIENT_W-1:0]             i_alloc_client,
+    input logic [      LEN_W-1:0]             i_alloc_len,
+    input logic                               i_beat_valid,
+    input logic [       ID_W-1:0]             i_beat_id,
+    input logic [     DATA_W-1:0]             i_beat_data,
+    input logic                               i_beat_err,
+    input logic [NUM_CLIENTS-1:0]             i_rdata_valid,
+    input logic [NUM_CLIENTS-1:0]             i_rdata_ready,
+    input logic [NUM_CLIENTS-1:0][DATA_W-1:0] i_rdata_data,
+    input logic [NUM_CLIENTS-1:0]             i_rdata_last,
+    input logic [NUM_CLIENTS-1:0]             i_rdata_err
+);
+
+  localparam int BEAT_W = LEN_W + 1;
+  localparam int PEND_W = ID_W + LEN_W + 2;
+
+  // ==========================================================================
+  // Tracked client and beat
+  // ==========================================================================
+
+  // The raw values hold whatever they start with, so a proof tracks a client
+  // and beat of the solver's choice and a simulation a random one.
+  // i_track picks the request: a free input in a proof, and in a simulation
+  // tied high, so that the next request is tracked once the last one is done.
+  logic [CLIENT_W-1:0] track_client_raw_r;
+  logic [   LEN_W-1:0] track_beat_r;
+
+  always_ff @(posedge i_clk) begin
+    track_client_raw_r <= track_client_raw_r;
+    track_beat_r       <= track_beat_r;
+  end
+
+  logic [CLIENT_W-1:0] track_client;
+
+  assign track_client = (int'(track_client_raw_r) < NUM_CLIENTS) ? track_client_raw_r : '0;
+
+  // ==========================================================================
+  // Beats owed to each client
+  // ==========================================================================
+
+  logic [NUM_CLIENTS-1:0]             deliver;
+  logic [NUM_CLIENTS-1:0][PEND_W-1:0] owed_r;
+
+  assign deliver = i_rdata_valid & i_rdata_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owed_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CLIENTS; c++) begin
+        owed_r[c] <= owed_r[c] +
+                     ((i_alloc && (int'(i_alloc_client) == c)) ? PEND_W'(i_alloc_len) + 1'b1 : '0) -
+                     PEND_W'(deliver[c]);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Tracked request
+  // ==========================================================================
+
+  logic              armed_r;
+  logic [  ID_W-1:0] id_r;
+  logic [ LEN_W-1:0] len_r;
+  logic [BEAT_W-1:0] arrived_r;
+  logic [PEND_W-1:0] ahead_r;
+  logic              got_r;
+  logic [DATA_W-1:0] data_r;
+  logic              err_r;
+  logic              arm;
+  logic              tracked_beat_out;
+  logic              outstanding;
+
+  assign arm = i_track && !armed_r && i_alloc && (i_alloc_client == track_client) &&
+               (track_beat_r <= i_alloc_len);
+  assign tracked_beat_out = armed_r && deliver[track_client] && (ahead_r == '0);
+  assign outstanding = armed_r && (arrived_r <= {1'b0, len_r});
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      armed_r <= 1'b0;
+      got_r   <= 1'b0;
+    end else if (arm) begin
+      armed_r <= 1'b1;
+      got_r   <= 1'b0;
+    end else if (tracked_beat_out) begin
+      armed_r <= 1'b0;
+    end else if (armed_r && i_beat_valid && (i_beat_id == id_r) &&
+                 (arrived_r == {1'b0, track_beat_r})) begin
+      got_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (arm) begin
+      id_r      <= i_free_id;
+      len_r     <= i_alloc_len;
+      arrived_r <= '0;
+      ahead_r   <= owed_r[track_client] - PEND_W'(deliver[track_client]) + PEND_W'(track_beat_r);
+    end else begin
+      if (i_beat_valid && (i_beat_id == id_r) && outstanding) begin
+        arrived_r <= arrived_r + 1'b1;
+        if (arrived_r == {1'b0, track_beat_r}) begin
+          data_r <= i_beat_data;
+          err_r  <= i_beat_err;
+        end
+      end
+      if (armed_r && deliver[track_client] && (ahead_r != '0)) ahead_r <= ahead_r - 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+
+  logic in_order;
+  logic none_extra;
+  logic id_kept;
+
+  // The beat delivered at the tracked position is the tracked beat
+  assign in_order = !tracked_beat_out ||
+      (got_r && (i_rdata_data[track_client] == data_r) && (i_rdata_err[track_client] == err_r) &&
+       (i_rdata_last[track_client] == (track_beat_r == len_r)));
+
+  // No client receives more beats than it asked for
+  always_comb begin
+    none_extra = 1'b1;
+    for (int c = 0; c < NUM_CLIENTS; c++) begin
+      if (deliver[c] && (owed_r[c] == '0)) none_extra = 1'b0;
+    end
+  end
+
+  // An ID is not offered again before its last beat has arrived
+  assign id_kept = !(i_free_valid && outstanding && (i_free_id == id_r));
+
+`ifdef FORMAL
+
+  // Each proof task builds one group of properties
+`ifdef KR_FORMAL_ORDER
+  f_in_order :
+  assert property (@(posedge i_clk) !i_rst_n || in_order);
+  f_none_extra :
+  assert property (@(posedge i_clk) !i_rst_n || none_extra);
+  f_tracked_delivered :
+  cover property (@(posedge i_clk) i_rst_n && tracked_beat_out && (track_beat_r != '0));
+`endif
+`ifdef KR_FORMAL_IDS
+  f_id_kept :
+  assert property (@(posedge i_clk) !i_rst_n || id_kept);
+`endif
+
+`elsif SYNTHESIS
+`else
+
+  a_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   tracked_beat_out |-> got_r && i_rdata_data[track_client] == data_r &&
+                   i_rdata_err[track_client] == err_r &&
+                   i_rdata_last[track_client] == (track_beat_r == len_r));
+  a_none_extra :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) none_extra);
+  a_id_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_free_valid && outstanding |-> i_free_id != id_r);
+
+  c_tracked_delivered :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) tracked_beat_out);
+
+`endif
+
+endmodule
