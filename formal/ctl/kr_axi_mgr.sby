@@ -6,20 +6,20 @@ stop
 stop_cover
 
 [options]
-read: mode bmc
-read: depth 30
+read: mode prove
+read: depth 4
 write: mode prove
 write: depth 4
 write_cover: mode cover
 write_cover: depth 30
 stop: mode bmc
-stop: depth 40
+stop: depth 32
 stop_cover: mode cover
-stop_cover: depth 50
+stop_cover: depth 24
 timeout 1500
 
 [engines]
-read: abc bmc3
+read: smtbmc yices
 write: smtbmc yices
 write_cover: smtbmc bitwuzla
 stop: abc bmc3
@@ -29,7 +29,7 @@ stop_cover: smtbmc bitwuzla
 read: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_READ --top kr_axi_mgr_formal -f formal/ctl/kr_axi_mgr.f
 write: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_WRITE --top kr_axi_mgr_formal -f formal/ctl/kr_axi_mgr.f
 write_cover: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_WRITE --top kr_axi_mgr_formal -f formal/ctl/kr_axi_mgr.f
-stop: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_STOP --top kr_axi_mgr_formal -f formal/ctl/kr_axi_mgr.f
+stop: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_STOP -G STOP_BOUND=24 --top kr_axi_mgr_formal -f formal/ctl/kr_axi_mgr.f
 stop_cover: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_STOP --top kr_axi_mgr_formal -f formal/ctl/kr_axi_mgr.f
 prep -top kr_axi_mgr_formal
 

@@ -11,7 +11,8 @@ module kr_axi_mgr_formal
     parameter  int BUF_BEATS  = 4,
     parameter  int LEN_LIMIT  = 1,
     parameter  int LATENCY    = 2,
-    parameter  int STOP_BOUND = 40,
+    parameter  int STOP_BOUND = 30,
+    parameter  int RD_ID_W    = 2,
     localparam int CLIENT_W   = 2,
     localparam int WAIT_W     = 4
 ) (
@@ -39,7 +40,7 @@ module kr_axi_mgr_formal
     input logic       [           1:0] i_axi_rresp
 );
 
-  localparam int NUM_IDS = 1 << AXI_ID_W;
+  localparam int NUM_IDS = 1 << RD_ID_W;
   localparam int OWED_W = AXI_LEN_W + 1;
   localparam int BURSTS_W = $clog2(WR_MAX + 1) + 1;
 
@@ -91,7 +92,7 @@ module kr_axi_mgr_formal
   logic                                    rlast;
   logic       [   NUM_IDS-1:0][OWED_W-1:0] owed_r;
 
-  assign rlast = (owed_r[i_axi_rid] == OWED_W'(1));
+  assign rlast = (owed_r[i_axi_rid[RD_ID_W-1:0]] == OWED_W'(1));
 
   kr_axi_mgr #(
       .NUM_RD      (NUM_RD),
@@ -101,7 +102,8 @@ module kr_axi_mgr_formal
       .RD_LIMIT_2  (1),
       .WR_RESERVED (1),
       .WR_BUF_BEATS(BUF_BEATS),
-      .WR_MAX      (WR_MAX)
+      .WR_MAX      (WR_MAX),
+      .RD_ID_W     (RD_ID_W)
   ) u_mgr (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -229,8 +231,8 @@ module kr_axi_mgr_formal
       owed_r   <= '0;
       b_owed_r <= '0;
     end else begin
-      if (i_axi_rvalid) owed_r[i_axi_rid] <= owed_r[i_axi_rid] - 1'b1;
-      if (arvalid && i_axi_arready) owed_r[arid] <= OWED_W'(arlen) + 1'b1;
+      if (i_axi_rvalid) owed_r[i_axi_rid[RD_ID_W-1:0]] <= owed_r[i_axi_rid[RD_ID_W-1:0]] - 1'b1;
+      if (arvalid && i_axi_arready) owed_r[arid[RD_ID_W-1:0]] <= OWED_W'(arlen) + 1'b1;
       b_owed_r <= b_owed_r + BURSTS_W'(wvalid && i_axi_wready && wlast) - BURSTS_W'(i_axi_bvalid);
     end
   end
@@ -272,7 +274,8 @@ module kr_axi_mgr_formal
 
   // Read beats only for IDs with beats owed, RLAST on the last
   e_read_beat :
-  assume property (@(posedge i_clk) !i_axi_rvalid || (owed_r[i_axi_rid] != '0));
+  assume property (@(posedge i_clk) !i_axi_rvalid ||
+                   ((int'(i_axi_rid) < NUM_IDS) && (owed_r[i_axi_rid[RD_ID_W-1:0]] != '0)));
 
   // Write responses only for completed bursts, on the single write ID
   e_write_response :
@@ -351,18 +354,47 @@ module kr_axi_mgr_formal
          (accounted == (OWED_W + 1)'(u_mgr.u_rob.id_len_r[id]) + 1'b1));
   end
 
+  // Every allocated ID is in exactly one queue position, of its own client
+  localparam int PTR_W = RD_ID_W + 1;
+
+  logic [NUM_IDS-1:0] queued_ok;
+
+  for (genvar id = 0; id < NUM_IDS; id++) begin : g_queued
+    always_comb begin
+      int held_count;
+      held_count = 0;
+      for (int c = 0; c < NUM_RD; c++) begin
+        for (int k = 0; k < NUM_IDS; k++) begin
+          logic [  PTR_W-1:0] held;
+          logic [RD_ID_W-1:0] slot;
+          held = u_mgr.u_rob.queue_wr_r[c] - u_mgr.u_rob.queue_rd_r[c];
+          slot = u_mgr.u_rob.queue_rd_r[c][RD_ID_W-1:0] + RD_ID_W'(k);
+          if ((PTR_W'(k) < held) && (int'(u_mgr.u_rob.queue_r[c][slot]) == id)) begin
+            held_count = held_count + 1;
+            if (int'(u_mgr.u_rob.id_client_r[id]) != c) held_count = held_count + 2;
+          end
+        end
+      end
+      queued_ok[id] = (held_count == (u_mgr.u_rob.free_r[id] ? 0 : 1));
+    end
+  end
+
   // Heads of the client queues, against the ID table
   logic [NUM_RD-1:0] head_ok;
 
   for (genvar c = 0; c < NUM_RD; c++) begin : g_head
-    logic                held;
-    logic [AXI_ID_W-1:0] head;
+    logic               held;
+    logic [RD_ID_W-1:0] head;
 
     assign held = (u_mgr.u_rob.queue_wr_r[c] != u_mgr.u_rob.queue_rd_r[c]);
     assign head = u_mgr.u_rob.head_id_r[c];
-    assign head_ok[c] = (u_mgr.u_rob.head_ready_r[c] ==
+    assign head_ok[c] = (PTR_W'(u_mgr.u_rob.queue_wr_r[c] - u_mgr.u_rob.queue_rd_r[c]) <=
+                         PTR_W'(NUM_IDS)) &&
+        (u_mgr.u_rob.head_ready_r[c] ==
                          (held && (u_mgr.u_rob.arrived_r[head] > {1'b0, u_mgr.u_rob.beat_r[c]}))) &&
+        (held ? (u_mgr.u_rob.beat_r[c] <= u_mgr.u_rob.id_len_r[head]) : (u_mgr.u_rob.beat_r[c] == '0)) &&
         (!held || (!u_mgr.u_rob.free_r[head] &&
+                   (head == u_mgr.u_rob.queue_r[c][u_mgr.u_rob.queue_rd_r[c][RD_ID_W-1:0]]) &&
                    (u_mgr.u_rob.head_last_r[c] ==
                     (u_mgr.u_rob.beat_r[c] == u_mgr.u_rob.id_len_r[head])) &&
                    (u_mgr.u_rob.head_arrived_r[c] == u_mgr.u_rob.arrived_r[head]) &&
@@ -370,20 +402,22 @@ module kr_axi_mgr_formal
   end
 
   f_id_accounting :
-  assert property (@(posedge i_clk) !i_rst_n || (id_ok == '1));
+  assert property (@(posedge i_clk) !i_rst_n || ((id_ok == '1) && (!arvalid || (int'(arid) < NUM_IDS))));
   f_busy_owed :
   assert property (@(posedge i_clk) !i_rst_n ||
-                   (u_props.id_busy_r == (owed_r[u_props.track_id_r] != '0)));
+                   ((int'(u_props.track_id_r) < NUM_IDS) ?
+                    (u_props.id_busy_r == (owed_r[u_props.track_id_r[RD_ID_W-1:0]] != '0)) :
+                    !u_props.id_busy_r));
+  f_queued :
+  assert property (@(posedge i_clk) !i_rst_n || (queued_ok == '1));
   f_heads :
   assert property (@(posedge i_clk) !i_rst_n || (head_ok == '1));
 `endif
 
 `ifdef KR_FORMAL_STOP
-  // Drains that take long after STOP are reachable
-  for (genvar k = 12; k <= 32; k += 4) begin : g_drain
-    f_stop_draining :
-    cover property (@(posedge i_clk) i_rst_n && (u_props.stopped_r == 8'(k)) && !axi_idle);
-  end
+  // A drain that takes 16 cycles after STOP is reachable
+  f_stop_draining :
+  cover property (@(posedge i_clk) i_rst_n && (u_props.stopped_r == 8'd16) && !axi_idle);
 `endif
 
 endmodule

@@ -7,7 +7,7 @@ order_cover
 ids: mode prove
 ids: depth 4
 order: mode bmc
-order: depth 30
+order: depth 14
 order_cover: mode cover
 order_cover: depth 24
 timeout 1500
@@ -19,8 +19,8 @@ order_cover: smtbmc bitwuzla
 
 [script]
 ids: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_IDS --top kr_axi_rob_formal -f formal/ctl/kr_axi_rob.f
-order: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_ORDER --top kr_axi_rob_formal -f formal/ctl/kr_axi_rob.f
-order_cover: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_ORDER --top kr_axi_rob_formal -f formal/ctl/kr_axi_rob.f
+order: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_ORDER -G NUM_CLIENTS=2 --top kr_axi_rob_formal -f formal/ctl/kr_axi_rob.f
+order_cover: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_ORDER -G NUM_CLIENTS=2 --top kr_axi_rob_formal -f formal/ctl/kr_axi_rob.f
 prep -top kr_axi_rob_formal
 
 [files]

@@ -192,6 +192,7 @@ module kr_axi_rob_formal
     assign head_ok[c] = (PTR_W'(u_rob.queue_wr_r[c] - u_rob.queue_rd_r[c]) <= PTR_W'(NUM_IDS)) &&
         (u_rob.head_ready_r[c] ==
                          (held && (u_rob.arrived_r[head] > {1'b0, u_rob.beat_r[c]}))) &&
+        (held ? (u_rob.beat_r[c] <= u_rob.id_len_r[head]) : (u_rob.beat_r[c] == '0)) &&
         (!held || (!u_rob.free_r[head] && (head == u_rob.queue_r[c][u_rob.queue_rd_r[c][ID_W-1:0]]) &&
                    (u_rob.head_last_r[c] == (u_rob.beat_r[c] == u_rob.id_len_r[head])) &&
                    (u_rob.head_arrived_r[c] == u_rob.arrived_r[head]) &&

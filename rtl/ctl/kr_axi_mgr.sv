@@ -13,6 +13,7 @@ module kr_axi_mgr
     parameter  int WR_RESERVED  = 2,
     parameter  int WR_BUF_BEATS = 32,
     parameter  int WR_MAX       = AXI_WR_MAX,
+    parameter  int RD_ID_W      = AXI_ID_W,
     localparam int CLIENT_W     = 2
 ) (
     input  logic                        i_clk,
@@ -84,8 +85,8 @@ module kr_axi_mgr
     input  logic                        i_axi_rlast
 );
 
-  localparam int SLOT_W = AXI_ID_W + 1;
-  localparam int NUM_IDS = AXI_RD_MAX;
+  localparam int SLOT_W = RD_ID_W + 1;
+  localparam int NUM_IDS = 1 << RD_ID_W;
   localparam int WOUT_W = $clog2(WR_MAX + 1);
   localparam int QUEUE_PTR_W = $clog2(WR_MAX) + 1;
   localparam int BUF_COUNT_W = $clog2(WR_BUF_BEATS + 1) + 1;
@@ -120,11 +121,11 @@ module kr_axi_mgr
   // ==========================================================================
 
   logic                               free_valid;
-  logic [   AXI_ID_W-1:0]             free_id;
+  logic [    RD_ID_W-1:0]             free_id;
   logic [     NUM_RD-1:0][SLOT_W-1:0] client_slots;
   logic                               rob_all_free;
   logic                               release_id;
-  logic [   AXI_ID_W-1:0]             release_id_num;
+  logic [    RD_ID_W-1:0]             release_id_num;
   logic [     NUM_RD-1:0]             rd_eligible;
   logic                               rd_grant;
   logic [   CLIENT_W-1:0]             rd_pick;
@@ -183,7 +184,7 @@ module kr_axi_mgr
 
   always_ff @(posedge i_clk) begin
     if (rd_grant) begin
-      arid_r               <= free_id;
+      arid_r               <= AXI_ID_W'(free_id);
       araddr_r             <= i_rreq[rd_pick].addr;
       arlen_r              <= i_rreq[rd_pick].len;
       id_ctx_r[free_id]    <= i_rreq[rd_pick].ctx;
@@ -202,7 +203,7 @@ module kr_axi_mgr
   // ==========================================================================
 
   logic                  rbeat_valid_r;
-  logic [  AXI_ID_W-1:0] rbeat_id_r;
+  logic [   RD_ID_W-1:0] rbeat_id_r;
   logic [AXI_DATA_W-1:0] rbeat_data_r;
   logic [           1:0] rbeat_resp_r;
   logic                  rbeat_last_r;
@@ -223,7 +224,7 @@ module kr_axi_mgr
   end
 
   always_ff @(posedge i_clk) begin
-    rbeat_id_r      <= i_axi_rid;
+    rbeat_id_r      <= i_axi_rid[RD_ID_W-1:0];
     rbeat_data_r    <= i_axi_rdata;
     rbeat_resp_r    <= i_axi_rresp;
     rbeat_last_r    <= i_axi_rlast;
@@ -244,7 +245,8 @@ module kr_axi_mgr
   logic [NUM_RD-1:0]                 rob_err;
 
   kr_axi_rob #(
-      .NUM_CLIENTS(NUM_RD)
+      .NUM_CLIENTS(NUM_RD),
+      .ID_W       (RD_ID_W)
   ) u_rob (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -537,11 +539,11 @@ module kr_axi_mgr
 
   localparam int EVENT_W = 3;
 
-  logic [    NCTX-1:0][CTX_COUNT_W-1:0] ctx_count_r;
-  logic [    NCTX-1:0][    EVENT_W-1:0] added_r;
-  logic [    NCTX-1:0][    EVENT_W-1:0] removed_r;
-  logic                                 release_r;
-  logic [AXI_ID_W-1:0]                  release_num_r;
+  logic [   NCTX-1:0][CTX_COUNT_W-1:0] ctx_count_r;
+  logic [   NCTX-1:0][    EVENT_W-1:0] added_r;
+  logic [   NCTX-1:0][    EVENT_W-1:0] removed_r;
+  logic                                release_r;
+  logic [RD_ID_W-1:0]                  release_num_r;
 
   // Events are counted one stage late to keep the ID table lookup off the
   // arbitration path. A pending addition already marks its context busy.

@@ -160,48 +160,68 @@ module kr_axi_rob
   // ==========================================================================
 
   // The next head's state is built from registers only: the second queue
-  // entry and its table row, and the beat arriving in this cycle. The pick
-  // then only selects among the prepared values.
+  // entry and its table row, and the beat arriving in this cycle. Both
+  // outcomes of a delivery are compared in advance, so the pick only selects
+  // among prepared values.
   logic [       ID_W-1:0] head_id_nxt     [NUM_CLIENTS];
   logic [      LEN_W-1:0] head_len_nxt    [NUM_CLIENTS];
   logic [     BEAT_W-1:0] head_arrived_nxt[NUM_CLIENTS];
   logic [      LEN_W-1:0] beat_nxt        [NUM_CLIENTS];
-  logic [NUM_CLIENTS-1:0] held_nxt;
+  logic [NUM_CLIENTS-1:0] head_ready_nxt;
+  logic [NUM_CLIENTS-1:0] head_last_nxt;
 
   always_comb begin
     for (int c = 0; c < NUM_CLIENTS; c++) begin
       logic [QUEUE_PTR_W-1:0] held;
       logic [       ID_W-1:0] second_id;
+      logic                   second_beat;
+      logic                   head_beat;
+      logic [     BEAT_W-1:0] arrived;
+      logic                   ready_stay;
+      logic                   ready_step;
+      logic                   last_stay;
+      logic                   last_step;
       logic                   push;
       logic                   deliver;
       logic                   pop;
-      held      = queue_wr_r[c] - queue_rd_r[c];
-      second_id = queue_r[c][queue_rd_r[c][ID_W-1:0]+1'b1];
-      push      = i_alloc && (int'(i_alloc_client) == c);
-      deliver   = launch && (int'(pick) == c);
-      pop       = deliver && head_last_r[c];
 
-      if (pop && (held > QUEUE_PTR_W'(1))) begin
-        head_id_nxt[c] = second_id;
-        head_len_nxt[c] = id_len_r[second_id];
-        head_arrived_nxt[c] = arrived_r[second_id] +
-                              BEAT_W'(i_beat_valid && (i_beat_id == second_id));
-      end else if (push && (held == (pop ? QUEUE_PTR_W'(1) : '0))) begin
-        head_id_nxt[c]      = o_free_id;
-        head_len_nxt[c]     = i_alloc_len;
-        head_arrived_nxt[c] = '0;
-      end else begin
-        head_id_nxt[c] = head_id_r[c];
-        head_len_nxt[c] = head_len_r[c];
-        head_arrived_nxt[c] = head_arrived_r[c] +
-                              BEAT_W'(i_beat_valid && (i_beat_id == head_id_r[c]));
-      end
+      held        = queue_wr_r[c] - queue_rd_r[c];
+      second_id   = queue_r[c][queue_rd_r[c][ID_W-1:0]+1'b1];
+      second_beat = i_beat_valid && (i_beat_id == second_id);
+      head_beat   = i_beat_valid && (i_beat_id == head_id_r[c]);
+      arrived     = head_arrived_r[c] + BEAT_W'(head_beat);
+      ready_stay  = (arrived > {1'b0, beat_r[c]});
+      ready_step  = (arrived > {1'b0, beat_r[c]} + 1'b1);
+      last_stay   = (beat_r[c] == head_len_r[c]);
+      last_step   = (beat_r[c] + 1'b1 == head_len_r[c]);
+
+      push        = i_alloc && (int'(i_alloc_client) == c);
+      deliver     = launch && (int'(pick) == c);
+      pop         = deliver && head_last_r[c];
 
       if (pop) beat_nxt[c] = '0;
       else if (deliver) beat_nxt[c] = beat_r[c] + 1'b1;
       else beat_nxt[c] = beat_r[c];
 
-      held_nxt[c] = (held + QUEUE_PTR_W'(push) - QUEUE_PTR_W'(pop)) != '0;
+      if (pop && (held > QUEUE_PTR_W'(1))) begin
+        head_id_nxt[c]      = second_id;
+        head_len_nxt[c]     = id_len_r[second_id];
+        head_arrived_nxt[c] = arrived_r[second_id] + BEAT_W'(second_beat);
+        head_ready_nxt[c]   = (arrived_r[second_id] != '0) || second_beat;
+        head_last_nxt[c]    = (id_len_r[second_id] == '0);
+      end else if (push && (held == (pop ? QUEUE_PTR_W'(1) : '0))) begin
+        head_id_nxt[c]      = o_free_id;
+        head_len_nxt[c]     = i_alloc_len;
+        head_arrived_nxt[c] = '0;
+        head_ready_nxt[c]   = 1'b0;
+        head_last_nxt[c]    = (i_alloc_len == '0);
+      end else begin
+        head_id_nxt[c]      = head_id_r[c];
+        head_len_nxt[c]     = head_len_r[c];
+        head_arrived_nxt[c] = arrived;
+        head_ready_nxt[c]   = (held != '0) && !pop && (deliver ? ready_step : ready_stay);
+        head_last_nxt[c]    = deliver ? last_step : last_stay;
+      end
     end
   end
 
@@ -252,10 +272,10 @@ module kr_axi_rob
       end
 
       // Heads one cycle ahead
+      head_ready_r <= head_ready_nxt;
+      head_last_r  <= head_last_nxt;
       for (int c = 0; c < NUM_CLIENTS; c++) begin
-        beat_r[c]       <= beat_nxt[c];
-        head_ready_r[c] <= held_nxt[c] && (head_arrived_nxt[c] > {1'b0, beat_nxt[c]});
-        head_last_r[c]  <= (beat_nxt[c] == head_len_nxt[c]);
+        beat_r[c] <= beat_nxt[c];
       end
 
       // Slots per client
