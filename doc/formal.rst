@@ -6,18 +6,21 @@ Karratha-RSP Formal Proofs
 ========
 
 The proofs cover the shadow and active tuning banks of ``kr_ctl`` with the
-frame contexts that capture them (Karratha-RSP Interface, section 3.3), and
+frame contexts that capture them (Karratha-RSP Interface, section 3.3),
 exactly-once cube addressing in ``kr_cube`` (Karratha-RSP Interface, section
-6.2). They run in SymbiYosys on the RTL as it is, read by the Yosys
+6.2), and the AXI manager with its read reorder buffer (Karratha-RSP
+Interface, sections 2.4 and 5.6). They run in SymbiYosys on the RTL as it is, read by the Yosys
 ``read_slang`` frontend with ``FORMAL`` and ``SYNTHESIS`` defined, so the RTL's own
 simulation assertions are left out of the proof.
 
 Each property lives in a module that is bound into the RTL module it
 observes, so the proof and the simulation see the same internal signals. The
+AXI property modules read only ports, so their proof harnesses instantiate
+them directly and drive the choice of tracked transaction from a free input. The
 module holds the property twice. The proved form is a clocked ``assert
 property`` of one expression, with the previous-cycle values held in its own
 registers. The simulation form is concurrent SVA with ``$past``, ``$stable``
-and implication, and it runs in Verilator testbenches (section 5).
+and implication, and it runs in Verilator testbenches (section 6).
 
 The files are listed below.
 
@@ -36,6 +39,16 @@ File                                   Content
                                        ``kr_cube_pipe``
 ``formal/cube/kr_cube_pipe_formal.sv`` Harness and environment of the cube
                                        proof
+``formal/ctl/kr_axi_rob_props.sv``     Ordering and ID properties of
+                                       ``kr_axi_rob``
+``formal/ctl/kr_axi_rob_formal.sv``    Harness, environment and lemmas of the
+                                       reorder proof
+``formal/ctl/kr_axi_mgr_props.sv``     Channel and stop properties of
+                                       ``kr_axi_mgr``
+``formal/ctl/kr_axi_mgr_formal.sv``    Harness, environment and lemmas of the
+                                       manager proof
+``formal/ctl/kr_axi_*_bind.sv``        Binds of the two AXI property modules
+                                       for simulation
 ``formal/*/*.sby``, ``*.f``            SymbiYosys runs and their file lists
 ``dv/formal/tb_cube_pipe_sva.sv``      Testbench of ``kr_cube_pipe``
 ``dv/formal/sva_*.f``                  Testbench file lists with the bound
@@ -173,19 +186,16 @@ The frame ends with its last exponent request, which carries eof. The count
 is checked and cleared there. A frame closed early by eof leaves its later
 cells unwritten by design, so such a frame is not checked for completeness.
 
-The runs are split into tasks. The ``cells`` tasks check the count
-properties with fixed pages, which are added alike to the cell address and to
-every request address. The ``regions`` tasks check the region properties with
-free pages. ``cells`` and ``regions`` run at Nr 128 and Nd 32, and no
-unbounded engine closed them (section 4). ``cells_bmc``, ``cells_cover`` and
-``regions_bmc`` run the same harness on a frame below the descriptor's
-minimum (Nr 8, Nd 2, so 16 or 32 words), set through the harness parameters.
-The pipeline's counters and address arithmetic take these sizes without
-change, but at Nr 8 a chirp has a single row, so the step from one row to the
-next within a chirp is not exercised there (a run at Nr 16 in section 4
-covers it). ``cells_cover`` shows that a frame end
-with the tracked cell written once is reachable within the bound of
-``cells_bmc``.
+The ``cells`` task checks the count properties with fixed pages, which are
+added alike to the cell address and to every request address. The
+``regions`` task checks the region properties with free pages. Both are
+proved by k-induction at Nr 128 and Nd 32 (R 8), with every T from 1 to 12,
+which is the smallest frame the descriptor checks accept. Induction closes
+because the properties are proved together with the lemmas of section 3.4,
+which tie the count to the position of the oldest word still in the pipeline.
+``cells_cover`` runs the same harness on a frame of Nr 8 and Nd 2, set through
+the harness parameters, and shows that a frame end with the tracked cell
+written once is reachable.
 
 The proof covers the addresses that enter the request FIFO. That the FIFO
 accepts every request (its room reservation) and that each burst's data
@@ -203,10 +213,10 @@ and reset is free after the first cycle.
 Assumption                          Statement
 =================================== ===========================================
 Frame size                          Every context has the task's LOG2_NR and
-                                    LOG2_ND (7 and 5 by default, so Nr 128,
-                                    Nd 32 and R 8) and NUM_TX 1 or 2. Every
-                                    other field is free, except the pages in
-                                    the ``cells`` tasks (CUBE_PAGE 0x1000,
+                                    LOG2_ND (7 and 5, so Nr 128, Nd 32 and
+                                    R 8) and NUM_TX from 1 to 12. Every other
+                                    field is free, except the pages in the
+                                    ``cells`` task (CUBE_PAGE 0x1000,
                                     REXP_PAGE 0x2000).
 End of frame                        An accepted word carries eof exactly when
                                     it is the last word of the frame (bin
@@ -242,64 +252,239 @@ f_one_request       A row request and an exponent request are never pushed in
                     the same cycle.
 =================== ===========================================================
 
-4 Results
+3.4 Lemmas
+----------
+
+The lemmas below are proved in both tasks and also run in simulation. A word
+position is (chirp, TX slot, range bin), ordered in that sequence. The stages
+are the three registered steps of the address pipeline (A, B and C), and the
+counters are the pipeline's next-word bin, TX slot and chirp. The size lemma
+is in the harness, because it names the task's frame size.
+
+=================== ===========================================================
+Lemma               Statement
+=================== ===========================================================
+f_counters_idle     The counters are zero while no frame is open.
+f_counters_in_frame The counters lie inside the frame while one is open.
+f_block_slot        The held row index equals (bin - 1) / R x T + TX slot for
+                    every bin but the first of a chirp.
+f_stage_a, _b, _c   A valid stage holds a position inside the frame, its eof
+                    flag is set exactly on the frame's last word, its row
+                    index, tile units or addresses equal the layout formula,
+                    and the next younger valid stage, or the counters, hold
+                    the next position. After eof nothing younger is valid and
+                    no frame is open.
+f_exp_request       A pending exponent request holds the address of the group
+                    it was taken from and an eof flag set exactly for the
+                    frame's last group. Stage C is empty while it waits, and
+                    no word follows it while its own entry waits.
+f_config_idle       While a context is being taken or loaded, the pipeline is
+                    empty and no frame is open.
+f_never_short       No frame is closed early (this follows from the eof
+                    assumption).
+f_count             The tracked cell's count is 1 exactly when its row ends
+                    before the oldest position still in the pipeline, or,
+                    with the pipeline empty, when the frame's last exponent
+                    request is pending.
+f_config_held       From the context load until the frame has left the
+                    pipeline, the latched sizes, pages and derived limits are
+                    those the environment allows.
+=================== ===========================================================
+
+4 AXI manager and read reorder buffer
+=====================================
+
+4.1 Structure
+-------------
+
+The reorder proofs run on ``kr_axi_rob`` alone, built with 4 IDs, bursts of up
+to 4 beats, 1-bit data and output buffers of 2 beats. The ID proof has three
+clients and the order proof two. These sizes are parameters of the module,
+and the RTL is otherwise unchanged. A tracked client and beat index are held
+in registers that keep their starting value, and the tracked request is the
+allocation of that client in the cycle that the free input ``i_track``
+chooses. When it is allocated, the number of beats the client is still owed
+plus the beat index gives the position at which the tracked beat must be
+delivered. Its data and error flag are recorded when it arrives, so a lost,
+duplicated or reordered beat is delivered at that position with data the
+solver can make differ.
+
+The manager proofs run on ``kr_axi_mgr`` with RD_ID_W 2 (4 read IDs), RD_LIMIT
+1 for each read client, WR_MAX 2 and WR_BUF_BEATS 4. The write burst proof
+tracks one address handshake chosen by ``i_track`` and counts the data beats
+of the bursts ahead of it. The ID proof tracks one ID held from the start.
+The stop proof counts the cycles for which STOP has been held.
+
+ID reuse in the reorder buffer and the write burst rules are proved by
+k-induction. Delivery order, the manager's ARID rule and the stop bound are
+bounded.
+
+4.2 Environment
+---------------
+
+Every input of the two harnesses is free except as constrained below. Reset
+is asserted in the first cycle and is free after it.
+
+=================== ===========================================================
+Assumption          Statement
+=================== ===========================================================
+Allocation          ``kr_axi_rob``: ``i_alloc`` only while an ID is offered,
+                    by a client that exists.
+Burst lengths       ``kr_axi_mgr``: every read and write request has a length
+                    field of at most 1 (two beats).
+Read beats          A beat arrives only for an ID whose address has been
+                    accepted and that still owes beats, and RLAST is set on
+                    its last beat (the harness keeps the count per ID).
+Write responses     BVALID only for a burst whose last data beat has been
+                    sent and that has no response yet, with BID 0.
+Stop held           ``kr_axi_mgr``: once set, STOP stays set until reset.
+Response bound      ``kr_axi_mgr``, while STOP is set: ARREADY, AWREADY and
+                    WREADY are low for at most 2 cycles in a row while their
+                    valid is high, RVALID and BVALID are low for at most 2
+                    cycles in a row while a beat or a response is owed, and a
+                    client holds its read data ready low for at most 2 cycles
+                    in a row.
+=================== ===========================================================
+
+4.3 Properties
+--------------
+
+The properties are listed below.
+
+=================== ===========================================================
+Property            Statement
+=================== ===========================================================
+f_in_order          The beat that the tracked client receives at the tracked
+                    position has arrived, carries the tracked beat's data and
+                    error flag, and has its last flag set exactly when it is
+                    the burst's last beat.
+f_none_extra        No client receives a beat while it is owed none.
+f_id_kept           ``kr_axi_rob`` never offers the tracked request's ID
+                    while a beat of it is still to arrive.
+f_id_unique         ``kr_axi_mgr`` never presents an ARID whose earlier burst
+                    has not yet returned its RLAST beat.
+f_rready            RREADY is high whenever reset is not asserted.
+f_w_after_aw        No write data beat is sent before its address handshake.
+f_burst_length      The tracked burst carries exactly AWLEN + 1 data beats,
+                    with WLAST on the last.
+f_stop_idle         After STOP has been held for 24 cycles, AXI_IDLE is set.
+=================== ===========================================================
+
+4.4 Lemmas
+----------
+
+The lemmas below are proved with the properties of their runs. The
+``kr_axi_rob ids`` run proves the first four on the reorder buffer alone, and
+the manager's ``read`` run checks the same four, with the input register
+counted, within its bound.
+
+=================== ===========================================================
+Lemma               Statement
+=================== ===========================================================
+f_id_accounting     A free ID owes no beats and has none arrived. For an
+                    allocated ID, the beats arrived plus those owed equal its
+                    length plus one. In the manager, a beat in the input
+                    register is counted, and an ID whose address is still
+                    waiting on AR has none of either.
+f_queued            Every allocated ID is in exactly one client queue
+                    position, of the client recorded for it.
+f_heads             Each client's queue holds at most 4 entries, and its head
+                    registers (ID, length, arrived count, ready and last
+                    flags) equal what the ID table gives for the head.
+f_tracked           The tracked request, while beats of it are to come, is
+                    allocated with its length and arrived count.
+f_write_queue       The bursts open on the W channel are those in the
+                    manager's data queue. The outstanding write count equals
+                    a pending address, plus the queued bursts, plus the
+                    responses owed, and is at most WR_MAX. The current beat
+                    count is within the head burst.
+f_tracked_burst     The tracked burst sits in the data queue at its position
+                    with its length, and its beat count is the manager's while
+                    it is at the head.
+=================== ===========================================================
+
+5 Results
 =========
 
 The results of the runs in ``make formal`` are given below. A proved result is
 unbounded, and a bounded result holds for every trace of the stated number of
-cycles from reset. The ``kr_ctl`` rows come from one ``make formal`` run. The
-``kr_cube_pipe`` rows come from running the same tasks one at a time on the
-same files, because they were added to the target after that run, so the
-target has not yet been run end to end with all six entries. The times are
-wall-clock on the shared build host, which was loaded by other jobs.
+cycles from reset. The ``kr_ctl`` rows come from an earlier ``make formal``
+run, on files that have not changed since. The other rows come from running
+each task on its own, with other jobs loading the shared build host, so the
+times are wall-clock under load.
 
-=================== ======================= ========== ================ =====
+=================== ======================= ========== ================ ======
 Run                 Properties              Engine     Result           Time
-=================== ======================= ========== ================ =====
+=================== ======================= ========== ================ ======
 kr_ctl_regs         Section 2.3, bank (16)  abc pdr    Proved           50 s
 prove
 kr_ctl_sched        Section 2.3, context    abc pdr    Proved           155 s
 control             (10)
 kr_ctl_sched        f_descriptor_stable (4) abc pdr    Proved           512 s
 descriptor
-kr_cube_pipe        f_cell_once,            abc bmc3   Bounded, 48      288 s
-cells_bmc           f_cell_written,                    cycles, Nr 8,
-                    f_one_request                      Nd 2, T 1 or 2
-kr_cube_pipe        f_frame_checked (cover) smtbmc     Reached in 24    14 s
-cells_cover                                 bitwuzla   cycles
-kr_cube_pipe        f_row_in_region,        abc bmc3   Bounded, 32      92 s
-regions_bmc         f_exp_in_region                    cycles, Nr 8,
-                                                       Nd 2, T 1 or 2
-=================== ======================= ========== ================ =====
+kr_cube_pipe        f_cell_once,            smtbmc     Proved, k-       123 s
+cells               f_cell_written,         yices      induction depth
+                    f_one_request and the              6, Nr 128, Nd
+                    lemmas of section 3.4              32, T 1 to 12
+kr_cube_pipe        f_row_in_region,        smtbmc     Proved, k-       59 s
+regions             f_exp_in_region and the yices      induction depth
+                    lemmas of section 3.4              6, Nr 128, Nd
+                                                       32, T 1 to 12
+kr_cube_pipe        f_frame_checked (cover) smtbmc     Reached in 24    48 s
+cells_cover                                 bitwuzla   cycles, Nr 8,
+                                                       Nd 2
+kr_axi_rob ids      f_id_kept and the       smtbmc     Proved, k-       488 s
+                    lemmas of section 4.4   yices      induction depth
+                                                       4
+kr_axi_rob order    f_in_order,             abc bmc3   Bounded, 14      137 s
+                    f_none_extra                       cycles
+kr_axi_rob          f_tracked_delivered     smtbmc     Reached in 9     98 s
+order_cover         (cover)                 bitwuzla   cycles
+kr_axi_mgr read     f_rready, f_id_unique   abc bmc3   Bounded, 10      253 s
+                    and the lemmas of                  cycles
+                    section 4.4
+kr_axi_mgr write    f_w_after_aw,           smtbmc     Proved, k-       27 s
+                    f_burst_length and the  yices      induction depth
+                    lemmas of section 4.4              4
+kr_axi_mgr          f_burst_seen (cover)    smtbmc     Reached in 7     186 s
+write_cover                                 bitwuzla   cycles
+kr_axi_mgr stop     f_stop_idle             abc bmc3   Bounded, 29      23 s
+                                                       cycles
+kr_axi_mgr          f_stop_draining (cover) smtbmc     Reached in 16    268 s
+stop_cover                                  bitwuzla   cycles
+=================== ======================= ========== ================ ======
 
-Further runs of the section 3.3 properties are listed below. None of them is
-part of ``make formal``.
+Further runs, none of them part of ``make formal``, are listed below.
 
-========================================== ========== =========================
-Attempt                                    Engine     Outcome
-========================================== ========== =========================
-``cells``, Nr 128, Nd 32, fixed pages      abc pdr    No result, stopped after
-                                                      about 6 minutes
-Same properties at Nr 8, Nd 4              abc pdr    No result at the 600 s
-                                                      timeout
-All five properties, Nr 128, Nd 32, free   abc pdr    No result, stopped after
-pages                                                 about 5 minutes
-``regions``, Nr 128, Nd 32, free pages     abc pdr    No result at a 300 s
-                                                      limit
-``cells_bmc`` at Nr 16, Nd 2               abc bmc3   Bounded, 48 cycles, in
-                                                      266 s
-``cells_cover`` at Nr 16, Nd 2             smtbmc     Reached in 42 cycles
-                                           bitwuzla
-========================================== ========== =========================
+============================================= ========== ======================
+Attempt                                       Engine     Outcome
+============================================= ========== ======================
+``cells`` at Nr 128, Nd 512 (R 4), T 1 to 12  smtbmc     No result, stopped
+                                              yices      after 5 minutes
+``cells`` at Nr 2048, Nd 512, T 1 to 12       smtbmc     No result at a 450 s
+                                              yices      limit
+``cells`` and ``regions`` with every legal    smtbmc     No result, stopped
+size free in one run                          yices      after 10 minutes
+Cube properties without the lemmas, Nr 128,   abc pdr    No result, stopped
+Nd 32                                                    after about 6 minutes
+Reorder properties together, without lemmas   abc pdr    No result, stopped
+                                                         after 13 minutes
+Manager write properties without lemmas       abc pdr    No result, stopped
+                                                         after 4 minutes
+``kr_axi_rob order`` with 3 clients           abc bmc3   13 cycles in 267 s,
+                                                         stopped
+``kr_axi_mgr read`` by induction with the     smtbmc     No result, stopped
+lemmas of section 4.4                         yices      after 15 minutes
+``kr_axi_mgr stop`` with a bound of 16 cycles abc bmc3   Fails at step 21, so
+                                                         the bound must be
+                                                         longer
+``kr_axi_mgr stop`` with a bound of 24 cycles abc bmc3   No result for step 29
+to 32 cycles                                             after 7 minutes
+============================================= ========== ======================
 
-At Nr 16 a chirp has two rows, so that run also covers the step between rows
-within a chirp. It takes about as long as the ``make formal`` run and leaves
-only six cycles after the first checked frame end, which is why the shorter
-frame is the one kept in ``make formal``.
-
-Three one-line faults were applied to copies of the RTL to check that the
-proofs can fail. The copies are not part of the repository, and the results
-are given below.
+One-line faults were applied to copies of the RTL to check that the proofs
+can fail. The copies are not part of the repository, and the results are
+given below.
 
 =============================== =============================== ==========================
 Fault                           Proof result                    Simulation
@@ -307,45 +492,72 @@ Fault                           Proof result                    Simulation
 ``kr_ctl_regs``: a commit       ``f_commit_sets_pending`` fails ``formal_sva_ctl_regs``
 written in the frame-start      at step 4                       fails on
 cycle is taken by that start                                    ``a_commit_sets_pending``
-``kr_cube_pipe``: the chirp is  ``f_cell_once`` fails at step   Not run
-left out of the row index       23 in ``cells_bmc``
-``kr_cube_pipe``: the row index ``cells_bmc`` finds nothing,    ``formal_sva_cube_pipe``
-steps by 1 instead of T within  because at Nr 8 a chirp has one fails on
-a chirp                         row                             ``a_cell_written``
+``kr_cube_pipe``: the chirp is  ``cells`` fails in the          Not run
+left out of the row index       induction step on
+                                ``f_stage_b``
+``kr_cube_pipe``: the row index ``cells`` fails in the          ``formal_sva_cube_pipe``
+steps by 1 instead of T within  induction step on               fails on
+a chirp                         ``f_block_slot``                ``a_cell_written``
+``kr_axi_rob``: the arriving    ``ids`` fails in the induction  Not run
+beat is left out of the next    step on ``f_heads``
+head's arrived count
+``kr_axi_rob``: every beat is   ``order`` fails at step 9 on    Not run
+read from the burst's first     ``f_in_order``
+RAM word
 =============================== =============================== ==========================
 
-5 Simulation
+6 Simulation
 ============
 
 The simulation forms run in the tests below, from ``dv/formal/tests.txt``.
 The two ``kr_ctl`` tests rebuild a testbench of that unit with both bank
-property modules bound in. The cube test drives ``kr_cube_pipe`` alone, with
-the addressing properties bound in and a tracked cell taken from the random
-initial state. Every property of sections 2.3 and 3.3 is checked in every
-cycle of these tests.
+property modules bound in, and ``formal_sva_ctl_ring`` also binds the reorder
+and manager properties. The cube test drives ``kr_cube_pipe`` alone, with the
+addressing properties and lemmas bound in and a tracked cell taken from the
+random initial state. The two manager tests rebuild the AXI manager
+testbench with the reorder and manager properties bound in. There the tracked
+client, beat and ID come from the random initial state, ``i_track`` is tied
+high so that each tracked request is followed by the next one, and the stop
+bound is 2,000 cycles, because the memory model answers after 1 us. Every
+property of sections 2.3, 3.3, 3.4 and 4.3 is checked in every cycle of these
+tests, except the harness lemmas (f_config_held and those of section 4.4).
 
-==================== ========================================================= ======
-Test                 Stimulus                                                  Result
-==================== ========================================================= ======
-formal_sva_ctl_regs  The register test, with a shadow write and a commit in    Pass
-                     the frame-start cycle, reset values and accesses right
-                     after reset
-formal_sva_ctl_ring  22 frames through the ring, including error frames,       Pass
-                     reset in mid-traffic and CTRL.STOP
-formal_sva_cube_pipe Eight frames over four contexts (Nr 128, Nd 32 and 512,   Pass
-                     so R 8 and 4, T 1 to 3), random word gaps and FIFO
-                     back-pressure, one frame closed early by eof and one cut
-                     by a reset. Seven frames end, with 101,068 row requests.
-==================== ========================================================= ======
+======================== ===================================================== ======
+Test                     Stimulus                                              Result
+======================== ===================================================== ======
+formal_sva_ctl_regs      The register test, with a shadow write and a commit   Pass
+                         in the frame-start cycle, reset values and accesses
+                         right after reset
+formal_sva_ctl_ring      22 frames through the ring, including error frames,   Pass
+                         reset in mid-traffic and CTRL.STOP
+formal_sva_cube_pipe     Eight frames over four contexts (Nr 128, Nd 32 and    Pass
+                         512, so R 8 and 4, T 1 to 3), random word gaps and
+                         FIFO back-pressure, one frame closed early by eof and
+                         one cut by a reset. Seven frames end, with 101,068
+                         row requests.
+formal_sva_axi_mgr_order The ordering test of the manager testbench: 781 read  Pass
+                         and 693 write bursts with out-of-order return, error
+                         responses and STOP
+formal_sva_axi_mgr_bw    The bandwidth test, one client holding all 32 read    Pass
+                         IDs at 1 us latency with out-of-order return
+======================== ===================================================== ======
 
-6 Open items
+7 Open items
 ============
 
 The following checks are missing or weaker than intended.
 
-* The count properties of section 3.3 hold only within 48 cycles of reset at
-  Nr 8 and Nd 2. No unbounded proof closed at any size tried (section 4).
-* The region properties of section 3.3 hold only within 32 cycles of reset at
-  Nr 8 and Nd 2. The unbounded run at Nr 128 and Nd 32 gave no result.
-* The ordering of the AXI manager's read reorder buffer (each client's bursts
-  delivered in request order, none lost or duplicated) has no proof.
+* The cube properties are proved by induction only at Nr 128 and Nd 32. The
+  same induction at Nd 512 (R 4) and at Nr 2048 gave no result (section 5),
+  so those sizes are covered by simulation only.
+* Delivery order in the reorder buffer is bounded to 14 cycles, with 2
+  clients, 4 IDs and bursts of up to 4 beats. Induction on the manager's ARID
+  rule gave no result in 15 minutes, so at the manager's ports it is bounded
+  to 10 cycles, and it rests on ``f_id_kept`` of the reorder buffer beyond
+  that.
+* The stop bound is bounded to 29 cycles, so it covers only a STOP raised
+  within the first 4 cycles after reset, with little traffic
+  outstanding.
+* That every arrived read beat eventually reaches its client is not proved.
+  The safety properties show only that nothing is lost, duplicated or
+  reordered among the beats that are delivered.

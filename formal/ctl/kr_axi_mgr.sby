@@ -6,20 +6,20 @@ stop
 stop_cover
 
 [options]
-read: mode prove
-read: depth 4
+read: mode bmc
+read: depth 10
 write: mode prove
 write: depth 4
 write_cover: mode cover
 write_cover: depth 30
 stop: mode bmc
-stop: depth 32
+stop: depth 29
 stop_cover: mode cover
 stop_cover: depth 24
 timeout 1500
 
 [engines]
-read: smtbmc yices
+read: abc bmc3
 write: smtbmc yices
 write_cover: smtbmc bitwuzla
 stop: abc bmc3

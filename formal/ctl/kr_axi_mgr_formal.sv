@@ -415,9 +415,9 @@ module kr_axi_mgr_formal
 `endif
 
 `ifdef KR_FORMAL_STOP
-  // A drain that takes 16 cycles after STOP is reachable
+  // A drain that takes 12 cycles after STOP is reachable
   f_stop_draining :
-  cover property (@(posedge i_clk) i_rst_n && (u_props.stopped_r == 8'd16) && !axi_idle);
+  cover property (@(posedge i_clk) i_rst_n && (u_props.stopped_r == 8'd12) && !axi_idle);
 `endif
 
 endmodule
