@@ -112,7 +112,8 @@ coverage:
 SBY         ?= sby
 FORMAL_RUNS := ctl/kr_ctl_regs:prove ctl/kr_ctl_sched:control ctl/kr_ctl_sched:descriptor \
                cube/kr_cube_pipe:cells cube/kr_cube_pipe:cells_cover \
-               cube/kr_cube_pipe:regions ctl/kr_axi_rob:ids ctl/kr_axi_rob:order \
+               cube/kr_cube_pipe:regions cube/kr_cube_pipe:cells_full \
+               cube/kr_cube_pipe:regions_full ctl/kr_axi_rob:ids ctl/kr_axi_rob:order \
                ctl/kr_axi_rob:order_cover ctl/kr_axi_mgr:read ctl/kr_axi_mgr:write \
                ctl/kr_axi_mgr:write_cover ctl/kr_axi_mgr:stop ctl/kr_axi_mgr:stop_cover
 

@@ -190,7 +190,9 @@ The ``cells`` task checks the count properties with fixed pages, which are
 added alike to the cell address and to every request address. The
 ``regions`` task checks the region properties with free pages. Both are
 proved by k-induction at Nr 128 and Nd 32 (R 8), with every T from 1 to 12,
-which is the smallest frame the descriptor checks accept. Induction closes
+which is the smallest frame the descriptor checks accept. ``cells_full`` and
+``regions_full`` prove the same at the largest frame, Nr 2048 and Nd 512
+(R 4), with T from 1 to 4. Induction closes
 because the properties are proved together with the lemmas of section 3.4,
 which tie the count to the position of the oldest word still in the pipeline.
 ``cells_cover`` runs the same harness on a frame of Nr 8 and Nd 2, set through
@@ -212,12 +214,13 @@ and reset is free after the first cycle.
 =================================== ===========================================
 Assumption                          Statement
 =================================== ===========================================
-Frame size                          Every context has the task's LOG2_NR and
-                                    LOG2_ND (7 and 5, so Nr 128, Nd 32 and
-                                    R 8) and NUM_TX from 1 to 12. Every other
-                                    field is free, except the pages in the
-                                    ``cells`` task (CUBE_PAGE 0x1000,
-                                    REXP_PAGE 0x2000).
+Frame size                          Every context has the task's LOG2_NR,
+                                    LOG2_ND and NUM_TX range: 7, 5 and 1 to
+                                    12 (Nr 128, Nd 32, R 8), or 11, 9 and 1
+                                    to 4 in the ``_full`` tasks (Nr 2048,
+                                    Nd 512, R 4). Every other field is free,
+                                    except the pages in the ``cells`` tasks
+                                    (CUBE_PAGE 0x1000, REXP_PAGE 0x2000).
 End of frame                        An accepted word carries eof exactly when
                                     it is the last word of the frame (bin
                                     Nr-1, TX slot T-1, chirp Nd-1), as the
@@ -430,6 +433,14 @@ kr_cube_pipe        f_row_in_region,        smtbmc     Proved, k-       59 s
 regions             f_exp_in_region and the yices      induction depth
                     lemmas of section 3.4              6, Nr 128, Nd
                                                        32, T 1 to 12
+kr_cube_pipe        As ``cells``            smtbmc     Proved, k-       102 s
+cells_full                                  yices      induction depth
+                                                       6, Nr 2048, Nd
+                                                       512, T 1 to 4
+kr_cube_pipe        As ``regions``          smtbmc     Proved, k-       33 s
+regions_full                                yices      induction depth
+                                                       6, Nr 2048, Nd
+                                                       512, T 1 to 4
 kr_cube_pipe        f_frame_checked (cover) smtbmc     Reached in 24    48 s
 cells_cover                                 bitwuzla   cycles, Nr 8,
                                                        Nd 2
@@ -463,6 +474,8 @@ Attempt                                       Engine     Outcome
                                               yices      after 5 minutes
 ``cells`` at Nr 2048, Nd 512, T 1 to 12       smtbmc     No result at a 450 s
                                               yices      limit
+``cells`` at Nr 128, Nd 512, T 1 or 2         smtbmc     Proved in 6 s
+                                              yices
 ``cells`` and ``regions`` with every legal    smtbmc     No result, stopped
 size free in one run                          yices      after 10 minutes
 Cube properties without the lemmas, Nr 128,   abc pdr    No result, stopped
@@ -547,9 +560,10 @@ formal_sva_axi_mgr_bw    The bandwidth test, one client holding all 32 read    P
 
 The following checks are missing or weaker than intended.
 
-* The cube properties are proved by induction only at Nr 128 and Nd 32. The
-  same induction at Nd 512 (R 4) and at Nr 2048 gave no result (section 5),
-  so those sizes are covered by simulation only.
+* The cube properties are proved by induction for every T only at Nr 128 and
+  Nd 32. At Nr 2048 and Nd 512 they are proved for T up to 4, and with T up
+  to 12 at Nd 512 the induction gave no result (section 5). Other sizes are
+  covered by simulation only.
 * Delivery order in the reorder buffer is bounded to 14 cycles, with 2
   clients, 4 IDs and bursts of up to 4 beats. Induction on the manager's ARID
   rule gave no result in 15 minutes, so at the manager's ports it is bounded

@@ -1,6 +1,8 @@
 [tasks]
 cells
 regions
+cells_full
+regions_full
 cells_cover
 
 [options]
@@ -8,6 +10,10 @@ cells: mode prove
 cells: depth 6
 regions: mode prove
 regions: depth 6
+cells_full: mode prove
+cells_full: depth 6
+regions_full: mode prove
+regions_full: depth 6
 cells_cover: mode cover
 cells_cover: depth 48
 timeout 1500
@@ -15,11 +21,15 @@ timeout 1500
 [engines]
 cells: smtbmc yices
 regions: smtbmc yices
+cells_full: smtbmc yices
+regions_full: smtbmc yices
 cells_cover: smtbmc bitwuzla
 
 [script]
 cells: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_CELLS -G PROOF_TX_MAX=12 --top kr_cube_pipe_formal -f formal/cube/kr_cube_pipe.f
 regions: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_REGIONS -G PROOF_TX_MAX=12 --top kr_cube_pipe_formal -f formal/cube/kr_cube_pipe.f
+cells_full: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_CELLS -G PROOF_LOG2_NR=11 -G PROOF_LOG2_ND=9 -G PROOF_TX_MAX=4 --top kr_cube_pipe_formal -f formal/cube/kr_cube_pipe.f
+regions_full: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_REGIONS -G PROOF_LOG2_NR=11 -G PROOF_LOG2_ND=9 -G PROOF_TX_MAX=4 --top kr_cube_pipe_formal -f formal/cube/kr_cube_pipe.f
 cells_cover: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_CELLS -G PROOF_LOG2_NR=3 -G PROOF_LOG2_ND=1 --top kr_cube_pipe_formal -f formal/cube/kr_cube_pipe.f
 prep -top kr_cube_pipe_formal
 
