@@ -472,9 +472,11 @@ Attempt                                       Engine     Outcome
 ============================================= ========== ======================
 ``cells`` at Nr 128, Nd 512 (R 4), T 1 to 12  smtbmc     No result, stopped
                                               yices      after 5 minutes
-``cells`` at Nr 2048, Nd 512, T 1 to 12       smtbmc     No result at a 450 s
+``cells`` at Nr 2048, Nd 512, T 1 to 12       smtbmc     No result at a 600 s
                                               yices      limit
 ``cells`` at Nr 128, Nd 512, T 1 or 2         smtbmc     Proved in 6 s
+                                              yices
+``regions`` at Nr 128, Nd 512, T 1 to 12      smtbmc     Proved in 50 s
                                               yices
 ``cells`` and ``regions`` with every legal    smtbmc     No result, stopped
 size free in one run                          yices      after 10 minutes
