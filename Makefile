@@ -11,7 +11,7 @@ YOSYS     ?= yosys
 # Shipped builds: top and file list
 BUILDS    := kr_rsp:rtl/kr_rsp.f
 
-.PHONY: all lint test elab synth jac_full refine_full clean
+.PHONY: all lint test elab synth jac_full refine_full perf full clean
 
 all: lint test elab
 
@@ -67,6 +67,21 @@ jac_full:
 # Two targets half a beamwidth apart, 500 trials through kr_refine
 refine_full:
 	python3 dv/refine/run_refine.py --case pair --trials 500 --seed 500
+
+# ----------------------------------------------------------------------------
+# Default frame and full-size frames at the top level (outside CI)
+# ----------------------------------------------------------------------------
+
+# Default frame on the shared top-level build: model check, record limit,
+# processing budget
+perf:
+	python3 dv/top/top_large.py perf
+
+# Full-size build (NR_MAX 2048, ND_MAX 512, 4 threads) in build/top/full:
+# one Nr 2048, Nd 512, T 12 frame, and ingress at Nd 512 beside a Doppler pass
+full:
+	python3 dv/top/top_large.py full_ingress
+	python3 dv/top/top_large.py full_frame
 
 # ----------------------------------------------------------------------------
 # Coverage of rtl/ by the unit and top-level tests

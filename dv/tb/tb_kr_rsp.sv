@@ -559,6 +559,14 @@ module tb_kr_rsp;
             errors++;
           end
         end
+        "IRQMASK": begin
+          void'($fscanf(file, "%h %h", d, m));
+          if (({irq_error, irq_overflow, irq_done} & m[2:0]) !== (d[2:0] & m[2:0])) begin
+            $error("interrupts %b expected %b under mask %b", {irq_error, irq_overflow, irq_done},
+                   d[2:0], m[2:0]);
+            errors++;
+          end
+        end
         "COMPARE": begin
           void'($fscanf(file, "%s", name));
           compare_file({dir, "/", name});

@@ -8,17 +8,36 @@ file list. An exclusive lock is held while building and a shared lock while
 running, so tests started in parallel share one build and never run a
 binary that is being relinked.
 """
+import dataclasses
 import fcntl
 import os
 import subprocess
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
-TB_DIR = os.path.join(ROOT, "build", "top", "tb")
-BINARY = os.path.join(TB_DIR, "obj", "Vtb_kr_rsp")
 FILE_LIST = os.path.join("dv", "tb", "tb_kr_rsp.f")
-RUN_ARGS = ["+verilator+rand+reset+2", "+verilator+seed+1", "+verilator+error+limit+1000"]
+RUN_ARGS = ["+verilator+rand+reset+2", "+verilator+error+limit+1000"]
 WATCHDOG = 20_000_000
+
+
+@dataclasses.dataclass(frozen=True)
+class Variant:
+    """One build of tb_kr_rsp in its own folder under build/top."""
+    name: str
+    options: tuple = ()
+
+    @property
+    def folder(self):
+        return os.path.join(ROOT, "build", "top", self.name)
+
+    @property
+    def binary(self):
+        return os.path.join(self.folder, "obj", "Vtb_kr_rsp")
+
+
+# Shared build of the tests and make perf, full-size build of make full
+SHARED = Variant("tb")
+FULL = Variant("full", ("--threads", "4", "+define+KR_FULL_SIZE"))
 
 
 def sources(path=FILE_LIST):
@@ -36,19 +55,20 @@ def sources(path=FILE_LIST):
     return found
 
 
-def stale():
-    if not os.path.exists(BINARY):
+def stale(variant):
+    if not os.path.exists(variant.binary):
         return True
-    built = os.path.getmtime(BINARY)
+    built = os.path.getmtime(variant.binary)
     return any(os.path.getmtime(p) > built for p in sources() if os.path.exists(p))
 
 
-def build():
-    log = os.path.join(TB_DIR, "build.log")
+def build(variant):
+    log = os.path.join(variant.folder, "build.log")
     command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
                "-Wno-style", "-O2", "--x-assign", "unique", "--x-initial", "unique",
                "-j", "2", "-CFLAGS", "-O1", "--top-module", "tb_kr_rsp",
-               "-Mdir", os.path.join(TB_DIR, "obj"), "-f", FILE_LIST]
+               "-Mdir", os.path.join(variant.folder, "obj")]
+    command += list(variant.options) + ["-f", FILE_LIST]
     start = time.time()
     with open(log, "w") as handle:
         code = subprocess.call(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
@@ -56,19 +76,22 @@ def build():
         with open(log) as handle:
             print("".join(handle.readlines()[-40:]))
         raise RuntimeError("tb_kr_rsp build failed, see %s" % os.path.relpath(log, ROOT))
-    print("built tb_kr_rsp in %.0f s" % (time.time() - start))
+    print("built tb_kr_rsp (%s) in %.0f s" % (variant.name, time.time() - start))
 
 
 class Bench:
     """Context that holds the testbench binary, up to date, for its runs."""
 
+    def __init__(self, variant=SHARED):
+        self.variant = variant
+
     def __enter__(self):
-        os.makedirs(TB_DIR, exist_ok=True)
-        self.lock = open(os.path.join(TB_DIR, "build.lock"), "w")
+        os.makedirs(self.variant.folder, exist_ok=True)
+        self.lock = open(os.path.join(self.variant.folder, "build.lock"), "w")
         fcntl.flock(self.lock, fcntl.LOCK_EX)
         try:
-            if stale():
-                build()
+            if stale(self.variant):
+                build(self.variant)
         finally:
             fcntl.flock(self.lock, fcntl.LOCK_SH)
         return self
@@ -77,8 +100,10 @@ class Bench:
         fcntl.flock(self.lock, fcntl.LOCK_UN)
         self.lock.close()
 
-    def run(self, directory, trace=False):
-        args = [BINARY] + RUN_ARGS + ["+DIR=%s" % directory, "+WATCHDOG=%d" % WATCHDOG]
+    def run(self, directory, trace=False, seed=1, watchdog=WATCHDOG):
+        args = [self.variant.binary] + RUN_ARGS + ["+verilator+seed+%d" % seed,
+                                                   "+DIR=%s" % directory,
+                                                   "+WATCHDOG=%d" % watchdog]
         if trace:
             args.append("+TRACE")
         proc = subprocess.run(args, cwd=directory, stdout=subprocess.PIPE,
@@ -103,15 +128,15 @@ def dumped_words(path):
         return [int(line.split()[1], 16) for line in handle if line.strip()]
 
 
-def run_cases(test, cases, trace=False):
+def run_cases(test, cases, trace=False, variant=SHARED, seed=1, watchdog=WATCHDOG):
     """Run (case, check) pairs. A case passes when the testbench prints its
     PASS line, exits 0, reports no failed assertion, and its check (a
     function of the output returning failure strings) returns none."""
     fails = []
-    with Bench() as bench:
+    with Bench(variant) as bench:
         for case, check in cases:
             start = time.time()
-            code, output = bench.run(case.dir, trace)
+            code, output = bench.run(case.dir, trace, seed, watchdog)
             with open(os.path.join(case.dir, "run.log"), "w") as handle:
                 handle.write(output)
             lines = output.splitlines()

@@ -178,16 +178,39 @@ def target_signal(targets, nr, nd, num_tx, gains):
     return signal
 
 
+def target_signal_product(targets, nr, nd, num_tx, gains):
+    """target_signal as one matrix product of the slow-time and channel
+    terms with the range terms, for scenes of many targets."""
+    nvch = geometry.NVCH
+    nchirp = num_tx * nd
+    k = np.arange(nchirp)[:, None]
+    x = np.arange(16)[None, :]
+    v = (k % num_tx) * 16 + x
+    cells = np.array([geometry.virtual_position(i) for i in range(nvch)])
+    az = cells[v, 0]
+    el = cells[v, 1]
+    s = np.arange(nr)
+    slow = np.zeros((len(targets), nchirp * 16), dtype=complex)
+    fast = np.zeros((len(targets), nr), dtype=complex)
+    for index, tgt in enumerate(targets):
+        phase = 2 * np.pi * (tgt.doppler * k / (num_tx * nd) + tgt.azimuth * az
+                             + tgt.elevation * el) + tgt.phase
+        slow[index] = (level_to_amplitude(tgt.level) * gains[v] * np.exp(1j * phase)).ravel()
+        fast[index] = np.exp(2j * np.pi * tgt.range * s / nr)
+    return (slow.T @ fast).reshape(nchirp, 16, nr)
+
+
 def make_scene(log2_nr=7, log2_nd=5, num_tx=2, targets=(), noise_rms=4.0,
                dc=0.0, bursts=(), gains="unit", window="hann",
                dwindow="hann", pace="burst", chirp_gap=16, lead_gap=None,
-               seed=1, desc=None, tuning=None):
+               seed=1, desc=None, tuning=None, product=False):
     """Generate one frame.
 
     dc     : complex offset in LSB, one value for every RX or 16 values.
     gains  : "unit", "random" (up to 1 dB and 10 degrees), or 192 values.
     desc   : descriptor field overrides (sizes come from the arguments).
     tuning : tuning register overrides by name.
+    product: form the target signal with target_signal_product.
     """
     from kr_model import layout  # descriptor defaults live with the model
 
@@ -213,7 +236,7 @@ def make_scene(log2_nr=7, log2_nd=5, num_tx=2, targets=(), noise_rms=4.0,
     else:
         g = np.asarray(gains, dtype=complex)
 
-    signal = target_signal(targets, nr, nd, num_tx, g)
+    signal = (target_signal_product if product else target_signal)(targets, nr, nd, num_tx, g)
     nchirp = num_tx * nd
 
     # DC, noise and interference
