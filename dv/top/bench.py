@@ -88,12 +88,18 @@ class Bench:
     def __enter__(self):
         os.makedirs(self.variant.folder, exist_ok=True)
         self.lock = open(os.path.join(self.variant.folder, "build.lock"), "w")
-        fcntl.flock(self.lock, fcntl.LOCK_EX)
-        try:
-            if stale(self.variant):
-                build(self.variant)
-        finally:
-            fcntl.flock(self.lock, fcntl.LOCK_SH)
+
+        # The exclusive lock is taken only to build, so a long run holding
+        # the shared lock never holds up the runs beside it
+        fcntl.flock(self.lock, fcntl.LOCK_SH)
+        if stale(self.variant):
+            fcntl.flock(self.lock, fcntl.LOCK_UN)
+            fcntl.flock(self.lock, fcntl.LOCK_EX)
+            try:
+                if stale(self.variant):
+                    build(self.variant)
+            finally:
+                fcntl.flock(self.lock, fcntl.LOCK_SH)
         return self
 
     def __exit__(self, *exc):

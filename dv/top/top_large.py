@@ -232,6 +232,9 @@ def main():
     args = parser.parse_args()
     start = time.time()
     fails = TESTS[args.test](args.estimate)
+    if args.estimate:
+        print("case written in %.0f s, not run" % (time.time() - start))
+        return 0
     for text in fails:
         print("FAIL", text)
     name = "top_" + args.test
