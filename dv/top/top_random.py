@@ -57,9 +57,16 @@ def draw_cfar(rng, nd):
     return fields
 
 
-def draw_targets(rng, nr, nd, refine):
-    """Random point targets, and with `refine` one cell of two coherent
-    targets half a 32-element beamwidth apart, so a detection is marked."""
+def pair_spacing(log2_naz, num_tx):
+    """Two angle FFT bins of the populated part of grid row 0, which the
+    refinement rule then sees as two peaks."""
+    populated = min(1 << log2_naz, 16 * min(num_tx, 8))
+    return 2.0 / populated
+
+
+def draw_targets(rng, nr, nd, spacing):
+    """Random point targets, and with a pair spacing one cell of two
+    coherent targets that far apart, so a detection is marked."""
     out = []
     for _ in range(int(rng.integers(1, 7))):
         out.append(kr_scene.Target(range=rng.uniform(3, nr - 3),
@@ -68,28 +75,44 @@ def draw_targets(rng, nr, nd, refine):
                                    elevation=rng.uniform(-0.25, 0.25),
                                    level=rng.uniform(-42.0, -12.0),
                                    phase=rng.uniform(0, 2 * math.pi)))
-    if refine:
+    if spacing:
         rbin = float(rng.integers(4, nr - 4))
         dbin = float(rng.integers(-nd // 2 + 2, nd // 2 - 2))
         centre = rng.uniform(-0.2, 0.2)
-        for offset in (-1 / 64, 1 / 64):
+        for offset in (-spacing / 2, spacing / 2):
             out.append(kr_scene.Target(range=rbin, doppler=dbin, azimuth=centre + offset,
                                        level=-30.0, phase=rng.uniform(0, 2 * math.pi)))
     return out
 
 
-def draw_tuning(rng, refine):
+def draw_tuning(rng, spacing):
+    """Tuning bank. The MUSIC grid of a refined frame spans the pair from
+    either of its FFT peaks with a margin."""
     tuning = dict(DC_SHIFT=int(rng.choice([0, 4, 8, 12])),
                   CFAR_SCALE_D=int(rng.integers(0x2000, 0x6001)),
                   CFAR_SCALE_R=int(rng.integers(0x2000, 0x6001)),
-                  REFINE_THRESH=int(rng.choice([0x0100, 0x0180, 0x0300])),
-                  ORDER_THRESH=0x0680, MUSIC_STEP=int(rng.integers(1, 3)))
-    if rng.random() < 0.25:
-        tuning.update(INTF_THRESH=int(rng.integers(6000, 12000)),
-                      INTF_TAPER=int(rng.integers(0, 16)))
-    if not refine:
-        tuning.update(REFINE_THRESH=0, MUSIC_STEP=0)
+                  REFINE_THRESH=0, ORDER_THRESH=0x0680, MUSIC_STEP=0)
+    if spacing:
+        step = int(math.ceil(spacing * 16 * 1.3))
+        tuning.update(REFINE_THRESH=int(rng.integers(0x0180, 0x0301)),
+                      MUSIC_STEP=step + int(rng.integers(0, 2)))
     return tuning
+
+
+def draw_interference(rng, tuning, targets, noise, dc, nr, nd, num_tx):
+    """Interference threshold above the frame's own envelope, and up to two
+    bursts above it, in a quarter of the frames where that fits."""
+    envelope = (sum(kr_scene.scene.level_to_amplitude(t.level) for t in targets)
+                + abs(dc) + 5 * noise)
+    if rng.random() >= 0.25 or envelope > 14000:
+        return []
+    tuning.update(INTF_THRESH=int(rng.uniform(1.3 * envelope, 18000)),
+                  INTF_TAPER=int(rng.integers(0, 16)))
+    total = nr * nd * num_tx
+    return [kr_scene.Burst(start=int(rng.integers(0, total - nr)),
+                           length=int(rng.integers(4, nr // 2)),
+                           level=float(rng.uniform(-4.0, -1.0)))
+            for _ in range(int(rng.integers(1, 3)))]
 
 
 def draw_frame(rng, seed, budget):
@@ -101,6 +124,7 @@ def draw_frame(rng, seed, budget):
         log2_naz = int(rng.integers(3, 8))
         log2_nel = int(rng.integers(0, 5))
     refine = rng.random() < 0.4
+    spacing = pair_spacing(log2_naz, num_tx) if refine else 0.0
     desc = dict(draw_cfar(rng, nd), log2_naz=log2_naz, log2_nel=log2_nel,
                 pmap_en=int(rng.random() < 0.5), dop_avg_en=int(rng.random() < 0.3),
                 det_limit=int(rng.choice([1024, int(rng.integers(1, 9))])),
@@ -109,17 +133,19 @@ def draw_frame(rng, seed, budget):
     desc["refine_limit"] = min(desc["refine_limit"], desc["det_limit"])
     for name in BANKED:
         desc[tt.RAM_BANK_FIELD[name]] = int(rng.integers(0, 2))
-    tuning = draw_tuning(rng, refine)
+    tuning = draw_tuning(rng, spacing)
     level = -30.0
     noise = 4.0
     if refine:
         # The refine scenes keep the signal eigenvalues within reach of the
         # model-order bound of the double-precision path
         noise = kr_scene.scene.level_to_amplitude(level) * math.sqrt(nr * nd / 2.25 / 200.0)
+    targets = draw_targets(rng, nr, nd, spacing)
+    dc = complex(rng.integers(-600, 601), rng.integers(-600, 601))
+    bursts = draw_interference(rng, tuning, targets, noise, dc, nr, nd, num_tx)
     scene = kr_scene.make_scene(
-        log2_nr=log2_nr, log2_nd=log2_nd, num_tx=num_tx,
-        targets=draw_targets(rng, nr, nd, refine), noise_rms=noise,
-        dc=complex(rng.integers(-600, 601), rng.integers(-600, 601)),
+        log2_nr=log2_nr, log2_nd=log2_nd, num_tx=num_tx, targets=targets, noise_rms=noise,
+        dc=dc, bursts=bursts,
         gains=str(rng.choice(["unit", "random"])), window=str(rng.choice(WINDOWS)),
         dwindow=str(rng.choice(WINDOWS)), pace=str(rng.choice(["burst", "paced"])),
         chirp_gap=int(rng.integers(0, 40)), seed=seed, desc=desc, tuning=tuning)
@@ -255,6 +281,8 @@ def build_case(d):
     case = tt.Case(name, "case")
     scenes = d.scenes
     results = [frame.run_scene(s) for s in scenes]
+    for index, result in enumerate(results):
+        summary(index, result)
     case.add("LATENCY %d %d" % d.latency)
     if d.stall:
         case.add("STALL %d" % d.stall)
@@ -336,6 +364,15 @@ def build_case(d):
     return case, check
 
 
+def summary(name, result):
+    status = result.status
+    print("model frame %s: %d detections, %d listed, %d refined, %d records, %d dropped, "
+          "%d saturated, %d blanked" % (name, status["detections"], status["listed"],
+                                        status["refined"], status["records"],
+                                        status["dropped"], status["saturated"],
+                                        status["blanked"]))
+
+
 def setup_scenes(case, scenes, irq_enable):
     """Ring, tuning of the first frame and every RAM bank, before enable."""
     case.ring(scenes)
@@ -389,6 +426,7 @@ def reset_tail(case, d, scenes):
     case.read(tt.REG_IRQ_STATUS, 0, 0x7)
     after = d.after
     result = frame.run_scene(after)
+    summary("after the reset", result)
     case.ring([after])
     case.tuning(after)
     case.rams(after)
