@@ -166,9 +166,10 @@ def with_pauses(scene, rng):
     return dataclasses.replace(scene, beats=ports)
 
 
-def shared_banks(first, second, rng):
-    """Banks of the second frame: a bank holding other words than the
-    first frame's is switched, because the first frame has it latched."""
+def shared_banks(first, second):
+    """Banks of the second frame. Every bank is loaded before the ring is
+    enabled, so a bank whose words differ from the first frame's is
+    switched."""
     desc = dict(second.desc)
     for name in BANKED:
         field = tt.RAM_BANK_FIELD[name]
@@ -203,7 +204,7 @@ def draw(seed):
         left = min(FRAME_COST, CASE_COST - used)
         if left >= 128 * 32:
             second = draw_frame(rng, seed * 16 + 1, left)
-            scenes.append(shared_banks(scenes[0], second, rng))
+            scenes.append(shared_banks(scenes[0], second))
     scenes = [with_pauses(s, rng) if rng.random() < 0.6 else s for s in scenes]
     scenes = [tt.place(s, k) for k, s in enumerate(scenes)]
     result = Draw(seed=seed, scenes=scenes,
