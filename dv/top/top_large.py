@@ -30,6 +30,8 @@ PERF_REFINED = 64
 PERF_CELLS = 1024
 PERF_STALL = 10
 PERF_LIMIT = 60_000_000
+FULL_FRAME_LIMIT = 600_000_000
+FULL_INGRESS_LIMIT = 40_000_000
 
 # Three-source cells: the MUSIC grid of step 4 spans every source from any
 # of the three FFT peaks, so each cell gives three sure sources
@@ -180,13 +182,13 @@ def test_full_frame(estimate=False):
     tt.setup(case, [scene], 1)
     case.expect(scene, result)
     case.stream(scene.beats)
-    tt.final_checks(case, 1, tt.irq_of([result]), discards=0, limit=40 * PERF_LIMIT)
+    tt.final_checks(case, 1, tt.irq_of([result]), discards=0, limit=FULL_FRAME_LIMIT)
     case.compare_all()
     case.finish()
     if estimate:
         return []
     return bench.run_cases(test, [(case, None)], variant=bench.FULL,
-                           watchdog=40 * PERF_LIMIT)
+                           watchdog=FULL_FRAME_LIMIT)
 
 
 def test_full_ingress(estimate=False):
@@ -210,7 +212,7 @@ def test_full_ingress(estimate=False):
         case.wait(15000)
         case.add("WSTALL %d" % tt.STALL_5US)
         elapsed += 15000
-    tt.final_checks(case, 2, tt.irq_of(results), discards=0, limit=40 * PERF_LIMIT)
+    tt.final_checks(case, 2, tt.irq_of(results), discards=0, limit=FULL_INGRESS_LIMIT)
     case.add("NOSTALL")
     case.compare_all()
     case.finish()
@@ -218,7 +220,7 @@ def test_full_ingress(estimate=False):
     if estimate:
         return []
     return bench.run_cases(test, [(case, lambda output: tt.status_order(case, output))],
-                           variant=bench.FULL, watchdog=40 * PERF_LIMIT)
+                           variant=bench.FULL, watchdog=FULL_INGRESS_LIMIT)
 
 
 TESTS = {"perf": test_perf, "full_frame": test_full_frame, "full_ingress": test_full_ingress}
