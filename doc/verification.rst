@@ -517,7 +517,71 @@ it when it is stale. Every test of the table passes. In model_refine_rtl the
 RTL gave the double-precision source count for all 12 requests, and every
 refined azimuth was within 0.5 LSB of the double-precision value.
 
-6 Limits
+6 Top-level tests
+=================
+
+6.1 Testbench
+-------------
+
+The top-level testbench ``tb_kr_rsp`` instantiates ``kr_rsp`` with an
+AXI4-Stream source per port, APB tasks and an AXI4 memory model with set
+latency, random stalls, out-of-order read return and injected error responses.
+Each case is a folder of files written by the model (section 3.1) and run by a
+command script. Tests in ``make test`` use one shared build at NR_MAX 512 and
+ND_MAX 64, and ``make full`` uses a build at NR_MAX 2048 and ND_MAX 512. The
+cases and the commands are described in Karratha-RSP Top-Level Tests, sections
+2 to 5.
+
+6.2 Test groups
+---------------
+
+The groups of top-level tests are given below.
+
+=================== ============================================================
+Group               Content
+=================== ============================================================
+Directed            One test per feature or design review case: end to end,
+                    frame sequences and overlap, list and record limits, flush,
+                    input faults, error responses, retiring order, reset,
+                    ingress rate, precision, refinement
+Random              ``top_random_1`` to ``top_random_8``: one or two frames of
+                    random legal size and configuration, random memory latency,
+                    stalls and read order, TVALID pauses, and by seed an SLVERR
+                    or a reset in mid-traffic
+Default frame       ``make perf``: Nr 512, Nd 64, T 12 with 1,024 detections and
+                    64 three-source refinements, outside CI
+Full size           ``make full``: Nr 2048, Nd 512, T 12, and ingress at Nd 512
+                    beside a Doppler pass, outside CI
+=================== ============================================================
+
+Every completed frame is compared with the model region by region, and refined
+records are checked within the tolerances of section 1.4. A frame that fails on
+an error response is checked for its status code, frame ID and error address,
+and every later frame must complete.
+
+6.3 Results
+-----------
+
+The results of the random cases and of the runs outside CI are given below.
+The directed tests and their figures are listed in Karratha-RSP Top-Level
+Tests, section 3.
+
+======================= ====================================================
+Test or target          Result
+======================= ====================================================
+top_random_1 to _8      8 of 8 pass. They include three SLVERR cases, three
+                        resets, two refined frames whose point clouds are
+                        checked (seeds 3 and 6) and a blanked frame (seed 2).
+make perf               Pass. 4,446,482 cycles from the last beat to frame
+                        done (0.707 per cube sample), RECORDS 1,024, DROPPED
+                        128, RECORD_OVERFLOW and the overflow interrupt set
+make full               Built at NR_MAX 2048 and ND_MAX 512. top_full_ingress
+                        was stopped unfinished after 79 minutes on a loaded
+                        machine, and top_full_frame has not been run (about
+                        205 million cycles and a model run near 60 GB)
+======================= ====================================================
+
+7 Limits
 ========
 
 The model does not cover the following.
