@@ -11,7 +11,7 @@ YOSYS     ?= yosys
 # Shipped builds: top and file list
 BUILDS    := kr_rsp:rtl/kr_rsp.f
 
-.PHONY: all lint test elab synth jac_full refine_full refine_avg clean
+.PHONY: all lint test elab synth jac_full refine_full refine_avg perf full clean
 
 all: lint test elab
 
@@ -72,6 +72,21 @@ refine_full:
 AVG_TRIALS ?= 500
 refine_avg:
 	python3 dv/refine/run_refine.py --case avg --trials $(AVG_TRIALS) --seed 600 --name avg
+
+# ----------------------------------------------------------------------------
+# Default frame and full-size frames at the top level (outside CI)
+# ----------------------------------------------------------------------------
+
+# Default frame on the shared top-level build: model check, record limit,
+# processing budget
+perf:
+	python3 dv/top/top_large.py perf
+
+# Full-size build (NR_MAX 2048, ND_MAX 512, 4 threads) in build/top/full:
+# one Nr 2048, Nd 512, T 12 frame, and ingress at Nd 512 beside a Doppler pass
+full:
+	python3 dv/top/top_large.py full_ingress
+	python3 dv/top/top_large.py full_frame
 
 # ----------------------------------------------------------------------------
 # Coverage of rtl/ by the unit and top-level tests
