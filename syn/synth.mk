@@ -14,7 +14,9 @@ FLOW_HOME ?= /opt/orfs/flow
 # reads all files at once, so sorting only removes repeats.
 kr_expand = $(foreach word,$(subst -f ,-f:,$(file <$(1))),$(if $(filter -f:%,$(word)),$(call kr_expand,$(patsubst -f:%,%,$(word))),$(word)))
 
-KR_SOURCES := $(abspath $(sort $(foreach list,rtl/common/common.f $(FILELIST),$(call kr_expand,$(list)))))
+# Macro models under rtl/common/sim are for simulation only. Synthesis reads
+# the platform cells from their Liberty files instead.
+KR_SOURCES := $(abspath $(filter-out rtl/common/sim/%,$(sort $(foreach list,rtl/common/common.f $(FILELIST),$(call kr_expand,$(list))))))
 KR_SYN_DIR := $(abspath syn)
 KR_WORK    := $(abspath $(BUILD)/syn/$(UNIT))
 

@@ -1,5 +1,5 @@
 // ============================================================================
-// kr_ram_1rw.sv : single-port synchronous RAM wrapper
+// kr_ram_1rw.sv : one-port synchronous RAM wrapper
 // ============================================================================
 
 module kr_ram_1rw #(
@@ -15,14 +15,104 @@ module kr_ram_1rw #(
     output logic [ WIDTH-1:0] o_rd_data
 );
 
-  logic [WIDTH-1:0] mem[DEPTH];
+  // Read data is valid in the cycle after a read and holds while i_en is low.
+  // After a write it is undefined.
+  localparam int FLOP_MAX_BITS = 4096;
 
-  always_ff @(posedge i_clk) begin
-    if (i_en && i_wr) mem[i_addr] <= i_wr_data;
-  end
+  // Column width of a 256-word macro: least padding, then fewest columns
+  function automatic int column_bits(input int width);
+    int best;
+    int best_padded;
+    int padded;
+    best        = 256;
+    best_padded = ((width + 255) / 256) * 256;
+    for (int bits = 128; bits >= 32; bits = bits / 2) begin
+      padded = ((width + bits - 1) / bits) * bits;
+      if (padded < best_padded) begin
+        best        = bits;
+        best_padded = padded;
+      end
+    end
+    return best;
+  endfunction
 
-  always_ff @(posedge i_clk) begin
-    if (i_en && !i_wr) o_rd_data <= mem[i_addr];
+  if (DEPTH * WIDTH <= FLOP_MAX_BITS) begin : g_flops
+
+    // ========================================================================
+    // Flop array
+    // ========================================================================
+
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    always_ff @(posedge i_clk) begin
+      if (i_en && i_wr) mem[i_addr] <= i_wr_data;
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_en && !i_wr) o_rd_data <= mem[i_addr];
+    end
+
+  end else begin : g_macros
+
+    // ========================================================================
+    // Macro tiling
+    // ========================================================================
+
+    localparam int MACRO_WORDS = (DEPTH > 1024) ? 2048 : ((DEPTH > 128) ? 256 : 128);
+    localparam int MACRO_BITS = (MACRO_WORDS == 2048) ? 39 :
+                                ((MACRO_WORDS == 128) ? 64 : column_bits(
+        WIDTH
+    ));
+    localparam int MACRO_ADDR_W = $clog2(MACRO_WORDS);
+    localparam int BANKS = (DEPTH + MACRO_WORDS - 1) / MACRO_WORDS;
+    localparam int COLUMNS = (WIDTH + MACRO_BITS - 1) / MACRO_BITS;
+    localparam int BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
+    localparam int PADDED_W = COLUMNS * MACRO_BITS;
+
+    logic [    PADDED_W-1:0] wr_data_padded;
+    logic [MACRO_ADDR_W-1:0] macro_addr;
+    logic [      BANK_W-1:0] bank;
+    logic [      BANK_W-1:0] rd_bank_r;
+    logic [    PADDED_W-1:0] bank_rd_data   [BANKS];
+
+    assign wr_data_padded = PADDED_W'(i_wr_data);
+
+    // Address split
+    if (BANKS > 1) begin : g_banked
+      assign macro_addr = i_addr[MACRO_ADDR_W-1:0];
+      assign bank       = i_addr[ADDR_W-1:MACRO_ADDR_W];
+    end else begin : g_single
+      assign macro_addr = MACRO_ADDR_W'(i_addr);
+      assign bank       = '0;
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_en && !i_wr) rd_bank_r <= bank;
+    end
+
+    for (genvar b = 0; b < BANKS; b++) begin : g_bank
+      logic hit;
+
+      assign hit = i_en && (bank == BANK_W'(b));
+
+      for (genvar column = 0; column < COLUMNS; column++) begin : g_column
+        kr_ram_macro #(
+            .WORDS(MACRO_WORDS),
+            .BITS (MACRO_BITS)
+        ) u_macro (
+            .i_clk    (i_clk),
+            .i_en     (hit),
+            .i_wr     (i_wr),
+            .i_addr   (macro_addr),
+            .i_wr_data(wr_data_padded[column*MACRO_BITS+:MACRO_BITS]),
+            .o_rd_data(bank_rd_data[b][column*MACRO_BITS+:MACRO_BITS])
+        );
+      end
+    end
+
+    // Read bank select
+    assign o_rd_data = bank_rd_data[rd_bank_r][WIDTH-1:0];
+
   end
 
 endmodule
