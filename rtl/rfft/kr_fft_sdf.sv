@@ -183,7 +183,11 @@ module kr_fft_sdf
   // with its own port registers, so no address or data net reaches more than
   // one RAM. The registers of different RAMs load on different enables, which
   // keeps synthesis from merging them.
-  localparam int RAM_LOG2_MAX = 11;
+  localparam int RAM_LOG2_MAX = 12;
+
+  // RAMs of at least 2^PAIR_LOG2_MIN words hold word pairs on one-port
+  // macros. Smaller ones stay on the 1R1W wrapper.
+  localparam int PAIR_LOG2_MIN = 9;
 
   for (genvar k = 0; k < LOG2_N_MAX; k++) begin : g_memory
     localparam int DEPTH_LOG2 = k + BASE_CH;
@@ -268,19 +272,39 @@ module kr_fft_sdf
         end
       end
 
-      kr_ram_1r1w #(
-          .DEPTH (1 << RAM_LOG2),
-          .WIDTH (WORD_W),
-          .ADDR_W(RAM_LOG2)
-      ) u_delay (
-          .i_clk    (i_clk),
-          .i_wr_en  (wr_en_r),
-          .i_wr_addr(wr_addr_r),
-          .i_wr_data(wr_data_r),
-          .i_rd_en  (rd_en),
-          .i_rd_addr(rd_addr_r),
-          .o_rd_data(ram_rd_data[r])
-      );
+      // Reads and writes both step through the delay in order, and every
+      // delay that reaches a pair RAM is long enough for a word to be in the
+      // RAM or its pair register before it is read back.
+      if (RAM_LOG2 >= PAIR_LOG2_MIN) begin : g_pair
+        kr_ram_pair #(
+            .DEPTH (1 << RAM_LOG2),
+            .WIDTH (WORD_W),
+            .ADDR_W(RAM_LOG2)
+        ) u_delay (
+            .i_clk    (i_clk),
+            .i_rst_n  (i_rst_n),
+            .i_wr_en  (wr_en_r),
+            .i_wr_addr(wr_addr_r),
+            .i_wr_data(wr_data_r),
+            .i_rd_en  (rd_en),
+            .i_rd_addr(rd_addr_r),
+            .o_rd_data(ram_rd_data[r])
+        );
+      end else begin : g_1r1w
+        kr_ram_1r1w #(
+            .DEPTH (1 << RAM_LOG2),
+            .WIDTH (WORD_W),
+            .ADDR_W(RAM_LOG2)
+        ) u_delay (
+            .i_clk    (i_clk),
+            .i_wr_en  (wr_en_r),
+            .i_wr_addr(wr_addr_r),
+            .i_wr_data(wr_data_r),
+            .i_rd_en  (rd_en),
+            .i_rd_addr(rd_addr_r),
+            .o_rd_data(ram_rd_data[r])
+        );
+      end
 
 `ifndef SYNTHESIS
       a_read_clear_of_write :
