@@ -58,8 +58,6 @@ module ram_pair_check #(
   int unsigned             rd_ptr;
   int unsigned             wr_pct;
   int unsigned             rd_pct;
-  bit                      open;
-  int unsigned             open_pair;
   int                      cycle;
 
   function automatic logic [WIDTH-1:0] random_word();
@@ -81,7 +79,6 @@ module ram_pair_check #(
     wr_data  = '0;
     wr_ptr   = 0;
     rd_ptr   = 0;
-    open     = 0;
     foreach (ref_known[i]) ref_known[i] = 0;
     expect_known = 0;
     repeat (3) @(posedge i_clk);
@@ -121,7 +118,6 @@ module ram_pair_check #(
         foreach (ref_known[i]) ref_known[i] = 0;
         wr_ptr = 2 * $urandom_range(0, DEPTH / 2 - 1);
         rd_ptr = wr_ptr;
-        open = 0;
         expect_known = 0;
       end
 
@@ -130,13 +126,6 @@ module ram_pair_check #(
         bit do_rd;
         do_wr = ($urandom_range(99) < wr_pct);
         do_rd = ($urandom_range(99) < rd_pct);
-
-        // An odd write to a pair whose even word is being read, or has been
-        // read while its odd word has not, waits for the odd read
-        if (do_wr && wr_ptr[0] && !(do_rd && rd_ptr == wr_ptr) &&
-            ((open && (wr_ptr / 2 == open_pair)) || (do_rd && rd_ptr == wr_ptr - 1))) begin
-          do_wr = 0;
-        end
 
         wr_en   <= do_wr;
         wr_addr <= ADDR_W'(wr_ptr);
@@ -150,18 +139,11 @@ module ram_pair_check #(
         if (do_rd) begin
           expect_data  = ref_mem[rd_ptr];
           expect_known = ref_known[rd_ptr];
-          if (!rd_ptr[0]) begin
-            open      = !(do_wr && wr_ptr[0] && (wr_ptr / 2 == rd_ptr / 2));
-            open_pair = rd_ptr / 2;
-          end else begin
-            open = 0;
-          end
           o_reads++;
         end
         if (do_wr) begin
           ref_mem[wr_ptr]   = wr_data;
           ref_known[wr_ptr] = 1;
-          if (wr_ptr[0] && open && (wr_ptr / 2 == open_pair)) open = 0;
         end
 
         // Pointer steps, with an occasional jump after an odd access

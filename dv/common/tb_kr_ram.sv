@@ -5,7 +5,7 @@
 module tb_kr_ram;
 
   localparam int PAIR_CASES = 4;
-  localparam int PORT_CASES = 5;
+  localparam int PORT_CASES = 6;
 
   logic clk = 1'b0;
   always #1 clk = !clk;
@@ -64,7 +64,8 @@ module tb_kr_ram;
   // One-port wrapper
   // ==========================================================================
 
-  // Flops, 128-word columns, three 256-word banks, 2048-word columns and banks
+  // Flops, 128-word columns, three 256-word banks, wide 256-word columns,
+  // 2048-word columns and banks, twelve 256-word banks
   ram_1rw_check #(
       .DEPTH(64),
       .WIDTH(16),
@@ -114,6 +115,17 @@ module tb_kr_ram;
       .o_done(done[8]),
       .o_errors(errors[8]),
       .o_reads(reads[8])
+  );
+
+  ram_1rw_check #(
+      .DEPTH(3072),
+      .WIDTH(40),
+      .SEED (26)
+  ) u_port_banks (
+      .i_clk(clk),
+      .o_done(done[9]),
+      .o_errors(errors[9]),
+      .o_reads(reads[9])
   );
 
   // ==========================================================================

@@ -58,11 +58,18 @@ module kr_ram_1rw #(
     // Macro tiling
     // ========================================================================
 
-    localparam int MACRO_WORDS = (DEPTH > 1024) ? 2048 : ((DEPTH > 128) ? 256 : 128);
+    // The 2048-word macro is taken for deep arrays unless its padding costs
+    // more than a quarter over 256-word banks. Every fakeram has the same
+    // area per bit, so padded bits stand for area.
+    localparam int COLUMN_256 = column_bits(WIDTH);
+    localparam longint BITS_2048 = longint'((DEPTH + 2047) / 2048) * 2048 *
+        (((WIDTH + 38) / 39) * 39);
+    localparam longint BITS_256 = longint'((DEPTH + 255) / 256) * 256 *
+        (((WIDTH + COLUMN_256 - 1) / COLUMN_256) * COLUMN_256);
+    localparam int MACRO_WORDS = (DEPTH > 1024 && 4 * BITS_2048 <= 5 * BITS_256) ? 2048 :
+                                 ((DEPTH > 128) ? 256 : 128);
     localparam int MACRO_BITS = (MACRO_WORDS == 2048) ? 39 :
-                                ((MACRO_WORDS == 128) ? 64 : column_bits(
-        WIDTH
-    ));
+                                ((MACRO_WORDS == 128) ? 64 : COLUMN_256);
     localparam int MACRO_ADDR_W = $clog2(MACRO_WORDS);
     localparam int BANKS = (DEPTH + MACRO_WORDS - 1) / MACRO_WORDS;
     localparam int COLUMNS = (WIDTH + MACRO_BITS - 1) / MACRO_BITS;

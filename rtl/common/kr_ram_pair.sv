@@ -146,20 +146,41 @@ module kr_ram_pair #(
   // Read output
   // ==========================================================================
 
-  logic [WIDTH-1:0] pair_low;
-  logic [WIDTH-1:0] pair_high;
-  logic [WIDTH-1:0] high_r;
-  logic [WIDTH-1:0] out_r;
+  // The odd word of the last even read is kept in high_r for its odd read,
+  // and an odd write to that pair updates it. An odd write in the cycle of
+  // the even read reaches high_r through the pair register a cycle later.
+  logic [PAIR_ADDR_W-1:0] held_pair_r;
+  logic                   held_fix_r;
+  logic                   held_write;
+  logic [      WIDTH-1:0] pair_low;
+  logic [      WIDTH-1:0] pair_high;
+  logic [      WIDTH-1:0] high_now;
+  logic [      WIDTH-1:0] high_r;
+  logic [      WIDTH-1:0] out_r;
 
-  assign pair_low  = use_low_r ? fwd_low_r : ram_rd_data[WIDTH-1:0];
-  assign pair_high = use_high_r ? fwd_high_r : ram_rd_data[PAIR_W-1:WIDTH];
+  assign pair_low   = use_low_r ? fwd_low_r : ram_rd_data[WIDTH-1:0];
+  assign pair_high  = use_high_r ? fwd_high_r : ram_rd_data[PAIR_W-1:WIDTH];
+  assign high_now   = held_fix_r ? pend_data_r[PAIR_W-1:WIDTH] : pair_high;
+  assign held_write = wr_odd && !rd_even && (wr_pair == held_pair_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_fix_r <= 1'b0;
+    end else begin
+      held_fix_r <= rd_even && wr_odd && (wr_pair == rd_pair);
+    end
+  end
 
   // The RAM output is used only in the cycle after its read, because a
   // drain write may follow and leave it undefined.
   always_ff @(posedge i_clk) begin
-    if (fresh_r) high_r <= pair_high;
+    if (rd_even) held_pair_r <= rd_pair;
+
+    if (held_write) high_r <= i_wr_data;
+    else if (fresh_r) high_r <= high_now;
+
     if (fresh_r && !rd_even) begin
-      out_r <= rd_odd ? pair_high : pair_low;
+      out_r <= rd_odd ? high_now : pair_low;
     end else if (!fresh_r && rd_odd) begin
       out_r <= high_r;
     end
@@ -172,19 +193,15 @@ module kr_ram_pair #(
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // Pair of the last even read while its odd word is still unread and
-  // unwritten
-  logic                   open_r;
-  logic [PAIR_ADDR_W-1:0] open_pair_r;
+  logic held_open_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      open_r <= 1'b0;
+      held_open_r <= 1'b0;
     end else if (rd_even) begin
-      open_r      <= !(wr_odd && wr_pair == rd_pair);
-      open_pair_r <= rd_pair;
-    end else if (rd_odd || (wr_odd && wr_pair == open_pair_r)) begin
-      open_r <= 1'b0;
+      held_open_r <= 1'b1;
+    end else if (rd_odd) begin
+      held_open_r <= 1'b0;
     end
   end
 
@@ -195,7 +212,7 @@ module kr_ram_pair #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_odd && pend_valid_r |-> drain);
   a_odd_read_follows_even :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   rd_odd |-> open_r && open_pair_r == rd_pair);
+                   rd_odd |-> held_open_r && held_pair_r == rd_pair);
 `endif
 
 endmodule
