@@ -26,8 +26,11 @@ export ADDER_MAP_FILE         =
 # ----------------------------------------------------------------------------
 
 KR_REGFILES                   = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
-export ADDITIONAL_LEFS        = $(foreach m,$(KR_REGFILES),$(PLATFORM_DIR)/lef/$(m).lef)
-export ADDITIONAL_LIBS        = $(foreach m,$(KR_REGFILES),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+KR_FAKERAMS                   = fakeram7_2048x39 fakeram7_256x256 fakeram_256x128 \
+                                fakeram_256x64 fakeram7_256x32 fakeram7_128x64
+KR_MACROS                     = $(KR_REGFILES) $(KR_FAKERAMS)
+export ADDITIONAL_LEFS        = $(foreach m,$(KR_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS        = $(foreach m,$(KR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY        = fake.*
 export MACRO_PLACE_HALO       = 2 2
 

@@ -45,7 +45,6 @@ module kr_dfft_drain
     output logic        [AXI_DATA_W-1:0]              o_dexp_beat
 );
 
-  localparam int XS_BANK = NTX_MAX * 256;
   localparam int PW_W = $bits(power_word_t);
 
   logic [2:0] last_rbin;
@@ -202,6 +201,7 @@ module kr_dfft_drain
   logic        xd_lane;
   logic [ 3:0] xd_tx;
   logic [ 5:0] last_group;
+  logic [11:0] xd_local;
 
   assign last_group = 6'((10'd1 << (i_log2_nd - 4'd3)) - 1'b1);
   assign xd_ready    = (xd_block_r < i_num_blocks) && (xd_block_r < exp_done_r[0]) &&
@@ -213,9 +213,11 @@ module kr_dfft_drain
   assign xd_tx = {xd_beat_r, xd_step_r[1]};
 
   assign o_xs_rd_en = {xd_issue && !xd_zero && xd_lane, xd_issue && !xd_zero && !xd_lane};
-  assign o_xs_rd_addr = 13'(xd_block_r[0] ? XS_BANK : 0) + ((13'(xd_tx) << 8) |
-                        (13'(xd_rbin_r & 3'((4'd1 << rl_bits) - 1'b1)) << (i_log2_nd - 4'd2)) |
-                        (13'(xd_group_r) << 1) | 13'(xd_step_r[0]));
+  // The top bit selects the store bank by block parity
+  assign xd_local = (12'(xd_tx) << 8) |
+                    (12'(xd_rbin_r & 3'((4'd1 << rl_bits) - 1'b1)) << (i_log2_nd - 4'd2)) |
+                    (12'(xd_group_r) << 1) | 12'(xd_step_r[0]);
+  assign o_xs_rd_addr = {xd_block_r[0], xd_local};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

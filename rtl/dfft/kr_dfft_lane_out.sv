@@ -281,19 +281,21 @@ module kr_dfft_lane_out
   // Output buffer
   // ==========================================================================
 
+  // One port serves both sides. A word is written at most every eighth
+  // cycle, and a read is held back in that cycle, so the write needs no
+  // buffer and the read side keeps seven cycles in eight.
   logic [WORD_ADDR_W-1:0] buf_rd_addr;
   logic [     WORD_W-1:0] buf_rd_data;
 
-  kr_ram_1r1w #(
+  kr_ram_1rw #(
       .DEPTH(WORDS_MAX),
       .WIDTH(WORD_W)
   ) u_buffer (
       .i_clk    (i_clk),
-      .i_wr_en  (buf_wr_en),
-      .i_wr_addr(buf_wr_addr),
+      .i_en     (buf_wr_en || rd_issue),
+      .i_wr     (buf_wr_en),
+      .i_addr   (buf_wr_en ? buf_wr_addr : buf_rd_addr),
       .i_wr_data(buf_wr_data),
-      .i_rd_en  (rd_issue),
-      .i_rd_addr(buf_rd_addr),
       .o_rd_data(buf_rd_data)
   );
 
@@ -345,7 +347,7 @@ module kr_dfft_lane_out
   // Three words can be in the read pipeline
   assign credit = beat_count <= 5'(BEAT_DEPTH - 4);
   assign exp_bank_free = 11'(rd_block_r) < i_exp_blocks_out + 11'd2;
-  assign rd_issue = rd_busy_r && (rd_wait_r == '0) && credit && exp_bank_free;
+  assign rd_issue = rd_busy_r && (rd_wait_r == '0) && credit && exp_bank_free && !buf_wr_en;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -438,6 +440,12 @@ module kr_dfft_lane_out
     end
   end
 
+  // Store address within a bank, whose top bit is the block parity
+  logic [11:0] r1_xs_local;
+
+  assign r1_xs_local = (12'(r1_tx_r) << 8) | (12'(r1_word_r >> 1) << (i_log2_nd - 4'd2)) |
+                       (12'(r1_bin_r >> 3) << 1) | 12'(r1_word_r[0]);
+
   // E of RX x in local pair lp sits at entry lp x 16 + x of the ring slot
   always_ff @(posedge i_clk) begin
     if (r1_valid_r) begin
@@ -454,9 +462,7 @@ module kr_dfft_lane_out
         p1_sum_r[k][1] <= pack_bias(buf_rd_data[2*FFT_W*k+FFT_W+:FFT_W], doppler_exp);
       end
       p1_first_r <= (r1_bin_r[2:0] == 3'd0);
-      p1_xs_addr_r <= 13'(r1_bank_r ? XS_BANK : 0) + ((13'(r1_tx_r) << 8) |
-                      (13'(r1_word_r >> 1) << (i_log2_nd - 4'd2)) | (13'(r1_bin_r >> 3) << 1) |
-                      13'(r1_word_r[0]));
+      p1_xs_addr_r <= {r1_bank_r, r1_xs_local};
       p1_last_r <= r1_last_r;
       p1_last_tx_r <= r1_last_tx_r;
     end
@@ -524,18 +530,45 @@ module kr_dfft_lane_out
     if (i_xs_rd_en) xs_rd_addr_r <= i_xs_rd_addr;
   end
 
-  kr_ram_1r1w #(
-      .DEPTH(2 * XS_BANK),
-      .WIDTH(XS_W)
-  ) u_exp_store (
-      .i_clk    (i_clk),
-      .i_wr_en  (p1_valid_r && p1_first_r),
-      .i_wr_addr(p1_xs_addr_r),
-      .i_wr_data(p1_x_r),
-      .i_rd_en  (xs_rd_en_r),
-      .i_rd_addr(xs_rd_addr_r),
-      .o_rd_data(o_xs_rd_data)
-  );
+  // The address top bit is the block parity. The drain reads a block only
+  // once it is complete, and the writer is then at most one block ahead, so
+  // a read and a write never meet in one bank and each bank has one port.
+  logic                 xs_wr_en;
+  logic                 xs_rd_bank_r;
+  logic [1:0][XS_W-1:0] xs_bank_rd_data;
+
+  assign xs_wr_en = p1_valid_r && p1_first_r;
+
+  always_ff @(posedge i_clk) begin
+    if (xs_rd_en_r) xs_rd_bank_r <= xs_rd_addr_r[12];
+  end
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_exp_store
+    logic wr_here;
+    logic rd_here;
+
+    assign wr_here = xs_wr_en && (p1_xs_addr_r[12] == 1'(bank));
+    assign rd_here = xs_rd_en_r && (xs_rd_addr_r[12] == 1'(bank));
+
+    kr_ram_1rw #(
+        .DEPTH(XS_BANK),
+        .WIDTH(XS_W)
+    ) u_exp_store (
+        .i_clk    (i_clk),
+        .i_en     (wr_here || rd_here),
+        .i_wr     (wr_here),
+        .i_addr   (wr_here ? p1_xs_addr_r[11:0] : xs_rd_addr_r[11:0]),
+        .i_wr_data(p1_x_r),
+        .o_rd_data(xs_bank_rd_data[bank])
+    );
+
+`ifndef SYNTHESIS
+    a_one_port :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(wr_here && rd_here));
+`endif
+  end
+
+  assign o_xs_rd_data = xs_bank_rd_data[xs_rd_bank_r];
 
   // ==========================================================================
   // Beat FIFO
@@ -593,6 +626,8 @@ module kr_dfft_lane_out
                    rd_issue |-> buf_rd_addr_r == WORD_ADDR_W'(((rd_mode_r ? 12'(bit_reverse(
       rd_bin, i_log2_nd
   )) : 12'(rd_bin)) << i_log2_r) | 12'(rd_word_in_bin)));
+  a_one_buffer_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(buf_wr_en && rd_issue));
   a_banks_differ :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    word_done && rd_issue |-> wr_mode_r != rd_mode_r);
