@@ -111,10 +111,31 @@ it is used at both corners.
 5 RAM Mapping
 =============
 
-The flow refuses a memory of more than 4,096 bits. When ``KR_SYN_FAKERAM``
-is defined, ``kr_ram_1r1w`` keeps arrays up to that size in flops and builds larger ones from the platform's one-read one-write
-register files. Simulation does not define it and sees the behavioural array
-unchanged. The macro is chosen by depth as shown below.
+Every array sits behind one of the RAM wrappers below. When ``KR_SYN_FAKERAM``
+is defined, the wrappers keep arrays of up to 4,096 bits in flops and build
+larger ones from platform macros, because the flow refuses a larger memory.
+The wrapper logic (pairing, banking, forwarding and output selection) is the
+same in simulation and synthesis. Only ``kr_ram_macro`` differs: synthesis
+instantiates the platform cell by name, and simulation instantiates
+``kr_sram_model``, a behavioural model with the cell's pins and its one-cycle
+read. The model lives in ``rtl/common/sim``, which ``syn/synth.mk`` removes
+from the synthesis sources. Its read data after a write is unknown, because
+the Liberty view does not define it, so no wrapper uses it.
+
+The wrappers are listed below.
+
+================ ============================== ==============================================
+Wrapper          Ports                          Storage over 4,096 bits
+================ ============================== ==============================================
+``kr_ram_1r1w``  One read and one write         1R1W register files (first table below)
+``kr_ram_1rw``   One port                       One-port fakeram macros (second table below)
+``kr_ram_pair``  One read and one write, each   A ``kr_ram_1rw`` of half the depth and twice
+                 stepping through addresses in  the width
+                 order
+``kr_ram_macro`` Macro pins                     One platform cell, or its model
+================ ============================== ==============================================
+
+``kr_ram_1r1w`` chooses its register file by depth as shown below.
 
 ============== ===================== ==========================================
 Array depth    Macro                 Tiling
@@ -124,11 +145,104 @@ up to 32       fakeregfile_32x46     Width in 46-bit columns
 over 64        fakeregfile_128x64    128-word banks, 64-bit columns
 ============== ===================== ==========================================
 
-The bank of a read is registered with the read, and a mux on the macro
-outputs selects it in the next cycle, so the read latency stays at one cycle.
-Unused columns and banks are counted in the area. The one-port fakeram
-macros cannot serve a one-read one-write wrapper and are not used.
-``kr_ram_1rw`` has no instances in the design and has no mapping.
+``kr_ram_1rw`` chooses its fakeram by depth as shown below. Every fakeram has
+the same area per bit, so the padded bits of a tiling stand for its area.
+
+============== ========================================== =========================================
+Array depth    Macro                                      Tiling
+============== ========================================== =========================================
+up to 128      fakeram7_128x64                            64-bit columns
+129 to 1,024   fakeram7_256x256, fakeram_256x128,         256-word banks. The column width has the
+               fakeram_256x64 or fakeram7_256x32          least padding, and the widest of equals
+                                                          is taken.
+over 1,024     fakeram7_2048x39                           2,048-word banks, 39-bit columns. 256-word
+                                                          banks are used instead when this tiling
+                                                          has over 25 % more bits.
+============== ========================================== =========================================
+
+In both wrappers the bank of a read is registered with the read, and a mux on
+the macro outputs selects it in the next cycle, so the read latency stays at
+one cycle. The read data of ``kr_ram_1rw`` is valid in the cycle after a read
+and holds while the port is idle.
+
+``kr_ram_pair`` stores an even word and the odd word after it as one RAM
+word. The even word of a write waits in a register for its odd word, and the
+completed pair waits in a second register for the first cycle without an even
+read, which comes within two cycles for a stream in order. An even read
+fetches both words and forwards any of them still held in the write
+registers. The odd read is served from a register that later odd writes to
+the same pair keep current. A read returns the contents from before the write
+of the same cycle, as ``kr_ram_1r1w`` does. An odd write must follow the even
+write of its pair, and an odd read the even read of its pair. Assertions check
+both rules and the drain of the pair register.
+
+5.1 Deep memories
+-----------------
+
+The access pattern of each deep memory of the front end and of ``kr_dfft``
+decides its wrapper, as listed below.
+
+=============================== ================================================ ==================
+Memory                          Access pattern                                   Wrapper
+=============================== ================================================ ==================
+``kr_fft_sdf`` delays of 512    One read and one write per step, both stepping   ``kr_ram_pair``
+words and more                  through the delay in order
+``kr_fft_sdf`` delays below 512 As above                                         ``kr_ram_1r1w``
+words
+``kr_rfft_lane`` reorder buffer One write at most every eighth cycle, in         ``kr_ram_1rw``
+                                bit-reversed or natural order, and up to one
+                                read per cycle in the other order
+``kr_dfft_lane_out`` output     As the reorder buffer                            ``kr_ram_1rw``
+buffer
+``kr_dfft_lane_out`` Doppler    Writes to one range block while the drain reads  ``kr_ram_1rw``,
+exponent store                  the block before it                              two banks
+``kr_ingress_blank`` delay      Ring written and read in order                   ``kr_ram_pair``
+``kr_ingress`` lane FIFO,       FIFOs in order, 256 words deep                   ``kr_ram_1r1w``
+``kr_cube`` staging FIFO
+``kr_dfft_power`` accumulators  Each word fetched and written back once per 16   ``kr_ram_1r1w``
+                                RX samples, drain reads of the other bank
+``kr_music`` steering RAM,      APB loads in any cycle, reads by the datapath    ``kr_ram_1r1w``
+range and Doppler windows
+``kr_axi_rob`` read buffer      Beats of different IDs interleave, reads follow  ``kr_ram_1r1w``
+                                the delivery order
+=============================== ================================================ ==================
+
+The SDF delays of 512 words and more become pair RAMs. Every such delay is at
+least 32 words long at run time, so a word is in the RAM or in a pair register
+before it is read back. Smaller delays stay on one or two register files,
+which a pair RAM would not reduce. Delays of over 4,096 words are split into
+4,096-word RAMs, each with its own port registers, and one such RAM is exactly
+one row of three fakeram7_2048x39 macros.
+
+The reorder and output buffers cannot pair their words, because one side
+steps in bit-reversed order. Their writes are rare, so they take the single
+port from a write register, and the reader skips that cycle. The reader of
+``kr_rfft`` therefore waits while either lane writes, and the output buffer
+of a ``kr_dfft`` lane holds its read back in the lane's write cycle. A reader
+keeps at least six cycles in eight, well above the one word in eight that a
+lane produces.
+
+The Doppler exponent store is split into two one-port banks by the parity of
+the range block, which is the top bit of its address. The drain reads a block
+only once both lanes have completed it, and a lane writes at most one block
+ahead of the drain, so a read and a write never meet in one bank. An
+assertion in each bank checks it.
+
+The memories that keep ``kr_ram_1r1w`` do so for the reasons below.
+
+* The FIFOs of ``kr_ingress`` and ``kr_cube`` are 256 words deep. As pairs
+  they would be 128 words deep and twice as wide, which needs as many macros
+  as the 128-word register files do now.
+* The configuration RAMs are written over APB in any cycle, while a frame
+  reads the other bank. A one-port RAM would depend on the bank rule of
+  ``kr_ctl`` for its integrity, and the readers have no stall.
+* The read buffer of ``kr_axi_rob`` is written in the order beats arrive, and
+  beats of different IDs may interleave, so neither pairs nor parity banks
+  are guaranteed. It belongs to ``kr_ctl`` and is unchanged.
+* The power accumulators of ``kr_dfft`` were not converted. A one-port bank
+  would need its fetches and write-backs, which come in bursts of up to R
+  cycles, scheduled around each other. At Nd 64 each bank is two register
+  files.
 
 Constant tables written as case statements (twiddles, reciprocals and CORDIC
 constants) become read-only memories in Yosys. ``syn/rom_map.tcl`` maps them

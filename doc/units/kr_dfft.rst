@@ -38,8 +38,9 @@ In steady state the pair of lanes takes 2 samples per cycle. Read requests for
 the next job are issued while the current one is transformed. The output
 buffer of a lane is read for one job while the next job is written into the
 addresses already read, so even jobs are stored in bin order and odd jobs in
-the core's output order. The on-chip RAMs are listed below. Every one of them
-is a ``kr_ram_1r1w`` instance.
+the core's output order. The on-chip RAMs are listed below. The output
+buffers and Doppler exponent stores are ``kr_ram_1rw`` instances, and the
+others are ``kr_ram_1r1w`` instances.
 
 ====================== ========= ============== ======= ==========================
 RAM                    Instances Words x bits   Kbit    Content
@@ -50,7 +51,7 @@ Lane FIFO              2         256 x 315      161     Beats with shifts and wi
 SDF core               2         see the core   \-      Delay memories
 Output buffer          2         2048 x 384     1573    One job per lane
 Block exponent table   4         256 x 32       32      Two banks per lane
-Doppler exponent store 2         6144 x 40      492     Two range blocks per lane
+Doppler exponent store 4         3072 x 40      492     One range block per bank
 Power transpose        2         128 x 32       8       Two Doppler bins per lane
 Power accumulator      4         1024 x 32      131     Two range blocks per lane
 Beat and write FIFOs   5         16 to 32 x 256 33      Lane beats, three sources
@@ -58,12 +59,16 @@ Beat and write FIFOs   5         16 to 32 x 256 33      Lane beats, three source
 
 The output buffer of a lane has a registered write port, so a word is written
 in the cycle after it is complete, which is still before the read of the next
-job starts. Its read address is computed a cycle ahead. The Doppler exponent
-store registers its read address and enable next to the RAM, because the
-drain sends one address to both lanes. The drain
-therefore receives the data of a read two cycles after it issues it, and it
-starts a Doppler exponent beat only while the writer's exponent FIFO has room
-for four more beats.
+job starts. Its read address is computed a cycle ahead. The buffer has one
+port, and a read is held back in the cycle of a write, which comes at most
+every eighth cycle. The Doppler exponent store registers its read address and
+enable next to the RAM, because the drain sends one address to both lanes.
+The drain therefore receives the data of a read two cycles after it issues
+it, and it starts a Doppler exponent beat only while the writer's exponent
+FIFO has room for four more beats. The store is two one-port banks selected
+by the parity of the range block, the top bit of the address. The drain reads
+only complete blocks, and a lane writes at most one block ahead of it, so a
+read and a write never meet in one bank.
 
 2 Ports
 =======

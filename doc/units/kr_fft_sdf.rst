@@ -27,7 +27,7 @@ plain radix-2 stage.
   in -> [p=10 BF-II] -> tw -> [p=9 BF-I] -> [p=8 BF-II] -> tw -> ... -> [p=1 BF-I] -> [p=0 BF-II] -> out
         (LOG2_N_MAX = 11)
 
-The delay lines sit in ``kr_ram_1r1w`` memories. With B = LOG2_TOTAL -
+The delay lines sit in RAM wrappers. With B = LOG2_TOTAL -
 LOG2_N_MAX, memory k holds 2^(k + B) words, and stage p uses memory p. When
 c = B + 1, every stage uses the memory one above its own, which is free
 because the top stage is then bypassed. LOG2_CH_MAX may therefore exceed B by
@@ -42,9 +42,11 @@ separate cycles. The write address, write data and read address of every RAM
 are registered in front of it, so a word is written in the cycle after its
 step. This needs a delay of at least four words. The two-word delay of stage
 p = 0 at c = 1 is therefore held in two registers, and its memory is not
-read. A memory of more than 2,048 words is split into RAMs of 2,048 words,
+read. A memory of more than 4,096 words is split into RAMs of 4,096 words,
 each with its own port registers, so no address or data net reaches more
-than one RAM. Every stage keeps its own decoded copy of the sizes, taken in
+than one RAM. RAMs of 512 words and more are ``kr_ram_pair`` instances, which
+hold two words in each word of a one-port RAM, because both ports step
+through the delay in order. Smaller RAMs are ``kr_ram_1r1w`` instances. Every stage keeps its own decoded copy of the sizes, taken in
 the restart cycle, and the core registers the memory shift (c = B + 1) with
 the sizes. None of these registers adds a cycle to the latency of a stage.
 

@@ -283,6 +283,10 @@ Sample-time RAM           256 x 31     Flag, chirp and frame marks, tags, window
 Run-start queue           256 x 8      Slots of the first flagged sample time of each run
 ========================= ============ ==================================================
 
+The delay line is written and read in order, so it sits in ``kr_ram_pair``,
+which keeps two words in each word of a one-port RAM of 1024 x 68 bits and
+gives one read and one write in every cycle.
+
 Sample time m leaves the delay line once sample times m+1 to m+L have passed
 the envelope detector or once its chirp has entered completely. The gain of m then needs only
 the number of sample times since the last flagged one, kept in a counter, and

@@ -127,6 +127,10 @@ even  bitrev(j)               k
 odd   j                       bitrev(k)
 ===== ======================= =====================
 
+The buffer is a one-port RAM (``kr_ram_1rw``). A word is written at most every
+eighth cycle, from a register, so it lands in the cycle after it is complete,
+and the reader skips every cycle in which either lane writes.
+
 Chirps count from reset in each lane. A chirp is complete when its Nr words are
 written. The writer of the next chirp may write word j only once the reader has
 fetched j words of the complete chirp and both chirps have the same Nr.
@@ -138,7 +142,7 @@ waits, the core stalls, and so does the lane input.
 
 The reader starts a chirp once both lanes hold a complete chirp, and fetches
 one bin per cycle from both buffers while the output FIFO has room for every
-word in flight. The address of the next read is computed a cycle ahead and held
+word in flight and neither lane writes its buffer. The address of the next read is computed a cycle ahead and held
 in a register, which drives the reorder RAMs of both lanes. The tags of the
 output words come from lane 0. The two lanes must carry the same chirps with
 the same tags, which an assertion checks.

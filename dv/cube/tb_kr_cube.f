@@ -1,5 +1,3 @@
-rtl/pkg/kr_pkg.sv
-rtl/common/kr_ram_1r1w.sv
-rtl/common/kr_fifo.sv
+-f rtl/common/common.f
 -f rtl/cube/kr_cube.f
 dv/cube/tb_kr_cube.sv

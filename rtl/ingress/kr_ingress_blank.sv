@@ -125,12 +125,15 @@ module kr_ingress_blank
   slot_info_t                                rd_info;
   logic       [       NPORT-1:0][DATA_W-1:0] rd_data;
 
+  // The delay is a ring written and read in order, so word pairs on a
+  // one-port RAM give it a read and a write in every cycle
   for (genvar lane = 0; lane < NPORT; lane++) begin : g_delay
-    kr_ram_1r1w #(
+    kr_ram_pair #(
         .DEPTH(DELAY_WORDS),
         .WIDTH(DATA_W)
     ) u_delay_ram (
         .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
         .i_wr_en  (write),
         .i_wr_addr(wr_ptr_r),
         .i_wr_data({i_re[lane], i_im[lane]}),

@@ -35,6 +35,7 @@ module kr_rfft
   logic [       3:0] lane_tx      [NPORT];
   logic [       8:0] lane_chirp   [NPORT];
   logic [ NPORT-1:0] lane_eof;
+  logic [ NPORT-1:0] lane_wr_busy;
   logic [ CTX_W-1:0] lane_ctx     [NPORT];
   logic [LANE_W-1:0] lane_rd_data [NPORT];
   logic              read_done;
@@ -61,6 +62,7 @@ module kr_rfft
         .o_tag_ctx    (lane_ctx[port]),
         .i_read_done  (read_done),
         .i_read_count (read_count_r),
+        .o_wr_busy    (lane_wr_busy[port]),
         .i_rd_en      (issue),
         .i_rd_addr    (read_addr_r),
         .o_rd_data    (lane_rd_data[port])
@@ -83,7 +85,7 @@ module kr_rfft
 
   assign read_bin = ADDR_W'(read_count_r);
   assign last_bin = ADDR_W'((32'd1 << lane_log2_nr[0]) - 32'd1);
-  assign issue = (lane_pending == '1) &&
+  assign issue = (lane_pending == '1) && (lane_wr_busy == '0) &&
       (FLIGHT_W'(in_flight_r) + FLIGHT_W'(fifo_count) < FLIGHT_W'(OUT_DEPTH));
   assign read_done = issue && (read_bin == last_bin);
 

@@ -25,6 +25,7 @@ module kr_rfft_lane
     // Reader
     input  logic                             i_read_done,
     input  logic       [           ADDR_W:0] i_read_count,
+    output logic                             o_wr_busy,
     input  logic                             i_rd_en,
     input  logic       [         ADDR_W-1:0] i_rd_addr,
     output logic       [LANE_CH*2*FFT_W-1:0] o_rd_data
@@ -267,17 +268,41 @@ module kr_rfft_lane
   // Reorder buffer
   // ==========================================================================
 
-  kr_ram_1r1w #(
+  // The buffer has one port. A word is written at most every eighth cycle,
+  // from a port register, and the reader skips the cycle of the write. The
+  // register also delays each write by a cycle, which keeps the writer
+  // behind the reader's address.
+  logic              buf_wr_en_r;
+  logic [ADDR_W-1:0] buf_wr_addr_r;
+  logic [WORD_W-1:0] buf_wr_data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      buf_wr_en_r <= 1'b0;
+    end else begin
+      buf_wr_en_r <= write_en;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (write_en) begin
+      buf_wr_addr_r <= write_addr;
+      buf_wr_data_r <= write_word;
+    end
+  end
+
+  assign o_wr_busy = buf_wr_en_r;
+
+  kr_ram_1rw #(
       .DEPTH (NR_MAX),
       .WIDTH (WORD_W),
       .ADDR_W(ADDR_W)
   ) u_reorder (
       .i_clk    (i_clk),
-      .i_wr_en  (write_en),
-      .i_wr_addr(write_addr),
-      .i_wr_data(write_word),
-      .i_rd_en  (i_rd_en),
-      .i_rd_addr(i_rd_addr),
+      .i_en     (buf_wr_en_r || i_rd_en),
+      .i_wr     (buf_wr_en_r),
+      .i_addr   (buf_wr_en_r ? buf_wr_addr_r : i_rd_addr),
+      .i_wr_data(buf_wr_data_r),
       .o_rd_data(o_rd_data)
   );
 
@@ -296,6 +321,8 @@ module kr_rfft_lane
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_read_done |-> pending_r);
   a_chirp_starts_at_channel_0 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take && smp.sop |-> smp.ch == '0);
+  a_read_not_in_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(buf_wr_en_r && i_rd_en));
   a_flush_no_input :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) flushing_r |-> !smp_ready);
 `endif
