@@ -62,9 +62,8 @@ module kr_ram_1rw #(
     // more than a quarter over 256-word banks. Every fakeram has the same
     // area per bit, so padded bits stand for area.
     localparam int COLUMN_256 = column_bits(WIDTH);
-    localparam longint BITS_2048 = longint'((DEPTH + 2047) / 2048) * 2048 *
-        (((WIDTH + 38) / 39) * 39);
-    localparam longint BITS_256 = longint'((DEPTH + 255) / 256) * 256 *
+    localparam int BITS_2048 = ((DEPTH + 2047) / 2048) * 2048 * (((WIDTH + 38) / 39) * 39);
+    localparam int BITS_256 = ((DEPTH + 255) / 256) * 256 *
         (((WIDTH + COLUMN_256 - 1) / COLUMN_256) * COLUMN_256);
     localparam int MACRO_WORDS = (DEPTH > 1024 && 4 * BITS_2048 <= 5 * BITS_256) ? 2048 :
                                  ((DEPTH > 128) ? 256 : 128);
