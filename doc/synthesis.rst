@@ -300,6 +300,14 @@ kr_music   ``make synth UNIT=kr_music FILELIST=rtl/music/kr_music_unit.f``
 it, and again inside ``kr_dfft``. Units without a size parameter run at full
 size.
 
+The rows of ``kr_rfft``, ``kr_dfft`` and ``kr_ingress`` above were measured
+with every array on ``kr_ram_1r1w``, before the deep memories moved to the
+one-port macros of section 5. Synthesis of ``kr_dfft`` after the change was
+started with the command of its row but had not finished technology mapping
+after 90 minutes on the shared build machine, so no figure of it is given.
+``kr_rfft``, ``kr_ingress`` and the full-size runs (``kr_dfft`` at ND_MAX 512,
+``kr_rfft`` at NR_MAX 2048) were not run after the change.
+
 The hold violations of a few picoseconds at the fast corner are all flop
 outputs or inputs wired straight to a macro pin, where the macro's 50 ps hold
 time exceeds the path delay. Hold buffering after clock tree synthesis is
