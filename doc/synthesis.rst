@@ -267,7 +267,7 @@ Unit       Cells   Macros Area (um2) Macro area (um2) WC setup WC TNS      BC se
 ========== ======= ====== ========== ================ ======== =========== ======== ====
 kr_rfft    289,385 124    70,076     32,329           106.4    0           1034.2   -2.3
 kr_cfar    474,686 16     67,189     4,494            297.3    0           924.0    19.1
-kr_dfft    510,606 447    188,258    122,343          17.2     0           937.7    -3.3
+kr_dfft    500,912 147    209,942    143,421          -29.2    -596        938.0    -3.2
 kr_ingress 61,897  54     23,534     15,168           208.2    0           962.3    0.9
 kr_cube    24,040  21     9,344      5,899            920.5    0           1219.1   -1.9
 kr_ctl     105,940 48     23,163     8,478            89.6     0           975.9    -5.2
@@ -300,13 +300,30 @@ kr_music   ``make synth UNIT=kr_music FILELIST=rtl/music/kr_music_unit.f``
 it, and again inside ``kr_dfft``. Units without a size parameter run at full
 size.
 
-The rows of ``kr_rfft``, ``kr_dfft`` and ``kr_ingress`` above were measured
-with every array on ``kr_ram_1r1w``, before the deep memories moved to the
-one-port macros of section 5. Synthesis of ``kr_dfft`` after the change was
-started with the command of its row but had not finished technology mapping
-after 90 minutes on the shared build machine, so no figure of it is given.
-``kr_rfft``, ``kr_ingress`` and the full-size runs (``kr_dfft`` at ND_MAX 512,
-``kr_rfft`` at NR_MAX 2048) were not run after the change.
+The ``kr_dfft`` row was measured after the deep memories moved to the
+one-port macros of section 5. The rows of ``kr_rfft`` and ``kr_ingress`` were
+measured with every array on ``kr_ram_1r1w`` and were not run again, and
+neither were the full-size runs (``kr_dfft`` at ND_MAX 512, ``kr_rfft`` at
+NR_MAX 2048). The two ``kr_dfft`` runs, both made with the command of its
+row, compare as follows.
+
+============================ ======= ====== ========== ================ ========
+``kr_dfft`` mapping          Cells   Macros Area (um2) Macro area (um2) WC setup
+============================ ======= ====== ========== ================ ========
+Register files only          510,606 447    188,258    122,343          17.2
+One-port macros, section 5   500,912 147    209,942    143,421          -29.2
+============================ ======= ====== ========== ================ ========
+
+Macro area grows because a fakeram holds fewer bits per square micron than a
+register file, and the macro count falls by two thirds. The cell count falls
+by only 2 %, because the datapath and its flops dominate the unit.
+
+The 36 failing setup endpoints of the second run are all in ``kr_dfft_power``
+of lane 1, from ``s1_diff_r`` through the alignment shift and the add of the
+second accumulation stage to ``acc_r`` and to the write data of the
+accumulator RAMs. That logic and its RAMs are unchanged, and the same path
+of lane 0 meets timing, so the margin of this stage depends on how ABC maps
+the unit. Splitting the alignment shift from the add would remove it.
 
 The hold violations of a few picoseconds at the fast corner are all flop
 outputs or inputs wired straight to a macro pin, where the macro's 50 ps hold
