@@ -122,6 +122,9 @@ module kr_afft_post
   logic        [             3:0] peak_el_r;
   logic        [CELL_POWER_W-1:0] peak_r;
   logic        [             7:0] read_index_r;
+  logic                           read_valid_r;
+  logic        [             7:0] read_tag_r;
+  logic        [            11:0] read_addr_r;
   logic        [             7:0] data_index_r;
   logic                           data_valid_r;
   logic        [             6:0] az_mask;
@@ -153,8 +156,23 @@ module kr_afft_post
     endcase
   end
 
-  assign o_pw_rd_en   = (state_r == POST_READ);
-  assign o_pw_rd_addr = {buf_r, read_az, read_el};
+  // The read address is registered because one driver fans out to every
+  // power RAM macro. Data therefore returns two cycles after the index.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      read_valid_r <= 1'b0;
+    end else begin
+      read_valid_r <= (state_r == POST_READ);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    read_addr_r <= {buf_r, read_az, read_el};
+    read_tag_r  <= read_index_r;
+  end
+
+  assign o_pw_rd_en   = read_valid_r;
+  assign o_pw_rd_addr = read_addr_r;
 
   // ==========================================================================
   // Neighbours and row scan
@@ -184,12 +202,12 @@ module kr_afft_post
     if (!i_rst_n || i_abort) begin
       data_valid_r <= 1'b0;
     end else begin
-      data_valid_r <= (state_r == POST_READ);
+      data_valid_r <= read_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    data_index_r <= read_index_r;
+    data_index_r <= read_tag_r;
     if (state_r == POST_IDLE) begin
       found_r  <= 1'b0;
       second_r <= '0;
@@ -414,7 +432,7 @@ module kr_afft_post
           if (i_pw_done[buf_r]) state_r <= i_pw_det[buf_r].eof ? POST_OUT : POST_READ;
         end
         POST_READ:   if (read_index_r == read_count - 8'd1) state_r <= POST_NORM;
-        POST_NORM:   if (!data_valid_r) state_r <= POST_SUM;
+        POST_NORM:   if (!read_valid_r && !data_valid_r) state_r <= POST_SUM;
         POST_SUM:    state_r <= POST_DEN;
         POST_DEN:    state_r <= POST_DIV_AZ;
         POST_DIV_AZ: state_r <= POST_DIV_EL;
