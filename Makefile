@@ -11,7 +11,7 @@ YOSYS     ?= yosys
 # Shipped builds: top and file list
 BUILDS    := kr_rsp:rtl/kr_rsp.f
 
-.PHONY: all lint test elab synth jac_full refine_full clean
+.PHONY: all lint test elab synth pnr pnr_check gls gls_test gls_reset jac_full refine_full clean
 
 all: lint test elab
 
@@ -56,6 +56,20 @@ elab:
 synth:
 	$(MAKE) -f syn/synth.mk synth BUILD=$(BUILD) UNIT=$(UNIT) \
 	  FILELIST="$(FILELIST)" PARAMS="$(PARAMS)"
+
+# ----------------------------------------------------------------------------
+# Unit layout and its check (make pnr UNIT=kr_cube FILELIST=rtl/cube/kr_cube.f)
+# ----------------------------------------------------------------------------
+
+pnr pnr_check:
+	$(MAKE) -f syn/pnr.mk $@ BUILD=$(BUILD) UNIT=$(UNIT) \
+	  FILELIST="$(FILELIST)" PARAMS="$(PARAMS)" \
+	  $(if $(NUM_CORES),NUM_CORES=$(NUM_CORES))
+
+# Gate-level run of a laid-out unit (make gls UNIT=kr_cube)
+gls gls_test gls_reset:
+	$(MAKE) -f syn/gls.mk $@ BUILD=$(BUILD) UNIT=$(UNIT) \
+	  $(if $(NETLIST),NETLIST=$(abspath $(NETLIST)))
 
 # ----------------------------------------------------------------------------
 # Solver accuracy over the full set of 1,000 matrices

@@ -89,6 +89,8 @@ def main():
                         help="double-bit errors flipped into the staging RAM")
     parser.add_argument("--inject-pct", type=int, default=2,
                         help="chance per cycle of an injection into the newest entry")
+    parser.add_argument("--filelist", default="dv/cube/tb_kr_cube.f",
+                        help="testbench file list, for example one with a gate-level netlist")
     args = parser.parse_args()
 
     rng = np.random.default_rng(args.seed)
@@ -126,7 +128,7 @@ def main():
         handle.write("\n".join(lines) + "\n")
 
     sim = subprocess.run(
-        [os.path.join(ROOT, "dv", "sim.sh"), build, "tb_kr_cube", "dv/cube/tb_kr_cube.f",
+        [os.path.join(ROOT, "dv", "sim.sh"), build, "tb_kr_cube", args.filelist,
          "+dir=" + build, "+seed=%d" % args.seed, "+word_pct=%d" % args.word_pct,
          "+aw_pct=%d" % args.aw_pct, "+w_pct=%d" % args.w_pct, "+bdelay=%d" % args.bdelay,
          "+reset_after=%d" % args.reset_after, "+inject_single=%d" % args.inject_single,

@@ -302,6 +302,8 @@ module tb_kr_cube;
     return (index < 64) ? 64 * word + index : CHECK_BASE + 8 * word + (index - 64);
   endfunction
 
+  // A gate-level netlist has no staging RAM array to reach into
+`ifndef KR_GLS
   always @(negedge clk) begin
     if (!rst_n) begin
       injected_any = 1'b0;
@@ -346,6 +348,7 @@ module tb_kr_cube;
       injected_any      = 1'b1;
     end
   end
+`endif
 
   // ==========================================================================
   // Run
