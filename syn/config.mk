@@ -39,3 +39,12 @@ export CORNER                 = WC
 export CORNERS                = WC BC
 export WC_LIB_FILES           = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES           = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ----------------------------------------------------------------------------
+# Layout
+# ----------------------------------------------------------------------------
+
+export CORE_UTILIZATION      ?= 40
+export CORE_ASPECT_RATIO     ?= 1
+export CORE_MARGIN           ?= 2
+export PLACE_DENSITY         ?= 0.60
