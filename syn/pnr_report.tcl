@@ -79,7 +79,9 @@ foreach net [$block getNets] {
   set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
   if {$pins > 1 && [$net getWire] eq "NULL"} {
     incr unrouted
-    puts "unrouted net [$net getName]"
+    if {$unrouted <= 20} {
+      puts "unrouted net [$net getName]"
+    }
   }
 }
 puts $summary [format "unrouted_nets %d" $unrouted]
