@@ -35,16 +35,46 @@ worst slack. The full three worst setup and hold paths of each corner go to
 to ``kr_failing_WC.rpt`` and ``kr_failing_BC.rpt``, under
 ``reports/asap7/<unit>/base``.
 
+A layout is started the same way and runs the stock flow through floorplan,
+macro placement, power grid, placement, clock tree synthesis, global routing
+and detailed routing::
+
+    make pnr UNIT=kr_cube FILELIST=rtl/cube/kr_cube.f NUM_CORES=3
+
+It uses the same ``syn/config.mk`` and ``syn/constraint.sdc`` as synthesis and
+writes to ``$(BUILD)/pnr/<unit>``, so a synthesis run never clears a layout.
+NUM_CORES sets the flow's thread count. After detailed routing, ``make pnr``
+runs ``make pnr_check``, which extracts the routed parasitics, times both
+corners, writes ``kr_pnr_summary.rpt`` and ``kr_pnr_paths_<corner>.rpt`` and
+the netlist ``kr_pnr.v``, and then passes or fails the run with
+``syn/pnr_check.py``. The check fails on any of the following:
+
+* a signal net with more than one pin and no wire;
+* a detailed-router DRC violation, counted in the router log and in
+  ``5_route_drc.rpt``, which must agree;
+* negative setup or hold slack at either corner, or a corner without timing;
+* a missing report or log, a line of the summary that does not parse, or a
+  slack that is not a number.
+
+It prints the cell and macro count, the cell, macro and core area, the
+utilisation, the worst and total negative slack of setup and hold per
+corner and the DRC count. ``make pnr_check`` can be run again on a finished
+layout.
+
 The files of the flow set-up are listed below.
 
 ========================= =====================================================
 File                      Content
 ========================= =====================================================
 ``syn/synth.mk``          File list expansion and the two flow steps
-``syn/config.mk``         Flow design settings, RAM macros and corners
+``syn/pnr.mk``            Layout steps and the layout check
+``syn/gls.mk``            Gate-level simulation of a laid-out unit
+``syn/config.mk``         Flow design settings, RAM macros, corners and layout
 ``syn/constraint.sdc``    Clock, port delays, port drive and load
 ``syn/rom_map.tcl``       Constant tables mapped to logic before the memory check
-``syn/report.tcl``        Cell count, area and slack per corner
+``syn/report.tcl``        Cell count, area and slack per corner after synthesis
+``syn/pnr_report.tcl``    Extraction, timing, routing and area of a layout
+``syn/pnr_check.py``      Pass or fail of a layout from its reports
 ========================= =====================================================
 
 2 Settings
@@ -63,7 +93,16 @@ SYNTH_CANONICALIZE_TCL   ``syn/rom_map.tcl``
 ADDER_MAP_FILE           empty
 Cell library             RVT standard cells
 NUM_CORES                2
+CORE_UTILIZATION         40 %
+CORE_ASPECT_RATIO        1
+CORE_MARGIN              2 um
+PLACE_DENSITY            0.60
+MACRO_PLACE_HALO         2 um by 2 um
 ======================== ======================================================
+
+The layout settings are defaults that a make command can override, for
+example ``CORE_UTILIZATION=30`` for a unit that does not route. Macros are
+placed by the flow's own macro placer.
 
 The flow defines ``SYNTHESIS``, so the assertions at the end of each module are
 not read.
@@ -87,10 +126,11 @@ Driving cell              every input except ``i_clk``              BUFx2 (RVT)
 Load                      every output                              3.9 fF
 ========================= ========================================= ===========
 
-The reset input ``i_rst_n`` is declared a false path in the timing report only,
-not in ``syn/constraint.sdc``. Its net is not buffered until placement, and
-its unbuffered fanout would otherwise dominate every register's timing.
-Placement and layout must time it.
+The reset input ``i_rst_n`` is declared a false path in the synthesis timing
+report only, not in ``syn/constraint.sdc``. Its net is not buffered until
+placement, and its unbuffered fanout would otherwise dominate every
+register's timing. ``make pnr`` has no such exception, so the reset is
+timed like every other input after placement, with the input delays above.
 
 4 Corners
 =========
@@ -158,7 +198,7 @@ kr_ingress 61,897  54     23,534     15,168           208.2    0           962.3
 kr_cube    24,040  21     9,344      5,899            920.5    0           1219.1   -1.9
 kr_ctl     105,940 48     23,163     8,478            89.6     0           975.9    -5.2
 kr_snap    40,476  44     17,156     11,644           131.7    0           824.3    -4.6
-kr_afft    139,500 80     40,366     22,472           -90.8    -2,905      985.4    22.3
+kr_afft    139,840 80     40,407     22,472           104.2    0           1028.4   22.3
 kr_jac     477,791 8      60,276     2,247            702.5    0           1283.7   12.4
 kr_cov     98,827  0      13,646     0                187.9    0           925.0    36.7
 kr_music   51,507  130    42,962     36,516           40.7     0           892.5    1.1
@@ -194,27 +234,9 @@ expected to remove them, and they need no RTL change.
 7 Failing Paths
 ===============
 
-The failing setup paths at the slow corner are grouped below by the structure
-they share. Slack is the worst of the group in picoseconds, and Endpoints is
-the number of failing endpoints in the group. The endpoint list of a run
-stops at 2,000 paths. Item refers to the descriptions that follow the
-table.
-
-==== ======== ======= =========================== ========================== =========
-Item Unit     Slack   Start point                 End point                  Endpoints
-==== ======== ======= =========================== ========================== =========
-7    kr_afft  -90.8   ``log2_nel_r``              ``u_power_ram`` read       32
-                                                  address
-==== ======== ======= =========================== ========================== =========
-
-The logic on the worst path of each group is described below.
-
-7. ``kr_afft`` power RAM read address. ``log2_nel_r`` is buffered for about
-   750 ps on its way to the read address logic of ``u_post``, and one gate
-   then drives the same address bit of all 32 macros (about 1,060 ps). This
-   is the structure that the transpose write address had before it was
-   registered. A registered read address in ``u_post``, or a registered copy
-   of the size next to the RAM, removes it.
+No unit has a failing setup path at either corner after synthesis. The worst
+``kr_afft`` path now runs from ``half_index_r`` of the first azimuth SDF stages
+through the twiddle lookup into the twiddle product register.
 
 The ``kr_dfft`` delay memories and output buffers are tiled from 128-word
 register files, 64 banks for an 8,192-word delay. The unit meets timing with
@@ -255,6 +277,8 @@ kr_afft  ``i_grid`` to the transpose      -108.9  -90.8   ``i_grid`` registered 
          write data and ``u_az.u_sdf``                    (one item, full rate).
 kr_afft  Transpose RAM read data to the   -96.9   -90.8   RAM output registered in ``u_el``
          ``u_el`` squares                                 before its transform.
+kr_afft  ``log2_nel_r`` to the power RAM  -90.8   104.2   Read address registered in ``u_post``.
+         read address                                     Row scan data returns one cycle later.
 kr_music ``i_ram_wr`` to the steering     -598.8  40.7    Load registered per group of 16 macros.
          RAM write port                                   Read address registered on its own.
 kr_rfft  ``u_core.g_memory[8]`` read,     -395.0  106.4   Delay RAM read two steps ahead and its
@@ -284,8 +308,10 @@ The first ``kr_afft`` run after the input and write registers failed by
 bypass muxes of the inactive transform stages, and by up to 35.1 ps on the
 twiddle lookup and product of the first SDF stages. The second row of the
 table above removed the first group. The twiddle paths did not fail in the
-second run, so their margin depends on how ABC maps the unit. The ``kr_afft``
-figure after the changes is set by item 7.
+later runs and now set the unit's slack, so their margin depends on how ABC
+maps the unit. With the power RAM read address registered, one driver in
+``u_post`` feeds all 32 macros from a flop, and the detection interval of
+``afft_interval`` is unchanged at 2,217 cycles.
 
 8 Not Run
 =========

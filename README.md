@@ -117,7 +117,7 @@ given below. The full table, commands and remaining failing path are in
 | kr_dfft | 510,606 | +17.2 |
 | kr_cfar | 474,686 | +297.3 |
 | kr_snap | 40,476 | +131.7 |
-| kr_afft | 139,500 | -90.8 (listed in `dv/known_issues.txt`) |
+| kr_afft | 139,840 | +104.2 |
 | kr_cov | 98,827 | +187.9 |
 | kr_jac | 477,791 | +702.5 |
 | kr_music | 51,507 | +40.7 |
