@@ -126,6 +126,15 @@ Driving cell              every input except ``i_clk``              BUFx2 (RVT)
 Load                      every output                              3.9 fF
 ========================= ========================================= ===========
 
+Every port delay is measured from the clock pin of one of the unit's own
+flops (``-reference_pin``), because the neighbouring units hang on the same
+clock tree. Before clock tree synthesis that pin has no latency, so the
+delays above apply as they stand. After it, the pin carries the tree's
+insertion delay at each corner. A first layout of ``kr_cube`` with the delays
+taken from the clock port failed hold repair, because every input then
+missed hold by the insertion delay (320 ps at worst over 3,412 endpoints),
+and the flow stopped at its hold buffer limit after 5,814 buffers.
+
 The reset input ``i_rst_n`` is declared a false path in the synthesis timing
 report only, not in ``syn/constraint.sdc``. Its net is not buffered until
 placement, and its unbuffered fanout would otherwise dominate every

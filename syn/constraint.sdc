@@ -24,10 +24,20 @@ set output_delay_min [expr {0.02 * $clock_period}]
 
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay  -max $input_delay_max  -clock core_clock $data_inputs
-set_input_delay  -min $input_delay_min  -clock core_clock $data_inputs
-set_output_delay -max $output_delay_max -clock core_clock [all_outputs]
-set_output_delay -min $output_delay_min -clock core_clock [all_outputs]
+# Neighbouring units hang on the same clock tree, so port delays are measured
+# from the clock pin of one of this unit's own flops. That pin has no latency
+# before clock tree synthesis and the tree's insertion delay at each corner
+# after it. Without this, every input misses hold by the insertion delay.
+set reference_pin [lindex [get_pins -hierarchical */CLK] 0]
+
+set_input_delay  -max $input_delay_max  -clock core_clock \
+  -reference_pin $reference_pin $data_inputs
+set_input_delay  -min $input_delay_min  -clock core_clock \
+  -reference_pin $reference_pin $data_inputs
+set_output_delay -max $output_delay_max -clock core_clock \
+  -reference_pin $reference_pin [all_outputs]
+set_output_delay -min $output_delay_min -clock core_clock \
+  -reference_pin $reference_pin [all_outputs]
 
 # ----------------------------------------------------------------------------
 # Port electrical environment
