@@ -322,20 +322,143 @@ maps the unit. With the power RAM read address registered, one driver in
 ``u_post`` feeds all 32 macros from a flop, and the detection interval of
 ``afft_interval`` is unchanged at 2,217 cycles.
 
-8 Not Run
-=========
+8 Area Breakdown
+================
+
+The breakdown below is taken from a hierarchical synthesis, run as
+``make synth UNIT=<unit> FILELIST=<list> BUILD=build/hier SYNTH_HIERARCHICAL=1``.
+The flow then keeps every module above 1,000 gate equivalents as its own
+module, and its ``synth_stat.txt`` report counts the cells of each module
+without its submodules. Logic is not optimized across kept boundaries, so the
+totals differ slightly from the flat runs of section 6. Flops are the
+``DFFHQx*`` cells, and macros are register files.
+
+KR_JAC_BREAKDOWN
+
+The hierarchical run of ``kr_afft`` stopped with a Yosys crash (signal 11 in
+``opt_clean``), so its breakdown is taken from the flat netlist of
+``make synth UNIT=kr_afft FILELIST=rtl/afft/kr_afft_unit.f`` instead. Flop
+and macro instances keep their hierarchical names there, but the gates that
+ABC creates do not, so only flops and macros are given per submodule. The
+counts of ``kr_afft`` are listed below.
+
+=================== ====== ====== ==========================================
+Submodule           Flops  Macros Content
+=================== ====== ====== ==========================================
+``u_az.u_sdf``      8,769  0      Azimuth SDF transform, 128 points
+``u_az``            318    0      Azimuth control and transpose writes
+``u_el.u_sdf``      2,140  0      Elevation SDF transform, 16 points
+``u_el``            610    0      Elevation control, squares, peak search
+``u_post``          1,966  0      Neighbour reads, interpolation, divider
+``u_ref``           198    16     Refinement row store and request
+``u_transpose_ram`` 5      32     Transpose buffers
+``u_power_ram``     5      32     Power buffers
+top level           201    0      Input register, size copies
+Total               14,212 80     139,840 cells in all
+=================== ====== ====== ==========================================
+
+The azimuth transform holds most of the flops, because each of its delay
+lines (64 words and less, about 40 bits wide) is below the 4,096-bit macro
+limit and stays in flops.
+
+9 Layout
+========
+
+One unit has been taken into layout so far, ``kr_cube`` at full size (it has no size
+parameter), with ``make pnr UNIT=kr_cube FILELIST=rtl/cube/kr_cube.f
+NUM_CORES=3``. Its floorplan is 156.8 um square at 40 % utilisation, with the
+21 register files placed by the macro placer.
+
+The first run used port delays taken from the clock port and stopped in the
+hold repair of clock tree synthesis, as section 3 describes. The SDC was then
+changed to the reference pin, which gives the same constraints as before
+until the clock tree exists, so the placed database of that run was carried
+on from clock tree synthesis with the new SDC. The figures of each step are
+listed below. Slack is in picoseconds and is the worst over both corners,
+with parasitics estimated from placement. Global routing was stopped unfinished
+after about 30 minutes on the shared machine, so no unit has yet passed
+``make pnr``, and ``dv/known_issues.txt`` lists it.
+
+=========================== ======= ======= ===================================
+Step                        Setup   Hold    Notes
+=========================== ======= ======= ===================================
+Placement                   628.6   -0.8    25,618 cells and 21 macros, 5
+                                            hold violations, the worst into a
+                                            register-file input
+Clock tree synthesis        604.8   0.0     1,046 hold buffers, no slew, cap
+                                            or fanout violation
+Global routing              --      --      Stopped before it finished
+Detailed routing            --      --      Not run
+``make pnr_check``          --      --      Not run
+=========================== ======= ======= ===================================
+
+Both worst setup paths run from the input ``i_wdata_ready`` into the spare
+register of the staging FIFO, and the reset net was timed like any other
+input from placement on.
+
+10 Gate-Level Simulation
+========================
+
+The gate-level run is started with ``make gls UNIT=kr_cube``. It takes the
+netlist that ``make pnr`` writes after routing (``kr_pnr.v``), or the one
+given as ``NETLIST=<file>``, and runs two checks. Only ``kr_cube`` has the
+set-up, and the whole ``kr_rsp`` netlist was not simulated.
+
+==================== ========================================================
+Target               Check
+==================== ========================================================
+``make gls_test``    The unit's own test ``cube_layout`` on Verilator, with
+                     every cell rebuilt from its Liberty function by Yosys
+                     and the testbench built with ``KR_GLS`` defined, which
+                     leaves out its error injection into the staging RAM
+``make gls_reset``   The netlist on Icarus with the platform's RVT cell
+                     models and ``empty.v``, started with every flop and
+                     RAM word unknown. Reset is held for 16 cycles with
+                     idle inputs, and the control outputs (``o_word_ready``,
+                     ``o_wreq_valid``, ``o_wdata_valid``,
+                     ``o_acq_done_valid``) must be known at the end of reset
+                     and in each of the 64 cycles after it.
+==================== ========================================================
+
+The register-file macros have no usable simulation model in the platform,
+so ``dv/gls`` holds one per macro. A read returns the old word when it meets
+a write to the same address, and the output holds while reads are off, as
+``kr_ram_1r1w`` assumes. An unknown write enable or address makes the whole
+array unknown.
+
+Because routing did not finish, no ``kr_pnr.v`` exists yet. The checks were
+run with ``NETLIST=`` on the synthesis netlist of the layout run and on a
+netlist written from its database after clock tree synthesis
+(``write_verilog`` without fill and tap cells), which contains the clock
+tree and the 1,046 hold buffers. The control outputs were unknown at the
+start of each reset run. The results are listed below.
+
+============================ ====================== ===============================
+Netlist                      Check                  Result
+============================ ====================== ===============================
+Synthesis (``1_2_yosys.v``)  ``make gls_test``       Pass, 231,840 beats exact
+Synthesis (``1_2_yosys.v``)  ``make gls_reset``      Pass, outputs 0 after reset
+After clock tree synthesis   ``make gls_test``       Pass, 231,840 beats exact
+After clock tree synthesis   ``make gls_reset``      Pass, outputs 0 after reset
+============================ ====================== ===============================
+
+11 Not Run
+==========
 
 The following checks were not run, and the results above do not cover them.
 
-* Placement, clock tree synthesis, routing and the post-layout timing of
-  ``make pnr``. The slack above therefore has no wire delay, no clock skew and
-  no buffering of high-fanout nets, and the reset net is not timed.
+* Routing of any unit and ``make pnr_check`` on a routed layout. The
+  ``kr_cube`` figures of section 9 end at clock tree synthesis, and no
+  other unit was placed.
 * Synthesis of the whole block ``kr_rsp`` at any size, and of ``kr_rfft``,
   ``kr_dfft``, ``kr_cfar`` and ``kr_ingress`` at full size.
 * ``kr_refine``, which holds ``kr_cov``, ``kr_jac`` and ``kr_music``. Its
   parts are run on their own.
 * Timing of the register-file macros at their own slow and fast conditions.
   Their single typical view is used at both corners.
-* Simulation or equivalence checking of the mapped ``kr_ram_1r1w``. Only
-  synthesis uses the mapping, and the macros' read-during-write behaviour is
-  not modelled.
+* Equivalence checking of the mapped ``kr_ram_1r1w``. The mapping is
+  simulated only inside the ``kr_cube`` netlist of section 10, with the
+  macro models of ``dv/gls``.
+* A gate-level run of any unit other than ``kr_cube``, and of the whole
+  ``kr_rsp`` netlist.
+* An area breakdown of units other than ``kr_jac`` and ``kr_afft``.

@@ -61,7 +61,7 @@ APB4 register port.
 | `rtl/` | SystemVerilog RTL, one folder per unit, `.f` file lists (`rtl/kr_rsp.f` is the whole block) |
 | `dv/` | Testbenches, reference model (`dv/model`), scene generator (`dv/scene`), test lists, mutant table |
 | `doc/` | Interface specification, microarchitecture, data path, verification, review table |
-| `syn/` | OpenROAD flow configuration for ASAP7 (`make synth UNIT=... FILELIST=...`) |
+| `syn/` | OpenROAD flow configuration for ASAP7 (`make synth`, `make pnr`, `make gls`, each with `UNIT=...`) |
 | `formal/` | SymbiYosys proofs and their property modules |
 | `sw/` | Register header `kr_rsp_regs.h` |
 
@@ -106,8 +106,16 @@ The figures below were measured by the named make target or test.
 Each unit was synthesized on its own for ASAP7 with the OpenROAD flow scripts
 (`make synth`, reduced sizes NR_MAX 512 and ND_MAX 64) and timed at the
 1,876 ps clock before placement. The worst setup slack at the slow corner is
-given below. The full table, commands and remaining failing path are in
-`doc/synthesis.rst`. No unit has been placed or routed.
+given below. The full table and commands are in `doc/synthesis.rst`, with
+an area breakdown of `kr_jac` and `kr_afft`. `make pnr` runs the same flow
+through routing, unit by unit, and ends with a pass/fail check. Only
+`kr_cube` has been taken into layout so far. It reached clock tree synthesis
+with +604.8 ps setup slack and no hold violation (`make pnr`), and its
+routing has not finished, as `dv/known_issues.txt` records. `make gls
+UNIT=kr_cube` runs the unit's `cube_layout` test on the gate-level netlist
+and checks that every control output is known after reset from an unknown
+state. It passed on the synthesis and post-clock-tree netlists of `kr_cube`.
+The whole `kr_rsp` netlist has not been simulated.
 
 | Unit | Cells | Slow-corner setup slack (ps) |
 |---|---|---|
