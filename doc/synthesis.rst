@@ -333,7 +333,8 @@ without its submodules. Logic is not optimized across kept boundaries, so the
 totals differ slightly from the flat runs of section 6. Flops are the
 ``DFFHQx*`` cells, and macros are register files.
 
-KR_JAC_BREAKDOWN
+The hierarchical run of ``kr_jac`` had not finished when these notes were
+written, so its breakdown is not given yet.
 
 The hierarchical run of ``kr_afft`` stopped with a Yosys crash (signal 11 in
 ``opt_clean``), so its breakdown is taken from the flat netlist of
@@ -375,9 +376,11 @@ changed to the reference pin, which gives the same constraints as before
 until the clock tree exists, so the placed database of that run was carried
 on from clock tree synthesis with the new SDC. The figures of each step are
 listed below. Slack is in picoseconds and is the worst over both corners,
-with parasitics estimated from placement. Global routing was stopped unfinished
-after about 30 minutes on the shared machine, so no unit has yet passed
-``make pnr``, and ``dv/known_issues.txt`` lists it.
+with parasitics estimated from placement and, for the last row, from global
+routing. The worst setup path is at the slow corner and the worst hold path
+at the fast corner. The run was stopped after global routing, before
+detailed routing, because the shared machine gave it too little time. No
+unit has yet passed ``make pnr``, and ``dv/known_issues.txt`` lists it.
 
 =========================== ======= ======= ===================================
 Step                        Setup   Hold    Notes
@@ -387,7 +390,8 @@ Placement                   628.6   -0.8    25,618 cells and 21 macros, 5
                                             register-file input
 Clock tree synthesis        604.8   0.0     1,046 hold buffers, no slew, cap
                                             or fanout violation
-Global routing              --      --      Stopped before it finished
+Global routing              554.5   3.3     No overflow, 287,820 um of wire,
+                                            no slew, cap or fanout violation
 Detailed routing            --      --      Not run
 ``make pnr_check``          --      --      Not run
 =========================== ======= ======= ===================================
@@ -447,9 +451,9 @@ After clock tree synthesis   ``make gls_reset``      Pass, outputs 0 after reset
 
 The following checks were not run, and the results above do not cover them.
 
-* Routing of any unit and ``make pnr_check`` on a routed layout. The
-  ``kr_cube`` figures of section 9 end at clock tree synthesis, and no
-  other unit was placed.
+* Detailed routing of any unit and ``make pnr_check`` on a routed layout.
+  The ``kr_cube`` figures of section 9 end at global routing, and no other
+  unit was placed.
 * Synthesis of the whole block ``kr_rsp`` at any size, and of ``kr_rfft``,
   ``kr_dfft``, ``kr_cfar`` and ``kr_ingress`` at full size.
 * ``kr_refine``, which holds ``kr_cov``, ``kr_jac`` and ``kr_music``. Its

@@ -109,9 +109,9 @@ Each unit was synthesized on its own for ASAP7 with the OpenROAD flow scripts
 given below. The full table and commands are in `doc/synthesis.rst`, with
 an area breakdown of `kr_jac` and `kr_afft`. `make pnr` runs the same flow
 through routing, unit by unit, and ends with a pass/fail check. Only
-`kr_cube` has been taken into layout so far. It reached clock tree synthesis
-with +604.8 ps setup slack and no hold violation (`make pnr`), and its
-routing has not finished, as `dv/known_issues.txt` records. `make gls
+`kr_cube` has been taken into layout so far. It reached global routing
+without overflow, with +554.5 ps setup and +3.3 ps hold slack (`make pnr`),
+and detailed routing has not been run, as `dv/known_issues.txt` records. `make gls
 UNIT=kr_cube` runs the unit's `cube_layout` test on the gate-level netlist
 and checks that every control output is known after reset from an unknown
 state. It passed on the synthesis and post-clock-tree netlists of `kr_cube`.
