@@ -333,8 +333,42 @@ without its submodules. Logic is not optimized across kept boundaries, so the
 totals differ slightly from the flat runs of section 6. Flops are the
 ``DFFHQx*`` cells, and macros are register files.
 
-The hierarchical run of ``kr_jac`` had not finished when these notes were
-written, so its breakdown is not given yet.
+The hierarchical run of ``kr_jac``
+(``make synth UNIT=kr_jac FILELIST=rtl/jac/kr_jac_unit.f BUILD=build/hier
+SYNTH_HIERARCHICAL=1``) kept each PE and each PE's CORDIC as a module of its
+own. It has 525,418 cells and 66,000 um2 in all, against 477,791 cells and
+60,276 um2 flat. The counts are listed below, summed over the 16 instances
+where there are 16.
+
+========================= ===== ======= ============ ====== ======
+Module                    Count Cells   Area (um2)   Flops  Macros
+========================= ===== ======= ============ ====== ======
+PE, without its CORDIC    16    437,513 49,986       36,800 0
+PE CORDIC datapath        16    81,196  12,900       17,680 0
+Sequencer ``u_seq``       1     1,403   180          138    0
+Microcode RAM             1     444     2,250        3      8
+Top level (bank control,  1     4,862   658          850    0
+load, unload, output)
+Total                           525,418 65,974       55,471 8
+========================= ===== ======= ============ ====== ======
+
+The flops match the architecture. Each PE holds four 2x2 blocks of the
+matrix and four of the eigenvectors in both banks, which is 64 words of 31
+bits or 1,984 bits, and with its temporaries and angles it has 2,300 flops.
+The CORDIC pipelines add 1,105 flops per PE. The sequencer and the
+microcode RAM are small, at under 4 % of the area together.
+
+The PE datapath, the 16 CORDIC pipelines, is only 15 % of the cells and
+20 % of the area. The register banks and their access logic are 83 % of the
+cells. Around its 2,300 flops a PE has about 25,000 other cells, or about 11
+per stored bit, where a two-bank register file with two read and two write
+ports needs roughly three to five (one bank select, one write enable and a
+share of the operand read trees). That part could be smaller. The likely
+causes are the full 2-to-1 bank select of every word ahead of the operand
+muxes (``matrix_now`` and ``vector_now``), instead of a bank bit folded into
+the read index, and the per-word choice among the CORDIC results, the load
+data and the row and column exchange sources. A hierarchical run that keeps
+the read and write logic apart would confirm it before the RTL is changed.
 
 The hierarchical run of ``kr_afft`` stopped with a Yosys crash (signal 11 in
 ``opt_clean``), so its breakdown is taken from the flat netlist of
