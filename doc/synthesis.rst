@@ -35,16 +35,46 @@ worst slack. The full three worst setup and hold paths of each corner go to
 to ``kr_failing_WC.rpt`` and ``kr_failing_BC.rpt``, under
 ``reports/asap7/<unit>/base``.
 
+A layout is started the same way and runs the stock flow through floorplan,
+macro placement, power grid, placement, clock tree synthesis, global routing
+and detailed routing::
+
+    make pnr UNIT=kr_cube FILELIST=rtl/cube/kr_cube.f NUM_CORES=3
+
+It uses the same ``syn/config.mk`` and ``syn/constraint.sdc`` as synthesis and
+writes to ``$(BUILD)/pnr/<unit>``, so a synthesis run never clears a layout.
+NUM_CORES sets the flow's thread count. After detailed routing, ``make pnr``
+runs ``make pnr_check``, which extracts the routed parasitics, times both
+corners, writes ``kr_pnr_summary.rpt`` and ``kr_pnr_paths_<corner>.rpt`` and
+the netlist ``kr_pnr.v``, and then passes or fails the run with
+``syn/pnr_check.py``. The check fails on any of the following:
+
+* a signal net with more than one pin and no wire;
+* a detailed-router DRC violation, counted in the router log and in
+  ``5_route_drc.rpt``, which must agree;
+* negative setup or hold slack at either corner, or a corner without timing;
+* a missing report or log, a line of the summary that does not parse, or a
+  slack that is not a number.
+
+It prints the cell and macro count, the cell, macro and core area, the
+utilisation, the worst and total negative slack of setup and hold per
+corner and the DRC count. ``make pnr_check`` can be run again on a finished
+layout.
+
 The files of the flow set-up are listed below.
 
 ========================= =====================================================
 File                      Content
 ========================= =====================================================
 ``syn/synth.mk``          File list expansion and the two flow steps
-``syn/config.mk``         Flow design settings, RAM macros and corners
+``syn/pnr.mk``            Layout steps and the layout check
+``syn/gls.mk``            Gate-level simulation of a laid-out unit
+``syn/config.mk``         Flow design settings, RAM macros, corners and layout
 ``syn/constraint.sdc``    Clock, port delays, port drive and load
 ``syn/rom_map.tcl``       Constant tables mapped to logic before the memory check
-``syn/report.tcl``        Cell count, area and slack per corner
+``syn/report.tcl``        Cell count, area and slack per corner after synthesis
+``syn/pnr_report.tcl``    Extraction, timing, routing and area of a layout
+``syn/pnr_check.py``      Pass or fail of a layout from its reports
 ========================= =====================================================
 
 2 Settings
@@ -63,7 +93,16 @@ SYNTH_CANONICALIZE_TCL   ``syn/rom_map.tcl``
 ADDER_MAP_FILE           empty
 Cell library             RVT standard cells
 NUM_CORES                2
+CORE_UTILIZATION         40 %
+CORE_ASPECT_RATIO        1
+CORE_MARGIN              2 um
+PLACE_DENSITY            0.60
+MACRO_PLACE_HALO         2 um by 2 um
 ======================== ======================================================
+
+The layout settings are defaults that a make command can override, for
+example ``CORE_UTILIZATION=30`` for a unit that does not route. Macros are
+placed by the flow's own macro placer.
 
 The flow defines ``SYNTHESIS``, so the assertions at the end of each module are
 not read.
@@ -87,10 +126,20 @@ Driving cell              every input except ``i_clk``              BUFx2 (RVT)
 Load                      every output                              3.9 fF
 ========================= ========================================= ===========
 
-The reset input ``i_rst_n`` is declared a false path in the timing report only,
-not in ``syn/constraint.sdc``. Its net is not buffered until placement, and
-its unbuffered fanout would otherwise dominate every register's timing.
-Placement and layout must time it.
+Every port delay is measured from the clock pin of one of the unit's own
+flops (``-reference_pin``), because the neighbouring units hang on the same
+clock tree. Before clock tree synthesis that pin has no latency, so the
+delays above apply as they stand. After it, the pin carries the tree's
+insertion delay at each corner. A first layout of ``kr_cube`` with the delays
+taken from the clock port failed hold repair, because every input then
+missed hold by the insertion delay (320 ps at worst over 3,412 endpoints),
+and the flow stopped at its hold buffer limit after 5,814 buffers.
+
+The reset input ``i_rst_n`` is declared a false path in the synthesis timing
+report only, not in ``syn/constraint.sdc``. Its net is not buffered until
+placement, and its unbuffered fanout would otherwise dominate every
+register's timing. ``make pnr`` has no such exception, so the reset is
+timed like every other input after placement, with the input delays above.
 
 4 Corners
 =========
@@ -270,9 +319,9 @@ kr_cfar    93,767  34     21,989     9,551            469.4    0           1151.
 kr_dfft    500,912 147    209,942    143,421          -29.2    -596        938.0    -3.2
 kr_ingress 61,897  54     23,534     15,168           208.2    0           962.3    0.9
 kr_cube    24,040  21     9,344      5,899            920.5    0           1219.1   -1.9
-kr_ctl     105,940 48     23,163     8,478            89.6     0           975.9    -5.2
+kr_ctl     106,669 48     \-         \-               73.4     0           \-       \-
 kr_snap    47,800  60     22,545     16,139           124.4    0           812.6    -4.6
-kr_afft    142,210 96     45,112     26,966           -74.9    -2,398      992.5    22.3
+kr_afft    139,840 80     40,407     22,472           104.2    0           1028.4   22.3
 kr_jac     477,791 8      60,276     2,247            702.5    0           1283.7   12.4
 kr_cov     98,827  0      13,646     0                187.9    0           925.0    36.7
 kr_music   51,507  130    42,962     36,516           40.7     0           892.5    1.1
@@ -333,46 +382,29 @@ expected to remove them, and they need no RTL change.
 7 Failing Paths
 ===============
 
-The failing setup paths at the slow corner are grouped below by the structure
-they share. Slack is the worst of the group in picoseconds, and Endpoints is
-the number of failing endpoints in the group. The endpoint list of a run
-stops at 2,000 paths. Item refers to the descriptions that follow the
-table.
+After synthesis, ``kr_dfft`` fails by 29.2 ps at the slow corner on 36
+endpoints of lane 1's ``kr_dfft_power``, from ``s1_diff_r`` through the
+alignment shift and add into ``acc_r`` and the accumulator write data. That
+logic did not change since the run that met timing with +17.2 ps, and the same
+path of lane 0 passes, so its margin depends on how ABC maps the unit.
+Registering the shifted value before the add removes it. No other unit has a
+failing setup path at either corner. The worst ``kr_afft`` path now runs from
+``half_index_r`` of the first azimuth SDF stages through the twiddle lookup
+into the twiddle product register.
 
-==== ======== ======= =========================== ========================== =========
-Item Unit     Slack   Start point                 End point                  Endpoints
-==== ======== ======= =========================== ========================== =========
-7    kr_afft  -74.9   ``log2_nel_r``              ``u_power_ram`` read       32
-                                                  address
-==== ======== ======= =========================== ========================== =========
+The ``kr_dfft`` delay memories of 512 words and more now sit on pair RAMs of
+one-port macros (section 5), and every port of a deep delay memory stays
+registered, as it was when they were tiled from 128-word register files.
 
-The logic on the worst path of each group is described below.
-
-7. ``kr_afft`` power RAM read address. ``log2_nel_r`` is buffered for about
-   750 ps on its way to the read address logic of ``u_post``, and one gate
-   then drives the same address bit of all 32 macros (about 1,060 ps). This
-   is the structure that the transpose write address had before it was
-   registered. A registered read address in ``u_post``, or a registered copy
-   of the size next to the RAM, removes it.
-
-The ``kr_dfft`` delay memories and output buffers are tiled from 128-word
-register files, 64 banks for an 8,192-word delay. The unit meets timing with
-them because every port of a deep delay memory is registered and the memory
-is split into RAMs of 2,048 words, each with its own port registers. A build
-with compiled RAMs would have far less select and fanout logic.
-
-``kr_ctl`` has no failing path in the run above. An earlier run, on a
-``kr_ctl`` without the latest point-cloud writer and ring changes, failed by
-211.3 ps on the read reorder buffer delivery path. In one cycle
-``u_axi.u_rob.head_id_r`` selects ``arrived_r`` of the head ID (a 32-way mux)
-and compares it with the beat count to form ``eligible``. The round-robin
-pick follows, then ``id_len_r[pick_id]`` (another 32-way mux) gives
-``pick_last``, and the decoded updates of ``arrived_r``, ``free_r``, the
-queue pointers and ``head_id_r`` close the loop. That path has about 24 gate
-levels and now has 229 ps of slack, but in the earlier run one unbuffered net
-of fanout 29 on it cost about 690 ps. Its margin therefore depends on
-buffering, and computing ``eligible`` and the head's last beat one cycle
-ahead from registered state would make it robust.
+The read reorder buffer of ``kr_ctl`` keeps the head's ID, length, arrived
+count and flags in registers and prepares both outcomes of a delivery before
+the round-robin pick, so the former delivery path of about 24 gate levels
+through ``head_id_r`` and two 32-way muxes is gone. ``kr_ctl`` then gave
++73.4 ps (``make synth UNIT=kr_ctl FILELIST=rtl/ctl/kr_ctl.f``, 106,669
+cells). Its worst path runs from ``rbeat_id_r`` through the mux of
+``arrived_r[i_beat_id]`` to the increment of ``arrived_r``, with one
+unbuffered net of fanout 22 (664 ps). Updating each ID's counter from a
+decoded match would remove the mux.
 
 7.1 Repaired Paths
 ------------------
@@ -398,6 +430,8 @@ kr_afft  ``i_grid`` to the transpose      -108.9  -90.8   ``i_grid`` registered 
          write data and ``u_az.u_sdf``                    (one item, full rate).
 kr_afft  Transpose RAM read data to the   -96.9   -90.8   RAM output registered in ``u_el``
          ``u_el`` squares                                 before its transform.
+kr_afft  ``log2_nel_r`` to the power RAM  -90.8   104.2   Read address registered in ``u_post``.
+         read address                                     Row scan data returns one cycle later.
 kr_music ``i_ram_wr`` to the steering     -598.8  40.7    Load registered per group of 16 macros.
          RAM write port                                   Read address registered on its own.
 kr_rfft  ``u_core.g_memory[8]`` read,     -395.0  106.4   Delay RAM read two steps ahead and its
@@ -427,23 +461,186 @@ The first ``kr_afft`` run after the input and write registers failed by
 bypass muxes of the inactive transform stages, and by up to 35.1 ps on the
 twiddle lookup and product of the first SDF stages. The second row of the
 table above removed the first group. The twiddle paths did not fail in the
-second run, so their margin depends on how ABC maps the unit. The ``kr_afft``
-figure after the changes is set by item 7.
+later runs and now set the unit's slack, so their margin depends on how ABC
+maps the unit. With the power RAM read address registered, one driver in
+``u_post`` feeds all 32 macros from a flop, and the detection interval of
+``afft_interval`` is unchanged at 2,217 cycles.
 
-8 Not Run
-=========
+8 Area Breakdown
+================
+
+The breakdown below is taken from a hierarchical synthesis, run as
+``make synth UNIT=<unit> FILELIST=<list> BUILD=build/hier SYNTH_HIERARCHICAL=1``.
+The flow then keeps every module above 1,000 gate equivalents as its own
+module, and its ``synth_stat.txt`` report counts the cells of each module
+without its submodules. Logic is not optimized across kept boundaries, so the
+totals differ slightly from the flat runs of section 6. Flops are the
+``DFFHQx*`` cells, and macros are register files.
+
+The hierarchical run of ``kr_jac``
+(``make synth UNIT=kr_jac FILELIST=rtl/jac/kr_jac_unit.f BUILD=build/hier
+SYNTH_HIERARCHICAL=1``) kept each PE and each PE's CORDIC as a module of its
+own. It has 525,418 cells and 66,000 um2 in all, against 477,791 cells and
+60,276 um2 flat. The counts are listed below, summed over the 16 instances
+where there are 16.
+
+========================= ===== ======= ============ ====== ======
+Module                    Count Cells   Area (um2)   Flops  Macros
+========================= ===== ======= ============ ====== ======
+PE, without its CORDIC    16    437,513 49,986       36,800 0
+PE CORDIC datapath        16    81,196  12,900       17,680 0
+Sequencer ``u_seq``       1     1,403   180          138    0
+Microcode RAM             1     444     2,250        3      8
+Top level (bank control,  1     4,862   658          850    0
+load, unload, output)
+Total                           525,418 65,974       55,471 8
+========================= ===== ======= ============ ====== ======
+
+The flops match the architecture. Each PE holds four 2x2 blocks of the
+matrix and four of the eigenvectors in both banks, which is 64 words of 31
+bits or 1,984 bits, and with its temporaries and angles it has 2,300 flops.
+The CORDIC pipelines add 1,105 flops per PE. The sequencer and the
+microcode RAM are small, at under 4 % of the area together.
+
+The PE datapath, the 16 CORDIC pipelines, is only 15 % of the cells and
+20 % of the area. The register banks and their access logic are 83 % of the
+cells. Around its 2,300 flops a PE has about 25,000 other cells, or about 11
+per stored bit, where a two-bank register file with two read and two write
+ports needs roughly three to five (one bank select, one write enable and a
+share of the operand read trees). That part could be smaller. The likely
+causes are the full 2-to-1 bank select of every word ahead of the operand
+muxes (``matrix_now`` and ``vector_now``), instead of a bank bit folded into
+the read index, and the per-word choice among the CORDIC results, the load
+data and the row and column exchange sources. A hierarchical run that keeps
+the read and write logic apart would confirm it before the RTL is changed.
+
+The hierarchical run of ``kr_afft`` stopped with a Yosys crash (signal 11 in
+``opt_clean``), so its breakdown is taken from the flat netlist of
+``make synth UNIT=kr_afft FILELIST=rtl/afft/kr_afft_unit.f`` instead. Flop
+and macro instances keep their hierarchical names there, but the gates that
+ABC creates do not, so only flops and macros are given per submodule. The
+counts of ``kr_afft`` are listed below.
+
+=================== ====== ====== ==========================================
+Submodule           Flops  Macros Content
+=================== ====== ====== ==========================================
+``u_az.u_sdf``      8,769  0      Azimuth SDF transform, 128 points
+``u_az``            318    0      Azimuth control and transpose writes
+``u_el.u_sdf``      2,140  0      Elevation SDF transform, 16 points
+``u_el``            610    0      Elevation control, squares, peak search
+``u_post``          1,966  0      Neighbour reads, interpolation, divider
+``u_ref``           198    16     Refinement row store and request
+``u_transpose_ram`` 5      32     Transpose buffers
+``u_power_ram``     5      32     Power buffers
+top level           201    0      Input register, size copies
+Total               14,212 80     139,840 cells in all
+=================== ====== ====== ==========================================
+
+The azimuth transform holds most of the flops, because each of its delay
+lines (64 words and less, about 40 bits wide) is below the 4,096-bit macro
+limit and stays in flops.
+
+9 Layout
+========
+
+One unit has been taken into layout so far, ``kr_cube`` at full size (it has no size
+parameter), with ``make pnr UNIT=kr_cube FILELIST=rtl/cube/kr_cube.f
+NUM_CORES=3``. Its floorplan is 156.8 um square at 40 % utilisation, with the
+21 register files placed by the macro placer.
+
+The first run used port delays taken from the clock port and stopped in the
+hold repair of clock tree synthesis, as section 3 describes. The SDC was then
+changed to the reference pin, which gives the same constraints as before
+until the clock tree exists, so the placed database of that run was carried
+on from clock tree synthesis with the new SDC. The figures of each step are
+listed below. Slack is in picoseconds and is the worst over both corners,
+with parasitics estimated from placement and, for the last row, from global
+routing. The worst setup path is at the slow corner and the worst hold path
+at the fast corner. The run was stopped after global routing, before
+detailed routing, because the shared machine gave it too little time. No
+unit has yet passed ``make pnr``, and ``dv/known_issues.txt`` lists it.
+
+=========================== ======= ======= ===================================
+Step                        Setup   Hold    Notes
+=========================== ======= ======= ===================================
+Placement                   628.6   -0.8    25,618 cells and 21 macros, 5
+                                            hold violations, the worst into a
+                                            register-file input
+Clock tree synthesis        604.8   0.0     1,046 hold buffers, no slew, cap
+                                            or fanout violation
+Global routing              554.5   3.3     No overflow, 287,820 um of wire,
+                                            no slew, cap or fanout violation
+Detailed routing            --      --      Not run
+``make pnr_check``          --      --      Not run
+=========================== ======= ======= ===================================
+
+Both worst setup paths run from the input ``i_wdata_ready`` into the spare
+register of the staging FIFO, and the reset net was timed like any other
+input from placement on.
+
+10 Gate-Level Simulation
+========================
+
+The gate-level run is started with ``make gls UNIT=kr_cube``. It takes the
+netlist that ``make pnr`` writes after routing (``kr_pnr.v``), or the one
+given as ``NETLIST=<file>``, and runs two checks. Only ``kr_cube`` has the
+set-up, and the whole ``kr_rsp`` netlist was not simulated.
+
+==================== ========================================================
+Target               Check
+==================== ========================================================
+``make gls_test``    The unit's own test ``cube_layout`` on Verilator, with
+                     every cell rebuilt from its Liberty function by Yosys
+                     and the testbench built with ``KR_GLS`` defined, which
+                     leaves out its error injection into the staging RAM
+``make gls_reset``   The netlist on Icarus with the platform's RVT cell
+                     models and ``empty.v``, started with every flop and
+                     RAM word unknown. Reset is held for 16 cycles with
+                     idle inputs, and the control outputs (``o_word_ready``,
+                     ``o_wreq_valid``, ``o_wdata_valid``,
+                     ``o_acq_done_valid``) must be known at the end of reset
+                     and in each of the 64 cycles after it.
+==================== ========================================================
+
+The register-file macros have no usable simulation model in the platform,
+so ``dv/gls`` holds one per macro. A read returns the old word when it meets
+a write to the same address, and the output holds while reads are off, as
+``kr_ram_1r1w`` assumes. An unknown write enable or address makes the whole
+array unknown.
+
+Because routing did not finish, no ``kr_pnr.v`` exists yet. The checks were
+run with ``NETLIST=`` on the synthesis netlist of the layout run and on a
+netlist written from its database after clock tree synthesis
+(``write_verilog`` without fill and tap cells), which contains the clock
+tree and the 1,046 hold buffers. The control outputs were unknown at the
+start of each reset run. The results are listed below.
+
+============================ ====================== ===============================
+Netlist                      Check                  Result
+============================ ====================== ===============================
+Synthesis (``1_2_yosys.v``)  ``make gls_test``       Pass, 231,840 beats exact
+Synthesis (``1_2_yosys.v``)  ``make gls_reset``      Pass, outputs 0 after reset
+After clock tree synthesis   ``make gls_test``       Pass, 231,840 beats exact
+After clock tree synthesis   ``make gls_reset``      Pass, outputs 0 after reset
+============================ ====================== ===============================
+
+11 Not Run
+==========
 
 The following checks were not run, and the results above do not cover them.
 
-* Placement, clock tree synthesis, routing and the post-layout timing of
-  ``make pnr``. The slack above therefore has no wire delay, no clock skew and
-  no buffering of high-fanout nets, and the reset net is not timed.
+* Detailed routing of any unit and ``make pnr_check`` on a routed layout.
+  The ``kr_cube`` figures of section 9 end at global routing, and no other
+  unit was placed.
 * Synthesis of the whole block ``kr_rsp`` at any size, and of ``kr_rfft``,
   ``kr_dfft``, ``kr_cfar`` and ``kr_ingress`` at full size.
 * ``kr_refine``, which holds ``kr_cov``, ``kr_jac`` and ``kr_music``. Its
   parts are run on their own.
 * Timing of the register-file macros at their own slow and fast conditions.
   Their single typical view is used at both corners.
-* Simulation or equivalence checking of the mapped ``kr_ram_1r1w``. Only
-  synthesis uses the mapping, and the macros' read-during-write behaviour is
-  not modelled.
+* Equivalence checking of the mapped ``kr_ram_1r1w``. The mapping is
+  simulated only inside the ``kr_cube`` netlist of section 10, with the
+  macro models of ``dv/gls``.
+* A gate-level run of any unit other than ``kr_cube``, and of the whole
+  ``kr_rsp`` netlist.
+* An area breakdown of units other than ``kr_jac`` and ``kr_afft``.

@@ -62,7 +62,7 @@ APB4 register port.
 | `rtl/` | SystemVerilog RTL, one folder per unit, `.f` file lists (`rtl/kr_rsp.f` is the whole block) |
 | `dv/` | Testbenches, reference model (`dv/model`), scene generator (`dv/scene`), test lists, mutant table |
 | `doc/` | Interface specification, microarchitecture, data path, verification, review table |
-| `syn/` | OpenROAD flow configuration for ASAP7 (`make synth UNIT=... FILELIST=...`) |
+| `syn/` | OpenROAD flow configuration for ASAP7 (`make synth`, `make pnr`, `make gls`, each with `UNIT=...`) |
 | `formal/` | SymbiYosys proofs and their property modules |
 | `sw/` | Register header `kr_rsp_regs.h` |
 
@@ -115,22 +115,30 @@ The figures below were measured by the named make target or test.
 Each unit was synthesized on its own for ASAP7 with the OpenROAD flow scripts
 (`make synth`, reduced sizes NR_MAX 512 and ND_MAX 64) and timed at the
 1,876 ps clock before placement. The worst setup slack at the slow corner is
-given below. The full table, commands and remaining failing path are in
-`doc/synthesis.rst`. No unit has been placed or routed.
+given below. The full table and commands are in `doc/synthesis.rst`, with
+an area breakdown of `kr_jac` and `kr_afft`. `make pnr` runs the same flow
+through routing, unit by unit, and ends with a pass/fail check. Only
+`kr_cube` has been taken into layout so far. It reached global routing
+without overflow, with +554.5 ps setup and +3.3 ps hold slack (`make pnr`),
+and detailed routing has not been run, as `dv/known_issues.txt` records. `make gls
+UNIT=kr_cube` runs the unit's `cube_layout` test on the gate-level netlist
+and checks that every control output is known after reset from an unknown
+state. It passed on the synthesis and post-clock-tree netlists of `kr_cube`.
+The whole `kr_rsp` netlist has not been simulated.
 
 | Unit | Cells | Slow-corner setup slack (ps) |
 |---|---|---|
 | kr_ingress | 61,897 | +208.2 |
 | kr_rfft | 289,385 | +106.4 |
 | kr_cube | 24,040 | +920.5 |
-| kr_dfft | 510,606 | +17.2 |
-| kr_cfar | 474,686 | +297.3 |
+| kr_dfft | 500,912 | -29.2 (listed in `dv/known_issues.txt`) |
+| kr_cfar | 93,767 | +469.4 |
 | kr_snap | 47,800 | +124.4 |
-| kr_afft | 142,210 | -74.9 (listed in `dv/known_issues.txt`) |
+| kr_afft | 139,840 | +104.2 (before the three-row store, see `dv/known_issues.txt`) |
 | kr_cov | 98,827 | +187.9 |
 | kr_jac | 477,791 | +702.5 |
 | kr_music | 51,507 | +40.7 |
-| kr_ctl | 105,940 | +89.6 |
+| kr_ctl | 106,669 | +73.4 |
 
 Formal proofs (SymbiYosys, in `make test` and `make formal`) cover the
 shadow-bank swap and the frame-context rules by induction and exactly-once cube
