@@ -72,37 +72,14 @@ refine_full:
 # Coverage of rtl/ by the unit and top-level tests
 # ----------------------------------------------------------------------------
 
-COV_DIR   = $(abspath $(BUILD))/coverage
-COV_JOBS ?= 4
-COV_REAL := $(shell command -v $(VERILATOR))
-COV_LISTS = $(filter-out dv/checks/% dv/model/%,$(wildcard dv/*/tests.txt))
-
 .PHONY: coverage
 
-# Tests run in a copy of the tree, so instrumented models never replace the
-# ones that make test builds and reuses. The test timeout is raised because
-# the first test of each testbench carries its instrumented build.
+# Every simulation of make test is built with coverage points, and the last
+# entry of the test list merges their data and checks the target. This target
+# is the same run with the report printed at the end.
 coverage:
-	rm -rf $(COV_DIR)
-	mkdir -p $(COV_DIR)/tree $(COV_DIR)/dat
-	tar --exclude=./build --exclude=./.git -cf - . | tar -xf - -C $(COV_DIR)/tree
-	@status=0; \
-	( cd $(COV_DIR)/tree && \
-	  PATH=$(CURDIR)/dv/coverage:$$PATH \
-	  KR_COVERAGE_VERILATOR=$(COV_REAL) \
-	  KR_COVERAGE_DIR=$(COV_DIR)/dat \
-	  python3 dv/run.py --jobs $(COV_JOBS) --timeout 3600 --list $(COV_LISTS) \
-	  >$(COV_DIR)/tests.log 2>&1 ) || status=1; \
-	cat $(COV_DIR)/tests.log; \
-	( cd $(COV_DIR)/tree && \
-	  verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/dat/*.dat && \
-	  verilator_coverage --write-info $(COV_DIR)/merged.info $(COV_DIR)/merged.dat && \
-	  verilator_coverage --annotate $(COV_DIR)/annotated $(COV_DIR)/merged.dat \
-	  >/dev/null ) || status=1; \
-	python3 dv/coverage/report.py --dat $(COV_DIR)/merged.dat \
-	  --info $(COV_DIR)/merged.info --root $(COV_DIR)/tree \
-	  --exclusions dv/coverage/exclusions.txt >$(COV_DIR)/report.txt || status=1; \
-	cat $(COV_DIR)/report.txt; \
+	@status=0; python3 dv/run.py --jobs $(JOBS) || status=1; \
+	cat $(BUILD)/coverage/report.txt || status=1; \
 	exit $$status
 
 # ----------------------------------------------------------------------------

@@ -8,48 +8,112 @@ A test passes when its command exits 0, prints a line starting with PASS and
 reports no failed assertion or simulator error.
 Tests listed as "test: NAME | reason" in dv/known_issues.txt are reported but
 do not fail the run.
+Entries below an "[after]" line of a list start only once every other test of
+the run has ended.
 """
 import argparse
 import concurrent.futures
 import glob
 import os
+import resource
+import shutil
+import signal
 import subprocess
 import sys
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+LOGS = os.path.join(ROOT, "build", "logs")
+COVERAGE_DATA = os.path.join(ROOT, "build", "coverage", "dat")
+SUMMARY = os.path.join(LOGS, "summary.tsv")
+
+# Worker libraries of NumPy would otherwise start a thread per core in
+# every test, which costs CPU time and slows the tests beside them.
+THREAD_LIMITS = {"OMP_NUM_THREADS": "1", "OPENBLAS_NUM_THREADS": "1",
+                 "MKL_NUM_THREADS": "1"}
 
 
 def read_list(path):
+    """Entries of one list as (name, command, after)."""
     entries = []
+    after = False
     with open(path) as handle:
-        for line in handle:
+        for number, line in enumerate(handle, 1):
             line = line.split("#", 1)[0].strip()
-            if line:
-                entries.append(line)
+            if not line:
+                continue
+            if line == "[after]":
+                after = True
+                continue
+            name, bar, command = (part.strip() for part in line.partition("|"))
+            if not bar or not name or not command:
+                sys.exit("%s:%d: not a 'name | command' entry" % (path, number))
+            entries.append((name, command, after))
     return entries
 
 
-def run_one(name, command, timeout):
-    log = os.path.join(ROOT, "build", "logs", name + ".log")
-    os.makedirs(os.path.dirname(log), exist_ok=True)
+def read_known(path):
+    known = set()
+    with open(path) as handle:
+        for line in handle:
+            line = line.split("#", 1)[0].strip()
+            kind, _, rest = line.partition(":")
+            if kind.strip() == "test":
+                known.add(rest.split("|", 1)[0].strip())
+    return known
+
+
+def cpu_seconds(usage):
+    return usage.ru_utime + usage.ru_stime
+
+
+def run_one(name, command, timeout, env):
+    """Runs one test in a session of its own. CPU time is the rusage of the
+    test's process tree as returned by wait4."""
+    log = os.path.join(LOGS, name + ".log")
     start = time.time()
-    try:
-        proc = subprocess.run(command, shell=True, cwd=ROOT, timeout=timeout,
-                              stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                              text=True)
-        output, code = proc.stdout, proc.returncode
-    except subprocess.TimeoutExpired as exc:
-        output = (exc.stdout or b"").decode(errors="replace") if isinstance(
-            exc.stdout, bytes) else (exc.stdout or "")
-        output += "\nTIMEOUT after %d s\n" % timeout
-        code = -1
     with open(log, "w") as handle:
-        handle.write(output)
-    lines = output.splitlines()
-    passed = (code == 0 and any(l.startswith("PASS") for l in lines)
+        proc = subprocess.Popen(command, shell=True, cwd=ROOT, env=env, stdout=handle,
+                                stderr=subprocess.STDOUT, start_new_session=True)
+        timed_out = False
+        while True:
+            pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
+            if pid:
+                break
+            if time.time() - start > timeout and not timed_out:
+                timed_out = True
+                os.killpg(proc.pid, signal.SIGKILL)
+            time.sleep(0.2)
+        # Children left behind in the session are stopped with it
+        try:
+            os.killpg(proc.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+        proc.returncode = os.waitstatus_to_exitcode(status)
+        if timed_out:
+            handle.write("\nTIMEOUT after %d s\n" % timeout)
+    with open(log, errors="replace") as handle:
+        lines = handle.read().splitlines()
+    passed = (not timed_out and proc.returncode == 0
+              and any(l.startswith("PASS") for l in lines)
               and not any("Assertion failed" in l or l.startswith("%Error") for l in lines))
-    return name, passed, time.time() - start, log
+    return name, passed, time.time() - start, cpu_seconds(usage), log
+
+
+def read_summary():
+    """State, wall and CPU seconds of each test at its last run."""
+    table = {}
+    if os.path.exists(SUMMARY):
+        with open(SUMMARY) as handle:
+            for line in handle:
+                words = line.rstrip("\n").split("\t")
+                if len(words) == 4 and words[0] != "test":
+                    table[words[0]] = tuple(words[1:])
+    return table
+
+
+def minutes(seconds):
+    return "%.0f s (%.1f min)" % (seconds, seconds / 60.0)
 
 
 def main():
@@ -62,38 +126,62 @@ def main():
     args = parser.parse_args()
 
     tests = []
-    entries = [e for path in args.list for e in read_list(path)]
-    for entry in entries:
-        name, command = [part.strip() for part in entry.split("|", 1)]
-        if not args.filter or any(f in name for f in args.filter):
-            tests.append((name, command))
-    known = set()
-    for entry in read_list(os.path.join(ROOT, "dv", "known_issues.txt")):
-        kind, _, rest = entry.partition(":")
-        if kind.strip() == "test":
-            known.add(rest.split("|", 1)[0].strip())
+    for path in args.list:
+        for name, command, after in read_list(path):
+            if not args.filter or any(f in name for f in args.filter):
+                tests.append((name, command, after))
+    known = read_known(os.path.join(ROOT, "dv", "known_issues.txt"))
     if not tests:
         print("no test selected")
         print("0 passed, 1 failed")
         return 1
 
+    # Fresh coverage data for this run
+    shutil.rmtree(COVERAGE_DATA, ignore_errors=True)
+    os.makedirs(COVERAGE_DATA)
+    os.makedirs(LOGS, exist_ok=True)
+    env = dict(os.environ, KR_COVERAGE_DIR=COVERAGE_DATA, **THREAD_LIMITS)
+
+    # Longest first, by the CPU time of the last run
+    history = {name: float(row[2]) for name, row in read_summary().items()}
+    order = sorted(range(len(tests)), key=lambda k: -history.get(tests[k][0], 0.0))
+    first = [tests[k] for k in order if not tests[k][2]]
+    last = [tests[k] for k in order if tests[k][2]]
+
     passed = failed = known_failed = 0
+    rows = []
+    start = time.time()
+    cpu_start = cpu_seconds(resource.getrusage(resource.RUSAGE_CHILDREN))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, n, c, args.timeout) for n, c in tests]
-        for future in concurrent.futures.as_completed(futures):
-            name, ok, seconds, log = future.result()
-            if ok:
-                passed += 1
-                state = "PASS"
-            elif name in known:
-                known_failed += 1
-                state = "KNOWN-ISSUE"
-            else:
-                failed += 1
-                state = "FAIL"
-            print("%-12s %-40s %6.1f s  %s" % (state, name, seconds,
-                                               os.path.relpath(log, ROOT)),
-                  flush=True)
+        for stage in (first, last):
+            futures = [pool.submit(run_one, n, c, args.timeout, env) for n, c, _ in stage]
+            for future in concurrent.futures.as_completed(futures):
+                name, ok, seconds, cpu, log = future.result()
+                if ok:
+                    passed += 1
+                    state = "PASS"
+                elif name in known:
+                    known_failed += 1
+                    state = "KNOWN-ISSUE"
+                else:
+                    failed += 1
+                    state = "FAIL"
+                rows.append((name, state, seconds, cpu))
+                print("%-12s %-40s %7.1f s wall %7.1f s cpu  %s" % (
+                    state, name, seconds, cpu, os.path.relpath(log, ROOT)), flush=True)
+    wall = time.time() - start
+    cpu_total = cpu_seconds(resource.getrusage(resource.RUSAGE_CHILDREN)) - cpu_start
+
+    # Summary of the latest result of every test, kept across runs
+    table = read_summary()
+    for name, state, seconds, cpu in rows:
+        table[name] = (state, "%.1f" % seconds, "%.1f" % cpu)
+    with open(SUMMARY, "w") as handle:
+        handle.write("test\tstate\twall_s\tcpu_s\n")
+        for name in sorted(table):
+            handle.write("\t".join((name,) + table[name]) + "\n")
+    print("wall time %s with %d jobs" % (minutes(wall), args.jobs))
+    print("CPU time of all tests %s" % minutes(cpu_total))
     print("known issues failing: %d" % known_failed)
     print("%d passed, %d failed" % (passed, failed))
     return 0 if failed == 0 else 1

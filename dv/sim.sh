@@ -10,13 +10,6 @@ top=$2
 flist=$3
 shift 3
 
-mkdir -p "$build"
-verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  -O2 --x-assign unique --x-initial unique -j 2 \
-  -CFLAGS -O1 --top-module "$top" -Mdir "$build/obj" \
-  -f "$flist" >"$build/build.log" 2>&1 || {
-  tail -40 "$build/build.log"
-  exit 2
-}
+"$(dirname "$0")/build_tb.sh" "$build" "$top" "$flist"
 cd "$build"
 exec ./obj/V"$top" +verilator+rand+reset+2 +verilator+seed+1 +verilator+error+limit+1000 "$@"

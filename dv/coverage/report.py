@@ -1,25 +1,62 @@
 #!/usr/bin/env python3
 # ============================================================================
-# report.py : line and branch coverage of rtl/ per unit
+# report.py : merged coverage of rtl/ and the cover points
 # ============================================================================
-"""Summarizes a merged Verilator coverage database per unit of rtl/.
+"""Merges the coverage data of one test run and checks it against the target.
 
 Lines are the DA records of verilator_coverage --write-info. Branches are the
 decision arms of Verilator line coverage (if, else, elsif, case items and
-both arms of the conditional operator).
-Points of testbench files are not counted. Exits 1 when the line or branch
-total is below the target.
+both arms of the conditional operator). The cover points of the test plan are
+read from its table in doc/verification.rst and counted from the user points
+of the database (cover properties and covergroup bins).
 """
 import argparse
 import collections
 import glob
 import os
 import re
+import subprocess
 import sys
 
 BRANCH_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
 RTL_PATH = re.compile(r"(?:^|/)(rtl/.+)$")
+MERGE_CHUNK = 100
 
+
+# ============================================================================
+# Merge
+# ============================================================================
+
+def merge(data, out):
+    """Merges every database of the run folder with verilator_coverage."""
+    files = sorted(glob.glob(os.path.join(data, "*.dat")))
+    if not files:
+        sys.exit("FAIL no coverage data in %s" % data)
+    os.makedirs(out, exist_ok=True)
+    merged = os.path.join(out, "merged.dat")
+    partial = os.path.join(out, "partial.dat")
+    if os.path.exists(merged):
+        os.remove(merged)
+    for first in range(0, len(files), MERGE_CHUNK):
+        inputs = files[first:first + MERGE_CHUNK]
+        if os.path.exists(merged):
+            os.replace(merged, partial)
+            inputs = [partial] + inputs
+        subprocess.run(["verilator_coverage", "--write", merged] + inputs, check=True,
+                       stdout=subprocess.DEVNULL)
+    if os.path.exists(partial):
+        os.remove(partial)
+    info = os.path.join(out, "merged.info")
+    subprocess.run(["verilator_coverage", "--write-info", info, merged], check=True,
+                   stdout=subprocess.DEVNULL)
+    subprocess.run(["verilator_coverage", "--annotate", os.path.join(out, "annotated"),
+                    merged], check=True, stdout=subprocess.DEVNULL)
+    return len(files), merged, info
+
+
+# ============================================================================
+# Database
+# ============================================================================
 
 def rtl_name(path, root):
     """Path below the tree root when it lies in rtl/, else None."""
@@ -28,58 +65,6 @@ def rtl_name(path, root):
     path = os.path.normpath(path)
     match = RTL_PATH.search(path)
     return match.group(1) if match and not path.startswith("..") else None
-
-
-def read_exclusions(path):
-    """Rows of "file[:first[-last]] | reason" or "/regex/ | reason", the
-    regex matching source lines in any file of rtl/."""
-    rules = []
-    if not path or not os.path.exists(path):
-        return rules
-    with open(path) as handle:
-        for number, raw in enumerate(handle, 1):
-            line = raw.split("#", 1)[0].strip()
-            if not line:
-                continue
-            target, _, reason = (part.strip() for part in line.partition("|"))
-            if not reason:
-                sys.exit("%s:%d: exclusion without a reason" % (path, number))
-            name, _, span = target.partition(":")
-            if len(target) > 2 and target.startswith("/") and target.endswith("/"):
-                rules.append((re.compile(target[1:-1]), 0, 0, reason))
-            elif span:
-                first, _, last = span.partition("-")
-                rules.append((name, int(first), int(last or first), reason))
-            else:
-                rules.append((name, 1, 1 << 30, reason))
-    return rules
-
-
-def excluded(rules, name, line, text):
-    """Index of the first rule that covers a line, or None."""
-    for index, (target, first, last, _) in enumerate(rules):
-        if isinstance(target, str):
-            if name == target and first <= line <= last:
-                return index
-        elif target.search(text(name, line)):
-            return index
-    return None
-
-
-class Source:
-    """Source lines of the tree, read once per file."""
-
-    def __init__(self, root):
-        self.root = root
-        self.files = {}
-
-    def __call__(self, name, line):
-        if name not in self.files:
-            path = os.path.join(self.root, name)
-            with open(path, errors="replace") as handle:
-                self.files[name] = handle.read().splitlines()
-        lines = self.files[name]
-        return lines[line - 1] if 0 < line <= len(lines) else ""
 
 
 def read_info(path, root):
@@ -98,9 +83,10 @@ def read_info(path, root):
 
 
 def read_points(path, root):
-    """Branch arms and user cover points, summed over hierarchies."""
+    """Branch arms of rtl/, summed over hierarchies, and user points by name."""
     arms = collections.defaultdict(int)
     user = collections.defaultdict(int)
+    where = {}
     with open(path, encoding="utf-8", errors="replace") as handle:
         for raw in handle:
             if not raw.startswith("C '"):
@@ -111,18 +97,132 @@ def read_points(path, root):
                 if "\x02" in item:
                     field, value = item.split("\x02", 1)
                     fields[field] = value
-            name = rtl_name(fields.get("f", ""), root)
+            kind = fields.get("t", "")
+            source = fields.get("f", "")
+            if kind in ("user", "covergroup"):
+                if kind == "user":
+                    label = fields.get("o", "")
+                else:
+                    # Covergroup bins are named group.point.bin
+                    label = ".".join(fields.get("h", "").split(".")[-3:])
+                user[label] += int(count)
+                where.setdefault(label, "%s:%s" % (os.path.relpath(source, root)
+                                                   if os.path.isabs(source) else source,
+                                                   fields.get("l", "0")))
+                continue
+            name = rtl_name(source, root)
             if name is None:
                 continue
-            kind = fields.get("t", "")
-            point = (name, int(fields.get("l", 0)), int(fields.get("n", 0)),
-                     fields.get("o", ""))
-            if kind == "line" and point[3] in BRANCH_KINDS:
+            if kind in ("line", "branch") and fields.get("o", "") in BRANCH_KINDS:
+                point = (name, int(fields.get("l", 0)), int(fields.get("n", 0)), fields["o"])
                 arms[point] += int(count)
-            elif kind == "user":
-                user[point] += int(count)
-    return arms, user
+    return arms, user, where
 
+
+# ============================================================================
+# Exclusions
+# ============================================================================
+
+def read_exclusions(path):
+    """Rows of "file[:first[-last]] | reason" or "file /regex/ | reason"."""
+    rules = []
+    with open(path) as handle:
+        for number, raw in enumerate(handle, 1):
+            line = raw.split("#", 1)[0].strip()
+            if not line:
+                continue
+            target, _, reason = (part.strip() for part in line.rpartition(" | "))
+            if not reason:
+                sys.exit("%s:%d: exclusion without a reason" % (path, number))
+            name, _, pattern = target.partition(" ")
+            pattern = pattern.strip()
+            if pattern:
+                if not (len(pattern) > 2 and pattern.startswith("/") and pattern.endswith("/")):
+                    sys.exit("%s:%d: pattern is not /regex/" % (path, number))
+                rules.append((name, re.compile(pattern[1:-1]), 0, 0, reason))
+                continue
+            name, _, span = name.partition(":")
+            if span:
+                first, _, last = span.partition("-")
+                rules.append((name, None, int(first), int(last or first), reason))
+            else:
+                rules.append((name, None, 1, 1 << 30, reason))
+    return rules
+
+
+class Source:
+    """Source lines of the tree, read once per file."""
+
+    def __init__(self, root):
+        self.root = root
+        self.files = {}
+
+    def __call__(self, name, line):
+        if name not in self.files:
+            with open(os.path.join(self.root, name), errors="replace") as handle:
+                self.files[name] = handle.read().splitlines()
+        lines = self.files[name]
+        return lines[line - 1] if 0 < line <= len(lines) else ""
+
+
+def excluded(rules, name, line, text):
+    """Index of the first rule that covers a line, or None."""
+    for index, (target, pattern, first, last, _) in enumerate(rules):
+        if name != target:
+            continue
+        if pattern is None:
+            if first <= line <= last:
+                return index
+        elif pattern.search(text(name, line)):
+            return index
+    return None
+
+
+# ============================================================================
+# Test plan
+# ============================================================================
+
+def read_plan(path):
+    """Cover points of the test plan: the first column of the table that
+    follows the heading "Cover points"."""
+    with open(path) as handle:
+        lines = handle.read().splitlines()
+    try:
+        start = next(k for k, l in enumerate(lines)
+                     if l.strip().endswith("Cover points") and k + 1 < len(lines)
+                     and set(lines[k + 1].strip()) <= set("-=~") and lines[k + 1].strip())
+    except StopIteration:
+        sys.exit("FAIL no cover point table in %s" % path)
+    rules = [k for k in range(start + 2, len(lines))
+             if lines[k].startswith("=") and set(lines[k].strip()) <= set("= ")]
+    if len(rules) < 3:
+        sys.exit("FAIL cover point table of %s is not a table" % path)
+    width = len(lines[rules[0]].split(" ")[0])
+    points = []
+    for k in range(rules[1] + 1, rules[2]):
+        name = lines[k][:width].strip()
+        if name:
+            points.append(name.strip("`"))
+    if not points:
+        sys.exit("FAIL cover point table of %s is empty" % path)
+    return points
+
+
+def read_known_covers(path):
+    known = {}
+    with open(path) as handle:
+        for line in handle:
+            line = line.split("#", 1)[0].strip()
+            kind, _, rest = line.partition(":")
+            if kind.strip() == "cover":
+                name, _, reason = rest.partition("|")
+                known[name.strip()] = reason.strip()
+    return known
+
+
+# ============================================================================
+# Report
+# ============================================================================
 
 def ranges(numbers):
     out = []
@@ -138,24 +238,47 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
+class Tee:
+    """Writes the report to the test log and to report.txt."""
+
+    def __init__(self, path):
+        self.file = open(path, "w")
+        self.stdout = sys.stdout
+
+    def write(self, text):
+        self.file.write(text)
+        self.stdout.write(text)
+
+    def flush(self):
+        self.file.flush()
+        self.stdout.flush()
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--dat", required=True)
-    parser.add_argument("--info", required=True)
-    parser.add_argument("--root", required=True)
-    parser.add_argument("--exclusions")
+    parser.add_argument("--data", default="build/coverage/dat")
+    parser.add_argument("--out", default="build/coverage")
+    parser.add_argument("--root", default=".")
+    parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
+    parser.add_argument("--plan", default="doc/verification.rst")
+    parser.add_argument("--known", default="dv/known_issues.txt")
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--worst", type=int, default=12)
     args = parser.parse_args()
 
     root = os.path.abspath(args.root)
+    runs, merged, info = merge(args.data, args.out)
+    sys.stdout = Tee(os.path.join(args.out, "report.txt"))
     rules = read_exclusions(args.exclusions)
-    lines = read_info(args.info, root)
-    arms, user = read_points(args.dat, root)
+    lines = read_info(info, root)
+    arms, user, where = read_points(merged, root)
+    plan = read_plan(args.plan)
+    known = read_known_covers(args.known)
+    failures = []
 
     # Per-file counts after exclusions
     files = collections.defaultdict(lambda: {"lines": {}, "arms": {}})
-    used_rules = collections.Counter()
+    used = collections.defaultdict(set)
     text = Source(root)
     for name, table in lines.items():
         for number, count in table.items():
@@ -163,13 +286,13 @@ def main():
             if rule is None:
                 files[name]["lines"][number] = count
             else:
-                used_rules[rule] += 1
+                used[rule].add((name, number))
     for point, count in arms.items():
         rule = excluded(rules, point[0], point[1], text)
         if rule is None:
             files[point[0]]["arms"][point] = count
         else:
-            used_rules[rule] += 1
+            used[rule].add((point[0], point[1]))
 
     # Units
     units = collections.defaultdict(lambda: [0, 0, 0, 0])
@@ -179,20 +302,26 @@ def main():
         units[unit][1] += len(data["lines"])
         units[unit][2] += sum(1 for c in data["arms"].values() if c)
         units[unit][3] += len(data["arms"])
+    if not units:
+        failures.append("no coverage point of rtl/ in the data")
 
-    print("Coverage of rtl/ (target %.0f%% of lines and branches)" % args.target)
+    print("Coverage of rtl/ from %d simulation runs (target %.0f%% of lines and branches "
+          "in total and per unit)" % (runs, args.target))
     print()
-    print("%-10s %15s %7s %15s %7s" % ("unit", "lines", "%", "branches", "%"))
+    print("%-10s %15s %7s %15s %7s  %s" % ("unit", "lines", "%", "branches", "%", "target"))
     total = [0, 0, 0, 0]
-    for unit in sorted(units):
-        c = units[unit]
-        total = [a + b for a, b in zip(total, c)]
-        print("%-10s %7d / %5d %6.1f%% %7d / %5d %6.1f%%" % (
-            unit, c[0], c[1], percent(c[0], c[1]), c[2], c[3], percent(c[2], c[3])))
-    line_total = percent(total[0], total[1])
-    branch_total = percent(total[2], total[3])
-    print("%-10s %7d / %5d %6.1f%% %7d / %5d %6.1f%%" % (
-        "total", total[0], total[1], line_total, total[2], total[3], branch_total))
+    for unit in sorted(units) + ["total"]:
+        if unit == "total":
+            c = total
+        else:
+            c = units[unit]
+            total = [a + b for a, b in zip(total, c)]
+        line_pct, branch_pct = percent(c[0], c[1]), percent(c[2], c[3])
+        met = line_pct >= args.target and branch_pct >= args.target
+        if not met:
+            failures.append("%s below target" % unit)
+        print("%-10s %7d / %5d %6.1f%% %7d / %5d %6.1f%%  %s" % (
+            unit, c[0], c[1], line_pct, c[2], c[3], branch_pct, "met" if met else "MISSED"))
 
     # Files that no testbench compiled
     seen = set(lines) | {point[0] for point in arms}
@@ -228,30 +357,56 @@ def main():
             print("  arms never taken: " + ", ".join(
                 "%d %s" % (p[1], p[3]) for p in missed_arms))
 
-    # User cover points
+    # Cover points of the test plan
     print()
-    hit = sum(1 for c in user.values() if c)
-    print("User cover points in rtl/: %d of %d hit" % (hit, len(user)))
-    for point, count in sorted(user.items()):
-        if not count:
-            print("  never hit: %s:%d" % (point[0], point[1]))
+    print("Cover points of the test plan (%d):" % len(plan))
+    for name in plan:
+        count = user.get(name)
+        if count is None:
+            state = "NOT IN DATA"
+        elif count == 0:
+            state = "NEVER HIT"
+        else:
+            state = "hit"
+        if state != "hit":
+            if name in known:
+                state += " (known issue)"
+            else:
+                failures.append("cover point %s %s" % (name, state.lower()))
+        print("  %-40s %9s  %-24s %s" % (name, "-" if count is None else count, state,
+                                         where.get(name, "")))
+    others = sorted(set(user) - set(plan))
+    if others:
+        print()
+        print("Other user cover points:")
+        for name in others:
+            print("  %-40s %9d  %s" % (name, user[name], where[name]))
 
     # Exclusions
-    if rules:
-        print()
-        print("Exclusions applied:")
-        for index, (target, first, last, reason) in enumerate(rules):
-            if isinstance(target, str):
-                label = target if last >= 1 << 30 else "%s:%d-%d" % (target, first, last)
-            else:
-                label = "/%s/" % target.pattern
-            print("  %s | %s (%d points)" % (label, reason, used_rules[index]))
-
-    ok = line_total >= args.target and branch_total >= args.target
     print()
+    print("Exclusions applied:")
+    for index, (target, pattern, first, last, reason) in enumerate(rules):
+        if pattern is not None:
+            label = "%s /%s/" % (target, pattern.pattern)
+        elif last >= 1 << 30:
+            label = target
+        else:
+            label = "%s:%d-%d" % (target, first, last)
+        hits = sorted(used[index])
+        print("  %s | %s" % (label, reason))
+        if pattern is not None:
+            print("    lines %s" % (ranges(n for _, n in hits) or "none"))
+        else:
+            print("    %d lines with points" % len({n for _, n in hits}))
+
+    line_total = percent(total[0], total[1])
+    branch_total = percent(total[2], total[3])
+    print()
+    for failure in failures:
+        print("failed: " + failure)
     print("%s line %.1f%%, branch %.1f%%, target %.0f%%" % (
-        "PASS" if ok else "FAIL", line_total, branch_total, args.target))
-    return 0 if ok else 1
+        "FAIL" if failures else "PASS", line_total, branch_total, args.target))
+    return 1 if failures else 0
 
 
 if __name__ == "__main__":

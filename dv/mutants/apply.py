@@ -60,9 +60,13 @@ def main():
         print("BUILD-ERROR %s: the mutant does not build" % ident)
         return 1
 
+    # Mutant models carry no coverage points, and their runs must never add to
+    # the coverage data of the run that started them
+    env = dict(os.environ, KR_COVERAGE="0")
+    env.pop("KR_COVERAGE_DIR", None)
     log = open(os.path.join(copy, "mutant.log"), "w")
     for name in names:
-        proc = subprocess.run(tests[name], shell=True, cwd=copy, stdout=subprocess.PIPE,
+        proc = subprocess.run(tests[name], shell=True, cwd=copy, env=env, stdout=subprocess.PIPE,
                               stderr=subprocess.STDOUT, text=True, timeout=900)
         output = proc.stdout
         log.write(output)

@@ -1,14 +1,13 @@
 # ============================================================================
 # bench.py : shared build and runs of tb_kr_rsp
 # ============================================================================
-"""Builds tb_kr_rsp once into build/top/tb and runs case folders on it.
+"""Builds tb_kr_rsp once and runs case folders on it.
 
-A build is made when the binary is missing or older than any source of the
-file list. An exclusive lock is held while building and a shared lock while
-running, so tests started in parallel share one build and never run a
-binary that is being relinked.
+Tests started in parallel wait on the lock of the shared build in
+dv/build_tb.sh, and every later one finds the model up to date. A rebuild
+after a source change links a new file, so a model that is running is never
+overwritten.
 """
-import fcntl
 import os
 import subprocess
 import time
@@ -21,42 +20,18 @@ RUN_ARGS = ["+verilator+rand+reset+2", "+verilator+seed+1", "+verilator+error+li
 WATCHDOG = 20_000_000
 
 
-def sources(path=FILE_LIST):
-    """Every file that a Verilator file list names, nested lists included."""
-    found = [os.path.join(ROOT, path)]
-    with open(os.path.join(ROOT, path)) as handle:
-        for line in handle:
-            words = line.split("//", 1)[0].split()
-            if not words:
-                continue
-            if words[0] == "-f" and len(words) > 1:
-                found += sources(words[1])
-            elif not words[0].startswith(("-", "+")):
-                found.append(os.path.join(ROOT, words[0]))
-    return found
-
-
-def stale():
-    if not os.path.exists(BINARY):
-        return True
-    built = os.path.getmtime(BINARY)
-    return any(os.path.getmtime(p) > built for p in sources() if os.path.exists(p))
-
-
 def build():
+    """Shared build of dv/build_tb.sh. Verilator skips it when no source has
+    changed since the last one."""
     log = os.path.join(TB_DIR, "build.log")
-    command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
-               "-Wno-style", "-O2", "--x-assign", "unique", "--x-initial", "unique",
-               "-j", "2", "-CFLAGS", "-O1", "--top-module", "tb_kr_rsp",
-               "-Mdir", os.path.join(TB_DIR, "obj"), "-f", FILE_LIST]
     start = time.time()
-    with open(log, "w") as handle:
-        code = subprocess.call(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
-    if code:
-        with open(log) as handle:
-            print("".join(handle.readlines()[-40:]))
+    proc = subprocess.run([os.path.join(ROOT, "dv", "build_tb.sh"), TB_DIR, "tb_kr_rsp",
+                           FILE_LIST], cwd=ROOT, stdout=subprocess.PIPE,
+                          stderr=subprocess.STDOUT, text=True)
+    if proc.returncode:
+        print(proc.stdout)
         raise RuntimeError("tb_kr_rsp build failed, see %s" % os.path.relpath(log, ROOT))
-    print("built tb_kr_rsp in %.0f s" % (time.time() - start))
+    print("tb_kr_rsp build checked in %.0f s" % (time.time() - start))
 
 
 class Bench:
@@ -64,18 +39,11 @@ class Bench:
 
     def __enter__(self):
         os.makedirs(TB_DIR, exist_ok=True)
-        self.lock = open(os.path.join(TB_DIR, "build.lock"), "w")
-        fcntl.flock(self.lock, fcntl.LOCK_EX)
-        try:
-            if stale():
-                build()
-        finally:
-            fcntl.flock(self.lock, fcntl.LOCK_SH)
+        build()
         return self
 
     def __exit__(self, *exc):
-        fcntl.flock(self.lock, fcntl.LOCK_UN)
-        self.lock.close()
+        return False
 
     def run(self, directory, trace=False):
         args = [BINARY] + RUN_ARGS + ["+DIR=%s" % directory, "+WATCHDOG=%d" % WATCHDOG]
