@@ -517,7 +517,86 @@ it when it is stale. Every test of the table passes. In model_refine_rtl the
 RTL gave the double-precision source count for all 12 requests, and every
 refined azimuth was within 0.5 LSB of the double-precision value.
 
-6 Limits
+6 Test runs
+===========
+
+6.1 Test list
+-------------
+
+``make test`` runs ``dv/run.py``, which starts every entry of the
+``dv/*/tests.txt`` lists in parallel and ends with the line "N passed, N
+failed". An entry is one line of the form ``name | command``. It passes when
+the command exits 0, prints a line that starts with PASS, and reports no
+failed assertion and no ``%Error``. Entries below an ``[after]`` line start
+only when every other entry of the run has ended. The coverage check of
+``dv/coverage/tests.txt`` is such an entry.
+
+Each test runs in a process session of its own with a timeout of 1,800 s.
+Its CPU time is the resource usage of its whole process tree, taken from
+``wait4``. The run prints the wall and CPU time of every test, and at the end
+its own wall time and the CPU time of all tests. ``build/logs/summary.tsv``
+keeps the last result of every test, and the next run starts the tests with
+the most CPU time first. NumPy and its libraries are held to one thread per
+test.
+
+6.2 Testbench builds
+--------------------
+
+Every Verilator testbench is built by ``dv/build_tb.sh``, which ``dv/sim.sh``
+and the top-level bench call. A model is built once per testbench, file
+list and option set into ``build/sim`` under a file lock, and Verilator skips
+the build when no source has changed, so the tests of one testbench share
+one model. Each test gets a small start script in its own build folder that
+runs the shared model.
+
+The models of ``make test`` carry line, branch and user coverage points
+(``--coverage-line --coverage-user``). Toggle coverage is off. Each
+simulation writes its own database into ``build/coverage/dat``, which the
+run empties at its start, so pass or fail and coverage come from the same
+runs. Mutant copies set ``KR_COVERAGE=0`` and write no coverage data.
+
+6.3 Cover points
+----------------
+
+The cover points of the test plan are given below. Each is a named cover
+property in a module bound into the testbench, and its hit count is read from
+the merged coverage database by ``dv/coverage/report.py``. A point that is
+never hit fails the coverage check unless ``dv/known_issues.txt`` lists it as
+``cover: NAME | test that should hit it``.
+
+============================ ============= ========================================== =======================
+Cover points                 Testbench     Event                                      Test
+============================ ============= ========================================== =======================
+c_top_axis_backpressure      tb_kr_rsp     TREADY low while TVALID is high            top_ingress_rate
+c_top_read_error             tb_kr_rsp     Read data with SLVERR or DECERR            top_axi_doppler
+c_top_write_error            tb_kr_rsp     Write response with SLVERR or DECERR       top_axi_cube
+c_top_apb_error              tb_kr_rsp     APB transfer completed with PSLVERR        top_reset
+c_top_reset_in_traffic       tb_kr_rsp     Reset asserted with an AXI transaction in  top_reset
+                                           flight or a stream valid
+c_top_reads_in_flight        tb_kr_rsp     At least 8 read bursts outstanding         top_e2e
+c_top_writes_in_flight       tb_kr_rsp     At least 8 write bursts outstanding        top_e2e
+c_top_read_out_of_order      tb_kr_rsp     Last read beat of a burst other than the   top_e2e
+                                           oldest outstanding one
+c_top_irq_overflow           tb_kr_rsp     Overflow interrupt raised                  top_overflow
+c_top_irq_error              tb_kr_rsp     Error interrupt raised                     top_input_short
+c_mgr_reads_full             tb_axi_mgr    All 32 read IDs outstanding                ctl_axi_bw
+c_mgr_writes_full            tb_axi_mgr    All 16 write slots outstanding             ctl_axi_order
+c_mgr_read_error             tb_axi_mgr    Read error reported to its frame           ctl_axi_order
+c_mgr_write_error            tb_axi_mgr    Write error reported to its frame          ctl_axi_order
+c_cfar_input_stall           tb_kr_cfar    Power word held by a low ready             cfar_backpressure
+c_cfar_output_stall          tb_kr_cfar    Detection held by a low ready              cfar_backpressure
+c_cfar_list_overflow         tb_kr_cfar    Detection list overflow flag raised        cfar_overflow
+c_cfar_abort_busy            tb_kr_cfar    Abort while a frame is in progress         cfar_abort
+c_cube_staging_full          tb_kr_cube    Range-bin word held by the staging FIFO    cube_stall
+c_cube_ecc_corrected         tb_kr_cube    Frame done with corrected ECC errors       cube_ecc_single
+c_cube_ecc_uncorrected       tb_kr_cube    Frame done with uncorrected ECC errors     cube_ecc_double
+c_ingress_fifo_full          tb_kr_ingress TREADY low while TVALID is high            ingress_backpressure
+c_ingress_output_stall       tb_kr_ingress Sample held by a low ready                 ingress_backpressure
+c_ingress_abort              tb_kr_ingress Acquisition aborted                        ingress_abort
+c_ingress_discard            tb_kr_ingress Chirp discarded with no frame armed        ingress_errors
+============================ ============= ========================================== =======================
+
+7 Limits
 ========
 
 The model does not cover the following.

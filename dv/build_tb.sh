@@ -5,22 +5,32 @@
 # usage: dv/build_tb.sh BUILD_DIR TOP FILELIST
 set -euo pipefail
 
+# The body is one block, so bash reads all of it before it runs, and an edit
+# of this file never breaks a build in progress
+{
 build=$1
 top=$2
 flist=$3
 root=$(cd "$(dirname "$0")/.." && pwd)
 
 # Build options
-# KR_COVERAGE=0 leaves out the coverage points, KR_SIM_OPT sets the C++
-# optimisation level. Mutant runs use both, because they read no coverage.
+# Most unit simulations run for seconds after a build of minutes, so their
+# C++ is compiled without optimisation. Testbenches whose runs outweigh their
+# build keep -O1. KR_SIM_OPT overrides both, and KR_COVERAGE=0 leaves out the
+# coverage points.
+case $top in
+  tb_kr_rsp | tb_kr_dfft | tb_jac | tb_kr_refine) opt=-O1 ;;
+  *) opt=-O0 ;;
+esac
+opt=${KR_SIM_OPT:-$opt}
 coverage=${KR_COVERAGE:-1}
-opt=${KR_SIM_OPT:--O1}
 flags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
   -O2 --x-assign unique --x-initial unique -j 2 -CFLAGS "$opt")
 if [ "$coverage" = 1 ]; then
   # The setup of every coverage point lands in one C++ function, which gcc
   # takes minutes to compile for the larger testbenches unless it is split.
-  flags+=(--coverage-line --coverage-user --output-split-cfuncs 2000)
+  flags+=(--coverage-line --coverage-user --output-split-cfuncs 2000
+    "$root/dv/coverage/testbench.vlt")
 fi
 
 # Shared model folder
@@ -60,3 +70,5 @@ data_default=$root/build/coverage/dat
 } >"$wrapper.tmp.$$"
 chmod 755 "$wrapper.tmp.$$"
 mv -f "$wrapper.tmp.$$" "$wrapper"
+exit 0
+}

@@ -8,8 +8,10 @@ A test passes when its command exits 0, prints a line starting with PASS and
 reports no failed assertion or simulator error.
 Tests listed as "test: NAME | reason" in dv/known_issues.txt are reported but
 do not fail the run.
-Entries below an "[after]" line of a list start only once every other test of
-the run has ended.
+The first entry of each list runs before the rest of that list, so the
+testbench that it builds is shared by the others instead of holding a job slot
+per test while they wait for the build. Entries below an "[after]" line of a
+list start only once every other test of the run has ended.
 """
 import argparse
 import concurrent.futures
@@ -112,6 +114,48 @@ def read_summary():
     return table
 
 
+class Queue:
+    """Order in which the entries start. The first entry of each list goes
+    before the rest of its list, the others follow once it has ended, and
+    "[after]" entries wait for every other one. Among the entries that may
+    start, the one with the most CPU time in the last run goes first, and
+    without a record the lists take turns."""
+
+    def __init__(self, lists, history):
+        self.history = history
+        self.waiting = []
+        for index, entries in enumerate(lists):
+            position = 0
+            for name, command, after in entries:
+                self.waiting.append([index, name, command, after, -1 if after else position])
+                position += 0 if after else 1
+        self.open = set()
+        self.started = set()
+        self.active = 0
+
+    def next(self):
+        candidates = []
+        for entry in self.waiting:
+            index, name, _, after, position = entry
+            if after:
+                if any(not e[3] for e in self.waiting) or self.active:
+                    continue
+            elif position > 0 and index not in self.open:
+                continue
+            candidates.append(entry)
+        if not candidates:
+            return None
+        entry = min(candidates, key=lambda e: (-self.history.get(e[1], 0.0), e[4], e[0]))
+        self.waiting.remove(entry)
+        self.active += 1
+        return entry
+
+    def finished(self, entry):
+        self.active -= 1
+        if entry[4] == 0:
+            self.open.add(entry[0])
+
+
 def minutes(seconds):
     return "%.0f s (%.1f min)" % (seconds, seconds / 60.0)
 
@@ -125,13 +169,14 @@ def main():
     parser.add_argument("filter", nargs="*")
     args = parser.parse_args()
 
-    tests = []
+    lists = []
     for path in args.list:
-        for name, command, after in read_list(path):
-            if not args.filter or any(f in name for f in args.filter):
-                tests.append((name, command, after))
+        entries = [e for e in read_list(path)
+                   if not args.filter or any(f in e[0] for f in args.filter)]
+        if entries:
+            lists.append(entries)
     known = read_known(os.path.join(ROOT, "dv", "known_issues.txt"))
-    if not tests:
+    if not lists:
         print("no test selected")
         print("0 passed, 1 failed")
         return 1
@@ -141,21 +186,31 @@ def main():
     os.makedirs(COVERAGE_DATA)
     os.makedirs(LOGS, exist_ok=True)
     env = dict(os.environ, KR_COVERAGE_DIR=COVERAGE_DATA, **THREAD_LIMITS)
-
-    # Longest first, by the CPU time of the last run
     history = {name: float(row[2]) for name, row in read_summary().items()}
-    order = sorted(range(len(tests)), key=lambda k: -history.get(tests[k][0], 0.0))
-    first = [tests[k] for k in order if not tests[k][2]]
-    last = [tests[k] for k in order if tests[k][2]]
+    queue = Queue(lists, history)
 
     passed = failed = known_failed = 0
     rows = []
     start = time.time()
     cpu_start = cpu_seconds(resource.getrusage(resource.RUSAGE_CHILDREN))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for stage in (first, last):
-            futures = [pool.submit(run_one, n, c, args.timeout, env) for n, c, _ in stage]
-            for future in concurrent.futures.as_completed(futures):
+        running = {}
+        while True:
+            while len(running) < args.jobs:
+                entry = queue.next()
+                if entry is None:
+                    break
+                future = pool.submit(run_one, entry[1], entry[2], args.timeout, env)
+                running[future] = entry
+            if not running:
+                for entry in queue.waiting:
+                    failed += 1
+                    print("%-12s %-40s never started" % ("FAIL", entry[1]), flush=True)
+                break
+            done, _ = concurrent.futures.wait(running,
+                                              return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                queue.finished(running.pop(future))
                 name, ok, seconds, cpu, log = future.result()
                 if ok:
                     passed += 1

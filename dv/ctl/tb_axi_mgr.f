@@ -1,3 +1,4 @@
 -f rtl/ctl/kr_ctl_unit.f
 dv/ctl/kr_tb_axi_mem.sv
 dv/ctl/tb_axi_mgr.sv
+dv/ctl/tb_axi_mgr_cover.sv

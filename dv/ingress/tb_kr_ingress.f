@@ -5,3 +5,4 @@ rtl/common/kr_fifo.sv
 -f rtl/ingress/kr_ingress.f
 dv/tb/kr_axis_src.sv
 dv/ingress/tb_kr_ingress.sv
+dv/ingress/tb_kr_ingress_cover.sv

@@ -3,3 +3,4 @@ dv/tb/kr_axi_mem.sv
 dv/tb/kr_axis_src.sv
 dv/tb/kr_apb_bfm.sv
 dv/tb/tb_kr_rsp.sv
+dv/tb/tb_kr_rsp_cover.sv
