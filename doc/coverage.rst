@@ -110,7 +110,95 @@ File                       Lines
 2 Results
 =========
 
-RESULTS
+2.1 Run
+-------
+
+The figures below come from the coverage data of the 8-job run of
+``make test`` (Karratha-RSP Verification Model, section 6.4), 185 simulation
+runs in all. The check of that run failed on ``ingress`` (74.4 % of lines) and
+``common`` (87.3 %), because the generated taper table of ``kr_ingress`` and
+the constant function of ``kr_secded_enc`` were not yet excluded. The table
+below applies the exclusions of section 1.3 to the same data with
+``dv/coverage/report.py``.
+
+2.2 Coverage per unit
+---------------------
+
+The line and branch coverage of each unit is given below. Every unit and
+both totals meet the target.
+
+======== ================ ======= ================ ========
+Unit     Lines            Line %  Branches         Branch %
+======== ================ ======= ================ ========
+afft     609 of 611       99.7    339 of 345       98.3
+cfar     663 of 668       99.3    244 of 251       97.2
+common   55 of 55         100.0   39 of 39         100.0
+cov      242 of 242       100.0   107 of 109       98.2
+ctl      862 of 862       100.0   403 of 408       98.8
+cube     254 of 254       100.0   96 of 97         99.0
+dfft     752 of 752       100.0   326 of 331       98.5
+ingress  571 of 571       100.0   212 of 212       100.0
+jac      709 of 736       96.3    257 of 272       94.5
+music    324 of 324       100.0   170 of 171       99.4
+refine   29 of 29         100.0   13 of 13         100.0
+rfft     410 of 410       100.0   176 of 181       97.2
+snap     477 of 477       100.0   188 of 194       96.9
+Total    5957 of 5991     99.4    2570 of 2623     98.0
+======== ================ ======= ================ ========
+
+Branches are now counted from the ``branch`` points of Verilator 5.052 as
+well as from the decision points of line coverage, so the branch totals are
+about four times those of earlier reports.
+
+``kr_afft_sdf`` has no coverage point, because it holds only instances. The
+packages have none either.
+
+2.3 Cover points
+----------------
+
+Every cover point of the test plan was hit. The counts are given below.
+
+======================== ======= ======================== =======
+Cover point              Hits    Cover point              Hits
+======================== ======= ======================== =======
+c_top_axis_backpressure  4286931 c_mgr_write_error        64
+c_top_read_error         36      c_cfar_input_stall       752
+c_top_write_error        4       c_cfar_output_stall      11560
+c_top_apb_error          4       c_cfar_list_overflow     7
+c_top_reset_in_traffic   1       c_cfar_abort_busy        1
+c_top_reads_in_flight    629953  c_cube_staging_full      2122514
+c_top_writes_in_flight   1138528 c_cube_ecc_corrected     3
+c_top_read_out_of_order  3393    c_cube_ecc_uncorrected   2
+c_top_irq_overflow       3       c_ingress_fifo_full      3262264
+c_top_irq_error          17      c_ingress_output_stall   3436225
+c_mgr_reads_full         9509    c_ingress_abort          3
+c_mgr_writes_full        19717   c_ingress_discard        289
+c_mgr_read_error         784
+======================== ======= ======================== =======
+
+Note that ``c_top_axis_backpressure`` counts cycles of the top-level tests in
+which TREADY was low, and ``top_ingress_rate`` checks separately that it never
+falls at the specified rate.
+
+2.4 Gaps
+--------
+
+The files with the most points never reached are listed below.
+
+=========================== ====================================================
+File                        Lines and arms never reached
+=========================== ====================================================
+``jac/kr_jac_gain_rom.sv``  Gain entries of iteration counts that no test
+                            programs
+``snap/kr_cmul.sv``         Two saturation arms (105, 106)
+``snap/kr_snap_chan.sv``    One arm (126)
+``cfar/kr_cfar_thresh.sv``  Reciprocal entries of five training-cell counts
+                            (58 to 72)
+``afft/kr_afft.sv``         One arm (159)
+``jac/kr_jac_seq.sv``       Four arms (87, 192, 195, 205)
+``ctl/kr_ctl_pcw.sv``       Three ``else`` arms (106, 107, 150)
+``rfft/kr_fft_bf_stage.sv`` Three arms (268, 269, 277)
+=========================== ====================================================
 
 3 Limits
 ========

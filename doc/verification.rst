@@ -596,6 +596,80 @@ c_ingress_abort              tb_kr_ingress Acquisition aborted                  
 c_ingress_discard            tb_kr_ingress Chirp discarded with no frame armed        ingress_errors
 ============================ ============= ========================================== =======================
 
+6.4 Run time
+------------
+
+The suite must fit a CI machine with two cores and a limit of 120 minutes,
+which needs a summed CPU time well below 200 minutes. The runs made are
+listed below. The machine had eight cores shared with other work, at a load
+average of about 35, so the wall times are longer than on an idle machine,
+and the CPU times are raised as well by the shared caches.
+
+======================= ===== ========== ============ ======================
+Command                 Jobs  Wall time  CPU, summed  Result
+======================= ===== ========== ============ ======================
+``make test JOBS=8``    8     46.8 min   188.3 min    178 passed, 3 failed
+``make test JOBS=2``    2     RUN2WALL   RUN2CPU      RUN2RESULT
+======================= ===== ========== ============ ======================
+
+The three failures of the 8-job run were the following. The proof
+``formal_kr_ctl_sched_descriptor`` reached its 1,500 s limit, where an earlier
+run of the same proof beside fewer jobs took 255 s of CPU time.
+``mutant_M13`` reached the 900 s limit of its test, because the mutant stalls
+``kr_cube`` and ``tb_kr_cube``, built without optimisation, then ran at about
+50 simulated ns per second until its own timeout. ``coverage`` failed on
+``ingress`` and ``common``, because the generated taper table and a constant
+function were not yet excluded (Karratha-RSP Code Coverage, section 1.3).
+With the exclusions added, the same data give 99.4 % of lines and 98.0 % of
+branches, and every cover point is hit. ``tb_kr_cube`` is now built with
+``-O1``.
+
+The summed CPU time of the 8-job run is split over the test lists as follows.
+
+============ ===== ============ ===============================================
+List         Tests CPU, min     Largest part
+============ ===== ============ ===============================================
+mutants      30    51.5         One testbench build per mutant copy
+top          23    45.2         ``tb_kr_rsp`` build (about 10 min) and runs
+formal       9     31.5         Proofs, ``formal_kr_ctl_sched_descriptor`` and
+                                ``formal_kr_cube_pipe_cells_bmc``
+ingress      10    11.0         Beat-level model in Python
+ctl          7     6.8          Five builds of ``tb_ctl``, one per test define
+dfft         8     6.8          ``tb_kr_dfft`` build
+jac          5     6.7          ``tb_jac`` build
+cube         11    6.7          Builds of three testbenches
+model        12    5.0          ``model_precision_512``
+refine       6     5.0          ``tb_kr_refine`` build
+Others       61    12.2
+============ ===== ============ ===============================================
+
+One build of ``tb_ctl`` for all five tests was tried and dropped. The
+compiled C++ grows with the test tasks, so the shared model took as long to
+build as the five separate ones, and the formal twins that bind into it took
+five times as long.
+
+6.5 New entries
+---------------
+
+A new test needs only its line in a ``tests.txt`` list. To share builds and
+add to the coverage figures, it must follow these rules.
+
+* A simulation is built through ``dv/sim.sh`` or ``dv/build_tb.sh``. A test
+  that calls Verilator itself gets no shared model and no coverage data.
+* The tests of one testbench use one file list and choose their case by
+  plusargs. A define in the file list makes a model of its own.
+* The entry that builds the main testbench of a list stands first in it.
+* A testbench whose runs take longer than its build is added to the ``-O1``
+  list of ``dv/build_tb.sh``.
+* A cover point is a named cover property or covergroup in a module bound
+  into the testbench, with a row in the table of section 6.3.
+* A proof adds no coverage. Its properties count only through a simulation
+  twin built through ``dv/sim.sh``.
+* A mutant names, first in its test field, the test with the smallest
+  testbench that catches it, because each test that runs on a mutant copy
+  builds its testbench again.
+* Everything a test writes stays under ``build/``.
+
 7 Limits
 ========
 

@@ -19,7 +19,7 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 # build keep -O1. KR_SIM_OPT overrides both, and KR_COVERAGE=0 leaves out the
 # coverage points.
 case $top in
-  tb_kr_rsp | tb_kr_dfft | tb_jac | tb_kr_refine) opt=-O1 ;;
+  tb_kr_rsp | tb_kr_dfft | tb_jac | tb_kr_refine | tb_kr_cube) opt=-O1 ;;
   *) opt=-O0 ;;
 esac
 opt=${KR_SIM_OPT:-$opt}
@@ -42,15 +42,19 @@ key=$(printf '%s\n' "$top" "$list" "$PWD" "${flags[@]}" | sha1sum | cut -c1-12)
 shared=$root/build/sim/${top}_$key
 mkdir -p "$shared" "$build/obj"
 
+# The shared folder keeps the log of the last build that did work
 (
   flock -x 9
+  rm -f "$shared/build.failed"
   verilator "${flags[@]}" --top-module "$top" -Mdir "$shared/obj" \
-    -f "$flist" >"$shared/build.log" 2>&1 || {
-    cp "$shared/build.log" "$build/build.log"
-    tail -40 "$shared/build.log"
+    -f "$flist" >"$build/build.log" 2>&1 || {
+    cp "$build/build.log" "$shared/build.failed"
+    tail -40 "$build/build.log"
     exit 2
   }
-  cp "$shared/build.log" "$build/build.log"
+  if ! grep -q "Built from 0.000 MB sources in 0 modules" "$build/build.log"; then
+    cp "$build/build.log" "$shared/build.log"
+  fi
 ) 9>"$shared.lock"
 
 # Run wrapper

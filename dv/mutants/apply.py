@@ -5,8 +5,8 @@
 """Copies the tree, applies mutant ID and runs its test there.
 
 Prints PASS when the test fails on the mutant (killed), FAIL when it passes
-(survivor). A mutant whose line no longer holds its old text, or that does not
-build, is reported as such and counts as neither.
+(survivor). A mutant whose line no longer holds its old text, or whose
+testbench does not build, is reported as such and counts as neither.
 """
 import glob
 import os
@@ -53,13 +53,6 @@ def main():
     lines[index] = lines[index].replace(old, new, 1)
     open(path, "w").write("\n".join(lines))
 
-    check = subprocess.run("verilator --lint-only -Wno-fatal -Wno-lint -Wno-style "
-                           "--top-module kr_rsp -f rtl/kr_rsp.f", shell=True, cwd=copy,
-                           stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
-    if check.returncode != 0:
-        print("BUILD-ERROR %s: the mutant does not build" % ident)
-        return 1
-
     # Mutant models carry no coverage points, and their runs must never add to
     # the coverage data of the run that started them
     env = dict(os.environ, KR_COVERAGE="0")
@@ -74,6 +67,13 @@ def main():
         survived = (proc.returncode == 0 and any(l.startswith("PASS") for l in lines)
                     and not any("Assertion failed" in l for l in lines))
         if not survived:
+            # A test that fails because its testbench did not build has not
+            # caught the mutant
+            failed = glob.glob(os.path.join(copy, "build", "sim", "*", "build.failed"))
+            if failed:
+                print("BUILD-ERROR %s: the mutant does not build, see %s" % (
+                    ident, os.path.relpath(failed[0], ROOT)))
+                return 1
             print("PASS %s killed by %s" % (ident, name))
             return 0
     print("FAIL %s survived %s" % (ident, test))
