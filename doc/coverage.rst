@@ -77,6 +77,15 @@ Excluded                              Reason
                                       rather than a decision of the design.
                                       The values are checked by the FFT
                                       tests against the reference model.
+``ingress/kr_ingress_taper_rom.sv``   Generated taper step and gain table.
+                                      The entries reached depend on the
+                                      taper lengths programmed. The values
+                                      are checked by the blanking tests.
+``common/kr_secded_enc.sv``           The constant function
+lines 20 to 29                        ``parity_rows()``, which sets a
+                                      localparam at elaboration and never
+                                      runs in simulation. Its result is
+                                      checked by the SECDED tests.
 ``default`` arm of the state register Recovery from an illegal state
 in ``kr_cfar``, ``kr_cov``,           encoding. Reset and every arm assign a
 ``kr_snap_gather`` (two),             legal state, so the arm cannot be

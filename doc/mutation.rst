@@ -11,8 +11,10 @@ and each was given an operator from the script's fixed list. The table
 ``dv/mutants/mutants.tsv`` holds the file, line, old text, new text and the tests
 that must catch each fault. These are deliberate test bugs: ``apply.py`` applies
 one to a copy of the tree and runs its tests there, and never changes the
-product. A mutant is killed when one of its tests fails. ``make test`` runs
-every row.
+product. A mutant is killed when one of its tests fails. A test that fails because its
+testbench does not build on the copy is reported as BUILD-ERROR and kills
+nothing. The copies are built without coverage points, and their runs add
+nothing to the coverage data. ``make test`` runs every row.
 
 2 Results
 =========
