@@ -562,15 +562,17 @@ The cover points of the test plan are given below. Each is a named cover
 property in a module bound into the testbench, and its hit count is read from
 the merged coverage database by ``dv/coverage/report.py``. A point that is
 never hit fails the coverage check unless ``dv/known_issues.txt`` lists it as
-``cover: NAME | test that should hit it``.
+``cover: NAME | test that should hit it``. The last column names the test
+meant to hit each point. Each database is named after the test that wrote it,
+so the report also lists every test that did.
 
 ============================ ============= ========================================== =======================
 Cover points                 Testbench     Event                                      Test
 ============================ ============= ========================================== =======================
-c_top_axis_backpressure      tb_kr_rsp     TREADY low while TVALID is high            top_ingress_rate
+c_top_axis_backpressure      tb_kr_rsp     TREADY low while TVALID is high            top_frames
 c_top_read_error             tb_kr_rsp     Read data with SLVERR or DECERR            top_axi_doppler
 c_top_write_error            tb_kr_rsp     Write response with SLVERR or DECERR       top_axi_cube
-c_top_apb_error              tb_kr_rsp     APB transfer completed with PSLVERR        top_reset
+c_top_apb_error              tb_kr_rsp     APB transfer completed with PSLVERR        top_frames
 c_top_reset_in_traffic       tb_kr_rsp     Reset asserted with an AXI transaction in  top_reset
                                            flight or a stream valid
 c_top_reads_in_flight        tb_kr_rsp     At least 8 read bursts outstanding         top_e2e

@@ -59,7 +59,8 @@ mkdir -p "$shared" "$build/obj"
 
 # Run wrapper
 # Tests start the model from their own folder, often several times, so each
-# run writes its coverage to a file of its own in the run's data folder.
+# run writes its coverage to a file of its own in the run's data folder,
+# named after the test that dv/run.py passes in KR_TEST.
 wrapper=$build/obj/V$top
 data_default=$root/build/coverage/dat
 {
@@ -67,7 +68,7 @@ data_default=$root/build/coverage/dat
   if [ "$coverage" = 1 ]; then
     echo "data=\${KR_COVERAGE_DIR:-$data_default}"
     echo 'mkdir -p "$data"'
-    echo "exec \"$shared/obj/V$top\" \"+verilator+coverage+file+\$data/$top.\$(date +%s%N).\$\$.dat\" \"\$@\""
+    echo "exec \"$shared/obj/V$top\" \"+verilator+coverage+file+\$data/\${KR_TEST:-$top}.\$(date +%s%N).\$\$.dat\" \"\$@\""
   else
     echo "exec \"$shared/obj/V$top\" \"\$@\""
   fi

@@ -74,6 +74,7 @@ def run_one(name, command, timeout, env):
     test's process tree as returned by wait4."""
     log = os.path.join(LOGS, name + ".log")
     start = time.time()
+    env = dict(env, KR_TEST=name)
     with open(log, "w") as handle:
         proc = subprocess.Popen(command, shell=True, cwd=ROOT, env=env, stdout=handle,
                                 stderr=subprocess.STDOUT, start_new_session=True)

@@ -82,6 +82,38 @@ def read_info(path, root):
     return lines
 
 
+def parse_point(raw):
+    """Fields and count of one "C '...' count" line of a database."""
+    key, count = raw[3:].rsplit("'", 1)
+    fields = {}
+    for item in key.split("\x01"):
+        if "\x02" in item:
+            field, value = item.split("\x02", 1)
+            fields[field] = value
+    return fields, int(count)
+
+
+def user_label(fields):
+    """Name of a cover property, or group.point.bin of a covergroup bin."""
+    if fields.get("t") == "user":
+        return fields.get("o", "")
+    return ".".join(fields.get("h", "").split(".")[-3:])
+
+
+def hits_by_test(data):
+    """Tests that hit each user point. Each database is named after its test."""
+    tests = collections.defaultdict(set)
+    for path in glob.glob(os.path.join(data, "*.dat")):
+        test = os.path.basename(path).split(".", 1)[0]
+        with open(path, encoding="utf-8", errors="replace") as handle:
+            for raw in handle:
+                if raw.startswith("C '") and ("t\x02user" in raw or "t\x02covergroup" in raw):
+                    fields, count = parse_point(raw)
+                    if count:
+                        tests[user_label(fields)].add(test)
+    return tests
+
+
 def read_points(path, root):
     """Branch arms of rtl/, summed over hierarchies, and user points by name."""
     arms = collections.defaultdict(int)
@@ -91,21 +123,12 @@ def read_points(path, root):
         for raw in handle:
             if not raw.startswith("C '"):
                 continue
-            key, count = raw[3:].rsplit("'", 1)
-            fields = {}
-            for item in key.split("\x01"):
-                if "\x02" in item:
-                    field, value = item.split("\x02", 1)
-                    fields[field] = value
+            fields, count = parse_point(raw)
             kind = fields.get("t", "")
             source = fields.get("f", "")
             if kind in ("user", "covergroup"):
-                if kind == "user":
-                    label = fields.get("o", "")
-                else:
-                    # Covergroup bins are named group.point.bin
-                    label = ".".join(fields.get("h", "").split(".")[-3:])
-                user[label] += int(count)
+                label = user_label(fields)
+                user[label] += count
                 where.setdefault(label, "%s:%s" % (os.path.relpath(source, root)
                                                    if os.path.isabs(source) else source,
                                                    fields.get("l", "0")))
@@ -115,7 +138,7 @@ def read_points(path, root):
                 continue
             if kind in ("line", "branch") and fields.get("o", "") in BRANCH_KINDS:
                 point = (name, int(fields.get("l", 0)), int(fields.get("n", 0)), fields["o"])
-                arms[point] += int(count)
+                arms[point] += count
     return arms, user, where
 
 
@@ -359,7 +382,8 @@ def main():
 
     # Cover points of the test plan
     print()
-    print("Cover points of the test plan (%d):" % len(plan))
+    tests = hits_by_test(args.data)
+    print("Cover points of the test plan (%d), with the tests that hit them:" % len(plan))
     for name in plan:
         count = user.get(name)
         if count is None:
@@ -373,8 +397,8 @@ def main():
                 state += " (known issue)"
             else:
                 failures.append("cover point %s %s" % (name, state.lower()))
-        print("  %-40s %9s  %-24s %s" % (name, "-" if count is None else count, state,
-                                         where.get(name, "")))
+        print("  %-32s %9s  %-12s %s" % (name, "-" if count is None else count, state,
+                                         " ".join(sorted(tests.get(name, ())))))
     others = sorted(set(user) - set(plan))
     if others:
         print()
