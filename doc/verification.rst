@@ -520,7 +520,7 @@ RTL gave the double-precision source count for all 12 requests, and every
 refined azimuth was within 0.5 LSB of the double-precision value.
 
 6 Top-level tests
-=================
+
 
 6.1 Testbench
 -------------
@@ -582,8 +582,163 @@ make full               Built at NR_MAX 2048 and ND_MAX 512. top_full_ingress
                         machine, and top_full_frame has not been run (about
                         205 million cycles and a model run near 60 GB)
 ======================= ====================================================
+=======
+7 Test runs
+===========
 
-7 Limits
+7.1 Test list
+-------------
+
+``make test`` runs ``dv/run.py``, which starts every entry of the
+``dv/*/tests.txt`` lists in parallel and ends with the line "N passed, N
+failed". An entry is one line of the form ``name | command``. It passes when
+the command exits 0, prints a line that starts with PASS, and reports no
+failed assertion and no ``%Error``. Entries below an ``[after]`` line start
+only when every other entry of the run has ended. The coverage check of
+``dv/coverage/tests.txt`` is such an entry.
+
+Each test runs in a process session of its own with a timeout of 1,800 s.
+Its CPU time is the resource usage of its whole process tree, taken from
+``wait4``. The run prints the wall and CPU time of every test, and at the end
+its own wall time and the CPU time of all tests. ``build/logs/summary.tsv``
+keeps the last result of every test, and the next run starts the tests with
+the most CPU time first. NumPy and its libraries are held to one thread per
+test.
+
+7.2 Testbench builds
+--------------------
+
+Every Verilator testbench is built by ``dv/build_tb.sh``, which ``dv/sim.sh``
+and the top-level bench call. A model is built once per testbench, file
+list and option set into ``build/sim`` under a file lock, and Verilator skips
+the build when no source has changed, so the tests of one testbench share
+one model. Each test gets a small start script in its own build folder that
+runs the shared model.
+
+The models of ``make test`` carry line, branch and user coverage points
+(``--coverage-line --coverage-user``). Toggle coverage is off. Each
+simulation writes its own database into ``build/coverage/dat``, which the
+run empties at its start, so pass or fail and coverage come from the same
+runs. Mutant copies set ``KR_COVERAGE=0`` and write no coverage data.
+
+7.3 Cover points
+----------------
+
+The cover points of the test plan are given below. Each is a named cover
+property in a module bound into the testbench, and its hit count is read from
+the merged coverage database by ``dv/coverage/report.py``. A point that is
+never hit fails the coverage check unless ``dv/known_issues.txt`` lists it as
+``cover: NAME | test that should hit it``. The last column names the test
+meant to hit each point. Each database is named after the test that wrote it,
+so the report also lists every test that did.
+
+============================ ============= ========================================== =======================
+Cover points                 Testbench     Event                                      Test
+============================ ============= ========================================== =======================
+c_top_axis_backpressure      tb_kr_rsp     TREADY low while TVALID is high            top_frames
+c_top_read_error             tb_kr_rsp     Read data with SLVERR or DECERR            top_axi_doppler
+c_top_write_error            tb_kr_rsp     Write response with SLVERR or DECERR       top_axi_cube
+c_top_apb_error              tb_kr_rsp     APB transfer completed with PSLVERR        top_frames
+c_top_reset_in_traffic       tb_kr_rsp     Reset asserted with an AXI transaction in  top_reset
+                                           flight or a stream valid
+c_top_reads_in_flight        tb_kr_rsp     At least 8 read bursts outstanding         top_e2e
+c_top_writes_in_flight       tb_kr_rsp     At least 8 write bursts outstanding        top_e2e
+c_top_read_out_of_order      tb_kr_rsp     Last read beat of a burst other than the   top_e2e
+                                           oldest outstanding one
+c_top_irq_overflow           tb_kr_rsp     Overflow interrupt raised                  top_overflow
+c_top_irq_error              tb_kr_rsp     Error interrupt raised                     top_input_short
+c_mgr_reads_full             tb_axi_mgr    All 32 read IDs outstanding                ctl_axi_bw
+c_mgr_writes_full            tb_axi_mgr    All 16 write slots outstanding             ctl_axi_order
+c_mgr_read_error             tb_axi_mgr    Read error reported to its frame           ctl_axi_order
+c_mgr_write_error            tb_axi_mgr    Write error reported to its frame          ctl_axi_order
+c_cfar_input_stall           tb_kr_cfar    Power word held by a low ready             cfar_backpressure
+c_cfar_output_stall          tb_kr_cfar    Detection held by a low ready              cfar_backpressure
+c_cfar_list_overflow         tb_kr_cfar    Detection list overflow flag raised        cfar_overflow
+c_cfar_abort_busy            tb_kr_cfar    Abort while a frame is in progress         cfar_abort
+c_cube_staging_full          tb_kr_cube    Range-bin word held by the staging FIFO    cube_stall
+c_cube_ecc_corrected         tb_kr_cube    Frame done with corrected ECC errors       cube_ecc_single
+c_cube_ecc_uncorrected       tb_kr_cube    Frame done with uncorrected ECC errors     cube_ecc_double
+c_ingress_fifo_full          tb_kr_ingress TREADY low while TVALID is high            ingress_backpressure
+c_ingress_output_stall       tb_kr_ingress Sample held by a low ready                 ingress_backpressure
+c_ingress_abort              tb_kr_ingress Acquisition aborted                        ingress_abort
+c_ingress_discard            tb_kr_ingress Chirp discarded with no frame armed        ingress_errors
+============================ ============= ========================================== =======================
+
+7.4 Run time
+------------
+
+The suite must fit a CI machine with two cores and a limit of 120 minutes,
+which needs a summed CPU time well below 200 minutes. The runs made are
+listed below. The machine had eight cores shared with other work, at a load
+average of about 35, so the wall times are longer than on an idle machine,
+and the CPU times are raised as well by the shared caches.
+
+======================= ===== ========== ============ ======================
+Command                 Jobs  Wall time  CPU, summed  Result
+======================= ===== ========== ============ ======================
+``make test JOBS=8``    8     46.8 min   188.3 min    178 passed, 3 failed
+``make test JOBS=2``    2     RUN2WALL   RUN2CPU      RUN2RESULT
+======================= ===== ========== ============ ======================
+
+The three failures of the 8-job run were the following. The proof
+``formal_kr_ctl_sched_descriptor`` reached its 1,500 s limit, where an earlier
+run of the same proof beside fewer jobs took 255 s of CPU time.
+``mutant_M13`` reached the 900 s limit of its test, because the mutant stalls
+``kr_cube`` and ``tb_kr_cube``, built without optimisation, then ran at about
+50 simulated ns per second until its own timeout. ``coverage`` failed on
+``ingress`` and ``common``, because the generated taper table and a constant
+function were not yet excluded (Karratha-RSP Code Coverage, section 1.3).
+With the exclusions added, the same data give 99.4 % of lines and 98.0 % of
+branches, and every cover point is hit. ``tb_kr_cube`` is now built with
+``-O1``.
+
+The summed CPU time of the 8-job run is split over the test lists as follows.
+
+============ ===== ============ ===============================================
+List         Tests CPU, min     Largest part
+============ ===== ============ ===============================================
+mutants      30    51.5         One testbench build per mutant copy
+top          23    45.2         ``tb_kr_rsp`` build (about 10 min) and runs
+formal       9     31.5         Proofs, ``formal_kr_ctl_sched_descriptor`` and
+                                ``formal_kr_cube_pipe_cells_bmc``
+ingress      10    11.0         Beat-level model in Python
+ctl          7     6.8          Five builds of ``tb_ctl``, one per test define
+dfft         8     6.8          ``tb_kr_dfft`` build
+jac          5     6.7          ``tb_jac`` build
+cube         11    6.7          Builds of three testbenches
+model        12    5.0          ``model_precision_512``
+refine       6     5.0          ``tb_kr_refine`` build
+Others       61    12.2
+============ ===== ============ ===============================================
+
+One build of ``tb_ctl`` for all five tests was tried and dropped. The
+compiled C++ grows with the test tasks, so the shared model took as long to
+build as the five separate ones, and the formal twins that bind into it took
+five times as long.
+
+7.5 New entries
+---------------
+
+A new test needs only its line in a ``tests.txt`` list. To share builds and
+add to the coverage figures, it must follow these rules.
+
+* A simulation is built through ``dv/sim.sh`` or ``dv/build_tb.sh``. A test
+  that calls Verilator itself gets no shared model and no coverage data.
+* The tests of one testbench use one file list and choose their case by
+  plusargs. A define in the file list makes a model of its own.
+* The entry that builds the main testbench of a list stands first in it.
+* A testbench whose runs take longer than its build is added to the ``-O1``
+  list of ``dv/build_tb.sh``.
+* A cover point is a named cover property or covergroup in a module bound
+  into the testbench, with a row in the table of section 7.3.
+* A proof adds no coverage. Its properties count only through a simulation
+  twin built through ``dv/sim.sh``.
+* A mutant names, first in its test field, the test with the smallest
+  testbench that catches it, because each test that runs on a mutant copy
+  builds its testbench again.
+* Everything a test writes stays under ``build/``.
+
+8 Limits
 ========
 
 The model does not cover the following.

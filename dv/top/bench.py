@@ -1,22 +1,21 @@
 # ============================================================================
 # bench.py : shared build and runs of tb_kr_rsp
 # ============================================================================
-"""Builds tb_kr_rsp once into build/top/tb and runs case folders on it.
+"""Builds tb_kr_rsp once per variant and runs case folders on it.
 
-A build is made when the binary is missing or older than any source of the
-file list. An exclusive lock is held while building and a shared lock while
-running, so tests started in parallel share one build and never run a
-binary that is being relinked.
+Tests started in parallel wait on the lock of the shared build in
+dv/build_tb.sh, and every later one finds the model up to date. A rebuild
+after a source change links a new file, so a model that is running is never
+overwritten.
 """
 import dataclasses
-import fcntl
 import os
 import subprocess
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 FILE_LIST = os.path.join("dv", "tb", "tb_kr_rsp.f")
-RUN_ARGS = ["+verilator+rand+reset+2", "+verilator+error+limit+1000"]
+RUN_ARGS = ["+verilator+rand+reset+2", "+verilator+seed+1", "+verilator+error+limit+1000"]
 WATCHDOG = 20_000_000
 
 
@@ -25,6 +24,7 @@ class Variant:
     """One build of tb_kr_rsp in its own folder under build/top."""
     name: str
     options: tuple = ()
+    coverage: bool = True
 
     @property
     def folder(self):
@@ -35,48 +35,27 @@ class Variant:
         return os.path.join(self.folder, "obj", "Vtb_kr_rsp")
 
 
-# Shared build of the tests and make perf, full-size build of make full
+# Shared build of the tests and make perf, full-size build of make full. The
+# full-size build carries no coverage points, because no CI test runs it.
 SHARED = Variant("tb")
-FULL = Variant("full", ("--threads", "4", "+define+KR_FULL_SIZE"))
-
-
-def sources(path=FILE_LIST):
-    """Every file that a Verilator file list names, nested lists included."""
-    found = [os.path.join(ROOT, path)]
-    with open(os.path.join(ROOT, path)) as handle:
-        for line in handle:
-            words = line.split("//", 1)[0].split()
-            if not words:
-                continue
-            if words[0] == "-f" and len(words) > 1:
-                found += sources(words[1])
-            elif not words[0].startswith(("-", "+")):
-                found.append(os.path.join(ROOT, words[0]))
-    return found
-
-
-def stale(variant):
-    if not os.path.exists(variant.binary):
-        return True
-    built = os.path.getmtime(variant.binary)
-    return any(os.path.getmtime(p) > built for p in sources() if os.path.exists(p))
+FULL = Variant("full", ("--threads", "4", "+define+KR_FULL_SIZE"), coverage=False)
 
 
 def build(variant):
+    """Shared build of dv/build_tb.sh. Verilator skips it when no source has
+    changed since the last one."""
     log = os.path.join(variant.folder, "build.log")
-    command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
-               "-Wno-style", "-O2", "--x-assign", "unique", "--x-initial", "unique",
-               "-j", "2", "-CFLAGS", "-O1", "--top-module", "tb_kr_rsp",
-               "-Mdir", os.path.join(variant.folder, "obj")]
-    command += list(variant.options) + ["-f", FILE_LIST]
     start = time.time()
-    with open(log, "w") as handle:
-        code = subprocess.call(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
-    if code:
-        with open(log) as handle:
-            print("".join(handle.readlines()[-40:]))
+    env = dict(os.environ)
+    if not variant.coverage:
+        env["KR_COVERAGE"] = "0"
+    proc = subprocess.run([os.path.join(ROOT, "dv", "build_tb.sh"), variant.folder,
+                           "tb_kr_rsp", FILE_LIST] + list(variant.options), cwd=ROOT,
+                          env=env, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    if proc.returncode:
+        print(proc.stdout)
         raise RuntimeError("tb_kr_rsp build failed, see %s" % os.path.relpath(log, ROOT))
-    print("built tb_kr_rsp (%s) in %.0f s" % (variant.name, time.time() - start))
+    print("tb_kr_rsp build (%s) checked in %.0f s" % (variant.name, time.time() - start))
 
 
 class Bench:
@@ -87,24 +66,11 @@ class Bench:
 
     def __enter__(self):
         os.makedirs(self.variant.folder, exist_ok=True)
-        self.lock = open(os.path.join(self.variant.folder, "build.lock"), "w")
-
-        # The exclusive lock is taken only to build, so a long run holding
-        # the shared lock never holds up the runs beside it
-        fcntl.flock(self.lock, fcntl.LOCK_SH)
-        if stale(self.variant):
-            fcntl.flock(self.lock, fcntl.LOCK_UN)
-            fcntl.flock(self.lock, fcntl.LOCK_EX)
-            try:
-                if stale(self.variant):
-                    build(self.variant)
-            finally:
-                fcntl.flock(self.lock, fcntl.LOCK_SH)
+        build(self.variant)
         return self
 
     def __exit__(self, *exc):
-        fcntl.flock(self.lock, fcntl.LOCK_UN)
-        self.lock.close()
+        return False
 
     def run(self, directory, trace=False, seed=1, watchdog=WATCHDOG):
         args = [self.variant.binary] + RUN_ARGS + ["+verilator+seed+%d" % seed,

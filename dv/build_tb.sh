@@ -1,0 +1,81 @@
+#!/usr/bin/env bash
+# ============================================================================
+# build_tb.sh : shared Verilator build of one testbench
+# ============================================================================
+# usage: dv/build_tb.sh BUILD_DIR TOP FILELIST [VERILATOR_OPTION...]
+set -euo pipefail
+
+# The body is one block, so bash reads all of it before it runs, and an edit
+# of this file never breaks a build in progress
+{
+build=$1
+top=$2
+flist=$3
+shift 3
+extra=("$@")
+root=$(cd "$(dirname "$0")/.." && pwd)
+
+# Build options
+# Most unit simulations run for seconds after a build of minutes, so their
+# C++ is compiled without optimisation. Testbenches whose runs outweigh their
+# build keep -O1. KR_SIM_OPT overrides both, and KR_COVERAGE=0 leaves out the
+# coverage points.
+case $top in
+  tb_kr_rsp | tb_kr_dfft | tb_jac | tb_kr_refine | tb_kr_cube) opt=-O1 ;;
+  *) opt=-O0 ;;
+esac
+opt=${KR_SIM_OPT:-$opt}
+coverage=${KR_COVERAGE:-1}
+flags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
+  -O2 --x-assign unique --x-initial unique -j 2 -CFLAGS "$opt" "${extra[@]}")
+if [ "$coverage" = 1 ]; then
+  # The setup of every coverage point lands in one C++ function, which gcc
+  # takes minutes to compile for the larger testbenches unless it is split.
+  flags+=(--coverage-line --coverage-user --output-split-cfuncs 2000
+    "$root/dv/coverage/testbench.vlt")
+fi
+
+# Shared model folder
+# One folder per testbench, file list, working folder and option set, so
+# every test of a testbench runs one model. Verilator skips the build when
+# no source has changed since the last one.
+list=$(realpath "$flist")
+key=$(printf '%s\n' "$top" "$list" "$PWD" "${flags[@]}" | sha1sum | cut -c1-12)
+shared=$root/build/sim/${top}_$key
+mkdir -p "$shared" "$build/obj"
+
+# The shared folder keeps the log of the last build that did work
+(
+  flock -x 9
+  rm -f "$shared/build.failed"
+  verilator "${flags[@]}" --top-module "$top" -Mdir "$shared/obj" \
+    -f "$flist" >"$build/build.log" 2>&1 || {
+    cp "$build/build.log" "$shared/build.failed"
+    tail -40 "$build/build.log"
+    exit 2
+  }
+  if ! grep -q "Built from 0.000 MB sources in 0 modules" "$build/build.log"; then
+    cp "$build/build.log" "$shared/build.log"
+  fi
+) 9>"$shared.lock"
+
+# Run wrapper
+# Tests start the model from their own folder, often several times, so each
+# run writes its coverage to a file of its own in the run's data folder,
+# named after the test that dv/run.py passes in KR_TEST.
+wrapper=$build/obj/V$top
+data_default=$root/build/coverage/dat
+{
+  echo '#!/bin/sh'
+  if [ "$coverage" = 1 ]; then
+    echo "data=\${KR_COVERAGE_DIR:-$data_default}"
+    echo 'mkdir -p "$data"'
+    echo "exec \"$shared/obj/V$top\" \"+verilator+coverage+file+\$data/\${KR_TEST:-$top}.\$(date +%s%N).\$\$.dat\" \"\$@\""
+  else
+    echo "exec \"$shared/obj/V$top\" \"\$@\""
+  fi
+} >"$wrapper.tmp.$$"
+chmod 755 "$wrapper.tmp.$$"
+mv -f "$wrapper.tmp.$$" "$wrapper"
+exit 0
+}
