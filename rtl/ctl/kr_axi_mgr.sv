@@ -12,6 +12,8 @@ module kr_axi_mgr
     parameter  int RD_LIMIT_2   = 32,
     parameter  int WR_RESERVED  = 2,
     parameter  int WR_BUF_BEATS = 32,
+    parameter  int WR_MAX       = AXI_WR_MAX,
+    parameter  int RD_ID_W      = AXI_ID_W,
     localparam int CLIENT_W     = 2
 ) (
     input  logic                        i_clk,
@@ -83,10 +85,10 @@ module kr_axi_mgr
     input  logic                        i_axi_rlast
 );
 
-  localparam int SLOT_W = AXI_ID_W + 1;
-  localparam int NUM_IDS = AXI_RD_MAX;
-  localparam int WOUT_W = $clog2(AXI_WR_MAX + 1);
-  localparam int QUEUE_PTR_W = $clog2(AXI_WR_MAX) + 1;
+  localparam int SLOT_W = RD_ID_W + 1;
+  localparam int NUM_IDS = 1 << RD_ID_W;
+  localparam int WOUT_W = $clog2(WR_MAX + 1);
+  localparam int QUEUE_PTR_W = $clog2(WR_MAX) + 1;
   localparam int BUF_COUNT_W = $clog2(WR_BUF_BEATS + 1) + 1;
   localparam int WBEAT_W = AXI_DATA_W + AXI_STRB_W;
   localparam int CTX_COUNT_W = 7;
@@ -119,11 +121,11 @@ module kr_axi_mgr
   // ==========================================================================
 
   logic                               free_valid;
-  logic [   AXI_ID_W-1:0]             free_id;
+  logic [    RD_ID_W-1:0]             free_id;
   logic [     NUM_RD-1:0][SLOT_W-1:0] client_slots;
   logic                               rob_all_free;
   logic                               release_id;
-  logic [   AXI_ID_W-1:0]             release_id_num;
+  logic [    RD_ID_W-1:0]             release_id_num;
   logic [     NUM_RD-1:0]             rd_eligible;
   logic                               rd_grant;
   logic [   CLIENT_W-1:0]             rd_pick;
@@ -182,7 +184,7 @@ module kr_axi_mgr
 
   always_ff @(posedge i_clk) begin
     if (rd_grant) begin
-      arid_r               <= free_id;
+      arid_r               <= AXI_ID_W'(free_id);
       araddr_r             <= i_rreq[rd_pick].addr;
       arlen_r              <= i_rreq[rd_pick].len;
       id_ctx_r[free_id]    <= i_rreq[rd_pick].ctx;
@@ -201,7 +203,7 @@ module kr_axi_mgr
   // ==========================================================================
 
   logic                  rbeat_valid_r;
-  logic [  AXI_ID_W-1:0] rbeat_id_r;
+  logic [   RD_ID_W-1:0] rbeat_id_r;
   logic [AXI_DATA_W-1:0] rbeat_data_r;
   logic [           1:0] rbeat_resp_r;
   logic                  rbeat_last_r;
@@ -222,7 +224,7 @@ module kr_axi_mgr
   end
 
   always_ff @(posedge i_clk) begin
-    rbeat_id_r      <= i_axi_rid;
+    rbeat_id_r      <= i_axi_rid[RD_ID_W-1:0];
     rbeat_data_r    <= i_axi_rdata;
     rbeat_resp_r    <= i_axi_rresp;
     rbeat_last_r    <= i_axi_rlast;
@@ -238,8 +240,13 @@ module kr_axi_mgr
   assign o_rd_err_resp   = rd_err_resp_r;
   assign o_rd_err_addr   = rd_err_addr_r;
 
+  logic [NUM_RD-1:0][AXI_DATA_W-1:0] rob_data;
+  logic [NUM_RD-1:0]                 rob_last;
+  logic [NUM_RD-1:0]                 rob_err;
+
   kr_axi_rob #(
-      .NUM_CLIENTS(NUM_RD)
+      .NUM_CLIENTS(NUM_RD),
+      .ID_W       (RD_ID_W)
   ) u_rob (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -259,8 +266,18 @@ module kr_axi_mgr
       .o_release_id  (release_id_num),
       .o_rdata_valid (o_rdata_valid),
       .i_rdata_ready (i_rdata_ready),
-      .o_rdata       (o_rdata)
+      .o_rdata_data  (rob_data),
+      .o_rdata_last  (rob_last),
+      .o_rdata_err   (rob_err)
   );
+
+  always_comb begin
+    for (int c = 0; c < NUM_RD; c++) begin
+      o_rdata[c].data = rob_data[c];
+      o_rdata[c].last = rob_last[c];
+      o_rdata[c].err  = rob_err[c];
+    end
+  end
 
   // ==========================================================================
   // Write requests and data buffers
@@ -334,8 +351,8 @@ module kr_axi_mgr
       logic [BUF_COUNT_W-1:0] unclaimed;
       logic                   slot_free;
       unclaimed = buf_count[c] - pending_r[c];
-      slot_free = (c == 0) ? (wr_out_r < WOUT_W'(AXI_WR_MAX)) :
-                  (wr_out_r < WOUT_W'(i_acquiring ? AXI_WR_MAX - WR_RESERVED : AXI_WR_MAX));
+      slot_free = (c == 0) ? (wr_out_r < WOUT_W'(WR_MAX)) :
+                  (wr_out_r < WOUT_W'(i_acquiring ? WR_MAX - WR_RESERVED : WR_MAX));
       wr_eligible[c] = req_valid[c] && slot_free && (unclaimed > BUF_COUNT_W'(req_head[c].len));
     end
   end
@@ -403,8 +420,8 @@ module kr_axi_mgr
   // Write data
   // ==========================================================================
 
-  logic [   CLIENT_W-1:0] wburst_client_r[AXI_WR_MAX];
-  logic [BURST_LEN_W-1:0] wburst_len_r   [AXI_WR_MAX];
+  logic [   CLIENT_W-1:0] wburst_client_r[WR_MAX];
+  logic [BURST_LEN_W-1:0] wburst_len_r   [WR_MAX];
   logic [QUEUE_PTR_W-1:0] wburst_wr_r;
   logic [QUEUE_PTR_W-1:0] wburst_rd_r;
   logic                   wburst_valid;
@@ -457,9 +474,9 @@ module kr_axi_mgr
   // Write response
   // ==========================================================================
 
-  logic       [   CLIENT_W-1:0] resp_client_r   [AXI_WR_MAX];
-  logic       [      CTX_W-1:0] resp_ctx_r      [AXI_WR_MAX];
-  logic       [ AXI_ADDR_W-1:0] resp_addr_r     [AXI_WR_MAX];
+  logic       [   CLIENT_W-1:0] resp_client_r   [WR_MAX];
+  logic       [      CTX_W-1:0] resp_ctx_r      [WR_MAX];
+  logic       [ AXI_ADDR_W-1:0] resp_addr_r     [WR_MAX];
   logic       [QUEUE_PTR_W-1:0] resp_wr_r;
   logic       [QUEUE_PTR_W-1:0] resp_rd_r;
   logic       [   CLIENT_W-1:0] b_client;
@@ -522,11 +539,11 @@ module kr_axi_mgr
 
   localparam int EVENT_W = 3;
 
-  logic [    NCTX-1:0][CTX_COUNT_W-1:0] ctx_count_r;
-  logic [    NCTX-1:0][    EVENT_W-1:0] added_r;
-  logic [    NCTX-1:0][    EVENT_W-1:0] removed_r;
-  logic                                 release_r;
-  logic [AXI_ID_W-1:0]                  release_num_r;
+  logic [   NCTX-1:0][CTX_COUNT_W-1:0] ctx_count_r;
+  logic [   NCTX-1:0][    EVENT_W-1:0] added_r;
+  logic [   NCTX-1:0][    EVENT_W-1:0] removed_r;
+  logic                                release_r;
+  logic [RD_ID_W-1:0]                  release_num_r;
 
   // Events are counted one stage late to keep the ID table lookup off the
   // arbitration path. A pending addition already marks its context busy.
@@ -601,7 +618,7 @@ module kr_axi_mgr
   a_w_no_gap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) w_fire && !o_axi_wlast |=> o_axi_wvalid);
   a_wr_out_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_out_r <= WOUT_W'(AXI_WR_MAX));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_out_r <= WOUT_W'(WR_MAX));
   a_b_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_axi_bvalid |-> resp_wr_r != resp_rd_r && i_axi_bid == '0);
@@ -611,7 +628,7 @@ module kr_axi_mgr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_stop |-> !rd_grant && !wr_grant);
   a_ctx_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   ctx_count_r[0] <= CTX_COUNT_W'(AXI_RD_MAX + AXI_WR_MAX + 2 * NUM_WR));
+                   ctx_count_r[0] <= CTX_COUNT_W'(AXI_RD_MAX + WR_MAX + 2 * NUM_WR));
 `endif
 
 endmodule
