@@ -44,11 +44,13 @@ SKIP = re.compile(r"^\s*(//|logic|input|output|parameter|localparam|typedef|impo
                   r"endmodule|assert|assume|cover|a_|c_|`|\.|\)|\(|for\b)")
 
 
-def candidates():
+def candidates(exclude):
     lines = []
     for unit in UNITS:
         for path in sorted(glob.glob(os.path.join(ROOT, "rtl", unit, "*.sv"))):
             rel = os.path.relpath(path, ROOT)
+            if rel in exclude:
+                continue
             in_checks = False
             with open(path) as handle:
                 for number, text in enumerate(handle, 1):
@@ -102,6 +104,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--total", type=int, default=30)
     parser.add_argument("--seed", type=int, default=20261220)
+    parser.add_argument("--exclude", nargs="*", default=[],
+                        help="RTL files left out of the draw, relative to the root")
     args = parser.parse_args()
 
     rows = read_table()
@@ -112,7 +116,7 @@ def main():
     with open(os.path.join(ROOT, "build", "mutant_seed"), "wb") as handle:
         handle.write(random.Random(args.seed).randbytes(1 << 16))
     drawn = subprocess.run(["shuf", "--random-source", os.path.join(ROOT, "build", "mutant_seed")],
-                           input="\n".join(candidates()), text=True, check=True,
+                           input="\n".join(candidates(set(args.exclude))), text=True, check=True,
                            stdout=subprocess.PIPE).stdout.split()
     pick = random.Random(args.seed)
     next_id = 1 + max([int(r[0][1:]) for r in rows] or [0])
