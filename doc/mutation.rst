@@ -11,21 +11,59 @@ and each was given an operator from the script's fixed list. The table
 ``dv/mutants/mutants.tsv`` holds the file, line, old text, new text and the tests
 that must catch each fault. These are deliberate test bugs: ``apply.py`` applies
 one to a copy of the tree and runs its tests there, and never changes the
-product. A mutant is killed when one of its tests fails. ``make test`` runs
-every row.
+product. A mutant is killed when one of its tests fails. A build error or a
+wall-clock time-out is not a kill, but the cycle watchdog of a testbench is.
+``make test`` runs every row.
 
-2 Results
+A row leaves the table only when it does not build or its line is gone. Later
+draws append rows to the table and never draw the existing rows again. Each
+new row is committed before it is first run.
+
+2 Table Changes
+===============
+
+Two rows left the table when their lines were removed from the RTL. They are
+listed below.
+
+===== ========================= =============================================
+Row   File                      Reason
+===== ========================= =============================================
+M03   ``rtl/cfar/kr_cfar.sv``   The sweep sequencer was folded onto one engine
+                                and the ``start_fresh`` line no longer exists.
+M05   ``rtl/ctl/kr_axi_rob.sv`` The delivery path was reworked and the
+                                per-slot beat counter line no longer exists.
+===== ========================= =============================================
+
+The remaining rows were also checked against the files of the one-port RAM
+rework, which was not yet merged, and every old text is still present there.
+
+Two rows were drawn to replace them, one control and one data, with the command
+below. The files changed by the RAM rework were left out of this draw so that
+no new row lands on a line that is about to move.
+
+.. code-block:: sh
+
+   python3 dv/mutants/draw.py --exclude rtl/dfft/kr_dfft_drain.sv \
+       rtl/dfft/kr_dfft_lane_out.sv rtl/ingress/kr_ingress_blank.sv \
+       rtl/rfft/kr_fft_sdf.sv rtl/rfft/kr_rfft.sv rtl/rfft/kr_rfft_lane.sv
+
+The draw gave M31 (reset polarity in ``kr_jac``) and M32 (the width of the
+constant 1 in the ``range_feed.col`` subtraction of ``kr_cfar``). Each was given
+the smallest unit test that exercises its line, ``jac_reset_unload`` and
+``cfar_ca``.
+
+3 Results
 =========
 
-The results of the run on the landed design are given below.
+The outcome of every row is given below.
 
 ================ ===== ==========================================================
 Outcome          Rows  Mutants
 ================ ===== ==========================================================
-Killed           27    every row not named below
-Proved equal     2     M02 (``kr_cmul`` saturation bound), M27 (``kr_fft_bf_stage``
-                       saturation cast width), both by eqy through
-                       ``dv/mutants/equiv.py``
+Killed           26    every row not named below
+Proved equal     3     M02 (``kr_cmul`` saturation bound), M27 (``kr_fft_bf_stage``
+                       saturation cast width), M32 (``kr_cfar`` constant width),
+                       all by eqy through ``dv/mutants/equiv.py``
 Waived           1     M04, reset value of a pipeline flag in ``kr_cfar_window``
                        whose readers are all qualified by a valid flag that is low
                        in and after reset (``dv/known_issues.txt``)
@@ -33,3 +71,36 @@ Waived           1     M04, reset value of a pipeline flag in ``kr_cfar_window``
 
 The M27 proof elaborates ``kr_fft_bf_stage`` with SPAN_LOG2 = 4. The mutated
 function does not depend on that parameter.
+
+M32 survived ``cfar_ca``, as expected, because the subtraction is evaluated at
+the width of ``gather_step_feed_r`` (COL_W + 1 bits) whichever width the
+constant 1 is given. Its proof elaborates ``kr_cfar`` with ND_MAX = 32 and its
+RAM wrapper, Doppler, column, range and threshold instances as black boxes,
+which are identical in both designs. Because ``kr_cfar`` splits into several
+thousand eqy partitions, the partitions are grouped into one and proved by
+induction with eqy's ``sat`` strategy at depth 3.
+
+4 Runs After the Latest RTL Changes
+===================================
+
+The rows on units changed by the kr_cfar fold, the reorder buffer rework and
+Doppler averaging were run again with ``python3 dv/run.py mutant_MNN``. The
+results are listed below.
+
+=========== ======================== ======================================
+Rows        Unit                     Result
+=========== ======================== ======================================
+M22, M23    ``kr_snap``              killed by ``snap_basic``
+M02         ``kr_snap``              proved equivalent again
+M18         ``kr_afft``              killed by ``afft_scene``
+M20         ``kr_cov``               killed by ``cov_random``
+M08, M17,   ``kr_ctl``               killed by ``ctl_ring``
+M24, M26
+M16, M21,   ``kr_cfar``              killed when rerun after the fold
+M25
+M31         ``kr_jac``               killed by ``jac_reset_unload``
+M32         ``kr_cfar``              survived ``cfar_ca``, proved equivalent
+=========== ======================== ======================================
+
+No row lies in ``kr_refine``. The other rows were not run again in this round,
+and their results are those of the previous run on the landed design.

@@ -4,9 +4,11 @@
 # ============================================================================
 """Builds gold and mutated copies of one module and runs eqy on them.
 
-Usage: equiv.py ID MODULE [PARAM=VALUE ...]. Prints PASS when eqy proves the
-two designs equivalent, FAIL otherwise.
+Usage: equiv.py ID MODULE [PARAM=VALUE ...] [--files LIST] [--blackbox MODULE ...]
+[--group]. Prints PASS when eqy proves the two designs equivalent, FAIL
+otherwise.
 """
+import argparse
 import os
 import shutil
 import subprocess
@@ -16,25 +18,58 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 
 CONFIG = """[gold]
-read_slang {pkg} gold.sv --top {top} {params}
+read_slang {pkg} {files} gold.sv --top {top} {params}
 prep -top {top}
 memory_map
 
 [gate]
-read_slang {pkg} gate.sv --top {top} {params}
+read_slang {pkg} {files} gate.sv --top {top} {params}
 prep -top {top}
 memory_map
+"""
 
+STRATEGY_SBY = """
 [strategy sby]
 use sby
 depth 2
 engine smtbmc bitwuzla
 """
 
+# A large module splits into thousands of partitions, which sby takes hours to
+# run one by one. Grouping them gives one induction over the whole module.
+STRATEGY_GROUP = """
+[collect *]
+group *
+
+[strategy sat]
+use sat
+depth 3
+"""
+
+
+def read_list(rel, skip):
+    files = []
+    for line in open(os.path.join(ROOT, rel)):
+        line = line.split("//", 1)[0].strip()
+        if line.startswith("-f "):
+            files += read_list(line[3:].strip(), skip)
+        elif line and line not in skip:
+            files.append(os.path.join(ROOT, line))
+    return files
+
 
 def main():
-    ident, top = sys.argv[1], sys.argv[2]
-    params = " ".join("-G " + p for p in sys.argv[3:])
+    parser = argparse.ArgumentParser()
+    parser.add_argument("ident")
+    parser.add_argument("top")
+    parser.add_argument("params", nargs="*")
+    parser.add_argument("--files", help="file list of the hierarchy below MODULE")
+    parser.add_argument("--blackbox", nargs="*", default=[])
+    parser.add_argument("--group", action="store_true")
+    args = parser.parse_args()
+    ident, top = args.ident, args.top
+    params = " ".join("-G " + p for p in args.params)
+    params += "".join(" --blackboxed-module " + m for m in args.blackbox)
     rows = [l.rstrip("\n").split("\t") for l in open(TABLE)
             if l.strip() and not l.startswith("#")]
     _, rel, _, _, _, old, new, _ = next(r for r in rows if r[0] == ident)
@@ -50,9 +85,14 @@ def main():
     lines[places[0]] = lines[places[0]].replace(old, new, 1)
     open(os.path.join(work, "gold.sv"), "w").write(source)
     open(os.path.join(work, "gate.sv"), "w").write("\n".join(lines))
-    open(os.path.join(work, "equiv.eqy"), "w").write(CONFIG.format(
-        pkg=os.path.join(ROOT, "rtl", "pkg", "kr_pkg.sv"), top=top, params=params))
-    proc = subprocess.run(["eqy", "-f", "equiv.eqy"], cwd=work, stdout=subprocess.PIPE,
+    files = ""
+    if args.files:
+        files = " ".join(read_list(args.files, {"rtl/pkg/kr_pkg.sv", rel}))
+    config = CONFIG.format(pkg=os.path.join(ROOT, "rtl", "pkg", "kr_pkg.sv"), files=files,
+                           top=top, params=params)
+    config += STRATEGY_GROUP if args.group else STRATEGY_SBY
+    open(os.path.join(work, "equiv.eqy"), "w").write(config)
+    proc = subprocess.run(["eqy", "-j", "2", "-f", "equiv.eqy"], cwd=work, stdout=subprocess.PIPE,
                           stderr=subprocess.STDOUT, text=True, timeout=900)
     open(os.path.join(work, "eqy.log"), "w").write(proc.stdout)
     if proc.returncode == 0 and "Successfully proved designs equivalent" in proc.stdout:
