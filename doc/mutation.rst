@@ -87,20 +87,20 @@ The rows on units changed by the kr_cfar fold, the reorder buffer rework and
 Doppler averaging were run again with ``python3 dv/run.py mutant_MNN``. The
 results are listed below.
 
-=========== ======================== ======================================
-Rows        Unit                     Result
-=========== ======================== ======================================
-M22, M23    ``kr_snap``              killed by ``snap_basic``
-M02         ``kr_snap``              proved equivalent again
-M18         ``kr_afft``              killed by ``afft_scene``
-M20         ``kr_cov``               killed by ``cov_random``
-M08, M17,   ``kr_ctl``               killed by ``ctl_ring``
-M24, M26
-M16, M21,   ``kr_cfar``              killed when rerun after the fold
-M25
-M31         ``kr_jac``               killed by ``jac_reset_unload``
-M32         ``kr_cfar``              survived ``cfar_ca``, proved equivalent
-=========== ======================== ======================================
+====================== ==================== ===========================================
+Rows                   Unit                 Result
+====================== ==================== ===========================================
+M22, M23               ``kr_snap``          killed by ``snap_basic``
+M02                    ``kr_snap``          proved equivalent again
+M18                    ``kr_afft``          killed by ``afft_scene``
+M20                    ``kr_cov``           killed by ``cov_random``
+M08, M17, M24, M26     ``kr_ctl``           killed by ``ctl_ring``
+M16, M21, M25          ``kr_cfar``          killed when rerun after the fold
+M27                    ``kr_fft_bf_stage``  proved equivalent again after the change
+                                            to ``equiv.py``
+M31                    ``kr_jac``           killed by ``jac_reset_unload``
+M32                    ``kr_cfar``          survived ``cfar_ca``, proved equivalent
+====================== ==================== ===========================================
 
 No row lies in ``kr_refine``. The other rows were not run again in this round,
 and their results are those of the previous run on the landed design.
