@@ -145,13 +145,16 @@ The whole `kr_rsp` netlist has not been simulated.
 | kr_ctl | 106,669 | +73.4 |
 
 Formal proofs (SymbiYosys, in `make test` and `make formal`) cover the
-shadow-bank swap and the frame-context rules by induction and exactly-once cube
-addressing as a bounded proof, as `doc/formal.rst` states. The coverage data
-of the 8-job `make test` run give 99.4 % of lines and 98.0 % of branches with
-the current exclusions, and every cover point of the test plan is hit
-(`doc/coverage.rst`). Of the 30 mutants in `dv/mutants/mutants.tsv`, 27 are
-killed by their tests, two are proved equivalent by eqy and one is waived
-(`doc/mutation.rst`).
+shadow-bank swap and the frame-context rules by induction, exactly-once cube
+addressing and the cube region bound by k-induction (T 1 to 12 at Nr 128,
+Nd 32, and T 1 to 4 at Nr 2048, Nd 512), ID reuse in the read reorder buffer
+and the write burst rules by induction, and in-order delivery, the read ID
+rule and the STOP to AXI_IDLE bound as bounded proofs of stated depth, as
+`doc/formal.rst` states. The coverage data of an 8-job `make test` run gave
+99.4 % of lines and 98.0 % of branches with the current exclusions, and every
+cover point of the test plan was hit (`doc/coverage.rst`). Of the 30 mutants
+in `dv/mutants/mutants.tsv`, 26 are killed by their tests, three are proved
+equivalent by eqy and one is waived (`doc/mutation.rst`).
 
 ## Known issues
 
