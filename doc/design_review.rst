@@ -161,8 +161,10 @@ No.   Test                                                         State
 R1    top_flush (idle stream after a frame, Nr 512 then 128 at     pass
       the minimum gap), rfft_change, rfft_gap, dfft_flush
 R2    top_precision, model_precision_128, model_precision_512      pass, +0.0016 dB floor at the top level
-R3    top_record_limit (three-source refinements past              pass; the 1,024-detection case is run only
-      RECORD_LIMIT 7), top_overflow, ctl_ring                      in this reduced form
+R3    top_record_limit (three-source refinements past              pass; make perf runs the full case,
+      RECORD_LIMIT 7), top_overflow, ctl_ring, make perf           1,024 detections and 64 three-source
+      (1,024 detections, 64 refined, RECORD_LIMIT 1,024)           refinements: RECORDS 1,024, DROPPED 128,
+                                                                   overflow flag and interrupt set
 R4    top_retire, ctl_ring                                         pass
 R5    top_frames, top_flush, top_input_short, _long, _missing,     pass
       _tx, _group, _timeout_last
@@ -170,8 +172,8 @@ R6    top_axi_descriptor, top_axi_status, ctl_halt, ctl_ring       pass
 R7    top_frames (idle bank loaded while frames run, PSLVERR on    pass
       a latched bank), ctl_regs, ctl_steer
 R8    top_ingress_rate (Nd 32 and 64, 16 channels x 20 Msps,       pass at Nd 32 and 64; Nd 512 with an
-      5 us write stalls), cube_fullrate                            overlapping Doppler pass is not run (the
-                                                                   testbench is built with ND_MAX 64)
+      5 us write stalls), cube_fullrate, make full                 overlapping Doppler pass is built in make
+      (top_full_ingress at Nd 512)                                 full but its run has not finished
 R9    ctl_axi_bw                                                   pass, 13.89 GB/s
 R10   top_interval_avg (DOP_AVG_EN set, during the Doppler pass)   pass, 2,094 cycles per detection
 R11   jac_accuracy, make jac_full                                  pass, 55,058 cycles
