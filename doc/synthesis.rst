@@ -321,7 +321,7 @@ kr_ingress 61,897  54     23,534     15,168           208.2    0           962.3
 kr_cube    24,040  21     9,344      5,899            920.5    0           1219.1   -1.9
 kr_ctl     106,669 48     \-         \-               73.4     0           \-       \-
 kr_snap    47,800  60     22,545     16,139           124.4    0           812.6    -4.6
-kr_afft    139,840 80     40,407     22,472           104.2    0           1028.4   22.3
+kr_afft    143,128 96     45,199     26,966           94.4     0           1024.3   22.3
 kr_jac     477,791 8      60,276     2,247            702.5    0           1283.7   12.4
 kr_cov     98,827  0      13,646     0                187.9    0           925.0    36.7
 kr_music   51,507  130    42,962     36,516           40.7     0           892.5    1.1

@@ -138,7 +138,7 @@ The whole `kr_rsp` netlist has not been simulated.
 | kr_dfft | 500,912 | -29.2 (listed in `dv/known_issues.txt`) |
 | kr_cfar | 93,767 | +469.4 |
 | kr_snap | 47,800 | +124.4 |
-| kr_afft | 139,840 | +104.2 (before the three-row store, see `dv/known_issues.txt`) |
+| kr_afft | 143,128 | +94.4 |
 | kr_cov | 98,827 | +187.9 |
 | kr_jac | 477,791 | +702.5 |
 | kr_music | 51,507 | +40.7 |
