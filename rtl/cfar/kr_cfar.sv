@@ -509,6 +509,7 @@ module kr_cfar
       .ROW_W    (ROW_W)
   ) u_column (
       .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
       .i_guard     (guard_r_r),
       .i_train     (train_r_r),
       .i_nr        (nr_r),

@@ -15,6 +15,7 @@ module kr_cfar_column
     localparam int CELLS     = 2 * TRAIN_MAX
 ) (
     input  logic                            i_clk,
+    input  logic                            i_rst_n,
     // Static for the frame
     input  logic [        2:0]              i_guard,
     input  logic [        3:0]              i_train,
@@ -177,9 +178,10 @@ module kr_cfar_column
   // Assertions
 `ifndef SYNTHESIS
   a_centre_slot :
-  assert property (@(posedge i_clk) i_load |-> i_slot < SLOT_W'(SLOTS));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |-> i_slot < SLOT_W'(SLOTS));
   a_load_group :
-  assert property (@(posedge i_clk) i_load |-> i_load_group < GROUP_W'(SLOTS / BANKS));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_load |-> i_load_group < GROUP_W'(SLOTS / BANKS));
 `endif
 
 endmodule
