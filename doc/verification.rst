@@ -520,7 +520,7 @@ RTL gave the double-precision source count for all 12 requests, and every
 refined azimuth was within 0.5 LSB of the double-precision value.
 
 6 Top-level tests
-
+=================
 
 6.1 Testbench
 -------------
@@ -582,7 +582,6 @@ make full               Built at NR_MAX 2048 and ND_MAX 512. top_full_ingress
                         machine, and top_full_frame has not been run (about
                         205 million cycles and a model run near 60 GB)
 ======================= ====================================================
-=======
 7 Test runs
 ===========
 
@@ -677,10 +676,18 @@ and the CPU times are raised as well by the shared caches.
 Command                 Jobs  Wall time  CPU, summed  Result
 ======================= ===== ========== ============ ======================
 ``make test JOBS=8``    8     46.8 min   188.3 min    178 passed, 3 failed
-``make test JOBS=2``    2     RUN2WALL   RUN2CPU      RUN2RESULT
+``bash .ci/run``        8     36.1 min   196.2 min    206 passed, 1 failed
 ======================= ===== ========== ============ ======================
 
-The three failures of the 8-job run were the following. The proof
+The second row is ``.ci/run`` on a clean clone of the merged tree, with an
+empty HOME, while a two-job run and one synthesis shared the machine. Its
+failure was ``top_random_5``, where the assertion ``a_centre_slot`` of
+``kr_cfar_column`` sampled the unknown load tag before the first reset edge.
+The assertion is now disabled in reset.
+No run with two jobs on the merged tree has been made, so the two-core
+figure is estimated from the summed CPU time only, at about 100 minutes.
+
+The three failures of the first 8-job run were the following. The proof
 ``formal_kr_ctl_sched_descriptor`` reached its 1,500 s limit, where an earlier
 run of the same proof beside fewer jobs took 255 s of CPU time.
 ``mutant_M13`` reached the 900 s limit of its test, because the mutant stalls

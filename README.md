@@ -79,9 +79,9 @@ top-level tests, model self-checks, formal proofs and the mutants) in parallel
 and ends with a line `N passed, N failed`, after the wall time of the run and
 the summed CPU time of its tests. Every simulation is built with coverage
 points, and the last entry merges their data and checks the coverage target,
-so `make coverage` is the same run with its report printed. One run with
-eight jobs on a shared machine took 46.8 minutes and 188 minutes of CPU time
-(`doc/verification.rst`, section 7.4). Tests listed in `dv/known_issues.txt`
+so `make coverage` is the same run with its report printed. `.ci/run` on a
+clean clone took 36.1 minutes with eight jobs on a shared machine and 196
+minutes of summed CPU time (`doc/verification.rst`, section 7.4). Tests listed in `dv/known_issues.txt`
 are reported but do not fail the run. `make lint` runs Verilator `-Wall` and slang on the block,
 and `make elab` reads it with Yosys and checks for latches, loops, undriven and
 multiply driven nets. The tools are Verilator, slang, Yosys, SymbiYosys, eqy
