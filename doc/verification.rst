@@ -683,7 +683,7 @@ The second row is ``.ci/run`` on a clean clone of the merged tree, with an
 empty HOME, while a two-job run and one synthesis shared the machine. Its
 failure was ``top_random_5``, where the assertion ``a_centre_slot`` of
 ``kr_cfar_column`` sampled the unknown load tag before the first reset edge.
-The assertion is now disabled in reset.
+The assertion is now disabled in reset, and the test passed after the change.
 No run with two jobs on the merged tree has been made, so the two-core
 figure is estimated from the summed CPU time only, at about 100 minutes.
 
