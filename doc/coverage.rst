@@ -122,13 +122,12 @@ File                       Lines
 2.1 Run
 -------
 
-The figures below come from the coverage data of the 8-job run of
-``make test`` (Karratha-RSP Verification Model, section 6.4), 185 simulation
-runs in all. The check of that run failed on ``ingress`` (74.4 % of lines) and
-``common`` (87.3 %), because the generated taper table of ``kr_ingress`` and
-the constant function of ``kr_secded_enc`` were not yet excluded. The table
-below applies the exclusions of section 1.3 to the same data with
-``dv/coverage/report.py``.
+The figures below come from the coverage check of the 2-job run of
+``make test`` (Karratha-RSP Verification Model, section 6.4), which merged
+185 simulation runs and passed. The 8-job run gave the same data, and its
+check failed on ``ingress`` (74.4 % of lines) and ``common`` (87.3 %) only
+because the generated taper table of ``kr_ingress`` and the constant function
+of ``kr_secded_enc`` were not yet excluded.
 
 2.2 Coverage per unit
 ---------------------

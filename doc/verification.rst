@@ -601,48 +601,50 @@ c_ingress_discard            tb_kr_ingress Chirp discarded with no frame armed  
 6.4 Run time
 ------------
 
-The suite must fit a CI machine with two cores and a limit of 120 minutes,
-which needs a summed CPU time well below 200 minutes. The runs made are
-listed below. The machine had eight cores shared with other work, at a load
-average of about 35, so the wall times are longer than on an idle machine,
-and the CPU times are raised as well by the shared caches.
+The suite must fit a CI machine with two cores and a limit of 120 minutes.
+The two full runs made are listed below. Both ran on a machine with eight
+cores shared with other work, the 8-job run at a load average of about 35 and
+the 2-job run at about 15, so their wall times are longer than on an idle
+machine of the same size.
 
-======================= ===== ========== ============ ======================
+======================= ===== ========== ============ =========================
 Command                 Jobs  Wall time  CPU, summed  Result
-======================= ===== ========== ============ ======================
+======================= ===== ========== ============ =========================
 ``make test JOBS=8``    8     46.8 min   188.3 min    178 passed, 3 failed
-``make test JOBS=2``    2     RUN2WALL   RUN2CPU      RUN2RESULT
-======================= ===== ========== ============ ======================
+``make test JOBS=2``    2     99.8 min   172.9 min    181 passed, 0 failed
+======================= ===== ========== ============ =========================
 
-The three failures of the 8-job run were the following. The proof
-``formal_kr_ctl_sched_descriptor`` reached its 1,500 s limit, where an earlier
-run of the same proof beside fewer jobs took 255 s of CPU time.
-``mutant_M13`` reached the 900 s limit of its test, because the mutant stalls
-``kr_cube`` and ``tb_kr_cube``, built without optimisation, then ran at about
-50 simulated ns per second until its own timeout. ``coverage`` failed on
-``ingress`` and ``common``, because the generated taper table and a constant
-function were not yet excluded (Karratha-RSP Code Coverage, section 1.3).
-With the exclusions added, the same data give 99.4 % of lines and 98.0 % of
-branches, and every cover point is hit. ``tb_kr_cube`` is now built with
-``-O1``.
+The 8-job run had three failures. The proof
+``formal_kr_ctl_sched_descriptor`` reached its 1,500 s limit under that load,
+and passed in the 2-job run in 463 s. ``mutant_M13`` reached the 900 s limit
+of its test, because the mutant stalls ``kr_cube`` and ``tb_kr_cube``, then
+built without optimisation, ran at about 50 simulated ns per second until its
+own timeout. ``tb_kr_cube`` has been built with ``-O1`` since. ``coverage``
+failed on ``ingress`` and ``common``, because the generated taper table and a
+constant function were not yet excluded (Karratha-RSP Code Coverage, section
+1.3). The 2-job run includes both changes, and its coverage check passed.
 
-The summed CPU time of the 8-job run is split over the test lists as follows.
+The 2-job run stayed 20 minutes inside the CI limit, which leaves little room
+for the tests still being added, and the 8-job run took 46.8 minutes against
+an aim of about 30. Neither run was made on an idle machine.
+
+The summed CPU time of the 2-job run is split over the test lists as follows.
 
 ============ ===== ============ ===============================================
 List         Tests CPU, min     Largest part
 ============ ===== ============ ===============================================
-mutants      30    51.5         One testbench build per mutant copy
-top          23    45.2         ``tb_kr_rsp`` build (about 10 min) and runs
-formal       9     31.5         Proofs, ``formal_kr_ctl_sched_descriptor`` and
+top          23    45.7         ``tb_kr_rsp`` build and the top-level runs
+mutants      30    40.0         One testbench build per mutant copy
+formal       9     29.1         Proofs, ``formal_kr_ctl_sched_descriptor`` and
                                 ``formal_kr_cube_pipe_cells_bmc``
-ingress      10    11.0         Beat-level model in Python
+ingress      10    11.3         Beat-level model in Python
 ctl          7     6.8          Five builds of ``tb_ctl``, one per test define
-dfft         8     6.8          ``tb_kr_dfft`` build
-jac          5     6.7          ``tb_jac`` build
-cube         11    6.7          Builds of three testbenches
-model        12    5.0          ``model_precision_512``
-refine       6     5.0          ``tb_kr_refine`` build
-Others       61    12.2
+jac          5     6.1          ``tb_jac`` build
+dfft         8     6.0          ``tb_kr_dfft`` build
+cube         11    5.4          Builds of three testbenches
+refine       6     5.1          ``tb_kr_refine`` build
+model        12    4.9          ``model_precision_512``
+Others       61    12.6
 ============ ===== ============ ===============================================
 
 One build of ``tb_ctl`` for all five tests was tried and dropped. The

@@ -78,9 +78,9 @@ top-level tests, model self-checks, formal proofs and the mutants) in parallel
 and ends with a line `N passed, N failed`, after the wall time of the run and
 the summed CPU time of its tests. Every simulation is built with coverage
 points, and the last entry merges their data and checks the coverage target,
-so `make coverage` is the same run with its report printed. One run with
-eight jobs on a shared machine took 46.8 minutes and 188 minutes of CPU time
-(`doc/verification.rst`, section 6.4). Tests listed in `dv/known_issues.txt`
+so `make coverage` is the same run with its report printed. On a shared
+machine, a run with two jobs took 99.8 minutes and 173 minutes of CPU time,
+and one with eight jobs 46.8 minutes (`doc/verification.rst`, section 6.4). Tests listed in `dv/known_issues.txt`
 are reported but do not fail the run. `make lint` runs Verilator `-Wall` and slang on the block,
 and `make elab` reads it with Yosys and checks for latches, loops, undriven and
 multiply driven nets. The tools are Verilator, slang, Yosys, SymbiYosys, eqy
@@ -129,9 +129,9 @@ given below. The full table, commands and remaining failing path are in
 
 Formal proofs (SymbiYosys, in `make test` and `make formal`) cover the
 shadow-bank swap and the frame-context rules by induction and exactly-once cube
-addressing as a bounded proof, as `doc/formal.rst` states. The coverage data
-of the 8-job `make test` run give 99.4 % of lines and 98.0 % of branches with
-the current exclusions, and every cover point of the test plan is hit
+addressing as a bounded proof, as `doc/formal.rst` states. The coverage check
+of the 2-job `make test` run measured 99.4 % of lines and 98.0 % of branches,
+and every cover point of the test plan was hit
 (`doc/coverage.rst`). Of the 30 mutants in `dv/mutants/mutants.tsv`, 27 are
 killed by their tests, two are proved equivalent by eqy and one is waived
 (`doc/mutation.rst`).
