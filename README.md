@@ -81,7 +81,8 @@ the summed CPU time of its tests. Every simulation is built with coverage
 points, and the last entry merges their data and checks the coverage target,
 so `make coverage` is the same run with its report printed. `.ci/run` on a
 clean clone took 36.1 minutes with eight jobs on a shared machine and 196
-minutes of summed CPU time (`doc/verification.rst`, section 7.4). Tests listed in `dv/known_issues.txt`
+minutes of summed CPU time, and an earlier run of 182 tests with two jobs took
+99.8 minutes (`doc/verification.rst`, section 7.4). Tests listed in `dv/known_issues.txt`
 are reported but do not fail the run. `make lint` runs Verilator `-Wall` and slang on the block,
 and `make elab` reads it with Yosys and checks for latches, loops, undriven and
 multiply driven nets. The tools are Verilator, slang, Yosys, SymbiYosys, eqy
@@ -150,9 +151,9 @@ addressing and the cube region bound by k-induction (T 1 to 12 at Nr 128,
 Nd 32, and T 1 to 4 at Nr 2048, Nd 512), ID reuse in the read reorder buffer
 and the write burst rules by induction, and in-order delivery, the read ID
 rule and the STOP to AXI_IDLE bound as bounded proofs of stated depth, as
-`doc/formal.rst` states. The coverage data of an 8-job `make test` run gave
-99.4 % of lines and 98.0 % of branches with the current exclusions, and every
-cover point of the test plan was hit (`doc/coverage.rst`). Of the 30 mutants
+`doc/formal.rst` states. The coverage check of `.ci/run` on the merged tree
+measured 99.3 % of lines and 97.9 % of branches, every unit above 90 %, and
+every cover point of the test plan was hit (`doc/coverage.rst`). Of the 30 mutants
 in `dv/mutants/mutants.tsv`, 26 are killed by their tests, three are proved
 equivalent by eqy and one is waived (`doc/mutation.rst`).
 
