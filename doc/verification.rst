@@ -680,6 +680,7 @@ Command                 Jobs  Wall time  CPU, summed  Result
 ``make test JOBS=8``    8     46.8 min   188.3 min    178 passed, 3 failed
 ``make test JOBS=2``    2     99.8 min   172.9 min    181 passed, 0 failed
 ``bash .ci/run``        8     36.1 min   196.2 min    206 passed, 1 failed
+``bash .ci/run``        8     32.3 min   196.8 min    207 passed, 0 failed
 ======================= ===== ========== ============ =========================
 
 The 8-job run had three failures. The proof
@@ -692,10 +693,10 @@ failed on ``ingress`` and ``common``, because the generated taper table and a
 constant function were not yet excluded (Karratha-RSP Code Coverage, section
 1.3). The 2-job run includes both changes, and its coverage check passed.
 
-The failure of the ``.ci/run`` row was ``top_random_5``, where the assertion
+The failure of the first ``.ci/run`` row was ``top_random_5``, where the assertion
 ``a_centre_slot`` of ``kr_cfar_column`` sampled the unknown load tag before the
-first reset edge. The assertion is now disabled in reset, and the test passed
-after the change. The merged tree holds 207 tests against the 182 of the 2-job
+first reset edge. The assertion is now disabled in reset, and the second ``.ci/run``
+row is the run after that change. The merged tree holds 207 tests against the 182 of the 2-job
 run, and it has not been run with two jobs. From its summed CPU time of 196
 minutes the two-core wall time is about 100 minutes, against the aim of under
 100 and the CI limit of 120.

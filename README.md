@@ -80,8 +80,8 @@ and ends with a line `N passed, N failed`, after the wall time of the run and
 the summed CPU time of its tests. Every simulation is built with coverage
 points, and the last entry merges their data and checks the coverage target,
 so `make coverage` is the same run with its report printed. `.ci/run` on a
-clean clone took 36.1 minutes with eight jobs on a shared machine and 196
-minutes of summed CPU time, and an earlier run of 182 tests with two jobs took
+clean clone took 32.3 minutes with eight jobs on a shared machine and 197
+minutes of summed CPU time (207 passed), and an earlier run of 182 tests with two jobs took
 99.8 minutes (`doc/verification.rst`, section 7.4). Tests listed in `dv/known_issues.txt`
 are reported but do not fail the run. `make lint` runs Verilator `-Wall` and slang on the block,
 and `make elab` reads it with Yosys and checks for latches, loops, undriven and
