@@ -3,10 +3,11 @@ prove
 
 [options]
 mode prove
+depth 2
 timeout 1500
 
 [engines]
-abc pdr
+smtbmc --nomem boolector
 
 [script]
 read_slang -D FORMAL -D SYNTHESIS --top kr_ctl_regs_formal -f formal/ctl/kr_ctl_regs.f

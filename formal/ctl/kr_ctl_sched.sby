@@ -4,10 +4,11 @@ descriptor
 
 [options]
 mode prove
+depth 2
 timeout 1500
 
 [engines]
-abc pdr
+smtbmc --nomem boolector
 
 [script]
 control: read_slang -D FORMAL -D SYNTHESIS --top kr_ctl_sched_formal -f formal/ctl/kr_ctl_sched.f

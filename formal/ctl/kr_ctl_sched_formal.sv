@@ -218,4 +218,57 @@ module kr_ctl_sched_formal
   assume property (@(posedge i_clk) !i_bresp_valid ||
                    ((aw_open_r != '0) && (w_open_r != '0) && i_rst_n));
 
+  // ==========================================================================
+  // Induction lemmas
+  // ==========================================================================
+
+  // State codes of kr_ctl_sched
+  localparam logic [3:0] STATE_FREE = 4'd0;
+  localparam logic [3:0] STATE_FETCHED = 4'd1;
+  localparam logic [3:0] STATE_ARMED = 4'd2;
+  localparam logic [3:0] STATE_ACQUIRING = 4'd3;
+  localparam logic [3:0] STATE_PROCESSING = 4'd6;
+  localparam logic [3:0] STATE_STATUS = 4'd8;
+  localparam int COUNT_W = $clog2(NCTX + 1);
+
+  // Busy contexts form a ring from the retire pointer to the allocation pointer
+  logic ring_ok;
+
+  assign ring_ok = (u_sched.count_r <= COUNT_W'(NCTX)) &&
+      (u_sched.alloc_r == u_sched.retire_r + CTX_W'(u_sched.count_r));
+
+  logic [NCTX-1:0] context_ok;
+
+  for (genvar x = 0; x < NCTX; x++) begin : g_context
+    logic [  3:0] state;
+    logic [CTX_W-1:0] age;
+
+    assign state = 4'(u_sched.state_r[x]);
+    assign age = CTX_W'(x) - u_sched.retire_r;
+    assign context_ok[x] = (state <= STATE_STATUS) &&
+        (ctx_busy[x] == (COUNT_W'(age) < u_sched.count_r)) &&
+        (!ctx_started[x] || (state > STATE_ARMED)) &&
+        (ctx_started[x] || (state < STATE_ACQUIRING) || (state > STATE_PROCESSING)) &&
+        ((state != STATE_STATUS) || (u_sched.status_busy_r && (u_sched.retire_r == CTX_W'(x))));
+  end
+
+  // The status burst of the retiring context against the environment counts
+  logic status_ok;
+
+  assign status_ok = u_sched.status_busy_r ?
+      ((4'(u_sched.state_r[u_sched.retire_r]) == STATE_STATUS) &&
+       (u_sched.status_beats_r <= 2'd2) &&
+       (u_sched.status_beat_r == (u_sched.status_beats_r != 2'd2)) &&
+       (aw_open_r == {1'b0, !u_sched.status_req_r}) &&
+       (w_open_r == {1'b0, u_sched.status_beats_r == '0})) :
+      (!u_sched.status_req_r && (u_sched.status_beats_r == '0) &&
+       (aw_open_r == '0) && (w_open_r == '0));
+
+  f_ring :
+  assert property (@(posedge i_clk) !i_rst_n || ring_ok);
+  f_context :
+  assert property (@(posedge i_clk) !i_rst_n || (context_ok == '1));
+  f_status :
+  assert property (@(posedge i_clk) !i_rst_n || status_ok);
+
 endmodule
