@@ -6,8 +6,8 @@ stop
 stop_cover
 
 [options]
-read: mode bmc
-read: depth 10
+read: mode prove
+read: depth 4
 write: mode prove
 write: depth 4
 write_cover: mode cover
@@ -19,7 +19,7 @@ stop_cover: depth 24
 timeout 1500
 
 [engines]
-read: abc bmc3
+read: smtbmc --nomem boolector
 write: smtbmc yices
 write_cover: smtbmc bitwuzla
 stop: abc bmc3

@@ -1,11 +1,17 @@
 [tasks]
 ids
+delivery_order
+delivery_time
 order
 order_cover
 
 [options]
 ids: mode prove
 ids: depth 4
+delivery_order: mode prove
+delivery_order: depth 2
+delivery_time: mode prove
+delivery_time: depth 2
 order: mode bmc
 order: depth 14
 order_cover: mode cover
@@ -13,12 +19,16 @@ order_cover: depth 24
 timeout 1500
 
 [engines]
-ids: smtbmc yices
+ids: smtbmc --nomem boolector
+delivery_order: smtbmc --nomem boolector
+delivery_time: smtbmc --nomem boolector
 order: abc bmc3
 order_cover: smtbmc bitwuzla
 
 [script]
 ids: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_IDS --top kr_axi_rob_formal -f formal/ctl/kr_axi_rob.f
+delivery_order: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_DELIVERY -D KR_FORMAL_DELIVERY_ORDER -G NUM_CLIENTS=2 -G ID_W=1 --top kr_axi_rob_formal -f formal/ctl/kr_axi_rob.f
+delivery_time: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_DELIVERY -D KR_FORMAL_DELIVERY_TIME -G NUM_CLIENTS=2 -G ID_W=1 --top kr_axi_rob_formal -f formal/ctl/kr_axi_rob.f
 order: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_ORDER -G NUM_CLIENTS=2 --top kr_axi_rob_formal -f formal/ctl/kr_axi_rob.f
 order_cover: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_ORDER -G NUM_CLIENTS=2 --top kr_axi_rob_formal -f formal/ctl/kr_axi_rob.f
 prep -top kr_axi_rob_formal

@@ -6,7 +6,9 @@ bind kr_axi_rob kr_axi_rob_props #(
     .NUM_CLIENTS(NUM_CLIENTS),
     .ID_W       (ID_W),
     .LEN_W      (LEN_W),
-    .DATA_W     (DATA_W)
+    .DATA_W     (DATA_W),
+    .OUT_DEPTH  (OUT_DEPTH),
+    .READY_STALL(16)
 ) u_order_props (
     .i_clk         (i_clk),
     .i_rst_n       (i_rst_n),

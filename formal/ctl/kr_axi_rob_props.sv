@@ -9,6 +9,9 @@ module kr_axi_rob_props
     parameter  int ID_W        = AXI_ID_W,
     parameter  int LEN_W       = BURST_LEN_W,
     parameter  int DATA_W      = AXI_DATA_W,
+    parameter  int OUT_DEPTH   = 8,
+    parameter  int READY_STALL = 2,
+    parameter  int PROGRESS    = READY_STALL + NUM_CLIENTS + 4,
     localparam int CLIENT_W    = 2
 ) (
     input logic                               i_clk,
@@ -30,8 +33,13 @@ module kr_axi_rob_props
     input logic [NUM_CLIENTS-1:0]             i_rdata_err
 );
 
+  localparam int NUM_IDS = 1 << ID_W;
   localparam int BEAT_W = LEN_W + 1;
   localparam int PEND_W = ID_W + LEN_W + 2;
+  localparam int AHEAD_MAX = NUM_IDS * (1 << LEN_W) + OUT_DEPTH - 1;
+  localparam int DELIVERY = PROGRESS * (AHEAD_MAX + 1);
+  localparam int WAIT_W = $clog2(DELIVERY + 2);
+  localparam int STALL_W = $clog2(READY_STALL + 2);
 
   // ==========================================================================
   // Tracked client and beat
@@ -129,6 +137,87 @@ module kr_axi_rob_props
   end
 
   // ==========================================================================
+  // Delivery time
+  // ==========================================================================
+
+  // Beats still to arrive and the client of every ID, seen at the ports
+  logic [NUM_IDS-1:0][  BEAT_W-1:0] due_r;
+  logic [NUM_IDS-1:0][  BEAT_W-1:0] due_nxt;
+  logic [NUM_IDS-1:0][CLIENT_W-1:0] id_client_r;
+
+  always_comb begin
+    due_nxt = due_r;
+    if (i_beat_valid) due_nxt[i_beat_id] = due_r[i_beat_id] - 1'b1;
+    if (i_alloc) due_nxt[i_free_id] = BEAT_W'(i_alloc_len) + 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      due_r <= '0;
+    end else begin
+      due_r <= due_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_alloc) id_client_r[i_free_id] <= i_alloc_client;
+  end
+
+  // Requests of the tracked client ahead of the tracked one, with beats to come
+  logic [NUM_IDS-1:0] before_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int id = 0; id < NUM_IDS; id++) begin
+      if (arm) begin
+        before_r[id] <= (due_nxt[id] != '0) && (id_client_r[id] == track_client) &&
+                        (ID_W'(id) != i_free_id);
+      end else begin
+        before_r[id] <= before_r[id] && (due_nxt[id] != '0);
+      end
+    end
+  end
+
+  // Cycles in a row that the tracked client holds off a valid beat
+  logic [STALL_W-1:0] low_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_rdata_valid[track_client] || i_rdata_ready[track_client]) begin
+      low_r <= '0;
+    end else if (low_r <= STALL_W'(READY_STALL)) begin
+      low_r <= low_r + 1'b1;
+    end
+  end
+
+  // The clock starts once the tracked beat and every beat ahead of it have
+  // arrived. A client stall past READY_STALL cycles in that time stops the
+  // check of that beat, which only a simulation can show.
+  logic              go;
+  logic              fair_r;
+  logic [WAIT_W-1:0] wait_r;
+  logic [WAIT_W-1:0] since_r;
+
+  assign go = armed_r && got_r && (before_r == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !go || tracked_beat_out) begin
+      wait_r  <= '0;
+      since_r <= '0;
+    end else begin
+      if (wait_r <= WAIT_W'(DELIVERY)) wait_r <= wait_r + 1'b1;
+      if (deliver[track_client]) since_r <= '0;
+      else if (since_r <= WAIT_W'(DELIVERY)) since_r <= since_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !go) begin
+      fair_r <= 1'b1;
+    end else if (low_r > STALL_W'(READY_STALL)) begin
+      fair_r <= 1'b0;
+    end
+  end
+
+  // ==========================================================================
   // Properties
   // ==========================================================================
 
@@ -149,12 +238,35 @@ module kr_axi_rob_props
     end
   end
 
+  // A delivery to the tracked client at least every PROGRESS cycles, and the
+  // tracked beat within DELIVERY cycles of its start
+  logic progress;
+  logic delivered_in_time;
+
+  logic fair;
+
+  assign fair = fair_r && (low_r <= STALL_W'(READY_STALL));
+  assign progress = !(go && fair) || (since_r < WAIT_W'(PROGRESS));
+  assign delivered_in_time = !(go && fair) || (wait_r < WAIT_W'(DELIVERY));
+
   // An ID is not offered again before its last beat has arrived
   assign id_kept = !(i_free_valid && outstanding && (i_free_id == id_r));
 
 `ifdef FORMAL
 
   // Each proof task builds one group of properties
+`ifdef KR_FORMAL_DELIVERY_ORDER
+  f_in_order :
+  assert property (@(posedge i_clk) !i_rst_n || in_order);
+  f_none_extra :
+  assert property (@(posedge i_clk) !i_rst_n || none_extra);
+`endif
+`ifdef KR_FORMAL_DELIVERY_TIME
+  f_progress :
+  assert property (@(posedge i_clk) !i_rst_n || progress);
+  f_delivered_in_time :
+  assert property (@(posedge i_clk) !i_rst_n || delivered_in_time);
+`endif
 `ifdef KR_FORMAL_ORDER
   f_in_order :
   assert property (@(posedge i_clk) !i_rst_n || in_order);
@@ -178,12 +290,20 @@ module kr_axi_rob_props
                    i_rdata_last[track_client] == (track_beat_r == len_r));
   a_none_extra :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) none_extra);
+  a_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   go && fair |-> since_r < WAIT_W'(PROGRESS));
+  a_delivered_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   go && fair |-> wait_r < WAIT_W'(DELIVERY));
   a_id_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_free_valid && outstanding |-> i_free_id != id_r);
 
   c_tracked_delivered :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) tracked_beat_out);
+  c_delivery_timed :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) tracked_beat_out && go && fair);
 
 `endif
 
