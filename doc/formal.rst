@@ -55,9 +55,10 @@ File                                   Content
                                        modules
 ====================================== ========================================
 
-``make formal`` runs every proof in turn and writes its log to
-``build/formal``. ``make test`` runs the same proofs in parallel with the other
-tests. Either fails when any run returns anything but PASS, which includes a
+``make test`` runs every proof of ``dv/formal/tests.txt`` in parallel with
+the other tests. ``make formal`` runs the proofs of its own list in turn and
+writes each log to ``build/formal``, and that list does not yet hold the two
+``kr_axi_rob`` delivery tasks. Either target fails when any run returns anything but PASS, which includes a
 counterexample, an engine error and the SymbiYosys timeout of 1,500 s, set
 well above the unloaded run times because CI runs the proofs beside the
 simulations.
@@ -72,10 +73,15 @@ The proof is split in two parts, because a single harness with both modules
 did not close within 10 minutes. The register file is proved with the
 scheduler's outputs free except for the two guarantees listed in section 2.2,
 and the scheduler is proved to give exactly those guarantees. The scheduler
-part is split once more, because the four descriptor copies hold most of its
-state. The ``descriptor`` task is built with ``KR_FORMAL_DESCRIPTOR`` defined
-and proves only the descriptor property, and the ``control`` task proves the
-rest.
+part is split once more. The ``descriptor`` task is built with
+``KR_FORMAL_DESCRIPTOR`` defined and proves only the descriptor property, and
+the ``control`` task proves the rest.
+
+All three parts are proved by k-induction at depth 2 with smtbmc and
+boolector, with every memory of the RTL flattened into registers (the
+``--nomem`` option), because the solvers stall on the register file's
+context copies when they are kept as arrays. The scheduler proofs close at
+that depth because the lemmas of section 2.4 are proved with them.
 
 2.2 Environment
 ---------------
@@ -164,6 +170,31 @@ f_desc_into_free            A descriptor is taken only into a context that is
                             not busy.
 f_descriptor_stable         The descriptor fields of a context do not change
                             while it stays busy (one per context).
+=========================== ===================================================
+
+2.4 Lemmas
+----------
+
+The lemmas below are proved in both scheduler tasks. They live in the
+scheduler harness, because two of them name its status-burst counts.
+
+=========================== ===================================================
+Lemma                       Statement
+=========================== ===================================================
+f_ring                      The context count is at most 4, and the allocation
+                            pointer equals the retire pointer plus the count.
+f_context                   Every state code is legal. A context is busy
+                            exactly when it lies within the count from the
+                            retire pointer. A started context has passed
+                            ARMED, and an acquiring, waiting or processing
+                            context is started. Only the context at the retire
+                            pointer can be in STATUS, and only while the
+                            status burst is open.
+f_status                    While the status burst is open, the context at the
+                            retire pointer is in STATUS, and the harness
+                            counts of open addresses and open last beats
+                            match the request flag and the beat count. With
+                            no burst open, both counts are zero.
 =========================== ===================================================
 
 3 Exactly-once cube addressing
@@ -300,17 +331,30 @@ f_config_held       From the context load until the frame has left the
 4.1 Structure
 -------------
 
-The reorder proofs run on ``kr_axi_rob`` alone, built with 4 IDs, bursts of up
-to 4 beats, 1-bit data and output buffers of 2 beats. The ID proof has three
-clients and the order proof two. These sizes are parameters of the module,
-and the RTL is otherwise unchanged. A tracked client and beat index are held
-in registers that keep their starting value, and the tracked request is the
-allocation of that client in the cycle that the free input ``i_track``
-chooses. When it is allocated, the number of beats the client is still owed
-plus the beat index gives the position at which the tracked beat must be
-delivered. Its data and error flag are recorded when it arrives, so a lost,
-duplicated or reordered beat is delivered at that position with data the
-solver can make differ.
+The reorder proofs run on ``kr_axi_rob`` alone, built with bursts of up to 4
+beats, 1-bit data and output buffers of 2 beats. The ID proof has three
+clients and 4 IDs, the bounded order proof two clients and 4 IDs, and the two
+delivery proofs two clients and 2 IDs. These sizes are parameters of the
+module, and the RTL is otherwise unchanged. A tracked client and beat index
+are held in registers that keep their starting value, and the tracked
+request is the allocation of that client in the cycle that the free input
+``i_track`` chooses. When it is allocated, the number of beats the client is
+still owed plus the beat index gives the position at which the tracked beat
+must be delivered. Its data and error flag are recorded when it arrives, so a
+lost, duplicated or reordered beat is delivered at that position with data
+the solver can make differ.
+
+The delivery clock of the tracked beat starts once the beat and every beat
+ahead of it for its client have arrived. The requests ahead are those of the
+same client that still owed beats when the tracked one was allocated, and
+the property module follows them from the ports. The clock counts the cycles
+until the beat is delivered, and a second counter the cycles since the last
+delivery to that client. The ``delivery_order`` task proves the order
+properties with the lemmas of section 4.4, and ``delivery_time`` takes those
+lemmas as given and proves the two time bounds with a lemma of its own, which
+bounds the cycles to the next delivery from the stage of the oldest launched
+beat (output register, RAM read, buffer RAM, in flight, or the round robin
+when nothing is launched).
 
 The manager proofs run on ``kr_axi_mgr`` with RD_ID_W 2 (4 read IDs), RD_LIMIT
 1 for each read client, WR_MAX 2 and WR_BUF_BEATS 4. The write burst proof
@@ -318,9 +362,9 @@ tracks one address handshake chosen by ``i_track`` and counts the data beats
 of the bursts ahead of it. The ID proof tracks one ID held from the start.
 The stop proof counts the cycles for which STOP has been held.
 
-ID reuse in the reorder buffer and the write burst rules are proved by
-k-induction. Delivery order, the manager's ARID rule and the stop bound are
-bounded.
+ID reuse, delivery order and delivery time in the reorder buffer, the
+manager's ARID rule and the write burst rules are proved by k-induction.
+Delivery order with 4 IDs and the stop bound are bounded.
 
 4.2 Environment
 ---------------
@@ -340,6 +384,10 @@ Read beats          A beat arrives only for an ID whose address has been
                     its last beat (the harness keeps the count per ID).
 Write responses     BVALID only for a burst whose last data beat has been
                     sent and that has no response yet, with BID 0.
+Client stall        ``kr_axi_rob``, time proof only: a valid beat at the
+                    tracked client is taken within 2 cycles (READY_STALL),
+                    so ready is low for at most 2 cycles in a row while the
+                    beat is valid.
 Stop held           ``kr_axi_mgr``: once set, STOP stays set until reset.
 Response bound      ``kr_axi_mgr``, while STOP is set: ARREADY, AWREADY and
                     WREADY are low for at most 2 cycles in a row while their
@@ -362,6 +410,12 @@ f_in_order          The beat that the tracked client receives at the tracked
                     error flag, and has its last flag set exactly when it is
                     the burst's last beat.
 f_none_extra        No client receives a beat while it is owed none.
+f_progress          While the delivery clock runs, the tracked client
+                    receives a beat at least every 8 cycles
+                    (READY_STALL + 6).
+f_delivered_in_time The tracked beat is delivered fewer than 80 cycles after
+                    its clock starts, which is 8 cycles for each of the at
+                    most 9 beats ahead of it and for itself.
 f_id_kept           ``kr_axi_rob`` never offers the tracked request's ID
                     while a beat of it is still to arrive.
 f_id_unique         ``kr_axi_mgr`` never presents an ARID whose earlier burst
@@ -377,9 +431,11 @@ f_stop_idle         After STOP has been held for 24 cycles, AXI_IDLE is set.
 ----------
 
 The lemmas below are proved with the properties of their runs. The
-``kr_axi_rob ids`` run proves the first four on the reorder buffer alone, and
-the manager's ``read`` run checks the same four, with the input register
-counted, within its bound.
+``kr_axi_rob`` runs ``ids`` and ``delivery_order`` prove the first five on
+the reorder buffer alone, and the manager's ``read`` run proves the first
+four with the input register counted. ``delivery_order`` also proves
+f_buffers, f_account and f_position, and ``delivery_time`` assumes every
+lemma of ``delivery_order`` and proves f_before and f_timing.
 
 =================== ===========================================================
 Lemma               Statement
@@ -396,6 +452,29 @@ f_heads             Each client's queue holds at most 4 entries, and its head
                     flags) equal what the ID table gives for the head.
 f_tracked           The tracked request, while beats of it are to come, is
                     allocated with its length and arrived count.
+f_round_robin       The round-robin pointer names a client that exists.
+f_buffers           Each output buffer holds at most 2 beats in its RAM with
+                    pointers that match the count, its spare register is
+                    used only behind its output register, and its beats plus
+                    the beat in flight number at most 2.
+f_account           The beats owed to each client equal its launched beats
+                    (output buffer and in flight) plus the lengths of its
+                    queued requests, less the beats of the head already
+                    launched.
+f_position          The tracked beat, once launched, sits at its delivery
+                    position among the launched beats with its data, error
+                    and last flags. Before that its request is queued for its
+                    client, the position equals the launched beats plus the
+                    beats ahead of it in the queue, and once arrived its data
+                    and error flag are in the reorder RAM at its address.
+f_before            The requests that the delivery clock waits for are
+                    exactly the queued requests ahead of the tracked one that
+                    still owe beats, and the port-side counts and clients
+                    equal the ID table.
+f_timing            While the clock runs, the cycles since the last delivery
+                    plus the bound to the next delivery stay below 8, at
+                    most 9 beats are ahead, and the clock is at most 8 x (9 -
+                    beats ahead) plus the cycles since the last delivery.
 f_write_queue       The bursts open on the W channel are those in the
                     manager's data queue. The outstanding write count equals
                     a pending address, plus the queued bursts, plus the
@@ -409,63 +488,25 @@ f_tracked_burst     The tracked burst sits in the data queue at its position
 5 Results
 =========
 
-The results of the runs in ``make formal`` are given below. A proved result is
-unbounded, and a bounded result holds for every trace of the stated number of
-cycles from reset. The ``kr_ctl`` rows come from an earlier ``make formal``
-run, on files that have not changed since. The other rows come from running
-each task on its own, with other jobs loading the shared build host, so the
-times are wall-clock under load.
+The results of the proof tests of ``dv/formal/tests.txt`` are given below,
+each named by its ``dv/run.py`` entry (``python3 dv/run.py NAME``). A proved
+result is unbounded, and a bounded result holds for every trace of the stated
+number of cycles from reset. Each test's SymbiYosys command was run on its own
+under ``/usr/bin/time``, and the CPU column is its user plus system time,
+which includes the solver processes. The shared build host carried a load
+average of about 35 on its 8 cores during these runs, so wall-clock times
+were 4 to 11 times the CPU times, and no run used more than 130 MB.
 
-=================== ======================= ========== ================ ======
-Run                 Properties              Engine     Result           Time
-=================== ======================= ========== ================ ======
-kr_ctl_regs         Section 2.3, bank (16)  abc pdr    Proved           50 s
-prove
-kr_ctl_sched        Section 2.3, context    abc pdr    Proved           155 s
-control             (10)
-kr_ctl_sched        f_descriptor_stable (4) abc pdr    Proved           512 s
-descriptor
-kr_cube_pipe        f_cell_once,            smtbmc     Proved, k-       123 s
-cells               f_cell_written,         yices      induction depth
-                    f_one_request and the              6, Nr 128, Nd
-                    lemmas of section 3.4              32, T 1 to 12
-kr_cube_pipe        f_row_in_region,        smtbmc     Proved, k-       59 s
-regions             f_exp_in_region and the yices      induction depth
-                    lemmas of section 3.4              6, Nr 128, Nd
-                                                       32, T 1 to 12
-kr_cube_pipe        As ``cells``            smtbmc     Proved, k-       102 s
-cells_full                                  yices      induction depth
-                                                       6, Nr 2048, Nd
-                                                       512, T 1 to 4
-kr_cube_pipe        As ``regions``          smtbmc     Proved, k-       33 s
-regions_full                                yices      induction depth
-                                                       6, Nr 2048, Nd
-                                                       512, T 1 to 4
-kr_cube_pipe        f_frame_checked (cover) smtbmc     Reached in 24    48 s
-cells_cover                                 bitwuzla   cycles, Nr 8,
-                                                       Nd 2
-kr_axi_rob ids      f_id_kept and the       smtbmc     Proved, k-       488 s
-                    lemmas of section 4.4   yices      induction depth
-                                                       4
-kr_axi_rob order    f_in_order,             abc bmc3   Bounded, 14      137 s
-                    f_none_extra                       cycles
-kr_axi_rob          f_tracked_delivered     smtbmc     Reached in 9     98 s
-order_cover         (cover)                 bitwuzla   cycles
-kr_axi_mgr read     f_rready, f_id_unique   abc bmc3   Bounded, 10      253 s
-                    and the lemmas of                  cycles
-                    section 4.4
-kr_axi_mgr write    f_w_after_aw,           smtbmc     Proved, k-       27 s
-                    f_burst_length and the  yices      induction depth
-                    lemmas of section 4.4              4
-kr_axi_mgr          f_burst_seen (cover)    smtbmc     Reached in 7     186 s
-write_cover                                 bitwuzla   cycles
-kr_axi_mgr stop     f_stop_idle             abc bmc3   Bounded, 29      23 s
-                                                       cycles
-kr_axi_mgr          f_stop_draining (cover) smtbmc     Reached in 16    268 s
-stop_cover                                  bitwuzla   cycles
-=================== ======================= ========== ================ ======
+@@TABLE@@
 
-Further runs, none of them part of ``make formal``, are listed below.
+The formal tests take @@TOTAL@@ s of CPU time together. The two ``kr_ctl``
+proofs that came near their time limit took 449 s (``descriptor``) and 100 s
+(``prove``) of CPU time with abc pdr, measured the same way before the change
+to k-induction. Every proof still proves the same properties, and the
+scheduler proofs prove the lemmas of section 2.4 as well.
+
+Further runs, none of them part of the test list, are listed below. Times
+are wall-clock.
 
 ============================================= ========== ======================
 Attempt                                       Engine     Outcome
@@ -489,12 +530,21 @@ Manager write properties without lemmas       abc pdr    No result, stopped
 ``kr_axi_rob order`` with 3 clients           abc bmc3   13 cycles in 267 s,
                                                          stopped
 ``kr_axi_mgr read`` by induction with the     smtbmc     No result, stopped
-lemmas of section 4.4                         yices      after 15 minutes
+lemmas of section 4.4, memories as arrays     yices      after 15 minutes
+``kr_ctl_regs prove`` at depth 3, memories    smtbmc     Induction passed, base
+as arrays                                     yices      case no result after
+                                                         10 minutes
+``kr_axi_rob delivery_order`` with 4 IDs      smtbmc     No result, stopped
+                                              boolector  after 15 minutes
+``kr_axi_rob delivery_order`` and             smtbmc     No result, stopped
+``delivery_time`` in one run, 4 IDs, depth 3  boolector  after 12 minutes
 ``kr_axi_mgr stop`` with a bound of 16 cycles abc bmc3   Fails at step 21, so
                                                          the bound must be
                                                          longer
 ``kr_axi_mgr stop`` with a bound of 24 cycles abc bmc3   No result for step 29
 to 32 cycles                                             after 7 minutes
+``kr_axi_mgr stop`` with a bound of 24 cycles smtbmc     Step 28 after 6
+to 36 cycles                                  boolector  minutes, stopped
 ============================================= ========== ======================
 
 One-line faults were applied to copies of the RTL to check that the proofs
@@ -504,9 +554,12 @@ given below.
 =============================== =============================== ==========================
 Fault                           Proof result                    Simulation
 =============================== =============================== ==========================
-``kr_ctl_regs``: a commit       ``f_commit_sets_pending`` fails ``formal_sva_ctl_regs``
-written in the frame-start      at step 4                       fails on
-cycle is taken by that start                                    ``a_commit_sets_pending``
+``kr_ctl_regs``: a commit       ``prove`` fails in the          ``formal_sva_ctl_regs``
+written in the frame-start      induction step on               fails on
+cycle is taken by that start    ``f_commit_sets_pending``       ``a_commit_sets_pending``
+``kr_ctl_sched``: a descriptor  ``descriptor`` fails in the     Not run
+is loaded into the context      induction step on
+before the allocation pointer   ``f_descriptor_stable``
 ``kr_cube_pipe``: the chirp is  ``cells`` fails in the          Not run
 left out of the row index       induction step on
                                 ``f_stage_b``
@@ -517,8 +570,13 @@ a chirp                         ``f_block_slot``                ``a_cell_written
 beat is left out of the next    step on ``f_heads``
 head's arrived count
 ``kr_axi_rob``: every beat is   ``order`` fails at step 9 on    Not run
-read from the burst's first     ``f_in_order``
-RAM word
+read from the burst's first     ``f_in_order``, and
+RAM word                        ``delivery_order`` in the
+                                induction step on
+                                ``f_position``
+``kr_axi_rob``: the round robin ``delivery_time`` fails in the  Not run
+starts from client 0 in every   induction step on ``f_timing``
+cycle
 =============================== =============================== ==========================
 
 6 Simulation
@@ -533,9 +591,15 @@ random initial state. The two manager tests rebuild the AXI manager
 testbench with the reorder and manager properties bound in. There the tracked
 client, beat and ID come from the random initial state, ``i_track`` is tied
 high so that each tracked request is followed by the next one, and the stop
-bound is 2,000 cycles, because the memory model answers after 1 us. Every
+bound is 2,000 cycles, because the memory model answers after 1 us. The
+delivery bounds are bound in with READY_STALL 16 and the manager's sizes (3
+clients, 32 IDs, 16-beat bursts, output buffers of 8), so a beat is due at
+least every 23 cycles and the tracked beat within 11,960 cycles. The clients of
+the testbench hold ready low at random, and a tracked beat whose client
+stalls for more than 16 cycles while its clock runs is not checked. Every
 property of sections 2.3, 3.3, 3.4 and 4.3 is checked in every cycle of these
-tests, except the harness lemmas (f_config_held and those of section 4.4).
+tests, except the harness lemmas (f_config_held and those of sections 2.4 and
+4.4).
 
 ======================== ===================================================== ======
 Test                     Stimulus                                              Result
@@ -557,6 +621,12 @@ formal_sva_axi_mgr_bw    The bandwidth test, one client holding all 32 read    P
                          IDs at 1 us latency with out-of-order return
 ======================== ===================================================== ======
 
+In ``formal_sva_axi_mgr_order`` 13 tracked beats are delivered, all of them
+with their delivery clock running and no client stall past 16 cycles, so the
+order and both delivery bounds are checked on each. In the other two tests
+that bind the reorder properties, the tracked client drawn at start never has
+a tracked beat delivered, so those properties are not exercised there.
+
 7 Open items
 ============
 
@@ -566,14 +636,14 @@ The following checks are missing or weaker than intended.
   Nd 32. At Nr 2048 and Nd 512 they are proved for T up to 4, and with T up
   to 12 at Nd 512 the induction gave no result (section 5). Other sizes are
   covered by simulation only.
-* Delivery order in the reorder buffer is bounded to 14 cycles, with 2
-  clients, 4 IDs and bursts of up to 4 beats. Induction on the manager's ARID
-  rule gave no result in 15 minutes, so at the manager's ports it is bounded
-  to 10 cycles, and it rests on ``f_id_kept`` of the reorder buffer beyond
-  that.
+* Delivery order and delivery time in the reorder buffer are proved by
+  induction only with 2 IDs. With 4 IDs the order induction gave no result in
+  15 minutes, so there order is bounded to 14 cycles.
+* The delivery clock starts once the tracked beat and every beat ahead of it
+  have arrived. A bound from the beat's own arrival would also need a
+  bound on how late the subordinate returns the beats of earlier bursts,
+  which the proof does not assume.
 * The stop bound is bounded to 29 cycles, so it covers only a STOP raised
-  within the first 4 cycles after reset, with little traffic
-  outstanding.
-* That every arrived read beat eventually reaches its client is not proved.
-  The safety properties show only that nothing is lost, duplicated or
-  reordered among the beats that are delivered.
+  within the first 4 cycles after reset, with little traffic outstanding.
+  Its induction would need a bound on the remaining work of every read and
+  write in flight, which no lemma gives yet.
