@@ -21,9 +21,9 @@ timeout 1500
 [engines]
 read: smtbmc --nomem boolector
 write: smtbmc yices
-write_cover: smtbmc bitwuzla
+write_cover: smtbmc --nomem boolector
 stop: abc bmc3
-stop_cover: smtbmc bitwuzla
+stop_cover: smtbmc --nomem boolector
 
 [script]
 read: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_READ --top kr_axi_mgr_formal -f formal/ctl/kr_axi_mgr.f
