@@ -350,8 +350,8 @@ same client that still owed beats when the tracked one was allocated, and
 the property module follows them from the ports. The clock counts the cycles
 until the beat is delivered, and a second counter the cycles since the last
 delivery to that client. The ``delivery_order`` task proves the order
-properties with the lemmas of section 4.4, and ``delivery_time`` takes those
-lemmas as given and proves the two time bounds with a lemma of its own, which
+properties with the lemmas of section 4.4. ``delivery_time`` proves the same
+lemmas and two more, and with them the two time bounds. One of its lemmas
 bounds the cycles to the next delivery from the stage of the oldest launched
 beat (output register, RAM read, buffer RAM, in flight, or the round robin
 when nothing is launched).
@@ -434,8 +434,8 @@ The lemmas below are proved with the properties of their runs. The
 ``kr_axi_rob`` runs ``ids`` and ``delivery_order`` prove the first five on
 the reorder buffer alone, and the manager's ``read`` run proves the first
 four with the input register counted. ``delivery_order`` also proves
-f_buffers, f_account and f_position, and ``delivery_time`` assumes every
-lemma of ``delivery_order`` and proves f_before and f_timing.
+f_buffers, f_account and f_position, and ``delivery_time`` proves every lemma
+of ``delivery_order`` together with f_before and f_timing.
 
 =================== ===========================================================
 Lemma               Statement
@@ -491,15 +491,64 @@ f_tracked_burst     The tracked burst sits in the data queue at its position
 The results of the proof tests of ``dv/formal/tests.txt`` are given below,
 each named by its ``dv/run.py`` entry (``python3 dv/run.py NAME``). A proved
 result is unbounded, and a bounded result holds for every trace of the stated
-number of cycles from reset. Each test's SymbiYosys command was run on its own
-under ``/usr/bin/time``, and the CPU column is its user plus system time,
+number of cycles from reset. Each test's SymbiYosys command was run under
+``/usr/bin/time``, several at once, and the CPU column is its user plus system time,
 which includes the solver processes. The shared build host carried a load
-average of about 35 on its 8 cores during these runs, so wall-clock times
-were 4 to 11 times the CPU times, and no run used more than 130 MB.
+average of 15 to 38 on its 8 cores during these runs, so wall-clock times
+were 2 to 13 times the CPU times, and no run used more than 190 MB.
 
-@@TABLE@@
+================================ ======================== ========== ==================== ======
+Test                             Properties               Engine     Result               CPU
+================================ ======================== ========== ==================== ======
+formal_kr_ctl_regs_prove         Section 2.3, bank (16)   smtbmc     Proved, k-induction  10 s
+                                                          boolector  depth 2
+formal_kr_ctl_sched_control      Section 2.3, context     smtbmc     Proved, k-induction  5 s
+                                 (10), section 2.4        boolector  depth 2
+formal_kr_ctl_sched_descriptor   f_descriptor_stable (4), smtbmc     Proved, k-induction  17 s
+                                 section 2.4              boolector  depth 2
+formal_kr_cube_pipe_cells        f_cell_once,             smtbmc     Proved, k-induction  64 s
+                                 f_cell_written,          yices      depth 6, Nr 128, Nd
+                                 f_one_request, section              32, T 1 to 12
+                                 3.4
+formal_kr_cube_pipe_regions      f_row_in_region,         smtbmc     Proved, k-induction  19 s
+                                 f_exp_in_region, section yices      depth 6, Nr 128, Nd
+                                 3.4                                 32, T 1 to 12
+formal_kr_cube_pipe_cells_full   As cells                 smtbmc     Proved, k-induction  59 s
+                                                          yices      depth 6, Nr 2048, Nd
+                                                                     512, T 1 to 4
+formal_kr_cube_pipe_regions_full As regions               smtbmc     Proved, k-induction  19 s
+                                                          yices      depth 6, Nr 2048, Nd
+                                                                     512, T 1 to 4
+formal_kr_cube_pipe_cells_cover  f_frame_checked (cover)  smtbmc     Reached in 24        22 s
+                                                          bitwuzla   cycles, Nr 8, Nd 2
+formal_kr_axi_rob_ids            f_id_kept, first five of smtbmc     Proved, k-induction  16 s
+                                 section 4.4              boolector  depth 4, 3 clients,
+                                                                     4 IDs
+formal_kr_axi_rob_delivery_order f_in_order,              smtbmc     Proved, k-induction  8 s
+                                 f_none_extra, section    boolector  depth 2, 2 clients,
+                                 4.4                                 2 IDs
+formal_kr_axi_rob_delivery_time  f_progress,              smtbmc     Proved, k-induction  9 s
+                                 f_delivered_in_time,     boolector  depth 2, 2 clients,
+                                 section 4.4                         2 IDs
+formal_kr_axi_rob_order          f_in_order, f_none_extra abc bmc3   Bounded, 14 cycles,  11 s
+                                                                     2 clients, 4 IDs
+formal_kr_axi_rob_order_cover    f_tracked_delivered      smtbmc     Reached in 9 cycles  7 s
+                                 (cover)                  bitwuzla
+formal_kr_axi_mgr_read           f_rready, f_id_unique,   smtbmc     Proved, k-induction  21 s
+                                 first four of section    boolector  depth 4
+                                 4.4
+formal_kr_axi_mgr_write          f_w_after_aw,            smtbmc     Proved, k-induction  4 s
+                                 f_burst_length,          yices      depth 4
+                                 f_write_queue,
+                                 f_tracked_burst
+formal_kr_axi_mgr_write_cover    f_burst_seen (cover)     smtbmc     Reached in 7 cycles  5 s
+                                                          boolector
+formal_kr_axi_mgr_stop           f_stop_idle              abc bmc3   Bounded, 29 cycles   14 s
+formal_kr_axi_mgr_stop_cover     f_stop_draining (cover)  smtbmc     Reached in 16 cycles 13 s
+                                                          boolector
+================================ ======================== ========== ==================== ======
 
-The formal tests take @@TOTAL@@ s of CPU time together. The two ``kr_ctl``
+The formal tests take 322 s of CPU time together. The two ``kr_ctl``
 proofs that came near their time limit took 449 s (``descriptor``) and 100 s
 (``prove``) of CPU time with abc pdr, measured the same way before the change
 to k-induction. Every proof still proves the same properties, and the

@@ -157,17 +157,10 @@ module kr_axi_rob_formal
   // ==========================================================================
 
 `ifdef KR_FORMAL_DELIVERY
-`define KR_FORMAL_ROB_LEMMAS
+  `define KR_FORMAL_ROB_LEMMAS
 `endif
 `ifdef KR_FORMAL_IDS
-`define KR_FORMAL_ROB_LEMMAS
-`endif
-
-// The time proof takes the lemmas of the order proof as given
-`ifdef KR_FORMAL_DELIVERY_TIME
-`define KR_LEMMA assume
-`else
-`define KR_LEMMA assert
+  `define KR_FORMAL_ROB_LEMMAS
 `endif
 
 `ifdef KR_FORMAL_ROB_LEMMAS
@@ -233,15 +226,15 @@ module kr_axi_rob_formal
        (u_rob.arrived_r[u_props.id_r] == u_props.arrived_r));
 
   f_id_accounting :
-  `KR_LEMMA property (@(posedge i_clk) !i_rst_n || (id_ok == '1));
+  assert property (@(posedge i_clk) !i_rst_n || (id_ok == '1));
   f_queued :
-  `KR_LEMMA property (@(posedge i_clk) !i_rst_n || (queued_ok == '1));
+  assert property (@(posedge i_clk) !i_rst_n || (queued_ok == '1));
   f_heads :
-  `KR_LEMMA property (@(posedge i_clk) !i_rst_n || (head_ok == '1));
+  assert property (@(posedge i_clk) !i_rst_n || (head_ok == '1));
   f_tracked :
-  `KR_LEMMA property (@(posedge i_clk) !i_rst_n || tracked_ok);
+  assert property (@(posedge i_clk) !i_rst_n || tracked_ok);
   f_round_robin :
-  `KR_LEMMA property (@(posedge i_clk) !i_rst_n || (int'(u_rob.rr_r) < NUM_CLIENTS));
+  assert property (@(posedge i_clk) !i_rst_n || (int'(u_rob.rr_r) < NUM_CLIENTS));
 `endif
 
 `ifdef KR_FORMAL_DELIVERY
@@ -255,12 +248,12 @@ module kr_axi_rob_formal
   // Beats launched to each client and not yet delivered, oldest first: the
   // buffer's output, spare and fetch registers, its RAM from the read
   // pointer, then the beat in flight from the reorder RAM
-  logic [NUM_CLIENTS-1:0]                      fifo_ok;
-  logic [NUM_CLIENTS-1:0][        PEND_W-1:0]  launched;
+  logic [NUM_CLIENTS-1:0]                         fifo_ok;
+  logic [NUM_CLIENTS-1:0][ PEND_W-1:0]            launched;
   logic [NUM_CLIENTS-1:0][ENTRIES-1:0][OUT_W-1:0] entry;
-  logic [NUM_CLIENTS-1:0]                      buffer_out;
-  logic [NUM_CLIENTS-1:0]                      buffer_fetch;
-  logic [NUM_CLIENTS-1:0]                      buffer_ram;
+  logic [NUM_CLIENTS-1:0]                         buffer_out;
+  logic [NUM_CLIENTS-1:0]                         buffer_fetch;
+  logic [NUM_CLIENTS-1:0]                         buffer_ram;
 
   for (genvar c = 0; c < NUM_CLIENTS; c++) begin : g_buffer
     logic                    out_valid;
@@ -270,16 +263,16 @@ module kr_axi_rob_formal
     logic [ FIFO_ADDR_W-1:0] rd_ptr;
     logic [FIFO_COUNT_W-1:0] ram_count;
 
-    assign out_valid   = u_rob.g_out[c].u_out.out_valid_r;
+    assign out_valid = u_rob.g_out[c].u_out.out_valid_r;
     assign spare_valid = u_rob.g_out[c].u_out.spare_valid_r;
-    assign fetch       = u_rob.g_out[c].u_out.fetch_r;
-    assign wr_ptr      = u_rob.g_out[c].u_out.wr_ptr_r;
-    assign rd_ptr      = u_rob.g_out[c].u_out.rd_ptr_r;
-    assign ram_count   = u_rob.g_out[c].u_out.ram_count_r;
+    assign fetch = u_rob.g_out[c].u_out.fetch_r;
+    assign wr_ptr = u_rob.g_out[c].u_out.wr_ptr_r;
+    assign rd_ptr = u_rob.g_out[c].u_out.rd_ptr_r;
+    assign ram_count = u_rob.g_out[c].u_out.ram_count_r;
 
-    assign buffer_out[c]   = out_valid;
+    assign buffer_out[c] = out_valid;
     assign buffer_fetch[c] = fetch;
-    assign buffer_ram[c]   = (ram_count != '0);
+    assign buffer_ram[c] = (ram_count != '0);
     assign launched[c] = PEND_W'(out_valid) + PEND_W'(spare_valid) + PEND_W'(fetch) +
                          PEND_W'(ram_count) + PEND_W'(u_rob.inflight_r[c]);
     assign fifo_ok[c] = (ram_count <= FIFO_COUNT_W'(OUT_DEPTH)) &&
@@ -332,15 +325,15 @@ module kr_axi_rob_formal
 
   // Queue position of every ID in the tracked client's queue, and the beats
   // of the requests ahead of each
-  logic [CLIENT_W-1:0]                   track_client;
-  logic [ NUM_IDS-1:0]                   in_queue;
-  logic [ NUM_IDS-1:0][       ID_W-1:0]  queue_pos;
-  logic [ NUM_IDS-1:0][     PEND_W-1:0]  beats_before;
+  logic [CLIENT_W-1:0]             track_client;
+  logic [ NUM_IDS-1:0]             in_queue;
+  logic [ NUM_IDS-1:0][  ID_W-1:0] queue_pos;
+  logic [ NUM_IDS-1:0][PEND_W-1:0] beats_before;
 
   assign track_client = u_props.track_client;
 
   always_comb begin
-    logic [PTR_W-1:0]  held;
+    logic [ PTR_W-1:0] held;
     logic [PEND_W-1:0] sum;
     held         = u_rob.queue_wr_r[track_client] - u_rob.queue_rd_r[track_client];
     sum          = '0;
@@ -360,18 +353,18 @@ module kr_axi_rob_formal
   end
 
   // The tracked beat, launched or still in the reorder RAM
-  logic              tracked_launched;
-  logic [ID_W-1:0]   track_id;
-  logic [LEN_W-1:0]  track_beat;
-  logic              track_last;
-  logic [OUT_W-1:0]  track_entry;
-  logic              position_ok;
+  logic               tracked_launched;
+  logic [   ID_W-1:0] track_id;
+  logic [  LEN_W-1:0] track_beat;
+  logic               track_last;
+  logic [  OUT_W-1:0] track_entry;
+  logic               position_ok;
   logic [NUM_IDS-1:0] before_ok;
 
-  assign track_id         = u_props.id_r;
-  assign track_beat       = u_props.track_beat_r;
-  assign track_last       = (track_beat == u_props.len_r);
-  assign track_entry      = {track_last, u_props.err_r, u_props.data_r};
+  assign track_id = u_props.id_r;
+  assign track_beat = u_props.track_beat_r;
+  assign track_last = (track_beat == u_props.len_r);
+  assign track_entry = {track_last, u_props.err_r, u_props.data_r};
   assign tracked_launched = (u_props.ahead_r < launched[track_client]);
 
   assign position_ok = !u_props.armed_r ||
@@ -441,11 +434,11 @@ module kr_axi_rob_formal
        ((u_props.wait_r == '0) && (u_props.since_r == '0)));
 
   f_buffers :
-  `KR_LEMMA property (@(posedge i_clk) !i_rst_n || (fifo_ok == '1));
+  assert property (@(posedge i_clk) !i_rst_n || (fifo_ok == '1));
   f_account :
-  `KR_LEMMA property (@(posedge i_clk) !i_rst_n || (account_ok == '1));
+  assert property (@(posedge i_clk) !i_rst_n || (account_ok == '1));
   f_position :
-  `KR_LEMMA property (@(posedge i_clk) !i_rst_n || position_ok);
+  assert property (@(posedge i_clk) !i_rst_n || position_ok);
 `ifdef KR_FORMAL_DELIVERY_TIME
   f_before :
   assert property (@(posedge i_clk) !i_rst_n || (before_ok == '1));

@@ -240,7 +240,7 @@ module kr_ctl_sched_formal
   logic [NCTX-1:0] context_ok;
 
   for (genvar x = 0; x < NCTX; x++) begin : g_context
-    logic [  3:0] state;
+    logic [3:0] state;
     logic [CTX_W-1:0] age;
 
     assign state = 4'(u_sched.state_r[x]);
