@@ -55,13 +55,13 @@ File                                   Content
                                        modules
 ====================================== ========================================
 
-``make test`` runs every proof of ``dv/formal/tests.txt`` in parallel with
-the other tests. ``make formal`` runs the proofs of its own list in turn and
-writes each log to ``build/formal``, and that list does not yet hold the two
-``kr_axi_rob`` delivery tasks. Either target fails when any run returns anything but PASS, which includes a
-counterexample, an engine error and the SymbiYosys timeout of 1,500 s, set
-well above the unloaded run times because CI runs the proofs beside the
-simulations.
+``make test`` runs every proof of ``dv/formal/tests.txt`` in parallel with the
+other tests. ``make formal`` runs the proofs of its own list in turn and writes
+each log to ``build/formal``, and that list does not yet hold the two
+``kr_axi_rob`` delivery tasks. Either target fails when any run returns
+anything but PASS, which includes a counterexample, an engine error and the
+SymbiYosys timeout of 1,500 s, set well above the unloaded run times because CI
+runs the proofs beside the simulations.
 
 2 Shadow and active banks
 =========================
@@ -488,14 +488,14 @@ f_tracked_burst     The tracked burst sits in the data queue at its position
 5 Results
 =========
 
-The results of the proof tests of ``dv/formal/tests.txt`` are given below,
-each named by its ``dv/run.py`` entry (``python3 dv/run.py NAME``). A proved
-result is unbounded, and a bounded result holds for every trace of the stated
-number of cycles from reset. Each test's SymbiYosys command was run under
-``/usr/bin/time``, several at once, and the CPU column is its user plus system time,
-which includes the solver processes. The shared build host carried a load
-average of 15 to 38 on its 8 cores during these runs, so wall-clock times
-were 2 to 13 times the CPU times, and no run used more than 190 MB.
+The results of the proof tests of ``dv/formal/tests.txt`` are given below, each
+named by its ``dv/run.py`` entry (``python3 dv/run.py NAME``). A proved result
+is unbounded, and a bounded result holds for every trace of the stated number
+of cycles from reset. Each test's SymbiYosys command was run under
+``/usr/bin/time``, several at once, and the CPU column is its user plus system
+time, which includes the solver processes. The shared build host carried a load
+average of 15 to 38 on its 8 cores during these runs, so wall-clock times were
+2 to 13 times the CPU times, and no run used more than 190 MB.
 
 ================================ ======================== ========== ==================== ======
 Test                             Properties               Engine     Result               CPU
