@@ -126,7 +126,8 @@ FORMAL_RUNS := ctl/kr_ctl_regs:prove ctl/kr_ctl_sched:control ctl/kr_ctl_sched:d
                cube/kr_cube_pipe:regions cube/kr_cube_pipe:cells_full \
                cube/kr_cube_pipe:regions_full ctl/kr_axi_rob:ids ctl/kr_axi_rob:order \
                ctl/kr_axi_rob:order_cover ctl/kr_axi_mgr:read ctl/kr_axi_mgr:write \
-               ctl/kr_axi_mgr:write_cover ctl/kr_axi_mgr:stop ctl/kr_axi_mgr:stop_cover
+               ctl/kr_axi_mgr:write_cover ctl/kr_axi_mgr:stop ctl/kr_axi_mgr:stop_cover \
+               ctl/kr_axi_rob:delivery_order ctl/kr_axi_rob:delivery_time
 
 .PHONY: formal
 

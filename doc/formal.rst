@@ -57,8 +57,7 @@ File                                   Content
 
 ``make test`` runs every proof of ``dv/formal/tests.txt`` in parallel with the
 other tests. ``make formal`` runs the proofs of its own list in turn and writes
-each log to ``build/formal``, and that list does not yet hold the two
-``kr_axi_rob`` delivery tasks. Either target fails when any run returns
+each log to ``build/formal``. Either target fails when any run returns
 anything but PASS, which includes a counterexample, an engine error and the
 SymbiYosys timeout of 1,500 s, set well above the unloaded run times because CI
 runs the proofs beside the simulations.
