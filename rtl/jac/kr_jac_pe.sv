@@ -53,13 +53,18 @@ module kr_jac_pe
                            ((ROW == PE_SIDE - 1) && (COL == ROW - 1));
   localparam int MY_CLASS = IS_DIAG ? CLASS_DIAG : (IS_HELP ? CLASS_HELP : CLASS_PLAIN);
   localparam int TEMP_REGS = 4;
+  localparam int QUAD_REGS = 4;
+  localparam int BANK_REGS = 2 * LOCAL_REGS;
+  localparam int INDEX_W = $clog2(LOCAL_REGS);
+  localparam int WORD_W = INDEX_W + 1;
 
   // ==========================================================================
   // Registers
   // ==========================================================================
 
-  jfloat_t [LOCAL_REGS-1:0] matrix_r   [2];
-  jfloat_t [LOCAL_REGS-1:0] vector_r   [2];
+  // Word {bank, local index}
+  jfloat_t [ BANK_REGS-1:0] matrix_r;
+  jfloat_t [ BANK_REGS-1:0] vector_r;
   jfloat_t [ TEMP_REGS-1:0] temp_r;
   logic    [   ANGLE_W-1:0] solve_z_r  [2];
   logic    [   ANGLE_W-1:0] theta_r;
@@ -69,13 +74,14 @@ module kr_jac_pe
   logic    [   ANGLE_W-1:0] phi_lo_r;
   logic    [   ANGLE_W-1:0] phi_hi_r;
 
+  // Active bank, shared by the operand read, the exchange and the links
   logic                     bank;
   jfloat_t [LOCAL_REGS-1:0] matrix_now;
   jfloat_t [LOCAL_REGS-1:0] vector_now;
 
   assign bank       = i_bus.bank;
-  assign matrix_now = matrix_r[bank];
-  assign vector_now = vector_r[bank];
+  assign matrix_now = bank ? matrix_r[BANK_REGS-1:LOCAL_REGS] : matrix_r[LOCAL_REGS-1:0];
+  assign vector_now = bank ? vector_r[BANK_REGS-1:LOCAL_REGS] : vector_r[LOCAL_REGS-1:0];
 
   // ==========================================================================
   // Decode
@@ -134,16 +140,20 @@ module kr_jac_pe
     end
   end
 
-  function automatic jfloat_t read_reg(input jspace_e reg_space, input logic [3:0] index,
-                                       input jfloat_t [LOCAL_REGS-1:0] matrix_bank,
-                                       input jfloat_t [LOCAL_REGS-1:0] vector_bank,
-                                       input jfloat_t [TEMP_REGS-1:0] temp_bank);
-    unique case (reg_space)
-      SPACE_A: return matrix_bank[index];
-      SPACE_V: return vector_bank[index];
-      default: return temp_bank[index[1:0]];
-    endcase
-  endfunction
+  // Operand read, one quad for both items
+  jfloat_t [QUAD_REGS-1:0] quad_now;
+
+  always_comb begin
+    for (int element = 0; element < QUAD_REGS; element++) begin
+      if (i_bus.quad == QUAD_TEMP) begin
+        quad_now[element] = temp_r[element];
+      end else if (i_bus.quad[2]) begin
+        quad_now[element] = vector_now[quad_base+element_offset(2'(element))];
+      end else begin
+        quad_now[element] = matrix_now[quad_base+element_offset(2'(element))];
+      end
+    end
+  end
 
   // ==========================================================================
   // CORDIC engine
@@ -164,8 +174,8 @@ module kr_jac_pe
   jtag_t                 result_tag;
 
   assign cordic_valid = execute && is_cordic_op(i_bus.op);
-  assign cordic_x = read_reg(space, x_index, matrix_now, vector_now, temp_r);
-  assign cordic_y = read_reg(space, y_index, matrix_now, vector_now, temp_r);
+  assign cordic_x = quad_now[x_element];
+  assign cordic_y = quad_now[y_element];
   assign cordic_tag = '{
           bank: bank,
           space: space,
@@ -311,38 +321,100 @@ module kr_jac_pe
   assign do_xrow      = execute && (i_bus.op == OP_XROW);
   assign do_xcol      = execute && (i_bus.op == OP_XCOL);
 
-  always_ff @(posedge i_clk) begin
-    // Load of the idle bank
-    if (i_load_en) begin
-      matrix_r[i_load_bank][i_load_index] <= i_load_value;
-      if (IS_DIAG && (i_load_index[3:2] == i_load_index[1:0])) begin
-        vector_r[i_load_bank][i_load_index] <= FLOAT_ONE;
-      end else begin
-        vector_r[i_load_bank][i_load_index] <= FLOAT_ZERO;
+  // Exchange data, the same for both banks
+  jfloat_t [LOCAL_REGS-1:0] matrix_moved;
+
+  assign matrix_moved = do_xcol ? matrix_col_moved : matrix_row_moved;
+
+  // Port 0 takes the load into the idle bank or the x result into the active one
+  logic    [1:0] load_to_bank;
+  jfloat_t [1:0] matrix_port;
+  jfloat_t [1:0] vector_port;
+  jfloat_t       vector_load_value;
+
+  assign vector_load_value = (IS_DIAG && (i_load_index[3:2] == i_load_index[1:0])) ?
+                             FLOAT_ONE : FLOAT_ZERO;
+
+  always_comb begin
+    for (int bank_index = 0; bank_index < 2; bank_index++) begin
+      load_to_bank[bank_index] = i_load_en && (i_load_bank == 1'(bank_index));
+      matrix_port[bank_index]  = load_to_bank[bank_index] ? i_load_value : result_x;
+      vector_port[bank_index]  = load_to_bank[bank_index] ? vector_load_value : result_x;
+    end
+  end
+
+  // Write enables decoded per word
+  logic [   WORD_W-1:0] load_word;
+  logic [   WORD_W-1:0] x_word;
+  logic [   WORD_W-1:0] y_word;
+  logic                 result_matrix;
+  logic                 result_vector;
+  logic [BANK_REGS-1:0] load_hit;
+  logic [BANK_REGS-1:0] matrix_x_hit;
+  logic [BANK_REGS-1:0] matrix_y_hit;
+  logic [BANK_REGS-1:0] vector_x_hit;
+  logic [BANK_REGS-1:0] vector_y_hit;
+  logic [BANK_REGS-1:0] matrix_move_hit;
+  logic [BANK_REGS-1:0] vector_move_hit;
+
+  assign load_word     = {i_load_bank, i_load_index};
+  assign x_word        = {result_tag.bank, result_tag.x_index};
+  assign y_word        = {result_tag.bank, result_tag.y_index};
+  assign result_matrix = result_write && (result_tag.space == SPACE_A);
+  assign result_vector = result_write && (result_tag.space == SPACE_V);
+
+  always_comb begin
+    for (int word = 0; word < BANK_REGS; word++) begin
+      load_hit[word]        = i_load_en && (load_word == WORD_W'(word));
+      matrix_x_hit[word]    = result_matrix && (x_word == WORD_W'(word));
+      matrix_y_hit[word]    = result_matrix && (y_word == WORD_W'(word));
+      vector_x_hit[word]    = result_vector && (x_word == WORD_W'(word));
+      vector_y_hit[word]    = result_vector && (y_word == WORD_W'(word));
+      matrix_move_hit[word] = (do_xrow || do_xcol) && (bank == (word >= LOCAL_REGS));
+      vector_move_hit[word] = do_xcol && (bank == (word >= LOCAL_REGS));
+    end
+  end
+
+  // Next word, one-hot over the ports. Priority is y, x, exchange, load, as
+  // the sources never meet on one word in a legal program.
+  jfloat_t [BANK_REGS-1:0] matrix_next;
+  jfloat_t [BANK_REGS-1:0] vector_next;
+
+  always_comb begin
+    int   word;
+    logic take_y;
+    logic take_port;
+    logic take_move;
+    logic keep;
+
+    for (int bank_index = 0; bank_index < 2; bank_index++) begin
+      for (int index = 0; index < LOCAL_REGS; index++) begin
+        word = bank_index * LOCAL_REGS + index;
+
+        take_y = matrix_y_hit[word];
+        take_port = !take_y && (matrix_x_hit[word] || (load_hit[word] && !matrix_move_hit[word]));
+        take_move = !take_y && !matrix_x_hit[word] && matrix_move_hit[word];
+        keep = !(take_y || take_port || take_move);
+        matrix_next[word] = ({FLOAT_W{take_y}} & result_y) |
+                            ({FLOAT_W{take_port}} & matrix_port[bank_index]) |
+                            ({FLOAT_W{take_move}} & matrix_moved[index]) |
+                            ({FLOAT_W{keep}} & matrix_r[word]);
+
+        take_y = vector_y_hit[word];
+        take_port = !take_y && (vector_x_hit[word] || (load_hit[word] && !vector_move_hit[word]));
+        take_move = !take_y && !vector_x_hit[word] && vector_move_hit[word];
+        keep = !(take_y || take_port || take_move);
+        vector_next[word] = ({FLOAT_W{take_y}} & result_y) |
+                            ({FLOAT_W{take_port}} & vector_port[bank_index]) |
+                            ({FLOAT_W{take_move}} & vector_col_moved[index]) |
+                            ({FLOAT_W{keep}} & vector_r[word]);
       end
     end
+  end
 
-    // Exchange between steps
-    if (do_xrow) matrix_r[bank] <= matrix_row_moved;
-    if (do_xcol) begin
-      matrix_r[bank] <= matrix_col_moved;
-      vector_r[bank] <= vector_col_moved;
-    end
-
-    // CORDIC results
-    if (result_write) begin
-      unique case (result_tag.space)
-        SPACE_A: begin
-          matrix_r[result_tag.bank][result_tag.x_index] <= result_x;
-          matrix_r[result_tag.bank][result_tag.y_index] <= result_y;
-        end
-        SPACE_V: begin
-          vector_r[result_tag.bank][result_tag.x_index] <= result_x;
-          vector_r[result_tag.bank][result_tag.y_index] <= result_y;
-        end
-        default: ;
-      endcase
-    end
+  always_ff @(posedge i_clk) begin
+    matrix_r <= matrix_next;
+    vector_r <= vector_next;
   end
 
   always_ff @(posedge i_clk) begin
@@ -397,8 +469,10 @@ module kr_jac_pe
   // Result read
   // ==========================================================================
 
-  assign o_read_value = i_read_index[4] ? vector_r[i_read_bank][i_read_index[3:0]] :
-                                          matrix_r[i_read_bank][i_read_index[3:0]];
+  logic [WORD_W-1:0] read_word;
+
+  assign read_word    = {i_read_bank, i_read_index[INDEX_W-1:0]};
+  assign o_read_value = i_read_index[INDEX_W] ? vector_r[read_word] : matrix_r[read_word];
 
   // ==========================================================================
   // Assertions
@@ -414,6 +488,9 @@ module kr_jac_pe
                    i_load_en && (o_busy || i_bus.valid) |-> i_load_bank != bank);
   a_one_exchange :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(do_xrow && do_xcol));
+  a_load_result_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_load_en && result_write |-> i_load_bank != result_tag.bank);
 `endif
 
 endmodule
