@@ -140,18 +140,67 @@ module kr_jac_pe
     end
   end
 
-  // Operand read, one quad for both items
-  jfloat_t [QUAD_REGS-1:0] quad_now;
+  // Operand read, one quad for both items. The quads are wired by constant
+  // index so that each operand word is a 4-to-1 choice by the quad number.
+  localparam int QUADS = 4;
+
+  jfloat_t [    QUADS-1:0][QUAD_REGS-1:0] matrix_quads;
+  jfloat_t [    QUADS-1:0][QUAD_REGS-1:0] vector_quads;
+  jfloat_t [QUAD_REGS-1:0]                quad_now;
+
+  // Element e of quad q is local word {q[1], e[1], q[0], e[0]}
+  function automatic logic [INDEX_W-1:0] quad_word(input logic [1:0] quad,
+                                                   input logic [1:0] element);
+    return {quad[1], element[1], quad[0], element[0]};
+  endfunction
+
+  always_comb begin
+    for (int quad = 0; quad < QUADS; quad++) begin
+      for (int element = 0; element < QUAD_REGS; element++) begin
+        matrix_quads[quad][element] = matrix_now[quad_word(2'(quad), 2'(element))];
+        vector_quads[quad][element] = vector_now[quad_word(2'(quad), 2'(element))];
+      end
+    end
+  end
+
+  // One-hot quad select and AND-OR read, as for the result read
+  logic                    temp_quad_select;
+  logic    [    QUADS-1:0] quad_hit;
+  logic    [    QUADS-1:0] matrix_quad_select;
+  logic    [    QUADS-1:0] vector_quad_select;
+  logic    [QUAD_REGS-1:0] x_select;
+  logic    [QUAD_REGS-1:0] y_select;
+  jfloat_t                 operand_x;
+  jfloat_t                 operand_y;
+
+  always_comb begin
+    temp_quad_select = (i_bus.quad == QUAD_TEMP);
+    for (int quad = 0; quad < QUADS; quad++) begin
+      quad_hit[quad]           = !temp_quad_select && (i_bus.quad[1:0] == 2'(quad));
+      matrix_quad_select[quad] = quad_hit[quad] && !i_bus.quad[2];
+      vector_quad_select[quad] = quad_hit[quad] && i_bus.quad[2];
+    end
+    for (int element = 0; element < QUAD_REGS; element++) begin
+      x_select[element] = (x_element == 2'(element));
+      y_select[element] = (y_element == 2'(element));
+    end
+  end
 
   always_comb begin
     for (int element = 0; element < QUAD_REGS; element++) begin
-      if (i_bus.quad == QUAD_TEMP) begin
-        quad_now[element] = temp_r[element];
-      end else if (i_bus.quad[2]) begin
-        quad_now[element] = vector_now[quad_base+element_offset(2'(element))];
-      end else begin
-        quad_now[element] = matrix_now[quad_base+element_offset(2'(element))];
+      quad_now[element] = {FLOAT_W{temp_quad_select}} & temp_r[element];
+      for (int quad = 0; quad < QUADS; quad++) begin
+        quad_now[element] = quad_now[element] |
+                            ({FLOAT_W{matrix_quad_select[quad]}} & matrix_quads[quad][element]) |
+                            ({FLOAT_W{vector_quad_select[quad]}} & vector_quads[quad][element]);
       end
+    end
+
+    operand_x = '0;
+    operand_y = '0;
+    for (int element = 0; element < QUAD_REGS; element++) begin
+      operand_x = operand_x | ({FLOAT_W{x_select[element]}} & quad_now[element]);
+      operand_y = operand_y | ({FLOAT_W{y_select[element]}} & quad_now[element]);
     end
   end
 
@@ -174,8 +223,8 @@ module kr_jac_pe
   jtag_t                 result_tag;
 
   assign cordic_valid = execute && is_cordic_op(i_bus.op);
-  assign cordic_x = quad_now[x_element];
-  assign cordic_y = quad_now[y_element];
+  assign cordic_x = operand_x;
+  assign cordic_y = operand_y;
   assign cordic_tag = '{
           bank: bank,
           space: space,
@@ -469,10 +518,24 @@ module kr_jac_pe
   // Result read
   // ==========================================================================
 
+  // Decoded word select and an AND-OR tree, which maps to fewer cells than a
+  // 64-to-1 multiplexer.
   logic [WORD_W-1:0] read_word;
 
-  assign read_word    = {i_read_bank, i_read_index[INDEX_W-1:0]};
-  assign o_read_value = i_read_index[INDEX_W] ? vector_r[read_word] : matrix_r[read_word];
+  assign read_word = {i_read_bank, i_read_index[INDEX_W-1:0]};
+
+  always_comb begin
+    logic matrix_select;
+    logic vector_select;
+
+    o_read_value = '0;
+    for (int word = 0; word < BANK_REGS; word++) begin
+      matrix_select = (read_word == WORD_W'(word)) && !i_read_index[INDEX_W];
+      vector_select = (read_word == WORD_W'(word)) && i_read_index[INDEX_W];
+      o_read_value  = o_read_value | ({FLOAT_W{matrix_select}} & matrix_r[word]) |
+                      ({FLOAT_W{vector_select}} & vector_r[word]);
+    end
+  end
 
   // ==========================================================================
   // Assertions
