@@ -480,9 +480,10 @@ totals differ slightly from the flat runs of section 6. Flops are the
 The hierarchical run of ``kr_jac``
 (``make synth UNIT=kr_jac FILELIST=rtl/jac/kr_jac_unit.f BUILD=build/hier
 SYNTH_HIERARCHICAL=1``) kept each PE and each PE's CORDIC as a module of its
-own. It has 525,418 cells and 66,000 um2 in all, against 477,791 cells and
-60,276 um2 flat. The counts are listed below, summed over the 16 instances
-where there are 16.
+own. It was made before the PE register banks were rebuilt and has not been
+repeated since. It had 525,418 cells and 66,000 um2 in all, against 477,791
+cells and 60,276 um2 flat. The counts are listed below, summed over the 16
+instances where there are 16.
 
 ========================= ===== ======= ============ ====== ======
 Module                    Count Cells   Area (um2)   Flops  Macros
@@ -496,23 +497,46 @@ load, unload, output)
 Total                           525,418 65,974       55,471 8
 ========================= ===== ======= ============ ====== ======
 
-The flops match the architecture. Each PE holds four 2x2 blocks of the
-matrix and four of the eigenvectors in both banks, which is 64 words of 31
-bits or 1,984 bits, and with its temporaries and angles it has 2,300 flops.
-The CORDIC pipelines add 1,105 flops per PE. The sequencer and the
-microcode RAM are small, at under 4 % of the area together.
+Each PE holds four 2x2 blocks of the matrix and four of the eigenvectors in
+both banks, which is 64 words of 31 bits or 1,984 bits, and with its
+temporaries and angles it has 2,300 flops. The CORDIC pipelines add 1,105
+flops per PE. The sequencer and the microcode RAM are under 4 % of the area
+together. In that run a PE had about 25,000 cells around its 2,300 flops
+outside the CORDIC, or about 11 per flop.
 
-The PE datapath, the 16 CORDIC pipelines, is only 15 % of the cells and
-20 % of the area. The register banks and their access logic are 83 % of the
-cells. Around its 2,300 flops a PE has about 25,000 other cells, or about 11
-per stored bit, where a two-bank register file with two read and two write
-ports needs roughly three to five (one bank select, one write enable and a
-share of the operand read trees). That part could be smaller. The likely
-causes are the full 2-to-1 bank select of every word ahead of the operand
-muxes (``matrix_now`` and ``vector_now``), instead of a bank bit folded into
-the read index, and the per-word choice among the CORDIC results, the load
-data and the row and column exchange sources. A hierarchical run that keeps
-the read and write logic apart would confirm it before the RTL is changed.
+The PE is also synthesized as a unit of its own, which is the run a layout
+would use to harden it as a macro::
+
+    make synth UNIT=kr_jac_pe FILELIST=rtl/jac/kr_jac_unit.f PARAMS="ROW 1 COL 2"
+
+PE (1, 2) is a helper PE with neighbours on every side. The runs of the table
+below were made with this command, the first three on the PE before the
+change, two of them on a copy with one part removed. Every run has 3,402
+flops, of which 1,105 are in the CORDIC. Slack is in picoseconds.
+
+========================================== ====== ========== ======= ========
+PE RTL                                     Cells  Area (um2) Buffers WC setup
+========================================== ====== ========== ======= ========
+Before the change                          31,365 3,797      4,279   686.0
+Before, result read tied to zero           27,125 3,436      3,839   744.3
+Before, XROW and XCOL removed              30,340 3,637      4,054   678.9
+Decoded word writes, shared port data      25,103 3,350      3,421   690.2
+Quads wired by constant index              22,310 3,169      3,234   641.6
+One-hot operand and result reads (current) 21,707 3,121      3,188   631.6
+========================================== ====== ========== ======= ========
+
+The old PE spent about 4,200 cells on the result read port and about 1,000 on
+the exchange, and most of the rest on writes indexed into a bank array and on
+two separate operand reads over the whole bank. The current PE (kr_jac
+Jacobi Eigen-Solver, section 6.4) decodes one write enable per word and port,
+shares one data bus per write port over all words, reads one quad for both
+operands and wires the quads by constant index. Writing the result read as an
+AND-OR tree alone left the count at 22,310 cells. Taking the CORDIC at the
+5,075 cells per PE of the hierarchical run, a PE now has about 14,300 cells
+around its 2,300 flops outside the CORDIC, or about 6 per flop, against 11
+before. About 3,200 of all cells are buffers. The write selects fan out to
+31 bits and the shared write data to 32 or 64 words, which is the likely
+cause.
 
 The hierarchical run of ``kr_afft`` stopped with a Yosys crash (signal 11 in
 ``opt_clean``), so its breakdown is taken from the flat netlist of

@@ -268,6 +268,48 @@ solve. The angles of pair 2I (theta_lo, phi_lo) and of pair 2I+1 (theta_hi,
 phi_hi) are driven on row bus I and column bus I, and ANG latches the row bus
 of the PE's row and the column bus of its column in every PE.
 
+6.4 PE register banks
+---------------------
+
+Each PE holds 32 matrix words and 32 eigenvector words in flops, addressed
+by the bank bit and the local index {bank, 4 r + c}, and four temporaries.
+The bank of the solve is called the active bank. Every word is written
+through one of the ports listed below, from write data that is shared by all
+words, and a word that no port selects keeps its value.
+
+============ ================================================ ================
+Write port   Data                                             Words per cycle
+============ ================================================ ================
+Port 0       Load value into the idle bank (1.0 or 0.0 for    1
+             the eigenvectors), or the CORDIC x result into
+             the active bank. The bank decides which.
+Port 1       CORDIC y result                                  1
+Exchange     XROW or XCOL source of each word                 16 or 32, active
+                                                              bank only
+============ ================================================ ================
+
+A load and a CORDIC result never write the same bank in one cycle, and an
+assertion checks it, because port 0 holds only one of them per bank. Should
+two ports select one word, the CORDIC y result wins over x, x over the
+exchange and the exchange over the load. A legal program never does this.
+
+The exchange keeps a path of its own. Through the two ports XROW would take
+8 cycles and XCOL 16, or about 2,000 cycles more per matrix at six sweeps,
+and the solver interval of section 9 has no room for that. Its data is taken
+once per local word from the active bank and shared by both banks.
+
+The reads are listed below.
+
+============ ================================================================
+Read         Content
+============ ================================================================
+Operands     One quad of the active bank or the temporaries. The x and y
+             items both come from it.
+Result       Any word of either bank, by {bank, register}, for the unload
+Links        Edge rows and columns of the active bank, and block 3 for the
+             helper
+============ ================================================================
+
 7 Scale-factor correction
 =========================
 
