@@ -602,6 +602,14 @@ Both worst setup paths run from the input ``i_wdata_ready`` into the spare
 register of the staging FIFO, and the reset net was timed like any other
 input from placement on.
 
+``kr_jac`` is too large for one layout run, but its PE fits. The PE run of
+section 8 (``make synth UNIT=kr_jac_pe FILELIST=rtl/jac/kr_jac_unit.f
+PARAMS="ROW 1 COL 2"``) has 21,707 cells and 3,121 um2, so a PE can be laid
+out on its own and hardened as a macro. ROW and COL set the PE class and,
+for the first and last row and column, other exchange sources, so the 16
+instances need one macro for each combination of class and edge position
+that occurs. No PE layout has been run.
+
 10 Gate-Level Simulation
 ========================
 
@@ -668,3 +676,5 @@ The following checks were not run, and the results above do not cover them.
 * A gate-level run of any unit other than ``kr_cube``, and of the whole
   ``kr_rsp`` netlist.
 * An area breakdown of units other than ``kr_jac`` and ``kr_afft``.
+* The hierarchical run of ``kr_jac`` after its PE register banks were
+  rebuilt. Section 8 gives the PE run instead.
