@@ -140,8 +140,7 @@ module kr_jac_pe
     end
   end
 
-  // Operand read, one quad for both items. The quads are wired by constant
-  // index so that each operand word is a 4-to-1 choice by the quad number.
+  // Operand read, one quad for both items
   localparam int QUADS = 4;
 
   jfloat_t [    QUADS-1:0][QUAD_REGS-1:0] matrix_quads;
@@ -163,7 +162,7 @@ module kr_jac_pe
     end
   end
 
-  // One-hot quad select and AND-OR read, as for the result read
+  // One-hot quad and element selects
   logic                    temp_quad_select;
   logic    [    QUADS-1:0] quad_hit;
   logic    [    QUADS-1:0] matrix_quad_select;
@@ -424,8 +423,8 @@ module kr_jac_pe
     end
   end
 
-  // Next word, one-hot over the ports. Priority is y, x, exchange, load, as
-  // the sources never meet on one word in a legal program.
+  // Next word, one-hot over the ports. A legal program never selects one word
+  // from two ports, and the priority y, x, exchange, load only settles that case.
   jfloat_t [BANK_REGS-1:0] matrix_next;
   jfloat_t [BANK_REGS-1:0] vector_next;
 
@@ -518,8 +517,7 @@ module kr_jac_pe
   // Result read
   // ==========================================================================
 
-  // Decoded word select and an AND-OR tree, which maps to fewer cells than a
-  // 64-to-1 multiplexer.
+  // Decoded word select
   logic [WORD_W-1:0] read_word;
 
   assign read_word = {i_read_bank, i_read_index[INDEX_W-1:0]};
