@@ -322,7 +322,7 @@ kr_cube    24,040  21     9,344      5,899            920.5    0           1219.
 kr_ctl     106,669 48     \-         \-               73.4     0           \-       \-
 kr_snap    47,800  60     22,545     16,139           124.4    0           812.6    -4.6
 kr_afft    143,128 96     45,199     26,966           94.4     0           1024.3   22.3
-kr_jac     477,791 8      60,276     2,247            702.5    0           1283.7   12.4
+kr_jac     344,457 8      51,419     2,247            694.6    0           1262.4   12.4
 kr_cov     98,827  0      13,646     0                187.9    0           925.0    36.7
 kr_music   51,507  130    42,962     36,516           40.7     0           892.5    1.1
 ========== ======= ====== ========== ================ ======== =========== ======== ====
@@ -344,6 +344,10 @@ kr_jac     ``make synth UNIT=kr_jac FILELIST=rtl/jac/kr_jac_unit.f``
 kr_cov     ``make synth UNIT=kr_cov FILELIST=rtl/cov/kr_cov_unit.f``
 kr_music   ``make synth UNIT=kr_music FILELIST=rtl/music/kr_music_unit.f``
 ========== ====================================================================================
+
+The ``kr_jac`` row was measured after its PE register banks were rebuilt
+(section 8). The run before had 477,791 cells, 60,276 um2 and +702.5 ps at
+the slow corner.
 
 ``kr_fft_sdf`` is measured inside ``kr_rfft``, which holds two instances of
 it, and again inside ``kr_dfft``. Units without a size parameter run at full
@@ -482,7 +486,7 @@ The hierarchical run of ``kr_jac``
 SYNTH_HIERARCHICAL=1``) kept each PE and each PE's CORDIC as a module of its
 own. It was made before the PE register banks were rebuilt and has not been
 repeated since. It had 525,418 cells and 66,000 um2 in all, against 477,791
-cells and 60,276 um2 flat. The counts are listed below, summed over the 16
+cells and 60,276 um2 flat at the time. The counts are listed below, summed over the 16
 instances where there are 16.
 
 ========================= ===== ======= ============ ====== ======
@@ -534,7 +538,8 @@ operands and wires the quads by constant index. Writing the result read as an
 AND-OR tree alone left the count at 22,310 cells. Taking the CORDIC at the
 5,075 cells per PE of the hierarchical run, a PE now has about 14,300 cells
 around its 2,300 flops outside the CORDIC, or about 6 per flop, against 11
-before. About 3,200 of all cells are buffers. The write selects fan out to
+before. The flat run of ``kr_jac`` fell from 477,791 to 344,457 cells
+(section 6). About 3,200 of the PE's cells are buffers. The write selects fan out to
 31 bits and the shared write data to 32 or 64 words, which is the likely
 cause.
 
