@@ -53,13 +53,18 @@ module kr_jac_pe
                            ((ROW == PE_SIDE - 1) && (COL == ROW - 1));
   localparam int MY_CLASS = IS_DIAG ? CLASS_DIAG : (IS_HELP ? CLASS_HELP : CLASS_PLAIN);
   localparam int TEMP_REGS = 4;
+  localparam int QUAD_REGS = 4;
+  localparam int BANK_REGS = 2 * LOCAL_REGS;
+  localparam int INDEX_W = $clog2(LOCAL_REGS);
+  localparam int WORD_W = INDEX_W + 1;
 
   // ==========================================================================
   // Registers
   // ==========================================================================
 
-  jfloat_t [LOCAL_REGS-1:0] matrix_r   [2];
-  jfloat_t [LOCAL_REGS-1:0] vector_r   [2];
+  // Word {bank, local index}
+  jfloat_t [ BANK_REGS-1:0] matrix_r;
+  jfloat_t [ BANK_REGS-1:0] vector_r;
   jfloat_t [ TEMP_REGS-1:0] temp_r;
   logic    [   ANGLE_W-1:0] solve_z_r  [2];
   logic    [   ANGLE_W-1:0] theta_r;
@@ -69,13 +74,14 @@ module kr_jac_pe
   logic    [   ANGLE_W-1:0] phi_lo_r;
   logic    [   ANGLE_W-1:0] phi_hi_r;
 
+  // Active bank, shared by the operand read, the exchange and the links
   logic                     bank;
   jfloat_t [LOCAL_REGS-1:0] matrix_now;
   jfloat_t [LOCAL_REGS-1:0] vector_now;
 
   assign bank       = i_bus.bank;
-  assign matrix_now = matrix_r[bank];
-  assign vector_now = vector_r[bank];
+  assign matrix_now = bank ? matrix_r[BANK_REGS-1:LOCAL_REGS] : matrix_r[LOCAL_REGS-1:0];
+  assign vector_now = bank ? vector_r[BANK_REGS-1:LOCAL_REGS] : vector_r[LOCAL_REGS-1:0];
 
   // ==========================================================================
   // Decode
@@ -134,16 +140,68 @@ module kr_jac_pe
     end
   end
 
-  function automatic jfloat_t read_reg(input jspace_e reg_space, input logic [3:0] index,
-                                       input jfloat_t [LOCAL_REGS-1:0] matrix_bank,
-                                       input jfloat_t [LOCAL_REGS-1:0] vector_bank,
-                                       input jfloat_t [TEMP_REGS-1:0] temp_bank);
-    unique case (reg_space)
-      SPACE_A: return matrix_bank[index];
-      SPACE_V: return vector_bank[index];
-      default: return temp_bank[index[1:0]];
-    endcase
+  // Operand read, one quad for both items
+  localparam int QUADS = 4;
+
+  jfloat_t [    QUADS-1:0][QUAD_REGS-1:0] matrix_quads;
+  jfloat_t [    QUADS-1:0][QUAD_REGS-1:0] vector_quads;
+  jfloat_t [QUAD_REGS-1:0]                quad_now;
+
+  // Element e of quad q is local word {q[1], e[1], q[0], e[0]}
+  function automatic logic [INDEX_W-1:0] quad_word(input logic [1:0] quad,
+                                                   input logic [1:0] element);
+    return {quad[1], element[1], quad[0], element[0]};
   endfunction
+
+  always_comb begin
+    for (int quad = 0; quad < QUADS; quad++) begin
+      for (int element = 0; element < QUAD_REGS; element++) begin
+        matrix_quads[quad][element] = matrix_now[quad_word(2'(quad), 2'(element))];
+        vector_quads[quad][element] = vector_now[quad_word(2'(quad), 2'(element))];
+      end
+    end
+  end
+
+  // One-hot quad and element selects
+  logic                    temp_quad_select;
+  logic    [    QUADS-1:0] quad_hit;
+  logic    [    QUADS-1:0] matrix_quad_select;
+  logic    [    QUADS-1:0] vector_quad_select;
+  logic    [QUAD_REGS-1:0] x_select;
+  logic    [QUAD_REGS-1:0] y_select;
+  jfloat_t                 operand_x;
+  jfloat_t                 operand_y;
+
+  always_comb begin
+    temp_quad_select = (i_bus.quad == QUAD_TEMP);
+    for (int quad = 0; quad < QUADS; quad++) begin
+      quad_hit[quad]           = !temp_quad_select && (i_bus.quad[1:0] == 2'(quad));
+      matrix_quad_select[quad] = quad_hit[quad] && !i_bus.quad[2];
+      vector_quad_select[quad] = quad_hit[quad] && i_bus.quad[2];
+    end
+    for (int element = 0; element < QUAD_REGS; element++) begin
+      x_select[element] = (x_element == 2'(element));
+      y_select[element] = (y_element == 2'(element));
+    end
+  end
+
+  always_comb begin
+    for (int element = 0; element < QUAD_REGS; element++) begin
+      quad_now[element] = {FLOAT_W{temp_quad_select}} & temp_r[element];
+      for (int quad = 0; quad < QUADS; quad++) begin
+        quad_now[element] = quad_now[element] |
+                            ({FLOAT_W{matrix_quad_select[quad]}} & matrix_quads[quad][element]) |
+                            ({FLOAT_W{vector_quad_select[quad]}} & vector_quads[quad][element]);
+      end
+    end
+
+    operand_x = '0;
+    operand_y = '0;
+    for (int element = 0; element < QUAD_REGS; element++) begin
+      operand_x = operand_x | ({FLOAT_W{x_select[element]}} & quad_now[element]);
+      operand_y = operand_y | ({FLOAT_W{y_select[element]}} & quad_now[element]);
+    end
+  end
 
   // ==========================================================================
   // CORDIC engine
@@ -164,8 +222,8 @@ module kr_jac_pe
   jtag_t                 result_tag;
 
   assign cordic_valid = execute && is_cordic_op(i_bus.op);
-  assign cordic_x = read_reg(space, x_index, matrix_now, vector_now, temp_r);
-  assign cordic_y = read_reg(space, y_index, matrix_now, vector_now, temp_r);
+  assign cordic_x = operand_x;
+  assign cordic_y = operand_y;
   assign cordic_tag = '{
           bank: bank,
           space: space,
@@ -311,38 +369,100 @@ module kr_jac_pe
   assign do_xrow      = execute && (i_bus.op == OP_XROW);
   assign do_xcol      = execute && (i_bus.op == OP_XCOL);
 
-  always_ff @(posedge i_clk) begin
-    // Load of the idle bank
-    if (i_load_en) begin
-      matrix_r[i_load_bank][i_load_index] <= i_load_value;
-      if (IS_DIAG && (i_load_index[3:2] == i_load_index[1:0])) begin
-        vector_r[i_load_bank][i_load_index] <= FLOAT_ONE;
-      end else begin
-        vector_r[i_load_bank][i_load_index] <= FLOAT_ZERO;
+  // Exchange data, the same for both banks
+  jfloat_t [LOCAL_REGS-1:0] matrix_moved;
+
+  assign matrix_moved = do_xcol ? matrix_col_moved : matrix_row_moved;
+
+  // Port 0 takes the load into the idle bank or the x result into the active one
+  logic    [1:0] load_to_bank;
+  jfloat_t [1:0] matrix_port;
+  jfloat_t [1:0] vector_port;
+  jfloat_t       vector_load_value;
+
+  assign vector_load_value = (IS_DIAG && (i_load_index[3:2] == i_load_index[1:0])) ?
+                             FLOAT_ONE : FLOAT_ZERO;
+
+  always_comb begin
+    for (int bank_index = 0; bank_index < 2; bank_index++) begin
+      load_to_bank[bank_index] = i_load_en && (i_load_bank == 1'(bank_index));
+      matrix_port[bank_index]  = load_to_bank[bank_index] ? i_load_value : result_x;
+      vector_port[bank_index]  = load_to_bank[bank_index] ? vector_load_value : result_x;
+    end
+  end
+
+  // Write enables decoded per word
+  logic [   WORD_W-1:0] load_word;
+  logic [   WORD_W-1:0] x_word;
+  logic [   WORD_W-1:0] y_word;
+  logic                 result_matrix;
+  logic                 result_vector;
+  logic [BANK_REGS-1:0] load_hit;
+  logic [BANK_REGS-1:0] matrix_x_hit;
+  logic [BANK_REGS-1:0] matrix_y_hit;
+  logic [BANK_REGS-1:0] vector_x_hit;
+  logic [BANK_REGS-1:0] vector_y_hit;
+  logic [BANK_REGS-1:0] matrix_move_hit;
+  logic [BANK_REGS-1:0] vector_move_hit;
+
+  assign load_word     = {i_load_bank, i_load_index};
+  assign x_word        = {result_tag.bank, result_tag.x_index};
+  assign y_word        = {result_tag.bank, result_tag.y_index};
+  assign result_matrix = result_write && (result_tag.space == SPACE_A);
+  assign result_vector = result_write && (result_tag.space == SPACE_V);
+
+  always_comb begin
+    for (int word = 0; word < BANK_REGS; word++) begin
+      load_hit[word]        = i_load_en && (load_word == WORD_W'(word));
+      matrix_x_hit[word]    = result_matrix && (x_word == WORD_W'(word));
+      matrix_y_hit[word]    = result_matrix && (y_word == WORD_W'(word));
+      vector_x_hit[word]    = result_vector && (x_word == WORD_W'(word));
+      vector_y_hit[word]    = result_vector && (y_word == WORD_W'(word));
+      matrix_move_hit[word] = (do_xrow || do_xcol) && (bank == (word >= LOCAL_REGS));
+      vector_move_hit[word] = do_xcol && (bank == (word >= LOCAL_REGS));
+    end
+  end
+
+  // Next word, one-hot over the ports. A legal program never selects one word
+  // from two ports, and the priority y, x, exchange, load only settles that case.
+  jfloat_t [BANK_REGS-1:0] matrix_next;
+  jfloat_t [BANK_REGS-1:0] vector_next;
+
+  always_comb begin
+    int   word;
+    logic take_y;
+    logic take_port;
+    logic take_move;
+    logic keep;
+
+    for (int bank_index = 0; bank_index < 2; bank_index++) begin
+      for (int index = 0; index < LOCAL_REGS; index++) begin
+        word = bank_index * LOCAL_REGS + index;
+
+        take_y = matrix_y_hit[word];
+        take_port = !take_y && (matrix_x_hit[word] || (load_hit[word] && !matrix_move_hit[word]));
+        take_move = !take_y && !matrix_x_hit[word] && matrix_move_hit[word];
+        keep = !(take_y || take_port || take_move);
+        matrix_next[word] = ({FLOAT_W{take_y}} & result_y) |
+                            ({FLOAT_W{take_port}} & matrix_port[bank_index]) |
+                            ({FLOAT_W{take_move}} & matrix_moved[index]) |
+                            ({FLOAT_W{keep}} & matrix_r[word]);
+
+        take_y = vector_y_hit[word];
+        take_port = !take_y && (vector_x_hit[word] || (load_hit[word] && !vector_move_hit[word]));
+        take_move = !take_y && !vector_x_hit[word] && vector_move_hit[word];
+        keep = !(take_y || take_port || take_move);
+        vector_next[word] = ({FLOAT_W{take_y}} & result_y) |
+                            ({FLOAT_W{take_port}} & vector_port[bank_index]) |
+                            ({FLOAT_W{take_move}} & vector_col_moved[index]) |
+                            ({FLOAT_W{keep}} & vector_r[word]);
       end
     end
+  end
 
-    // Exchange between steps
-    if (do_xrow) matrix_r[bank] <= matrix_row_moved;
-    if (do_xcol) begin
-      matrix_r[bank] <= matrix_col_moved;
-      vector_r[bank] <= vector_col_moved;
-    end
-
-    // CORDIC results
-    if (result_write) begin
-      unique case (result_tag.space)
-        SPACE_A: begin
-          matrix_r[result_tag.bank][result_tag.x_index] <= result_x;
-          matrix_r[result_tag.bank][result_tag.y_index] <= result_y;
-        end
-        SPACE_V: begin
-          vector_r[result_tag.bank][result_tag.x_index] <= result_x;
-          vector_r[result_tag.bank][result_tag.y_index] <= result_y;
-        end
-        default: ;
-      endcase
-    end
+  always_ff @(posedge i_clk) begin
+    matrix_r <= matrix_next;
+    vector_r <= vector_next;
   end
 
   always_ff @(posedge i_clk) begin
@@ -397,8 +517,23 @@ module kr_jac_pe
   // Result read
   // ==========================================================================
 
-  assign o_read_value = i_read_index[4] ? vector_r[i_read_bank][i_read_index[3:0]] :
-                                          matrix_r[i_read_bank][i_read_index[3:0]];
+  // Decoded word select
+  logic [WORD_W-1:0] read_word;
+
+  assign read_word = {i_read_bank, i_read_index[INDEX_W-1:0]};
+
+  always_comb begin
+    logic matrix_select;
+    logic vector_select;
+
+    o_read_value = '0;
+    for (int word = 0; word < BANK_REGS; word++) begin
+      matrix_select = (read_word == WORD_W'(word)) && !i_read_index[INDEX_W];
+      vector_select = (read_word == WORD_W'(word)) && i_read_index[INDEX_W];
+      o_read_value  = o_read_value | ({FLOAT_W{matrix_select}} & matrix_r[word]) |
+                      ({FLOAT_W{vector_select}} & vector_r[word]);
+    end
+  end
 
   // ==========================================================================
   // Assertions
@@ -414,6 +549,9 @@ module kr_jac_pe
                    i_load_en && (o_busy || i_bus.valid) |-> i_load_bank != bank);
   a_one_exchange :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(do_xrow && do_xcol));
+  a_load_result_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_load_en && result_write |-> i_load_bank != result_tag.bank);
 `endif
 
 endmodule
