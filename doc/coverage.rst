@@ -111,8 +111,7 @@ File                       Lines
 ``music/kr_music.sv``      562
 ``music/kr_music_peak.sv`` 281
 ``afft/kr_afft_post.sv``   438
-``jac/kr_jac_pe.sv``       98 to 101, 142 to 144, 231 to 234, 238 to 241,
-                           245 to 248
+``jac/kr_jac_pe.sv``       104 to 107, 289 to 292, 296 to 299, 303 to 306
 ``snap/kr_snap_chan.sv``   134 to 145
 ========================== ===================================================
 

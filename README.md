@@ -141,7 +141,7 @@ The whole `kr_rsp` netlist has not been simulated.
 | kr_snap | 47,800 | +124.4 |
 | kr_afft | 143,128 | +94.4 |
 | kr_cov | 98,827 | +187.9 |
-| kr_jac | 477,791 | +702.5 |
+| kr_jac | 344,457 | +694.6 |
 | kr_music | 51,507 | +40.7 |
 | kr_ctl | 106,669 | +73.4 |
 
