@@ -11,7 +11,7 @@ YOSYS     ?= yosys
 # Shipped builds: top and file list
 BUILDS    := kr_rsp:rtl/kr_rsp.f
 
-.PHONY: all lint test elab synth pnr pnr_check gls gls_test gls_reset jac_full refine_full refine_avg perf full clean
+.PHONY: all lint test elab synth pnr pnr_check gls gls_synth gls_test gls_reset jac_full refine_full refine_avg perf full clean
 
 all: lint test elab
 
@@ -66,10 +66,11 @@ pnr pnr_check:
 	  FILELIST="$(FILELIST)" PARAMS="$(PARAMS)" \
 	  $(if $(NUM_CORES),NUM_CORES=$(NUM_CORES))
 
-# Gate-level run of a laid-out unit (make gls UNIT=kr_cube)
-gls gls_test gls_reset:
+# Gate-level run of one unit from its row of dv/gls/units.txt
+# (make gls_synth UNIT=kr_snap, then make gls UNIT=kr_snap)
+gls gls_synth gls_test gls_reset:
 	$(MAKE) -f syn/gls.mk $@ BUILD=$(BUILD) UNIT=$(UNIT) \
-	  $(if $(NETLIST),NETLIST=$(abspath $(NETLIST)))
+	  $(if $(NETLIST),NETLIST=$(abspath $(NETLIST))) $(if $(GLS_TEST),GLS_TEST=$(GLS_TEST))
 
 # ----------------------------------------------------------------------------
 # Solver accuracy over the full set of 1,000 matrices

@@ -26,6 +26,18 @@ case $top in
 esac
 opt=${KR_SIM_OPT:-$opt}
 coverage=${KR_COVERAGE:-1}
+
+# Gate-level run
+# make gls_test sets KR_GLS_SOURCES to a list of a netlist and its macro
+# models, which replace the RTL of the file list. Coverage points are left
+# out, because a netlist has no lines of the RTL to count.
+if [ -n "${KR_GLS_SOURCES:-}" ]; then
+  mkdir -p "$build"
+  python3 "$root/dv/gls/gls_filelist.py" "$flist" "$KR_GLS_SOURCES" >"$build/gls.f"
+  flist=$build/gls.f
+  coverage=0
+fi
+
 flags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
   -O2 --x-assign unique --x-initial unique -j 2 -CFLAGS "$opt" "${extra[@]}")
 if [ "$coverage" = 1 ]; then

@@ -1,5 +1,5 @@
 # ============================================================================
-# gls.mk : gate-level simulation of a laid-out unit
+# gls.mk : gate-level simulation of a synthesized or laid-out unit
 # ============================================================================
 
 BUILD     ?= build
@@ -11,18 +11,24 @@ LIB_DIR      = $(PLATFORM_DIR)/lib/NLDM
 STDCELL_DIR  = $(PLATFORM_DIR)/verilog/stdcell
 
 GLS_DIR     := $(abspath $(BUILD)/gls/$(UNIT))
-NETLIST     ?= $(abspath $(BUILD)/pnr/$(UNIT)/results/asap7/$(UNIT)/base/kr_pnr.v)
+PNR_NETLIST := $(abspath $(BUILD)/pnr/$(UNIT)/results/asap7/$(UNIT)/base/kr_pnr.v)
+SYN_NETLIST := $(abspath $(BUILD)/syn/$(UNIT)/results/asap7/$(UNIT)/base/1_2_yosys.v)
 
 # ----------------------------------------------------------------------------
-# Units with a gate-level set-up
+# Unit set-up
 # ----------------------------------------------------------------------------
 
-GLS_TESTS_kr_cube = dv/cube/tests.txt
-GLS_TEST_kr_cube  = cube_layout
-GLS_TB_kr_cube    = tb_kr_cube
-GLS_RESET_kr_cube = tb_kr_cube_reset
+# One row of dv/gls/units.txt: file list, parameters, test, control outputs
+GLS_UNITS   = dv/gls/units.txt
+gls_field   = $(strip $(shell sed -n 's/^$(UNIT) *|//p' $(GLS_UNITS) | cut -d'|' -f$(1)))
 
-GLS_TEST ?= $(GLS_TEST_$(UNIT))
+GLS_FILELIST := $(call gls_field,1)
+GLS_PARAMS   := $(call gls_field,2)
+GLS_TEST     ?= $(call gls_field,3)
+GLS_CONTROL  := $(call gls_field,4)
+
+# The routed netlist when the unit has one, otherwise the synthesis netlist
+NETLIST ?= $(if $(wildcard $(PNR_NETLIST)),$(PNR_NETLIST),$(SYN_NETLIST))
 
 # ----------------------------------------------------------------------------
 # Sources
@@ -35,48 +41,61 @@ GLS_LIBS    = $(LIB_DIR)/asap7sc7p5t_AO_RVT_TT_nldm_211120.lib.gz \
               $(LIB_DIR)/asap7sc7p5t_OA_RVT_TT_nldm_211120.lib.gz \
               $(LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_TT_nldm_211120.lib.gz \
               $(LIB_DIR)/asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib
-GLS_MACROS  = $(abspath $(wildcard dv/gls/fakeregfile_*.sv))
+GLS_MACROS  = $(abspath $(wildcard dv/gls/fakeregfile_*.sv dv/gls/fakeram*.sv))
+GLS_MODELS  = $(GLS_MACROS) $(abspath dv/gls/kr_gls_sram.sv)
 GLS_CELLS   = $(wildcard $(STDCELL_DIR)/*RVT*.v) $(STDCELL_DIR)/empty.v
-GLS_PKG     = $(abspath rtl/pkg/kr_pkg.sv)
 
 # ----------------------------------------------------------------------------
 # Targets
 # ----------------------------------------------------------------------------
 
-.PHONY: gls gls_test gls_reset
+.PHONY: gls gls_synth gls_test gls_reset gls_unit
 
 gls: gls_test gls_reset
 
+gls_unit:
+	@test -n "$(GLS_FILELIST)" || { echo "no row for $(UNIT) in $(GLS_UNITS)"; exit 1; }
+	@echo "$(UNIT): netlist $(NETLIST)"
+
+# Synthesis at the size of the table
+gls_synth: gls_unit
+	$(MAKE) -f syn/synth.mk synth BUILD=$(BUILD) UNIT=$(UNIT) \
+	  FILELIST="$(GLS_FILELIST)" PARAMS="$(GLS_PARAMS)"
+
 # The unit's own test on Verilator, with the cells rebuilt from their Liberty
-# functions because Verilator cannot read the cell models' primitives
-gls_test: $(NETLIST)
-	@test -n "$(GLS_TB_$(UNIT))" || { echo "no gate-level set-up for $(UNIT)"; exit 1; }
+# functions because Verilator cannot read the cell models' primitives.
+# dv/build_tb.sh swaps the RTL of the test's file list for the netlist.
+gls_test: gls_unit $(NETLIST)
 	@mkdir -p $(GLS_DIR)
 	yosys -q -l $(GLS_DIR)/cells.log -p " \
 	  $(foreach lib,$(GLS_LIBS),read_liberty -overwrite -ignore_miss_func $(lib);) \
-	  read_verilog -sv $(GLS_MACROS); \
-	  blackbox fakeregfile_*; \
+	  read_verilog -sv -lib $(GLS_MACROS); \
 	  read_verilog $(NETLIST); \
 	  hierarchy -check -top $(UNIT); \
 	  write_verilog -noattr $(GLS_DIR)/$(UNIT)_cells.v"
-	printf '%s\n' +define+KR_GLS $(GLS_PKG) $(GLS_MACROS) $(GLS_DIR)/$(UNIT)_cells.v \
-	  $(abspath dv/cube/$(GLS_TB_$(UNIT)).sv) > $(GLS_DIR)/gls.f
-	@command="$$(sed -n 's/^$(GLS_TEST) *| *//p' $(GLS_TESTS_$(UNIT)))"; \
+	printf '%s\n' +define+KR_GLS $(GLS_MODELS) $(GLS_DIR)/$(UNIT)_cells.v > $(GLS_DIR)/netlist.f
+	@command="$$(sed -n 's/^$(GLS_TEST) *| *//p' dv/*/tests.txt)"; \
 	  test -n "$$command" || { echo "test $(GLS_TEST) not found"; exit 1; }; \
-	  echo "$$command --name gls --filelist $(GLS_DIR)/gls.f"; \
-	  $$command --name gls --filelist $(GLS_DIR)/gls.f > $(GLS_DIR)/test.log 2>&1; \
-	  status=$$?; tail -3 $(GLS_DIR)/test.log; exit $$status
+	  echo "$$command"; \
+	  KR_GLS_SOURCES=$(GLS_DIR)/netlist.f /usr/bin/time -v -o $(GLS_DIR)/test_time.txt \
+	    sh -c "$$command" > $(GLS_DIR)/test.log 2>&1; \
+	  status=$$?; tail -3 $(GLS_DIR)/test.log; \
+	  grep -E 'Elapsed|Maximum resident' $(GLS_DIR)/test_time.txt; \
+	  test $$status = 0 && grep -q '^PASS' $(GLS_DIR)/test.log && \
+	    ! grep -q -e '^%Error' -e 'Assertion failed' $(GLS_DIR)/test.log
 
 # Reset from an all-unknown state on Icarus with the platform's cell models
-gls_reset: $(NETLIST)
-	@test -n "$(GLS_RESET_$(UNIT))" || { echo "no gate-level set-up for $(UNIT)"; exit 1; }
+gls_reset: gls_unit $(NETLIST)
 	@mkdir -p $(GLS_DIR)
-	iverilog -g2012 -gno-specify -o $(GLS_DIR)/reset.vvp -s $(GLS_RESET_$(UNIT)) \
-	  $(GLS_PKG) $(GLS_MACROS) $(GLS_CELLS) $(NETLIST) dv/gls/$(GLS_RESET_$(UNIT)).sv \
+	python3 dv/gls/reset_tb.py --netlist $(NETLIST) --top $(UNIT) \
+	  --control "$(GLS_CONTROL)" --out $(GLS_DIR)/tb_gls_reset.sv
+	/usr/bin/time -v -o $(GLS_DIR)/reset_time.txt \
+	  iverilog -g2012 -gno-specify -o $(GLS_DIR)/reset.vvp -s tb_gls_reset \
+	  $(GLS_MODELS) $(GLS_CELLS) $(NETLIST) $(GLS_DIR)/tb_gls_reset.sv \
 	  > $(GLS_DIR)/reset_build.log 2>&1 || { tail -20 $(GLS_DIR)/reset_build.log; exit 1; }
 	vvp -n $(GLS_DIR)/reset.vvp > $(GLS_DIR)/reset.log 2>&1; tail -4 $(GLS_DIR)/reset.log
 	@grep -q '^SIM-OK' $(GLS_DIR)/reset.log
 
-$(NETLIST):
-	@echo "missing netlist $(NETLIST): run make pnr UNIT=$(UNIT) first, or set NETLIST"
+$(PNR_NETLIST) $(SYN_NETLIST):
+	@echo "missing netlist $@: run make gls_synth UNIT=$(UNIT) or make pnr, or set NETLIST"
 	@exit 1

@@ -34,9 +34,14 @@ module tb_kr_ingress;
   logic        [NPORT-1:0]                  smp_ready;
   lane_smp_t   [NPORT-1:0]                  smp;
 
+  // A netlist is synthesized at NR_MAX 512 and has no parameters
+`ifdef KR_GLS
+  kr_ingress u_dut (
+`else
   kr_ingress #(
       .NR_MAX(NR_TB)
   ) u_dut (
+`endif
       .i_clk                (clk),
       .i_rst_n              (rst_n),
       .i_axis_tvalid        (tvalid),

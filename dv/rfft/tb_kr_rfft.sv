@@ -73,6 +73,8 @@ module tb_kr_rfft;
   longint cycle;
   longint eof_cycle;
 
+  // A netlist has no lane input to watch, so rfft_gap cannot run on one
+`ifndef KR_GLS
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (rst_n && u_dut.g_lane[0].u_lane.take) begin
@@ -83,6 +85,7 @@ module tb_kr_rfft;
       end
     end
   end
+`endif
 
   always @(posedge clk) begin
     if (rst_n) begin
