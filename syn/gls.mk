@@ -93,7 +93,9 @@ gls_reset: gls_unit $(NETLIST)
 	  iverilog -g2012 -gno-specify -o $(GLS_DIR)/reset.vvp -s tb_gls_reset \
 	  $(GLS_MODELS) $(GLS_CELLS) $(NETLIST) $(GLS_DIR)/tb_gls_reset.sv \
 	  > $(GLS_DIR)/reset_build.log 2>&1 || { tail -20 $(GLS_DIR)/reset_build.log; exit 1; }
-	vvp -n $(GLS_DIR)/reset.vvp > $(GLS_DIR)/reset.log 2>&1; tail -4 $(GLS_DIR)/reset.log
+	/usr/bin/time -v -o $(GLS_DIR)/reset_run_time.txt \
+	  vvp -n $(GLS_DIR)/reset.vvp > $(GLS_DIR)/reset.log 2>&1; tail -4 $(GLS_DIR)/reset.log
+	@grep -h -E 'Elapsed|Maximum resident' $(GLS_DIR)/reset_time.txt $(GLS_DIR)/reset_run_time.txt
 	@grep -q '^SIM-OK' $(GLS_DIR)/reset.log
 
 $(PNR_NETLIST) $(SYN_NETLIST):
