@@ -63,6 +63,9 @@ def write_testbench(top, ports, control, out):
     lines = []
     add = lines.append
 
+    add("// tb_gls_reset.sv : reset from X of the %s netlist, written by" % top)
+    add("// dv/gls/reset_tb.py")
+    add("")
     add("`timescale 1ns / 10ps")
     add("")
     add("module tb_gls_reset;")
