@@ -68,7 +68,7 @@ File                      Content
 ========================= =====================================================
 ``syn/synth.mk``          File list expansion and the two flow steps
 ``syn/pnr.mk``            Layout steps and the layout check
-``syn/gls.mk``            Gate-level simulation of a laid-out unit
+``syn/gls.mk``            Gate-level simulation of a unit netlist
 ``syn/config.mk``         Flow design settings, RAM macros, corners and layout
 ``syn/constraint.sdc``    Clock, port delays, port drive and load
 ``syn/rom_map.tcl``       Constant tables mapped to logic before the memory check
@@ -581,39 +581,108 @@ input from placement on.
 10 Gate-Level Simulation
 ========================
 
-The gate-level run is started with ``make gls UNIT=kr_cube``. It takes the
-netlist that ``make pnr`` writes after routing (``kr_pnr.v``), or the one
-given as ``NETLIST=<file>``, and runs two checks. Only ``kr_cube`` has the
-set-up, and the whole ``kr_rsp`` netlist was not simulated.
+Every unit's netlist is checked by two targets, which take the unit's
+settings from its row of ``dv/gls/units.txt``: the file list and parameters
+of its synthesis, the unit test to run and the control outputs to check.
+``make gls_synth UNIT=<unit>`` synthesizes the unit with those settings, and
+``make gls UNIT=<unit>`` runs both checks. They read the routed netlist
+(``kr_pnr.v``) when the unit has been laid out, the synthesis netlist
+(``1_2_yosys.v``) otherwise, or the file given as ``NETLIST=<file>``.
+``GLS_TEST=<test>`` runs another test of the unit.
 
 ==================== ========================================================
 Target               Check
 ==================== ========================================================
-``make gls_test``    The unit's own test ``cube_layout`` on Verilator, with
-                     every cell rebuilt from its Liberty function by Yosys
-                     and the testbench built with ``KR_GLS`` defined, which
-                     leaves out its error injection into the staging RAM
+``make gls_test``    The unit test of the table on Verilator, with every
+                     cell rebuilt from its Liberty function by Yosys. The
+                     test runs its usual command, and ``dv/build_tb.sh``
+                     builds its testbench from its own file list with the
+                     RTL files replaced by the netlist and the macro
+                     models, with ``KR_GLS`` defined and without coverage
+                     points. Packages stay, because the testbench uses
+                     their types. The test passes as in ``make test``.
 ``make gls_reset``   The netlist on Icarus with the platform's RVT cell
                      models and ``empty.v``, started with every flop and
-                     RAM word unknown. Reset is held for 16 cycles with
-                     idle inputs, and the control outputs (``o_word_ready``,
-                     ``o_wreq_valid``, ``o_wdata_valid``,
-                     ``o_acq_done_valid``) must be known at the end of reset
-                     and in each of the 64 cycles after it.
+                     RAM word unknown. ``dv/gls/reset_tb.py`` writes the
+                     testbench from the netlist's ports. Every input is
+                     held at 0 except the ready inputs, which are held at
+                     1. Reset is held for 16 cycles, and the control
+                     outputs of the table must be known at the end of
+                     reset and in each of the 64 cycles after it.
 ==================== ========================================================
 
-The register-file macros have no usable simulation model in the platform,
-so ``dv/gls`` holds one per macro. A read returns the old word when it meets
+The macros have no usable simulation model in the platform, so ``dv/gls``
+holds one per macro. A register-file read returns the old word when it meets
 a write to the same address, and the output holds while reads are off, as
-``kr_ram_1r1w`` assumes. An unknown write enable or address makes the whole
-array unknown.
+``kr_ram_1r1w`` assumes. A one-port fakeram returns the addressed word in the
+cycle after a read and holds it while idle. Its read data after a write is
+unknown, because the Liberty view does not define it, as in
+``kr_sram_model``. In both kinds an unknown enable or write address makes
+the whole array unknown.
 
-Because routing did not finish, no ``kr_pnr.v`` exists yet. The checks were
-run with ``NETLIST=`` on the synthesis netlist of the layout run and on a
-netlist written from its database after clock tree synthesis
-(``write_verilog`` without fill and tap cells), which contains the clock
-tree and the 1,046 hold buffers. The control outputs were unknown at the
-start of each reset run. The results are listed below.
+Three testbenches differ under ``KR_GLS``. The ``kr_cube`` testbench leaves
+out its error injection into the staging RAM, so its ECC tests cannot run on
+a netlist. The ``kr_ingress`` testbench drops its ``NR_MAX`` override, which
+the netlist has no parameter for. The ``kr_rfft`` testbench leaves out its
+watch on the lane input, so ``rfft_gap`` cannot run on a netlist.
+
+The whole ``kr_rsp`` has about 1.9 million cells at reduced size, which is
+too large for synthesis and gate-level simulation on the shared build
+machine of 23 GB. Each unit's netlist was therefore run on its own, with one
+of its own tests. Each synthesis was run alone, and each Verilator build was
+kept under 6 GB. The results on the synthesis netlists are listed below.
+Memory is the largest process of ``make gls_test``, which is the Verilator
+build.
+
+=========== ======= ================ ================================ ====== ==========
+Unit        Cells   Test             Test result                      Memory Reset
+=========== ======= ================ ================================ ====== ==========
+kr_snap     47,800  snap_basic       Pass, 1,561 grid items in 4,622  1.1 GB Pass
+                                     cycles
+kr_music    51,507  music_random     Pass, 48 cases in 285,514        1.2 GB Pass
+                                     cycles, reset at cycle 40,000
+kr_ingress  63,739  ingress_normal   Pass, 2 frames, 458,752 samples  1.4 GB Pass
+                                     per lane
+kr_cov      98,827  cov_random       Not finished                     \-     Pass
+kr_ctl      106,669 ctl_ring         Not finished                     \-     Pass
+kr_afft     \-      afft_scene       Not run                          \-     Not run
+kr_rfft     \-      rfft_frames      Not run                          \-     Not run
+kr_cfar     \-      cfar_ca          Not run                          \-     Not run
+kr_jac      \-      jac_accuracy     Not run                          \-     Not run
+kr_dfft     \-      dfft_nd32        Not run                          \-     Not run
+=========== ======= ================ ================================ ====== ==========
+
+Each netlist was made with ``make gls_synth UNIT=<unit>``, at NR_MAX 512 for
+``kr_ingress`` and at full size for the units without a size parameter. In
+every reset run the control outputs were partly unknown at the start and
+known from the end of reset on. The test result is that of
+``make gls_test`` and the reset result that of ``make gls_reset``. The build
+machine was loaded well beyond its eight cores during these runs, so a
+synthesis took 5 to 39 minutes of wall time and a ``make gls_test`` 7 to 42
+minutes.
+
+One unit did not match its row of section 6. ``kr_ingress`` gave 63,739
+cells and -166.8 ps of setup slack at the slow corner (TNS -32,018.5 ps),
+against 61,897 cells and +208.2 ps measured before its delay lines moved to
+the one-port macros. The failing paths run from ``u_ctrl.o_taper`` through
+the address arithmetic of the blanking delay in ``u_blank`` to the address
+pins of its fakeram7_256x32 macros, where one buffer drives 24 macro pins
+with a 1.7 ns slew. ``dv/known_issues.txt`` lists it. ``kr_snap``,
+``kr_music``, ``kr_cov`` and ``kr_ctl`` matched section 6.
+
+The unit tests of ``kr_cov`` and ``kr_ctl`` were still building when the
+time for these runs ran out, and every unit marked not run was left out
+because of time. ``kr_afft`` and
+``kr_rfft`` (143,128 and 289,385 cells in section 6) were next in order of
+size. ``kr_cfar``, ``kr_jac`` and ``kr_dfft`` were to come last, because
+their RTL is being changed, and a run of them now would cover only the RTL
+of this version. ``kr_cube`` was not run again with this set-up.
+
+The earlier ``kr_cube`` runs below used the set-up of that time, which had
+the reset testbench written by hand and the testbench file list without its
+cover points. The netlist after clock tree synthesis was written from the
+layout database (``write_verilog`` without fill and tap cells) and contains
+the clock tree and the 1,046 hold buffers.
 
 ============================ ====================== ===============================
 Netlist                      Check                  Result
@@ -638,9 +707,13 @@ The following checks were not run, and the results above do not cover them.
   parts are run on their own.
 * Timing of the register-file macros at their own slow and fast conditions.
   Their single typical view is used at both corners.
-* Equivalence checking of the mapped ``kr_ram_1r1w``. The mapping is
-  simulated only inside the ``kr_cube`` netlist of section 10, with the
-  macro models of ``dv/gls``.
-* A gate-level run of any unit other than ``kr_cube``, and of the whole
-  ``kr_rsp`` netlist.
+* Equivalence checking of the mapped RAM wrappers. The mapping is
+  simulated only inside the unit netlists of section 10, with the macro
+  models of ``dv/gls``.
+* A gate-level run of the whole ``kr_rsp`` netlist, which is too large for
+  the build machine, and of the units marked not run in section 10.
+* A gate-level run of any routed netlist. The units of section 10 ran on
+  their synthesis netlists, and ``kr_cube`` also after clock tree synthesis.
+* A gate-level run with timing. Every check of section 10 is functional
+  with zero-delay cells.
 * An area breakdown of units other than ``kr_jac`` and ``kr_afft``.
