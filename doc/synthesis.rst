@@ -581,7 +581,7 @@ input from placement on.
 10 Gate-Level Simulation
 ========================
 
-Every unit's netlist is checked by two targets, which take the unit's
+A unit's netlist is checked by two targets, which take the unit's
 settings from its row of ``dv/gls/units.txt``: the file list and parameters
 of its synthesis, the unit test to run and the control outputs to check.
 ``make gls_synth UNIT=<unit>`` synthesizes the unit with those settings, and
@@ -623,7 +623,8 @@ the whole array unknown.
 Three testbenches differ under ``KR_GLS``. The ``kr_cube`` testbench leaves
 out its error injection into the staging RAM, so its ECC tests cannot run on
 a netlist. The ``kr_ingress`` testbench drops its ``NR_MAX`` override, which
-the netlist has no parameter for. The ``kr_rfft`` testbench leaves out its
+the netlist has no parameter for, and the netlist is synthesized at the same
+NR_MAX of 512. The ``kr_rfft`` testbench leaves out its
 watch on the lane input, so ``rfft_gap`` cannot run on a netlist.
 
 The whole ``kr_rsp`` has about 1.9 million cells at reduced size, which is
