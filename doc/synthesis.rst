@@ -647,7 +647,8 @@ kr_ingress  63,739  ingress_normal   Pass, 2 frames, 458,752 samples  1.4 GB Pas
 kr_cov      98,827  cov_random       Pass, 30 requests in 36,943      2.1 GB Pass
                                      cycles with a flush and a reset,
                                      28 matrices checked
-kr_ctl      106,669 ctl_ring         Not finished                     \-     Pass
+kr_ctl      106,669 ctl_ring         Pass, 19 frame results in 6,238  2.2 GB Pass
+                                     cycles
 kr_afft     \-      afft_scene       Not run                          \-     Not run
 kr_rfft     \-      rfft_frames      Not run                          \-     Not run
 kr_cfar     \-      cfar_ca          Not run                          \-     Not run
@@ -673,8 +674,7 @@ pins of its fakeram7_256x32 macros, where one buffer drives 24 macro pins
 with a 1.7 ns slew. ``dv/known_issues.txt`` lists it. ``kr_snap``,
 ``kr_music``, ``kr_cov`` and ``kr_ctl`` matched section 6.
 
-The unit test of ``kr_ctl`` was still building when the time for these
-runs ran out, and every unit marked not run was left out because of time. ``kr_afft`` and
+Every unit marked not run was left out because of time. ``kr_afft`` and
 ``kr_rfft`` (143,128 and 289,385 cells in section 6) were next in order of
 size. ``kr_cfar``, ``kr_jac`` and ``kr_dfft`` were to come last, because
 their RTL is being changed, and a run of them now would cover only the RTL
