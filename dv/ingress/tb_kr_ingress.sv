@@ -34,14 +34,7 @@ module tb_kr_ingress;
   logic        [NPORT-1:0]                  smp_ready;
   lane_smp_t   [NPORT-1:0]                  smp;
 
-  // A netlist is synthesized at NR_MAX 512 and has no parameters
-`ifdef KR_GLS
   kr_ingress u_dut (
-`else
-  kr_ingress #(
-      .NR_MAX(NR_TB)
-  ) u_dut (
-`endif
       .i_clk                (clk),
       .i_rst_n              (rst_n),
       .i_axis_tvalid        (tvalid),
@@ -68,6 +61,11 @@ module tb_kr_ingress;
       .i_smp_ready          (smp_ready),
       .o_smp                (smp)
   );
+
+  // A netlist is synthesized at NR_MAX 512 and has no parameter to set
+`ifndef KR_GLS
+  defparam u_dut.NR_MAX = NR_TB;
+`endif
 
   for (genvar port = 0; port < NPORT; port++) begin : g_src
     kr_axis_src u_src (
