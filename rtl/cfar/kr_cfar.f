@@ -1,9 +1,5 @@
 rtl/cfar/kr_cfar_align.sv
-rtl/cfar/kr_cfar_sorted.sv
-rtl/cfar/kr_cfar_os_merge.sv
-rtl/cfar/kr_cfar_os_rank.sv
 rtl/cfar/kr_cfar_thresh.sv
-rtl/cfar/kr_cfar_window.sv
 rtl/cfar/kr_cfar_doppler.sv
 rtl/cfar/kr_cfar_column.sv
 rtl/cfar/kr_cfar_range.sv

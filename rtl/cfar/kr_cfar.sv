@@ -51,13 +51,12 @@ module kr_cfar
   localparam int ALIGN_W = 23;
   localparam int SUM_W = 27;
   localparam int COUNT_W = 6;
-  localparam int RANGE_CELLS = 2 * TRAIN_R_MAX;
   // A full step reads the column in GROUPS cycles and the Doppler word in one
   localparam int PHASE_LAST = GROUPS;
   // Stages from a Doppler word entering the window, and from the range column
   // feed, to the test inputs, and through the threshold
-  localparam int DOPPLER_LATENCY = 10;
-  localparam int RANGE_LATENCY = 5;
+  localparam int DOPPLER_LATENCY = 5;
+  localparam int RANGE_LATENCY = 7;
   localparam int THRESH_LATENCY = 7;
   localparam int JOIN_STAGE = DOPPLER_LATENCY + THRESH_LATENCY;
   localparam int RANGE_TAIL = RANGE_LATENCY + THRESH_LATENCY;
@@ -67,9 +66,15 @@ module kr_cfar
   // Stages from the feed of the column after a cell to its local maximum
   localparam int LOCAL_MAX_STAGE = 1;
   localparam int LOCAL_MAX_WAIT = RANGE_TAIL - (PHASE_LAST + 1) - LOCAL_MAX_STAGE;
+  localparam int UP_POSITION = SLOTS / 2 - 1;
+  localparam int DOWN_POSITION = SLOTS / 2 + 1;
 
   if (SLOTS < 2 * EXTENT_MAX + 2) begin : g_slots_check
     $error("line buffer needs %0d slots", 2 * EXTENT_MAX + 2);
+  end
+
+  if (RANGE_WAIT < 1) begin : g_join_check
+    $error("range results must reach the join before the Doppler results");
   end
 
   typedef enum logic [1:0] {
@@ -193,12 +198,14 @@ module kr_cfar
   logic [ COL_W-1:0]                  col_in_r;
   logic [SLOT_W-1:0]                  slot_in_r;
   logic [ SLOTS-1:0][POWER_EXP_W-1:0] row_exp_r;
-  logic [   ROW_W:0]                  guard_row;
+  logic [   ROW_W:0]                  guard_sweep;
   logic                               accept;
   logic                               slot_free;
 
-  // A slot is free once no sweep in progress or to come needs its old row
-  assign slot_free = (rows_in_r + (ROW_W + 1)'(extent_r)) <= (guard_row + (ROW_W + 1)'(SLOTS - 1));
+  // Sweep s tests row s - E, so its oldest row is s - 2E. A slot is free once
+  // no sweep in progress or to come needs its old row.
+  assign slot_free = (rows_in_r + (ROW_W + 1)'({extent_r, 1'b0})) <=
+      (guard_sweep + (ROW_W + 1)'(SLOTS - 1));
   assign o_pw_ready = i_rst_n && (state_r == ST_SWEEP) && (rows_in_r < nr_r) && slot_free;
   assign accept = i_pw_valid && o_pw_ready;
 
@@ -234,61 +241,80 @@ module kr_cfar
   // Sweep sequencer
   // ==========================================================================
 
-  // A sweep of row r first enters 2 span - 2 Doppler words, one a cycle. It
-  // then runs Nd + 2 full steps of four cycles. Full step j reads column
-  // j - 1 of every slot in three cycles and enters one more Doppler word in
-  // the fourth, which completes cell j - 2. Columns -1 and Nd are read only
-  // for the local maximum of the end cells.
-  logic                   sweep_active_r;
-  logic                   sweep_full_r;
-  logic [        ROW_W:0] sweep_row_r;
-  logic [     SLOT_W-1:0] sweep_slot_r;
-  logic [POWER_EXP_W-1:0] sweep_exp_r;
-  logic [            5:0] lead_left_r;
-  logic [        COL_W:0] full_step_r;
-  logic [    GROUP_W-1:0] phase_r;
-  logic [      COL_W-1:0] entry_col_r;
-  logic [      COL_W-1:0] gather_col_r;
-  logic [        ROW_W:0] next_row_r;
-  logic [     SLOT_W-1:0] next_slot_r;
-  logic [        ROW_W:0] rows_needed;
-  logic                   rows_ready;
-  logic                   entry_step;
-  logic                   sweep_end;
-  logic                   sweep_start;
+  // Sweeps are numbered s = 0 to Nr + E - 1 and sweep s tests row s - E. The
+  // first E sweeps only build the range ranks of every column and run no
+  // Doppler window. A sweep of a real row first enters 2 span - 2 Doppler
+  // words, one every second cycle. It then runs Nd + 2 full steps of four
+  // cycles. Full step j reads column j - 1 of every slot in three cycles and
+  // enters one more Doppler word in the fourth, which completes cell j - 2.
+  // Columns -1 and Nd are read only for the local maximum of the end cells.
+  // Sweeps start on a step boundary of the free-running phase, so Doppler and
+  // range results keep their own cycles of the shared threshold.
+  logic [      GROUP_W-1:0] phase_r;
+  logic                     sweep_active_r;
+  logic                     sweep_full_r;
+  logic                     sweep_real_r;
+  logic [          ROW_W:0] sweep_row_r;
+  logic [       SLOT_W-1:0] sweep_slot_r;
+  logic [  POWER_EXP_W-1:0] sweep_exp_r;
+  logic [              5:0] lead_left_r;
+  logic [          COL_W:0] full_step_r;
+  logic [        COL_W-1:0] entry_col_r;
+  logic [        COL_W-1:0] gather_col_r;
+  logic [          ROW_W:0] next_row_r;
+  logic [       SLOT_W-1:0] next_slot_r;
+  logic [          ROW_W:0] sweeps;
+  logic [          ROW_W:0] rows_needed;
+  logic                     rows_ready;
+  logic                     entry_step;
+  logic                     gather_step;
+  logic                     sweep_end;
+  logic                     sweep_start;
 
-  assign entry_step = sweep_active_r && (!sweep_full_r || phase_r == GROUP_W'(PHASE_LAST));
+  assign sweeps = nr_r + (ROW_W + 1)'(extent_r);
+  assign gather_step = sweep_active_r && sweep_full_r && phase_r != GROUP_W'(PHASE_LAST);
+  assign entry_step = sweep_active_r && sweep_real_r &&
+      (sweep_full_r ? phase_r == GROUP_W'(PHASE_LAST) : phase_r[0]);
   assign sweep_end = sweep_active_r && sweep_full_r && phase_r == GROUP_W'(PHASE_LAST) &&
       full_step_r == nd_r + (COL_W + 1)'(1);
 
-  assign rows_needed = (next_row_r + (ROW_W + 1)'(extent_r) + (ROW_W + 1)'(1) < nr_r) ?
-      next_row_r + (ROW_W + 1)'(extent_r) + (ROW_W + 1)'(1) : nr_r;
-  assign rows_ready = (state_r == ST_SWEEP) && (next_row_r < nr_r) && (rows_in_r >= rows_needed);
-  assign sweep_start = rows_ready && (!sweep_active_r || sweep_end);
+  assign rows_needed = (next_row_r + (ROW_W + 1)'(1) < nr_r) ? next_row_r + (ROW_W + 1)'(1) : nr_r;
+  assign rows_ready = (state_r == ST_SWEEP) && (next_row_r < sweeps) && (rows_in_r >= rows_needed);
+  assign sweep_start = rows_ready && phase_r == GROUP_W'(PHASE_LAST) &&
+      (!sweep_active_r || sweep_end);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_start || i_abort) begin
+    if (!i_rst_n || i_start || i_abort) phase_r <= '0;
+    else phase_r <= phase_r + GROUP_W'(1);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
       sweep_active_r <= 1'b0;
       sweep_full_r   <= 1'b0;
+      sweep_real_r   <= 1'b0;
       sweep_row_r    <= '0;
       sweep_slot_r   <= '0;
       sweep_exp_r    <= '0;
       lead_left_r    <= '0;
       full_step_r    <= '0;
-      phase_r        <= '0;
       entry_col_r    <= '0;
       gather_col_r   <= '0;
       next_row_r     <= '0;
       next_slot_r    <= '0;
+    end else if (i_start) begin
+      sweep_active_r <= 1'b0;
+      next_row_r     <= '0;
+      next_slot_r    <= SLOT_W'(SLOTS) - SLOT_W'(cfg.train_r) - SLOT_W'(cfg.guard_r);
     end else if (sweep_start) begin
       sweep_active_r <= 1'b1;
-      sweep_full_r   <= span_r == 6'd1;
+      sweep_real_r   <= next_row_r >= (ROW_W + 1)'(extent_r);
+      sweep_full_r   <= next_row_r < (ROW_W + 1)'(extent_r) || span_r == 6'd1;
       sweep_row_r    <= next_row_r;
       sweep_slot_r   <= next_slot_r;
       sweep_exp_r    <= row_exp_r[next_slot_r];
       lead_left_r    <= {span_r[4:0], 1'b0} - 6'd2;
       full_step_r    <= '0;
-      phase_r        <= '0;
       entry_col_r    <= COL_W'(nd_r - (COL_W + 1)'(span_r));
       gather_col_r   <= col_mask_r;
       next_row_r     <= next_row_r + (ROW_W + 1)'(1);
@@ -296,11 +322,9 @@ module kr_cfar
     end else if (sweep_end) begin
       sweep_active_r <= 1'b0;
     end else if (sweep_active_r) begin
-      if (!sweep_full_r) begin
+      if (!sweep_full_r && entry_step) begin
         lead_left_r <= lead_left_r - 6'd1;
         if (lead_left_r == 6'd1) sweep_full_r <= 1'b1;
-      end else begin
-        phase_r <= (phase_r == GROUP_W'(PHASE_LAST)) ? '0 : phase_r + GROUP_W'(1);
       end
       if (entry_step) entry_col_r <= (entry_col_r + COL_W'(1)) & col_mask_r;
       if (sweep_full_r && phase_r == GROUP_W'(PHASE_LAST)) begin
@@ -310,8 +334,43 @@ module kr_cfar
     end
   end
 
-  // Oldest row still read, or the next row when no sweep runs
-  assign guard_row = sweep_active_r ? sweep_row_r : next_row_r;
+  // Sweep of the oldest row still read, or the next sweep when none runs
+  assign guard_sweep = sweep_active_r ? sweep_row_r : next_row_r;
+
+  // ==========================================================================
+  // Column reads
+  // ==========================================================================
+
+  // Group g of a column read covers the slots at row offsets 9g - 13 to
+  // 9g - 5 from the swept row, one in each bank, so each bank reads the row
+  // group that holds its slot and the data returns in row order after a
+  // rotation by (slot + 14) mod 9. Both are set for the next sweep.
+  logic [SLOT_W-1:0]               first_slot;
+  logic [BANK_W-1:0]               first_bank;
+  logic [ BANKS-1:0][GROUP_W-1:0] first_group;
+  logic [BANK_W-1:0]               rotation_r;
+  logic [ BANKS-1:0][GROUP_W-1:0] first_group_r;
+
+  assign first_slot = (next_slot_r >= SLOT_W'(SLOTS - 14)) ?
+      next_slot_r - SLOT_W'(SLOTS - 14) : next_slot_r + SLOT_W'(14);
+  assign first_bank = bank_of(first_slot);
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      logic [SLOT_W-1:0] slot;
+      if (BANK_W'(b) >= first_bank) slot = first_slot + SLOT_W'(BANK_W'(b) - first_bank);
+      else slot = first_slot + SLOT_W'(BANKS) - SLOT_W'(first_bank - BANK_W'(b));
+      if (slot >= SLOT_W'(SLOTS)) slot = slot - SLOT_W'(SLOTS);
+      first_group[b] = group_of(slot);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (sweep_start) begin
+      rotation_r    <= first_bank;
+      first_group_r <= first_group;
+    end
+  end
 
   // ==========================================================================
   // Read tags
@@ -323,7 +382,9 @@ module kr_cfar
     logic                   gather;
     logic [GROUP_W-1:0]     group;
     logic [COL_W:0]         step;
-    logic [ROW_W-1:0]       row;
+    logic [ROW_W:0]         sweep;
+    logic                   real_row;
+    logic [BANK_W-1:0]      rotation;
     logic                   entry;
     logic                   first;
     logic [BANK_W-1:0]      bank;
@@ -331,36 +392,37 @@ module kr_cfar
     step_t                  target;
   } read_tag_t;
 
-  read_tag_t              read_tag;
-  read_tag_t              read_tag_1_r;
-  read_tag_t              read_tag_2_r;
-  logic      [SLOT_W-1:0] read_slot_1_r;
-  logic                   gather_feed_r;
-  logic      [   COL_W:0] gather_step_feed_r;
-  logic      [ ROW_W-1:0] gather_row_feed_r;
-  step_t                  range_line_r       [RANGE_TAIL];
-  step_t                  cell_line_r        [JOIN_STAGE];
+  read_tag_t             read_tag;
+  read_tag_t             read_tag_1_r;
+  read_tag_t             read_tag_2_r;
+  logic                  gather_feed_r;
+  logic      [  COL_W:0] gather_step_feed_r;
+  logic      [  ROW_W:0] gather_sweep_feed_r;
+  logic                  gather_real_feed_r;
+  step_t                 range_line_r        [RANGE_TAIL];
+  step_t                 cell_line_r         [JOIN_STAGE];
 
   always_comb begin
-    read_tag.gather = sweep_active_r && sweep_full_r && !entry_step;
+    read_tag.gather = gather_step;
     read_tag.group = phase_r;
     read_tag.step = full_step_r;
-    read_tag.row = sweep_row_r[ROW_W-1:0];
+    read_tag.sweep = sweep_row_r;
+    read_tag.real_row = sweep_real_r;
+    read_tag.rotation = rotation_r;
     read_tag.entry = entry_step;
     read_tag.first = !sweep_full_r ? lead_left_r == {span_r[4:0], 1'b0} - 6'd2 :
         full_step_r == '0 && span_r == 6'd1;
     read_tag.bank = bank_of(sweep_slot_r);
     read_tag.exp = sweep_exp_r;
-    read_tag.target.valid = sweep_full_r && full_step_r >= (COL_W + 1)'(2);
-    read_tag.target.last = sweep_end && (sweep_row_r == nr_r - (ROW_W + 1)'(1));
-    read_tag.target.row = sweep_row_r[ROW_W-1:0];
+    read_tag.target.valid = sweep_real_r && sweep_full_r && full_step_r >= (COL_W + 1)'(2);
+    read_tag.target.last = sweep_end && (sweep_row_r == sweeps - (ROW_W + 1)'(1));
+    read_tag.target.row = ROW_W'(sweep_row_r - (ROW_W + 1)'(extent_r));
     read_tag.target.col = COL_W'(full_step_r - (COL_W + 1)'(2));
   end
 
   always_ff @(posedge i_clk) begin
-    read_slot_1_r <= sweep_slot_r;
-    read_tag_1_r  <= read_tag;
-    read_tag_2_r  <= read_tag_1_r;
+    read_tag_1_r <= read_tag;
+    read_tag_2_r <= read_tag_1_r;
     if (!i_rst_n || i_abort) begin
       read_tag_1_r.gather <= 1'b0;
       read_tag_1_r.entry  <= 1'b0;
@@ -378,21 +440,21 @@ module kr_cfar
   end
 
   always_ff @(posedge i_clk) begin
-    gather_step_feed_r <= read_tag_2_r.step;
-    gather_row_feed_r  <= read_tag_2_r.row;
+    gather_step_feed_r  <= read_tag_2_r.step;
+    gather_sweep_feed_r <= read_tag_2_r.sweep;
+    gather_real_feed_r  <= read_tag_2_r.real_row;
   end
 
   // ==========================================================================
   // Line buffer
   // ==========================================================================
 
-  // Slot s sits in bank s mod 9 at row group s / 9. Every bank reads the
-  // column group of a full step, and the bank of the swept row reads its
-  // Doppler word. Both ports are registered per bank, because one address net
-  // would otherwise drive every macro of the buffer.
+  // Slot s sits in bank s mod 9 at row group s / 9. Every bank reads its slot
+  // of the column group of a full step, and the bank of the swept row reads
+  // its Doppler word. Both ports are registered per bank, because one address
+  // net would otherwise drive every macro of the buffer.
   logic [  GROUP_W-1:0]                write_group;
   logic [   BANK_W-1:0]                write_bank;
-  logic [LB_ADDR_W-1:0]                gather_addr;
   logic [LB_ADDR_W-1:0]                entry_addr;
   logic [    BANKS-1:0]                write_en_r;
   logic [    BANKS-1:0][LB_ADDR_W-1:0] write_addr_r;
@@ -403,15 +465,20 @@ module kr_cfar
 
   assign write_group = group_of(slot_in_r);
   assign write_bank  = bank_of(slot_in_r);
-  assign gather_addr = {phase_r, gather_col_r};
   assign entry_addr  = {group_of(sweep_slot_r), entry_col_r};
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    logic write_here;
-    logic entry_here;
+    logic               write_here;
+    logic               entry_here;
+    logic [GROUP_W-1:0] gather_group;
 
     assign write_here = accept && write_bank == BANK_W'(b);
     assign entry_here = entry_step && read_tag.bank == BANK_W'(b);
+    logic [GROUP_W:0] group_sum;
+
+    assign group_sum = (GROUP_W + 1)'(first_group_r[b]) + (GROUP_W + 1)'(phase_r);
+    assign gather_group = (group_sum >= (GROUP_W + 1)'(GROUPS)) ?
+        GROUP_W'(group_sum - (GROUP_W + 1)'(GROUPS)) : GROUP_W'(group_sum);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -419,7 +486,7 @@ module kr_cfar
         read_en_r[b]  <= 1'b0;
       end else begin
         write_en_r[b] <= write_here;
-        read_en_r[b]  <= sweep_active_r && (!entry_step || entry_here);
+        read_en_r[b]  <= gather_step || entry_here;
       end
     end
 
@@ -428,7 +495,7 @@ module kr_cfar
         write_addr_r[b] <= {write_group, col_in_r};
         write_data_r[b] <= i_pw.power;
       end
-      read_addr_r[b] <= entry_here ? entry_addr : gather_addr;
+      read_addr_r[b] <= entry_here ? entry_addr : {gather_group, gather_col_r};
     end
 
     kr_ram_1r1w #(
@@ -496,41 +563,36 @@ module kr_cfar
     return (word_mant > other_mant) || (or_equal && word_mant == other_mant);
   endfunction
 
-  step_t                                range_feed;
-  logic  [RANGE_CELLS-1:0][POWER_W-1:0] train_feed;
-  logic  [RANGE_CELLS-1:0]              train_present_feed;
-  logic  [    POWER_W-1:0]              cut_feed;
-  logic                                 local_max;
+  step_t                           range_feed;
+  logic  [  BANKS-1:0][POWER_W-1:0] lanes;
+  logic  [  SLOTS-1:0]              range_present;
+  logic  [POWER_W-1:0]              cut_feed;
+  logic                             local_max;
 
   kr_cfar_column #(
-      .SLOTS    (SLOTS),
-      .BANKS    (BANKS),
-      .TRAIN_MAX(TRAIN_R_MAX),
-      .ROW_W    (ROW_W)
+      .BANKS (BANKS),
+      .GROUPS(GROUPS)
   ) u_column (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_guard     (guard_r_r),
-      .i_train     (train_r_r),
-      .i_nr        (nr_r),
-      .i_row       (read_tag_1_r.row),
-      .i_slot      (read_slot_1_r),
-      .i_load      (read_tag_2_r.gather),
-      .i_load_group(read_tag_2_r.group),
-      .i_bank_data (bank_data),
-      .i_feed      (gather_feed_r),
-      .o_train     (train_feed),
-      .o_present   (train_present_feed),
-      .o_cut       (cut_feed),
-      .o_local_max (local_max)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_load        (read_tag_2_r.gather),
+      .i_load_group  (read_tag_2_r.group),
+      .i_bank_data   (bank_data),
+      .i_rotate      (read_tag_2_r.rotation),
+      .o_lanes       (lanes),
+      .i_feed        (gather_feed_r),
+      .i_up_present  (range_present[UP_POSITION]),
+      .i_down_present(range_present[DOWN_POSITION]),
+      .o_cut         (cut_feed),
+      .o_local_max   (local_max)
   );
 
   // Full step j feeds column j - 1 to the range test and completes the
   // neighbourhood of column j - 2
-  assign range_feed.valid = gather_feed_r && gather_step_feed_r != '0 &&
+  assign range_feed.valid = gather_feed_r && gather_real_feed_r && gather_step_feed_r != '0 &&
       gather_step_feed_r <= (COL_W + 1)'(nd_r);
   assign range_feed.last = 1'b0;
-  assign range_feed.row = gather_row_feed_r;
+  assign range_feed.row = ROW_W'(gather_sweep_feed_r - (ROW_W + 1)'(extent_r));
   assign range_feed.col = COL_W'(gather_step_feed_r - (COL_W + 1)'(1));
 
   // ==========================================================================
@@ -546,18 +608,29 @@ module kr_cfar
   logic [POWER_EXP_W-1:0] range_exp;
 
   kr_cfar_range #(
+      .ND_MAX   (ND_MAX),
       .TRAIN_MAX(TRAIN_R_MAX),
+      .GUARD_MAX(GUARD_R_MAX),
+      .LANES    (BANKS),
+      .ROW_W    (ROW_W),
       .ALIGN_W  (ALIGN_W),
       .SUM_W    (SUM_W),
       .COUNT_W  (COUNT_W)
   ) u_range (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
+      .i_train     (train_r_r),
+      .i_guard     (guard_r_r),
       .i_rank      (rank_r_r),
-      .i_valid     (range_feed.valid),
-      .i_words     (train_feed),
-      .i_present   (train_present_feed),
-      .i_cut_word  (cut_feed),
+      .i_extent    (extent_r),
+      .i_nr        (nr_r),
+      .i_load      (read_tag_2_r.gather),
+      .i_load_group(read_tag_2_r.group),
+      .i_lanes     (lanes),
+      .i_sweep     (read_tag_2_r.sweep),
+      .i_col       (COL_W'(read_tag_2_r.step - (COL_W + 1)'(1))),
+      .i_update    (read_tag_2_r.step != '0 && read_tag_2_r.step <= (COL_W + 1)'(nd_r)),
+      .o_present   (range_present),
       .o_sum_lag   (range_sum_lag),
       .o_count_lag (range_count_lag),
       .o_sum_lead  (range_sum_lead),
@@ -571,10 +644,9 @@ module kr_cfar
   // Threshold
   // ==========================================================================
 
-  // Both tests share one threshold pipeline. Within a row the Doppler inputs
-  // of a cell arrive 9 cycles after its range inputs, which is never a
-  // multiple of the four-cycle step, and a new row starts its range inputs
-  // only after the last Doppler inputs of the row before.
+  // Both tests share one threshold pipeline. Every sweep starts on a step
+  // boundary, so Doppler inputs always arrive in phase 2 of a step and range
+  // inputs in phase 0.
   logic                         dop_to_thresh;
   logic                         range_to_thresh;
   cfar_type_e                   thresh_type;
@@ -781,13 +853,16 @@ module kr_cfar
                                               && rows_in_r == nr_r - (ROW_W + 1)'(1)));
   a_sweep_rows_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   sweep_active_r |-> rows_in_r == nr_r
-                                      || rows_in_r > sweep_row_r + (ROW_W + 1)'(extent_r));
+                   sweep_active_r |-> rows_in_r == nr_r || rows_in_r > sweep_row_r);
   a_sweep_slot_unwritten :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    sweep_active_r && accept
-                   |-> rows_in_r > sweep_row_r + (ROW_W + 1)'(extent_r)
-                       && rows_in_r + (ROW_W + 1)'(extent_r) < sweep_row_r + (ROW_W + 1)'(SLOTS));
+                   |-> rows_in_r > sweep_row_r
+                       && rows_in_r + (ROW_W + 1)'({extent_r, 1'b0})
+                          < sweep_row_r + (ROW_W + 1)'(SLOTS));
+  a_sweep_on_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   sweep_start |-> phase_r == GROUP_W'(PHASE_LAST));
   a_config_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    state_r != ST_IDLE |-> (COL_W + 1)'({span_r, 1'b0}) < nd_r);

@@ -1,5 +1,5 @@
 // ============================================================================
-// kr_cfar_doppler.sv : Doppler test inputs from the sliding window
+// kr_cfar_doppler.sv : Doppler window sums and ranked training cells
 // ============================================================================
 
 module kr_cfar_doppler
@@ -16,13 +16,13 @@ module kr_cfar_doppler
     input  logic [            4:0] i_train,
     input  logic [            3:0] i_guard,
     input  logic [            5:0] i_rank,
-    // Row word entering the window, and whether it completes a cell
+    // Row word entering the window, at most one every second cycle
     input  logic                   i_valid,
     input  logic                   i_first,
     input  logic                   i_cut_step,
     input  logic [    POWER_W-1:0] i_word,
     input  logic [POWER_EXP_W-1:0] i_exp,
-    // Test inputs of the completed cell, ten cycles after entry
+    // Test inputs of the completed cell, five cycles after entry
     output logic [      SUM_W-1:0] o_sum_lag,
     output logic [      SUM_W-1:0] o_sum_lead,
     output logic [    ALIGN_W-1:0] o_ordered,
@@ -30,101 +30,321 @@ module kr_cfar_doppler
     output logic [POWER_EXP_W-1:0] o_exp
 );
 
-  localparam int KEY_W = ALIGN_W + 1;
-  localparam int CUT_DELAY = 3;
-  localparam int MERGE_LATENCY = 7;
+  localparam int SLOTS = 2 * TRAIN_MAX;
+  localparam int SLOT_W = $clog2(SLOTS);
+  localparam int SIDE_W = $clog2(TRAIN_MAX);
+  localparam int RANK_W = SLOT_W;
+  localparam int COUNT_W = SLOT_W + 1;
+  localparam int GUARD_LEN = 2 * GUARD_MAX + 2;
+  localparam int GUARD_W = $clog2(GUARD_LEN);
+  localparam int DIFF_W = ALIGN_W + 2;
+
+  // Power words are normalised, so they compare as unsigned integers.
+  // Exponent and mantissa are compared apart to keep each comparator within
+  // one add width.
+  function automatic logic word_below(input logic [POWER_W-1:0] word,
+                                      input logic [POWER_W-1:0] other);
+    logic [ POWER_EXP_W-1:0] word_exp;
+    logic [ POWER_EXP_W-1:0] other_exp;
+    logic [POWER_MANT_W-1:0] word_mant;
+    logic [POWER_MANT_W-1:0] other_mant;
+    {word_exp, word_mant}   = word;
+    {other_exp, other_mant} = other;
+    if (word_exp != other_exp) return word_exp < other_exp;
+    return word_mant < other_mant;
+  endfunction
 
   // ==========================================================================
-  // Window
+  // Entry register
   // ==========================================================================
 
-  logic [  TRAIN_MAX-1:0][KEY_W-1:0] lag_keys;
-  logic [  TRAIN_MAX-1:0][KEY_W-1:0] lead_keys;
-  logic [    ALIGN_W-1:0]            cut_value;
-  logic [POWER_EXP_W-1:0]            exp_value;
-  logic [      SUM_W-1:0]            sum_lag;
-  logic [      SUM_W-1:0]            sum_lead;
-
-  kr_cfar_window #(
-      .TRAIN_MAX(TRAIN_MAX),
-      .GUARD_MAX(GUARD_MAX),
-      .ALIGN_W  (ALIGN_W),
-      .SUM_W    (SUM_W)
-  ) u_window (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_train    (i_train),
-      .i_guard    (i_guard),
-      .i_valid    (i_valid),
-      .i_first    (i_first),
-      .i_word     (i_word),
-      .i_exp      (i_exp),
-      .o_lag_keys (lag_keys),
-      .o_lead_keys(lead_keys),
-      .o_cut      (cut_value),
-      .o_exp      (exp_value),
-      .o_sum_lag  (sum_lag),
-      .o_sum_lead (sum_lead)
-  );
-
-  // ==========================================================================
-  // Ordered statistic
-  // ==========================================================================
-
-  logic [CUT_DELAY-1:0] cut_line_r;
-  logic                 valid_4;
+  logic                   lead_event;
+  logic                   lag_event_r;
+  logic                   first_r;
+  logic                   cut_step_r;
+  logic                   cut_step_2_r;
+  logic [    POWER_W-1:0] word_r;
+  logic [POWER_EXP_W-1:0] exp_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) cut_line_r <= '0;
-    else cut_line_r <= {cut_line_r[CUT_DELAY-2:0], i_valid && i_cut_step};
+    if (!i_rst_n) begin
+      lead_event   <= 1'b0;
+      lag_event_r  <= 1'b0;
+      first_r      <= 1'b0;
+      cut_step_r   <= 1'b0;
+      cut_step_2_r <= 1'b0;
+    end else begin
+      lead_event   <= i_valid;
+      lag_event_r  <= lead_event;
+      first_r      <= i_valid && i_first;
+      cut_step_r   <= i_valid && i_cut_step;
+      cut_step_2_r <= cut_step_r;
+    end
   end
-
-  assign valid_4 = cut_line_r[CUT_DELAY-1];
-
-  kr_cfar_os_merge #(
-      .DEPTH (TRAIN_MAX),
-      .KEY_W (KEY_W),
-      .RANK_W(6)
-  ) u_merge (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(valid_4),
-      .i_lag  (lag_keys),
-      .i_lead (lead_keys),
-      .i_rank (i_rank),
-      .o_value(o_ordered)
-  );
-
-  // ==========================================================================
-  // Output alignment
-  // ==========================================================================
-
-  // The sums leave the window one cycle after the centre, and both wait for
-  // the ordered statistic
-  localparam int SUM_DELAY = MERGE_LATENCY - 1;
-  localparam int CUT_LINE = MERGE_LATENCY;
-
-  logic [SUM_DELAY-1:0][      SUM_W-1:0] sum_lag_line_r;
-  logic [SUM_DELAY-1:0][      SUM_W-1:0] sum_lead_line_r;
-  logic [ CUT_LINE-1:0][    ALIGN_W-1:0] cut_line_value_r;
-  logic [ CUT_LINE-1:0][POWER_EXP_W-1:0] exp_line_r;
 
   always_ff @(posedge i_clk) begin
-    sum_lag_line_r   <= {sum_lag_line_r[SUM_DELAY-2:0], sum_lag};
-    sum_lead_line_r  <= {sum_lead_line_r[SUM_DELAY-2:0], sum_lead};
-    cut_line_value_r <= {cut_line_value_r[CUT_LINE-2:0], cut_value};
-    exp_line_r       <= {exp_line_r[CUT_LINE-2:0], exp_value};
+    if (i_valid) begin
+      word_r <= i_word;
+      exp_r  <= i_exp;
+    end
   end
 
-  assign o_sum_lag = sum_lag_line_r[SUM_DELAY-1];
-  assign o_sum_lead = sum_lead_line_r[SUM_DELAY-1];
-  assign o_cut = cut_line_value_r[CUT_LINE-1];
-  assign o_exp = exp_line_r[CUT_LINE-1];
+  // ==========================================================================
+  // Training cells
+  // ==========================================================================
+
+  // Slots 0 to TRAIN_MAX - 1 hold the lead side and the rest the lag side.
+  // Each side is a ring in which the entering cell takes the slot of the cell
+  // that leaves. The rank of a present slot counts the present slots below
+  // it, and an older slot sorts below a younger one of equal value.
+  logic [    SLOTS-1:0][POWER_W-1:0] key_r;
+  logic [    SLOTS-1:0][ RANK_W-1:0] rank_r;
+  logic [    SLOTS-1:0]              present_r;
+  logic [   SIDE_W-1:0]              lead_slot_r;
+  logic [   SIDE_W-1:0]              lag_slot_r;
+
+  // Cells between the lead and the lag side, newest first. Position k holds
+  // the cell that left the lead side k words ago.
+  logic [GUARD_LEN-1:0][POWER_W-1:0] guard_r;
+  logic [GUARD_LEN-1:0]              guard_valid_r;
+  logic [  GUARD_W-1:0]              cut_tap;
+  logic [  GUARD_W-1:0]              lag_tap;
+
+  assign cut_tap = GUARD_W'(i_guard);
+  assign lag_tap = GUARD_W'({i_guard, 1'b0}) + GUARD_W'(1);
+
+  // ==========================================================================
+  // Replace event
+  // ==========================================================================
+
+  // A lead event enters the new word into the lead ring, and the lag event in
+  // the cycle after it enters the cell leaving the guard cells into the lag
+  // ring
+  logic                          event_valid;
+  logic [     SLOT_W-1:0]        event_slot;
+  logic [    POWER_W-1:0]        event_word;
+  logic [      SLOTS-1:0]        present_now;
+  logic [    POWER_W-1:0]        old_word;
+  logic                          old_present;
+  logic [     RANK_W-1:0]        old_rank;
+  logic                          remove;
+  logic [      SLOTS-1:0]        less;
+  logic [     RANK_W-1:0]        new_rank;
+  logic [      SLOTS-1:0][RANK_W-1:0] rank_nxt;
+  logic [     SIDE_W-1:0]        lead_slot;
+
+  assign lead_slot = first_r ? '0 : lead_slot_r;
+  assign present_now = (lead_event && first_r) ? '0 : present_r;
+  assign event_valid = lead_event || (lag_event_r && guard_valid_r[lag_tap]);
+  assign event_slot = lead_event ? {1'b0, lead_slot} : {1'b1, lag_slot_r};
+  assign event_word = lead_event ? word_r : guard_r[lag_tap];
+  assign old_word = key_r[event_slot];
+  assign old_present = present_now[event_slot];
+  assign old_rank = rank_r[event_slot];
+  assign remove = event_valid && old_present;
+
+  function automatic logic [COUNT_W-1:0] count_ones(input logic [SLOTS-1:0] bits);
+    logic [COUNT_W-1:0] node[2*SLOTS];
+    node[0] = '0;
+    for (int i = 0; i < SLOTS; i++) node[SLOTS+i] = COUNT_W'(bits[i]);
+    for (int i = SLOTS - 1; i >= 1; i--) node[i] = node[2*i] + node[2*i+1];
+    return node[1];
+  endfunction
+
+  always_comb begin
+    for (int i = 0; i < SLOTS; i++) begin
+      less[i] = present_now[i] && (SLOT_W'(i) != event_slot) && !word_below(event_word, key_r[i]);
+    end
+    new_rank = RANK_W'(count_ones(less));
+    for (int i = 0; i < SLOTS; i++) begin
+      rank_nxt[i] = rank_r[i] - RANK_W'(remove && old_rank < rank_r[i])
+          + RANK_W'(!less[i]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      present_r     <= '0;
+      guard_valid_r <= '0;
+      lead_slot_r   <= '0;
+      lag_slot_r    <= '0;
+    end else begin
+      if (lead_event) begin
+        present_r <= present_now;
+        present_r[event_slot] <= 1'b1;
+        guard_valid_r <= {first_r ? {(GUARD_LEN - 1) {1'b0}} : guard_valid_r[GUARD_LEN-2:0],
+                          old_present};
+        lead_slot_r <= (lead_slot == SIDE_W'(i_train - 5'd1)) ? '0 : lead_slot + SIDE_W'(1);
+        if (first_r) lag_slot_r <= '0;
+      end else if (event_valid) begin
+        present_r[event_slot] <= 1'b1;
+        lag_slot_r <= (lag_slot_r == SIDE_W'(i_train - 5'd1)) ? '0 : lag_slot_r + SIDE_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (event_valid) begin
+      for (int i = 0; i < SLOTS; i++) begin
+        if (present_now[i] && SLOT_W'(i) != event_slot) rank_r[i] <= rank_nxt[i];
+      end
+      rank_r[event_slot] <= new_rank;
+      key_r[event_slot]  <= event_word;
+    end
+    if (lead_event) guard_r <= {guard_r[GUARD_LEN-2:0], old_word};
+  end
+
+  // ==========================================================================
+  // Running sums
+  // ==========================================================================
+
+  logic [ALIGN_W-1:0] enter_value;
+  logic [ALIGN_W-1:0] leave_value;
+
+  kr_cfar_align #(
+      .ALIGN_W(ALIGN_W)
+  ) u_align_enter (
+      .i_word (event_word),
+      .i_exp  (exp_r),
+      .o_value(enter_value)
+  );
+
+  kr_cfar_align #(
+      .ALIGN_W(ALIGN_W)
+  ) u_align_leave (
+      .i_word (old_word),
+      .i_exp  (exp_r),
+      .o_value(leave_value)
+  );
+
+  // The true sums never leave SUM_W bits, so the sums wrap harmlessly
+  logic signed [ DIFF_W-1:0] diff_r;
+  logic                      lead_add_r;
+  logic                      lag_add_r;
+  logic                      clear_r;
+  logic        [  SUM_W-1:0] sum_lead_r;
+  logic        [  SUM_W-1:0] sum_lag_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lead_add_r <= 1'b0;
+      lag_add_r  <= 1'b0;
+      clear_r    <= 1'b0;
+    end else begin
+      lead_add_r <= lead_event;
+      lag_add_r  <= lag_event_r && event_valid;
+      clear_r    <= lead_event && first_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    diff_r <= $signed({2'b00, enter_value}) - $signed({2'b00, remove ? leave_value : {ALIGN_W{1'b0}}});
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sum_lead_r <= '0;
+      sum_lag_r  <= '0;
+    end else begin
+      if (lead_add_r) sum_lead_r <= (clear_r ? '0 : sum_lead_r) + SUM_W'(diff_r);
+      if (lead_add_r && clear_r) sum_lag_r <= '0;
+      else if (lag_add_r) sum_lag_r <= sum_lag_r + SUM_W'(diff_r);
+    end
+  end
+
+  // ==========================================================================
+  // Ordered statistic and outputs
+  // ==========================================================================
+
+  logic                   select_r;
+  logic                   output_r;
+  logic [    POWER_W-1:0] cut_word_r;
+  logic [POWER_EXP_W-1:0] cut_exp_r;
+  logic [    POWER_W-1:0] ordered_word_r;
+  logic [POWER_EXP_W-1:0] exp_out_r;
+  logic [    POWER_W-1:0] ranked_word;
+  logic [      SLOTS-1:0] hit;
+
+  always_comb begin
+    ranked_word = '0;
+    for (int i = 0; i < SLOTS; i++) begin
+      hit[i] = present_r[i] && rank_r[i] == RANK_W'(i_rank);
+      if (hit[i]) ranked_word = ranked_word | key_r[i];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      select_r <= 1'b0;
+      output_r <= 1'b0;
+    end else begin
+      select_r <= lag_event_r && cut_step_2_r;
+      output_r <= select_r;
+    end
+  end
+
+  // The first word of the next row may replace exp_r in the cycle of the lag
+  // event, so the exponent is taken with the centre word
+  always_ff @(posedge i_clk) begin
+    if (lag_event_r) begin
+      cut_word_r <= guard_r[cut_tap];
+      cut_exp_r  <= exp_r;
+    end
+    if (select_r) begin
+      ordered_word_r <= ranked_word;
+      exp_out_r      <= cut_exp_r;
+    end
+  end
+
+  logic [ALIGN_W-1:0] ordered_value;
+  logic [ALIGN_W-1:0] cut_value;
+
+  kr_cfar_align #(
+      .ALIGN_W(ALIGN_W)
+  ) u_align_ordered (
+      .i_word (ordered_word_r),
+      .i_exp  (exp_out_r),
+      .o_value(ordered_value)
+  );
+
+  kr_cfar_align #(
+      .ALIGN_W(ALIGN_W)
+  ) u_align_cut (
+      .i_word (cut_word_r),
+      .i_exp  (exp_out_r),
+      .o_value(cut_value)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (output_r) begin
+      o_ordered  <= ordered_value;
+      o_cut      <= cut_value;
+      o_exp      <= exp_out_r;
+      o_sum_lag  <= sum_lag_r;
+      o_sum_lead <= sum_lead_r;
+    end
+  end
 
   // Assertions
 `ifndef SYNTHESIS
+  a_entry_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |=> !i_valid);
+  a_span_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_valid |-> i_train >= 5'd1 && i_train <= 5'(TRAIN_MAX)
+                               && i_guard <= 4'(GUARD_MAX));
   a_rank_in_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> i_rank < {i_train, 1'b0});
+  a_one_ranked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) select_r |-> $onehot(hit));
+  a_window_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   select_r |-> 6'(count_ones(present_r)) == {i_train, 1'b0});
+  localparam logic [SUM_W:0] SUM_LIMIT = (SUM_W + 1)'(TRAIN_MAX) << ALIGN_W;
+
+  a_sums_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   output_r |-> {1'b0, sum_lead_r} < SUM_LIMIT && {1'b0, sum_lag_r} < SUM_LIMIT);
 `endif
 
 endmodule

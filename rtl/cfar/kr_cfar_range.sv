@@ -1,232 +1,503 @@
 // ============================================================================
-// kr_cfar_range.sv : range training cells, sums and ordered statistic
+// kr_cfar_range.sv : range training sums and ranked training cells
 // ============================================================================
 
 module kr_cfar_range
   import kr_pkg::*;
 #(
-    parameter int TRAIN_MAX = 8,
-    parameter int ALIGN_W   = 23,
-    parameter int SUM_W     = 27,
-    parameter int COUNT_W   = 6
+    parameter  int ND_MAX    = 512,
+    parameter  int TRAIN_MAX = 8,
+    parameter  int GUARD_MAX = 4,
+    parameter  int LANES     = 9,
+    parameter  int ROW_W     = 11,
+    parameter  int ALIGN_W   = 23,
+    parameter  int SUM_W     = 27,
+    parameter  int COUNT_W   = 6,
+    localparam int COL_W     = $clog2(ND_MAX),
+    localparam int GROUP_W   = 2
 ) (
-    input  logic                                i_clk,
-    input  logic                                i_rst_n,
-    input  logic [            4:0]              i_rank,
-    // Column of the centre, lag cells first
-    input  logic                                i_valid,
-    input  logic [2*TRAIN_MAX-1:0][POWER_W-1:0] i_words,
-    input  logic [2*TRAIN_MAX-1:0]              i_present,
-    input  logic [    POWER_W-1:0]              i_cut_word,
-    // Test inputs, five cycles later
-    output logic [      SUM_W-1:0]              o_sum_lag,
-    output logic [    COUNT_W-1:0]              o_count_lag,
-    output logic [      SUM_W-1:0]              o_sum_lead,
-    output logic [    COUNT_W-1:0]              o_count_lead,
-    output logic [    ALIGN_W-1:0]              o_ordered,
-    output logic [    ALIGN_W-1:0]              o_cut,
-    output logic [POWER_EXP_W-1:0]              o_exp
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
+    // Static for the frame
+    input  logic [            3:0]             i_train,
+    input  logic [            2:0]             i_guard,
+    input  logic [            4:0]             i_rank,
+    input  logic [            4:0]             i_extent,
+    input  logic [        ROW_W:0]             i_nr,
+    // One group of the column, lanes in row order
+    input  logic                               i_load,
+    input  logic [  GROUP_W-1:0]               i_load_group,
+    input  logic [    LANES-1:0][POWER_W-1:0]  i_lanes,
+    input  logic [        ROW_W:0]             i_sweep,
+    input  logic [    COL_W-1:0]               i_col,
+    input  logic                               i_update,
+    // Rows of the sweep present in the frame, from the first group on
+    output logic [3*LANES-1:0]                 o_present,
+    // Test inputs, ten cycles after the first group
+    output logic [      SUM_W-1:0]             o_sum_lag,
+    output logic [    COUNT_W-1:0]             o_count_lag,
+    output logic [      SUM_W-1:0]             o_sum_lead,
+    output logic [    COUNT_W-1:0]             o_count_lead,
+    output logic [    ALIGN_W-1:0]             o_ordered,
+    output logic [    ALIGN_W-1:0]             o_cut,
+    output logic [POWER_EXP_W-1:0]             o_exp
 );
 
-  localparam int CELLS = 2 * TRAIN_MAX;
-  localparam int KEY_W = ALIGN_W + 1;
-  localparam int RANK_W = 5;
-  localparam logic [KEY_W-1:0] EMPTY_KEY = '1;
+  // Position p of a column holds the row at offset p - CENTRE from the cell
+  // under test
+  localparam int POSITIONS = 3 * LANES;
+  localparam int CENTRE = POSITIONS / 2;
+  localparam int POS_W = $clog2(POSITIONS + 1);
+  localparam int RANK_W = $clog2(2 * TRAIN_MAX);
+  localparam int TALLY_W = RANK_W + 1;
+  localparam int RANKS_W = POSITIONS * RANK_W;
+  localparam int LANE_SUM_W = ALIGN_W + 2;
+  localparam int EDGE_W = ROW_W + 3;
+  localparam int OUT_DELAY = 7;
+
+  if (CENTRE < TRAIN_MAX + GUARD_MAX + 1) begin : g_positions_check
+    $error("a column needs %0d positions", 2 * (TRAIN_MAX + GUARD_MAX + 1) + 1);
+  end
+
+  function automatic logic word_below(input logic [POWER_W-1:0] word,
+                                      input logic [POWER_W-1:0] other);
+    logic [ POWER_EXP_W-1:0] word_exp;
+    logic [ POWER_EXP_W-1:0] other_exp;
+    logic [POWER_MANT_W-1:0] word_mant;
+    logic [POWER_MANT_W-1:0] other_mant;
+    {word_exp, word_mant}   = word;
+    {other_exp, other_mant} = other;
+    if (word_exp != other_exp) return word_exp < other_exp;
+    return word_mant < other_mant;
+  endfunction
+
+  function automatic logic [RANK_W-1:0] rank_field(input logic [RANKS_W-1:0] ranks,
+                                                   input int position);
+    if (position >= POSITIONS) return '0;
+    return ranks[position*RANK_W+:RANK_W];
+  endfunction
 
   // ==========================================================================
-  // Common exponent
+  // Window positions
   // ==========================================================================
 
-  logic [POWER_EXP_W-1:0]              exp_max;
-  logic                                valid_3_r;
-  logic [POWER_EXP_W-1:0]              exp_3_r;
-  logic [      CELLS-1:0][POWER_W-1:0] words_3_r;
-  logic [      CELLS-1:0]              present_3_r;
-  logic [    POWER_W-1:0]              cut_word_3_r;
-  logic [    COUNT_W-1:0]              count_lag_3_r;
-  logic [    COUNT_W-1:0]              count_lead_3_r;
+  // Between two rows each side loses its farthest or nearest cell and gains
+  // one at the other end. Positions are those of the new row, and ranks kept
+  // from the row before sit one position higher.
+  logic [POSITIONS-1:0] lag_new;
+  logic [POSITIONS-1:0] lead_new;
+  logic [POSITIONS-1:0] stay;
+  logic [POSITIONS-1:0] test_cells;
+  logic [    POS_W-1:0] in_lag_pos;
+  logic [    POS_W-1:0] in_lead_pos;
+  logic [    POS_W-1:0] out_lag_pos;
+  logic [    POS_W-1:0] out_lead_pos;
 
-  // Balanced tree over the CUT and the cells present
-  localparam int LEAVES = 2 * CELLS;
-
-  logic [POWER_EXP_W-1:0] exp_node[2*LEAVES];
+  assign in_lag_pos   = POS_W'(CENTRE - 1) - POS_W'(i_guard);
+  assign in_lead_pos  = POS_W'(CENTRE) + POS_W'(i_extent);
+  assign out_lag_pos  = POS_W'(CENTRE - 1) - POS_W'(i_extent);
+  assign out_lead_pos = POS_W'(CENTRE) + POS_W'(i_guard);
 
   always_comb begin
-    exp_node[0] = '0;
-    for (int i = 0; i < LEAVES; i++) begin
-      if (i < CELLS) begin
-        exp_node[LEAVES+i] = i_present[i] ? i_words[i][POWER_W-1-:POWER_EXP_W] : '0;
-      end else if (i == CELLS) begin
-        exp_node[LEAVES+i] = i_cut_word[POWER_W-1-:POWER_EXP_W];
-      end else begin
-        exp_node[LEAVES+i] = '0;
+    for (int p = 0; p < POSITIONS; p++) begin
+      lag_new[p] = POS_W'(p) > out_lag_pos && POS_W'(p) <= in_lag_pos;
+      lead_new[p] = POS_W'(p) > out_lead_pos && POS_W'(p) <= in_lead_pos;
+      stay[p] = (lag_new[p] && POS_W'(p) != in_lag_pos) || (lead_new[p] && POS_W'(p) != in_lead_pos);
+      test_cells[p] = lag_new[p] || lead_new[p] || p == CENTRE;
+    end
+  end
+
+  // Row of position p is sweep - extent + p - CENTRE, present when inside the
+  // frame
+  function automatic logic [POSITIONS-1:0] present_of(input logic [ROW_W:0] sweep);
+    logic signed [EDGE_W-1:0] low;
+    logic signed [EDGE_W-1:0] high;
+    logic [POSITIONS-1:0] present;
+    low  = EDGE_W'(CENTRE) + EDGE_W'(i_extent) - EDGE_W'(sweep);
+    high = low + EDGE_W'(i_nr);
+    for (int p = 0; p < POSITIONS; p++) present[p] = EDGE_W'(p) >= low && EDGE_W'(p) < high;
+    return present;
+  endfunction
+
+  // ==========================================================================
+  // Arrival
+  // ==========================================================================
+
+  // The common exponent and the entering cells are known once the last group
+  // is in, so every group waits three cycles before it is used
+  logic [POSITIONS-1:0]              present_now;
+  logic [    LANES-1:0]              lane_in_test;
+  logic [POWER_EXP_W-1:0]            group_exp;
+  logic [POWER_EXP_W-1:0]            exp_run_r;
+  logic [    POWER_W-1:0]            in_lag_run_r;
+  logic [    POWER_W-1:0]            in_lead_run_r;
+  logic [    POWER_W-1:0]            in_lag_word;
+  logic [    POWER_W-1:0]            in_lead_word;
+  logic [    POWER_W-1:0]            cut_run_r;
+  logic [POSITIONS-1:0]              present_r;
+  logic                              last_group;
+
+  assign present_now = present_of(i_sweep);
+  assign last_group = i_load && i_load_group == GROUP_W'(2);
+
+  always_comb begin
+    group_exp    = '0;
+    in_lag_word  = in_lag_run_r;
+    in_lead_word = in_lead_run_r;
+    for (int i = 0; i < LANES; i++) begin
+      lane_in_test[i] = present_now[LANES*int'(i_load_group)+i] &&
+          test_cells[LANES*int'(i_load_group)+i];
+      if (lane_in_test[i] && i_lanes[i][POWER_W-1-:POWER_EXP_W] > group_exp) begin
+        group_exp = i_lanes[i][POWER_W-1-:POWER_EXP_W];
       end
+      if (POS_W'(LANES * int'(i_load_group) + i) == in_lag_pos) in_lag_word = i_lanes[i];
+      if (POS_W'(LANES * int'(i_load_group) + i) == in_lead_pos) in_lead_word = i_lanes[i];
     end
-    for (int i = LEAVES - 1; i >= 1; i--) begin
-      exp_node[i] = (exp_node[2*i] > exp_node[2*i+1]) ? exp_node[2*i] : exp_node[2*i+1];
-    end
-    exp_max = exp_node[1];
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) valid_3_r <= 1'b0;
-    else valid_3_r <= i_valid;
+    if (i_load) begin
+      exp_run_r     <= (i_load_group == '0 || group_exp > exp_run_r) ? group_exp : exp_run_r;
+      in_lag_run_r  <= in_lag_word;
+      in_lead_run_r <= in_lead_word;
+      if (i_load_group == GROUP_W'(1)) cut_run_r <= i_lanes[CENTRE-LANES];
+      if (i_load_group == '0) present_r <= present_now;
+    end
   end
 
-  always_ff @(posedge i_clk) begin
-    exp_3_r        <= exp_max;
-    words_3_r      <= i_words;
-    present_3_r    <= i_present;
-    cut_word_3_r   <= i_cut_word;
-    count_lag_3_r  <= COUNT_W'($countones(i_present[TRAIN_MAX-1:0]));
-    count_lead_3_r <= COUNT_W'($countones(i_present[CELLS-1:TRAIN_MAX]));
-  end
+  assign o_present = present_r;
 
-  // ==========================================================================
-  // Alignment
-  // ==========================================================================
+  // Ranks of the row before, read while the second group arrives
+  logic [RANKS_W-1:0] rank_read;
+  logic               rank_write_r;
+  logic [  COL_W-1:0] rank_write_col_r;
+  logic [RANKS_W-1:0] rank_write_data_r;
 
-  logic [  CELLS-1:0][ALIGN_W-1:0] aligned;
-  logic [ALIGN_W-1:0]              cut_aligned;
-
-  for (genvar i = 0; i < CELLS; i++) begin : g_align
-    kr_cfar_align #(
-        .ALIGN_W(ALIGN_W)
-    ) u_align (
-        .i_word (words_3_r[i]),
-        .i_exp  (exp_3_r),
-        .o_value(aligned[i])
-    );
-  end
-
-  kr_cfar_align #(
-      .ALIGN_W(ALIGN_W)
-  ) u_align_cut (
-      .i_word (cut_word_3_r),
-      .i_exp  (exp_3_r),
-      .o_value(cut_aligned)
+  kr_ram_1r1w #(
+      .DEPTH(ND_MAX),
+      .WIDTH(RANKS_W)
+  ) u_ranks (
+      .i_clk    (i_clk),
+      .i_wr_en  (rank_write_r),
+      .i_wr_addr(rank_write_col_r),
+      .i_wr_data(rank_write_data_r),
+      .i_rd_en  (i_load && i_load_group == GROUP_W'(1)),
+      .i_rd_addr(i_col),
+      .o_rd_data(rank_read)
   );
 
-  logic                                valid_4_r;
-  logic [      CELLS-1:0][ALIGN_W-1:0] values_4_r;
-  logic [      CELLS-1:0][  KEY_W-1:0] keys_4_r;
-  logic [     RANK_W-1:0]              rank_4_r;
-  logic [    ALIGN_W-1:0]              cut_4_r;
-  logic [POWER_EXP_W-1:0]              exp_4_r;
-  logic [    COUNT_W-1:0]              count_lag_4_r;
-  logic [    COUNT_W-1:0]              count_lead_4_r;
-  logic [    COUNT_W-1:0]              count_total;
-
-  // The rank is cut to the cells left after clipping
-  assign count_total = count_lag_3_r + count_lead_3_r;
+  // Column context, taken with the last group
+  logic [POSITIONS-1:0]              step_present_r;
+  logic [POWER_EXP_W-1:0]            step_exp_r;
+  logic [    POWER_W-1:0]            step_in_lag_r;
+  logic [    POWER_W-1:0]            step_in_lead_r;
+  logic [    POWER_W-1:0]            step_cut_r;
+  logic [    RANKS_W-1:0]            step_ranks_r;
+  logic                              step_update_r;
+  logic [      COL_W-1:0]            step_col_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) valid_4_r <= 1'b0;
-    else valid_4_r <= valid_3_r;
+    if (last_group) begin
+      step_present_r <= present_r;
+      step_exp_r     <= (group_exp > exp_run_r) ? group_exp : exp_run_r;
+      step_in_lag_r  <= in_lag_word;
+      step_in_lead_r <= in_lead_word;
+      step_cut_r     <= cut_run_r;
+      step_ranks_r   <= rank_read;
+      step_update_r  <= i_update;
+      step_col_r     <= i_col;
+    end
+  end
+
+  // Groups three cycles late
+  logic [2:0]                           load_line_r;
+  logic [2:0][  GROUP_W-1:0]            group_line_r;
+  logic [2:0][    LANES-1:0][POWER_W-1:0] lanes_line_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) load_line_r <= '0;
+    else load_line_r <= {load_line_r[1:0], i_load};
   end
 
   always_ff @(posedge i_clk) begin
-    for (int i = 0; i < CELLS; i++) begin
-      values_4_r[i] <= present_3_r[i] ? aligned[i] : '0;
-      keys_4_r[i]   <= present_3_r[i] ? {1'b0, aligned[i]} : EMPTY_KEY;
+    group_line_r <= {group_line_r[1:0], i_load_group};
+    lanes_line_r <= {lanes_line_r[1:0], i_lanes};
+  end
+
+  // ==========================================================================
+  // Rank update
+  // ==========================================================================
+
+  logic                                  process_valid;
+  logic [  GROUP_W-1:0]                  process_group;
+  logic [    LANES-1:0][POWER_W-1:0]     lane_word;
+  logic                                  in_lag_valid;
+  logic                                  in_lead_valid;
+  logic                                  out_lag_valid;
+  logic                                  out_lead_valid;
+  logic [   RANK_W-1:0]                  out_lag_rank;
+  logic [   RANK_W-1:0]                  out_lead_rank;
+  logic [  TALLY_W-1:0]                  cells;
+  logic [   RANK_W-1:0]                  target_rank;
+  logic [    LANES-1:0][   RANK_W-1:0]   lane_rank;
+  logic [    LANES-1:0]                  lane_hit;
+  logic [    LANES-1:0]                  lane_stay;
+  logic [    LANES-1:0]                  below_lag;
+  logic [    LANES-1:0]                  below_lead;
+  logic [  TALLY_W-1:0]                  group_below_lag;
+  logic [  TALLY_W-1:0]                  group_below_lead;
+  logic [  POWER_W-1:0]                  group_hit_word;
+
+  assign process_valid = load_line_r[2];
+  assign process_group = group_line_r[2];
+  assign lane_word = lanes_line_r[2];
+  assign in_lag_valid = step_present_r[in_lag_pos];
+  assign in_lead_valid = step_present_r[in_lead_pos];
+  assign out_lag_valid = step_present_r[out_lag_pos];
+  assign out_lead_valid = step_present_r[out_lead_pos];
+  assign out_lag_rank = rank_field(step_ranks_r, int'(out_lag_pos) + 1);
+  assign out_lead_rank = rank_field(step_ranks_r, int'(out_lead_pos) + 1);
+  assign cells = TALLY_W'($countones(step_present_r & (lag_new | lead_new)));
+  assign target_rank = (TALLY_W'(i_rank) < cells) ? RANK_W'(i_rank) : RANK_W'(cells - TALLY_W'(1));
+
+  // Each kept cell moves down for every leaving cell below it and up for
+  // every entering cell below it. An entering lag cell is younger than the
+  // lag cells and older than the lead cells, and ties go to the older cell.
+  always_comb begin
+    group_below_lag  = '0;
+    group_below_lead = '0;
+    group_hit_word   = '0;
+    for (int i = 0; i < LANES; i++) begin
+      int                position;
+      logic [RANK_W-1:0] old_rank;
+      logic              tie_younger;
+      position = LANES * int'(process_group) + i;
+      old_rank = rank_field(step_ranks_r, position + 1);
+      tie_younger = position > CENTRE;
+      lane_stay[i] = step_present_r[position] && stay[position];
+      below_lag[i] = word_below(step_in_lag_r, lane_word[i]) ||
+          (tie_younger && step_in_lag_r == lane_word[i]);
+      below_lead[i] = word_below(step_in_lead_r, lane_word[i]);
+      lane_rank[i] = old_rank - RANK_W'(out_lag_valid && out_lag_rank < old_rank)
+          - RANK_W'(out_lead_valid && out_lead_rank < old_rank)
+          + RANK_W'(in_lag_valid && below_lag[i]) + RANK_W'(in_lead_valid && below_lead[i]);
+      lane_hit[i] = lane_stay[i] && lane_rank[i] == target_rank;
+      group_below_lag += TALLY_W'(lane_stay[i] && !below_lag[i]);
+      group_below_lead += TALLY_W'(lane_stay[i] && !below_lead[i]);
+      if (lane_hit[i]) group_hit_word = group_hit_word | lane_word[i];
     end
-    if (COUNT_W'(i_rank) < count_total) rank_4_r <= i_rank;
-    else rank_4_r <= RANK_W'(count_total - COUNT_W'(1));
-    cut_4_r        <= cut_aligned;
-    exp_4_r        <= exp_3_r;
-    count_lag_4_r  <= count_lag_3_r;
-    count_lead_4_r <= count_lead_3_r;
+  end
+
+  logic [RANKS_W-1:0] new_ranks_r;
+  logic [TALLY_W-1:0] below_lag_r;
+  logic [TALLY_W-1:0] below_lead_r;
+  logic [POWER_W-1:0] hit_word_r;
+  logic               finish_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) finish_r <= 1'b0;
+    else finish_r <= process_valid && process_group == GROUP_W'(2);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (process_valid) begin
+      for (int i = 0; i < LANES; i++) begin
+        for (int g = 0; g < 3; g++) begin
+          if (process_group == GROUP_W'(g)) new_ranks_r[(LANES*g+i)*RANK_W+:RANK_W] <= lane_rank[i];
+        end
+      end
+      if (process_group == '0) begin
+        below_lag_r  <= group_below_lag;
+        below_lead_r <= group_below_lead;
+        hit_word_r   <= group_hit_word;
+      end else begin
+        below_lag_r  <= below_lag_r + group_below_lag;
+        below_lead_r <= below_lead_r + group_below_lead;
+        hit_word_r   <= hit_word_r | group_hit_word;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Entering cells
+  // ==========================================================================
+
+  logic               lead_below_lag_r;
+  logic [RANK_W-1:0]  in_lag_rank;
+  logic [RANK_W-1:0]  in_lead_rank;
+  logic [POWER_W-1:0] ordered_word_r;
+  logic [POWER_EXP_W-1:0] ordered_exp_r;
+  logic [RANKS_W-1:0] written_ranks;
+
+  always_ff @(posedge i_clk) begin
+    if (process_valid) lead_below_lag_r <= word_below(step_in_lead_r, step_in_lag_r);
+  end
+
+  assign in_lag_rank = RANK_W'(below_lag_r) + RANK_W'(in_lead_valid && lead_below_lag_r);
+  assign in_lead_rank = RANK_W'(below_lead_r) + RANK_W'(in_lag_valid && !lead_below_lag_r);
+
+  always_comb begin
+    written_ranks = new_ranks_r;
+    written_ranks[int'(in_lag_pos)*RANK_W+:RANK_W] = in_lag_rank;
+    written_ranks[int'(in_lead_pos)*RANK_W+:RANK_W] = in_lead_rank;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) rank_write_r <= 1'b0;
+    else rank_write_r <= finish_r && step_update_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (finish_r) begin
+      rank_write_col_r  <= step_col_r;
+      rank_write_data_r <= written_ranks;
+      ordered_exp_r     <= step_exp_r;
+      if (in_lag_valid && in_lag_rank == target_rank) ordered_word_r <= step_in_lag_r;
+      else if (in_lead_valid && in_lead_rank == target_rank) ordered_word_r <= step_in_lead_r;
+      else ordered_word_r <= hit_word_r;
+    end
   end
 
   // ==========================================================================
   // Sums
   // ==========================================================================
 
-  localparam int SUM1_W = ALIGN_W + 1;
-  localparam int SUM2_W = ALIGN_W + 2;
-  localparam int SUM3_W = ALIGN_W + 3;
-  localparam int HALF = TRAIN_MAX / 2;
-  localparam int QUARTER = TRAIN_MAX / 4;
+  // Each lane accumulates its three groups, then a tree of one add a stage
+  // joins the lanes
+  logic [LANES-1:0][  ALIGN_W-1:0] lane_value;
+  logic [LANES-1:0][LANE_SUM_W-1:0] lane_lag_r;
+  logic [LANES-1:0][LANE_SUM_W-1:0] lane_lead_r;
 
-  logic [   2*HALF-1:0][SUM1_W-1:0] sum1_5_r;
-  logic [2*QUARTER-1:0][SUM2_W-1:0] sum2_6_r;
-  logic [   SUM3_W-1:0]             sum_lag_7_r;
-  logic [   SUM3_W-1:0]             sum_lead_7_r;
+  for (genvar i = 0; i < LANES; i++) begin : g_lane
+    kr_cfar_align #(
+        .ALIGN_W(ALIGN_W)
+    ) u_align (
+        .i_word (lane_word[i]),
+        .i_exp  (step_exp_r),
+        .o_value(lane_value[i])
+    );
+
+    logic lane_lag;
+    logic lane_lead;
+
+    assign lane_lag = step_present_r[LANES*int'(process_group)+i] &&
+        lag_new[LANES*int'(process_group)+i];
+    assign lane_lead = step_present_r[LANES*int'(process_group)+i] &&
+        lead_new[LANES*int'(process_group)+i];
+
+    always_ff @(posedge i_clk) begin
+      if (process_valid) begin
+        lane_lag_r[i] <= (process_group == '0 ? '0 : lane_lag_r[i]) +
+            (lane_lag ? LANE_SUM_W'(lane_value[i]) : '0);
+        lane_lead_r[i] <= (process_group == '0 ? '0 : lane_lead_r[i]) +
+            (lane_lead ? LANE_SUM_W'(lane_value[i]) : '0);
+      end
+    end
+  end
+
+  logic [4:0][SUM_W-1:0] lag_1_r;
+  logic [4:0][SUM_W-1:0] lead_1_r;
+  logic [2:0][SUM_W-1:0] lag_2_r;
+  logic [2:0][SUM_W-1:0] lead_2_r;
+  logic [1:0][SUM_W-1:0] lag_3_r;
+  logic [1:0][SUM_W-1:0] lead_3_r;
+  logic [SUM_W-1:0]      lag_4_r;
+  logic [SUM_W-1:0]      lead_4_r;
 
   always_ff @(posedge i_clk) begin
-    for (int i = 0; i < 2 * HALF; i++) begin
-      sum1_5_r[i] <= SUM1_W'(values_4_r[2*i]) + SUM1_W'(values_4_r[2*i+1]);
+    for (int k = 0; k < 4; k++) begin
+      lag_1_r[k]  <= SUM_W'(lane_lag_r[2*k]) + SUM_W'(lane_lag_r[2*k+1]);
+      lead_1_r[k] <= SUM_W'(lane_lead_r[2*k]) + SUM_W'(lane_lead_r[2*k+1]);
     end
-    for (int i = 0; i < 2 * QUARTER; i++) begin
-      sum2_6_r[i] <= SUM2_W'(sum1_5_r[2*i]) + SUM2_W'(sum1_5_r[2*i+1]);
-    end
-    sum_lag_7_r  <= SUM3_W'(sum2_6_r[0]) + SUM3_W'(sum2_6_r[1]);
-    sum_lead_7_r <= SUM3_W'(sum2_6_r[2]) + SUM3_W'(sum2_6_r[3]);
+    lag_1_r[4]  <= SUM_W'(lane_lag_r[8]);
+    lead_1_r[4] <= SUM_W'(lane_lead_r[8]);
+    lag_2_r     <= {lag_1_r[4], lag_1_r[2] + lag_1_r[3], lag_1_r[0] + lag_1_r[1]};
+    lead_2_r    <= {lead_1_r[4], lead_1_r[2] + lead_1_r[3], lead_1_r[0] + lead_1_r[1]};
+    lag_3_r     <= {lag_2_r[2], lag_2_r[0] + lag_2_r[1]};
+    lead_3_r    <= {lead_2_r[2], lead_2_r[0] + lead_2_r[1]};
+    lag_4_r     <= lag_3_r[0] + lag_3_r[1];
+    lead_4_r    <= lead_3_r[0] + lead_3_r[1];
   end
 
   // ==========================================================================
-  // Ordered statistic
+  // Outputs
   // ==========================================================================
 
-  logic [ALIGN_W-1:0] ordered_value;
+  // The CUT, exponent and counts wait for the sums
+  typedef struct packed {
+    logic [ALIGN_W-1:0]     cut;
+    logic [POWER_EXP_W-1:0] exp;
+    logic [COUNT_W-1:0]     count_lag;
+    logic [COUNT_W-1:0]     count_lead;
+  } side_t;
 
-  kr_cfar_os_rank #(
-      .COUNT (CELLS),
-      .KEY_W (KEY_W),
-      .RANK_W(RANK_W)
-  ) u_rank (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(valid_4_r),
-      .i_keys (keys_4_r),
-      .i_rank (rank_4_r),
+  logic  [ ALIGN_W-1:0] cut_value;
+  logic  [ ALIGN_W-1:0] ordered_value;
+  logic  [ ALIGN_W-1:0] ordered_value_r;
+  side_t                side_line_r   [OUT_DELAY];
+  logic  [ ALIGN_W-1:0] ordered_line_r[2];
+
+  kr_cfar_align #(
+      .ALIGN_W(ALIGN_W)
+  ) u_align_cut (
+      .i_word (step_cut_r),
+      .i_exp  (step_exp_r),
+      .o_value(cut_value)
+  );
+
+  kr_cfar_align #(
+      .ALIGN_W(ALIGN_W)
+  ) u_align_ordered (
+      .i_word (ordered_word_r),
+      .i_exp  (ordered_exp_r),
       .o_value(ordered_value)
   );
 
-  // ==========================================================================
-  // Output alignment
-  // ==========================================================================
-
-  logic [    ALIGN_W-1:0] cut_5_r;
-  logic [    ALIGN_W-1:0] cut_6_r;
-  logic [    ALIGN_W-1:0] cut_7_r;
-  logic [POWER_EXP_W-1:0] exp_5_r;
-  logic [POWER_EXP_W-1:0] exp_6_r;
-  logic [POWER_EXP_W-1:0] exp_7_r;
-  logic [    COUNT_W-1:0] count_lag_5_r;
-  logic [    COUNT_W-1:0] count_lag_6_r;
-  logic [    COUNT_W-1:0] count_lag_7_r;
-  logic [    COUNT_W-1:0] count_lead_5_r;
-  logic [    COUNT_W-1:0] count_lead_6_r;
-  logic [    COUNT_W-1:0] count_lead_7_r;
-
   always_ff @(posedge i_clk) begin
-    cut_5_r        <= cut_4_r;
-    cut_6_r        <= cut_5_r;
-    cut_7_r        <= cut_6_r;
-    exp_5_r        <= exp_4_r;
-    exp_6_r        <= exp_5_r;
-    exp_7_r        <= exp_6_r;
-    count_lag_5_r  <= count_lag_4_r;
-    count_lag_6_r  <= count_lag_5_r;
-    count_lag_7_r  <= count_lag_6_r;
-    count_lead_5_r <= count_lead_4_r;
-    count_lead_6_r <= count_lead_5_r;
-    count_lead_7_r <= count_lead_6_r;
+    side_line_r[0] <= '{
+        cut: cut_value,
+        exp: step_exp_r,
+        count_lag: COUNT_W'($countones(step_present_r & lag_new)),
+        count_lead: COUNT_W'($countones(step_present_r & lead_new))
+    };
+    for (int k = 1; k < OUT_DELAY; k++) side_line_r[k] <= side_line_r[k-1];
+    ordered_value_r   <= ordered_value;
+    ordered_line_r[0] <= ordered_value_r;
+    ordered_line_r[1] <= ordered_line_r[0];
   end
 
-  assign o_sum_lag = SUM_W'(sum_lag_7_r);
-  assign o_sum_lead = SUM_W'(sum_lead_7_r);
-  assign o_count_lag = count_lag_7_r;
-  assign o_count_lead = count_lead_7_r;
-  assign o_ordered = ordered_value;
-  assign o_cut = cut_7_r;
-  assign o_exp = exp_7_r;
+  assign o_sum_lag    = lag_4_r;
+  assign o_sum_lead   = lead_4_r;
+  assign o_count_lag  = side_line_r[OUT_DELAY-1].count_lag;
+  assign o_count_lead = side_line_r[OUT_DELAY-1].count_lead;
+  assign o_cut        = side_line_r[OUT_DELAY-1].cut;
+  assign o_exp        = side_line_r[OUT_DELAY-1].exp;
+  assign o_ordered    = ordered_line_r[1];
 
   // Assertions
 `ifndef SYNTHESIS
-  a_cells_present :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_3_r |-> count_total != '0);
+  a_groups_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_load && i_load_group != GROUP_W'(2)
+                   |=> i_load && i_load_group == $past(i_load_group) + GROUP_W'(1));
+  a_window_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_load |-> i_train >= 4'd1 && i_train <= 4'(TRAIN_MAX)
+                              && i_guard <= 3'(GUARD_MAX)
+                              && i_extent == 5'(i_train) + 5'(i_guard));
+  logic [TALLY_W-1:0] hits_r;
+
+  always_ff @(posedge i_clk) begin
+    if (process_valid) begin
+      hits_r <= (process_group == '0 ? '0 : hits_r) + TALLY_W'($countones(lane_hit));
+    end
+  end
+
+  a_one_ranked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   finish_r && step_update_r |-> hits_r + TALLY_W'(in_lag_valid && in_lag_rank == target_rank)
+                                + TALLY_W'(in_lead_valid && in_lead_rank == target_rank)
+                                == TALLY_W'(1));
 `endif
 
 endmodule
