@@ -96,6 +96,14 @@ module kr_cfar
     return '0;
   endfunction
 
+  function automatic logic [GROUP_W-1:0] next_group(input logic [GROUP_W-1:0] group);
+    unique case (group)
+      GROUP_W'(0): return GROUP_W'(1);
+      GROUP_W'(1): return GROUP_W'(2);
+      default:     return '0;
+    endcase
+  endfunction
+
   function automatic logic [BANK_W-1:0] bank_of(input logic [SLOT_W-1:0] slot);
     if (slot >= SLOT_W'(2 * BANKS)) return BANK_W'(slot - SLOT_W'(2 * BANKS));
     if (slot >= SLOT_W'(BANKS)) return BANK_W'(slot - SLOT_W'(BANKS));
@@ -355,13 +363,12 @@ module kr_cfar
       next_slot_r - SLOT_W'(SLOTS - 14) : next_slot_r + SLOT_W'(14);
   assign first_bank = bank_of(first_slot);
 
+  // The banks from the first one up read the row group of the first slot,
+  // and the banks below it read the next row group
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
-      logic [SLOT_W-1:0] slot;
-      if (BANK_W'(b) >= first_bank) slot = first_slot + SLOT_W'(BANK_W'(b) - first_bank);
-      else slot = first_slot + SLOT_W'(BANKS) - SLOT_W'(first_bank - BANK_W'(b));
-      if (slot >= SLOT_W'(SLOTS)) slot = slot - SLOT_W'(SLOTS);
-      first_group[b] = group_of(slot);
+      if (BANK_W'(b) >= first_bank) first_group[b] = group_of(first_slot);
+      else first_group[b] = next_group(group_of(first_slot));
     end
   end
 
@@ -474,11 +481,13 @@ module kr_cfar
 
     assign write_here = accept && write_bank == BANK_W'(b);
     assign entry_here = entry_step && read_tag.bank == BANK_W'(b);
-    logic [GROUP_W:0] group_sum;
-
-    assign group_sum = (GROUP_W + 1)'(first_group_r[b]) + (GROUP_W + 1)'(phase_r);
-    assign gather_group = (group_sum >= (GROUP_W + 1)'(GROUPS)) ?
-        GROUP_W'(group_sum - (GROUP_W + 1)'(GROUPS)) : GROUP_W'(group_sum);
+    always_comb begin
+      unique case (phase_r)
+        GROUP_W'(1): gather_group = next_group(first_group_r[b]);
+        GROUP_W'(2): gather_group = next_group(next_group(first_group_r[b]));
+        default:     gather_group = first_group_r[b];
+      endcase
+    end
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
