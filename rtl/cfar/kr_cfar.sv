@@ -56,7 +56,7 @@ module kr_cfar
   // Stages from a Doppler word entering the window, and from the range column
   // feed, to the test inputs, and through the threshold
   localparam int DOPPLER_LATENCY = 5;
-  localparam int RANGE_LATENCY = 7;
+  localparam int RANGE_LATENCY = 8;
   localparam int THRESH_LATENCY = 7;
   localparam int JOIN_STAGE = DOPPLER_LATENCY + THRESH_LATENCY;
   localparam int RANGE_TAIL = RANGE_LATENCY + THRESH_LATENCY;
@@ -446,6 +446,24 @@ module kr_cfar
     end
   end
 
+  // The range test takes each group one cycle after it returns, with the
+  // lanes registered in the column
+  logic               range_load_r;
+  logic [GROUP_W-1:0] range_group_r;
+  logic [  ROW_W:0]   range_sweep_r;
+  logic [  COL_W:0]   range_step_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) range_load_r <= 1'b0;
+    else range_load_r <= read_tag_2_r.gather;
+  end
+
+  always_ff @(posedge i_clk) begin
+    range_group_r <= read_tag_2_r.group;
+    range_sweep_r <= read_tag_2_r.sweep;
+    range_step_r  <= read_tag_2_r.step;
+  end
+
   always_ff @(posedge i_clk) begin
     gather_step_feed_r  <= read_tag_2_r.step;
     gather_sweep_feed_r <= read_tag_2_r.sweep;
@@ -633,12 +651,12 @@ module kr_cfar
       .i_rank      (rank_r_r),
       .i_extent    (extent_r),
       .i_nr        (nr_r),
-      .i_load      (read_tag_2_r.gather),
-      .i_load_group(read_tag_2_r.group),
+      .i_load      (range_load_r),
+      .i_load_group(range_group_r),
       .i_lanes     (lanes),
-      .i_sweep     (read_tag_2_r.sweep),
-      .i_col       (COL_W'(read_tag_2_r.step - (COL_W + 1)'(1))),
-      .i_update    (read_tag_2_r.step != '0 && read_tag_2_r.step <= (COL_W + 1)'(nd_r)),
+      .i_sweep     (range_sweep_r),
+      .i_col       (COL_W'(range_step_r - (COL_W + 1)'(1))),
+      .i_update    (range_step_r != '0 && range_step_r <= (COL_W + 1)'(nd_r)),
       .o_present   (range_present),
       .o_sum_lag   (range_sum_lag),
       .o_count_lag (range_count_lag),
@@ -655,7 +673,7 @@ module kr_cfar
 
   // Both tests share one threshold pipeline. Every sweep starts on a step
   // boundary, so Doppler inputs always arrive in phase 2 of a step and range
-  // inputs in phase 0.
+  // inputs in phase 1.
   logic                         dop_to_thresh;
   logic                         range_to_thresh;
   cfar_type_e                   thresh_type;

@@ -17,7 +17,7 @@ module kr_cfar_column
     input  logic [GROUP_W-1:0]              i_load_group,
     input  logic [  BANKS-1:0][POWER_W-1:0] i_bank_data,
     input  logic [  ROT_W-1:0]              i_rotate,
-    // The same group with lane i at row offset 9 x group - 13 + i
+    // The same group one cycle later, lane i at row offset 9 x group - 13 + i
     output logic [  BANKS-1:0][POWER_W-1:0] o_lanes,
     // Column complete, neighbourhood history moves on
     input  logic                            i_feed,
@@ -47,7 +47,11 @@ module kr_cfar_column
     end
   end
 
-  assign o_lanes = stage[STAGES];
+  // The lanes are registered, because the macro outputs, bank select and
+  // rotation leave no time for the exponent search behind them
+  always_ff @(posedge i_clk) begin
+    o_lanes <= stage[STAGES];
+  end
 
   // ==========================================================================
   // Neighbourhood taps
@@ -59,9 +63,9 @@ module kr_cfar_column
 
   always_ff @(posedge i_clk) begin
     if (i_load && i_load_group == GROUP_W'(NEAR_GROUP)) begin
-      up_r     <= o_lanes[CENTRE_LANE-1];
-      centre_r <= o_lanes[CENTRE_LANE];
-      down_r   <= o_lanes[CENTRE_LANE+1];
+      up_r     <= stage[STAGES][CENTRE_LANE-1];
+      centre_r <= stage[STAGES][CENTRE_LANE];
+      down_r   <= stage[STAGES][CENTRE_LANE+1];
     end
   end
 
