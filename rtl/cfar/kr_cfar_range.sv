@@ -476,10 +476,11 @@ module kr_cfar_range
 
   // Assertions
 `ifndef SYNTHESIS
+  // An abort may cut a column short, so only the order of groups is checked
   a_groups_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_load && i_load_group != GROUP_W'(2)
-                   |=> i_load && i_load_group == $past(i_load_group) + GROUP_W'(1));
+                   i_load && i_load_group != '0
+                   |-> $past(i_load) && i_load_group == $past(i_load_group) + GROUP_W'(1));
   a_window_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_load |-> i_train >= 4'd1 && i_train <= 4'(TRAIN_MAX)
