@@ -137,7 +137,16 @@ module kr_cfar_range
   logic [POSITIONS-1:0]              present_r;
   logic                              last_group;
 
-  assign present_now = present_of(i_sweep);
+  // The rows present are taken from the sweep of the cycle before, which is
+  // the same sweep for every column that updates ranks or feeds a test, to
+  // keep the edge arithmetic out of the exponent search
+  logic [POSITIONS-1:0] present_next_r;
+
+  always_ff @(posedge i_clk) begin
+    present_next_r <= present_of(i_sweep);
+  end
+
+  assign present_now = present_next_r;
   assign last_group = i_load && i_load_group == GROUP_W'(2);
 
   always_comb begin
