@@ -55,6 +55,13 @@ constant 1 in the ``range_feed.col`` subtraction of ``kr_cfar``). Each was given
 the smallest unit test that exercises its line, ``jac_reset_unload`` and
 ``cfar_ca``.
 
+The rank-based rework of ``kr_cfar`` removed ``kr_cfar_window``, and with it
+the line of M04 (the reset of the pipeline flag ``first_2_r``). The row was
+not removed. It was re-pointed to the same fault on the reset of the entry
+flag ``first_r`` of ``kr_cfar_doppler``, which plays the same part in the new
+Doppler window, and it keeps its number, class, operator and tests. M32 kept
+its text, and only its line number changed.
+
 3 Results
 =========
 
@@ -67,7 +74,7 @@ Killed           26    every row not named below
 Proved equal     3     M02 (``kr_cmul`` saturation bound), M27 (``kr_fft_bf_stage``
                        saturation cast width), M32 (``kr_cfar`` constant width),
                        all by eqy through ``dv/mutants/equiv.py``
-Waived           1     M04, reset value of a pipeline flag in ``kr_cfar_window``
+Waived           1     M04, reset value of a pipeline flag in ``kr_cfar_doppler``
                        whose readers are all qualified by a valid flag that is low
                        in and after reset (``dv/known_issues.txt``)
 ================ ===== ==========================================================
@@ -86,8 +93,8 @@ induction with eqy's ``sat`` strategy at depth 3.
 4 Runs After the Latest RTL Changes
 ===================================
 
-The rows on units changed by the kr_cfar fold, the reorder buffer rework and
-Doppler averaging were run again with ``python3 dv/run.py mutant_MNN``. The
+The rows on units changed by the kr_cfar fold and its rank-based rework, the
+reorder buffer rework and Doppler averaging were run again with ``python3 dv/run.py mutant_MNN``. The
 results are listed below.
 
 ====================== ==================== ===========================================
@@ -98,7 +105,10 @@ M02                    ``kr_snap``          proved equivalent again
 M18                    ``kr_afft``          killed by ``afft_scene``
 M20                    ``kr_cov``           killed by ``cov_random``
 M08, M17, M24, M26     ``kr_ctl``           killed by ``ctl_ring``
-M16, M21, M25          ``kr_cfar``          killed when rerun after the fold
+M16, M21, M25          ``kr_cfar``          killed by ``cfar_random_1`` after the
+                                            rank-based rework
+M04                    ``kr_cfar``          re-pointed to ``kr_cfar_doppler``, survives
+                                            its three tests and stays waived
 M27                    ``kr_fft_bf_stage``  proved equivalent again after the change
                                             to ``equiv.py``
 M31                    ``kr_jac``           killed by ``jac_reset_unload``

@@ -315,7 +315,7 @@ Hold is the worst hold slack of both corners.
 Unit       Cells   Macros Area (um2) Macro area (um2) WC setup WC TNS      BC setup Hold
 ========== ======= ====== ========== ================ ======== =========== ======== ====
 kr_rfft    289,385 124    70,076     32,329           106.4    0           1034.2   -2.3
-kr_cfar    93,767  34     21,989     9,551            469.4    0           1151.3   1.1
+kr_cfar    70,018  132    46,445     37,078           129.5    0           1035.8   7.4
 kr_dfft    500,912 147    209,942    143,421          -29.2    -596        938.0    -3.2
 kr_ingress 61,897  54     23,534     15,168           208.2    0           962.3    0.9
 kr_cube    24,040  21     9,344      5,899            920.5    0           1219.1   -1.9
@@ -333,7 +333,7 @@ The make command of each run is given below.
 Unit       Command
 ========== ====================================================================================
 kr_rfft    ``make synth UNIT=kr_rfft FILELIST=rtl/rfft/kr_rfft.f PARAMS="NR_MAX 512"``
-kr_cfar    ``make synth UNIT=kr_cfar FILELIST=rtl/cfar/kr_cfar.f PARAMS="ND_MAX 64" SYNTH_HIERARCHICAL=1``
+kr_cfar    ``make synth UNIT=kr_cfar FILELIST=rtl/cfar/kr_cfar.f PARAMS="ND_MAX 512" SYNTH_HIERARCHICAL=1``
 kr_dfft    ``make synth UNIT=kr_dfft FILELIST=rtl/dfft/kr_dfft_unit.f PARAMS="ND_MAX 64"``
 kr_ingress ``make synth UNIT=kr_ingress FILELIST=rtl/ingress/kr_ingress.f PARAMS="NR_MAX 512"``
 kr_cube    ``make synth UNIT=kr_cube FILELIST=rtl/cube/kr_cube.f``
@@ -514,6 +514,48 @@ the read index, and the per-word choice among the CORDIC results, the load
 data and the row and column exchange sources. A hierarchical run that keeps
 the read and write logic apart would confirm it before the RTL is changed.
 
+The hierarchical run of ``kr_cfar`` with the folded engine at one cell per
+four cycles (``make synth UNIT=kr_cfar FILELIST=rtl/cfar/kr_cfar.f PARAMS="ND_MAX 64"
+SYNTH_HIERARCHICAL=1``) is listed below. Cells include flops and macros, and
+each row counts the module without the submodules that have rows of their
+own.
+
+======================== ====== ====== ===========================================
+Module                   Cells  Flops  Content
+======================== ====== ====== ===========================================
+``kr_cfar_window``       18,242 1,918  Doppler window of 50 words, five taps
+``kr_cfar_column``       14,926 933    19 range taps loaded from nine banks
+``kr_cfar_os_merge``     9,891  1,372  Copies of both sorted arrays, 64 compares
+``kr_cfar_thresh``       9,818  739    Averages, scale product, noise word
+``kr_cfar_sorted`` (2)   9,546  768    Sorted lag and lead keys
+``kr_cfar_range``        9,544  1,825  17 aligners, sums, pipeline
+``kr_cfar_os_rank``      9,422  916    120 pairwise compares of 16 keys
+``kr_cfar``              9,378  2,833  Sequencer, bank ports, delay lines
+``kr_cfar_list``         2,253  271    List RAM and queue
+``kr_ram_1r1w`` (9)      747    9      Line buffer banks
+Total                    93,767 11,584
+======================== ====== ====== ===========================================
+
+At the required rate of one cell per eight cycles, most of that state is
+not needed in flops. The Doppler window held the whole span of 2L + 2 words
+(1,600 flops) only to offer five taps through 50-way multiplexers, and the
+two sorted arrays were held a second time by the merge. The range column
+copied 19 words of every column into taps through nine-way multiplexers,
+although the same words sit in the line buffer, and every range cell was
+aligned and ranked from scratch. The Doppler taps are a sliding window, so
+running sums of the entering and leaving words serve CA, GO and SO, and an
+ordered statistic can be kept as one rank per training cell that each
+entering word updates. The range training cells of a column change by only
+two cells from one row to the next, so their ranks can live in a RAM per
+column and be updated while the column is read from the line buffer. The
+unit was rebuilt that way (kr_cfar Detection Unit, section 1). At ND_MAX 512
+it then has 70,018 cells, of which the range test has 20,422 and the
+Doppler window 16,771, against 100,273 before. Its breakdown is given in
+the unit document (section 8). The first runs of the new design stopped
+with an ABC assertion in ``Aig_ManDupDfs`` on the top module, flat and
+hierarchical alike. It went away when the row group of each line-buffer
+bank was taken from a small table instead of an add and compare per bank.
+
 The hierarchical run of ``kr_afft`` stopped with a Yosys crash (signal 11 in
 ``opt_clean``), so its breakdown is taken from the flat netlist of
 ``make synth UNIT=kr_afft FILELIST=rtl/afft/kr_afft_unit.f`` instead. Flop
@@ -633,7 +675,7 @@ The following checks were not run, and the results above do not cover them.
   The ``kr_cube`` figures of section 9 end at global routing, and no other
   unit was placed.
 * Synthesis of the whole block ``kr_rsp`` at any size, and of ``kr_rfft``,
-  ``kr_dfft``, ``kr_cfar`` and ``kr_ingress`` at full size.
+  ``kr_dfft`` and ``kr_ingress`` at full size.
 * ``kr_refine``, which holds ``kr_cov``, ``kr_jac`` and ``kr_music``. Its
   parts are run on their own.
 * Timing of the register-file macros at their own slow and fast conditions.

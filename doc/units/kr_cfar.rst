@@ -11,28 +11,37 @@ order) is written into a line buffer of 27 row slots held in nine RAM banks.
 Once every row that a range window needs has arrived, the row is swept once
 by a single engine. A sweep enters the row's words one by one into a sliding
 Doppler window, which wraps at the ends of the row, and reads each column of
-all 27 slots for the range test, which clips at the range edges. A cell is
-detected when it passes both tests and is a local maximum of its 3x3
+the rows around it for the range test, which clips at the range edges. A cell
+is detected when it passes both tests and is a local maximum of its 3x3
 neighbourhood. Detections go into the list, which streams to ``kr_snap`` as
 they are found.
 
-The unit completes one cell per full step of four cycles, about twice the
-highest rate at which the Doppler pass delivers cells (section 7.1). The unit is built
-from the modules listed below.
+Neither test holds its training cells as a register array with taps. The
+Doppler training cells are kept as power words in two rings of 16 slots, one
+per side, and every slot carries its rank among the cells of the window. An
+entering word takes the slot of the word that leaves its side, and all ranks
+are updated in the same cycle. The CA, GO and SO estimates use running sums of
+the aligned words that enter and leave. The range training cells of a cell
+change completely from one column to the next, but only by two cells from one
+row to the next. Their ranks are therefore kept per column in a rank RAM and
+updated once per row, while the range sums are formed again for each column.
+Because power words are normalised, the word of rank K is also the cell whose
+aligned value has rank K, so ranks never depend on the common exponent of a
+test.
+
+The unit completes one cell per full step of four cycles, with a fixed cost
+per row, which keeps it below the required rate of one cell per eight cycles
+(section 7.1). The unit is built from the modules listed below.
 
 ==================== ==========================================================
 Module               Content
 ==================== ==========================================================
 kr_cfar              Configuration, frame state, line buffer, sweep sequencer,
                      threshold input select and the join of both tests
-kr_cfar_column       Range taps of a column from the banks, local maximum
-kr_cfar_doppler      Doppler window and the ordered statistic of its cells
-kr_cfar_window       Doppler window register, sliding sums, sorted windows
-kr_cfar_sorted       Sorted array of registers, one insert and delete per entry
-kr_cfar_os_merge     Ordered statistic of two sorted arrays, four lag keys a
-                     cycle
-kr_cfar_range        Range training cells, alignment, sums, ordered statistic
-kr_cfar_os_rank      Ordered statistic of up to 16 unsorted values
+kr_cfar_doppler      Doppler training rings with ranks, guard cells, running
+                     sums
+kr_cfar_column       Column lanes rotated into row order, local maximum
+kr_cfar_range        Range sums, common exponent and rank update, rank RAM
 kr_cfar_thresh       Noise estimate, threshold and noise power word, shared by
                      both tests
 kr_cfar_align        Mantissa alignment to a common exponent
@@ -40,14 +49,15 @@ kr_cfar_list         Detection list RAM, counts and output stream
 ==================== ==========================================================
 
 A cell needs its Doppler test and its range test once per full step, so the
-two tests share one threshold pipeline, and the ordered statistic of the
-Doppler window merges its two sorted arrays over four cycles. The RAMs are
-listed below. Both are ``kr_ram_1r1w`` instances.
+two tests share one threshold pipeline. The RAMs are listed below. All are
+``kr_ram_1r1w`` instances.
 
 =============== ========= ================ ==================================
 RAM             Instances Words x bits     Content
 =============== ========= ================ ==================================
 Line buffer     9         3 ND_MAX x 32    Three row slots per bank
+Rank RAM        1         ND_MAX x 108     Ranks of the 27 row positions of a
+                                           column, 4 bits each
 Detection list  1         1024 x 84        Power, noise, range and Doppler bin
 =============== ========= ================ ==================================
 
@@ -270,58 +280,72 @@ slot (T = 1) sets the required rate at one cell per 8 cycles. At T = 12 (the
 default frame) one cell is due every 96 cycles.
 
 The unit sweeps rows at one cell per four cycles plus a fixed cost per row
-(section 7.2). The sweep time per cell is largest at Nd = 32 with the widest
-Doppler window that fits (L = 15), where it is 5.1 cycles. The margin against
-8 cycles lets the unit catch up after the bursts in which ``kr_dfft`` sends
-a whole block at one word per cycle.
+and E range-only sweeps per frame (section 7.2). The sweep time per cell is
+largest at Nd = 32 with the widest Doppler window that fits (L = 15), where
+it is 6.0 cycles, and the range-only sweeps add at most 0.4 cycles a cell to
+the smallest frame (Nr = 128, E = 12). The margin against 8 cycles lets the
+unit catch up after the bursts in which ``kr_dfft`` sends a whole block at
+one word per cycle.
 
 After the last power word of the frame, the unit still sweeps the rows that
 waited for it, which are the last block of R rows and the E rows before it.
-That tail is at most (R + E) x (4 Nd + 2 L + 6) cycles plus the pipeline,
-6,200 cycles at Nd = 64 (R = 8) and 33,600 at Nd = 512 (R = 4) with the
-widest windows. The default frame allows 6.6 million cycles after its last
-chirp, and even the smallest frame of each size leaves more than ten times
-the tail in the 0.55 cycles per cube sample that the Doppler pass does not
-use.
+That tail is at most (R + E) x 4 (Nd + L + 1) cycles plus the pipeline,
+3,840 cycles at Nd = 32, 7,120 at Nd = 64 (R = 8) and 34,400 at Nd = 512
+(R = 4) with the widest windows. The default frame allows 6.6 million cycles
+after its last chirp. The smallest frame of each size (Nr = 128, T = 1)
+leaves at least nine times the tail in the 0.55 cycles per cube sample that
+the Doppler pass does not use.
 
 7.2 Line buffer and sweeps
 --------------------------
 
 Row r is written into slot s = r mod 27, which is in bank s mod 9 at word
-(s / 9) x ND_MAX + d. In a column read every bank reads the same word, so one
-row group of 9 slots of a column is read per cycle. A Doppler word is read
+(s / 9) x ND_MAX + d. A column is read in three groups of nine slots, one
+slot from each bank, and group g holds the rows at offsets 9g - 13 to 9g - 5
+from the swept row. Each bank therefore reads the row group that holds its
+slot of the group, and the nine words return rotated by (s + 14) mod 9 for
+the swept slot s, which ``kr_cfar_column`` undoes. A Doppler word is read
 from the bank of the swept row alone. The read and write ports of each bank
 are registered next to it, because one net to all of its macros would not
 meet the clock at ND_MAX 512. A word is therefore written in the cycle after
 it is accepted, and read data returns two cycles after the sequencer issues
-the read. With E = GR + TR and L = GD + TD, the sweep of row r is made of the
-steps listed below.
+the read.
 
-================ ======= ============ ===========================================
-Steps            Count   Cycles each  Reads
-================ ======= ============ ===========================================
-Lead-in          2L - 2  1            One Doppler word of row r
-Full step j      Nd + 2  4            Column j - 1 of every slot in three
-                                      cycles, then one Doppler word of row r
-================ ======= ============ ===========================================
+The frame is swept Nr + E times, with E = GR + TR and L = GD + TD. Sweep s
+tests row s - E. The first E sweeps test no row and only bring the ranks of
+every column up to date, starting from an empty window. Each sweep is made
+of the steps listed below.
+
+================ ========== ============ ==========================================
+Steps            Count      Cycles each  Reads
+================ ========== ============ ==========================================
+Lead-in          2L - 2     2            One Doppler word of row s - E, none in
+                                         the first E sweeps
+Full step j      Nd + 2     4            Column j - 1 in three cycles, then one
+                                         Doppler word, none in the first E
+                                         sweeps
+================ ========== ============ ==========================================
 
 The Doppler words are entered in column order from (Nd - L) mod Nd on, so the
 word entered at full step j completes Doppler cell j - 2. The column read at
-full step j is fed to the range test for cell j - 1, and it completes the
-3x3 neighbourhood of cell j - 2. Full steps 0 and Nd + 1 read columns Nd - 1
-and 0 again for the neighbourhoods of the end cells. The range inputs of a
-cell reach the threshold pipeline 9 cycles before its Doppler inputs, and
-the range result waits for the Doppler result in a delay line of 9 stages.
+full step j is fed to the range test for cell j - 1, which also updates the
+ranks of column j - 1, and it completes the 3x3 neighbourhood of cell j - 2.
+Full steps 0 and Nd + 1 read columns Nd - 1 and 0 again for the
+neighbourhoods of the end cells and leave the ranks alone.
 
-A sweep takes 4 Nd + 2 L + 6 cycles. The sweep of row r starts once rows 0
-to min(r + E, Nr - 1) have arrived, at the earliest in the last cycle of the
-sweep before, so sweeps follow each other without a gap when rows are in. A
-word of row w is accepted only when w + E <= g + 26, where g is the row being
-swept or, when no sweep runs, the next row to sweep.
+A sweep takes 4 (Nd + L + 1) cycles, and one of the first E takes
+4 (Nd + 2). Sweeps start only on the boundary of a free-running four-cycle
+step, so the range inputs of every cell reach the threshold pipeline in
+phase 1 of a step and the Doppler inputs in phase 2, and the range result
+waits for the Doppler result in a delay line of one stage. Sweep s starts
+once rows 0 to min(s, Nr - 1) have arrived, at the earliest in the last
+cycle of the sweep before, so sweeps follow each other without a gap when
+rows are in. A word of row w is accepted only when w + 2E <= g + 26, where g
+is the sweep in progress or, when none runs, the next sweep.
 
-With input at one word per cycle, a frame takes Nr x (4 Nd + 2 L + 6) cycles
-plus the first E + 1 rows and the pipeline. The unit tests check that figure
-in section 9.
+With input at one word per cycle, a frame takes at most
+Nr x 4 (Nd + L + 1) + E x 4 (Nd + 2) + (E + 1) x Nd + 100 cycles. The unit
+tests check that figure in section 9.
 
 7.3 Abort and idle
 ------------------
@@ -334,37 +358,31 @@ contents, pipeline and list, and ``o_idle`` goes high. ``o_idle`` is low from
 8 Area
 ======
 
-The unit was synthesized with its hierarchy kept, so that the flow's own
-statistics report (``synth_stat.txt``) lists every submodule, by::
+The unit was synthesized at ND_MAX 512 with its hierarchy kept, so that the
+flow's own statistics report (``synth_stat.txt``) lists every submodule, by::
 
-    make synth UNIT=kr_cfar FILELIST=rtl/cfar/kr_cfar.f PARAMS="ND_MAX 64" SYNTH_HIERARCHICAL=1
     make synth UNIT=kr_cfar FILELIST=rtl/cfar/kr_cfar.f PARAMS="ND_MAX 512" SYNTH_HIERARCHICAL=1
 
 The cells, flops and macros of each submodule are listed below. Cells include
 flops and macros. Each row counts the module's own cells, without the
-submodules that have rows of their own. Only the line buffer and the
-sequencer change with ND_MAX.
+submodules that have rows of their own.
 
-================== ====== ====== ====== ======= ====== ===============================
-Module             Cells  Flops  Macros Cells   Macros Main content
-                   (64)   (64)   (64)   (512)   (512)
-================== ====== ====== ====== ======= ====== ===============================
-kr_cfar_window     18,242 1,918  0      18,368  0      Window register, five taps and
-                                                       aligners, sliding sums
-kr_cfar_column     14,926 933    0      14,926  0      19 taps loaded from nine
-                                                       banks, local maximum
-kr_cfar_os_merge   9,891  1,372  0      9,891   0      Held arrays, 64 comparators
-kr_cfar_thresh     9,818  739    0      9,818   0      Averages, scale product, noise
-                                                       word
-kr_cfar_sorted (2) 9,546  768    0      9,546   0      Two sorted arrays of 16 keys
-kr_cfar_range      9,544  1,825  0      9,384   0      17 aligners, sums, pipeline
-kr_cfar_os_rank    9,422  916    0      9,422   0      120 comparators, positions
-kr_cfar            9,378  2,833  0      9,870   0      Sequencer, bank ports, delay
-                                                       lines, join
-kr_cfar_list       2,253  271    16     2,253   16     List RAM (1024 x 84) and queue
-kr_ram_1r1w (9)    747    9      18     6,795   108    Line buffer banks
-Total              93,767 11,584 34     100,273 124
-================== ====== ====== ====== ======= ====== ===============================
+================== ====== ====== ====== =====================================
+Module             Cells  Flops  Macros Main content
+================== ====== ====== ====== =====================================
+kr_cfar_range      20,422 2,958  0      Column groups, 9 aligners, lane sums,
+                                        rank update
+kr_cfar_doppler    16,771 2,125  0      32 training words with ranks, 18
+                                        guard words, sums
+kr_cfar_thresh     9,542  739    0      Averages, scale product, noise word
+kr_cfar            8,391  1,970  0      Sequencer, bank ports, delay lines,
+                                        join
+kr_ram_1r1w (9)    6,795  36     108    Line buffer banks
+kr_cfar_column     4,987  577    0      Lane rotation, local maximum
+kr_cfar_list       2,253  271    16     List RAM (1024 x 84) and queue
+Rank RAM           857    2      8      ND_MAX x 108
+Total              70,018 8,678  132
+================== ====== ====== ====== =====================================
 
 The results for the whole unit are given below. Area is in um2 and slack in
 picoseconds. Hold is the worst hold slack of both corners.
@@ -372,22 +390,29 @@ picoseconds. Hold is the worst hold slack of both corners.
 ======= ======= ====== ========== ========== ======== ======== ====
 ND_MAX  Cells   Macros Area       Macro area WC setup BC setup Hold
 ======= ======= ====== ========== ========== ======== ======== ====
-64      93,767  34     21,989     9,551      469.4    1151.3   1.1
-512     100,273 124    47,925     34,831     469.4    1162.5   16.7
+512     70,018  132    46,445     37,078     129.5    1035.8   7.4
 ======= ======= ====== ========== ========== ======== ======== ====
 
-No path fails at either corner. The worst setup path at both sizes runs from
-the Doppler select of the threshold inputs into the first adder of
-``kr_cfar_thresh``. The same unit with one cell per cycle had 474,686 cells at
-ND_MAX 64, most of them the 27 line-buffer slots of 2,048 bits in flops and
-their read multiplexers (Karratha-RSP Synthesis, section 6).
+No path fails at either corner. The worst setup path runs from the range
+extent register through the masks of the rows present into the exponent
+search of ``kr_cfar_range``. Two earlier runs of this design failed at the
+slow corner, by 406.9 ps from the line-buffer macros through the lane
+rotation into the exponent search, and by 549.3 ps from the range extent
+through the edge arithmetic into the same search. The rotated lanes and the
+rows present are now registered, which costs one cycle of range latency.
 
-Before the line-buffer ports were registered per bank, the ND_MAX 512 run
-failed by 2,041.5 ps at the slow corner, because one gate drove each read
-address bit of all 108 line-buffer macros and ``i_pw`` drove their write data
-directly. The unit is still larger than one layout run on these machines can
-take (about 60,000 cells). The Doppler window taps and the range column taps
-are the largest parts left, and placement and routing have not been run.
+The unit is at 100,273 cells before this design (one engine with a Doppler
+window register and range taps, section 8 of Karratha-RSP Synthesis), and
+the ND_MAX 64 run was not repeated for this design. It is still above the
+about 60,000 cells that one layout run on the build machines takes. The range
+test and the Doppler window are the largest parts. In the range test most
+flops are the three groups of the column waiting for their common exponent
+(864), the lane sums and their adder tree, and the delay lines that align
+its outputs. In the Doppler window they are the 32 training words of 32 bits
+with their ranks and the 18 guard words. Keeping aligned 23-bit values
+instead of whole words in both places, and one lane adder tree shared by the
+lag and lead sums, are the next steps. Placement and routing have not been
+run.
 
 9 Verification
 ==============
@@ -428,8 +453,7 @@ cfar_abort                Abort in mid-frame, then a full frame
 cfar_random_1 to 6        Random configurations, limits and scenes on fixed seeds
 cfar_full_rate            No input gaps or output stalls with E = 1. The sweep engine must
                           never wait for a row after the first sweep, and the frame must
-                          end within Nr x (4 Nd + 2 L + 6) + (E + 1) x Nd + 100 cycles
-                          and within 8 cycles a cell
+                          end within the figure of section 7.2 and within 8 cycles a cell
 cfar_full_rate_window_max As cfar_full_rate with the widest windows (E = 12, L = 24)
 cfar_full_rate_nd32       As cfar_full_rate with Nd = 32 and L = 15
 cfar_full_rate_exponents  As cfar_full_rate on the exponent scene with OS in Doppler
@@ -437,21 +461,23 @@ cfar_counts_ca            CA in Doppler at every TD, with every range type and T
 cfar_counts_side          GO and SO in Doppler at every TD, CA in range at every TR
 ========================= ==============================================================
 
-The frame lengths measured by the full-rate tests are listed below.
+The frame lengths measured by the full-rate tests are listed below. The
+limit is Nr x 4 (Nd + L + 1) + E x 4 (Nd + 2) + (E + 1) x Nd + 100 cycles.
 
 ========================= =========== ============ ============== =============
 Test                      Nr x Nd     Cycles       Limit          Cycles a cell
 ========================= =========== ============ ============== =============
-cfar_full_rate            128 x 64    36,249       36,324         4.42
-cfar_full_rate_window_max 128 x 64    40,537       40,612         4.95
-cfar_full_rate_nd32       128 x 32    21,113       21,188         5.15
-cfar_full_rate_exponents  128 x 64    34,585       34,660         4.22
+cfar_full_rate            128 x 64    38,751       38,892         4.73
+cfar_full_rate_window_max 128 x 64    48,823       49,668         5.96
+cfar_full_rate_nd32       128 x 32    24,903       25,044         6.08
+cfar_full_rate_exponents  128 x 64    35,695       35,964         4.36
 ========================= =========== ============ ============== =============
 
 Every test passes (``python3 dv/run.py --list dv/cfar/tests.txt``). Of the
-top-level tests, ``top_e2e``, ``top_overflow`` and ``top_frames`` (which runs
-OS-CFAR in both dimensions) were run on this unit and pass. The other
-top-level tests were not run.
+top-level tests, ``top_e2e``, ``top_random_1`` and ``top_random_3`` were run
+on this design and pass. They ran before the last changes (registered lanes
+and rows present), which the unit tests cover. The other top-level tests were not
+run on this design.
 ``verilator -Wall`` and ``slang`` accept the unit with the waivers in the
 shared waiver file, and Yosys elaborates it with no latch, loop, undriven or
 multiply driven net.
