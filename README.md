@@ -137,7 +137,7 @@ The whole `kr_rsp` netlist has not been simulated.
 | kr_rfft | 289,385 | +106.4 |
 | kr_cube | 24,040 | +920.5 |
 | kr_dfft | 500,912 | -29.2 (listed in `dv/known_issues.txt`) |
-| kr_cfar | 93,767 | +469.4 |
+| kr_cfar | 70,018 | +129.5 |
 | kr_snap | 47,800 | +124.4 |
 | kr_afft | 143,128 | +94.4 |
 | kr_cov | 98,827 | +187.9 |
