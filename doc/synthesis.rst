@@ -351,10 +351,10 @@ size.
 
 The ``kr_dfft`` row was measured after the deep memories moved to the
 one-port macros of section 5. The rows of ``kr_rfft`` and ``kr_ingress`` were
-measured with every array on ``kr_ram_1r1w`` and were not run again, and
-neither were the full-size runs (``kr_dfft`` at ND_MAX 512, ``kr_rfft`` at
-NR_MAX 2048). The two ``kr_dfft`` runs, both made with the command of its
-row, compare as follows.
+measured with every array on ``kr_ram_1r1w`` and were not run again at this
+size. Their full-size runs, on the current RTL, are given in section 6.1.
+The two ``kr_dfft`` runs, both made with the command of its row, compare as
+follows.
 
 ============================ ======= ====== ========== ================ ========
 ``kr_dfft`` mapping          Cells   Macros Area (um2) Macro area (um2) WC setup
@@ -367,17 +367,106 @@ Macro area grows because a fakeram holds fewer bits per square micron than a
 register file, and the macro count falls by two thirds. The cell count falls
 by only 2 %, because the datapath and its flops dominate the unit.
 
-The 36 failing setup endpoints of the second run are all in ``kr_dfft_power``
-of lane 1, from ``s1_diff_r`` through the alignment shift and the add of the
-second accumulation stage to ``acc_r`` and to the write data of the
-accumulator RAMs. That logic and its RAMs are unchanged, and the same path
-of lane 0 meets timing, so the margin of this stage depends on how ABC maps
-the unit. Splitting the alignment shift from the add would remove it.
+The 36 failing setup endpoints of the second run were all in
+``kr_dfft_power`` of lane 1, from ``s1_diff_r`` through the alignment shift
+and the add of the second accumulation stage to ``acc_r`` and to the write
+data of the accumulator RAMs. Section 7 gives the change that split the
+shift.
 
 The hold violations of a few picoseconds at the fast corner are all flop
 outputs or inputs wired straight to a macro pin, where the macro's 50 ps hold
 time exceeds the path delay. Hold buffering after clock tree synthesis is
 expected to remove them, and they need no RTL change.
+
+6.1 Full Size
+-------------
+
+The units with a size parameter were run at the full size of NR_MAX 2048 and
+ND_MAX 512 one at a time, each under ``/usr/bin/time -v``. The results are
+listed below, in the columns of the first table of this section.
+
+========== =========== ======= ====== ========== ================ ======== ====== ======== ====
+Unit       Size        Cells   Macros Area (um2) Macro area (um2) WC setup WC TNS BC setup Hold
+========== =========== ======= ====== ========== ================ ======== ====== ======== ====
+kr_rfft    NR_MAX 2048 351,226 72     197,903    151,483          66.5     0      1020.9   -2.3
+kr_ingress NR_MAX 2048 64,472  70     30,116     21,348           -204.8   -39322 954.9    0.9
+========== =========== ======= ====== ========== ================ ======== ====== ======== ====
+
+The make command of each run is given below.
+
+========== ====================================================================================
+Unit       Command
+========== ====================================================================================
+kr_rfft    ``make synth UNIT=kr_rfft FILELIST=rtl/rfft/kr_rfft.f PARAMS="NR_MAX 2048"``
+kr_ingress ``make synth UNIT=kr_ingress FILELIST=rtl/ingress/kr_ingress.f PARAMS="NR_MAX 2048"``
+========== ====================================================================================
+
+The memory and time of each run are listed below. The Yosys peak is the peak
+memory that the flow logs for its Yosys step, and the largest process is the
+maximum resident set of any one process of the run as ``time`` reports it.
+The machine carried other synthesis, simulation and layout jobs at a load
+average of 20 to 40 on its eight cores, so the wall time is two to three
+times the CPU time.
+
+========== ============== ======================= ==================== ============ ========
+Unit       Yosys peak     Yosys peak per 100,000  Largest process (MB) Wall time    CPU time
+           (MB)           cells (MB)
+========== ============== ======================= ==================== ============ ========
+kr_rfft    1,423          405                     1,725                84 min       32 min
+kr_ingress 297            460                     561                  14 min       6 min
+========== ============== ======================= ==================== ============ ========
+
+``kr_rfft`` meets timing at full size with +66.5 ps, against +106.4 ps at
+NR_MAX 512. Its worst paths run from the twiddle registers of the middle SDF
+stages into the product register of the twiddle multiplier, in both lanes,
+and every path is inside one pipeline stage of one multiply. Its 72 macros
+are the one-port delay and reorder RAMs of section 5.
+
+``kr_ingress`` fails by 204.8 ps at the slow corner on 192 endpoints, which
+are the address pins of the 24 one-port macros of the blanking delay line in
+both lanes. Every path starts at the taper length ``o_taper`` of ``u_ctrl``,
+passes the release compare of ``kr_ingress_blank`` (``ahead_count_r``
+against ``i_taper``) into the read enable of ``kr_ram_pair``, and reaches
+the macros over two unbuffered nets of fanout 33 and 24 that take 1.33 ns
+together. The delay line does not depend on NR_MAX, so the same failure is
+expected at NR_MAX 512 on the current RTL. The row of section 6 was measured
+before the delay line moved to ``kr_ram_pair`` and does not show it.
+Registering the release decision a cycle ahead, or the macro address inside
+``kr_ram_pair``, would take the compare off the path. It was not changed.
+
+``kr_dfft`` at ND_MAX 512 was not run, because a run was expected to take
+over an hour on the loaded machine.
+
+6.2 Whole Block
+---------------
+
+``kr_rsp`` has not been synthesized. Its size is estimated below as the sum
+of the unit cell counts at full size, and its memory from the Yosys peak per
+100,000 cells of section 6.1. The sum takes ``kr_dfft`` at ND_MAX 64, so it
+is low by the growth of ``kr_dfft`` at ND_MAX 512, and it leaves out the
+glue logic of ``kr_rsp`` and ``kr_refine``.
+
+================================= ========== ==========================================
+Unit                              Cells      Run
+================================= ========== ==========================================
+kr_rfft                           351,226    NR_MAX 2048, section 6.1
+kr_dfft                           500,912    ND_MAX 64, section 6 (ND_MAX 512 not run)
+kr_ingress                        64,472     NR_MAX 2048, section 6.1
+kr_cfar                           100,273    ND_MAX 512, hierarchical
+kr_cube, kr_ctl, kr_snap, kr_afft 949,762    Section 6, no size parameter
+kr_jac, kr_cov, kr_music
+Total                             1,966,645
+================================= ========== ==========================================
+
+At 405 to 460 MB per 100,000 cells the Yosys step of the whole block would
+need 7.8 to 8.8 GB, and its largest process about 9.5 GB at the ratio of the
+``kr_rfft`` run. The machine has 23 GB, shared by seven designers and a
+layout run, and during these runs no more than 6 to 7 GB of it was
+available. The Yosys step of ``kr_rfft`` also took 30 minutes of CPU,
+four fifths of it in the single-threaded ABC mapping, so the whole block
+would take about three hours of CPU in that step alone at the same rate per
+cell. A whole-block run therefore needs a machine of its own with about
+16 GB free, and it has not been started.
 
 7 Failing Paths
 ===============
@@ -632,8 +721,11 @@ The following checks were not run, and the results above do not cover them.
 * Detailed routing of any unit and ``make pnr_check`` on a routed layout.
   The ``kr_cube`` figures of section 9 end at global routing, and no other
   unit was placed.
-* Synthesis of the whole block ``kr_rsp`` at any size, and of ``kr_rfft``,
-  ``kr_dfft``, ``kr_cfar`` and ``kr_ingress`` at full size.
+* Synthesis of the whole block ``kr_rsp`` at any size. Section 6.2 gives
+  its estimated size and memory.
+* Synthesis of ``kr_dfft`` at ND_MAX 512, and of ``kr_rfft`` and
+  ``kr_ingress`` at NR_MAX 512 on the current RTL, which would bring their
+  rows of section 6 up to date.
 * ``kr_refine``, which holds ``kr_cov``, ``kr_jac`` and ``kr_music``. Its
   parts are run on their own.
 * Timing of the register-file macros at their own slow and fast conditions.

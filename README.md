@@ -119,7 +119,9 @@ The figures below were measured by the named make target or test.
 
 Each unit was synthesized on its own for ASAP7 with the OpenROAD flow scripts
 (`make synth`, reduced sizes NR_MAX 512 and ND_MAX 64) and timed at the
-1,876 ps clock before placement. The worst setup slack at the slow corner is
+1,876 ps clock before placement. `kr_rfft` and `kr_ingress` were also run at
+the full size of NR_MAX 2048. `kr_dfft` at ND_MAX 512 and the whole `kr_rsp`
+have not been synthesized. The worst setup slack at the slow corner is
 given below. The full table and commands are in `doc/synthesis.rst`, with
 an area breakdown of `kr_jac` and `kr_afft`. `make pnr` runs the same flow
 through routing, unit by unit, and ends with a pass/fail check. Only
@@ -133,8 +135,10 @@ The whole `kr_rsp` netlist has not been simulated.
 
 | Unit | Cells | Slow-corner setup slack (ps) |
 |---|---|---|
-| kr_ingress | 61,897 | +208.2 |
-| kr_rfft | 289,385 | +106.4 |
+| kr_ingress | 61,897 | +208.2 (before the move to one-port macros) |
+| kr_ingress, NR_MAX 2048 | 64,472 | -204.8 (listed in `dv/known_issues.txt`) |
+| kr_rfft | 289,385 | +106.4 (before the move to one-port macros) |
+| kr_rfft, NR_MAX 2048 | 351,226 | +66.5 |
 | kr_cube | 24,040 | +920.5 |
 | kr_dfft | 500,912 | -29.2 (listed in `dv/known_issues.txt`) |
 | kr_cfar | 93,767 | +469.4 |
