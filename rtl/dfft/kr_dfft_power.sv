@@ -39,7 +39,6 @@ module kr_dfft_power
   localparam int S_W = 50;
   localparam int MSB_W = 6;
   localparam int TR_DEPTH = 128;
-  localparam int FINE_W = 2;
 
   // Side information that travels with a sample
   typedef struct packed {
@@ -292,38 +291,30 @@ module kr_dfft_power
     end
   end
 
-  // Stage 1 orders the operands by exponent and makes the coarse shift
-  logic [             3:0][POWER_W-1:0] acc_r;
-  logic [     POWER_W-1:0]              acc_in;
-  logic [ POWER_EXP_W-1:0]              acc_exp;
-  logic [ POWER_EXP_W-1:0]              new_exp;
-  logic                                 acc_larger;
-  logic [ POWER_EXP_W-1:0]              acc_ahead;
-  logic [ POWER_EXP_W-1:0]              new_ahead;
-  logic [POWER_MANT_W-1:0]              acc_coarse;
-  logic [POWER_MANT_W-1:0]              new_coarse;
+  // Stage 1 orders the operands by exponent
+  logic [        3:0][POWER_W-1:0] acc_r;
+  logic [POWER_W-1:0]              acc_in;
+  logic [POWER_W-1:0]              larger;
+  logic [POWER_W-1:0]              smaller;
 
-  // The alignment shift is split at bit FINE_W of the exponent difference
-  // to keep the cell loop at two cycles. Both differences are formed beside
-  // the compare, so the coarse shift does not wait for the operand swap.
   always_comb begin
     if (!t1_first_rx_r) acc_in = acc_r[t1_rl_r];
     else if (t1_first_tx_r) acc_in = '0;
     else acc_in = acc_rd_data[t1_bank_r];
-    acc_exp    = acc_in[POWER_W-1-:POWER_EXP_W];
-    new_exp    = tr_rd_data[POWER_W-1-:POWER_EXP_W];
-    acc_larger = acc_exp >= new_exp;
-    acc_ahead  = acc_exp - new_exp;
-    new_ahead  = new_exp - acc_exp;
-    new_coarse = tr_rd_data[POWER_MANT_W-1:0] >> {acc_ahead[POWER_EXP_W-1:FINE_W], FINE_W'(0)};
-    acc_coarse = acc_in[POWER_MANT_W-1:0] >> {new_ahead[POWER_EXP_W-1:FINE_W], FINE_W'(0)};
+    if (acc_in[POWER_W-1-:POWER_EXP_W] >= tr_rd_data[POWER_W-1-:POWER_EXP_W]) begin
+      larger  = acc_in;
+      smaller = tr_rd_data;
+    end else begin
+      larger  = tr_rd_data;
+      smaller = acc_in;
+    end
   end
 
   logic                    s1_valid_r;
   logic [ POWER_EXP_W-1:0] s1_exp_r;
   logic [POWER_MANT_W-1:0] s1_big_r;
   logic [POWER_MANT_W-1:0] s1_small_r;
-  logic [      FINE_W-1:0] s1_fine_r;
+  logic [ POWER_EXP_W-1:0] s1_diff_r;
   logic [             1:0] s1_rl_r;
   logic                    s1_write_r;
   logic                    s1_done_r;
@@ -340,17 +331,10 @@ module kr_dfft_power
 
   always_ff @(posedge i_clk) begin
     if (t1_valid_r) begin
-      if (acc_larger) begin
-        s1_exp_r   <= acc_exp;
-        s1_big_r   <= acc_in[POWER_MANT_W-1:0];
-        s1_small_r <= new_coarse;
-        s1_fine_r  <= acc_ahead[FINE_W-1:0];
-      end else begin
-        s1_exp_r   <= new_exp;
-        s1_big_r   <= tr_rd_data[POWER_MANT_W-1:0];
-        s1_small_r <= acc_coarse;
-        s1_fine_r  <= new_ahead[FINE_W-1:0];
-      end
+      s1_exp_r   <= larger[POWER_W-1-:POWER_EXP_W];
+      s1_big_r   <= larger[POWER_MANT_W-1:0];
+      s1_small_r <= smaller[POWER_MANT_W-1:0];
+      s1_diff_r  <= larger[POWER_W-1-:POWER_EXP_W] - smaller[POWER_W-1-:POWER_EXP_W];
       s1_rl_r    <= t1_rl_r;
       s1_write_r <= t1_last_rx_r;
       s1_done_r  <= t1_last_r && t1_job_end_r && t1_last_tx_r;
@@ -359,12 +343,13 @@ module kr_dfft_power
     end
   end
 
-  // Stage 2 makes the fine shift, adds and renormalizes a carry
+  // Stage 2 aligns, adds and renormalizes a carry
   logic [POWER_MANT_W:0] sum;
   logic [POWER_W-1:0] result;
 
   always_comb begin
-    sum = (POWER_MANT_W + 1)'(s1_big_r) + (POWER_MANT_W + 1)'(s1_small_r >> s1_fine_r);
+    sum = (POWER_MANT_W + 1)'(s1_big_r) +
+          ((s1_diff_r >= 6'(POWER_MANT_W)) ? '0 : (POWER_MANT_W + 1)'(s1_small_r >> s1_diff_r));
     if (!sum[POWER_MANT_W]) result = {s1_exp_r, sum[POWER_MANT_W-1:0]};
     else if (s1_exp_r == '1) result = '1;
     else result = {s1_exp_r + 1'b1, sum[POWER_MANT_W:1]};
