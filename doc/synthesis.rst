@@ -370,8 +370,8 @@ by only 2 %, because the datapath and its flops dominate the unit.
 The 36 failing setup endpoints of the second run were all in
 ``kr_dfft_power`` of lane 1, from ``s1_diff_r`` through the alignment shift
 and the add of the second accumulation stage to ``acc_r`` and to the write
-data of the accumulator RAMs. Section 7 gives the change that split the
-shift.
+data of the accumulator RAMs. Section 7 gives the attempt to split the
+shift and its result.
 
 The hold violations of a few picoseconds at the fast corner are all flop
 outputs or inputs wired straight to a macro pin, where the macro's 50 ps hold
@@ -471,13 +471,30 @@ cell. A whole-block run therefore needs a machine of its own with about
 7 Failing Paths
 ===============
 
-After synthesis, ``kr_dfft`` fails by 29.2 ps at the slow corner on 36
-endpoints of lane 1's ``kr_dfft_power``, from ``s1_diff_r`` through the
-alignment shift and add into ``acc_r`` and the accumulator write data. That
-logic did not change since the run that met timing with +17.2 ps, and the same
-path of lane 0 passes, so its margin depends on how ABC maps the unit.
-Registering the shifted value before the add removes it. No other unit has a
-failing setup path at either corner. The worst ``kr_afft`` path now runs from
+After synthesis at ND_MAX 64, ``kr_dfft`` fails by 29.2 ps at the slow
+corner on 36 endpoints of lane 1's ``kr_dfft_power``, from ``s1_diff_r``
+through the alignment shift and add into ``acc_r`` and the accumulator write
+data. The accumulation of one cell is a loop of two cycles, because at R 4
+each lane interleaves only two range bins, so a register between the shift
+and the add would halve the rate at Nd 512.
+
+The shift was split instead. The first stage formed the exponent difference
+in both directions beside the compare and shifted the smaller mantissa by
+the difference rounded down to a multiple of four, and the second stage kept
+the last two shift steps, the add and the carry renormalization. Every sum
+was unchanged, and the ``kr_dfft`` unit tests (``dfft_nd512`` included) and
+``top_e2e`` passed. With the command of section 6 the unit then gave
+-33.2 ps (TNS -1153 ps, 501,927 cells) on 52 endpoints of both lanes, from
+``s1_fine_r`` through the two shift steps, the 27-bit add, which ABC maps as
+a carry chain of about 20 majority gates, and the renormalization into
+``acc_r`` and the write data of four register files. The change was reverted,
+and the miss is listed in ``dv/known_issues.txt`` at its best figure of
+-29.2 ps. Moving the whole shift into the first stage would leave the add,
+the renormalization and the macro load of about 1.5 ns in the second, but the
+first stage was not timed on its own, and no second attempt was run.
+
+No other unit fails setup at the sizes of section 6, while ``kr_ingress``
+fails at full size (section 6.1). The worst ``kr_afft`` path now runs from
 ``half_index_r`` of the first azimuth SDF stages through the twiddle lookup
 into the twiddle product register.
 
