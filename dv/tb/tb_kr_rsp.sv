@@ -589,6 +589,7 @@ module tb_kr_rsp;
   initial begin
     if (!$value$plusargs("DIR=%s", dir)) dir = ".";
     void'($value$plusargs("WATCHDOG=%d", watchdog));
+    void'($value$plusargs("PROGRESS=%d", progress));
     trace = $test$plusargs("TRACE");
     repeat (8) @(posedge clk);
     mem_rst_n <= 1'b1;
@@ -599,6 +600,15 @@ module tb_kr_rsp;
     if (errors == 0) $display("PASS tb_kr_rsp %s", dir);
     else $display("FAIL tb_kr_rsp %s: %0d errors", dir, errors);
     $finish;
+  end
+
+  // Progress line every +PROGRESS cycles, flushed so that a long run shows how far it got
+  longint progress = 0;
+  always @(posedge clk) begin
+    if (progress != 0 && cycle % progress == 0 && cycle != 0) begin
+      $display("PROGRESS %0d", cycle);
+      $fflush;
+    end
   end
 
   // Cycle watchdog

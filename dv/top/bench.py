@@ -72,15 +72,36 @@ class Bench:
     def __exit__(self, *exc):
         return False
 
-    def run(self, directory, trace=False, seed=1, watchdog=WATCHDOG):
+    def run(self, directory, trace=False, seed=1, watchdog=WATCHDOG, progress=0):
+        """Run one case folder. The output goes to run.log in the folder as it
+        comes, and with `progress` the testbench prints its cycle count every
+        that many cycles, shown here with the simulation rate."""
         args = [self.variant.binary] + RUN_ARGS + ["+verilator+seed+%d" % seed,
                                                    "+DIR=%s" % directory,
                                                    "+WATCHDOG=%d" % watchdog]
         if trace:
             args.append("+TRACE")
-        proc = subprocess.run(args, cwd=directory, stdout=subprocess.PIPE,
-                              stderr=subprocess.STDOUT, text=True)
-        return proc.returncode, proc.stdout
+        if progress:
+            args.append("+PROGRESS=%d" % progress)
+        lines = []
+        start = time.time()
+        last = (start, 0)
+        with open(os.path.join(directory, "run.log"), "w") as log, \
+                subprocess.Popen(args, cwd=directory, stdout=subprocess.PIPE,
+                                 stderr=subprocess.STDOUT, text=True) as proc:
+            for line in proc.stdout:
+                lines.append(line)
+                log.write(line)
+                words = line.split()
+                if len(words) == 2 and words[0] == "PROGRESS":
+                    now, cycle = time.time(), int(words[1])
+                    rate = (cycle - last[1]) / max(now - last[0], 1e-3)
+                    print("cycle %d after %.0f s, %.0f cycles/s" % (cycle, now - start, rate),
+                          flush=True)
+                    log.flush()
+                    last = (now, cycle)
+            code = proc.wait()
+        return code, "".join(lines)
 
 
 def events(output, kind):
@@ -100,7 +121,8 @@ def dumped_words(path):
         return [int(line.split()[1], 16) for line in handle if line.strip()]
 
 
-def run_cases(test, cases, trace=False, variant=SHARED, seed=1, watchdog=WATCHDOG):
+def run_cases(test, cases, trace=False, variant=SHARED, seed=1, watchdog=WATCHDOG,
+              progress=0):
     """Run (case, check) pairs. A case passes when the testbench prints its
     PASS line, exits 0, reports no failed assertion, and its check (a
     function of the output returning failure strings) returns none."""
@@ -108,9 +130,7 @@ def run_cases(test, cases, trace=False, variant=SHARED, seed=1, watchdog=WATCHDO
     with Bench(variant) as bench:
         for case, check in cases:
             start = time.time()
-            code, output = bench.run(case.dir, trace, seed, watchdog)
-            with open(os.path.join(case.dir, "run.log"), "w") as handle:
-                handle.write(output)
+            code, output = bench.run(case.dir, trace, seed, watchdog, progress)
             lines = output.splitlines()
             shown = [l for l in lines if not l.startswith("TRACE")]
             print("---- %s/%s" % (test, case.name))

@@ -32,6 +32,7 @@ PERF_STALL = 10
 PERF_LIMIT = 60_000_000
 FULL_FRAME_LIMIT = 600_000_000
 FULL_INGRESS_LIMIT = 40_000_000
+FULL_PROGRESS = 1_000_000
 
 # Three-source cells: the MUSIC grid of step 4 spans every source from any
 # of the three FFT peaks, so each cell gives three sure sources
@@ -175,20 +176,23 @@ def test_full_frame(estimate=False):
     """Nr 2048, Nd 512, T 12 with targets on noise, checked as top_e2e."""
     test = "top_full_frame"
     case = tt.Case(test, "frame")
-    scene = tt.place(kr_scene.preset("targets", seed=1, log2_nr=11, log2_nd=9, num_tx=12,
-                                     product=True, desc={"pmap_en": 1}), 0)
-    result = frame.run_scene(scene)
+    scene = timed("scene", lambda: tt.place(kr_scene.preset(
+        "targets", seed=1, log2_nr=11, log2_nd=9, num_tx=12, product=True,
+        desc={"pmap_en": 1}), 0))
+    result = timed("model", frame.run_scene, scene)
+    print("model: %d detections, %d listed" % (result.status["detections"],
+                                               result.status["listed"]), flush=True)
     case.add("LATENCY %d %d" % (tt.LATENCY_1US, tt.LATENCY_1US))
     tt.setup(case, [scene], 1)
-    case.expect(scene, result)
-    case.stream(scene.beats)
+    timed("expect files", case.expect, scene, result)
+    timed("stream files", case.stream, scene.beats)
     tt.final_checks(case, 1, tt.irq_of([result]), discards=0, limit=FULL_FRAME_LIMIT)
     case.compare_all()
     case.finish()
     if estimate:
         return []
     return bench.run_cases(test, [(case, None)], variant=bench.FULL,
-                           watchdog=FULL_FRAME_LIMIT)
+                           watchdog=FULL_FRAME_LIMIT, progress=FULL_PROGRESS)
 
 
 def test_full_ingress(estimate=False):
@@ -220,7 +224,8 @@ def test_full_ingress(estimate=False):
     if estimate:
         return []
     return bench.run_cases(test, [(case, lambda output: tt.status_order(case, output))],
-                           variant=bench.FULL, watchdog=FULL_INGRESS_LIMIT)
+                           variant=bench.FULL, watchdog=FULL_INGRESS_LIMIT,
+                           progress=FULL_PROGRESS)
 
 
 TESTS = {"perf": test_perf, "full_frame": test_full_frame, "full_ingress": test_full_ingress}

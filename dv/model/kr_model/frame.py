@@ -13,8 +13,16 @@ import os
 
 import numpy as np
 
-from . import afft, cfar, dfft, ingress, layout, refine, rfft, snap
+from . import afft, cfar, dfft, ingress, layout, refine, rfft, snap, vectors
 from .layout import STATUS_CODES
+
+# Frames above LEAN_SAMPLES cube samples run by blocks: chirps of about
+# LEAN_BLOCK samples through the front end, LEAN_RANGE range bins through the
+# Doppler pass, and the cube held as 16-bit I and Q
+LEAN_SAMPLES = 1 << 25
+LEAN_BLOCK = 1 << 21
+LEAN_RANGE = 32
+EXPECT_CHUNK = 1 << 20
 
 
 @dataclasses.dataclass
@@ -36,7 +44,69 @@ class FrameResult:
     refined: list = None         # refine.RefineExpect per sent detection
 
 
-def run_frame(port_beats, desc, tuning, rams, ctx=0, ecc=(0, 0)):
+class IQCube:
+    """Cube ``[t, n, r, x]`` held as 16-bit I and Q. Indexing gives complex
+    values, as the whole-frame model's complex cube does."""
+
+    def __init__(self, re, im):
+        self.re = re
+        self.im = im
+
+    @property
+    def shape(self):
+        return self.re.shape
+
+    def __getitem__(self, index):
+        return self.re[index].astype(np.float64) + 1j * self.im[index]
+
+
+def lean_front_end(port_beats, desc, tuning, rwin):
+    """Range cube of a plain frame, taken in blocks of whole chirp rows.
+    Returns (IQCube, rexp int8 ``[t, n, p, x]``, saturated, blanked)."""
+    nr, nd, num_tx, _, _ = layout.frame_sizes(desc)
+    nchirp = num_tx * nd
+    block = max(1, LEAN_BLOCK // (16 * nr) // num_tx) * num_tx
+    cube = IQCube(np.zeros((num_tx, nd, nr, 16), dtype=np.int16),
+                  np.zeros((num_tx, nd, nr, 16), dtype=np.int16))
+    rexp = np.zeros((num_tx, nd, nr // 2, 16), dtype=np.int8)
+    state = np.zeros((2, 16), dtype=np.int64)
+    sat = blanked = 0
+    for first in range(0, nchirp, block):
+        last = min(nchirp, first + block)
+        x_re, x_im, count = ingress.plain_block(port_beats, nr, first, last)
+        sat += count
+        filled = np.zeros(x_re.shape, dtype=bool)
+        lane_re, lane_im, count = ingress.lane_block(x_re, x_im, filled, desc, tuning, rwin,
+                                                     state)
+        blanked += count
+        m_re, m_im, exponent = rfft.range_block(lane_re, lane_im, desc["log2_nr"])
+        rows = slice(first // num_tx, last // num_tx)
+        shape = (last // num_tx - first // num_tx, num_tx, 16)
+        cube.re[:, rows] = m_re.reshape(shape + (nr,)).transpose(1, 0, 3, 2)
+        cube.im[:, rows] = m_im.reshape(shape + (nr,)).transpose(1, 0, 3, 2)
+        rexp[:, rows] = exponent.reshape(shape + (nr // 2,)).transpose(1, 0, 3, 2)
+    return cube, rexp, sat, blanked
+
+
+def lean_doppler(cube, rexp, dwin, desc):
+    """Doppler pass of an IQCube in place, LEAN_RANGE range bins at a time.
+    Every range bin is independent in the Doppler pass, so each block runs
+    through dfft.doppler as it is."""
+    num_tx, nd, nr, _ = cube.shape
+    dexp = np.zeros((nr, nd // 8, num_tx, 16), dtype=np.int8)
+    power = np.zeros((nr, nd), dtype=np.int64)
+    for first in range(0, nr, LEAN_RANGE):
+        last = min(nr, first + LEAN_RANGE)
+        part = dfft.doppler(cube[:, :, first:last], rexp[:, :, first // 2:last // 2], dwin,
+                            desc)
+        cube.re[:, :, first:last] = np.real(part.cube)
+        cube.im[:, :, first:last] = np.imag(part.cube)
+        dexp[first:last] = part.dexp
+        power[first:last] = part.power
+    return dfft.DopplerResult(cube=cube, dexp=dexp, power=power, y=None, range_max=None)
+
+
+def run_frame(port_beats, desc, tuning, rams, ctx=0, ecc=(0, 0), lean=None):
     """Model one frame. Returns a FrameResult.
 
     ecc holds the corrected and uncorrected staging RAM errors that a test
@@ -55,6 +125,11 @@ def run_frame(port_beats, desc, tuning, rams, ctx=0, ecc=(0, 0)):
     every source count is sure. ``rams`` may hold ``steer``, the words of the
     frame's STEER bank, and the ideal table of the frame's subarray length
     is used otherwise.
+
+    A lean run (the default above LEAN_SAMPLES cube samples) takes a plain
+    frame by blocks and keeps only the outputs: ``lane``, ``range_result``,
+    ``range_cube``, ``frame_input`` and the transform outputs are left None,
+    and the cube region is a uint8 array.
     """
     words = layout.pack_descriptor(desc)
     bases = layout.region_bases(desc)
@@ -68,6 +143,16 @@ def run_frame(port_beats, desc, tuning, rams, ctx=0, ecc=(0, 0)):
         return result
 
     nr, nd, num_tx, _, _ = layout.frame_sizes(desc)
+    if lean is None:
+        lean = nr * nd * num_tx * 16 > LEAN_SAMPLES
+    if lean:
+        if ecc != (0, 0) or not ingress.plain_frame(port_beats, desc, tuning):
+            raise ValueError("a lean frame must be a plain frame without ECC errors")
+        cube, rexp, status["saturated"], status["blanked"] = lean_front_end(
+            port_beats, desc, tuning, rams["rwin"])
+        dop = lean_doppler(cube, rexp, rams["dwin"], desc)
+        result.rexp = rexp
+        return _back_end(result, dop, rams, desc, tuning, ctx, bases)
 
     # Front end
     frame_input = ingress.take_plain_frame(port_beats, desc, tuning)
@@ -106,6 +191,13 @@ def run_frame(port_beats, desc, tuning, rams, ctx=0, ecc=(0, 0)):
 
     # Back end
     dop = dfft.doppler(cube, rexp, rams["dwin"], desc)
+    return _back_end(result, dop, rams, desc, tuning, ctx, bases)
+
+
+def _back_end(result, dop, rams, desc, tuning, ctx, bases):
+    """CFAR, angle and refinement of a Doppler pass, and the regions."""
+    status = result.status
+    rexp = result.rexp
     det = cfar.cfar(dop.power, desc, tuning, ctx)
     grids = []
     records = []
@@ -145,7 +237,11 @@ def run_frame(port_beats, desc, tuning, rams, ctx=0, ecc=(0, 0)):
                   refined=len(refined), list_overflow=det.overflow,
                   record_overflow=int(total > limit))
 
-    result.regions["cube"] = (bases["cube"], layout.cube_image(dop.cube), 0xFFFFFFFF)
+    if isinstance(dop.cube, IQCube):
+        image = layout.cube_image_iq(dop.cube.re, dop.cube.im)
+    else:
+        image = layout.cube_image(dop.cube)
+    result.regions["cube"] = (bases["cube"], image, 0xFFFFFFFF)
     result.regions["rexp"] = (bases["rexp"], layout.rexp_image(rexp), 0xFFFFFFFF)
     result.regions["dexp"] = (bases["dexp"], layout.dexp_image(dop.dexp), 0xFFFFFFFF)
     if desc["pmap_en"]:
@@ -241,14 +337,15 @@ def write_expected(scene, out, result=None, prefix=""):
     names = []
     for name, (base, data, mask) in result.regions.items():
         masks = np.broadcast_to(np.asarray(mask, dtype=np.uint64), (len(data) // 4,))
-        keep = masks != 0
-        if not keep.any():
+        if not masks.any():
             continue
         file_name = "%sexpect_%s.txt" % (prefix, name)
-        words = np.frombuffer(bytes(data), dtype=np.uint32)
-        with open(os.path.join(out, file_name), "w") as handle:
-            for i in np.flatnonzero(keep):
-                handle.write("%010x %08x %08x\n" % (base + 4 * i, int(words[i]),
-                                                    int(masks[i])))
+        words = np.frombuffer(data, dtype=np.uint32)
+        with open(os.path.join(out, file_name), "wb") as handle:
+            for first in range(0, len(words), EXPECT_CHUNK):
+                part = slice(first, first + EXPECT_CHUNK)
+                index = np.flatnonzero(masks[part]) + first
+                handle.write(vectors.expect_lines(base + 4 * index, words[index],
+                                                  masks[index]))
         names.append(file_name)
     return names

@@ -213,29 +213,61 @@ def _beat_arrays(beats):
     return gap, user, words
 
 
-def take_plain_frame(port_beats, desc, tuning):
-    """FrameInput of a plain frame, exactly T x Nd whole chirps in order on
-    both ports with no timeout, or None when the beats need take_frame."""
+def plain_frame(port_beats, desc, tuning):
+    """True when both ports carry exactly T x Nd whole chirps in order with
+    no timeout."""
     nr = 1 << desc["log2_nr"]
     nd = 1 << desc["log2_nd"]
     num_tx = desc["num_tx"]
     count = num_tx * nd * nr * 2
     index = np.arange(count)
     start = (index % (2 * nr)) == 0
+    for beats in port_beats:
+        gap, user = (beats.gap, beats.user) if hasattr(beats, "words") else \
+            _beat_arrays(beats)[:2]
+        if len(gap) != count:
+            return False
+        if not np.array_equal(user & 1, start.astype(np.int64)):
+            return False
+        if not np.array_equal((user >> 5) & 1, index % 2):
+            return False
+        if not np.array_equal(((user >> 1) & 0xF)[start], (index[start] // (2 * nr)) % num_tx):
+            return False
+        if (gap[1:] >= tuning["CHIRP_TIMEOUT"]).any():
+            return False
+    return True
+
+
+def plain_block(port_beats, nr, first, last):
+    """I and Q (int64 ``[k, x, s]``) of chirps `first` to `last` - 1 of a
+    plain frame, and their saturated channel samples."""
+    parts = []
+    sat = 0
+    for beats in port_beats:
+        words = np.asarray(beats.words[2 * nr * first:2 * nr * last], dtype=np.int64)
+        re = ((words & 0xFFFF) ^ 0x8000) - 0x8000
+        im = (((words >> 16) & 0xFFFF) ^ 0x8000) - 0x8000
+        sat += int(np.count_nonzero((re == -32768) | (re == 32767)
+                                    | (im == -32768) | (im == 32767)))
+        parts.append((re.reshape(last - first, nr, 8).transpose(0, 2, 1),
+                      im.reshape(last - first, nr, 8).transpose(0, 2, 1)))
+    x_re = np.concatenate([parts[0][0], parts[1][0]], axis=1)
+    x_im = np.concatenate([parts[0][1], parts[1][1]], axis=1)
+    return x_re, x_im, sat
+
+
+def take_plain_frame(port_beats, desc, tuning):
+    """FrameInput of a plain frame, exactly T x Nd whole chirps in order on
+    both ports with no timeout, or None when the beats need take_frame."""
+    nr = 1 << desc["log2_nr"]
+    nd = 1 << desc["log2_nd"]
+    num_tx = desc["num_tx"]
+    if not plain_frame(port_beats, desc, tuning):
+        return None
     samples = np.zeros((num_tx * nd, 16, nr), dtype=complex)
     sat = 0
     for port, beats in enumerate(port_beats):
-        gap, user, words = _beat_arrays(beats)
-        if len(gap) != count:
-            return None
-        if not np.array_equal(user & 1, start.astype(np.int64)):
-            return None
-        if not np.array_equal((user >> 5) & 1, index % 2):
-            return None
-        if not np.array_equal(((user >> 1) & 0xF)[start], (index[start] // (2 * nr)) % num_tx):
-            return None
-        if (gap[1:] >= tuning["CHIRP_TIMEOUT"]).any():
-            return None
+        _, _, words = _beat_arrays(beats)
         re = ((words & 0xFFFF) ^ 0x8000) - 0x8000
         im = (((words >> 16) & 0xFFFF) ^ 0x8000) - 0x8000
         sat += int(np.count_nonzero((re == -32768) | (re == 32767)
@@ -247,11 +279,13 @@ def take_plain_frame(port_beats, desc, tuning):
                       sat=sat, chirps=num_tx * nd, discards=0)
 
 
-def dc_remove(x, filled, shift):
+def dc_remove(x, filled, shift, state=None):
     """DC removal of one frame, I or Q, ``x[k, c, s]`` integer.
 
     Returns y of the same shape. The state starts at zero for the frame and
-    runs over sample times in order, chirp by chirp.
+    runs over sample times in order, chirp by chirp. A frame taken in blocks
+    of chirps passes `state`, one value per channel, which is carried from
+    block to block.
     """
     x = np.asarray(x, dtype=np.int64)
     if shift == 0:
@@ -260,14 +294,42 @@ def dc_remove(x, filled, shift):
     flat = x.transpose(0, 2, 1).reshape(-1, nch)
     fill = filled.transpose(0, 2, 1).reshape(-1, nch)
     y = np.zeros_like(flat)
-    d = np.zeros(nch, dtype=np.int64)
+    d = np.zeros(nch, dtype=np.int64) if state is None else state.copy()
     one = np.int64(1) << DC_FRAC
+    if not fill.any():
+        y = flat - saturate(round_conv(_dc_states(flat * one, d, shift), DC_FRAC), 16)
+        if state is not None:
+            state[:] = d
+        return y.reshape(nchirp, nr, nch).transpose(0, 2, 1)
     for i in range(flat.shape[0]):
         keep = ~fill[i]
         e = saturate(round_conv(d, DC_FRAC), 16)
         y[i] = np.where(keep, flat[i] - e, 0)
         d = np.where(keep, d + round_conv(flat[i] * one - d, shift), d)
+    if state is not None:
+        state[:] = d
     return y.reshape(nchirp, nr, nch).transpose(0, 2, 1)
+
+
+def _dc_states(scaled, d, shift):
+    """DC state before every sample time when no sample is filled, d updated
+    in place to the state after the last. Only the state recursion runs per
+    sample time, on preallocated arrays, which is what makes full-size
+    frames practical. The arithmetic is round_conv written out."""
+    states = np.empty_like(scaled)
+    step = np.empty_like(d)
+    bit = np.empty_like(d)
+    half = (1 << (shift - 1)) - 1
+    for i in range(scaled.shape[0]):
+        states[i] = d
+        np.subtract(scaled[i], d, out=step)
+        np.right_shift(step, shift, out=bit)
+        np.bitwise_and(bit, 1, out=bit)
+        step += bit
+        step += half
+        step >>= shift
+        d += step
+    return states
 
 
 def blank(y_re, y_im, threshold, taper):
@@ -323,20 +385,29 @@ def lane_datapath(frame, desc, tuning, rwin):
     tuning : DC_SHIFT, and INTF_THRESH and INTF_TAPER (0 when missing).
     The blanked count of the frame is stored in ``frame.blanked``.
     """
+    out_re, out_im, frame.blanked = lane_block(
+        np.real(frame.samples).astype(np.int64), np.imag(frame.samples).astype(np.int64),
+        frame.filled, desc, tuning, rwin)
+    return out_re + 1j * out_im
+
+
+def lane_block(x_re, x_im, filled, desc, tuning, rwin, state=None):
+    """Lane outputs (I, Q) and the blanked count of consecutive chirps
+    ``x[k, x, s]`` (integer I and Q). A frame taken in blocks of chirps
+    passes `state`, the DC removal state of I and Q (``[2, 16]``)."""
     nr = 1 << desc["log2_nr"]
     shift = tuning["DC_SHIFT"]
     w = np.asarray(rwin[:nr], dtype=np.int64) & 0x3FFFF
-    y = [dc_remove(part.astype(np.int64), frame.filled, shift)
-         for part in (np.real(frame.samples), np.imag(frame.samples))]
+    y = [dc_remove(part, filled, shift, None if state is None else state[index])
+         for index, part in enumerate((x_re, x_im))]
     taper = min(TAPER_MAX, tuning.get("INTF_TAPER", 0) & 0xFF)
-    z_re, z_im, _, frame.blanked = blank(y[0], y[1], tuning.get("INTF_THRESH", 0) & 0xFFFF,
-                                         taper)
+    z_re, z_im, _, blanked = blank(y[0], y[1], tuning.get("INTF_THRESH", 0) & 0xFFFF, taper)
     out = []
     for z in (z_re, z_im):
         v = saturate(round_conv(z * w[None, None, :], WIN_SHIFT), OUT_W)
-        v = np.where(frame.filled, 0, v)
+        v = np.where(filled, 0, v)
         out.append(v)
-    return out[0] + 1j * out[1]
+    return out[0], out[1], blanked
 
 
 def ingress(port_beats, desc, tuning, rwin):

@@ -198,13 +198,6 @@ def pmap_offset(r, n, nd):
 # Region images
 # ============================================================================
 
-def _iq_words(iq):
-    """32-bit words (I low, Q high) of a complex int array."""
-    re = np.asarray(np.real(iq)).astype(np.int64) & 0xFFFF
-    im = np.asarray(np.imag(iq)).astype(np.int64) & 0xFFFF
-    return (re | (im << 16)).astype(np.uint32)
-
-
 def _words_iq(words):
     w = np.asarray(words, dtype=np.int64)
     re = ((w & 0xFFFF) ^ 0x8000) - 0x8000
@@ -214,14 +207,24 @@ def _words_iq(words):
 
 def cube_image(iq):
     """Cube region bytes from ``iq[t, n, r, x]`` (16-bit I and Q)."""
-    num_tx, nd, nr, nrx = iq.shape
+    return cube_image_iq(np.real(iq), np.imag(iq)).tobytes()
+
+
+def cube_image_iq(re, im):
+    """Cube region as a uint8 array from I and Q ``[t, n, r, x]``. Tiles run
+    range block, TX slot, chirp block, and inside a tile chirp, range bin,
+    RX, as cube_offset gives."""
+    num_tx, nd, nr, nrx = np.shape(re)
     assert nrx == 16
-    t, n, r, x = np.meshgrid(np.arange(num_tx), np.arange(nd), np.arange(nr),
-                             np.arange(16), indexing="ij")
-    offsets = cube_offset(r, n, t, x, nd, num_tx) // 4
-    words = np.zeros(nr * nd * num_tx * 16, dtype=np.uint32)
-    words[offsets.ravel()] = _iq_words(iq).ravel()
-    return words.view(np.uint8).tobytes()
+    r_tile = min(8, 2048 // nd)
+    c_tile = 8 // r_tile
+    words = np.empty((num_tx, nd, nr, nrx), dtype=np.uint32)
+    for t in range(num_tx):
+        words[t] = ((np.asarray(re[t]).astype(np.int64) & 0xFFFF)
+                    | ((np.asarray(im[t]).astype(np.int64) & 0xFFFF) << 16))
+    tiles = words.reshape(num_tx, nd // c_tile, c_tile, nr // r_tile, r_tile, nrx)
+    del words
+    return np.ascontiguousarray(tiles.transpose(3, 0, 1, 2, 4, 5)).reshape(-1).view(np.uint8)
 
 
 def cube_from_image(data, nr, nd, num_tx):

@@ -31,12 +31,23 @@ def range_fft(lane, log2_nr):
     lane = np.asarray(lane)
     y_re, y_im = fft_natural(np.real(lane).astype(np.int64),
                              np.imag(lane).astype(np.int64), log2_nr, RFFT_UNSCALED)
+    m_re, m_im, exponent = _pack(y_re, y_im)
+    return RangeResult(mantissa=m_re + 1j * m_im, exponent=exponent, y=y_re + 1j * y_im)
+
+
+def range_block(lane_re, lane_im, log2_nr):
+    """Packed I and Q mantissas ``[k, x, r]`` and exponents ``[k, x, p]`` of
+    chirps given as integer lane outputs."""
+    y_re, y_im = fft_natural(lane_re, lane_im, log2_nr, RFFT_UNSCALED)
+    return _pack(y_re, y_im)
+
+
+def _pack(y_re, y_im):
     nchirp, nrx, nr = y_re.shape
     block = np.stack([y_re, y_im], axis=-1).reshape(nchirp, nrx, nr // 2, 4)
     packed, exponent = block_pack(block, PACK_W, axis=-1)
     packed = packed.reshape(nchirp, nrx, nr, 2)
-    return RangeResult(mantissa=packed[..., 0] + 1j * packed[..., 1],
-                       exponent=exponent, y=y_re + 1j * y_im)
+    return packed[..., 0], packed[..., 1], exponent
 
 
 def to_cube(result, num_tx, nd):

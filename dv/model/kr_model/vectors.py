@@ -12,6 +12,8 @@ import os
 
 import numpy as np
 
+BEAT_CHUNK = 1 << 20
+
 
 def _open(path):
     os.makedirs(os.path.dirname(os.path.abspath(path)), exist_ok=True)
@@ -45,10 +47,12 @@ def write_beats(path, beats):
     """Beat file of one AXI4-Stream port."""
     with _open(path) as handle:
         if hasattr(beats, "words"):
-            w = beats.words
-            lines = ["%d %02x %08x%08x%08x%08x\n" % (g, u, a, b, c, d) for g, u, (d, c, b, a)
-                     in zip(beats.gap.tolist(), beats.user.tolist(), w.tolist())]
-            handle.writelines(lines)
+            for first in range(0, len(beats), BEAT_CHUNK):
+                part = slice(first, first + BEAT_CHUNK)
+                handle.writelines(
+                    "%d %02x %08x%08x%08x%08x\n" % (g, u, a, b, c, d) for g, u, (d, c, b, a)
+                    in zip(beats.gap[part].tolist(), beats.user[part].tolist(),
+                           beats.words[part].tolist()))
             return
         for gap, user, data in beats:
             handle.write("%d %02x %032x\n" % (gap, user, data))
@@ -71,6 +75,26 @@ def write_expect(path, regions):
             masks = np.broadcast_to(np.asarray(mask, dtype=np.uint64), words.shape)
             for i, word in enumerate(words):
                 handle.write("%010x %08x %08x\n" % (base + 4 * i, int(word), int(masks[i])))
+
+
+HEX_DIGITS = np.frombuffer(b"0123456789abcdef", dtype=np.uint8)
+
+
+def _hex_columns(values, digits):
+    """Lower-case hex digits ``[i, digits]`` (ASCII) of unsigned values."""
+    shifts = np.arange(4 * (digits - 1), -1, -4, dtype=np.uint64)
+    return HEX_DIGITS[(np.asarray(values, dtype=np.uint64)[:, None] >> shifts) & np.uint64(15)]
+
+
+def expect_lines(addresses, words, masks):
+    """Expect-file lines "address word mask" as bytes, the same text as
+    "%010x %08x %08x" per line, built without a Python loop."""
+    lines = np.full((len(words), 29), ord(" "), dtype=np.uint8)
+    lines[:, 0:10] = _hex_columns(addresses, 10)
+    lines[:, 11:19] = _hex_columns(words, 8)
+    lines[:, 20:28] = _hex_columns(masks, 8)
+    lines[:, 28] = ord("\n")
+    return lines.tobytes()
 
 
 def read_words(path):

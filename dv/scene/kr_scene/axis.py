@@ -71,10 +71,15 @@ def beats_from_samples(samples, tx_slots, pace="burst", lead_gap=300,
     Returns ``[Beats, Beats]`` for ports 0 and 1.
     """
     samples = np.asarray(samples)
-    nchirp, _, nr = samples.shape
     re = np.real(samples).astype(np.int64) & 0xFFFF
     im = np.imag(samples).astype(np.int64) & 0xFFFF
     word = (re | (im << 16)).astype(np.uint32)  # [k, x, s]
+    return beats_from_words(word, tx_slots, pace, lead_gap, chirp_gap)
+
+
+def beats_from_words(word, tx_slots, pace="burst", lead_gap=300, chirp_gap=16):
+    """beats_from_samples on ``word[k, x, s]``, the 32-bit I/Q words (I low)."""
+    nchirp, _, nr = word.shape
 
     # Gaps: beat (k, s, g) of a port
     gap = np.zeros((nchirp, nr, 2), dtype=np.int64)

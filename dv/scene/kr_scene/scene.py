@@ -13,9 +13,14 @@ import tempfile
 import numpy as np
 
 from . import geometry
-from .axis import beats_from_samples
+from .axis import beats_from_samples, beats_from_words
 
 FULL_SCALE = 32768.0
+
+# Frames above LEAN_SAMPLES channel samples are generated in blocks of about
+# LEAN_BLOCK samples, to keep full-size frames within a few GB
+LEAN_SAMPLES = 1 << 25
+LEAN_BLOCK = 1 << 21
 
 # Register offsets and reset values of the tuning bank
 TUNING_REGS = {
@@ -73,7 +78,7 @@ class Scene:
     desc: dict
     tuning: dict
     rams: dict
-    samples: np.ndarray          # [k, x, s] complex, integer valued
+    samples: np.ndarray          # [k, x, s] complex, integer valued (complex64 if lean)
     tx_slots: list
     beats: list                  # [port][beat] = (gap, tuser, tdata)
     targets: list
@@ -158,18 +163,20 @@ def level_to_amplitude(level):
     return FULL_SCALE * 10.0 ** (level / 20.0)
 
 
-def target_signal(targets, nr, nd, num_tx, gains):
-    """Noise-free target component ``[k, x, s]`` (complex, not quantised)."""
+def target_signal(targets, nr, nd, num_tx, gains, first=0, last=None):
+    """Noise-free target component ``[k, x, s]`` (complex, not quantised) of
+    chirps `first` to `last` - 1 (all by default)."""
     nvch = geometry.NVCH
     nchirp = num_tx * nd
-    k = np.arange(nchirp)[:, None, None]
+    last = nchirp if last is None else last
+    k = np.arange(first, last)[:, None, None]
     x = np.arange(16)[None, :, None]
     s = np.arange(nr)[None, None, :]
     v = (k % num_tx) * 16 + x
     cells = np.array([geometry.virtual_position(i) for i in range(nvch)])
     az = cells[v, 0]
     el = cells[v, 1]
-    signal = np.zeros((nchirp, 16, nr), dtype=complex)
+    signal = np.zeros((last - first, 16, nr), dtype=complex)
     for tgt in targets:
         amp = level_to_amplitude(tgt.level)
         phase = 2 * np.pi * (tgt.range * s / nr + tgt.doppler * k / (num_tx * nd)
@@ -181,6 +188,13 @@ def target_signal(targets, nr, nd, num_tx, gains):
 def target_signal_product(targets, nr, nd, num_tx, gains):
     """target_signal as one matrix product of the slow-time and channel
     terms with the range terms, for scenes of many targets."""
+    slow, fast = _product_terms(targets, nr, nd, num_tx, gains)
+    return (slow.T @ fast).reshape(num_tx * nd, 16, nr)
+
+
+def _product_terms(targets, nr, nd, num_tx, gains):
+    """Slow-time and channel terms ``[target, k x]`` and range terms
+    ``[target, s]`` of target_signal_product."""
     nvch = geometry.NVCH
     nchirp = num_tx * nd
     k = np.arange(nchirp)[:, None]
@@ -197,13 +211,13 @@ def target_signal_product(targets, nr, nd, num_tx, gains):
                              + tgt.elevation * el) + tgt.phase
         slow[index] = (level_to_amplitude(tgt.level) * gains[v] * np.exp(1j * phase)).ravel()
         fast[index] = np.exp(2j * np.pi * tgt.range * s / nr)
-    return (slow.T @ fast).reshape(nchirp, 16, nr)
+    return slow, fast
 
 
 def make_scene(log2_nr=7, log2_nd=5, num_tx=2, targets=(), noise_rms=4.0,
                dc=0.0, bursts=(), gains="unit", window="hann",
                dwindow="hann", pace="burst", chirp_gap=16, lead_gap=None,
-               seed=1, desc=None, tuning=None, product=False):
+               seed=1, desc=None, tuning=None, product=False, lean=None):
     """Generate one frame.
 
     dc     : complex offset in LSB, one value for every RX or 16 values.
@@ -211,6 +225,8 @@ def make_scene(log2_nr=7, log2_nd=5, num_tx=2, targets=(), noise_rms=4.0,
     desc   : descriptor field overrides (sizes come from the arguments).
     tuning : tuning register overrides by name.
     product: form the target signal with target_signal_product.
+    lean   : generate by blocks of chirps (see _lean_samples). None chooses
+             it for frames above LEAN_SAMPLES channel samples.
     """
     from kr_model import layout  # descriptor defaults live with the model
 
@@ -236,11 +252,27 @@ def make_scene(log2_nr=7, log2_nd=5, num_tx=2, targets=(), noise_rms=4.0,
     else:
         g = np.asarray(gains, dtype=complex)
 
-    signal = (target_signal_product if product else target_signal)(targets, nr, nd, num_tx, g)
     nchirp = num_tx * nd
+    dc_arr = np.broadcast_to(np.asarray(dc, dtype=complex), (16,)).copy()
+    if lean is None:
+        lean = nchirp * 16 * nr > LEAN_SAMPLES
+    if lean:
+        if bursts:
+            raise ValueError("a lean scene has no interference bursts")
+        re, im, saturated = _lean_samples(targets, nr, nd, num_tx, g, dc_arr, noise_rms,
+                                          rng, product)
+        word = (re.astype(np.uint32) & 0xFFFF) | ((im.astype(np.uint32) & 0xFFFF) << 16)
+        samples = np.empty(re.shape, dtype=np.complex64)
+        samples.real = re
+        samples.imag = im
+        del re, im
+        return _finish_scene(descriptor, tune, g, samples, word, targets, bursts,
+                             noise_rms, dc_arr, saturated, seed, window, dwindow, pace,
+                             gap, chirp_gap)
+
+    signal = (target_signal_product if product else target_signal)(targets, nr, nd, num_tx, g)
 
     # DC, noise and interference
-    dc_arr = np.broadcast_to(np.asarray(dc, dtype=complex), (16,)).copy()
     signal += dc_arr[None, :, None]
     if noise_rms > 0:
         signal += noise_rms * (rng.standard_normal(signal.shape)
@@ -262,10 +294,52 @@ def make_scene(log2_nr=7, log2_nd=5, num_tx=2, targets=(), noise_rms=4.0,
     saturated = int(np.count_nonzero((re > 32767) | (re < -32768))
                     + np.count_nonzero((im > 32767) | (im < -32768)))
     samples = np.clip(re, -32768, 32767) + 1j * np.clip(im, -32768, 32767)
+    return _finish_scene(descriptor, tune, g, samples, None, targets, bursts, noise_rms,
+                         dc_arr, saturated, seed, window, dwindow, pace, gap, chirp_gap)
 
-    tx_slots = [kk % num_tx for kk in range(nchirp)]
-    beats = beats_from_samples(samples, tx_slots, pace=pace, lead_gap=gap,
-                               chirp_gap=chirp_gap)
+
+def _lean_samples(targets, nr, nd, num_tx, gains, dc_arr, noise_rms, rng, product):
+    """Quantised I and Q of a frame (int16 ``[k, x, s]``) and the saturated
+    count, made block by block. The whole-frame path draws all I noise
+    before all Q noise, so I and Q take one pass each over the chirps, and
+    every value is formed by the same operations in the same order."""
+    nchirp = num_tx * nd
+    block = max(1, LEAN_BLOCK // (16 * nr))
+    if product:
+        slow, fast = _product_terms(targets, nr, nd, num_tx, gains)
+    parts = []
+    saturated = 0
+    for part in range(2):
+        out = np.empty((nchirp, 16, nr), dtype=np.int16)
+        for first in range(0, nchirp, block):
+            last = min(nchirp, first + block)
+            if product:
+                signal = (slow.T[16 * first:16 * last] @ fast).reshape(last - first, 16, nr)
+            else:
+                signal = target_signal(targets, nr, nd, num_tx, gains, first, last)
+            signal += dc_arr[None, :, None]
+            value = signal.imag if part else signal.real
+            if noise_rms > 0:
+                value = value + noise_rms * rng.standard_normal(value.shape)
+            value = np.round(value)
+            saturated += int(np.count_nonzero((value > 32767) | (value < -32768)))
+            out[first:last] = np.clip(value, -32768, 32767)
+        parts.append(out)
+    return parts[0], parts[1], saturated
+
+
+def _finish_scene(descriptor, tune, g, samples, word, targets, bursts, noise_rms, dc_arr,
+                  saturated, seed, window, dwindow, pace, gap, chirp_gap):
+    nr = 1 << descriptor["log2_nr"]
+    nd = 1 << descriptor["log2_nd"]
+    num_tx = descriptor["num_tx"]
+    tx_slots = [kk % num_tx for kk in range(num_tx * nd)]
+    if word is None:
+        beats = beats_from_samples(samples, tx_slots, pace=pace, lead_gap=gap,
+                                   chirp_gap=chirp_gap)
+    else:
+        beats = beats_from_words(word, tx_slots, pace=pace, lead_gap=gap,
+                                 chirp_gap=chirp_gap)
     rams = {
         "rwin": window_words(window, nr),
         "dwin": window_words(dwindow, nd),
