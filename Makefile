@@ -96,11 +96,12 @@ refine_avg:
 perf:
 	python3 dv/top/top_large.py perf
 
-# Full-size build (NR_MAX 2048, ND_MAX 512, 4 threads) in build/top/full:
-# one Nr 2048, Nd 512, T 12 frame, and ingress at Nd 512 beside a Doppler pass
+# Full-size build (NR_MAX 2048, ND_MAX 512, one thread, -O3) in build/top/full:
+# ingress at Nd 512 beside a Doppler pass, and one Nr 2048, Nd 512, T 12 frame.
+# Both print their cycle count and rate every million cycles.
 full:
-	python3 dv/top/top_large.py full_ingress
-	python3 dv/top/top_large.py full_frame
+	python3 -u dv/top/top_large.py full_ingress
+	python3 -u dv/top/top_large.py full_frame
 
 # ----------------------------------------------------------------------------
 # Coverage of rtl/ by the unit and top-level tests

@@ -25,6 +25,7 @@ class Variant:
     name: str
     options: tuple = ()
     coverage: bool = True
+    optimise: str = ""
 
     @property
     def folder(self):
@@ -36,9 +37,11 @@ class Variant:
 
 
 # Shared build of the tests and make perf, full-size build of make full. The
-# full-size build carries no coverage points, because no CI test runs it.
+# full-size build carries no coverage points, because no CI test runs it. It
+# runs on one thread, because more threads gave no speed-up on a shared machine.
 SHARED = Variant("tb")
-FULL = Variant("full", ("--threads", "4", "+define+KR_FULL_SIZE"), coverage=False)
+FULL = Variant("full", ("--threads", "1", "--x-assign", "fast", "+define+KR_FULL_SIZE"),
+               coverage=False, optimise="-O3")
 
 
 def build(variant):
@@ -49,6 +52,8 @@ def build(variant):
     env = dict(os.environ)
     if not variant.coverage:
         env["KR_COVERAGE"] = "0"
+    if variant.optimise:
+        env["KR_SIM_OPT"] = variant.optimise
     proc = subprocess.run([os.path.join(ROOT, "dv", "build_tb.sh"), variant.folder,
                            "tb_kr_rsp", FILE_LIST] + list(variant.options), cwd=ROOT,
                           env=env, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)

@@ -261,7 +261,12 @@ def make_scene(log2_nr=7, log2_nd=5, num_tx=2, targets=(), noise_rms=4.0,
             raise ValueError("a lean scene has no interference bursts")
         re, im, saturated = _lean_samples(targets, nr, nd, num_tx, g, dc_arr, noise_rms,
                                           rng, product)
-        word = (re.astype(np.uint32) & 0xFFFF) | ((im.astype(np.uint32) & 0xFFFF) << 16)
+        word = re.astype(np.uint32)
+        word &= 0xFFFF
+        high = im.astype(np.uint32)
+        high <<= 16
+        word |= high
+        del high
         samples = np.empty(re.shape, dtype=np.complex64)
         samples.real = re
         samples.imag = im
