@@ -577,11 +577,71 @@ top_random_1 to _8      8 of 8 pass. They include three SLVERR cases, three
 make perf               Pass. 4,446,482 cycles from the last beat to frame
                         done (0.707 per cube sample), RECORDS 1,024, DROPPED
                         128, RECORD_OVERFLOW and the overflow interrupt set
-make full               Built at NR_MAX 2048 and ND_MAX 512. top_full_ingress
-                        was stopped unfinished after 79 minutes on a loaded
-                        machine, and top_full_frame has not been run (about
-                        205 million cycles and a model run near 60 GB)
+make full               Built at NR_MAX 2048 and ND_MAX 512. Neither case has
+                        finished (section 6.4)
 ======================= ====================================================
+
+6.4 Full-size runs
+------------------
+
+``make full`` builds ``tb_kr_rsp`` at NR_MAX 2048 and ND_MAX 512 in
+``build/top/full`` and runs ``top_full_ingress`` and then ``top_full_frame``.
+The build has no coverage points, its C++ is compiled with ``-O3`` and X
+assignments use ``--x-assign fast``. Assertions stay on and initial values
+stay random (``--x-initial unique``). The testbench prints a PROGRESS line
+every million cycles (``+PROGRESS``) and flushes it, and the bench prints the
+cycle count, the elapsed time and the rate of each line and writes
+``run.log`` as the output arrives.
+
+The build runs on one thread. The earlier build on four threads used about one
+core's worth of CPU for its wall time, so the threads gave no speed-up, and on
+a machine whose cores are all busy each extra thread mostly waits for the
+others. The rates measured on the full-size build are given below. Every run
+executed the first cycles of ``top_full_ingress`` (ring and RAM loading over
+APB and the loading of both stream files), on eight cores shared with other
+jobs at a load average near 37.
+
+=============================== ========== ========== ========== ================
+Build                           Cycles     CPU time   Wall time  Cycles per CPU s
+=============================== ========== ========== ========== ================
+4 threads, C++ -O1              200,000    535 s      588 s      374
+1 thread, C++ -O1, gprof        40,000     55 s       204 s      725
+=============================== ========== ========== ========== ================
+
+The profile of the single-thread build over its first 40,000 cycles puts the
+parsing of the stream files (``$fscanf`` in the AXI4-Stream source) and the
+assertion-enable queries of the concurrent assertions (about 850 a cycle)
+first. The AXI4 memory model is not among the leading entries. Builds with
+``-O3`` on one and two threads were started, and their C++ compilation had
+not ended after 50 minutes of wall time at a few percent of one core, so no
+rate of theirs is given.
+
+The build with four threads took 135 s of wall time, 147 s of CPU and 573 MB.
+top_full_ingress writes its case in 213 s with a peak of 2.4 GB, and its input
+spans 4,549,104 cycles. Neither case has finished on this machine.
+
+A frame above 2^25 cube samples is generated and modelled by blocks, and the
+scene and model of ``top_full_frame`` (201,326,592 cube samples) run that way.
+The scene is made in blocks of about 2^21 channel
+samples, one pass for I and one for Q so that the noise is drawn in the order
+of the whole-frame path. The model takes the front end in blocks of whole
+chirp rows with the DC removal state carried across blocks, runs the Doppler
+pass on 32 range bins at a time, holds the cube as 16-bit I and Q, and writes
+the expect files in chunks of 2^20 words. The block path is bit-exact to the
+whole-frame path. With both forced onto the default frame of ``make perf``,
+every case file (stimulus, expect files, refinement expectation and commands)
+has the same SHA-256 as before the change, and the peak memory fell from
+1.84 GB to 0.76 GB. The files of ``top_e2e`` and ``make perf`` written on the
+whole-frame path are also unchanged.
+
+``top_full_frame`` needs about 205 million cycles. To run it where a core is
+free, the command below is left running and its log read for the PROGRESS
+lines.
+
+.. code-block:: sh
+
+   nohup nice python3 -u dv/top/top_large.py full_frame > build/full_frame.log 2>&1 &
+
 7 Test runs
 ===========
 
