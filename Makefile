@@ -96,7 +96,7 @@ refine_avg:
 perf:
 	python3 dv/top/top_large.py perf
 
-# Full-size build (NR_MAX 2048, ND_MAX 512, one thread, -O3) in build/top/full:
+# Full-size build (NR_MAX 2048, ND_MAX 512, one thread, no coverage) in build/top/full:
 # ingress at Nd 512 beside a Doppler pass, and one Nr 2048, Nd 512, T 12 frame.
 # Both print their cycle count and rate every million cycles.
 full:

@@ -586,7 +586,7 @@ make full               Built at NR_MAX 2048 and ND_MAX 512. Neither case has
 
 ``make full`` builds ``tb_kr_rsp`` at NR_MAX 2048 and ND_MAX 512 in
 ``build/top/full`` and runs ``top_full_ingress`` and then ``top_full_frame``.
-The build has no coverage points, its C++ is compiled with ``-O3`` and X
+The build has no coverage points, its C++ is compiled with ``-O1`` and X
 assignments use ``--x-assign fast``. Assertions stay on and initial values
 stay random (``--x-initial unique``). The testbench prints a PROGRESS line
 every million cycles (``+PROGRESS``) and flushes it, and the bench prints the
@@ -598,23 +598,27 @@ core's worth of CPU for its wall time, so the threads gave no speed-up, and on
 a machine whose cores are all busy each extra thread mostly waits for the
 others. The rates measured on the full-size build are given below. Every run
 executed the first cycles of ``top_full_ingress`` (ring and RAM loading over
-APB and the loading of both stream files), on eight cores shared with other
-jobs at a load average near 37.
+APB, the loading of both stream files and the start of the first frame), on
+eight cores shared with other jobs at load averages between 18 and 37.
 
 =============================== ========== ========== ========== ================
 Build                           Cycles     CPU time   Wall time  Cycles per CPU s
 =============================== ========== ========== ========== ================
 4 threads, C++ -O1              200,000    535 s      588 s      374
 1 thread, C++ -O1, gprof        40,000     55 s       204 s      725
+1 thread, C++ -O1               400,000    42 s       154 s      9,500
 =============================== ========== ========== ========== ================
 
-The profile of the single-thread build over its first 40,000 cycles puts the
-parsing of the stream files (``$fscanf`` in the AXI4-Stream source) and the
-assertion-enable queries of the concurrent assertions (about 850 a cycle)
-first. The AXI4 memory model is not among the leading entries. Builds with
-``-O3`` on one and two threads were started, and their C++ compilation had
-not ended after 50 minutes of wall time at a few percent of one core, so no
-rate of theirs is given.
+After the stream files were loaded, the single-thread build ran 3,200 to 4,650
+cycles per second of wall time with about a quarter of one core. The profile
+of the profiling build over its first 40,000 cycles puts the parsing of the
+stream files (``$fscanf`` in the AXI4-Stream source) and the assertion-enable
+queries of the concurrent assertions (about 850 a cycle) first. The AXI4
+memory model is not among the leading entries, so it was left as it is. The
+single-thread build at ``-O1`` took 11.5 min of wall time, 259 s of CPU and
+620 MB. Builds at ``-O3`` on one and two threads were stopped after their C++
+compilation had run for 80 minutes of wall time at a few percent of one core,
+so no rate is given for ``-O3`` or for two threads.
 
 The build with four threads took 135 s of wall time, 147 s of CPU and 573 MB.
 top_full_ingress writes its case in 213 s with a peak of 2.4 GB, and its input
@@ -630,8 +634,8 @@ pass on 32 range bins at a time, holds the cube as 16-bit I and Q, and writes
 the expect files in chunks of 2^20 words. The block path is bit-exact to the
 whole-frame path. With both forced onto the default frame of ``make perf``,
 every case file (stimulus, expect files, refinement expectation and commands)
-has the same SHA-256 as before the change, and the peak memory fell from
-1.84 GB to 0.76 GB. The files of ``top_e2e`` and ``make perf`` written on the
+has the same SHA-256 as before the change, the peak memory fell from 1.84 GB
+to 0.76 GB, and the CPU time of scene, model and files went from 70 s to 64 s. The files of ``top_e2e`` and ``make perf`` written on the
 whole-frame path are also unchanged.
 
 ``top_full_frame`` needs about 205 million cycles. To run it where a core is

@@ -41,7 +41,7 @@ class Variant:
 # runs on one thread, because more threads gave no speed-up on a shared machine.
 SHARED = Variant("tb")
 FULL = Variant("full", ("--threads", "1", "--x-assign", "fast", "+define+KR_FULL_SIZE"),
-               coverage=False, optimise="-O3")
+               coverage=False, optimise="-O1")
 
 
 def build(variant):
