@@ -617,30 +617,49 @@ queries of the concurrent assertions (about 850 a cycle) first. The AXI4
 memory model is not among the leading entries, so it was left as it is. The
 single-thread build at ``-O1`` took 11.5 min of wall time, 259 s of CPU and
 620 MB. Builds at ``-O3`` on one and two threads were stopped after their C++
-compilation had run for 80 minutes of wall time at a few percent of one core,
+compilation had run for 70 to 80 minutes of wall time at a few percent of one core,
 so no rate is given for ``-O3`` or for two threads.
 
 The build with four threads took 135 s of wall time, 147 s of CPU and 573 MB.
 top_full_ingress writes its case in 213 s with a peak of 2.4 GB, and its input
-spans 4,549,104 cycles. Neither case has finished on this machine.
+spans 4,549,104 cycles.
 
 A frame above 2^25 cube samples is generated and modelled by blocks, and the
 scene and model of ``top_full_frame`` (201,326,592 cube samples) run that way.
-The scene is made in blocks of about 2^21 channel
-samples, one pass for I and one for Q so that the noise is drawn in the order
-of the whole-frame path. The model takes the front end in blocks of whole
-chirp rows with the DC removal state carried across blocks, runs the Doppler
-pass on 32 range bins at a time, holds the cube as 16-bit I and Q, and writes
-the expect files in chunks of 2^20 words. The block path is bit-exact to the
-whole-frame path. With both forced onto the default frame of ``make perf``,
-every case file (stimulus, expect files, refinement expectation and commands)
-has the same SHA-256 as before the change, the peak memory fell from 1.84 GB
-to 0.76 GB, and the CPU time of scene, model and files went from 70 s to 64 s. The files of ``top_e2e`` and ``make perf`` written on the
-whole-frame path are also unchanged.
+The scene is made in blocks of about 2^21 channel samples, one pass for I and
+one for Q, so that the noise is drawn in the order of the whole-frame path.
+The model takes the front end in blocks of whole chirp rows with the DC
+removal state carried across blocks, runs the Doppler pass on 32 range bins at
+a time, holds the cube as 16-bit I and Q, and writes the expect files in
+chunks of 2^20 words. The block path is bit-exact to the whole-frame path.
+With both forced onto the default frame of ``make perf``, every case file
+(stimulus, expect files, refinement expectation and commands) has the same
+SHA-256 as before the change, the peak memory fell from 1.84 GB to 0.76 GB,
+and the CPU time of scene, model and files went from 70 s to 64 s. The files
+of ``top_e2e`` and ``make perf`` written on the whole-frame path are also
+unchanged.
 
-``top_full_frame`` needs about 205 million cycles. To run it where a core is
-free, the command below is left running and its log read for the PROGRESS
-lines.
+The case of ``top_full_frame`` was written with ``top_large.py full_frame
+--estimate``. Its figures are given below. The wall times were taken on loaded
+cores, partly at low priority.
+
+=============================== ==============================================
+Quantity                        Result
+=============================== ==============================================
+Peak memory                     5.42 GB
+CPU time                        1,169 s
+Wall time                       72 min (scene 591 s, model 3,360 s, expect
+                                files 159 s, stream files 214 s)
+Detections listed               15
+Files                           6.8 GB of expect files (201 million cube
+                                words) and 1.9 GB of stream files
+=============================== ==============================================
+
+``top_full_frame`` needs about 205 million cycles, which at 9,500 cycles per
+CPU second is about 6 hours of simulator CPU, to which the loading of 50
+million stream beats and the comparison of 236 million expect words add. It
+has not been run. The command below runs it and can be left running, and its
+log shows the PROGRESS lines.
 
 .. code-block:: sh
 

@@ -101,7 +101,8 @@ The figures below were measured by the named make target or test.
 | Wall time of `make perf` on eight shared, fully loaded cores | 26.6 min (7.88 million cycles in 437 s of simulator CPU) | | `make perf` |
 | Ingress at Nd 512 with 5 us write stalls beside a Doppler pass (design review R8), full-size build | not finished (input of 4.55 million cycles) | lossless | `make full` |
 | Simulation rate of the full-size build, first 400,000 cycles of top_full_ingress | 9,500 cycles per CPU second on one thread, 374 on four | | `make full` |
-| Full-size frame, Nr 2048, Nd 512, T 12 | not run (about 205 million cycles) | bit-exact to the model | `make full` |
+| Full-size frame, Nr 2048, Nd 512, T 12 | not simulated (about 205 million cycles, about 6 h of simulator CPU) | bit-exact to the model | `make full` |
+| Scene and model of the full-size frame | 5.42 GB peak, 1,169 s of CPU | | `make full` |
 | Full-size build of the testbench, one thread, C++ -O1 | 11.5 min wall on loaded cores, 259 s CPU, 620 MB | | `make full` |
 | Random top-level cases (sizes, CFAR, angle, refinement, banks, latency, stalls, SLVERR, reset) | 8 of 8 seeds pass | every output equal to the model | `top_random_1` to `top_random_8` (`make test`) |
 | Power-map noise floor against double precision, -1 dBFS tone on 4 LSB rms noise | +0.0016 dB | at most 0.1 dB | `top_precision` (`make test`) |
