@@ -577,8 +577,10 @@ top_random_1 to _8      8 of 8 pass. They include three SLVERR cases, three
 make perf               Pass. 4,446,482 cycles from the last beat to frame
                         done (0.707 per cube sample), RECORDS 1,024, DROPPED
                         128, RECORD_OVERFLOW and the overflow interrupt set
-make full               Built at NR_MAX 2048 and ND_MAX 512. Neither case has
-                        finished (section 6.4)
+make full               top_full_ingress fails: TREADY fell for 6,347,451
+                        cycles on each port, and every region of both frames
+                        compares exactly. top_full_frame has not been
+                        simulated (section 6.4)
 ======================= ====================================================
 
 6.4 Full-size runs
@@ -622,7 +624,12 @@ so no rate is given for ``-O3`` or for two threads.
 
 The build with four threads took 135 s of wall time, 147 s of CPU and 573 MB.
 top_full_ingress writes its case in 213 s with a peak of 2.4 GB, and its input
-spans 4,549,104 cycles.
+spans 4,549,104 cycles. Its run on the single-thread build took 13.9 million
+cycles, 958 s of CPU (14,500 cycles per CPU second), 24.8 min of wall time and
+149 MB. Every region of both frames compared exactly and the status records
+were written in ring order, at cycles 12,796,497 and 13,886,261. TREADY fell
+for 6,347,451 cycles on each port, so the last beat arrived at cycle
+10,910,820, and the test fails on design review R8.
 
 A frame above 2^25 cube samples is generated and modelled by blocks, and the
 scene and model of ``top_full_frame`` (201,326,592 cube samples) run that way.
@@ -655,8 +662,8 @@ Files                           6.8 GB of expect files (201 million cube
                                 words) and 1.9 GB of stream files
 =============================== ==============================================
 
-``top_full_frame`` needs about 205 million cycles, which at 9,500 cycles per
-CPU second is about 6 hours of simulator CPU, to which the loading of 50
+``top_full_frame`` needs about 205 million cycles, which at 14,500 cycles per
+CPU second is about 4 hours of simulator CPU, to which the loading of 50
 million stream beats and the comparison of 236 million expect words add. It
 has not been run. The command below runs it and can be left running, and its
 log shows the PROGRESS lines.
