@@ -577,11 +577,101 @@ top_random_1 to _8      8 of 8 pass. They include three SLVERR cases, three
 make perf               Pass. 4,446,482 cycles from the last beat to frame
                         done (0.707 per cube sample), RECORDS 1,024, DROPPED
                         128, RECORD_OVERFLOW and the overflow interrupt set
-make full               Built at NR_MAX 2048 and ND_MAX 512. top_full_ingress
-                        was stopped unfinished after 79 minutes on a loaded
-                        machine, and top_full_frame has not been run (about
-                        205 million cycles and a model run near 60 GB)
+make full               top_full_ingress fails: TREADY fell for 6,347,451
+                        cycles on each port, and every region of both frames
+                        compares exactly. top_full_frame has not been
+                        simulated (section 6.4)
 ======================= ====================================================
+
+6.4 Full-size runs
+------------------
+
+``make full`` builds ``tb_kr_rsp`` at NR_MAX 2048 and ND_MAX 512 in
+``build/top/full`` and runs ``top_full_ingress`` and then ``top_full_frame``.
+The build has no coverage points, its C++ is compiled with ``-O1`` and X
+assignments use ``--x-assign fast``. Assertions stay on and initial values
+stay random (``--x-initial unique``). The testbench prints a PROGRESS line
+every million cycles (``+PROGRESS``) and flushes it, and the bench prints the
+cycle count, the elapsed time and the rate of each line and writes
+``run.log`` as the output arrives.
+
+The build runs on one thread. The earlier build on four threads used about one
+core's worth of CPU for its wall time, so the threads gave no speed-up, and on
+a machine whose cores are all busy each extra thread mostly waits for the
+others. The rates measured on the full-size build are given below. Every run
+executed the first cycles of ``top_full_ingress`` (ring and RAM loading over
+APB, the loading of both stream files and the start of the first frame), on
+eight cores shared with other jobs at load averages between 18 and 37.
+
+=============================== ========== ========== ========== ================
+Build                           Cycles     CPU time   Wall time  Cycles per CPU s
+=============================== ========== ========== ========== ================
+4 threads, C++ -O1              200,000    535 s      588 s      374
+1 thread, C++ -O1, gprof        40,000     55 s       204 s      725
+1 thread, C++ -O1               400,000    42 s       154 s      9,500
+=============================== ========== ========== ========== ================
+
+After the stream files were loaded, the single-thread build ran 3,200 to 4,650
+cycles per second of wall time with about a quarter of one core. The profile
+of the profiling build over its first 40,000 cycles puts the parsing of the
+stream files (``$fscanf`` in the AXI4-Stream source) and the assertion-enable
+queries of the concurrent assertions (about 850 a cycle) first. The AXI4
+memory model is not among the leading entries, so it was left as it is. The
+single-thread build at ``-O1`` took 11.5 min of wall time, 259 s of CPU and
+620 MB. Builds at ``-O3`` on one and two threads were stopped after their C++
+compilation had run for 70 to 80 minutes of wall time at a few percent of one core,
+so no rate is given for ``-O3`` or for two threads.
+
+The build with four threads took 135 s of wall time, 147 s of CPU and 573 MB.
+top_full_ingress writes its case in 213 s with a peak of 2.4 GB, and its input
+spans 4,549,104 cycles. Its run on the single-thread build took 13.9 million
+cycles, 958 s of CPU (14,500 cycles per CPU second), 24.8 min of wall time and
+149 MB. Every region of both frames compared exactly and the status records
+were written in ring order, at cycles 12,796,497 and 13,886,261. TREADY fell
+for 6,347,451 cycles on each port, so the last beat arrived at cycle
+10,910,820, and the test fails on design review R8.
+
+A frame above 2^25 cube samples is generated and modelled by blocks, and the
+scene and model of ``top_full_frame`` (201,326,592 cube samples) run that way.
+The scene is made in blocks of about 2^21 channel samples, one pass for I and
+one for Q, so that the noise is drawn in the order of the whole-frame path.
+The model takes the front end in blocks of whole chirp rows with the DC
+removal state carried across blocks, runs the Doppler pass on 32 range bins at
+a time, holds the cube as 16-bit I and Q, and writes the expect files in
+chunks of 2^20 words. The block path is bit-exact to the whole-frame path.
+With both forced onto the default frame of ``make perf``, every case file
+(stimulus, expect files, refinement expectation and commands) has the same
+SHA-256 as before the change, the peak memory fell from 1.84 GB to 0.76 GB,
+and the CPU time of scene, model and files went from 70 s to 64 s. The files
+of ``top_e2e`` and ``make perf`` written on the whole-frame path are also
+unchanged.
+
+The case of ``top_full_frame`` was written with ``top_large.py full_frame
+--estimate``. Its figures are given below. The wall times were taken on loaded
+cores, partly at low priority.
+
+=============================== ==============================================
+Quantity                        Result
+=============================== ==============================================
+Peak memory                     5.42 GB
+CPU time                        1,169 s
+Wall time                       72 min (scene 591 s, model 3,360 s, expect
+                                files 159 s, stream files 214 s)
+Detections listed               15
+Files                           6.8 GB of expect files (201 million cube
+                                words) and 1.9 GB of stream files
+=============================== ==============================================
+
+``top_full_frame`` needs about 205 million cycles, which at 14,500 cycles per
+CPU second is about 4 hours of simulator CPU, to which the loading of 50
+million stream beats and the comparison of 236 million expect words add. It
+has not been run. The command below runs it and can be left running, and its
+log shows the PROGRESS lines.
+
+.. code-block:: sh
+
+   nohup nice python3 -u dv/top/top_large.py full_frame > build/full_frame.log 2>&1 &
+
 7 Test runs
 ===========
 
