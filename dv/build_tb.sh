@@ -18,16 +18,19 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 # Build options
 # Most unit simulations run for seconds after a build of minutes, so their
 # C++ is compiled without optimisation. Testbenches whose runs outweigh their
-# build keep -O1. KR_SIM_OPT overrides both, and KR_COVERAGE=0 leaves out the
-# coverage points.
+# build keep -O1 for the code that runs every cycle. The code that runs once
+# (construction, coverage setup, initial blocks) is about half of the C++ and
+# is always compiled at -O0. KR_SIM_OPT overrides the level of the per-cycle
+# code, and KR_COVERAGE=0 leaves out the coverage points.
 case $top in
   tb_kr_rsp | tb_kr_dfft | tb_jac | tb_kr_refine | tb_kr_cube) opt=-O1 ;;
   *) opt=-O0 ;;
 esac
 opt=${KR_SIM_OPT:-$opt}
 coverage=${KR_COVERAGE:-1}
-flags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
-  -O2 --x-assign unique --x-initial unique -j 2 -CFLAGS "$opt" "${extra[@]}")
+flags=(--main --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style
+  -O2 --x-assign unique --x-initial unique "${extra[@]}")
+make_flags=(-j 2 "OPT_FAST=$opt" OPT_SLOW=-O0 "OPT_GLOBAL=$opt")
 if [ "$coverage" = 1 ]; then
   # The setup of every coverage point lands in one C++ function, which gcc
   # takes minutes to compile for the larger testbenches unless it is split.
@@ -40,22 +43,51 @@ fi
 # every test of a testbench runs one model. Verilator skips the build when
 # no source has changed since the last one.
 list=$(realpath "$flist")
-key=$(printf '%s\n' "$top" "$list" "$PWD" "${flags[@]}" | sha1sum | cut -c1-12)
+key=$(printf '%s\n' "$top" "$list" "$PWD" "${flags[@]}" "${make_flags[@]}" | sha1sum |
+  cut -c1-12)
 shared=$root/build/sim/${top}_$key
 mkdir -p "$shared" "$build/obj"
 
-# The shared folder keeps the log of the last build that did work
+# Verilator runtime
+# Every model compiles the same runtime library (verilated.cpp and the files
+# beside it, about 25 s of CPU) with the same flags. The objects of the first
+# build of each option set are kept, and a model whose C++ was just written
+# gets fresh copies of them before make runs, so make finds them up to date.
+# KR_RUNTIME_DIR lets mutant copies of the tree share the objects of the tree
+# that started them.
+runtime_key=$(printf '%s\n' "$(verilator --version)" "$coverage" "${extra[@]}" \
+  "${make_flags[@]}" | sha1sum | cut -c1-12)
+runtime=${KR_RUNTIME_DIR:-$root/build/sim}/runtime_$runtime_key
+
+# Verilator writes the C++ and make compiles it, in two steps so that the
+# runtime objects can be put in between. The shared folder keeps the log of
+# the last build that did work. Its last line gives the wall and CPU seconds
+# of that build.
+build_model() {
+  verilator "${flags[@]}" --top-module "$top" -Mdir "$shared/obj" -f "$flist" || return
+  if [ -d "$runtime" ] && [ ! "$shared/obj/verilated.o" -nt "$shared/obj/V$top.mk" ]; then
+    cp "$runtime"/verilated* "$shared/obj/"
+  fi
+  make -C "$shared/obj" -f "V$top.mk" "${make_flags[@]}"
+}
 (
   flock -x 9
   rm -f "$shared/build.failed"
-  verilator "${flags[@]}" --top-module "$top" -Mdir "$shared/obj" \
-    -f "$flist" >"$build/build.log" 2>&1 || {
+  TIMEFORMAT="%R %U %S"
+  { time build_model >"$build/build.log" 2>&1; } 2>"$build/build.time" || {
     cp "$build/build.log" "$shared/build.failed"
     tail -40 "$build/build.log"
     exit 2
   }
   if ! grep -q "Built from 0.000 MB sources in 0 modules" "$build/build.log"; then
+    awk -v top="$top" '{ printf "build of %s: %.1f s wall, %.1f s CPU\n", top, $1, $2 + $3 }' \
+      "$build/build.time" >>"$build/build.log"
     cp "$build/build.log" "$shared/build.log"
+  fi
+  if [ ! -d "$runtime" ]; then
+    mkdir -p "$runtime.$$"
+    cp "$shared"/obj/verilated*.o "$shared"/obj/verilated*.d "$runtime.$$/"
+    mv -T "$runtime.$$" "$runtime" 2>/dev/null || rm -rf "$runtime.$$"
   fi
 ) 9>"$shared.lock"
 
