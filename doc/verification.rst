@@ -600,9 +600,17 @@ Each test runs in a process session of its own with a timeout of 1,800 s.
 Its CPU time is the resource usage of its whole process tree, taken from
 ``wait4``. The run prints the wall and CPU time of every test, and at the end
 its own wall time and the CPU time of all tests. ``build/logs/summary.tsv``
-keeps the last result of every test, and the next run starts the tests with
-the most CPU time first. NumPy and its libraries are held to one thread per
-test.
+keeps the last result of every test. NumPy and its libraries are held to one
+thread per test.
+
+Of the entries free to start, the one with the longest chain of CPU time
+starts first. The CPU time of each test is read from ``dv/costs.tsv``, which
+``python3 dv/run.py --save-costs`` writes from a full run. The chain of the
+first entry of a list is its own time plus the longest of the entries that
+wait for it. A test that the table does not hold takes its time from
+``build/logs/summary.tsv``, or else counts as the median of the table. The
+table only orders the run, so a stale or missing row costs time and never a
+result.
 
 7.2 Testbench builds
 --------------------
@@ -612,7 +620,19 @@ and the top-level bench call. A model is built once per testbench, file
 list and option set into ``build/sim`` under a file lock, and Verilator skips
 the build when no source has changed, so the tests of one testbench share
 one model. Each test gets a small start script in its own build folder that
-runs the shared model.
+runs the shared model. The top-level model is built by the entry
+``top_build``, which every other top-level test follows.
+
+Verilator writes the C++ and make compiles it with two jobs. The code that
+runs every cycle is compiled at ``-O1`` for the testbenches of the list in
+``dv/build_tb.sh`` and at ``-O0`` for the rest. The code that runs once
+(construction, initial blocks and the setup of coverage points) is about
+half of the C++ and is always compiled at ``-O0``. The Verilator runtime
+library is compiled once per option set into ``build/sim/runtime_*``, and
+each model whose C++ has just been written starts from copies of those
+objects, which saves about 25 s of CPU per build. Mutant copies use the
+runtime objects of the tree that started them. The last line of each build
+log gives the wall and CPU time of the build.
 
 The models of ``make test`` carry line, branch and user coverage points
 (``--coverage-line --coverage-user``). Toggle coverage is off. Each
@@ -740,6 +760,10 @@ add to the coverage figures, it must follow these rules.
 * The tests of one testbench use one file list and choose their case by
   plusargs. A define in the file list makes a model of its own.
 * The entry that builds the main testbench of a list stands first in it.
+  Where the build is long and many tests wait for it, that entry only builds,
+  as ``top_build`` does.
+* A new test counts as the median CPU time until ``dv/costs.tsv`` is
+  written again with ``python3 dv/run.py --save-costs``.
 * A testbench whose runs take longer than its build is added to the ``-O1``
   list of ``dv/build_tb.sh``.
 * A cover point is a named cover property or covergroup in a module bound

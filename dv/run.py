@@ -12,6 +12,8 @@ The first entry of each list runs before the rest of that list, so the
 testbench that it builds is shared by the others instead of holding a job slot
 per test while they wait for the build. Entries below an "[after]" line of a
 list start only once every other test of the run has ended.
+Among the entries free to start, the longest goes first, judged by the CPU
+times of dv/costs.tsv and of the last local run.
 """
 import argparse
 import concurrent.futures
@@ -28,6 +30,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 LOGS = os.path.join(ROOT, "build", "logs")
 COVERAGE_DATA = os.path.join(ROOT, "build", "coverage", "dat")
 SUMMARY = os.path.join(LOGS, "summary.tsv")
+COSTS = os.path.join(ROOT, "dv", "costs.tsv")
 
 # Worker libraries of NumPy would otherwise start a thread per core in
 # every test, which costs CPU time and slows the tests beside them.
@@ -115,23 +118,64 @@ def read_summary():
     return table
 
 
+def read_cost_table():
+    costs = {}
+    if os.path.exists(COSTS):
+        with open(COSTS) as handle:
+            for line in handle:
+                words = line.split("#", 1)[0].split()
+                if len(words) == 2:
+                    costs[words[0]] = float(words[1])
+    return costs
+
+
+def read_costs():
+    """CPU seconds of each test from the committed table. A test missing from
+    it takes its time from the last local run, where it has one. Local times
+    are not preferred, because a run that finds its testbench built records
+    no build time."""
+    costs = {name: float(row[2]) for name, row in read_summary().items()}
+    costs.update(read_cost_table())
+    return costs
+
+
+def save_costs(rows):
+    """Adds the CPU times of this run to the committed table."""
+    costs = {name: "%.0f" % cpu for name, cpu in read_cost_table().items()}
+    for name, _, _, cpu in rows:
+        costs[name] = "%.0f" % cpu
+    width = max(len(name) for name in costs)
+    with open(COSTS, "w") as handle:
+        handle.write("# CPU seconds of each test in its last full run, written by\n"
+                     "# python3 dv/run.py --save-costs. dv/run.py starts the longest tests\n"
+                     "# first, and a test missing here counts as the median.\n")
+        for name in sorted(costs):
+            handle.write("%-*s %s\n" % (width, name, costs[name]))
+
+
 class Queue:
     """Order in which the entries start. The first entry of each list goes
     before the rest of its list, the others follow once it has ended, and
     "[after]" entries wait for every other one. Among the entries that may
-    start, the one with the most CPU time in the last run goes first, and
-    without a record the lists take turns."""
+    start, the one with the longest chain of CPU time goes first. The chain of
+    a first entry is its own time plus the longest of the rest of its list,
+    and a test without a recorded time counts as the median."""
 
-    def __init__(self, lists, history):
-        self.history = history
+    def __init__(self, lists, costs):
+        known = sorted(costs.values())
+        default = known[len(known) // 2] if known else 0.0
         self.waiting = []
+        self.chain = {}
         for index, entries in enumerate(lists):
             position = 0
             for name, command, after in entries:
                 self.waiting.append([index, name, command, after, -1 if after else position])
                 position += 0 if after else 1
+                self.chain[name] = costs.get(name, default)
+            rest = [costs.get(name, default) for name, _, after in entries[1:] if not after]
+            if entries and not entries[0][2] and rest:
+                self.chain[entries[0][0]] += max(rest)
         self.open = set()
-        self.started = set()
         self.active = 0
 
     def next(self):
@@ -146,7 +190,7 @@ class Queue:
             candidates.append(entry)
         if not candidates:
             return None
-        entry = min(candidates, key=lambda e: (-self.history.get(e[1], 0.0), e[4], e[0]))
+        entry = min(candidates, key=lambda e: (-self.chain[e[1]], e[4], e[0]))
         self.waiting.remove(entry)
         self.active += 1
         return entry
@@ -167,6 +211,8 @@ def main():
                         default=sorted(glob.glob(os.path.join(ROOT, "dv", "*", "tests.txt"))))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--save-costs", action="store_true",
+                        help="write the CPU time of every test run into dv/costs.tsv")
     parser.add_argument("filter", nargs="*")
     args = parser.parse_args()
 
@@ -187,8 +233,7 @@ def main():
     os.makedirs(COVERAGE_DATA)
     os.makedirs(LOGS, exist_ok=True)
     env = dict(os.environ, KR_COVERAGE_DIR=COVERAGE_DATA, **THREAD_LIMITS)
-    history = {name: float(row[2]) for name, row in read_summary().items()}
-    queue = Queue(lists, history)
+    queue = Queue(lists, read_costs())
 
     passed = failed = known_failed = 0
     rows = []
@@ -236,6 +281,8 @@ def main():
         handle.write("test\tstate\twall_s\tcpu_s\n")
         for name in sorted(table):
             handle.write("\t".join((name,) + table[name]) + "\n")
+    if args.save_costs:
+        save_costs(rows)
     print("wall time %s with %d jobs" % (minutes(wall), args.jobs))
     print("CPU time of all tests %s" % minutes(cpu_total))
     print("known issues failing: %d" % known_failed)

@@ -249,6 +249,10 @@ def main():
             if steady < args.min_steady:
                 print("FAIL steady rate %.3f below %.3f samples/cycle" % (steady, args.min_steady))
                 failures += 1
+        # A mutant run needs one failing case, and a hung mutant takes each
+        # case to its timeout, so it stops at the first
+        if failures and os.environ.get("KR_STOP_AT_FAIL") == "1":
+            break
     if failures:
         print("FAIL %s: %d failures" % (args.name, failures))
         return 1

@@ -54,8 +54,11 @@ def main():
     open(path, "w").write("\n".join(lines))
 
     # Mutant models carry no coverage points, and their runs must never add to
-    # the coverage data of the run that started them
-    env = dict(os.environ, KR_COVERAGE="0")
+    # the coverage data of the run that started them. They take the Verilator
+    # runtime objects from the tree that started them, and a test that honours
+    # KR_STOP_AT_FAIL stops at its first failing case.
+    env = dict(os.environ, KR_COVERAGE="0", KR_STOP_AT_FAIL="1",
+               KR_RUNTIME_DIR=os.path.join(ROOT, "build", "sim"))
     env.pop("KR_COVERAGE_DIR", None)
     log = open(os.path.join(copy, "mutant.log"), "w")
     for name in names:

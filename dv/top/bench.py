@@ -11,6 +11,7 @@ overwritten.
 import dataclasses
 import os
 import subprocess
+import sys
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
@@ -56,6 +57,10 @@ def build(variant):
         print(proc.stdout)
         raise RuntimeError("tb_kr_rsp build failed, see %s" % os.path.relpath(log, ROOT))
     print("tb_kr_rsp build (%s) checked in %.0f s" % (variant.name, time.time() - start))
+    with open(log) as handle:
+        timed = [line for line in handle if line.startswith("build of")]
+    if timed:
+        print(timed[-1].rstrip())
 
 
 class Bench:
@@ -129,3 +134,18 @@ def run_cases(test, cases, trace=False, variant=SHARED, seed=1, watchdog=WATCHDO
                                             time.time() - start))
             fails += ["%s: %s" % (case.name, text) for text in own]
     return fails
+
+
+def main():
+    """Shared build on its own, the first entry of the top-level list."""
+    try:
+        build(SHARED)
+    except RuntimeError as error:
+        print("FAIL %s" % error)
+        return 1
+    print("PASS tb_kr_rsp build")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
