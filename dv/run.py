@@ -140,10 +140,13 @@ def read_costs():
 
 
 def save_costs(rows):
-    """Adds the CPU times of this run to the committed table."""
+    """Adds the CPU times of the tests that passed in this run to the
+    committed table. A failed test may have stopped early or timed out, so it
+    keeps its old time."""
     costs = {name: "%.0f" % cpu for name, cpu in read_cost_table().items()}
-    for name, _, _, cpu in rows:
-        costs[name] = "%.0f" % cpu
+    for name, state, _, cpu in rows:
+        if state == "PASS" or name not in costs:
+            costs[name] = "%.0f" % cpu
     width = max(len(name) for name in costs)
     with open(COSTS, "w") as handle:
         handle.write("# CPU seconds of each test in its last full run, written by\n"
