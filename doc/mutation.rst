@@ -18,6 +18,14 @@ as BUILD-ERROR and kills nothing. The copies are built without coverage
 points, and their runs add nothing to the coverage data. ``make test`` runs
 every row.
 
+A copy compiles its testbench again, so each row names first a test on the
+testbench of its own unit that kills it, and the run of a row stops at the
+first test that fails. The copies take the Verilator runtime objects of the tree
+that started them. The ``kr_dfft`` tests stop at their first failing case on
+a copy (``KR_STOP_AT_FAIL``), because a mutant that hangs the unit would
+otherwise run every case to the testbench timeout. M30 names
+``ingress_errors`` before ``ingress_normal``, which it survives.
+
 A row leaves the table only when it does not build or its line is gone. Later
 draws append rows to the table and never draw the existing rows again. Each
 new row is committed before it is first run.
@@ -107,3 +115,9 @@ M32                    ``kr_cfar``          survived ``cfar_ca``, proved equival
 
 No row lies in ``kr_refine``. The other rows were not run again in this round,
 and their results are those of the previous run on the landed design.
+
+Every row was then run in the 8-job run of the Karratha-RSP Verification
+Model, section 7.4. Each row other than M04 and the three proved by eqy was
+killed by the first test that it names, M30 by ``ingress_errors``. M04
+survived, as its waiver states, and M02, M27 and M32 were proved equivalent
+again.
