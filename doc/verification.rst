@@ -582,6 +582,7 @@ make full               Built at NR_MAX 2048 and ND_MAX 512. top_full_ingress
                         machine, and top_full_frame has not been run (about
                         205 million cycles and a model run near 60 GB)
 ======================= ====================================================
+
 7 Test runs
 ===========
 
@@ -687,62 +688,87 @@ c_ingress_discard            tb_kr_ingress Chirp discarded with no frame armed  
 ------------
 
 The suite must fit a CI machine with two cores and a limit of 120 minutes.
+It aims at 30 minutes on eight cores and under 100 minutes on two, coverage
+included.
+
+The summed CPU time of the 8-job run listed further below is
+split below into builds and runs. Build times are from the last line of each
+build log, and the rest from the per-test CPU times of ``dv/run.py``.
+
+=============================================== ====== ========
+Part                                            Builds CPU, min
+=============================================== ====== ========
+``tb_kr_rsp`` build (``top_build``)             1      4.6
+Top-level runs (32 tests)                              42.5
+Unit testbenches and formal twins with coverage 30     20.3
+Mutant testbenches, without coverage            27     16.4
+Mutant runs and ``eqy`` proofs                         13.8
+Other unit runs, proofs, model checks, lint            42.6
+=============================================== ====== ========
+
+The longest chain is the ``tb_kr_rsp`` build (273 s of CPU) followed by the
+longest top-level test, ``top_interval_avg`` (244 s). Before the changes of
+section 7.2 the build took about 560 s, and every top-level test waited for
+``top_e2e``, which built the model and then ran a frame for about 120 s.
+Every other build compiled the Verilator runtime again (about 25 s of CPU),
+the code that runs once was compiled at the level of the testbench, and a
+``kr_dfft`` mutant that hangs ran each case of its test to the timeout.
+
 The full runs made are listed below. The first two were made on the test
-infrastructure before the units of this round were merged, and the third is
-``.ci/run`` on a clean clone of the merged tree with an empty HOME. They ran on a
-machine with eight cores shared with other work, the 8-job run at a load average of about 35 and
-the 2-job run at about 15, so their wall times are longer than on an idle
+infrastructure before the units of this round were merged, the next two are
+``.ci/run`` on clean clones of the merged tree with an empty HOME, and the
+last two are the runs after the changes of section 7.2. The last row is
+``.ci/run`` in a clean clone with an empty HOME, pinned to two cores, where
+``make test`` takes two jobs from ``nproc``. Every run shared the machine of
+eight cores with other work, so its wall time is longer than on an idle
 machine of the same size.
 
-======================= ===== ========== ============ =========================
-Command                 Jobs  Wall time  CPU, summed  Result
-======================= ===== ========== ============ =========================
-``make test JOBS=8``    8     46.8 min   188.3 min    178 passed, 3 failed
-``make test JOBS=2``    2     99.8 min   172.9 min    181 passed, 0 failed
-``bash .ci/run``        8     36.1 min   196.2 min    206 passed, 1 failed
-``bash .ci/run``        8     32.3 min   196.8 min    207 passed, 0 failed
-======================= ===== ========== ============ =========================
+================================================ ==== ========== =========== ==================== ============
+Command                                          Jobs Wall time  CPU, summed Result               Load average
+================================================ ==== ========== =========== ==================== ============
+``make test JOBS=8``                             8    46.8 min   188.3 min   178 passed, 3 failed about 35
+``make test JOBS=2``                             2    99.8 min   172.9 min   181 passed, 0 failed about 15
+``bash .ci/run``                                 8    36.1 min   196.2 min   206 passed, 1 failed
+``bash .ci/run``                                 8    32.3 min   196.8 min   207 passed, 0 failed
+``python3 dv/run.py --jobs 8 --save-costs``      8    49.0 min   140.2 min   207 passed, 1 failed about 36
+``taskset -c 6,7 bash .ci/run``                  2    unfinished             25 of 209 run        about 20 to 38
+================================================ ==== ========== =========== ==================== ============
 
-The 8-job run had three failures. The proof
-``formal_kr_ctl_sched_descriptor`` reached its 1,500 s limit under that load,
-and passed in the 2-job run in 463 s. ``mutant_M13`` reached the 900 s limit
-of its test, because the mutant stalls ``kr_cube`` and ``tb_kr_cube``, then
-built without optimisation, ran at about 50 simulated ns per second until its
-own timeout. ``tb_kr_cube`` has been built with ``-O1`` since. ``coverage``
-failed on ``ingress`` and ``common``, because the generated taper table and a
-constant function were not yet excluded (Karratha-RSP Code Coverage, section
-1.3). The 2-job run includes both changes, and its coverage check passed.
+The failure of the 8-job run was ``formal_kr_ctl_sched_descriptor``, which
+reached the 1,500 s limit of SymbiYosys after 690 s of engine CPU. The
+engine was stopped without being waited for, so its CPU time is missing from
+the sum, which would be about 150 minutes with the 656 s that the proof took
+in the last ``.ci/run``. The proof passed there in 744 s of wall time. The
+coverage check passed.
 
-The failure of the first ``.ci/run`` row was ``top_random_5``, where the assertion
-``a_centre_slot`` of ``kr_cfar_column`` sampled the unknown load tag before the
-first reset edge. The assertion is now disabled in reset, and the second ``.ci/run``
-row is the run after that change. The merged tree holds 207 tests against the 182 of the 2-job
-run, and it has not been run with two jobs. From its summed CPU time of 196
-minutes the two-core wall time is about 100 minutes, against the aim of under
-100 and the CI limit of 120.
+The two-core run had not finished when this section was written. After 60
+minutes it had passed 24 tests and failed one,
+``formal_kr_ctl_sched_descriptor``, which reached the 1,500 s limit of
+SymbiYosys after 637 s of CPU. Its tests had used 58.5 minutes of CPU by then.
 
-The 2-job run stayed 20 minutes inside the CI limit, which leaves little room
-for the tests still being added, and the 8-job run took 46.8 minutes against
-an aim of about 30. Neither run was made on an idle machine.
+Neither wall time was taken on an idle machine. Ordering the CPU times of the
+8-job run as ``dv/run.py`` does, with each test taking its CPU time as wall
+time and the proof at 656 s, gives 18.9 minutes for eight jobs and 75.2
+minutes for two. That is an estimate, not a measurement.
 
-The summed CPU time of the 2-job run is split over the test lists as follows.
+The summed CPU time of the 8-job run is split over the test lists as
+follows, beside the last ``.ci/run`` before the changes.
 
-============ ===== ============ ===============================================
-List         Tests CPU, min     Largest part
-============ ===== ============ ===============================================
-top          23    45.7         ``tb_kr_rsp`` build and the top-level runs
-mutants      30    40.0         One testbench build per mutant copy
-formal       9     29.1         Proofs, ``formal_kr_ctl_sched_descriptor`` and
-                                ``formal_kr_cube_pipe_cells_bmc``
-ingress      10    11.3         Beat-level model in Python
-ctl          7     6.8          Five builds of ``tb_ctl``, one per test define
-jac          5     6.1          ``tb_jac`` build
-dfft         8     6.0          ``tb_kr_dfft`` build
-cube         11    5.4          Builds of three testbenches
-refine       6     5.1          ``tb_kr_refine`` build
-model        12    4.9          ``model_precision_512``
-Others       61    12.6
-============ ===== ============ ===============================================
+============ ===== ======== ======== =============================================
+List         Tests CPU, min Before   Largest part
+============ ===== ======== ======== =============================================
+top          33    47.1     58.8     Top-level runs, ``tb_kr_rsp`` build
+mutants      30    30.2     44.3     One testbench build per mutant copy
+formal       21    13.8     25.9     Proofs, one stopped at its limit (see above)
+ingress      10    10.7     12.1     Beat-level model in Python
+cfar         30    5.2      5.3      ``tb_kr_cfar`` build
+model        12    4.9      5.2      ``model_precision_512``
+dfft         8     4.8      8.8      ``tb_kr_dfft`` build
+cube         11    4.7      5.9      ``fe_chain``
+ctl          7     4.6      7.4      Five builds of ``tb_ctl``, one per test define
+jac          5     4.1      7.1      ``tb_jac`` build
+Others       42    10.1     16.0
+============ ===== ======== ======== =============================================
 
 One build of ``tb_ctl`` for all five tests was tried and dropped. The
 compiled C++ grows with the test tasks, so the shared model took as long to

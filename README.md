@@ -79,10 +79,15 @@ top-level tests, model self-checks, formal proofs and the mutants) in parallel
 and ends with a line `N passed, N failed`, after the wall time of the run and
 the summed CPU time of its tests. Every simulation is built with coverage
 points, and the last entry merges their data and checks the coverage target,
-so `make coverage` is the same run with its report printed. `.ci/run` on a
-clean clone took 32.3 minutes with eight jobs on a shared machine and 197
-minutes of summed CPU time (207 passed), and an earlier run of 182 tests with two jobs took
-99.8 minutes (`doc/verification.rst`, section 7.4). Tests listed in `dv/known_issues.txt`
+so `make coverage` is the same run with its report printed.
+`python3 dv/run.py --jobs 8` took 49.0 minutes of wall time and 140.2 minutes of
+summed CPU time (207 passed, one proof stopped at its time limit) on eight
+cores shared with other work at a load average of about 36, against 32.3
+minutes and 197 minutes before the build and ordering changes of the
+verification model document (section 7.4).
+`taskset -c 6,7 bash .ci/run` (two jobs) on a clean clone had not finished when
+this was written.
+Tests listed in `dv/known_issues.txt`
 are reported but do not fail the run. `make lint` runs Verilator `-Wall` and slang on the block,
 and `make elab` reads it with Yosys and checks for latches, loops, undriven and
 multiply driven nets. The tools are Verilator, slang, Yosys, SymbiYosys, eqy
