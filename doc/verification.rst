@@ -691,8 +691,8 @@ The suite must fit a CI machine with two cores and a limit of 120 minutes.
 It aims at 30 minutes on eight cores and under 100 minutes on two, coverage
 included.
 
-The summed CPU time of the 8-job run listed further below is
-split below into builds and runs. Build times are from the last line of each
+The summed CPU time of the 8-job run in the table of runs below is divided
+into builds and runs as follows. Build times are from the last line of each
 build log, and the rest from the per-test CPU times of ``dv/run.py``.
 
 =============================================== ====== ========
