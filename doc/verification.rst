@@ -731,7 +731,7 @@ Command                                          Jobs Wall time  CPU, summed Res
 ``bash .ci/run``                                 8    36.1 min   196.2 min   206 passed, 1 failed
 ``bash .ci/run``                                 8    32.3 min   196.8 min   207 passed, 0 failed
 ``python3 dv/run.py --jobs 8 --save-costs``      8    49.0 min   140.2 min   207 passed, 1 failed about 36
-``taskset -c 6,7 bash .ci/run``                  2    unfinished             25 of 209 run        about 20 to 38
+``taskset -c 6,7 bash .ci/run``                  2    115.7 min  158.4 min   207 passed, 1 failed about 7 to 38
 ================================================ ==== ========== =========== ==================== ============
 
 The failure of the 8-job run was ``formal_kr_ctl_sched_descriptor``, which
@@ -741,10 +741,13 @@ the sum, which would be about 150 minutes with the 656 s that the proof took
 in the last ``.ci/run``. The proof passed there in 744 s of wall time. The
 coverage check passed.
 
-The two-core run had not finished when this section was written. After 60
-minutes it had passed 24 tests and failed one,
-``formal_kr_ctl_sched_descriptor``, which reached the 1,500 s limit of
-SymbiYosys after 637 s of CPU. Its tests had used 58.5 minutes of CPU by then.
+The failure of the two-core run was the same proof, which reached the limit
+after 637 s of CPU. Its coverage check passed. The run took 115.7 minutes,
+inside the CI limit of 120 and above the aim of 100. The load average fell
+from about 38 to about 7 during the run, so its first hour ran at well under
+two full cores. It was cloned before ``dv/costs.tsv`` was written again from
+the 8-job run, so it ordered the tests by the CPU times of the last
+``.ci/run`` before the changes.
 
 Neither wall time was taken on an idle machine. Ordering the CPU times of the
 8-job run as ``dv/run.py`` does, with each test taking its CPU time as wall

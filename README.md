@@ -85,8 +85,9 @@ summed CPU time (207 passed, one proof stopped at its time limit) on eight
 cores shared with other work at a load average of about 36, against 32.3
 minutes and 197 minutes before the build and ordering changes of the
 verification model document (section 7.4).
-`taskset -c 6,7 bash .ci/run` (two jobs) on a clean clone had not finished when
-this was written.
+`taskset -c 6,7 bash .ci/run` (two jobs) on a clean clone took
+115.7 minutes and 158.4 minutes of summed CPU time (207 passed, the same proof
+stopped at its limit) at load averages of 7 to 38.
 Tests listed in `dv/known_issues.txt`
 are reported but do not fail the run. `make lint` runs Verilator `-Wall` and slang on the block,
 and `make elab` reads it with Yosys and checks for latches, loops, undriven and
