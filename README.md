@@ -128,20 +128,24 @@ The figures below were measured by the named make target or test.
 | Ingress at 16 channels x 20 Msps with 5 us write stalls | TREADY never fell, cube exact | lossless | `top_ingress_rate` (`make test`) |
 
 Each unit was synthesized on its own for ASAP7 with the OpenROAD flow scripts
-(`make synth`, reduced sizes NR_MAX 512 and ND_MAX 64) and timed at the
+(`make synth`, reduced sizes NR_MAX 512 and ND_MAX 64, `kr_cfar` at
+ND_MAX 512) and timed at the
 1,876 ps clock before placement. `kr_rfft` and `kr_ingress` were also run at
 the full size of NR_MAX 2048. `kr_dfft` at ND_MAX 512 and the whole `kr_rsp`
 have not been synthesized. The worst setup slack at the slow corner is
 given below. The full table and commands are in `doc/synthesis.rst`, with
-an area breakdown of `kr_jac` and `kr_afft`. `make pnr` runs the same flow
+an area breakdown of `kr_jac`, `kr_cfar` and `kr_afft`. `make pnr` runs the same flow
 through routing, unit by unit, and ends with a pass/fail check. Only
 `kr_cube` has been taken into layout so far. It reached global routing
 without overflow, with +554.5 ps setup and +3.3 ps hold slack (`make pnr`),
 and detailed routing has not been run, as `dv/known_issues.txt` records. `make gls
-UNIT=kr_cube` runs the unit's `cube_layout` test on the gate-level netlist
-and checks that every control output is known after reset from an unknown
-state. It passed on the synthesis and post-clock-tree netlists of `kr_cube`.
-The whole `kr_rsp` netlist has not been simulated.
+UNIT=<unit>` runs one of the unit's own tests on its gate-level netlist and
+checks that every control output is known after reset from an unknown
+state. `kr_cube` passed both on its synthesis and post-clock-tree netlists,
+and `kr_snap`, `kr_music`, `kr_ingress`, `kr_cov` and `kr_ctl` passed both on
+their synthesis netlists. `kr_afft`, `kr_rfft`, `kr_cfar`, `kr_jac` and
+`kr_dfft` have not been run at gate level, and the whole `kr_rsp` netlist
+(about 1.9 million cells) is too large to simulate on the build machine.
 
 | Unit | Cells | Slow-corner setup slack (ps) |
 |---|---|---|
@@ -163,9 +167,10 @@ Formal proofs (SymbiYosys, in `make test` and `make formal`) cover the
 shadow-bank swap and the frame-context rules by induction, exactly-once cube
 addressing and the cube region bound by k-induction (T 1 to 12 at Nr 128,
 Nd 32, and T 1 to 4 at Nr 2048, Nd 512), ID reuse in the read reorder buffer
-and the write burst rules by induction, and in-order delivery, the read ID
-rule and the STOP to AXI_IDLE bound as bounded proofs of stated depth, as
-`doc/formal.rst` states. The coverage check of `.ci/run` on the merged tree
+and the write burst rules by induction, in-order delivery and a delivery
+time bound by k-induction at 2 IDs (bounded to 14 cycles at 4 IDs), the
+read ID rule by k-induction, and the STOP to AXI_IDLE bound as a bounded
+proof of depth 29, as `doc/formal.rst` states. The coverage check of `.ci/run` on the merged tree
 measured 99.3 % of lines and 97.9 % of branches, every unit above 90 %, and
 every cover point of the test plan was hit (`doc/coverage.rst`). Of the 30 mutants
 in `dv/mutants/mutants.tsv`, 26 are killed by their tests, three are proved
