@@ -103,7 +103,7 @@ the current tree. The report lists the lines again on every run.
 ========================== ===================================================
 File                       Lines
 ========================== ===================================================
-``cfar/kr_cfar.sv``        108
+``cfar/kr_cfar.sv``        123
 ``cov/kr_cov.sv``          329
 ``snap/kr_snap_gather.sv`` 178, 392
 ``ctl/kr_ctl_pcw.sv``      164

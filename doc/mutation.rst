@@ -123,6 +123,12 @@ M31                    ``kr_jac``           killed by ``jac_reset_unload``
 M32                    ``kr_cfar``          survived ``cfar_ca``, proved equivalent
 ====================== ==================== ===========================================
 
+The line buffer, the sweep sequencer and the column reads of ``kr_cfar``
+were then moved into ``kr_cfar_line``. The fault of M32 stayed in
+``kr_cfar.sv``, and its row was re-pointed from line 623 to line 352 with the
+same text and tests. No other row lies in the moved lines. M32 was run again
+after the move and was proved equivalent.
+
 No row lies in ``kr_refine``. The other rows were not run again in this round,
 and their results are those of the previous run on the landed design.
 

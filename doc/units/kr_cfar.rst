@@ -36,8 +36,10 @@ per row, which keeps it below the required rate of one cell per eight cycles
 ==================== ==========================================================
 Module               Content
 ==================== ==========================================================
-kr_cfar              Configuration, frame state, line buffer, sweep sequencer,
-                     threshold input select and the join of both tests
+kr_cfar              Configuration, frame state, threshold input select and
+                     the join of both tests
+kr_cfar_line         Line buffer write, sweep sequencer, column reads with
+                     their tags, nine line buffer banks
 kr_cfar_doppler      Doppler training rings with ranks, guard cells, running
                      sums
 kr_cfar_column       Column lanes rotated into row order, local maximum

@@ -176,11 +176,11 @@ module tb_kr_cfar;
       sweeps_started <= 0;
       idle_cycles <= 0;
     end else begin
-      if (u_dut.sweep_start && u_dut.next_row_r >= 12'(u_dut.extent_r)) begin
+      if (u_dut.u_line.sweep_start && u_dut.u_line.next_row_r >= 12'(u_dut.extent_r)) begin
         sweeps_started <= sweeps_started + 1;
       end
-      if (!u_dut.sweep_active_r && u_dut.next_row_r != '0 &&
-          32'(u_dut.next_row_r) < nr + 32'(u_dut.extent_r)) begin
+      if (!u_dut.u_line.sweep_active_r && u_dut.u_line.next_row_r != '0 &&
+          32'(u_dut.u_line.next_row_r) < nr + 32'(u_dut.extent_r)) begin
         idle_cycles <= idle_cycles + 1;
       end
     end
