@@ -189,15 +189,15 @@ module kr_ingress_blank
   // chirp has entered completely.
   logic [  AHEAD_W-1:0] ahead_count_r;
   logic [PENDING_W-1:0] pending_r;
-  logic                 release_ok;
   logic                 valid_1_r;
   logic [     CH_W-1:0] ch_1_r;
   logic [   SLOT_W-1:0] slot_1_r;
   logic                 eop_leaves;
+  logic                 issue_ok_r;
+  logic                 release_ok_r;
 
-  assign release_ok   = (ahead_count_r > AHEAD_W'(i_taper)) || (pending_r != '0);
-  assign issue        = i_advance && ((rd_ptr_r[CH_W-1:0] != '0) || release_ok);
-  assign release_slot = issue && (rd_ptr_r[CH_W-1:0] == '0);
+  assign issue        = i_advance && issue_ok_r;
+  assign release_slot = i_advance && release_ok_r;
   assign eop_leaves   = i_advance && valid_1_r && (ch_1_r == '0) && rd_info.eop;
 
   always_ff @(posedge i_clk) begin
@@ -212,6 +212,46 @@ module kr_ingress_blank
       ahead_count_r <= ahead_count_r + AHEAD_W'(known_done_r[KNOWN_DELAY-1]) -
                        AHEAD_W'(release_slot);
       pending_r <= pending_r + PENDING_W'(known_eop_r[KNOWN_DELAY-1]) - PENDING_W'(eop_leaves);
+    end
+  end
+
+  // Release decision for the next cycle
+  logic [  AHEAD_W-1:0] ahead_known;
+  logic [PENDING_W-1:0] pending_known;
+  logic                 ahead_ok_keep;
+  logic                 ahead_ok_drop;
+  logic                 pending_ok_keep;
+  logic                 pending_ok_drop;
+  logic                 next_ok;
+  logic                 next_mid;
+
+  assign ahead_known     = ahead_count_r + AHEAD_W'(known_done_r[KNOWN_DELAY-1]);
+  assign pending_known   = pending_r + PENDING_W'(known_eop_r[KNOWN_DELAY-1]);
+  assign ahead_ok_keep   = (ahead_known > AHEAD_W'(i_taper));
+  assign ahead_ok_drop   = ((ahead_known - 1'b1) > AHEAD_W'(i_taper));
+  assign pending_ok_keep = (pending_known != '0);
+  assign pending_ok_drop = ((pending_known - 1'b1) != '0);
+
+  always_comb begin
+    next_ok = release_slot ? ahead_ok_drop : ahead_ok_keep;
+    if (eop_leaves) next_ok = next_ok || pending_ok_drop;
+    else next_ok = next_ok || pending_ok_keep;
+
+    if (issue) next_mid = (CH_W'(rd_ptr_r[CH_W-1:0] + 1'b1) != '0);
+    else next_mid = (rd_ptr_r[CH_W-1:0] != '0);
+  end
+
+  // The compare against i_taper is made a cycle early and registered, because
+  // the release enable drives the delay-line macro addresses. The taper only
+  // changes between frames, with the delay line empty and the compare false
+  // for any taper, so the early sample gives the same decision.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issue_ok_r   <= 1'b0;
+      release_ok_r <= 1'b0;
+    end else begin
+      issue_ok_r   <= next_mid || next_ok;
+      release_ok_r <= !next_mid && next_ok;
     end
   end
 
@@ -521,6 +561,10 @@ module kr_ingress_blank
 
   // Assertions
 `ifndef SYNTHESIS
+  logic release_ok_now;
+
+  assign release_ok_now = (ahead_count_r > AHEAD_W'(i_taper)) || (pending_r != '0);
+
   a_write_in_channel_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    write |-> i_tag.ch == wr_ptr_r[CH_W-1:0]);
@@ -541,6 +585,11 @@ module kr_ingress_blank
   a_gain_zero_on_flag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    first_ch_g[2] |-> (dist_3_r == '0) == flag_3_r);
+  a_release_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   {issue_ok_r, release_ok_r} ==
+                   {(rd_ptr_r[CH_W-1:0] != '0) || release_ok_now,
+                    (rd_ptr_r[CH_W-1:0] == '0) && release_ok_now});
   a_pending_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r <= PENDING_W'(4));
 `endif
