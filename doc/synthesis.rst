@@ -317,7 +317,7 @@ Unit       Cells   Macros Area (um2) Macro area (um2) WC setup WC TNS      BC se
 kr_rfft    289,385 124    70,076     32,329           106.4    0           1034.2   -2.3
 kr_cfar    70,018  132    46,445     37,078           129.5    0           1035.8   7.4
 kr_dfft    500,912 147    209,942    143,421          -29.2    -596        938.0    -3.2
-kr_ingress 61,897  54     23,534     15,168           208.2    0           962.3    0.9
+kr_ingress 63,679  46     23,298     14,607           135.3    0           1023.3   0.9
 kr_cube    24,040  21     9,344      5,899            920.5    0           1219.1   -1.9
 kr_ctl     106,669 48     \-         \-               73.4     0           \-       \-
 kr_snap    47,800  60     22,545     16,139           124.4    0           812.6    -4.6
@@ -354,9 +354,11 @@ it, and again inside ``kr_dfft``. Units without a size parameter run at full
 size.
 
 The ``kr_dfft`` row was measured after the deep memories moved to the
-one-port macros of section 5. The rows of ``kr_rfft`` and ``kr_ingress`` were
-measured with every array on ``kr_ram_1r1w`` and were not run again at this
-size. Their full-size runs, on the current RTL, are given in section 6.1.
+one-port macros of section 5. The row of ``kr_rfft`` was measured with every
+array on ``kr_ram_1r1w`` and was not run again at this size. Its full-size
+run, on the current RTL, is given in section 6.1. The ``kr_ingress`` row was
+measured after the release decision of its blanking delay line was
+registered (section 7.1), with the delay line on ``kr_ram_pair``.
 The two ``kr_dfft`` runs, both made with the command of its row, compare as
 follows.
 
@@ -523,42 +525,57 @@ The paths below failed in an earlier run and were repaired in the RTL without
 changing the arithmetic. Slack is the worst slow-corner slack of the unit in
 picoseconds, before and after the change.
 
-======== ================================ ======= ======= =========================================
-Unit     Path                             Before  After   Change
-======== ================================ ======= ======= =========================================
-kr_snap  Grid read, add and write-back    -253.3  131.7   Read data registered before the add.
-                                                          Writes of the two cycles in between are
-                                                          forwarded.
-kr_snap  Accumulator add to the write     -51.0   124.4   Write port registered, because the
-         data of the neighbour RAMs                       neighbour accumulators raise the load
-                                                          to 48 macros. A third forward covers
-                                                          the later write.
-kr_afft  ``log2_naz_r`` to the transpose  -199.7  -90.8   Transpose RAM write registered in
-         write address                                    ``u_az``. The buffer is handed over one
-                                                          cycle later.
-kr_afft  ``i_grid`` to the transpose      -108.9  -90.8   ``i_grid`` registered at the unit input
-         write data and ``u_az.u_sdf``                    (one item, full rate).
-kr_afft  Transpose RAM read data to the   -96.9   -90.8   RAM output registered in ``u_el``
-         ``u_el`` squares                                 before its transform.
-kr_afft  ``log2_nel_r`` to the power RAM  -90.8   104.2   Read address registered in ``u_post``.
-         read address                                     Row scan data returns one cycle later.
-kr_music ``i_ram_wr`` to the steering     -598.8  40.7    Load registered per group of 16 macros.
-         RAM write port                                   Read address registered on its own.
-kr_rfft  ``u_core.g_memory[8]`` read,     -395.0  106.4   Delay RAM read two steps ahead and its
-         butterfly add and write-back                     output registered. Write port
-                                                          registered.
-kr_rfft  ``i_smp`` to the first           -381.2  106.4   Lane input registered in a two-entry
-         butterfly and delay write                        register slice.
-kr_rfft  ``o_tag_log2_nr`` to the         -106.6  106.4   Read address computed a cycle ahead
-         reorder read address                             and registered.
-kr_dfft  ``u_fft.log2_ch_r`` and          -5772.2 17.2    Delay RAM ports registered, delays over
-         ``log2_r_r`` to the delay RAM                    2,048 words split into 2,048-word RAMs,
-         ports and the exponent store                     sizes decoded per stage. Exponent store
-                                                          read port registered in the lane.
-kr_dfft  ``u_fft.g_memory[8]`` read,      -2955.7 17.2    Delay RAM read two steps ahead and its
-         butterfly add and write-back                     output registered. Write port
-                                                          registered.
-======== ================================ ======= ======= =========================================
+========== ================================ ======= ======= =========================================
+Unit       Path                             Before  After   Change
+========== ================================ ======= ======= =========================================
+kr_snap    Grid read, add and write-back    -253.3  131.7   Read data registered before the add.
+                                                            Writes of the two cycles in between are
+                                                            forwarded.
+kr_snap    Accumulator add to the write     -51.0   124.4   Write port registered, because the
+           data of the neighbour RAMs                       neighbour accumulators raise the load
+                                                            to 48 macros. A third forward covers
+                                                            the later write.
+kr_afft    ``log2_naz_r`` to the transpose  -199.7  -90.8   Transpose RAM write registered in
+           write address                                    ``u_az``. The buffer is handed over one
+                                                            cycle later.
+kr_afft    ``i_grid`` to the transpose      -108.9  -90.8   ``i_grid`` registered at the unit input
+           write data and ``u_az.u_sdf``                    (one item, full rate).
+kr_afft    Transpose RAM read data to the   -96.9   -90.8   RAM output registered in ``u_el``
+           ``u_el`` squares                                 before its transform.
+kr_afft    ``log2_nel_r`` to the power RAM  -90.8   104.2   Read address registered in ``u_post``.
+           read address                                     Row scan data returns one cycle later.
+kr_music   ``i_ram_wr`` to the steering     -598.8  40.7    Load registered per group of 16 macros.
+           RAM write port                                   Read address registered on its own.
+kr_rfft    ``u_core.g_memory[8]`` read,     -395.0  106.4   Delay RAM read two steps ahead and its
+           butterfly add and write-back                     output registered. Write port
+                                                            registered.
+kr_rfft    ``i_smp`` to the first           -381.2  106.4   Lane input registered in a two-entry
+           butterfly and delay write                        register slice.
+kr_rfft    ``o_tag_log2_nr`` to the         -106.6  106.4   Read address computed a cycle ahead
+           reorder read address                             and registered.
+kr_ingress ``o_taper`` of ``u_ctrl``        -166.8  135.3   Release decision of the blanking delay
+           through the release compare                      line formed a cycle ahead from the next
+           to the delay-line macro                          counts and registered. Only
+           addresses                                        ``i_advance`` is gated after the flop.
+kr_dfft    ``u_fft.log2_ch_r`` and          -5772.2 17.2    Delay RAM ports registered, delays over
+           ``log2_r_r`` to the delay RAM                    2,048 words split into 2,048-word RAMs,
+           ports and the exponent store                     sizes decoded per stage. Exponent store
+                                                            read port registered in the lane.
+kr_dfft    ``u_fft.g_memory[8]`` read,      -2955.7 17.2    Delay RAM read two steps ahead and its
+           butterfly add and write-back                     output registered. Write port
+                                                            registered.
+========== ================================ ======= ======= =========================================
+
+The ``kr_ingress`` slack before the change was measured with
+``make gls_synth UNIT=kr_ingress`` at NR_MAX 512, and after it with the
+command of section 6. The taper is compared a cycle before it is used. This
+is exact because the taper is loaded only at a frame start, after the
+previous frame has left the blanking stage and the delay line is empty, and
+a simulation assertion checks the registered decision against the
+combinational one in every cycle. The worst path now starts at
+``spare_valid_r`` of the lane skid buffers, which forms ``i_advance``, and
+still reaches the macros over the two unbuffered nets of fanout 33 and 24
+(1.33 ns together). Buffering them in layout is expected to add margin.
 
 After the load was registered, ``kr_music`` failed by 70.4 ps on the steering
 read address. One counter bit drove the 128 macro address pins together with
