@@ -395,7 +395,7 @@ listed below, in the columns of the first table of this section.
 Unit       Size        Cells   Macros Area (um2) Macro area (um2) WC setup WC TNS BC setup Hold
 ========== =========== ======= ====== ========== ================ ======== ====== ======== ====
 kr_rfft    NR_MAX 2048 351,226 72     197,903    151,483          66.5     0      1020.9   -2.3
-kr_ingress NR_MAX 2048 64,472  70     30,116     21,348           -204.8   -39322 954.9    0.9
+kr_ingress NR_MAX 2048 64,805  70     30,159     21,348           125.5    0      972.1    0.9
 ========== =========== ======= ====== ========== ================ ======== ====== ======== ====
 
 The make command of each run is given below.
@@ -428,17 +428,14 @@ stages into the product register of the twiddle multiplier, in both lanes,
 and every path is inside one pipeline stage of one multiply. Its 72 macros
 are the one-port delay and reorder RAMs of section 5.
 
-``kr_ingress`` fails by 204.8 ps at the slow corner on 192 endpoints, which
-are the address pins of the 24 one-port macros of the blanking delay line in
-both lanes. Every path starts at the taper length ``o_taper`` of ``u_ctrl``,
-passes the release compare of ``kr_ingress_blank`` (``ahead_count_r``
-against ``i_taper``) into the read enable of ``kr_ram_pair``, and reaches
-the macros over two unbuffered nets of fanout 33 and 24 that take 1.33 ns
-together. The delay line does not depend on NR_MAX, so the same failure is
-expected at NR_MAX 512 on the current RTL. The row of section 6 was measured
-before the delay line moved to ``kr_ram_pair`` and does not show it.
-Registering the release decision a cycle ahead, or the macro address inside
-``kr_ram_pair``, would take the compare off the path. It was not changed.
+``kr_ingress`` meets timing at full size with +125.5 ps, against +135.3 ps
+at NR_MAX 512. The run before the release decision of the blanking delay
+line was registered failed by 204.8 ps on 192 endpoints, the address pins of
+the 24 one-port macros of the delay line in both lanes (section 7.1). Its
+memory and time are the ones listed above. The run after the change was not
+made under ``time`` and took about 11 minutes of wall time. The worst path
+of both sizes now starts at ``spare_valid_r`` of the lane skid buffers and
+reaches the delay-line macro addresses through ``kr_ram_pair``.
 
 ``kr_dfft`` at ND_MAX 512 was not run, because a run was expected to take
 over an hour on the loaded machine.
@@ -499,8 +496,8 @@ and the miss is listed in ``dv/known_issues.txt`` at its best figure of
 the renormalization and the macro load of about 1.5 ns in the second, but the
 first stage was not timed on its own, and no second attempt was run.
 
-No other unit fails setup at the sizes of section 6, while ``kr_ingress``
-fails at full size (section 6.1). The worst ``kr_afft`` path now runs from
+No other unit fails setup at the sizes of section 6 or at the full sizes of
+section 6.1. The worst ``kr_afft`` path now runs from
 ``half_index_r`` of the first azimuth SDF stages through the twiddle lookup
 into the twiddle product register.
 

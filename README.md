@@ -135,8 +135,8 @@ The whole `kr_rsp` netlist has not been simulated.
 
 | Unit | Cells | Slow-corner setup slack (ps) |
 |---|---|---|
-| kr_ingress | 61,897 | +208.2 (before the move to one-port macros) |
-| kr_ingress, NR_MAX 2048 | 64,472 | -204.8 (listed in `dv/known_issues.txt`) |
+| kr_ingress | 63,679 | +135.3 |
+| kr_ingress, NR_MAX 2048 | 64,805 | +125.5 |
 | kr_rfft | 289,385 | +106.4 (before the move to one-port macros) |
 | kr_rfft, NR_MAX 2048 | 351,226 | +66.5 |
 | kr_cube | 24,040 | +920.5 |
