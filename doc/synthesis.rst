@@ -317,7 +317,7 @@ Unit       Cells   Macros Area (um2) Macro area (um2) WC setup WC TNS      BC se
 kr_rfft    289,385 124    70,076     32,329           106.4    0           1034.2   -2.3
 kr_cfar    70,018  132    46,445     37,078           129.5    0           1035.8   7.4
 kr_dfft    500,912 147    209,942    143,421          -29.2    -596        938.0    -3.2
-kr_ingress 61,897  54     23,534     15,168           208.2    0           962.3    0.9
+kr_ingress 63,679  46     23,298     14,607           135.3    0           1023.3   0.9
 kr_cube    24,040  21     9,344      5,899            920.5    0           1219.1   -1.9
 kr_ctl     106,669 48     \-         \-               73.4     0           \-       \-
 kr_snap    47,800  60     22,545     16,139           124.4    0           812.6    -4.6
@@ -354,9 +354,11 @@ it, and again inside ``kr_dfft``. Units without a size parameter run at full
 size.
 
 The ``kr_dfft`` row was measured after the deep memories moved to the
-one-port macros of section 5. The rows of ``kr_rfft`` and ``kr_ingress`` were
-measured with every array on ``kr_ram_1r1w`` and were not run again at this
-size. Their full-size runs, on the current RTL, are given in section 6.1.
+one-port macros of section 5. The row of ``kr_rfft`` was measured with every
+array on ``kr_ram_1r1w`` and was not run again at this size. Its full-size
+run, on the current RTL, is given in section 6.1. The ``kr_ingress`` row was
+measured after the release decision of its blanking delay line was
+registered (section 7.1), with the delay line on ``kr_ram_pair``.
 The two ``kr_dfft`` runs, both made with the command of its row, compare as
 follows.
 
@@ -393,7 +395,7 @@ listed below, in the columns of the first table of this section.
 Unit       Size        Cells   Macros Area (um2) Macro area (um2) WC setup WC TNS BC setup Hold
 ========== =========== ======= ====== ========== ================ ======== ====== ======== ====
 kr_rfft    NR_MAX 2048 351,226 72     197,903    151,483          66.5     0      1020.9   -2.3
-kr_ingress NR_MAX 2048 64,472  70     30,116     21,348           -204.8   -39322 954.9    0.9
+kr_ingress NR_MAX 2048 64,805  70     30,159     21,348           125.5    0      972.1    0.9
 ========== =========== ======= ====== ========== ================ ======== ====== ======== ====
 
 The make command of each run is given below.
@@ -426,17 +428,14 @@ stages into the product register of the twiddle multiplier, in both lanes,
 and every path is inside one pipeline stage of one multiply. Its 72 macros
 are the one-port delay and reorder RAMs of section 5.
 
-``kr_ingress`` fails by 204.8 ps at the slow corner on 192 endpoints, which
-are the address pins of the 24 one-port macros of the blanking delay line in
-both lanes. Every path starts at the taper length ``o_taper`` of ``u_ctrl``,
-passes the release compare of ``kr_ingress_blank`` (``ahead_count_r``
-against ``i_taper``) into the read enable of ``kr_ram_pair``, and reaches
-the macros over two unbuffered nets of fanout 33 and 24 that take 1.33 ns
-together. The delay line does not depend on NR_MAX, so the same failure is
-expected at NR_MAX 512 on the current RTL. The row of section 6 was measured
-before the delay line moved to ``kr_ram_pair`` and does not show it.
-Registering the release decision a cycle ahead, or the macro address inside
-``kr_ram_pair``, would take the compare off the path. It was not changed.
+``kr_ingress`` meets timing at full size with +125.5 ps, against +135.3 ps
+at NR_MAX 512. The run before the release decision of the blanking delay
+line was registered failed by 204.8 ps on 192 endpoints, the address pins of
+the 24 one-port macros of the delay line in both lanes (section 7.1). Its
+memory and time are the ones listed above. The run after the change was not
+made under ``time`` and took about 11 minutes of wall time. The worst path
+of both sizes now starts at ``spare_valid_r`` of the lane skid buffers and
+reaches the delay-line macro addresses through ``kr_ram_pair``.
 
 ``kr_dfft`` at ND_MAX 512 was not run, because a run was expected to take
 over an hour on the loaded machine.
@@ -497,8 +496,8 @@ and the miss is listed in ``dv/known_issues.txt`` at its best figure of
 the renormalization and the macro load of about 1.5 ns in the second, but the
 first stage was not timed on its own, and no second attempt was run.
 
-No other unit fails setup at the sizes of section 6, while ``kr_ingress``
-fails at full size (section 6.1). The worst ``kr_afft`` path now runs from
+No other unit fails setup at the sizes of section 6 or at the full sizes of
+section 6.1. The worst ``kr_afft`` path now runs from
 ``half_index_r`` of the first azimuth SDF stages through the twiddle lookup
 into the twiddle product register.
 
@@ -523,42 +522,57 @@ The paths below failed in an earlier run and were repaired in the RTL without
 changing the arithmetic. Slack is the worst slow-corner slack of the unit in
 picoseconds, before and after the change.
 
-======== ================================ ======= ======= =========================================
-Unit     Path                             Before  After   Change
-======== ================================ ======= ======= =========================================
-kr_snap  Grid read, add and write-back    -253.3  131.7   Read data registered before the add.
-                                                          Writes of the two cycles in between are
-                                                          forwarded.
-kr_snap  Accumulator add to the write     -51.0   124.4   Write port registered, because the
-         data of the neighbour RAMs                       neighbour accumulators raise the load
-                                                          to 48 macros. A third forward covers
-                                                          the later write.
-kr_afft  ``log2_naz_r`` to the transpose  -199.7  -90.8   Transpose RAM write registered in
-         write address                                    ``u_az``. The buffer is handed over one
-                                                          cycle later.
-kr_afft  ``i_grid`` to the transpose      -108.9  -90.8   ``i_grid`` registered at the unit input
-         write data and ``u_az.u_sdf``                    (one item, full rate).
-kr_afft  Transpose RAM read data to the   -96.9   -90.8   RAM output registered in ``u_el``
-         ``u_el`` squares                                 before its transform.
-kr_afft  ``log2_nel_r`` to the power RAM  -90.8   104.2   Read address registered in ``u_post``.
-         read address                                     Row scan data returns one cycle later.
-kr_music ``i_ram_wr`` to the steering     -598.8  40.7    Load registered per group of 16 macros.
-         RAM write port                                   Read address registered on its own.
-kr_rfft  ``u_core.g_memory[8]`` read,     -395.0  106.4   Delay RAM read two steps ahead and its
-         butterfly add and write-back                     output registered. Write port
-                                                          registered.
-kr_rfft  ``i_smp`` to the first           -381.2  106.4   Lane input registered in a two-entry
-         butterfly and delay write                        register slice.
-kr_rfft  ``o_tag_log2_nr`` to the         -106.6  106.4   Read address computed a cycle ahead
-         reorder read address                             and registered.
-kr_dfft  ``u_fft.log2_ch_r`` and          -5772.2 17.2    Delay RAM ports registered, delays over
-         ``log2_r_r`` to the delay RAM                    2,048 words split into 2,048-word RAMs,
-         ports and the exponent store                     sizes decoded per stage. Exponent store
-                                                          read port registered in the lane.
-kr_dfft  ``u_fft.g_memory[8]`` read,      -2955.7 17.2    Delay RAM read two steps ahead and its
-         butterfly add and write-back                     output registered. Write port
-                                                          registered.
-======== ================================ ======= ======= =========================================
+========== ================================ ======= ======= =========================================
+Unit       Path                             Before  After   Change
+========== ================================ ======= ======= =========================================
+kr_snap    Grid read, add and write-back    -253.3  131.7   Read data registered before the add.
+                                                            Writes of the two cycles in between are
+                                                            forwarded.
+kr_snap    Accumulator add to the write     -51.0   124.4   Write port registered, because the
+           data of the neighbour RAMs                       neighbour accumulators raise the load
+                                                            to 48 macros. A third forward covers
+                                                            the later write.
+kr_afft    ``log2_naz_r`` to the transpose  -199.7  -90.8   Transpose RAM write registered in
+           write address                                    ``u_az``. The buffer is handed over one
+                                                            cycle later.
+kr_afft    ``i_grid`` to the transpose      -108.9  -90.8   ``i_grid`` registered at the unit input
+           write data and ``u_az.u_sdf``                    (one item, full rate).
+kr_afft    Transpose RAM read data to the   -96.9   -90.8   RAM output registered in ``u_el``
+           ``u_el`` squares                                 before its transform.
+kr_afft    ``log2_nel_r`` to the power RAM  -90.8   104.2   Read address registered in ``u_post``.
+           read address                                     Row scan data returns one cycle later.
+kr_music   ``i_ram_wr`` to the steering     -598.8  40.7    Load registered per group of 16 macros.
+           RAM write port                                   Read address registered on its own.
+kr_rfft    ``u_core.g_memory[8]`` read,     -395.0  106.4   Delay RAM read two steps ahead and its
+           butterfly add and write-back                     output registered. Write port
+                                                            registered.
+kr_rfft    ``i_smp`` to the first           -381.2  106.4   Lane input registered in a two-entry
+           butterfly and delay write                        register slice.
+kr_rfft    ``o_tag_log2_nr`` to the         -106.6  106.4   Read address computed a cycle ahead
+           reorder read address                             and registered.
+kr_ingress ``o_taper`` of ``u_ctrl``        -166.8  135.3   Release decision of the blanking delay
+           through the release compare                      line formed a cycle ahead from the next
+           to the delay-line macro                          counts and registered. Only
+           addresses                                        ``i_advance`` is gated after the flop.
+kr_dfft    ``u_fft.log2_ch_r`` and          -5772.2 17.2    Delay RAM ports registered, delays over
+           ``log2_r_r`` to the delay RAM                    2,048 words split into 2,048-word RAMs,
+           ports and the exponent store                     sizes decoded per stage. Exponent store
+                                                            read port registered in the lane.
+kr_dfft    ``u_fft.g_memory[8]`` read,      -2955.7 17.2    Delay RAM read two steps ahead and its
+           butterfly add and write-back                     output registered. Write port
+                                                            registered.
+========== ================================ ======= ======= =========================================
+
+The ``kr_ingress`` slack before the change was measured with
+``make gls_synth UNIT=kr_ingress`` at NR_MAX 512, and after it with the
+command of section 6. The taper is compared a cycle before it is used. This
+is exact because the taper is loaded only at a frame start, after the
+previous frame has left the blanking stage and the delay line is empty, and
+a simulation assertion checks the registered decision against the
+combinational one in every cycle. The worst path now starts at
+``spare_valid_r`` of the lane skid buffers, which forms ``i_advance``, and
+still reaches the macros over the two unbuffered nets of fanout 33 and 24
+(1.33 ns together). Buffering them in layout is expected to add margin.
 
 After the load was registered, ``kr_music`` failed by 70.4 ps on the steering
 read address. One counter bit drove the 128 macro address pins together with
