@@ -105,14 +105,14 @@ File                       Lines
 ========================== ===================================================
 ``cfar/kr_cfar.sv``        123
 ``cov/kr_cov.sv``          329
-``snap/kr_snap_gather.sv`` 178, 392
+``snap/kr_snap_gather.sv`` 184, 398
 ``ctl/kr_ctl_pcw.sv``      164
 ``ctl/kr_ctl_ring.sv``     121
 ``music/kr_music.sv``      562
 ``music/kr_music_peak.sv`` 281
-``afft/kr_afft_post.sv``   438
+``afft/kr_afft_post.sv``   456
 ``jac/kr_jac_pe.sv``       104 to 107, 289 to 292, 296 to 299, 303 to 306
-``snap/kr_snap_chan.sv``   134 to 145
+``snap/kr_snap_chan.sv``   129 to 140
 ========================== ===================================================
 
 2 Results
@@ -121,15 +121,13 @@ File                       Lines
 2.1 Run
 -------
 
-The figures below come from the coverage check of the 2-job run of
-``make test`` (Karratha-RSP Verification Model, section 7.4), which merged
-185 simulation runs and passed. The 8-job run gave the same data, and its
-check failed on ``ingress`` (74.4 % of lines) and ``common`` (87.3 %) only
-because the generated taper table of ``kr_ingress`` and the constant function
-of ``kr_secded_enc`` were not yet excluded.
-On the merged tree of this release, ``.ci/run`` merged 201 simulation runs
-and measured 99.3 % of lines and 97.9 % of branches, with every unit above
-the target. The per-unit table below is from the 2-job run.
+The figures below come from the coverage check of ``.ci/run`` on a clean
+clone of the released tree with eight jobs (Karratha-RSP Verification Model,
+section 7.4). It merged 201 simulation runs and passed with 99.2 % of lines
+and 97.7 % of branches. ``common`` is the closest unit to the target at
+90.9 % of lines. Most of its misses are the constant function
+``column_bits`` of ``kr_ram_1rw`` (lines 23 to 36), which sets a localparam
+at elaboration only and is not excluded.
 
 2.2 Coverage per unit
 ---------------------
@@ -140,20 +138,20 @@ both totals meet the target.
 ======== ================ ======= ================ ========
 Unit     Lines            Line %  Branches         Branch %
 ======== ================ ======= ================ ========
-afft     609 of 611       99.7    339 of 345       98.3
-cfar     663 of 668       99.3    244 of 251       97.2
-common   55 of 55         100.0   39 of 39         100.0
+afft     635 of 637       99.7    350 of 356       98.3
+cfar     720 of 728       98.9    288 of 305       94.4
+common   120 of 132       90.9    93 of 95         97.9
 cov      242 of 242       100.0   107 of 109       98.2
-ctl      862 of 862       100.0   403 of 408       98.8
+ctl      908 of 908       100.0   408 of 413       98.8
 cube     254 of 254       100.0   96 of 97         99.0
-dfft     752 of 752       100.0   326 of 331       98.5
-ingress  571 of 571       100.0   212 of 212       100.0
-jac      709 of 736       96.3    257 of 272       94.5
+dfft     753 of 753       100.0   328 of 333       98.5
+ingress  584 of 584       100.0   220 of 220       100.0
+jac      763 of 790       96.6    255 of 269       94.8
 music    324 of 324       100.0   170 of 171       99.4
-refine   29 of 29         100.0   13 of 13         100.0
-rfft     410 of 410       100.0   176 of 181       97.2
-snap     477 of 477       100.0   188 of 194       96.9
-Total    5957 of 5991     99.4    2570 of 2623     98.0
+refine   30 of 30         100.0   13 of 13         100.0
+rfft     419 of 419       100.0   180 of 185       97.3
+snap     496 of 496       100.0   196 of 203       96.6
+Total    6248 of 6297     99.2    2704 of 2769     97.7
 ======== ================ ======= ================ ========
 
 Branches are now counted from the ``branch`` points of Verilator 5.052 as

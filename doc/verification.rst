@@ -821,6 +821,7 @@ Command                                          Jobs Wall time  CPU, summed Res
 ``bash .ci/run``                                 8    32.3 min   196.8 min   207 passed, 0 failed
 ``python3 dv/run.py --jobs 8 --save-costs``      8    49.0 min   140.2 min   207 passed, 1 failed about 36
 ``taskset -c 6,7 bash .ci/run``                  2    115.7 min  158.4 min   207 passed, 1 failed about 7 to 38
+``bash .ci/run``                                 8    25.1 min   154.4 min   210 passed, 0 failed about 4 to 15
 ================================================ ==== ========== =========== ==================== ============
 
 The failure of the 8-job run was ``formal_kr_ctl_sched_descriptor``, which
@@ -838,7 +839,14 @@ two full cores. It was cloned before ``dv/costs.tsv`` was written again from
 the 8-job run, so it ordered the tests by the CPU times of the last
 ``.ci/run`` before the changes.
 
-Neither wall time was taken on an idle machine. Ordering the CPU times of the
+The last row is ``.ci/run`` on a clean clone of the released tree with an
+empty HOME, after the proofs of ``kr_ctl_sched`` and ``kr_ctl_regs`` moved to
+k-induction with boolector (Karratha-RSP Formal Proofs, section 5). It
+shared the machine with a layout run and one long simulation. It meets the
+aim of 30 minutes on eight cores. No run of the released tree was made on two
+cores, so the aim of 100 minutes there is not shown.
+
+Neither wall time of the two runs before it was taken on an idle machine. Ordering the CPU times of the
 8-job run as ``dv/run.py`` does, with each test taking its CPU time as wall
 time and the proof at 656 s, gives 18.9 minutes for eight jobs and 75.2
 minutes for two. That is an estimate, not a measurement.

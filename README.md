@@ -80,14 +80,12 @@ and ends with a line `N passed, N failed`, after the wall time of the run and
 the summed CPU time of its tests. Every simulation is built with coverage
 points, and the last entry merges their data and checks the coverage target,
 so `make coverage` is the same run with its report printed.
-`python3 dv/run.py --jobs 8` took 49.0 minutes of wall time and 140.2 minutes of
-summed CPU time (207 passed, one proof stopped at its time limit) on eight
-cores shared with other work at a load average of about 36, against 32.3
-minutes and 197 minutes before the build and ordering changes of the
-verification model document (section 7.4).
-`taskset -c 6,7 bash .ci/run` (two jobs) on a clean clone took
-115.7 minutes and 158.4 minutes of summed CPU time (207 passed, the same proof
-stopped at its limit) at load averages of 7 to 38.
+`.ci/run` on a clean clone of this tree took 25.1 minutes of wall time with
+eight jobs and 154.4 minutes of summed CPU time (210 passed, 0 failed), on
+eight cores shared with a layout run. An earlier two-core run
+(`taskset -c 6,7 bash .ci/run`, before the last proof changes) took 115.7
+minutes at load averages of 7 to 38, and the released tree has not been run
+on two cores (verification model document, section 7.4).
 Tests listed in `dv/known_issues.txt`
 are reported but do not fail the run. `make lint` runs Verilator `-Wall` and slang on the block,
 and `make elab` reads it with Yosys and checks for latches, loops, undriven and
@@ -170,8 +168,8 @@ Nd 32, and T 1 to 4 at Nr 2048, Nd 512), ID reuse in the read reorder buffer
 and the write burst rules by induction, in-order delivery and a delivery
 time bound by k-induction at 2 IDs (bounded to 14 cycles at 4 IDs), the
 read ID rule by k-induction, and the STOP to AXI_IDLE bound as a bounded
-proof of depth 29, as `doc/formal.rst` states. The coverage check of `.ci/run` on the merged tree
-measured 99.3 % of lines and 97.9 % of branches, every unit above 90 %, and
+proof of depth 29, as `doc/formal.rst` states. The coverage check of `.ci/run` on this tree
+measured 99.2 % of lines and 97.7 % of branches, every unit above 90 %, and
 every cover point of the test plan was hit (`doc/coverage.rst`). Of the 30 mutants
 in `dv/mutants/mutants.tsv`, 26 are killed by their tests, three are proved
 equivalent by eqy and one is waived (`doc/mutation.rst`).
