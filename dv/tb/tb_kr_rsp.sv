@@ -544,6 +544,24 @@ module tb_kr_rsp;
           void'($fscanf(file, "%s", name));
           $display("CYCLE %s %0d", name, cycle);
         end
+        "SENT": begin
+          void'($fscanf(file, "%d %d", n, k));
+          m = 0;
+          while ((g_source[0].u_source.sent < longint'(n) ||
+                  g_source[1].u_source.sent < longint'(n)) && m < k) begin
+            @(posedge clk);
+            m++;
+          end
+          if (m >= k) begin
+            $error("%0d beats not sent after %0d cycles", n, k);
+            errors++;
+          end
+          $display("CYCLE sent_%0d %0d", n, cycle);
+        end
+        "STALLCLEAR": begin
+          g_source[0].u_source.stall_cycles = 0;
+          g_source[1].u_source.stall_cycles = 0;
+        end
         "NOSTALL": begin
           if (g_source[0].u_source.stall_cycles != 0 || g_source[1].u_source.stall_cycles != 0)
           begin

@@ -2,7 +2,8 @@
 # ============================================================================
 # top_large.py : default-frame and full-size runs of kr_rsp
 # ============================================================================
-"""Usage: python3 dv/top/top_large.py {perf,full_frame,full_ingress} [--estimate]
+"""Usage: python3 dv/top/top_large.py {perf,full_frame,full_ingress,full_ingress_short}
+       [--estimate]
 
 perf runs the default frame on the shared build. full_frame and
 full_ingress run on the full-size build in build/top/full. --estimate
@@ -33,6 +34,11 @@ PERF_LIMIT = 60_000_000
 FULL_FRAME_LIMIT = 600_000_000
 FULL_INGRESS_LIMIT = 40_000_000
 FULL_PROGRESS = 1_000_000
+
+# At its last beat a burst frame leaves its lane FIFOs, the range FFTs and the
+# staging FIFO full, which drain at the cube write rate: 11,600 cycles
+# measured at Nr 128, about twice that estimated at Nr 512.
+BACKLOG_GAP = 32_000
 
 # Three-source cells: the MUSIC grid of step 4 spans every source from any
 # of the three FFT peaks, so each cell gives three sure sources
@@ -195,22 +201,32 @@ def test_full_frame(estimate=False):
                            watchdog=FULL_FRAME_LIMIT, progress=FULL_PROGRESS)
 
 
-def test_full_ingress(estimate=False):
+def test_full_ingress(estimate=False, log2_nr_first=9):
     """Design review R8 at Nd 512: a frame paced at 16 channels x 20 Msps
     acquired while the Doppler pass of the frame before it runs, with a
-    5 us write stall every 15,000 cycles. TREADY never falls and both
-    frames compare."""
+    5 us write stall every 15,000 cycles. TREADY never falls during the paced
+    frame and both frames compare.
+
+    The first frame comes in bursts to build its cube quickly. Its input is
+    far above the cube write rate, so TREADY is low through most of it. The
+    stall count is therefore cleared, and the write stalls begin, when its
+    last beat has been sent, and the paced frame starts after the first
+    frame's data queued in the front end has been written.
+    """
     test = "top_full_ingress"
-    case = tt.Case(test, "overlap_nd512")
-    first = tt.place(tt.scene_of(121, 9, 9, 2), 0)
+    name = "overlap_nd512" if log2_nr_first == 9 else "overlap_nd512_nr%d" % (1 << log2_nr_first)
+    case = tt.Case(test, name)
+    first = tt.place(tt.scene_of(121, log2_nr_first, 9, 2), 0)
     second = tt.place(tt.scene_of(122, 7, 9, 2, pace="paced"), 1, rwin_bank=1)
     case.add("LATENCY %d %d" % (tt.LATENCY_1US, tt.LATENCY_1US))
     tt.setup(case, [first, second], 2, load=[first, second])
     results = [case.expect(first), case.expect(second)]
     case.watch_status()
-    case.stream(tt.joined([(first, None), (second, tt.flush_gap(first, second))]))
-    first_span = int(sum(first.beats[0].gap) + len(first.beats[0]))
-    span = first_span + int(sum(second.beats[0].gap) + len(second.beats[0]))
+    gap = tt.flush_gap(first, second) + BACKLOG_GAP
+    case.stream(tt.joined([(first, None), (second, gap)]))
+    case.add("SENT %d %d" % (len(first.beats[0]), FULL_INGRESS_LIMIT))
+    case.add("STALLCLEAR")
+    span = gap + int(sum(second.beats[0].gap[1:]) + len(second.beats[0]))
     elapsed = 0
     while elapsed + 20000 < span:
         case.wait(15000)
@@ -220,7 +236,7 @@ def test_full_ingress(estimate=False):
     case.add("NOSTALL")
     case.compare_all()
     case.finish()
-    print("input of both frames: %d cycles" % span)
+    print("input of the paced frame: %d cycles" % span)
     if estimate:
         return []
     return bench.run_cases(test, [(case, lambda output: tt.status_order(case, output))],
@@ -228,7 +244,13 @@ def test_full_ingress(estimate=False):
                            progress=FULL_PROGRESS)
 
 
-TESTS = {"perf": test_perf, "full_frame": test_full_frame, "full_ingress": test_full_ingress}
+def test_full_ingress_short(estimate=False):
+    """top_full_ingress with a first frame of Nr 128, a quarter of the run."""
+    return test_full_ingress(estimate, log2_nr_first=7)
+
+
+TESTS = {"perf": test_perf, "full_frame": test_full_frame, "full_ingress": test_full_ingress,
+         "full_ingress_short": test_full_ingress_short}
 
 
 def main():
