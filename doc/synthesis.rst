@@ -734,22 +734,19 @@ limit and stays in flops.
 9 Layout
 ========
 
-One unit has been taken into layout so far, ``kr_cube`` at full size (it has no size
-parameter), with ``make pnr UNIT=kr_cube FILELIST=rtl/cube/kr_cube.f
-NUM_CORES=3``. Its floorplan is 156.8 um square at 40 % utilisation, with the
-21 register files placed by the macro placer.
+``kr_cube`` has been laid out and passes ``make pnr``. It runs at full size
+(it has no size parameter), with ``make pnr UNIT=kr_cube
+FILELIST=rtl/cube/kr_cube.f NUM_CORES=3``. Its floorplan is 156.8 um square
+at 40 % utilisation, with the 21 register files placed by the macro placer.
+The run went from synthesis through detailed routing in one pass of the
+flow on the SDC of section 3, and ``make pnr_check`` then extracted the
+routed layout and timed it at both corners.
 
-The first run used port delays taken from the clock port and stopped in the
-hold repair of clock tree synthesis, as section 3 describes. The SDC was then
-changed to the reference pin, which gives the same constraints as before
-until the clock tree exists, so the placed database of that run was carried
-on from clock tree synthesis with the new SDC. The figures of each step are
-listed below. Slack is in picoseconds and is the worst over both corners,
-with parasitics estimated from placement and, for the last row, from global
-routing. The worst setup path is at the slow corner and the worst hold path
-at the fast corner. The run was stopped after global routing, before
-detailed routing, because the shared machine gave it too little time. No
-unit has yet passed ``make pnr``, and ``dv/known_issues.txt`` lists it.
+The figures of each step are listed below. Slack is in picoseconds and is
+the worst over both corners, with parasitics estimated from placement and
+from global routing in the first three rows and extracted from the routed
+layout in the last. The worst setup path is at the slow corner and the worst
+hold path at the fast corner.
 
 =========================== ======= ======= ===================================
 Step                        Setup   Hold    Notes
@@ -760,14 +757,32 @@ Placement                   628.6   -0.8    25,618 cells and 21 macros, 5
 Clock tree synthesis        604.8   0.0     1,046 hold buffers, no slew, cap
                                             or fanout violation
 Global routing              554.5   3.3     No overflow, 287,820 um of wire,
-                                            no slew, cap or fanout violation
-Detailed routing            --      --      Not run
-``make pnr_check``          --      --      Not run
+                                            21 more hold buffers
+Detailed routing            --      --      0 violations after 4 iterations
+                                            (7,620 after the first), 244,209
+                                            um of wire, 270,599 vias, 0
+                                            antenna violations, 2 h 22 min,
+                                            12.4 GB peak
+``make pnr_check``          569.5   7.9     Pass: 27,141 cells, 41.4 %
+                                            utilisation, 0 unrouted nets, 0
+                                            DRC violations
 =========================== ======= ======= ===================================
 
-Both worst setup paths run from the input ``i_wdata_ready`` into the spare
-register of the staging FIFO, and the reset net was timed like any other
-input from placement on.
+The check reports each corner on its own, as below.
+
+====== ========== ========== ========= ========
+Corner Setup WNS  Setup TNS  Hold WNS  Hold TNS
+====== ========== ========== ========= ========
+WC     569.5      0.0        61.5      0.0
+BC     1006.5     0.0        7.9       0.0
+====== ========== ========== ========= ========
+
+The layout shared the machine with up to seven other jobs, so its times are
+longer than on an idle machine. No other unit has been laid out.
+
+The worst setup paths at every step run from the input ``i_wdata_ready``
+into the spare register of the staging FIFO, and the reset net was timed
+like any other input from placement on.
 
 ``kr_jac`` is too large for one layout run, but its PE fits. The PE run of
 section 8 (``make synth UNIT=kr_jac_pe FILELIST=rtl/jac/kr_jac_unit.f
@@ -899,9 +914,10 @@ After clock tree synthesis   ``make gls_reset``      Pass, outputs 0 after reset
 
 The following checks were not run, and the results above do not cover them.
 
-* Detailed routing of any unit and ``make pnr_check`` on a routed layout.
-  The ``kr_cube`` figures of section 9 end at global routing, and no other
-  unit was placed.
+* Layout of any unit other than ``kr_cube``. ``kr_cfar``, ``kr_jac``,
+  ``kr_dfft``, ``kr_rfft``, ``kr_afft``, ``kr_ctl`` and ``kr_cov`` are above
+  the size of one layout run here, and no hardened PE of ``kr_jac`` has been
+  laid out.
 * Synthesis of the whole block ``kr_rsp`` at any size. Section 6.2 gives
   its estimated size and memory.
 * Synthesis of ``kr_dfft`` at ND_MAX 512, and of ``kr_rfft`` and

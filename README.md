@@ -133,10 +133,11 @@ the full size of NR_MAX 2048. `kr_dfft` at ND_MAX 512 and the whole `kr_rsp`
 have not been synthesized. The worst setup slack at the slow corner is
 given below. The full table and commands are in `doc/synthesis.rst`, with
 an area breakdown of `kr_jac`, `kr_cfar` and `kr_afft`. `make pnr` runs the same flow
-through routing, unit by unit, and ends with a pass/fail check. Only
-`kr_cube` has been taken into layout so far. It reached global routing
-without overflow, with +554.5 ps setup and +3.3 ps hold slack (`make pnr`),
-and detailed routing has not been run, as `dv/known_issues.txt` records. `make gls
+through routing, unit by unit, and ends with a pass/fail check. `kr_cube`
+passes it (`make pnr UNIT=kr_cube FILELIST=rtl/cube/kr_cube.f`): 27,141
+cells, every net routed, no DRC violation, and after extraction +569.5 ps
+setup and +61.5 ps hold at the slow corner, +1006.5 ps setup and +7.9 ps
+hold at the fast corner. No other unit has been laid out. `make gls
 UNIT=<unit>` runs one of the unit's own tests on its gate-level netlist and
 checks that every control output is known after reset from an unknown
 state. `kr_cube` passed both on its synthesis and post-clock-tree netlists,
