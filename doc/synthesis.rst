@@ -885,14 +885,22 @@ against 61,897 cells and +208.2 ps measured before its delay lines moved to
 the one-port macros. The failing paths run from ``u_ctrl.o_taper`` through
 the address arithmetic of the blanking delay in ``u_blank`` to the address
 pins of its fakeram7_256x32 macros, where one buffer drives 24 macro pins
-with a 1.7 ns slew. ``dv/known_issues.txt`` lists it. ``kr_snap``,
-``kr_music``, ``kr_cov`` and ``kr_ctl`` matched section 6.
+with a 1.7 ns slew. The release decision of ``kr_ingress_blank`` is now
+registered a cycle ahead (section 7.1), and the unit meets timing, but its
+gate-level run above is of the netlist before that change and was not
+repeated. ``kr_snap``, ``kr_music``, ``kr_cov`` and ``kr_ctl`` matched
+section 6.
 
 Every unit marked not run was left out because of time. ``kr_afft`` and
 ``kr_rfft`` (143,128 and 289,385 cells in section 6) were next in order of
 size. ``kr_cfar``, ``kr_jac`` and ``kr_dfft`` were to come last, because
-their RTL is being changed, and a run of them now would cover only the RTL
-of this version. ``kr_cube`` was not run again with this set-up.
+their RTL was being changed.
+
+The routed netlist of ``kr_cube`` (``kr_pnr.v`` of section 9) was run with
+this set-up by ``make gls UNIT=kr_cube NETLIST=<kr_pnr.v>``. Its
+``cube_layout`` test passed with 231,840 of 231,840 beats exact, and the
+reset check passed, with every control output unknown at the start and 0 at
+the end of reset and in the 64 cycles after it.
 
 The earlier ``kr_cube`` runs below used the set-up of that time, which had
 the reset testbench written by hand and the testbench file list without its
