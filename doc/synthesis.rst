@@ -940,10 +940,9 @@ The following checks were not run, and the results above do not cover them.
   models of ``dv/gls``.
 * A gate-level run of the whole ``kr_rsp`` netlist, which is too large for
   the build machine, and of the units marked not run in section 10.
-* A gate-level run of any routed netlist. The units of section 10 ran on
-  their synthesis netlists, and ``kr_cube`` also after clock tree synthesis.
+* A gate-level run of a routed netlist other than that of ``kr_cube``.
 * A gate-level run with timing. Every check of section 10 is functional
   with zero-delay cells.
-* An area breakdown of units other than ``kr_jac`` and ``kr_afft``.
+* An area breakdown of units other than ``kr_jac``, ``kr_cfar`` and ``kr_afft``.
 * The hierarchical run of ``kr_jac`` after its PE register banks were
   rebuilt. Section 8 gives the PE run instead.
