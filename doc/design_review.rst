@@ -171,9 +171,9 @@ R5    top_frames, top_flush, top_input_short, _long, _missing,     pass
 R6    top_axi_descriptor, top_axi_status, ctl_halt, ctl_ring       pass
 R7    top_frames (idle bank loaded while frames run, PSLVERR on    pass
       a latched bank), ctl_regs, ctl_steer
-R8    top_ingress_rate (Nd 32 and 64, 16 channels x 20 Msps,       pass at Nd 32 and 64; Nd 512 with an
-      5 us write stalls), cube_fullrate, make full                 overlapping Doppler pass passes with a
-      (top_full_ingress at Nd 512, full_ingress_short)             first frame of Nr 128, full case not rerun
+R8    top_ingress_rate (Nd 32 and 64, 16 channels x 20 Msps,       pass at Nd 32 and 64, and at Nd 512
+      5 us write stalls), cube_fullrate, make full                 with an overlapping Doppler pass
+      (top_full_ingress at Nd 512, full_ingress_short)             (make full)
 R9    ctl_axi_bw                                                   pass, 13.89 GB/s
 R10   top_interval_avg (DOP_AVG_EN set, during the Doppler pass)   pass, 2,094 cycles per detection
 R11   jac_accuracy, make jac_full                                  pass, 55,058 cycles

@@ -577,9 +577,10 @@ top_random_1 to _8      8 of 8 pass. They include three SLVERR cases, three
 make perf               Pass. 4,446,482 cycles from the last beat to frame
                         done (0.707 per cube sample), RECORDS 1,024, DROPPED
                         128, RECORD_OVERFLOW and the overflow interrupt set
-make full               top_full_ingress not rerun since its check moved to
-                        the paced frame. Its short form (first frame Nr 128)
-                        passes. top_full_frame has not been simulated
+make full               top_full_ingress passes: no TREADY stall in the
+                        paced frame beside the first frame's Doppler pass,
+                        both frames exact. Its short form (first frame Nr
+                        128) passes. top_full_frame has not been simulated
                         (section 6.4)
 ======================= ====================================================
 
@@ -639,6 +640,15 @@ from the front end, and times the write stalls over the paced frame. With a
 first frame of Nr 128 (``full_ingress_short``) the drain took 11,600 cycles,
 frame 1's status was written at cycle 3,972,551 while the paced frame arrived
 from 1.70 to 5.18 million, and the paced frame saw no stall.
+
+The full case was then run again with the changed check on the
+single-thread build. The first frame's last beat was sent at cycle
+6,657,635, the paced frame arrived from there to cycle 10,177,442, exactly
+its paced input of 3,519,808 cycles with no stalled cycle, and the first
+frame's done interrupt came at cycle 12,769,029, so its Doppler pass ran
+beside the paced frame. Every region of both frames compared with no
+mismatch. The run took 1,414 s of CPU (about 9,300 cycles per CPU second on
+a loaded machine) and 25 min of wall time.
 
 A frame above 2^25 cube samples is generated and modelled by blocks, and the
 scene and model of ``top_full_frame`` (201,326,592 cube samples) run that way.

@@ -103,8 +103,8 @@ The figures below were measured by the named make target or test.
 | Processing after the last chirp, default frame (Nr 512, Nd 64, T 12, 1,024 detections, 64 refined), 1 us latency, 10 % stalls | 4,446,482 cycles (0.707 per cube sample) | 13.3 million, and 13,006,028 by 1.05 per sample plus 2,500 per detection plus 60,000 per refined detection | `make perf` |
 | Record limit with 1,152 records from 64 three-source refinements (design review R3) | RECORDS 1,024, DROPPED 128, RECORD_OVERFLOW and overflow interrupt set, nothing written past the region | stop at RECORD_LIMIT 1,024 | `make perf` |
 | Wall time of `make perf` on eight shared, fully loaded cores | 26.6 min (7.88 million cycles in 437 s of simulator CPU) | | `make perf` |
-| Ingress at Nd 512 with 5 us write stalls beside a Doppler pass (design review R8), full-size build | short case (first frame Nr 128): no TREADY stall in the paced frame, both frames bit-exact; full case not rerun since the check moved to the paced frame | lossless, TREADY never low | `make full` (top_full_ingress), `python3 dv/top/top_large.py full_ingress_short` |
-| Run of top_full_ingress, one thread | 13.9 million cycles, 958 s of CPU (14,500 cycles per CPU second), 24.8 min wall on loaded cores, 149 MB | | `make full` |
+| Ingress at Nd 512 with 5 us write stalls beside a Doppler pass (design review R8), full-size build | TREADY never fell in the paced frame (3,519,808 cycles of input, 0 stalled) while the first frame's Doppler pass ran, both frames bit-exact | lossless, TREADY never low | `make full` (top_full_ingress), `python3 dv/top/top_large.py full_ingress_short` |
+| Run of top_full_ingress, one thread | about 13.9 million cycles, 1,414 s of CPU, 25 min wall on loaded cores | | `make full` |
 | Simulation rate of the full-size build, first 400,000 cycles of top_full_ingress | 9,500 cycles per CPU second on one thread, 374 on four | | `make full` |
 | Full-size frame, Nr 2048, Nd 512, T 12 | not simulated (about 205 million cycles, about 4 h of simulator CPU) | bit-exact to the model | `make full` |
 | Scene and model of the full-size frame | 5.42 GB peak, 1,169 s of CPU | | `make full` |
