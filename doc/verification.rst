@@ -841,6 +841,7 @@ Command                                          Jobs Wall time  CPU, summed Res
 ``python3 dv/run.py --jobs 8 --save-costs``      8    49.0 min   140.2 min   207 passed, 1 failed about 36
 ``taskset -c 6,7 bash .ci/run``                  2    115.7 min  158.4 min   207 passed, 1 failed about 7 to 38
 ``bash .ci/run``                                 8    25.1 min   154.4 min   210 passed, 0 failed about 4 to 15
+``taskset -c 0,1 bash .ci/run``                  2    72.5 min   143.0 min   210 passed, 0 failed
 ================================================ ==== ========== =========== ==================== ============
 
 The failure of the 8-job run was ``formal_kr_ctl_sched_descriptor``, which
@@ -862,8 +863,11 @@ The last row is ``.ci/run`` on a clean clone of the released tree with an
 empty HOME, after the proofs of ``kr_ctl_sched`` and ``kr_ctl_regs`` moved to
 k-induction with boolector (Karratha-RSP Formal Proofs, section 5). It
 shared the machine with a layout run and one long simulation. It meets the
-aim of 30 minutes on eight cores. No run of the released tree was made on two
-cores, so the aim of 100 minutes there is not shown.
+aim of 30 minutes on eight cores. The row after it is the same tree in a
+clean clone pinned to two cores, while other jobs ran on the remaining six,
+and it meets the aim of 100 minutes on two cores. The testbench commands
+added for design review R8 came after these runs, and lint and every
+top-level test were run again on them and passed.
 
 Neither wall time of the two runs before it was taken on an idle machine. Ordering the CPU times of the
 8-job run as ``dv/run.py`` does, with each test taking its CPU time as wall

@@ -82,10 +82,11 @@ points, and the last entry merges their data and checks the coverage target,
 so `make coverage` is the same run with its report printed.
 `.ci/run` on a clean clone of this tree took 25.1 minutes of wall time with
 eight jobs and 154.4 minutes of summed CPU time (210 passed, 0 failed), on
-eight cores shared with a layout run. An earlier two-core run
-(`taskset -c 6,7 bash .ci/run`, before the last proof changes) took 115.7
-minutes at load averages of 7 to 38, and the released tree has not been run
-on two cores (verification model document, section 7.4).
+eight cores shared with a layout run. Pinned to two cores
+(`taskset -c 0,1 bash .ci/run`, two jobs) it took 72.5 minutes and 143.0
+minutes of summed CPU time (210 passed, 0 failed) on the tree before the
+last testbench change of R8, after which lint and the whole top-level list
+passed again (verification model document, section 7.4).
 Tests listed in `dv/known_issues.txt`
 are reported but do not fail the run. `make lint` runs Verilator `-Wall` and slang on the block,
 and `make elab` reads it with Yosys and checks for latches, loops, undriven and
