@@ -172,9 +172,10 @@ module kr_axi_mem #(
   } write_burst_t;
 
   typedef struct {
-    logic [ID_W-1:0] id;
-    logic [1:0]      resp;
-    longint          due;
+    logic [ID_W-1:0]   id;
+    logic [1:0]        resp;
+    longint            due;
+    logic [ADDR_W-1:0] addr;
   } write_resp_t;
 
   typedef struct {
@@ -251,6 +252,7 @@ module kr_axi_mem #(
           resp.id   = burst.id;
           resp.resp = burst.resp;
           resp.due  = cycle + longint'(write_latency);
+          resp.addr = burst.addr;
           write_resps.push_back(resp);
           void'(write_bursts.pop_front());
         end else begin
@@ -291,6 +293,12 @@ module kr_axi_mem #(
       o_wready  <= (cycle >= write_stall_until) && !stall_now();
     end
   end
+
+  // Due cycle of the queued response of the burst at addr, or -1
+  function automatic longint due_of(input logic [ADDR_W-1:0] addr);
+    foreach (write_resps[k]) if (write_resps[k].addr == addr) return write_resps[k].due;
+    return -1;
+  endfunction
 
   // ==========================================================================
   // Read path

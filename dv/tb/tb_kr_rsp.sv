@@ -278,6 +278,78 @@ module tb_kr_rsp;
     end
   end
 
+  // ==========================================================================
+  // Interrupt and write-response timing
+  // ==========================================================================
+
+  // The set edge of an interrupt bit is the edge before its output is first
+  // seen high. Its latency is taken from the last watched write response and
+  // from the last MARK command, for the timed writes WB and WM.
+  logic   [ 2:0] irq_now;
+  logic   [ 2:0] irq_q = '0;
+  logic   [39:0] aw_order         [$];
+  logic   [39:0] responded;
+  longint        watched_b_edge = -1;
+  longint        mark_edge = -1;
+  logic   [ 2:0] b_armed = '0;
+  logic   [ 2:0] mark_armed = '0;
+  longint        b_latency        [3] = '{-1, -1, -1};
+  longint        mark_latency     [3] = '{-1, -1, -1};
+
+  assign irq_now = {irq_error, irq_overflow, irq_done};
+
+  always @(posedge clk) begin
+    irq_q <= irq_now;
+    if (!rst_n) begin
+      aw_order.delete();
+    end else begin
+      if (bvalid && bready && aw_order.size() != 0) begin
+        responded = aw_order.pop_front();
+        foreach (watched[k]) begin
+          if (watched[k] == responded) begin
+            watched_b_edge = cycle;
+            b_armed = '1;
+            $display("EVENT bresp %h %0d", responded, cycle);
+          end
+        end
+      end
+      if (awvalid && awready) aw_order.push_back(awaddr);
+      for (int b = 0; b < 3; b++) begin
+        if (irq_now[b] && !irq_q[b]) begin
+          $display("EVENT irq_set %0d %0d", b, cycle - 1);
+          if (b_armed[b]) begin
+            b_latency[b] = cycle - 1 - watched_b_edge;
+            b_armed[b]   = 1'b0;
+          end
+          if (mark_armed[b]) begin
+            mark_latency[b] = cycle - 1 - mark_edge;
+            mark_armed[b]   = 1'b0;
+          end
+        end
+        if (!irq_now[b] && irq_q[b]) begin
+          $display("EVENT irq_clear %0d %0d", b, cycle - 1);
+        end
+      end
+    end
+  end
+
+  // APB write whose access phase ends at edge `target`
+  task automatic write_at(input logic [15:0] addr, input logic [31:0] data, input longint target);
+    logic slverr;
+    if (target - cycle < 3) begin
+      $error("timed write of %h: edge %0d is too close at edge %0d", addr, target, cycle);
+      errors++;
+      return;
+    end
+    while (cycle < target - 3) @(posedge clk);
+    u_apb.write(addr, data, slverr);
+    $display("EVENT timed_write %h %0d %0d", addr, target, cycle);
+    if (slverr) begin
+      $error("timed write %h = %h answered PSLVERR", addr, data);
+      errors++;
+    end
+  endtask
+
   // Reset edges are driven with nonblocking assignments to avoid a race
   // with the design's flops on the same clock edge
   task automatic do_reset(input int cycles, input bit with_memory);
@@ -407,6 +479,34 @@ module tb_kr_rsp;
     $fclose(file);
   endtask
 
+  // Write timed against the response of the burst at `burst`: it ends in the
+  // edge at which interrupt bit `bit_index` was set after the last watched
+  // response, plus `offset`
+  task automatic timed_b(input logic [15:0] addr, input logic [31:0] data,
+                         input logic [39:0] burst, input int bit_index, input int offset);
+    longint due = -1;
+    longint waited = 0;
+    longint handshake;
+    if (b_latency[bit_index] < 0) begin
+      $error("WB: no latency of interrupt bit %0d after a watched response", bit_index);
+      errors++;
+      return;
+    end
+    while (due < 0 && waited < watchdog) begin
+      @(posedge clk);
+      due = u_mem.due_of(burst);
+      waited++;
+    end
+    if (due < 0) begin
+      $error("WB: no response of the burst at %h is due", burst);
+      errors++;
+      return;
+    end
+    handshake = due + 1 + (cycle - u_mem.cycle);
+    $display("EVENT bresp_due %h %0d", burst, handshake);
+    write_at(addr, data, handshake + b_latency[bit_index] + longint'(offset));
+  endtask
+
   task automatic run_commands(input string path);
     int           file;
     string        op;
@@ -448,6 +548,41 @@ module tb_kr_rsp;
           if ((seen & m) !== (d & m)) begin
             $error("APB read %h expected %h seen %h mask %h", a, d, seen, m);
             errors++;
+          end
+        end
+        "RX": begin
+          void'($fscanf(file, "%h %h %h", a, d, m));
+          u_apb.read(a[15:0], seen, slverr);
+          if (!slverr || (seen & m) !== (d & m)) begin
+            $error("APB read %h expected PSLVERR and %h, seen %h slverr %b mask %h", a, d, seen,
+                   slverr, m);
+            errors++;
+          end
+        end
+        "XS": begin
+          void'($fscanf(file, "%h %h %h", a, d, m));
+          u_apb.transfer(1'b1, a[15:0], d, m[3:0], seen, slverr);
+          if (!slverr) begin
+            $error("APB write %h = %h with PSTRB %h expected PSLVERR", a, d, m[3:0]);
+            errors++;
+          end
+        end
+        "WB": begin
+          void'($fscanf(file, "%h %h %h %d %d", a, d, b, n, k));
+          timed_b(a[15:0], d, b, n, k);
+        end
+        "MARK": begin
+          mark_edge  = cycle;
+          mark_armed = '1;
+          $display("EVENT mark %0d", cycle);
+        end
+        "WM": begin
+          void'($fscanf(file, "%h %h %d %d", a, d, n, k));
+          if (mark_latency[n] < 0) begin
+            $error("WM: no latency of interrupt bit %0d after a MARK", n);
+            errors++;
+          end else begin
+            write_at(a[15:0], d, mark_edge + mark_latency[n] + longint'(k));
           end
         end
         "M": begin

@@ -1,0 +1,675 @@
+#!/usr/bin/env python3
+# ============================================================================
+# top_control.py : register and ring tests of kr_rsp
+# ============================================================================
+"""Usage: python3 dv/top/top_control.py TEST
+
+Writes the case folders of TEST under build/top/TEST, runs them on the shared
+testbench build and prints PASS or FAIL.
+"""
+import argparse
+import dataclasses
+import os
+import re
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import top_test as tt  # noqa: E402
+from top_test import Case, bases, place, scene_of  # noqa: E402
+
+import bench  # noqa: E402
+import kr_scene  # noqa: E402
+from kr_model import frame, layout, vectors  # noqa: E402
+
+# ============================================================================
+# Registers
+# ============================================================================
+
+REG_VERSION = 0x004
+REG_IRQ_ENABLE = 0x034
+REG_SHADOW_COMMIT = 0x040
+VERSION_VALUE = 0x00010000
+STATUS_COMMIT_PENDING = 1 << 8
+STATUS_LOW = 0x1FF
+INDEX_MASK = 0x1FFF
+TUNING = kr_scene.scene.TUNING_REGS
+BIT_DONE, BIT_ERROR = 0, 2
+
+# Reset values of the register map, with the mask of defined bits
+RESET_VALUES = (
+    (tt.REG_ID, tt.ID_VALUE, 0xFFFFFFFF),
+    (REG_VERSION, VERSION_VALUE, 0xFFFFFFFF),
+    (tt.REG_CTRL, 0, 0x3),
+    (tt.REG_STATUS, tt.STATUS_AXI_IDLE, STATUS_LOW),
+    (tt.REG_RING_BASE_LO, 0, 0xFFFFF000),
+    (tt.REG_RING_BASE_HI, 0, 0xFF),
+    (tt.REG_RING_SIZE, 1, 0xF),
+    (tt.REG_RING_TAIL, 0, INDEX_MASK),
+    (tt.REG_RING_HEAD, 0, INDEX_MASK),
+    (tt.REG_IRQ_STATUS, 0, 0x7),
+    (REG_IRQ_ENABLE, 0x7, 0x7),
+    (REG_SHADOW_COMMIT, 0, 0x1),
+    (tt.REG_ERR_STATUS, 0, 0x800003FF),
+    (tt.REG_ERR_ADDR_LO, 0, 0xFFFFFFFF),
+    (tt.REG_ERR_ADDR_HI, 0, 0xFF),
+    (tt.REG_ERR_RING_INDEX, 0, INDEX_MASK),
+    (tt.REG_ERR_FRAME_ID, 0, 0x8000FFFF),
+    (tt.REG_DISCARD_COUNT, 0, 0xFFFFFFFF),
+    (tt.REG_FRAME_COUNT, 0, 0xFFFFFFFF),
+    (tt.REG_RAM_CTRL, 0, 0x3FFF000F),
+) + tuple((offset, reset, 0xFFFFFFFF) for offset, reset in TUNING.values())
+
+# Defined bits of the shadow registers
+TUNING_WIDTH = {"DC_SHIFT": 0xF, "FRAME_GAP": 0xFFFF, "CHIRP_TIMEOUT": 0xFFFFFF,
+                "INTF_THRESH": 0xFFFF, "INTF_TAPER": 0xFF, "CFAR_SCALE_D": 0xFFFF,
+                "CFAR_SCALE_R": 0xFFFF, "REFINE_THRESH": 0xFFFF, "ORDER_THRESH": 0xFFFF,
+                "MUSIC_STEP": 0xFFFF, "JAC_CTRL": 0xF1F}
+
+# Addresses that the map leaves undefined, and aliases of defined ones in the
+# upper address bits
+UNDEFINED = (0x024, 0x028, 0x02C, 0x038, 0x03C, 0x070, 0x07C, 0x09C, 0x0FC, 0x108,
+             0x200, 0x1008, 0x4030, 0x8094, 0xFFFC)
+
+
+# ============================================================================
+# Helpers
+# ============================================================================
+
+def tiny(seed, index, **fields):
+    """Small frame (Nr 128, Nd 32, T 1) at the regions of ring position index."""
+    return place(scene_of(seed, 7, 5, 1), index, **fields)
+
+
+def read_error(case, offset, value=0, mask=0xFFFFFFFF):
+    case.add("RX %03x %08x %08x" % (offset, value, mask))
+
+
+def strobed(case, offset, data, strobes):
+    case.add("XS %03x %08x %x" % (offset, data, strobes))
+
+
+def timed_on_response(case, offset, data, burst, bit, shift=0):
+    """APB write that ends in the edge at which `bit` of IRQ_STATUS is set
+    by the response of the write at `burst`, plus shift."""
+    case.add("WB %03x %08x %x %d %d" % (offset, data, burst, bit, shift))
+
+
+def timed_on_mark(case, offset, data, bit, shift=0):
+    case.add("WM %03x %08x %d %d" % (offset, data, bit, shift))
+
+
+def slot_file(case, scenes, log2_entries, first_index, base=tt.RING_BASE):
+    """LOAD of descriptors placed at ring indices first_index onwards."""
+    name = case.file_name("slots")
+    with open(os.path.join(case.dir, name), "w"):
+        pass
+    for offset, scene in enumerate(scenes):
+        slot = (first_index + offset) % (1 << log2_entries)
+        part = os.path.join(case.dir, "part.tmp")
+        vectors.write_mem(part, base + 64 * slot,
+                          layout.words_to_bytes(layout.pack_descriptor(scene.desc)))
+        with open(part) as src, open(os.path.join(case.dir, name), "a") as dst:
+            dst.write(src.read())
+        os.remove(part)
+    case.add("LOAD %s" % name)
+
+
+def event_cycles(output, kind, *match):
+    """Cycles (last field) of "EVENT kind ..." lines whose leading fields
+    equal match."""
+    out = []
+    for fields in bench.events(output, kind):
+        if list(fields[:len(match)]) == [str(m) for m in match]:
+            out.append(int(fields[-1]))
+    return out
+
+
+def timed_writes(output):
+    """(register, target edge, completion edge) of every timed write."""
+    return [(int(f[0], 16), int(f[1]), int(f[2])) for f in bench.events(output, "timed_write")]
+
+
+def lone_chirp(gap):
+    """One chirp-start beat on each port after gap idle cycles."""
+    beat = kr_scene.Beats([gap], [kr_scene.axis.tuser(1, 0, 0)], [[1, 2, 3, 4]])
+    return [beat, beat]
+
+
+def failed_status(case, scene):
+    """Expect files of a frame whose status write answers SLVERR, so the
+    status record stays unwritten."""
+    model = frame.run_scene(scene)
+    regions = dict(model.regions)
+    del regions["status"]
+    case.expect(scene, dataclasses.replace(model, regions=regions))
+    address = bases(scene)["status"]
+    tt.error_window(case, address, address + 63, tt.RESP_SLVERR, False, True)
+    return model
+
+
+# ============================================================================
+# Tests
+# ============================================================================
+
+def test_reg_access(test):
+    """Reset values, undefined addresses, RO writes, write strobes, reserved
+    bits and the ring registers' write rules, with no frame."""
+    case = Case(test, "map")
+    for offset, value, mask in RESET_VALUES:
+        case.read(offset, value, mask)
+
+    # Undefined addresses answer PSLVERR, read zero and change nothing
+    for offset in UNDEFINED:
+        read_error(case, offset)
+        case.refused(offset, 0xFFFFFFFF)
+    case.read(tt.REG_CTRL, 0, 0x3)
+    case.read(tt.REG_IRQ_STATUS, 0, 0x7)
+    case.read(tt.REG_DISCARD_COUNT, 0)
+
+    # Writes of RO registers have no effect
+    for offset, value, mask in RESET_VALUES[:4] + ((tt.REG_ERR_ADDR_LO, 0, 0xFFFFFFFF),
+                                                   (tt.REG_ERR_RING_INDEX, 0, INDEX_MASK),
+                                                   (tt.REG_FRAME_COUNT, 0, 0xFFFFFFFF)):
+        if offset in (tt.REG_CTRL,):
+            continue
+        case.write(offset, 0xFFFFFFFF ^ value)
+        case.read(offset, value, mask)
+
+    # Partial strobes answer PSLVERR with no effect
+    for offset, data, strobes in ((tt.REG_CTRL, 1, 0x1), (REG_IRQ_ENABLE, 0, 0x0),
+                                  (tt.REG_RING_BASE_LO, 0xABCDE000, 0xE),
+                                  (TUNING["FRAME_GAP"][0], 0x1234, 0x3),
+                                  (REG_SHADOW_COMMIT, 1, 0x1)):
+        strobed(case, offset, data, strobes)
+    case.read(tt.REG_CTRL, 0, 0x3)
+    case.read(REG_IRQ_ENABLE, 0x7, 0x7)
+    case.read(tt.REG_RING_BASE_LO, 0)
+    case.read(TUNING["FRAME_GAP"][0], TUNING["FRAME_GAP"][1])
+    case.read(tt.REG_STATUS, 0, STATUS_COMMIT_PENDING)
+
+    # Reserved bits read zero; shadow reads return the shadow value
+    case.write(REG_IRQ_ENABLE, 0xFFFFFFFF)
+    case.read(REG_IRQ_ENABLE, 0x7)
+    case.write(tt.REG_RING_BASE_LO, 0xFFFFFFFF)
+    case.read(tt.REG_RING_BASE_LO, 0xFFFFF000)
+    case.write(tt.REG_RING_BASE_HI, 0xFFFFFFFF)
+    case.read(tt.REG_RING_BASE_HI, 0xFF)
+    case.write(tt.REG_RAM_CTRL, 0xFFFFFFFF)
+    case.read(tt.REG_RAM_CTRL, 0x3FFF000F)
+    for name, width in TUNING_WIDTH.items():
+        case.write(TUNING[name][0], 0xFFFFFFFF)
+        case.read(TUNING[name][0], width)
+    case.read(tt.REG_STATUS, 0, STATUS_COMMIT_PENDING)
+
+    # DISCARD_COUNT is cleared by any write
+    case.write(tt.REG_DISCARD_COUNT, 0x12345678)
+    case.read(tt.REG_DISCARD_COUNT, 0)
+
+    # Ring registers refuse writes while ENABLE is set
+    case.write(tt.REG_RING_BASE_LO, 0x00002000)
+    case.write(tt.REG_RING_BASE_HI, 0)
+    case.write(tt.REG_CTRL, tt.CTRL_ENABLE)
+    case.refused(tt.REG_RING_BASE_LO, 0x00005000)
+    case.refused(tt.REG_RING_BASE_HI, 0x00000001)
+    case.refused(tt.REG_RING_SIZE, 3)
+    case.refused(tt.REG_RING_HEAD, 1)
+    case.read(tt.REG_RING_BASE_LO, 0x00002000)
+    case.read(tt.REG_RING_BASE_HI, 0, 0xFF)
+    case.read(tt.REG_RING_SIZE, 1, 0xF)
+    case.read(tt.REG_RING_HEAD, 0, INDEX_MASK)
+    case.write(tt.REG_CTRL, 0)
+
+    # RING_TAIL against the ring size, ENABLE clear so nothing is fetched
+    case.refused(tt.REG_RING_TAIL, 3)
+    case.read(tt.REG_RING_TAIL, 0, INDEX_MASK)
+    case.write(tt.REG_RING_TAIL, 2)
+    case.read(tt.REG_RING_TAIL, 2, INDEX_MASK)
+    case.write(tt.REG_RING_TAIL, 0)
+    case.read(tt.REG_STATUS, tt.STATUS_AXI_IDLE, STATUS_LOW)
+    case.finish()
+    return [(case, None)]
+
+
+def test_irq_w1c(test):
+    """W1C of IRQ_STATUS.DONE in the edge where a frame's DONE is set, first
+    with DONE clear before it and then with DONE still set from the frame
+    before."""
+    case = Case(test, "done_w1c")
+    scenes = [tiny(200 + k, k) for k in range(3)]
+    tt.setup(case, scenes, 3)
+    results = [case.expect(s) for s in scenes]
+    case.watch_status()
+    status = [bases(s)["status"] for s in scenes]
+
+    # Frame 0 measures the response-to-DONE latency
+    case.stream(scenes[0].beats)
+    case.add("FRAMES 1 %d" % tt.FRAME_LIMIT)
+    case.write(tt.REG_IRQ_STATUS, tt.IRQ_DONE)
+    case.read(tt.REG_IRQ_STATUS, 0, 0x7)
+
+    # Frame 1: W1C meets the set with DONE clear
+    case.stream(tt.joined([(scenes[1], tt.flush_gap(*scenes))]))
+    timed_on_response(case, tt.REG_IRQ_STATUS, tt.IRQ_DONE, status[1], BIT_DONE)
+    case.wait(16)
+    case.read(tt.REG_IRQ_STATUS, tt.IRQ_DONE, 0x7)
+    case.add("IRQ %x" % tt.IRQ_DONE)
+
+    # Frame 2: W1C meets the set with DONE still set
+    case.stream(tt.joined([(scenes[2], tt.flush_gap(*scenes))]))
+    timed_on_response(case, tt.REG_IRQ_STATUS, tt.IRQ_DONE, status[2], BIT_DONE)
+    case.wait(16)
+    case.read(tt.REG_IRQ_STATUS, tt.IRQ_DONE, 0x7)
+    tt.final_checks(case, 3, tt.irq_of(results), discards=0)
+    case.compare_all()
+    case.finish()
+
+    def check(output):
+        fails = tt.status_order(case, output)
+        responses = [event_cycles(output, "bresp", "%010x" % a) for a in status]
+        sets = event_cycles(output, "irq_set", BIT_DONE)
+        clears = event_cycles(output, "irq_clear", BIT_DONE)
+        writes = timed_writes(output)
+        print("status responses %s, DONE set %s, DONE cleared %s, timed writes %s" % (
+            responses, sets, clears, writes))
+        if any(len(r) != 1 for r in responses) or len(writes) != 2 or not sets:
+            return fails + ["missing response, DONE or timed-write events"]
+        latency = sets[0] - responses[0][0]
+        for frame_index, (_, target, done) in zip((1, 2), writes):
+            if done != target or target != responses[frame_index][0] + latency:
+                fails.append("frame %d: timed write ended at edge %d, the DONE set is due at "
+                             "edge %d, so the collision was not made" % (
+                                 frame_index, done, responses[frame_index][0] + latency))
+        first, second = writes[0][1], writes[1][1]
+        if first not in sets:
+            fails.append("frame 1: W1C in the DONE set edge %d lost the new DONE (sets %s)" % (
+                first, sets))
+        late = [c for c in clears if c >= second - 2]
+        if late:
+            fails.append("frame 2: o_irq_done fell at edge %s around the W1C in the DONE "
+                         "set edge %d" % (late, second))
+        return fails
+    return [(case, check)]
+
+
+def test_err_clear(test):
+    """ERR_STATUS.VALID cleared in the edge where a second status-write
+    error is captured, then a third error while VALID is set."""
+    case = Case(test, "valid_clear")
+    scenes = [tiny(210 + k, k) for k in range(3)]
+    tt.setup(case, scenes, 3)
+    results = [failed_status(case, s) for s in scenes]
+    case.watch_status()
+    status = [bases(s)["status"] for s in scenes]
+    ids = [s.desc["frame_id"] for s in scenes]
+
+    def error_regs(index):
+        case.read(tt.REG_ERR_STATUS, tt.ERR_VALID | (1 << 8) | tt.CODE_WR[tt.RESP_SLVERR],
+                  0x800003FF)
+        case.read(tt.REG_ERR_ADDR_LO, status[index] & 0xFFFFFFFF)
+        case.read(tt.REG_ERR_ADDR_HI, status[index] >> 32, 0xFF)
+        case.read(tt.REG_ERR_RING_INDEX, index, INDEX_MASK)
+        case.read(tt.REG_ERR_FRAME_ID, tt.ERR_KNOWN | ids[index], tt.ERR_KNOWN | 0xFFFF)
+
+    # Frame 0 captures CLASS 1 and measures the response-to-ERROR latency
+    case.stream(scenes[0].beats)
+    case.add("FRAMES 1 %d" % tt.FRAME_LIMIT)
+    error_regs(0)
+    case.write(tt.REG_IRQ_STATUS, 0x7)
+
+    # Frame 1: VALID clear meets the capture
+    case.stream(tt.joined([(scenes[1], tt.flush_gap(*scenes))]))
+    timed_on_response(case, tt.REG_ERR_STATUS, tt.ERR_VALID, status[1], BIT_ERROR)
+    case.add("FRAMES 2 %d" % tt.FRAME_LIMIT)
+    error_regs(1)
+
+    # Frame 2: an error while VALID is set only raises the interrupt
+    case.write(tt.REG_IRQ_STATUS, 0x7)
+    case.stream(tt.joined([(scenes[2], tt.flush_gap(*scenes))]))
+    tt.final_checks(case, 3, tt.IRQ_DONE | tt.IRQ_ERROR, discards=0)
+    error_regs(1)
+    case.compare_all()
+    for index in range(3):
+        case.add("COMPARE %s" % case.zero_words(status[index], 16, "status_unwritten"))
+    case.finish()
+    print("model status of the frames: %s" % [r.status["status"] for r in results])
+
+    def check(output):
+        fails = tt.status_order(case, output)
+        responses = [event_cycles(output, "bresp", "%010x" % a) for a in status]
+        sets = event_cycles(output, "irq_set", BIT_ERROR)
+        writes = timed_writes(output)
+        print("status responses %s, ERROR set %s, timed writes %s" % (responses, sets, writes))
+        if any(len(r) != 1 for r in responses) or len(writes) != 1 or not sets:
+            return fails + ["missing response, ERROR or timed-write events"]
+        _, target, done = writes[0]
+        if done != target or target not in sets:
+            fails.append("timed VALID clear ended at edge %d, ERROR sets at %s, so the "
+                         "collision was not made" % (done, sets))
+        return fails
+    return [(case, check)]
+
+
+def test_discard(test):
+    """DISCARD_COUNT and the CLASS 2 error with no frame armed, its clear in
+    the edge of a discard, then an armed frame that counts nothing."""
+    case = Case(test, "no_frame")
+    scene = tiny(220, 0)
+    case.ring([scene], 2)
+    case.tuning(scene)
+    case.rams(scene)
+
+    # ENABLE clear: each chirp start is discarded
+    case.add("MARK")
+    case.stream(lone_chirp(300), "lone")
+    case.wait(400)
+    case.read(tt.REG_DISCARD_COUNT, 1)
+    case.read(tt.REG_IRQ_STATUS, tt.IRQ_ERROR, 0x7)
+    case.add("IRQ %x" % tt.IRQ_ERROR)
+    case.read(tt.REG_ERR_STATUS, tt.ERR_VALID | (2 << 8), 0x800003FF)
+    case.read(tt.REG_ERR_ADDR_LO, 0)
+    case.read(tt.REG_ERR_ADDR_HI, 0, 0xFF)
+    case.read(tt.REG_ERR_RING_INDEX, 0, INDEX_MASK)
+    case.read(tt.REG_ERR_FRAME_ID, 0, tt.ERR_KNOWN)
+    for _ in range(3):
+        case.stream(lone_chirp(300), "lone")
+        case.wait(400)
+    case.read(tt.REG_DISCARD_COUNT, 4)
+    case.write(tt.REG_DISCARD_COUNT, 0xFFFFFFFF)
+    case.read(tt.REG_DISCARD_COUNT, 0)
+
+    # ENABLE set, ring empty; VALID still set, so only the interrupt rises
+    case.write(tt.REG_CTRL, tt.CTRL_ENABLE)
+    case.write(tt.REG_IRQ_STATUS, tt.IRQ_ERROR)
+    case.add("MARK")
+    case.stream(lone_chirp(300), "lone")
+    case.wait(400)
+    case.read(tt.REG_DISCARD_COUNT, 1)
+    case.read(tt.REG_IRQ_STATUS, tt.IRQ_ERROR, 0x7)
+    case.read(tt.REG_ERR_STATUS, tt.ERR_VALID | (2 << 8), 0x800003FF)
+    case.read(tt.REG_FRAME_COUNT, 0)
+    case.read(tt.REG_STATUS, tt.STATUS_AXI_IDLE, STATUS_LOW)
+
+    # Clear in the edge of the next discard: the count reads 1
+    case.write(tt.REG_IRQ_STATUS, tt.IRQ_ERROR)
+    case.add("MARK")
+    case.stream(lone_chirp(300), "lone")
+    timed_on_mark(case, tt.REG_DISCARD_COUNT, 0, BIT_ERROR)
+    case.wait(100)
+    case.read(tt.REG_DISCARD_COUNT, 1)
+
+    # An armed frame after a gap: nothing more is counted
+    case.write(tt.REG_ERR_STATUS, tt.ERR_VALID)
+    case.write(tt.REG_IRQ_STATUS, 0x7)
+    case.write(tt.REG_RING_TAIL, 1)
+    case.poll(tt.REG_STATUS, 1 << 4, 1 << 4, 20000)
+    result = case.expect(scene)
+    case.stream(scene.beats)
+    tt.final_checks(case, 1, tt.irq_of([result]), discards=1)
+    case.read(tt.REG_ERR_STATUS, 0, tt.ERR_VALID)
+    case.compare_all()
+    case.finish()
+
+    def check(output):
+        marks = event_cycles(output, "mark")
+        sets = event_cycles(output, "irq_set", BIT_ERROR)
+        writes = timed_writes(output)
+        print("marks %s, ERROR set %s, timed writes %s" % (marks, sets, writes))
+        if len(marks) != 3 or len(writes) != 1:
+            return ["missing mark or timed-write events"]
+        _, target, done = writes[0]
+        if done != target or target not in sets:
+            return ["timed DISCARD_COUNT clear ended at edge %d, ERROR sets at %s, so the "
+                    "collision was not made" % (done, sets)]
+        if target - marks[2] != sets[1] - marks[1]:
+            return ["discard latency changed between marks: %d and %d" % (
+                sets[1] - marks[1], target - marks[2])]
+        return []
+    return [(case, check)]
+
+
+def test_shadow_commit(test):
+    """A commit while a frame acquires takes effect at the next frame start,
+    copies shadow writes made after it, and the next frame starts under the
+    old FRAME_GAP."""
+    case = Case(test, "in_flight")
+    first = tiny(230, 0)
+    tuned = dict(CFAR_SCALE_D=0x1800, CFAR_SCALE_R=0x1400, DC_SHIFT=4, FRAME_GAP=40000)
+    second = place(scene_of(231, 7, 5, 1, tuning=tuned, lead_gap=300), 1)
+    tt.setup(case, [first, second], 2)
+    results = [case.expect(first), case.expect(second)]
+
+    # The late CFAR_SCALE_R write and the bank itself must change the output
+    at_commit = dict(tuned, CFAR_SCALE_R=first.tuning["CFAR_SCALE_R"])
+    stale = frame.run_scene(place(scene_of(231, 7, 5, 1, tuning=at_commit, lead_gap=300), 1))
+    old_bank = frame.run_scene(place(scene_of(231, 7, 5, 1, lead_gap=300), 1))
+    print("second frame detections: %d with the copied bank, %d without the late write, "
+          "%d with the first bank" % (results[1].status["detections"],
+                                      stale.status["detections"],
+                                      old_bank.status["detections"]))
+    if stale.status["detections"] == results[1].status["detections"] or \
+            old_bank.regions["cube"][1] == results[1].regions["cube"][1]:
+        raise SystemExit("FAIL the committed bank does not change the second frame")
+    case.watch_status()
+
+    # Commit of the first frame's bank clears at its start
+    case.stream(first.beats)
+    case.poll(tt.REG_STATUS, tt.STATUS_ACQUIRING, tt.STATUS_ACQUIRING)
+    case.read(tt.REG_STATUS, 0, STATUS_COMMIT_PENDING)
+    case.read(REG_SHADOW_COMMIT, 0, 0x1)
+
+    # New bank committed in flight, CFAR_SCALE_R written after the commit
+    for name, value in tuned.items():
+        if name != "CFAR_SCALE_R":
+            case.write(TUNING[name][0], value)
+    case.write(REG_SHADOW_COMMIT, 1)
+    case.write(REG_SHADOW_COMMIT, 1)
+    case.write(TUNING["CFAR_SCALE_R"][0], tuned["CFAR_SCALE_R"])
+    case.read(tt.REG_STATUS, STATUS_COMMIT_PENDING, STATUS_COMMIT_PENDING)
+    case.read(REG_SHADOW_COMMIT, 1, 0x1)
+    case.read(TUNING["FRAME_GAP"][0], tuned["FRAME_GAP"])
+    case.poll(tt.REG_STATUS, 0, tt.STATUS_ACQUIRING)
+    case.read(tt.REG_STATUS, STATUS_COMMIT_PENDING, STATUS_COMMIT_PENDING)
+
+    # Second frame after a gap far below the committed FRAME_GAP
+    case.stream(tt.joined([(second, tt.flush_gap(first, second))]))
+    case.poll(tt.REG_STATUS, tt.STATUS_ACQUIRING, tt.STATUS_ACQUIRING, 50000)
+    case.read(tt.REG_STATUS, 0, STATUS_COMMIT_PENDING)
+    tt.final_checks(case, 2, tt.irq_of(results), discards=0)
+    case.compare_all()
+    case.finish()
+    return [(case, lambda output: tt.status_order(case, output))]
+
+
+def test_ring_wrap(test):
+    """RING_TAIL and RING_HEAD across the wrap at LOG2_ENTRIES 1 and 12, with
+    the overfill refusal at each."""
+    small = Case(test, "entries_2")
+    scenes = [tiny(240 + k, k) for k in range(4)]
+    small.ring([], 1)
+    small.tuning(scenes[0])
+    small.rams(scenes[0])
+    slot_file(small, scenes[:2], 1, 0)
+    results = [small.expect(s) for s in scenes]
+    small.watch_status()
+    small.write(tt.REG_CTRL, tt.CTRL_ENABLE)
+    small.refused(tt.REG_RING_TAIL, 3)
+    small.write(tt.REG_RING_TAIL, 2)
+    small.read(tt.REG_RING_TAIL, 2, INDEX_MASK)
+    small.poll(tt.REG_STATUS, 1 << 4, 1 << 4, 20000)
+    small.stream(scenes[0].beats)
+    small.poll(tt.REG_STATUS, tt.STATUS_PROCESSING, tt.STATUS_PROCESSING)
+    small.refused(tt.REG_RING_TAIL, 3)
+
+    # ENABLE clear with contexts busy still refuses the ring registers
+    small.write(tt.REG_CTRL, 0)
+    small.refused(tt.REG_RING_HEAD, 1)
+    small.refused(tt.REG_RING_SIZE, 2)
+    small.read(tt.REG_RING_SIZE, 1, 0xF)
+    small.write(tt.REG_CTRL, tt.CTRL_ENABLE)
+    small.add("FRAMES 1 %d" % tt.FRAME_LIMIT)
+    slot_file(small, scenes[2:3], 1, 2)
+    small.write(tt.REG_RING_TAIL, 3)
+    small.refused(tt.REG_RING_TAIL, 0)
+    gap = tt.flush_gap(*scenes)
+    small.stream(tt.joined([(scenes[1], gap)]))
+    small.add("FRAMES 2 %d" % tt.FRAME_LIMIT)
+    slot_file(small, scenes[3:], 1, 3)
+    small.write(tt.REG_RING_TAIL, 0)
+    small.wait(2000)
+    small.stream(tt.joined([(scenes[2], gap)]))
+    small.add("FRAMES 3 %d" % tt.FRAME_LIMIT)
+    small.stream(tt.joined([(scenes[3], gap)]))
+    small.add("FRAMES 4 %d" % tt.FRAME_LIMIT)
+    small.add("DRAIN %d" % tt.FRAME_LIMIT)
+    small.wait(200)
+    small.read(tt.REG_RING_HEAD, 0, 0x3)
+    small.read(tt.REG_RING_TAIL, 0, 0x3)
+    small.read(tt.REG_FRAME_COUNT, 4)
+    small.read(tt.REG_STATUS, tt.STATUS_AXI_IDLE, STATUS_LOW)
+    small.read(tt.REG_IRQ_STATUS, tt.irq_of(results), 0x7)
+    small.compare_all()
+    small.finish()
+
+    large = Case(test, "entries_4096")
+    pair = [tiny(250 + k, k) for k in range(2)]
+    large.ring([], 12)
+    large.tuning(pair[0])
+    large.rams(pair[0])
+    slot_file(large, pair, 12, 4095)
+    results = [large.expect(s) for s in pair]
+    large.watch_status()
+    large.write(tt.REG_RING_HEAD, 4095)
+    large.refused(tt.REG_RING_TAIL, 0)
+    large.read(tt.REG_RING_TAIL, 0, INDEX_MASK)
+    large.write(tt.REG_RING_TAIL, 8191)
+    large.read(tt.REG_RING_TAIL, 8191, INDEX_MASK)
+    large.write(tt.REG_RING_TAIL, 4095)
+    large.write(tt.REG_CTRL, tt.CTRL_ENABLE)
+    large.write(tt.REG_RING_TAIL, 4097)
+    large.poll(tt.REG_STATUS, 1 << 4, 1 << 4, 20000)
+    large.stream(tt.joined([(pair[0], None), (pair[1], tt.flush_gap(*pair))]))
+    large.add("FRAMES 2 %d" % tt.FRAME_LIMIT)
+    large.add("DRAIN %d" % tt.FRAME_LIMIT)
+    large.wait(200)
+    large.read(tt.REG_RING_HEAD, 4097, INDEX_MASK)
+    large.read(tt.REG_FRAME_COUNT, 2)
+    large.read(tt.REG_STATUS, tt.STATUS_AXI_IDLE, STATUS_LOW)
+    large.read(tt.REG_IRQ_STATUS, tt.irq_of(results), 0x7)
+    large.compare_all()
+    large.finish()
+    return [(small, lambda output: tt.status_order(small, output)),
+            (large, lambda output: tt.status_order(large, output))]
+
+
+TRACE_LINE = re.compile(r"TRACE (\d+) (AR|R|AW|W|B)\b(.*)")
+
+
+def outstanding(output):
+    """Per handshake cycle, the reads and writes outstanding after it."""
+    reads = writes = 0
+    out = []
+    for line in output.splitlines():
+        found = TRACE_LINE.match(line)
+        if not found:
+            continue
+        cycle, kind, rest = int(found.group(1)), found.group(2), found.group(3)
+        if kind == "AR":
+            reads += 1
+        elif kind == "R" and "last 1" in rest:
+            reads -= 1
+        elif kind == "AW":
+            writes += 1
+        elif kind == "B":
+            writes -= 1
+        out.append((cycle, kind, reads, writes))
+    return out
+
+
+def test_stop(test):
+    """CTRL.STOP with cube writes and then Doppler reads outstanding:
+    AXI_IDLE only when nothing is outstanding, no address while stopped,
+    TREADY held low by full lane FIFOs, and the frame completes after STOP
+    clears."""
+    case = Case(test, "outstanding")
+    scene = tiny(260, 0)
+    case.add("LATENCY 600 600")
+    tt.setup(case, [scene], 1)
+    result = case.expect(scene)
+    case.stream(scene.beats)
+    for phase, state in (("acquire", tt.STATUS_ACQUIRING), ("process", tt.STATUS_PROCESSING)):
+        case.poll(tt.REG_STATUS, state, state)
+        case.wait(3000)
+        case.write(tt.REG_CTRL, tt.CTRL_ENABLE | tt.CTRL_STOP)
+        case.add("CYCLE stop_%s" % phase)
+        case.read(tt.REG_STATUS, 0, tt.STATUS_AXI_IDLE)
+        case.poll(tt.REG_STATUS, tt.STATUS_AXI_IDLE, tt.STATUS_AXI_IDLE, 20000)
+        case.add("CYCLE idle_%s" % phase)
+        case.wait(4000)
+        if phase == "acquire":
+            case.add("TREADY 0")
+        case.read(tt.REG_STATUS, tt.STATUS_AXI_IDLE, tt.STATUS_AXI_IDLE)
+        case.add("CYCLE resume_%s" % phase)
+        case.write(tt.REG_CTRL, tt.CTRL_ENABLE)
+    tt.final_checks(case, 1, tt.irq_of([result]), discards=0)
+    case.compare_all()
+    case.finish()
+
+    def check(output):
+        marks = {}
+        for line in output.splitlines():
+            words = line.split()
+            if len(words) == 3 and words[0] == "CYCLE":
+                marks[words[1]] = int(words[2])
+        trace = outstanding(output)
+        fails = []
+        for phase in ("acquire", "process"):
+            names = ["%s_%s" % (n, phase) for n in ("stop", "idle", "resume")]
+            if any(n not in marks for n in names):
+                return ["missing CYCLE marks"]
+            stop, idle, resume = (marks[n] for n in names)
+            before = [t for t in trace if t[0] <= stop]
+            open_reads, open_writes = (before[-1][2], before[-1][3]) if before else (0, 0)
+            print("%s: STOP at %d with %d reads and %d writes outstanding, AXI_IDLE read at "
+                  "%d, STOP cleared at %d" % (phase, stop, open_reads, open_writes, idle,
+                                              resume))
+            if open_reads + open_writes == 0:
+                fails.append("%s: nothing outstanding when STOP was set" % phase)
+            addresses = [t for t in trace if stop + 2 < t[0] <= resume and t[1] in ("AR", "AW")]
+            if addresses:
+                fails.append("%s: %d addresses accepted while stopped, first at %d" % (
+                    phase, len(addresses), addresses[0][0]))
+            ended = [t for t in trace if t[0] <= idle]
+            if ended and (ended[-1][2] or ended[-1][3]):
+                fails.append("%s: AXI_IDLE read at %d with %d reads and %d writes outstanding"
+                             % (phase, idle, ended[-1][2], ended[-1][3]))
+        return fails
+    return [(case, check)]
+
+
+TESTS = {
+    "reg_access": test_reg_access,
+    "irq_w1c": test_irq_w1c,
+    "err_clear": test_err_clear,
+    "discard": test_discard,
+    "shadow_commit": test_shadow_commit,
+    "ring_wrap": test_ring_wrap,
+    "stop": test_stop,
+}
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("test", choices=sorted(TESTS))
+    args = parser.parse_args()
+    name = "top_" + args.test
+    cases = TESTS[args.test](name)
+    fails = bench.run_cases(name, cases, trace=args.test == "stop")
+    for text in fails:
+        print("FAIL", text)
+    print(("FAIL %s" % name) if fails else ("PASS %s" % name))
+    return 1 if fails else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
