@@ -546,6 +546,13 @@ Directed            One test per feature or design review case: end to end,
                     frame sequences and overlap, list and record limits, flush,
                     input faults, error responses, retiring order, reset,
                     ingress rate, precision, refinement
+Control             ``top_reg_access``, ``top_irq_w1c``, ``top_err_clear``,
+                    ``top_discard``, ``top_shadow_commit``, ``top_ring_wrap``,
+                    ``top_ring_race`` and ``top_stop``: register access rules,
+                    a W1C, an ERR_STATUS clear, a DISCARD_COUNT clear and a
+                    RING_TAIL write landed in the edge of the event they meet,
+                    shadow commit in flight, ring wrap at LOG2_ENTRIES 1 and
+                    12, and CTRL.STOP with traffic outstanding
 Random              ``top_random_1`` to ``top_random_8``: one or two frames of
                     random legal size and configuration, random memory latency,
                     stalls and read order, TVALID pauses, and by seed an SLVERR

@@ -333,8 +333,10 @@ module tb_kr_rsp;
     end
   end
 
-  // APB write whose access phase ends at edge `target`
-  task automatic write_at(input logic [15:0] addr, input logic [31:0] data, input longint target);
+  // APB write whose access phase ends at edge `target`, answered with PSLVERR
+  // exactly when `refuse` is set
+  task automatic write_at(input logic [15:0] addr, input logic [31:0] data, input longint target,
+                          input bit refuse);
     logic slverr;
     if (target - cycle < 3) begin
       $error("timed write of %h: edge %0d is too close at edge %0d", addr, target, cycle);
@@ -344,8 +346,8 @@ module tb_kr_rsp;
     while (cycle < target - 3) @(posedge clk);
     u_apb.write(addr, data, slverr);
     $display("EVENT timed_write %h %0d %0d", addr, target, cycle);
-    if (slverr) begin
-      $error("timed write %h = %h answered PSLVERR", addr, data);
+    if (slverr != refuse) begin
+      $error("timed write %h = %h: PSLVERR %b, expected %b", addr, data, slverr, refuse);
       errors++;
     end
   endtask
@@ -483,7 +485,8 @@ module tb_kr_rsp;
   // edge at which interrupt bit `bit_index` was set after the last watched
   // response, plus `offset`
   task automatic timed_b(input logic [15:0] addr, input logic [31:0] data,
-                         input logic [39:0] burst, input int bit_index, input int offset);
+                         input logic [39:0] burst, input int bit_index, input int offset,
+                         input bit refuse);
     longint due = -1;
     longint waited = 0;
     longint handshake;
@@ -504,7 +507,7 @@ module tb_kr_rsp;
     end
     handshake = due + 1 + (cycle - u_mem.cycle);
     $display("EVENT bresp_due %h %0d", burst, handshake);
-    write_at(addr, data, handshake + b_latency[bit_index] + longint'(offset));
+    write_at(addr, data, handshake + b_latency[bit_index] + longint'(offset), refuse);
   endtask
 
   task automatic run_commands(input string path);
@@ -567,9 +570,9 @@ module tb_kr_rsp;
             errors++;
           end
         end
-        "WB": begin
+        "WB", "XB": begin
           void'($fscanf(file, "%h %h %h %d %d", a, d, b, n, k));
-          timed_b(a[15:0], d, b, n, k);
+          timed_b(a[15:0], d, b, n, k, op == "XB");
         end
         "MARK": begin
           mark_edge  = cycle;
@@ -582,7 +585,7 @@ module tb_kr_rsp;
             $error("WM: no latency of interrupt bit %0d after a MARK", n);
             errors++;
           end else begin
-            write_at(a[15:0], d, mark_edge + mark_latency[n] + longint'(k));
+            write_at(a[15:0], d, mark_edge + mark_latency[n] + longint'(k), 1'b0);
           end
         end
         "M": begin

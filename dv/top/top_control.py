@@ -89,10 +89,12 @@ def strobed(case, offset, data, strobes):
     case.add("XS %03x %08x %x" % (offset, data, strobes))
 
 
-def timed_on_response(case, offset, data, burst, bit, shift=0):
+def timed_on_response(case, offset, data, burst, bit, shift=0, refused=False):
     """APB write that ends in the edge at which `bit` of IRQ_STATUS is set
-    by the response of the write at `burst`, plus shift."""
-    case.add("WB %03x %08x %x %d %d" % (offset, data, burst, bit, shift))
+    by the response of the write at `burst`, plus shift. With `refused` it
+    must answer PSLVERR."""
+    case.add("%s %03x %08x %x %d %d" % ("XB" if refused else "WB", offset, data, burst, bit,
+                                        shift))
 
 
 def timed_on_mark(case, offset, data, bit, shift=0):
@@ -388,7 +390,7 @@ def test_discard(test):
     case.read(tt.REG_IRQ_STATUS, tt.IRQ_ERROR, 0x7)
     case.read(tt.REG_ERR_STATUS, tt.ERR_VALID | (2 << 8), 0x800003FF)
     case.read(tt.REG_FRAME_COUNT, 0)
-    case.read(tt.REG_STATUS, tt.STATUS_AXI_IDLE, STATUS_LOW)
+    case.read(tt.REG_STATUS, tt.STATUS_AXI_IDLE | STATUS_COMMIT_PENDING, STATUS_LOW)
 
     # Clear in the edge of the next discard: the count reads 1
     case.write(tt.REG_IRQ_STATUS, tt.IRQ_ERROR)
@@ -562,6 +564,69 @@ def test_ring_wrap(test):
             (large, lambda output: tt.status_order(large, output))]
 
 
+def test_ring_race(test):
+    """RING_TAIL writes that are legal only against the advanced RING_HEAD,
+    ending in the retire edge and two edges after it."""
+    case = Case(test, "tail_at_retire")
+    scenes = [tiny(270 + k, k) for k in range(3)]
+    case.ring([], 1)
+    case.tuning(scenes[0])
+    case.rams(scenes[0])
+    slot_file(case, scenes[:2], 1, 0)
+    results = [case.expect(s) for s in scenes]
+    case.watch_status()
+    status = [bases(s)["status"] for s in scenes]
+    case.start(2)
+    case.poll(tt.REG_STATUS, 1 << 4, 1 << 4, 20000)
+    gap = tt.flush_gap(*scenes)
+
+    # Frame 0 measures the response-to-retire latency
+    case.stream(scenes[0].beats)
+    case.add("FRAMES 1 %d" % tt.FRAME_LIMIT)
+    slot_file(case, scenes[2:], 1, 2)
+    case.write(tt.REG_RING_TAIL, 3)
+
+    # Frame 1 retires: tail 0 meets the head step from 1 to 2
+    case.stream(tt.joined([(scenes[1], gap)]))
+    timed_on_response(case, tt.REG_RING_TAIL, 0, status[1], BIT_DONE, 0, refused=True)
+    case.add("FRAMES 2 %d" % tt.FRAME_LIMIT)
+    case.read(tt.REG_RING_TAIL, 3, INDEX_MASK)
+    case.read(tt.REG_RING_HEAD, 2, INDEX_MASK)
+
+    # Frame 2 retires with fetching off: tail 1 two edges after the step
+    case.write(tt.REG_CTRL, 0)
+    case.stream(tt.joined([(scenes[2], gap)]))
+    timed_on_response(case, tt.REG_RING_TAIL, 1, status[2], BIT_DONE, 2)
+    case.add("FRAMES 3 %d" % tt.FRAME_LIMIT)
+    case.add("DRAIN %d" % tt.FRAME_LIMIT)
+    case.wait(200)
+    case.read(tt.REG_RING_TAIL, 1, INDEX_MASK)
+    case.read(tt.REG_RING_HEAD, 3, INDEX_MASK)
+    case.read(tt.REG_FRAME_COUNT, 3)
+    case.read(tt.REG_STATUS, tt.STATUS_AXI_IDLE, STATUS_LOW)
+    case.read(tt.REG_IRQ_STATUS, tt.irq_of(results), 0x7)
+    case.compare_all()
+    case.finish()
+
+    def check(output):
+        fails = tt.status_order(case, output)
+        responses = [event_cycles(output, "bresp", "%010x" % a) for a in status]
+        sets = event_cycles(output, "irq_set", BIT_DONE)
+        writes = timed_writes(output)
+        print("status responses %s, DONE set %s, timed writes %s" % (responses, sets, writes))
+        if any(len(r) != 1 for r in responses) or len(writes) != 2 or not sets:
+            return fails + ["missing response, DONE or timed-write events"]
+        latency = sets[0] - responses[0][0]
+        for (_, target, done), index, shift in zip(writes, (1, 2), (0, 2)):
+            retire = responses[index][0] + latency
+            if done != target or target != retire + shift:
+                fails.append("frame %d: tail write ended at edge %d, the retire is at edge %d, "
+                             "so the write is not %d edges after it" % (index, done, retire,
+                                                                        shift))
+        return fails
+    return [(case, check)]
+
+
 TRACE_LINE = re.compile(r"TRACE (\d+) (AR|R|AW|W|B)\b(.*)")
 
 
@@ -654,6 +719,7 @@ TESTS = {
     "discard": test_discard,
     "shadow_commit": test_shadow_commit,
     "ring_wrap": test_ring_wrap,
+    "ring_race": test_ring_race,
     "stop": test_stop,
 }
 
