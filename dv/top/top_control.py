@@ -487,7 +487,13 @@ def test_ring_wrap(test):
     """RING_TAIL and RING_HEAD across the wrap at LOG2_ENTRIES 1 and 12, with
     the overfill refusal at each."""
     small = Case(test, "entries_2")
-    scenes = [tiny(240 + k, k) for k in range(4)]
+
+    # Indices 1 and 2 hold failing descriptors, which retire without input
+    scenes = [tiny(240 + k, k, **({"train_d": 2, "rank_d": 10} if k in (1, 2) else {}))
+              for k in range(4)]
+    for k in (1, 2):
+        if not layout.check_descriptor(layout.pack_descriptor(scenes[k].desc)):
+            raise SystemExit("FAIL descriptor %d passes the model's checks" % k)
     small.ring([], 1)
     small.tuning(scenes[0])
     small.rams(scenes[0])
@@ -509,24 +515,22 @@ def test_ring_wrap(test):
     small.refused(tt.REG_RING_SIZE, 2)
     small.read(tt.REG_RING_SIZE, 1, 0xF)
     small.write(tt.REG_CTRL, tt.CTRL_ENABLE)
-    small.add("FRAMES 1 %d" % tt.FRAME_LIMIT)
-    slot_file(small, scenes[2:3], 1, 2)
-    small.write(tt.REG_RING_TAIL, 3)
-    small.refused(tt.REG_RING_TAIL, 0)
-    gap = tt.flush_gap(*scenes)
-    small.stream(tt.joined([(scenes[1], gap)]))
+
+    # Head at 2 after the failing descriptor retires, tail wraps from 2 to 0
     small.add("FRAMES 2 %d" % tt.FRAME_LIMIT)
-    slot_file(small, scenes[3:], 1, 3)
+    small.read(tt.REG_RING_HEAD, 2, INDEX_MASK)
+    small.refused(tt.REG_RING_TAIL, 1)
+    slot_file(small, scenes[2:], 1, 2)
     small.write(tt.REG_RING_TAIL, 0)
-    small.wait(2000)
-    small.stream(tt.joined([(scenes[2], gap)]))
+    small.read(tt.REG_RING_TAIL, 0, INDEX_MASK)
     small.add("FRAMES 3 %d" % tt.FRAME_LIMIT)
-    small.stream(tt.joined([(scenes[3], gap)]))
+    small.wait(500)
+    small.stream(tt.joined([(scenes[3], tt.flush_gap(*scenes))]))
     small.add("FRAMES 4 %d" % tt.FRAME_LIMIT)
     small.add("DRAIN %d" % tt.FRAME_LIMIT)
     small.wait(200)
-    small.read(tt.REG_RING_HEAD, 0, 0x3)
-    small.read(tt.REG_RING_TAIL, 0, 0x3)
+    small.read(tt.REG_RING_HEAD, 0, INDEX_MASK)
+    small.read(tt.REG_RING_TAIL, 0, INDEX_MASK)
     small.read(tt.REG_FRAME_COUNT, 4)
     small.read(tt.REG_STATUS, tt.STATUS_AXI_IDLE, STATUS_LOW)
     small.read(tt.REG_IRQ_STATUS, tt.irq_of(results), 0x7)
