@@ -485,7 +485,7 @@ module tb_kr_rsp;
   // edge at which interrupt bit `bit_index` was set after the last watched
   // response, plus `offset`
   task automatic timed_b(input logic [15:0] addr, input logic [31:0] data,
-                         input logic [39:0] burst, input int bit_index, input int offset,
+                         input logic [39:0] burst, input int bit_index, input longint offset,
                          input bit refuse);
     longint due = -1;
     longint waited = 0;
@@ -572,7 +572,18 @@ module tb_kr_rsp;
         end
         "WB", "XB": begin
           void'($fscanf(file, "%h %h %h %d %d", a, d, b, n, k));
-          timed_b(a[15:0], d, b, n, k, op == "XB");
+          timed_b(a[15:0], d, b, n, longint'(k), op == "XB");
+        end
+        // A write right after MARK ends three edges after it, so WBM moves the
+        // write back by the latency from that end to the set of the bit
+        "WBM": begin
+          void'($fscanf(file, "%h %h %h %d %d", a, d, b, n, k));
+          if (mark_latency[n] < 3) begin
+            $error("WBM: no latency of interrupt bit %0d after a MARK", n);
+            errors++;
+          end else begin
+            timed_b(a[15:0], d, b, n, longint'(k) - (mark_latency[n] - 3), 1'b0);
+          end
         end
         "MARK": begin
           mark_edge  = cycle;

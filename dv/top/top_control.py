@@ -296,9 +296,10 @@ def test_irq_w1c(test):
 
 def test_err_clear(test):
     """ERR_STATUS.VALID cleared in the edge where a second status-write
-    error is captured, then a third error while VALID is set."""
+    error is captured, a third error while VALID is set, then a descriptor
+    fetch error and a status-write error captured in one edge."""
     case = Case(test, "valid_clear")
-    scenes = [tiny(210 + k, k) for k in range(3)]
+    scenes = [tiny(210 + k, k) for k in range(4)]
     tt.setup(case, scenes, 3)
     results = [failed_status(case, s) for s in scenes]
     case.watch_status()
@@ -312,6 +313,14 @@ def test_err_clear(test):
         case.read(tt.REG_ERR_ADDR_HI, status[index] >> 32, 0xFF)
         case.read(tt.REG_ERR_RING_INDEX, index, INDEX_MASK)
         case.read(tt.REG_ERR_FRAME_ID, tt.ERR_KNOWN | ids[index], tt.ERR_KNOWN | 0xFFFF)
+
+    def fetch_regs(index):
+        case.read(tt.REG_ERR_STATUS, tt.ERR_VALID | tt.CODE_RD[tt.RESP_SLVERR], 0x800003FF)
+        case.read(tt.REG_ERR_ADDR_LO, tt.RING_BASE + 64 * (index % 4))
+        case.read(tt.REG_ERR_ADDR_HI, 0, 0xFF)
+        case.read(tt.REG_ERR_RING_INDEX, index, INDEX_MASK)
+        case.read(tt.REG_ERR_FRAME_ID, 0, tt.ERR_KNOWN)
+        case.read(tt.REG_STATUS, tt.STATUS_RING_HALTED, tt.STATUS_RING_HALTED)
 
     # Frame 0 captures CLASS 1 and measures the response-to-ERROR latency
     case.stream(scenes[0].beats)
@@ -328,10 +337,42 @@ def test_err_clear(test):
     # Frame 2: an error while VALID is set only raises the interrupt
     case.write(tt.REG_IRQ_STATUS, 0x7)
     case.stream(tt.joined([(scenes[2], tt.flush_gap(*scenes))]))
-    tt.final_checks(case, 3, tt.IRQ_DONE | tt.IRQ_ERROR, discards=0)
+    case.add("FRAMES 3 %d" % tt.FRAME_LIMIT)
+    case.add("DRAIN %d" % tt.FRAME_LIMIT)
+    case.read(tt.REG_IRQ_STATUS, tt.IRQ_DONE | tt.IRQ_ERROR, 0x7)
     error_regs(1)
+
+    # Fetch error of index 3 alone measures the tail-write-to-ERROR latency
+    case.write(tt.REG_ERR_STATUS, tt.ERR_VALID)
+    case.write(tt.REG_IRQ_STATUS, 0x7)
+    tt.error_window(case, tt.RING_BASE + 192, tt.RING_BASE + 255, tt.RESP_SLVERR, True, False)
+    case.add("MARK")
+    case.write(tt.REG_RING_TAIL, 4)
+    case.poll(tt.REG_STATUS, tt.STATUS_RING_HALTED, tt.STATUS_RING_HALTED, 20000)
+    fetch_regs(3)
+
+    # Restart at index 3; frame 3's status error meets the fetch error of index 4
+    case.write(tt.REG_CTRL, 0)
+    case.write(tt.REG_RING_HEAD, 3)
+    case.write(tt.REG_ERR_STATUS, tt.ERR_VALID)
+    case.write(tt.REG_IRQ_STATUS, 0x7)
+    case.write(tt.REG_CTRL, tt.CTRL_ENABLE)
+    case.wait(500)
+    case.add("LATENCY 64 400")
+    case.stream(tt.joined([(scenes[3], tt.flush_gap(*scenes))]))
+    tt.error_window(case, tt.RING_BASE, tt.RING_BASE + 63, tt.RESP_SLVERR, True, False)
+    case.add("WBM %03x %08x %x %d 0" % (tt.REG_RING_TAIL, 5, status[3], BIT_ERROR))
+    case.add("FRAMES 4 %d" % tt.FRAME_LIMIT)
+    case.add("DRAIN %d" % tt.FRAME_LIMIT)
+    case.wait(200)
+    fetch_regs(4)
+    case.read(tt.REG_STATUS, tt.STATUS_AXI_IDLE | tt.STATUS_RING_HALTED, 0xFF)
+    case.read(tt.REG_FRAME_COUNT, 4)
+    case.read(tt.REG_RING_HEAD, 4, INDEX_MASK)
+    case.read(tt.REG_IRQ_STATUS, tt.IRQ_DONE | tt.IRQ_ERROR, 0x7)
+    case.read(tt.REG_DISCARD_COUNT, 0)
     case.compare_all()
-    for index in range(3):
+    for index in range(4):
         case.add("COMPARE %s" % case.zero_words(status[index], 16, "status_unwritten"))
     case.finish()
     print("model status of the frames: %s" % [r.status["status"] for r in results])
@@ -340,14 +381,26 @@ def test_err_clear(test):
         fails = tt.status_order(case, output)
         responses = [event_cycles(output, "bresp", "%010x" % a) for a in status]
         sets = event_cycles(output, "irq_set", BIT_ERROR)
+        marks = event_cycles(output, "mark")
         writes = timed_writes(output)
-        print("status responses %s, ERROR set %s, timed writes %s" % (responses, sets, writes))
-        if any(len(r) != 1 for r in responses) or len(writes) != 1 or not sets:
-            return fails + ["missing response, ERROR or timed-write events"]
+        print("status responses %s, ERROR set %s, mark %s, timed writes %s" % (
+            responses, sets, marks, writes))
+        if any(len(r) != 1 for r in responses) or len(writes) != 2 or len(marks) != 1:
+            return fails + ["missing response, mark or timed-write events"]
         _, target, done = writes[0]
         if done != target or target not in sets:
             fails.append("timed VALID clear ended at edge %d, ERROR sets at %s, so the "
                          "collision was not made" % (done, sets))
+        latency = sets[0] - responses[0][0]
+        fetch = [c for c in sets if c > marks[0]]
+        if not fetch:
+            return fails + ["no ERROR set after the mark"]
+        both = responses[3][0] + latency
+        _, target, done = writes[1]
+        if done != target or target + fetch[0] - marks[0] - 3 != both or both not in sets:
+            fails.append("tail write ended at edge %d, so its fetch error is due at edge %d, "
+                         "and the status error at %d (ERROR sets %s)" % (
+                             done, target + fetch[0] - marks[0] - 3, both, sets))
         return fails
     return [(case, check)]
 
