@@ -170,13 +170,12 @@ def test_reg_access(test):
     case.read(tt.REG_DISCARD_COUNT, 0)
 
     # Writes of RO registers have no effect
-    for offset, value, mask in RESET_VALUES[:4] + ((tt.REG_ERR_ADDR_LO, 0, 0xFFFFFFFF),
-                                                   (tt.REG_ERR_RING_INDEX, 0, INDEX_MASK),
-                                                   (tt.REG_FRAME_COUNT, 0, 0xFFFFFFFF)):
-        if offset in (tt.REG_CTRL,):
-            continue
-        case.write(offset, 0xFFFFFFFF ^ value)
-        case.read(offset, value, mask)
+    read_only = (tt.REG_ID, REG_VERSION, tt.REG_STATUS, tt.REG_ERR_ADDR_LO, tt.REG_ERR_ADDR_HI,
+                 tt.REG_ERR_RING_INDEX, tt.REG_ERR_FRAME_ID, tt.REG_FRAME_COUNT)
+    for offset, value, mask in RESET_VALUES:
+        if offset in read_only:
+            case.write(offset, 0xFFFFFFFF ^ value)
+            case.read(offset, value, mask)
 
     # Partial strobes answer PSLVERR with no effect
     for offset, data, strobes in ((tt.REG_CTRL, 1, 0x1), (REG_IRQ_ENABLE, 0, 0x0),
