@@ -222,7 +222,8 @@ def _az_distance(a, b):
     return abs(((int(round(a)) - int(round(b))) + 32768) % 65536 - 32768)
 
 
-def check_point_cloud(records, fft_records, expects, record_limit, dropped=None):
+def check_point_cloud(records, fft_records, expects, record_limit, dropped=None,
+                      solver_bound=True):
     """Compare records read back from the point cloud with the expectation.
 
     records     : record field dicts in memory order (RECORDS of them)
@@ -230,6 +231,9 @@ def check_point_cloud(records, fft_records, expects, record_limit, dropped=None)
     expects     : RefineExpect of every detection sent for refinement
     dropped     : DROPPED of the status record, when it was read back. Every
                   record must be present below the limit or when it is zero.
+    solver_bound: the solver runs within the accuracy of the tolerances. When
+                  clear (JAC_CTRL outside its defaults), any source count of
+                  1 to 3 or a fallback is taken and no azimuth is compared.
     Returns (errors, counts) where counts holds the record and drop counts
     that the status record must then carry.
     """
@@ -284,6 +288,10 @@ def check_point_cloud(records, fft_records, expects, record_limit, dropped=None)
                               % (index, exp.num_src))
             elif recs[0][1]["azimuth"] & 0xFFFF != exp.az_fft:
                 errors.append("detection %d: fallback azimuth" % index)
+            continue
+        if not solver_bound:
+            if not 1 <= num <= 3:
+                errors.append("detection %d: %d sources" % (index, num))
             continue
         if num not in exp.allowed:
             errors.append("detection %d: %d sources, allowed %s (double precision %d)"
@@ -358,7 +366,7 @@ def read_dump(path):
     return np.asarray(words, dtype=np.uint32).tobytes()
 
 
-def check_dump(folder, prefix=""):
+def check_dump(folder, prefix="", solver_bound=True):
     """Errors of the point cloud that a top-level run dumped into `folder`:
     <prefix>pc_dump.txt and <prefix>status_dump.txt against
     <prefix>expect_refine.json."""
@@ -372,7 +380,8 @@ def check_dump(folder, prefix=""):
     data = read_dump(os.path.join(folder, prefix + "pc_dump.txt"))
     words = layout.bytes_to_words(data[:16 * status["records"]])
     records = [layout.unpack_record(words[4 * j:4 * j + 4]) for j in range(len(words) // 4)]
-    errors, counts = check_point_cloud(records, fft, expects, limit, status["dropped"])
+    errors, counts = check_point_cloud(records, fft, expects, limit, status["dropped"],
+                                       solver_bound)
     if counts["dropped"] is not None and status["dropped"] != counts["dropped"]:
         errors.append("DROPPED %d, records give %d" % (status["dropped"], counts["dropped"]))
     if status["refined"] != len(expects):

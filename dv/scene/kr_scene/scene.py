@@ -129,6 +129,10 @@ def window_words(kind, length):
     elif kind == "blackman":
         x = 2 * np.pi * (n + 0.5) / length
         w = 0.42 - 0.5 * np.cos(x) + 0.08 * np.cos(2 * x)
+    elif kind == "max":
+        # Largest word, a gain just below 2, which drives the paths behind
+        # the window into saturation
+        w = np.full(length, ((1 << 18) - 1) / (1 << 17))
     else:
         raise ValueError("unknown window %s" % kind)
     return [int(v) for v in np.clip(np.round(w * (1 << 17)), 0, (1 << 18) - 1)]
