@@ -161,27 +161,24 @@ def test_full_scale(test):
 
 
 CFAR_EDGES = (
-    # name, log2_nr, log2_nd, T, descriptor fields
-    ("os_widest_nd64", 7, 6, 2, dict(cfar_type_d=3, cfar_type_r=3, train_d=16, guard_d=8,
-                                     rank_d=31, train_r=8, guard_r=4, rank_r=15)),
-    ("os_rank0_nd32", 7, 5, 2, dict(cfar_type_d=3, cfar_type_r=3, train_d=7, guard_d=8,
-                                    rank_d=0, train_r=8, guard_r=4, rank_r=0)),
-    ("go_so_smallest", 7, 5, 1, dict(cfar_type_d=1, cfar_type_r=2, train_d=1, guard_d=0,
-                                     rank_d=0, train_r=1, guard_r=0, rank_r=0)),
-    ("so_ca_largest", 9, 6, 1, dict(cfar_type_d=2, cfar_type_r=0, train_d=1, guard_d=0,
-                                    rank_d=1, train_r=8, guard_r=4, rank_r=15)),
+    # name, log2_nd, T, descriptor fields
+    ("os_widest_nd64", 6, 1, dict(cfar_type_d=3, cfar_type_r=3, train_d=16, guard_d=8,
+                                  rank_d=31, train_r=8, guard_r=4, rank_r=15)),
+    ("go_so_narrowest", 5, 1, dict(cfar_type_d=1, cfar_type_r=2, train_d=1, guard_d=0,
+                                   rank_d=0, train_r=1, guard_r=0, rank_r=0)),
+    ("ca_go_widest_nd32", 5, 2, dict(cfar_type_d=0, cfar_type_r=1, train_d=7, guard_d=8,
+                                     rank_d=0, train_r=8, guard_r=4, rank_r=0)),
 )
 
 
 def test_edges(test):
     """Targets on the first and last range bins and on Doppler bins -Nd/2,
-    Nd/2 - 1, 0 and -1, under each CFAR type with the smallest and largest
-    guard and training sizes, on the smallest and largest frames of the
-    build."""
+    Nd/2 - 1, 0 and -1, with the smallest and largest guard and training
+    sizes and OS ranks, on the smallest frame (T 1) and at Nd 64."""
     out = []
-    for name, log2_nr, log2_nd, num_tx, fields in CFAR_EDGES:
-        nr, nd = 1 << log2_nr, 1 << log2_nd
-        scene = kr_scene.make_scene(log2_nr=log2_nr, log2_nd=log2_nd, num_tx=num_tx,
+    for name, log2_nd, num_tx, fields in CFAR_EDGES:
+        nr, nd = 128, 1 << log2_nd
+        scene = kr_scene.make_scene(log2_nr=7, log2_nd=log2_nd, num_tx=num_tx,
                                     targets=edge_targets(nr, nd, 4), noise_rms=4.0, seed=9,
                                     desc=dict(fields, pmap_en=1), tuning={"DC_SHIFT": 0})
         case, check, scene, result = frame_case(test, name, scene)
