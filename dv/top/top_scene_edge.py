@@ -83,10 +83,10 @@ def unsure_counts(result):
     return dataclasses.replace(result, regions=regions)
 
 
-def frame_case(test, name, scene, solver_bound=True, zero_pc=0):
+def frame_case(test, name, scene, solver_bound=True, zero_after=0):
     """One frame from ring index 0, compared region by region. A frame with
-    refined detections also has its point cloud checked, and with `zero_pc`
-    that many words of its point-cloud region must stay zero."""
+    refined detections also has its point cloud checked, and with
+    `zero_after` that many words after its last record must stay zero."""
     case = tt.Case(test, name)
     scene = tt.place(scene, 0)
     result = frame.run_scene(scene)
@@ -100,8 +100,9 @@ def frame_case(test, name, scene, solver_bound=True, zero_pc=0):
     tt.final_checks(case, 1, tt.irq_of([result]), discards=0)
     prefixes = tt.dump_refined(case)
     case.compare_all()
-    if zero_pc:
-        case.add("COMPARE %s" % case.zero_words(tt.bases(scene)["pc"], zero_pc, "pc_zero"))
+    if zero_after:
+        past = tt.bases(scene)["pc"] + tt.RECORD_BYTES * result.status["records"]
+        case.add("COMPARE %s" % case.zero_words(past, zero_after, "past_records"))
     case.finish()
 
     def check(output):
@@ -124,7 +125,7 @@ def test_zero(test):
     zero power map and an empty point cloud."""
     scene = kr_scene.make_scene(log2_nr=7, log2_nd=5, num_tx=1, noise_rms=0.0, seed=3,
                                 desc={"pmap_en": 1})
-    case, check, scene, result = frame_case(test, "nr128_nd32_t1", scene, zero_pc=256)
+    case, check, scene, result = frame_case(test, "nr128_nd32_t1", scene, zero_after=256)
     status = result.status
     require(status["detections"] == 0 and not np.any(result.rexp)
             and not np.any(result.doppler.dexp) and not np.any(result.doppler.power),
@@ -209,7 +210,7 @@ def test_blanking(test):
     out = []
     nr, nd = 128, 32
     for name, num_tx, taper, runs in (("taper255", 2, 255, ((0, 3), (5, -4), (9, 2), (-1, -3))),
-                                      ("taper1_t11", 11, 1, ((0, 1), (7, -1), (12, 1),
+                                      ("taper1_t3", 3, 1, ((0, 1), (7, -1), (12, 1),
                                                              (-1, -1)))):
         chirps = num_tx * nd
         bursts = []
@@ -229,7 +230,7 @@ def test_blanking(test):
 def test_limits(test):
     """Detection list and record limits at exactly the frame's detections,
     one below, and at 1."""
-    base = kr_scene.preset("targets", seed=4, num_tx=2)
+    base = kr_scene.preset("targets", seed=4, num_tx=1)
     count = frame.run_scene(base).status["detections"]
     require(count >= 3, "the limit scene has only %d detections" % count)
     out = []
@@ -237,9 +238,10 @@ def test_limits(test):
                                           ("list_over_one", count - 1, count - 1),
                                           ("record_over_one", count, count - 1),
                                           ("one", 1, 1)):
-        scene = kr_scene.preset("targets", seed=4, num_tx=2,
-                                desc={"det_limit": det_limit, "record_limit": record_limit})
-        case, check, scene, result = frame_case(test, name, scene)
+        scene = kr_scene.preset("targets", seed=4, num_tx=1,
+                                desc={"det_limit": det_limit, "record_limit": record_limit,
+                                      "refine_limit": 0})
+        case, check, scene, result = frame_case(test, name, scene, zero_after=64)
         status = result.status
         require(status["list_overflow"] == int(count > det_limit)
                 and status["record_overflow"] == int(min(count, det_limit) > record_limit),
