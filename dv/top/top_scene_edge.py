@@ -18,9 +18,8 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import top_test as tt  # noqa: E402
-from top_test import bench, frame, kr_scene, layout, refine  # noqa: E402
+from top_test import bench, frame, kr_scene, refine  # noqa: E402
 
-JAC_DEFAULT = 22 | (6 << 8)
 LANE_LIMIT = 1 << 19
 
 
@@ -122,7 +121,8 @@ def frame_case(test, name, scene, solver_bound=True, zero_after=0):
 
 def test_zero(test):
     """All-zero input on the smallest frame: no detection, zero exponents,
-    zero power map and an empty point cloud."""
+    zero power map and an empty point cloud. Then a noise-free on-bin tone
+    with rectangular windows, whose peak has a zero noise estimate."""
     scene = kr_scene.make_scene(log2_nr=7, log2_nd=5, num_tx=1, noise_rms=0.0, seed=3,
                                 desc={"pmap_en": 1})
     case, check, scene, result = frame_case(test, "nr128_nd32_t1", scene, zero_after=256)
@@ -130,7 +130,17 @@ def test_zero(test):
     require(status["detections"] == 0 and not np.any(result.rexp)
             and not np.any(result.doppler.dexp) and not np.any(result.doppler.power),
             "the model finds a detection, an exponent or a power word in a zero frame")
-    return [(case, check)]
+    out = [(case, check)]
+
+    tone = kr_scene.make_scene(
+        log2_nr=7, log2_nd=5, num_tx=1, noise_rms=0.0, window="rect", dwindow="rect", seed=3,
+        targets=[kr_scene.Target(range=40.0, doppler=5.0, azimuth=0.1, level=-20.0)],
+        tuning={"DC_SHIFT": 0})
+    case, check, _, result = frame_case(test, "tone_no_noise", tone)
+    require(any(r["snr"] == 32767 for r in result.records),
+            "tone_no_noise: no detection with a zero noise estimate")
+    out.append((case, check))
+    return out
 
 
 def test_full_scale(test):
@@ -206,7 +216,8 @@ def test_dc_shift(test):
 
 def test_blanking(test):
     """Interference bursts on the first and last sample times of chirps and
-    of the frame, with the longest and shortest tapers."""
+    of the frame, with the longest and shortest tapers, and a clipped burst
+    against INTF_THRESH 0xFFFF."""
     out = []
     nr, nd = 128, 32
     for name, num_tx, taper, runs in (("taper255", 2, 255, ((0, 3), (5, -4), (9, 2), (-1, -3))),
@@ -224,6 +235,18 @@ def test_blanking(test):
         case, check, _, result = frame_case(test, name, scene)
         require(result.status["blanked"] > 0, "%s: nothing blanked" % name)
         out.append((case, check))
+
+    # Clipped burst on a large negative DC offset, so that the envelope of
+    # the DC removal output passes 16 bits and the largest threshold
+    rail = kr_scene.make_scene(
+        log2_nr=7, log2_nd=5, num_tx=1, noise_rms=4.0, seed=6, dc=complex(-20000, -20000),
+        targets=[kr_scene.Target(range=40.0, doppler=5.0, azimuth=0.1, level=-30.0)],
+        bursts=[kr_scene.Burst(start=3 * nr + 20, length=40, level=6.0, sweep=0.01)],
+        tuning={"INTF_THRESH": 0xFFFF, "INTF_TAPER": 4, "DC_SHIFT": 4})
+    case, check, _, result = frame_case(test, "thresh_max", rail)
+    require(result.status["blanked"] > 0 and result.status["saturated"] > 0,
+            "thresh_max: nothing blanked or saturated")
+    out.append((case, check))
     return out
 
 
@@ -250,62 +273,79 @@ def test_limits(test):
     return out
 
 
+def pair_scene(seed, cells, num_tx=2, level=-30.0, single=True, desc=None, tuning=None):
+    """Coherent equal-power pairs two angle FFT bins apart in the given
+    cells, and a single target, at 20 dB per-channel SNR in the cell, with
+    refinement enabled."""
+    nr, nd = 128, 32
+    rng = np.random.default_rng(seed)
+    populated = min(1 << kr_scene.grid_size(num_tx)[0], 16 * num_tx)
+    spacing = 2.0 / populated
+    targets = []
+    for rbin, dbin in cells:
+        centre = rng.uniform(-0.2, 0.2)
+        for offset in (-spacing / 2, spacing / 2):
+            targets.append(kr_scene.Target(range=rbin, doppler=dbin, azimuth=centre + offset,
+                                           level=level, phase=rng.uniform(0, 2 * math.pi)))
+    if single:
+        targets.append(kr_scene.Target(range=96.0, doppler=3.0, azimuth=0.15, level=level))
+    fields = dict({"refine_en": 1, "refine_limit": 2}, **(desc or {}))
+    tune = dict({"REFINE_THRESH": 0x0200, "ORDER_THRESH": 0x0680, "MUSIC_STEP": 2,
+                 "DC_SHIFT": 0}, **(tuning or {}))
+    return kr_scene.make_scene(log2_nr=7, log2_nd=5, num_tx=num_tx, targets=targets,
+                               noise_rms=refine_noise(level, nr, nd), seed=seed, desc=fields,
+                               tuning=tune)
+
+
+PAIR_CELLS = ((32.0, 4.0), (67.0, -8.0))
+EDGE_CELLS = ((24.0, -16.0), (112.0, -1.0))
+
+
 def test_refine_rule(test):
     """REFINE_THRESH at 0 and at 0xFFFF, with refinement off and on, and
-    MUSIC_STEP 0."""
+    MUSIC_STEP at 0 and 0xFFFF."""
     out = []
-    off = kr_scene.preset("targets", seed=4, num_tx=4, tuning={"REFINE_THRESH": 0xFFFF})
+    off = kr_scene.preset("targets", seed=4, num_tx=1, tuning={"REFINE_THRESH": 0xFFFF})
     case, check, _, result = frame_case(test, "thresh_max_off", off)
     require(any(r["flags"] for r in result.records), "thresh_max_off: nothing marked")
     out.append((case, check))
 
-    zero = kr_scene.preset("refine", seed=2, num_tx=4, tuning={"REFINE_THRESH": 0})
+    marked = frame.run_scene(pair_scene(3, PAIR_CELLS, num_tx=1))
+    require(marked.refined, "thresh_zero: the scene sends nothing at REFINE_THRESH 0x0200")
+    zero = pair_scene(3, PAIR_CELLS, num_tx=1, tuning={"REFINE_THRESH": 0})
     case, check, _, result = frame_case(test, "thresh_zero", zero)
     require(not result.refined, "thresh_zero: a detection is sent")
     out.append((case, check))
 
-    every = kr_scene.preset("refine", seed=2, num_tx=4, desc={"refine_limit": 2},
-                            tuning={"REFINE_THRESH": 0xFFFF, "MUSIC_STEP": 0})
-    case, check, _, result = frame_case(test, "thresh_max_step0", every)
-    require(len(result.refined) == 2, "thresh_max_step0: not two detections sent")
+    every = pair_scene(2, PAIR_CELLS, num_tx=1, desc={"refine_limit": 1},
+                       tuning={"REFINE_THRESH": 0xFFFF, "MUSIC_STEP": 0xFFFF})
+    case, check, _, result = frame_case(test, "thresh_max_step_max", every)
+    require(len(result.refined) == 1 and all(r["flags"] for r in result.records),
+            "thresh_max_step_max: not one detection sent and the others skipped")
+    out.append((case, check))
+
+    step = pair_scene(3, PAIR_CELLS, desc={"refine_limit": 1}, tuning={"MUSIC_STEP": 0})
+    case, check, _, result = frame_case(test, "step_zero", step)
+    require(len(result.refined) == 1, "step_zero: not one detection sent")
     out.append((case, check))
     return out
 
 
-def doppler_edge_scene(seed=11, nr=128, nd=32, level=-30.0):
-    """Coherent pairs 1/32 cycle per element apart on Doppler bins -Nd/2,
-    Nd/2 - 1, 0 and -1, refined with Doppler averaging."""
-    rng = np.random.default_rng(seed)
-    targets = []
-    for rbin, dbin in ((24.0, -nd / 2), (56.0, nd / 2 - 1), (88.0, 0.0), (112.0, -1.0)):
-        centre = rng.uniform(-0.2, 0.2)
-        for offset in (-1 / 64, 1 / 64):
-            targets.append(kr_scene.Target(range=rbin, doppler=dbin, azimuth=centre + offset,
-                                           level=level, phase=rng.uniform(0, 2 * math.pi)))
-    return kr_scene.make_scene(log2_nr=7, log2_nd=5, num_tx=4, targets=targets,
-                               noise_rms=refine_noise(level, nr, nd), seed=seed,
-                               desc={"refine_en": 1, "refine_limit": 4, "dop_avg_en": 1},
-                               tuning={"REFINE_THRESH": 0x0180, "ORDER_THRESH": 0x0680,
-                                       "MUSIC_STEP": 1, "DC_SHIFT": 0})
-
-
 def test_refine_edges(test):
-    """JAC_CTRL at its largest and smallest settings, MUSIC_STEP 0xFFFF, and
-    Doppler-averaged requests whose neighbour bins cross -Nd/2 and wrap at 0."""
+    """JAC_CTRL at its largest and smallest settings, and Doppler-averaged
+    requests on bins -Nd/2, whose lower neighbour is Nd/2 - 1, and -1, whose
+    upper neighbour wraps to 0."""
     out = []
     for name, jac, bound in (("jac_max", 27 | (15 << 8), True), ("jac_min", 4, False)):
-        scene = kr_scene.preset("refine", seed=2, num_tx=4, tuning={"JAC_CTRL": jac})
+        scene = pair_scene(2, PAIR_CELLS, num_tx=1, desc={"refine_limit": 1},
+                           tuning={"JAC_CTRL": jac, "REFINE_THRESH": 0xFFFF})
         case, check, _, result = frame_case(test, name, scene, solver_bound=bound)
         require(result.refined, "%s: nothing sent for refinement" % name)
         out.append((case, check))
 
-    step = kr_scene.preset("refine", seed=2, num_tx=4, tuning={"MUSIC_STEP": 0xFFFF})
-    case, check, _, result = frame_case(test, "music_step_max", step)
-    require(result.refined, "music_step_max: nothing sent for refinement")
-    out.append((case, check))
-
-    case, check, _, result = frame_case(test, "dop_avg_edges", doppler_edge_scene())
-    require(len(result.refined) == 4, "dop_avg_edges: not four detections sent")
+    edges = pair_scene(4, EDGE_CELLS, num_tx=1, single=False, desc={"dop_avg_en": 1})
+    case, check, _, result = frame_case(test, "dop_avg_edges", edges)
+    require(len(result.refined) == 2, "dop_avg_edges: not two detections sent")
     out.append((case, check))
     return out
 
