@@ -193,6 +193,11 @@ The status record of such a frame carries REFINED as the number of detections
 sent. RECORDS, DROPPED and RECORD_OVERFLOW are masked unless every source
 count is sure.
 
+The bounds above hold only for the default JAC_CTRL. A frame run with fewer
+iterations or sweeps is checked with ``solver_bound`` clear, which keeps the
+exact fields, flags, source numbering and record counts and drops the source
+count and azimuth checks.
+
 2 Scene generator
 =================
 
@@ -232,7 +237,7 @@ dc              0                 Complex DC offset, one or 16 values
 bursts          none              Start sample, length, level and sweep rate
 gains           unit              Channel gains: unit, random or 192 values
 window          hann              RWIN shape over Nr words (rect, hann,
-                                  blackman)
+                                  blackman, or max, every word 0x3FFFF)
 dwindow         hann              DWIN shape over Nd words
 pace            burst             Beat timing, burst or paced
 chirp_gap       16                Idle cycles between chirps
@@ -550,6 +555,12 @@ Random              ``top_random_1`` to ``top_random_8``: one or two frames of
                     random legal size and configuration, random memory latency,
                     stalls and read order, TVALID pauses, and by seed an SLVERR
                     or a reset in mid-traffic
+Edge scenes         ``top_scene_*``: zero input, input at the rails with the
+                    largest window words, targets on the first and last range
+                    and Doppler bins under the CFAR window extremes, DC_SHIFT 1
+                    and 15, blanking at chirp edges and INTF_THRESH 0xFFFF,
+                    list and record limits at exactly the detections, and
+                    REFINE_THRESH, MUSIC_STEP and JAC_CTRL at their extremes
 Default frame       ``make perf``: Nr 512, Nd 64, T 12 with 1,024 detections and
                     64 three-source refinements, outside CI
 Full size           ``make full``: Nr 2048, Nd 512, T 12, and ingress at Nd 512
