@@ -560,7 +560,8 @@ Edge scenes         ``top_scene_*``: zero input, input at the rails with the
                     and Doppler bins under the CFAR window extremes, DC_SHIFT 1
                     and 15, blanking at chirp edges and INTF_THRESH 0xFFFF,
                     list and record limits at exactly the detections, and
-                    REFINE_THRESH, MUSIC_STEP and JAC_CTRL at their extremes
+                    CFAR_SCALE, REFINE_THRESH, MUSIC_STEP and JAC_CTRL at their
+                    extremes
 Default frame       ``make perf``: Nr 512, Nd 64, T 12 with 1,024 detections and
                     64 three-source refinements, outside CI
 Full size           ``make full``: Nr 2048, Nd 512, T 12, and ingress at Nd 512

@@ -252,7 +252,7 @@ def test_blanking(test):
 
 def test_limits(test):
     """Detection list and record limits at exactly the frame's detections,
-    one below, and at 1."""
+    one below, and at 1, and CFAR_SCALE_D and CFAR_SCALE_R at 0 and 0xFFFF."""
     base = kr_scene.preset("targets", seed=4, num_tx=1)
     count = frame.run_scene(base).status["detections"]
     require(count >= 3, "the limit scene has only %d detections" % count)
@@ -269,6 +269,18 @@ def test_limits(test):
         require(status["list_overflow"] == int(count > det_limit)
                 and status["record_overflow"] == int(min(count, det_limit) > record_limit),
                 "%s: the model's overflow flags do not follow the limits" % name)
+        out.append((case, check))
+
+    # Threshold factors at 0, so every local maximum above zero is detected,
+    # and at their largest
+    for name, scale, det_limit in (("scale_zero", 0, 16), ("scale_max", 0xFFFF, 1024)):
+        scene = kr_scene.preset("targets", seed=4, num_tx=1,
+                                desc={"det_limit": det_limit, "record_limit": det_limit,
+                                      "refine_limit": 0},
+                                tuning={"CFAR_SCALE_D": scale, "CFAR_SCALE_R": scale})
+        case, check, scene, result = frame_case(test, name, scene, zero_after=64)
+        require(0 < result.status["detections"] != count,
+                "%s: the threshold factor does not change the detections" % name)
         out.append((case, check))
     return out
 
