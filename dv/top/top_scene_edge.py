@@ -40,7 +40,8 @@ def edge_targets(nr, nd, seed, level=-20.0):
 
 def weak_targets(seed, count=3, nr=128, nd=32, level=-30.0):
     rng = np.random.default_rng(seed)
-    return [kr_scene.Target(range=rng.uniform(4, nr - 8), doppler=rng.uniform(-nd / 2 + 2, nd / 2 - 2),
+    return [kr_scene.Target(range=rng.uniform(4, nr - 8),
+                            doppler=rng.uniform(-nd / 2 + 2, nd / 2 - 2),
                             azimuth=rng.uniform(-0.3, 0.3), level=level,
                             phase=rng.uniform(0, 2 * math.pi)) for _ in range(count)]
 
