@@ -897,7 +897,7 @@ module tb_ctl;
       plan[f].cfg_error = (f != 19);
       put_descriptor((f - 3) % 8, f);
     end
-    wr(R_RING_TAIL, 32'd19);
+    wr(R_RING_TAIL, 32'd3);
     wait_frames(19, 20000);
     for (int f = 14; f < 22; f++) check_frame(f);
 
@@ -1193,6 +1193,24 @@ module tb_ctl;
     wr(R_RING_TAIL, 32'd5, 1);
     expect_reg(R_RING_TAIL, 32'd4);
     wr(R_RING_TAIL, 32'd0);
+
+    // Ring indices outside 2^(LOG2_ENTRIES+1), head writes that overfill,
+    // and a tail moved back while the ring is stopped
+    wr(R_RING_TAIL, 32'd8, 1);
+    wr(R_RING_TAIL, 32'd11, 1);
+    expect_reg(R_RING_TAIL, 32'd0);
+    wr(R_RING_TAIL, 32'h0000_2004);
+    expect_reg(R_RING_TAIL, 32'd4);
+    wr(R_RING_HEAD, 32'd7, 1);
+    wr(R_RING_HEAD, 32'd9, 1);
+    expect_reg(R_RING_HEAD, 32'd0);
+    wr(R_RING_HEAD, 32'd4);
+    expect_reg(R_RING_HEAD, 32'd4);
+    wr(R_RING_TAIL, 32'd3, 1);
+    wr(R_RING_TAIL, 32'd0);
+    expect_reg(R_RING_TAIL, 32'd0);
+    wr(R_RING_TAIL, 32'd4);
+    expect_reg(R_RING_TAIL, 32'd4);
     wr(R_ID, 32'h0);
     expect_reg(R_ID, 32'h4B52_5350);
     rd(R_RAM_DATA, data);
@@ -1233,6 +1251,8 @@ module tb_ctl;
     wr(R_SHADOW_COMMIT, 32'h1);
     expect_reg(R_SHADOW_COMMIT, 32'h1);
     expect_reg(R_STATUS, 32'h100, 32'h100);
+    wr(R_SHADOW_COMMIT, 32'h0);
+    expect_reg(R_SHADOW_COMMIT, 32'h1);
 
     // One armed frame with RWIN bank 1
     for (int f = 0; f < NUM_FRAMES; f++) plan_default(f);
@@ -1268,6 +1288,8 @@ module tb_ctl;
     wr(R_CTRL, 32'h0);
     wr(R_RING_HEAD, 32'd0, 1);
     wr(R_RING_BASE_LO, 32'h0, 1);
+    wr(R_RING_TAIL, 32'd1, 1);
+    expect_reg(R_RING_TAIL, 32'd2);
 
     // Shadow write and commit in the frame-start cycle
     psel   = 1'b1;
@@ -1343,6 +1365,13 @@ module tb_ctl;
     expect_reg(R_DISCARD_COUNT, 32'd1);
     wr(R_IRQ_STATUS, 32'h4);
     expect_reg(R_IRQ_STATUS, 32'h0);
+
+    // CODE and CLASS are read-only, and a VALID clear leaves them
+    expect_reg(R_ERR_STATUS, 32'h8000_0200, 32'h8000_03FF);
+    wr(R_ERR_STATUS, 32'h0000_03FF);
+    expect_reg(R_ERR_STATUS, 32'h8000_0200, 32'h8000_03FF);
+    wr(R_ERR_STATUS, 32'hFFFF_FFFF);
+    expect_reg(R_ERR_STATUS, 32'h0000_0200, 32'h8000_03FF);
     wr(R_IRQ_ENABLE, 32'h0);
     expect_reg(R_IRQ_ENABLE, 32'h0);
 
@@ -1372,6 +1401,25 @@ module tb_ctl;
     i_rst_n = 1'b1;
     wr(R_FRAME_GAP, 32'd77);
     expect_reg(R_FRAME_GAP, 32'd77);
+
+    // A fetch started before ENABLE cleared keeps the ring registers locked
+    setup_ring(2);
+    put_descriptor(0, 2);
+    wr(R_RING_TAIL, 32'd1);
+    wr(R_CTRL, 32'h1);
+    wr(R_CTRL, 32'h0);
+    expect_reg(R_STATUS, 32'h0, 32'hF0);
+    wr(R_RING_HEAD, 32'd1, 1);
+    wr(R_RING_SIZE, 32'd3, 1);
+    wr(R_RING_BASE_HI, {24'd0, ~RING_PAGE[27:20]}, 1);
+    for (int k = 0; k < 100; k++) begin
+      rd(R_STATUS, data);
+      if (data[4]) break;
+    end
+    expect_reg(R_STATUS, 32'h10, 32'hF2);
+    expect_reg(R_RING_HEAD, 32'd0);
+    expect_reg(R_RING_SIZE, 32'd2);
+    expect_reg(R_RING_BASE_HI, {24'd0, RING_PAGE[27:20]});
   endtask
 
 `endif

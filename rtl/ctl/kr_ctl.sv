@@ -151,6 +151,7 @@ module kr_ctl
   logic       [   INDEX_W-1:0]      ring_head;
   logic                             ring_restart;
   logic                             ring_halted;
+  logic                             fetch_busy;
   logic                             axi_idle;
   logic                             acquiring;
   logic                             processing;
@@ -245,6 +246,7 @@ module kr_ctl
       .o_ring_restart       (ring_restart),
       .o_ring_halted        (ring_halted),
       .i_ring_halt          (fetch_err),
+      .i_fetch_busy         (fetch_busy),
       .i_axi_idle           (axi_idle),
       .i_acquiring          (acquiring),
       .i_processing         (processing),
@@ -288,6 +290,7 @@ module kr_ctl
       .i_ring_head      (ring_head),
       .i_ring_restart   (ring_restart),
       .i_ring_halted    (ring_halted),
+      .o_fetch_busy     (fetch_busy),
       .i_ctx_free       (ctx_free),
       .i_ctx_next       (ctx_next),
       .o_rreq_valid     (rreq_valid[RD_DESC]),

@@ -29,6 +29,7 @@ module kr_ctl_regs
     output logic                                o_ring_restart,
     output logic                                o_ring_halted,
     input  logic                                i_ring_halt,
+    input  logic                                i_fetch_busy,
     // Status
     input  logic                                i_axi_idle,
     input  logic                                i_acquiring,
@@ -188,8 +189,12 @@ module kr_ctl_regs
   logic                         setup;
   logic                         access;
   logic    [       INDEX_W-1:0] index_mask;
-  logic    [       INDEX_W-1:0] tail_masked;
+  logic    [       INDEX_W-1:0] ring_entries;
+  logic    [       INDEX_W-1:0] written_index;
+  logic                         index_outside;
   logic    [       INDEX_W-1:0] occupancy;
+  logic    [       INDEX_W-1:0] tail_occupancy;
+  logic    [       INDEX_W-1:0] head_occupancy;
   logic                         ring_locked;
   logic    [              31:0] read_data;
   logic                         read_known;
@@ -200,12 +205,21 @@ module kr_ctl_regs
   logic                         ram_wait_r;
   logic                         ram_err_r;
 
-  assign setup       = i_apb_psel && !i_apb_penable;
-  assign access      = i_apb_psel && i_apb_penable;
-  assign index_mask  = INDEX_W'((14'd2 << log2_entries_r) - 14'd1);
-  assign tail_masked = i_apb_pwdata[INDEX_W-1:0] & index_mask;
-  assign occupancy   = (tail_masked - head_r) & index_mask;
-  assign ring_locked = enable_r || (i_ctx_busy != '0);
+  assign setup          = i_apb_psel && !i_apb_penable;
+  assign access         = i_apb_psel && i_apb_penable;
+  assign index_mask     = INDEX_W'((14'd2 << log2_entries_r) - 14'd1);
+  assign ring_entries   = INDEX_W'(1) << log2_entries_r;
+  assign written_index  = i_apb_pwdata[INDEX_W-1:0];
+  assign index_outside  = (written_index & ~index_mask) != '0;
+
+  // Ring occupancy now, after a tail write and after a head write
+  assign occupancy      = (tail_r - head_r) & index_mask;
+  assign tail_occupancy = (written_index - head_r) & index_mask;
+  assign head_occupancy = (tail_r - written_index) & index_mask;
+
+  // A fetch that started before ENABLE cleared still takes a context, so the
+  // ring stays locked until it has done so or halted the ring.
+  assign ring_locked    = enable_r || (i_ctx_busy != '0) || i_fetch_busy;
 
   // Read mux
   always_comb begin
@@ -273,7 +287,7 @@ module kr_ctl_regs
   always_comb begin
     write_refused = (i_apb_pstrb != '1) || !read_known;
     case (i_apb_paddr)
-      ADDR_RING_BASE_LO, ADDR_RING_BASE_HI, ADDR_RING_HEAD: begin
+      ADDR_RING_BASE_LO, ADDR_RING_BASE_HI: begin
         if (ring_locked) write_refused = 1'b1;
       end
       ADDR_RING_SIZE: begin
@@ -282,8 +296,16 @@ module kr_ctl_regs
           write_refused = 1'b1;
         end
       end
+      ADDR_RING_HEAD: begin
+        if (ring_locked || index_outside || (head_occupancy > ring_entries)) begin
+          write_refused = 1'b1;
+        end
+      end
       ADDR_RING_TAIL: begin
-        if (occupancy > (INDEX_W'(1) << log2_entries_r)) write_refused = 1'b1;
+        if (index_outside || (tail_occupancy > ring_entries) ||
+            (ring_locked && (tail_occupancy < occupancy))) begin
+          write_refused = 1'b1;
+        end
       end
       default: ;
     endcase
@@ -386,9 +408,9 @@ module kr_ctl_regs
             tail_r         <= '0;
             halted_r       <= 1'b0;
           end
-          ADDR_RING_TAIL:    tail_r <= tail_masked;
+          ADDR_RING_TAIL:    tail_r <= written_index;
           ADDR_RING_HEAD: begin
-            head_r   <= i_apb_pwdata[INDEX_W-1:0] & index_mask;
+            head_r   <= written_index;
             halted_r <= 1'b0;
           end
           ADDR_IRQ_ENABLE:   irq_enable_r <= i_apb_pwdata[2:0];
@@ -591,6 +613,11 @@ module kr_ctl_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (head_r & ~index_mask) == '0);
   a_tail_in_ring :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (tail_r & ~index_mask) == '0);
+  a_ring_not_overfilled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) occupancy <= ring_entries);
+  a_ring_write_stopped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_ring_restart |-> !i_retire && !i_fetch_busy && (i_ctx_busy == '0));
   a_start_ctx_not_started :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_frame_start |-> !i_ctx_started[i_frame_start_ctx]);

@@ -17,6 +17,7 @@ module kr_ctl_ring
     input  logic       [   INDEX_W-1:0] i_ring_head,
     input  logic                        i_ring_restart,
     input  logic                        i_ring_halted,
+    output logic                        o_fetch_busy,
     // Context for the next descriptor
     input  logic                        i_ctx_free,
     input  logic       [     CTX_W-1:0] i_ctx_next,
@@ -256,6 +257,7 @@ module kr_ctl_ring
   assign o_desc_cfg        = desc_cfg_r;
   assign o_desc_index      = desc_index_r;
   assign o_fetch_err       = fetch_err_r;
+  assign o_fetch_busy      = (state_r != FETCH_IDLE) || desc_valid_r || fetch_err_r;
   assign o_fetch_err_code  = (err_resp_r == RESP_DECERR) ? ST_RD_DECERR : ST_RD_SLVERR;
   assign o_fetch_err_addr  = addr_r;
   assign o_fetch_err_index = desc_index_r;
@@ -278,6 +280,9 @@ module kr_ctl_ring
   a_halt_stops_fetch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    state_r == FETCH_IDLE && (fetch_err_r || i_ring_halted) |=> state_r == FETCH_IDLE);
+  a_restart_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_ring_restart |-> state_r == FETCH_IDLE && !desc_valid_r && !fetch_err_r);
   a_fetch_not_at_tail :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rreq_valid |-> i_ctx_free);
 `endif
