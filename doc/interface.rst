@@ -144,10 +144,11 @@ o_irq_error      out   A frame failed, a chirp was discarded, or the ring halted
 3.1 Register map
 ----------------
 
-The register map is given below. Offsets are byte addresses. Reserved bits read
-as zero and ignore writes. Registers marked shadow are written to the shadow
-bank and copied to the active bank at the first frame start after a commit
-(section 3.3). A read of a shadow register returns the shadow value.
+The register map is given below. Offsets are byte addresses, and the access
+types are defined in section 3.6. Reserved bits read as zero and ignore writes.
+Registers marked shadow are written to the shadow bank and copied to the active
+bank at the first frame start after a commit (section 3.3). A read of a shadow
+register returns the shadow value.
 
 ======= ================ ====== ==========================================================
 Offset  Name             Access Fields
@@ -164,7 +165,7 @@ Offset  Name             Access Fields
 0x020   RING_HEAD        RW     [12:0] consumer index, with wrap bit LOG2_ENTRIES
 0x030   IRQ_STATUS       W1C    [0] DONE, [1] OVERFLOW, [2] ERROR
 0x034   IRQ_ENABLE       RW     [0] DONE, [1] OVERFLOW, [2] ERROR
-0x040   SHADOW_COMMIT    RW     [0] COMMIT, write 1 to request a copy, reads as pending
+0x040   SHADOW_COMMIT    W1S    [0] COMMIT, set while a copy is pending
 0x044   DC_SHIFT         shadow [3:0] DC estimator time constant, 0 turns DC removal off
 0x048   FRAME_GAP        shadow [15:0] idle input cycles that make a frame gap
 0x04C   CHIRP_TIMEOUT    shadow [23:0] cycles without a beat that end a chirp
@@ -176,12 +177,12 @@ Offset  Name             Access Fields
 0x064   ORDER_THRESH     shadow [15:0] model-order eigenvalue threshold
 0x068   MUSIC_STEP       shadow [15:0] MUSIC grid step
 0x06C   JAC_CTRL         shadow [4:0] ITERATIONS, [11:8] SWEEPS
-0x080   ERR_STATUS       RW     [7:0] CODE, [9:8] CLASS, [31] VALID, write 1 to bit 31 clears
+0x080   ERR_STATUS       W1C    [7:0] CODE (RO), [9:8] CLASS (RO), [31] VALID
 0x084   ERR_ADDR_LO      RO     [31:0] failing address bits 31:0
 0x088   ERR_ADDR_HI      RO     [7:0] failing address bits 39:32
 0x08C   ERR_RING_INDEX   RO     [12:0] ring index of the failing descriptor or frame
 0x090   ERR_FRAME_ID     RO     [15:0] frame ID where known, [31] KNOWN
-0x094   DISCARD_COUNT    RW     [31:0] chirps discarded with no frame armed, write clears
+0x094   DISCARD_COUNT    WC     [31:0] chirps discarded with no frame armed
 0x098   FRAME_COUNT      RO     [31:0] frames retired since reset
 0x100   RAM_CTRL         RW     [2:0] RAM, [3] BANK, [29:16] ADDRESS
 0x104   RAM_DATA         WO     [31:0] word written at ADDRESS, then ADDRESS increments
@@ -196,17 +197,26 @@ a factor of 3), JAC_CTRL (ITERATIONS 22, SWEEPS 6) and IRQ_ENABLE (0x7).
 
 The ring holds 2^LOG2_ENTRIES descriptors of 64 bytes at a 4 KB-aligned base.
 RING_HEAD and RING_TAIL count modulo 2^(LOG2_ENTRIES+1). The ring is empty when
-they are equal and full when they differ only in the wrap bit. Software writes
+they are equal and full when they differ only in the wrap bit, and its
+occupancy is (RING_TAIL - RING_HEAD) modulo 2^(LOG2_ENTRIES+1). Software writes
 descriptors at the tail and then advances RING_TAIL. While CTRL.ENABLE is set
-and a frame context is free, the block fetches the descriptor at the oldest
-unfetched index. RING_HEAD advances by one when a frame retires (section 5.5).
+and a frame context is free, the block fetches the descriptor at the fetch
+index, the oldest index not yet fetched. RING_HEAD advances by one when a frame
+retires (section 5.5).
 
-RING_BASE_LO, RING_BASE_HI, RING_SIZE and RING_HEAD accept writes only while
-CTRL.ENABLE is clear and STATUS.CONTEXTS_BUSY is zero. A write at other times
-completes with PSLVERR and no effect. Writing RING_HEAD also sets the fetch
-index, so software restarts a halted ring by clearing ENABLE, writing RING_HEAD
-and setting ENABLE again. A write of RING_TAIL that would make the ring hold
-more than 2^LOG2_ENTRIES entries completes with PSLVERR and no effect.
+Clearing ENABLE stops further fetches. A fetch already started completes and
+takes a context, or halts the ring, and frames in flight continue. The ring is
+stopped when CTRL.ENABLE is clear, STATUS.CONTEXTS_BUSY is zero and no
+descriptor fetch is outstanding, and the fetch index then equals RING_HEAD.
+An outstanding fetch does not show in STATUS, so software that has cleared
+ENABLE repeats a ring register write that is refused while CONTEXTS_BUSY reads
+zero.
+Writing RING_HEAD also sets the fetch index and clears STATUS.RING_HALTED, so
+software restarts a halted ring by clearing ENABLE, writing RING_HEAD and
+setting ENABLE again. Writing RING_SIZE sets RING_HEAD, RING_TAIL and the fetch
+index to zero and clears RING_HALTED, because indices of the old size have no
+meaning in the new one. The ring register writes that are refused, most of them
+while the ring is not stopped, are listed in section 3.6.
 
 3.3 Shadow and active banks
 ---------------------------
@@ -218,13 +228,8 @@ frame-start cycle, and the starting frame captures the copied values, which it
 keeps to its end. COMMIT_PENDING then clears. FRAME_GAP and CHIRP_TIMEOUT of the
 active bank before the copy decide when the frame starts.
 
-Requests that meet on the banks resolve as follows.
-
-* An APB write to a shadow register in the frame-start cycle lands in the shadow
-  bank after the copy, so the starting frame does not see it.
-* A write of SHADOW_COMMIT in the frame-start cycle is not taken by that start.
-  COMMIT_PENDING stays set, and the copy happens at the following frame start.
-* A write of SHADOW_COMMIT while COMMIT_PENDING is set has no further effect.
+A pending commit cannot be withdrawn, so a SHADOW_COMMIT write of 0 has no
+effect, and shadow writes made while it is pending are copied with it.
 
 3.4 Configuration RAMs
 ----------------------
@@ -246,13 +251,10 @@ RAM   Name     Words     Word format
 ===== ======== ========= ==========================================================
 
 A descriptor names one bank of each RAM. A bank is latched from the cycle its
-frame is armed until that frame retires. A RAM_DATA write to a latched bank
-completes with PSLVERR, stores nothing and leaves the address unchanged. A
-write in the same cycle as the arm that latches its bank is ordered before the
-arm, so it stores normally. Software must therefore finish loading a bank before
-it advances RING_TAIL over a descriptor that uses it. An address past the RAM's
-last word completes with PSLVERR and no effect. The window coefficients are
-indexed by sample number, so a frame uses words 0 to Nr-1 of RWIN and 0 to
+frame is armed until that frame retires, and RAM_DATA writes to a latched bank
+are refused (section 3.6). Software must therefore finish loading a bank before
+it advances RING_TAIL over a descriptor that uses it. The window coefficients
+are indexed by sample number, so a frame uses words 0 to Nr-1 of RWIN and 0 to
 Nd-1 of DWIN.
 
 3.5 Error registers
@@ -260,12 +262,109 @@ Nd-1 of DWIN.
 
 Two failures have no frame status to carry them: an error response to a
 descriptor fetch (CLASS 0) and an error response to a status record write
-(CLASS 1). Discarded chirps use CLASS 2 with CODE 0. Each sets ERR_STATUS,
-ERR_ADDR, ERR_RING_INDEX and ERR_FRAME_ID, if ERR_STATUS.VALID is clear, and
-raises IRQ_STATUS.ERROR. A later failure while VALID is set only raises the
-interrupt. A descriptor fetch error halts the ring (STATUS.RING_HALTED) until
-software restarts it. A status write error is not retried, and the ring head
-still advances. No address is ever taken from read data that returned an error.
+(CLASS 1). Discarded chirps use CLASS 2. Each raises IRQ_STATUS.ERROR and, if
+ERR_STATUS.VALID is clear, loads the error registers and sets VALID. A later
+failure while VALID is set only raises the interrupt. Clearing VALID leaves
+CODE, CLASS and the other error registers holding the last capture until the
+next one. A descriptor fetch error halts the ring (STATUS.RING_HALTED) until
+software restarts it, and RING_TAIL writes fetch nothing meanwhile. A status
+write error is not retried, and the frame retires and RING_HEAD advances all
+the same. No address is ever taken from read data that returned an error.
+
+The content of the error registers for each class is given below. CODE uses
+the status codes of section 6.6, and ring indices include the wrap bit.
+
+===== ========================== ============ ======================== ================ =====
+CLASS Event                      CODE         ERR_ADDR                 ERR_RING_INDEX   KNOWN
+===== ========================== ============ ======================== ================ =====
+0     Descriptor fetch error     0x20 or 0x21 Descriptor address       Fetch index      0
+1     Status record write error  0x22 or 0x23 Status record address    Frame index      1
+2     Chirp discarded            0x00         0                        0                0
+===== ========================== ============ ======================== ================ =====
+
+ERR_FRAME_ID holds the frame ID of the descriptor when KNOWN is set and zero
+otherwise.
+
+3.6 Access rules and simultaneous events
+----------------------------------------
+
+The access types of the register map are defined below. The rules for partial
+write strobes and undefined addresses are given in section 2.3.
+
+====== ========================================================================
+Access Meaning
+====== ========================================================================
+RO     Read-only. A write completes without PSLVERR and has no effect.
+RW     Read and write.
+W1C    Writing 1 to a bit clears it and writing 0 leaves it. A field marked RO
+       ignores writes.
+W1S    Writing 1 to a bit sets it and writing 0 leaves it. The bit is cleared
+       by the block.
+WC     Any write clears the register, whatever the data.
+WO     Write-only. A read completes without PSLVERR and returns zero.
+shadow Read and write, in the shadow bank.
+====== ========================================================================
+
+The writes listed below complete with PSLVERR and have no effect. In the ring
+rules, N is 2^LOG2_ENTRIES, indices and differences are taken modulo 2N, and
+the written index is bits 12:0 of the write data.
+
+============================== ===================================================
+Register                       Refused when
+============================== ===================================================
+RING_BASE_LO, RING_BASE_HI     The ring is not stopped (section 3.2)
+RING_SIZE                      The ring is not stopped, or LOG2_ENTRIES is outside
+                               1 to 12
+RING_HEAD                      The ring is not stopped, the index is 2N or more,
+                               or RING_TAIL - index exceeds N
+RING_TAIL                      The index is 2N or more, index - RING_HEAD exceeds
+                               N, or the ring is not stopped and index - RING_HEAD
+                               is below RING_TAIL - RING_HEAD (the tail would move
+                               back)
+RAM_DATA                       RAM_CTRL.RAM is 5 to 7, ADDRESS is past the last
+                               word of the RAM, or the bank is latched. ADDRESS
+                               stays unchanged.
+============================== ===================================================
+
+A tail that moved back could fall behind the fetch index and leave fetched
+descriptors outside the ring, so it is refused until the ring is stopped, when
+the fetch index equals RING_HEAD. Writing RING_TAIL equal to RING_HEAD while
+the ring is stopped empties it.
+
+Requests that meet on one register or resource in one clock edge resolve as
+listed below. An APB write takes effect in the edge that ends its access phase,
+and a RAM_DATA write stores its word in the edge that ends its first access
+cycle.
+
+================================ ============================================ =========================================
+Events that meet                 Outcome                                      Reason
+================================ ============================================ =========================================
+W1C of an IRQ_STATUS bit and an  The bit is set                               The clear acknowledges only the events
+event that sets the bit                                                       software has seen
+VALID clear in ERR_STATUS and an The new error is captured and VALID stays    As above
+error capture                    set
+Errors of two or three classes   The lowest CLASS is captured. Each error     A descriptor fetch error halts the ring
+                                 still raises IRQ_STATUS.ERROR, and a         and needs software to restart it
+                                 discarded chirp is still counted
+DISCARD_COUNT write and a        DISCARD_COUNT reads 1 afterwards             The clear is applied before the count,
+discarded chirp                                                               so no discard is lost
+RING_TAIL write and a RING_HEAD  The write is checked against RING_HEAD as it A retire only lowers the occupancy, so a
+step of a retire                 was in the setup phase, so a step in the     write legal before the step is legal
+                                 edge that ends the setup or the access phase after it
+                                 is not seen. An accepted write and the step
+                                 both take effect
+CTRL write that clears ENABLE    The fetch completes and takes a context, or  The fetch was decided with ENABLE set
+and the start of a descriptor    halts the ring, before the ring counts as
+fetch                            stopped
+Shadow register write and a      The write lands in the shadow bank after the The copy takes the bank as it was before
+frame start                      copy, so the starting frame does not see it  the edge
+SHADOW_COMMIT write of 1 and a   The start copies only if COMMIT_PENDING was  As above
+frame start                      already set. COMMIT_PENDING is set after the
+                                 edge, so the following frame start copies
+                                 the shadow bank again
+RAM_DATA store and the arm of a  The word is stored                           The write is ordered before the arm
+frame that latches its bank
+================================ ============================================ =========================================
 
 4 Descriptor
 ============

@@ -22,8 +22,10 @@ kr_axi_rob          Read ID pool and reorder buffer
 kr_ctl_counter      32-bit counter split into two 16-bit halves
 =================== ===========================================================
 
-This document settles the points that the interface specification leaves
-open. Everything else follows Karratha-RSP Interface, sections 2.3 to 6.
+Everything seen at the ports follows Karratha-RSP Interface, sections 2.3 to 6.
+The register access rules, the ring register rules and the outcome of requests
+that meet in one edge are given in section 3 of that document, and this one
+only says how the unit implements them.
 
 2 Register port
 ===============
@@ -33,88 +35,47 @@ open. Everything else follows Karratha-RSP Interface, sections 2.3 to 6.
 
 PREADY is the reset input itself, so it is low while reset is asserted and high
 in the first cycle after reset ends. Read data and PSLVERR are decided in the
-setup phase and registered, and the access phase returns them with PREADY high.
-A write takes effect at the end of its access phase.
+setup phase and registered, and the access phase returns them with PREADY
+high. A write takes effect at the end of its access phase.
 
 A RAM_DATA write takes exactly one wait state. Its checks and its store happen
 in the first access cycle (PREADY low), and the second access cycle completes
 it. Every other transfer completes in its first access cycle.
 
-Because the checks of other writes are made in the setup phase, a RING_TAIL
-write is checked against RING_HEAD as it stands in the setup cycle.
+The checks of every other write use the register values of the setup cycle.
+That is why a RING_TAIL write is checked against RING_HEAD as it was in the
+setup phase.
 
-2.2 Access rules
-----------------
+2.2 Ring lock
+-------------
 
-The rules below complete section 3 of the interface specification.
-
-=============================== ===============================================
-Access                          Result
-=============================== ===============================================
-Write with PSTRB not 4'b1111    PSLVERR, no effect
-Undefined address               PSLVERR, read data zero
-Write of an RO register         No effect, no error
-Read of RAM_DATA                Zero, no error
-RING_SIZE write outside 1 to 12 PSLVERR, no effect
-RING_BASE, RING_SIZE, RING_HEAD PSLVERR, no effect, unless CTRL.ENABLE is clear
-written                         and STATUS.CONTEXTS_BUSY is zero
-RING_TAIL write                 PSLVERR, no effect, when (TAIL - HEAD) modulo
-                                2^(LOG2_ENTRIES+1) exceeds 2^LOG2_ENTRIES
-RAM_DATA write, RAM 5 to 7      PSLVERR, no effect
-RAM_DATA write past last word   PSLVERR, no effect, address unchanged
-RAM_DATA write to latched bank  PSLVERR, no effect, address unchanged
-=============================== ===============================================
-
-RING_TAIL and RING_HEAD store the written index modulo 2^(LOG2_ENTRIES+1).
-Writing RING_HEAD sets the fetch index and clears STATUS.RING_HALTED. Writing
-RING_SIZE sets RING_HEAD, RING_TAIL and the fetch index to zero and clears
-STATUS.RING_HALTED, because indices of the old size have no meaning in the new
-one.
+The ring counts as stopped when CTRL.ENABLE is clear, no context is busy and
+``kr_ctl_ring`` reports no fetch (o_fetch_busy low). o_fetch_busy is high from
+the cycle after the fetch decision to the cycle in which the fetched descriptor
+is handed to the scheduler or the fetch error is reported. The scheduler marks
+the context busy in the next cycle, so the lock has no gap. The ring checks
+use three 13-bit subtractions masked to LOG2_ENTRIES+1 bits, for the occupancy
+as it stands, after the written tail and after the written head.
 
 2.3 Bank latches
 ----------------
 
 A bank is latched by a context from the cycle after its frame is armed (the
 first cycle with o_arm_valid high for it) to the cycle after its frame retires,
-both included. A RAM_DATA write whose first access cycle is the arm cycle
-therefore stores normally. A descriptor that is fetched but not yet armed
-latches nothing.
+both included. The RAM_DATA store that meets the arm is therefore the one whose
+first access cycle is the arm cycle. A descriptor that is fetched but not yet
+armed latches nothing.
 
 2.4 Simultaneous events
 -----------------------
 
-Requests that meet on one register in one cycle resolve as follows.
-
-========================= ===================================================
-Register                  Outcome
-========================= ===================================================
-IRQ_STATUS                A set in the cycle of a W1C write wins
-ERR_STATUS                A capture in the cycle of a VALID clear wins, and
-                          the captured error is kept with VALID set
-Error capture             A descriptor fetch error is captured before a
-                          status write error, and that before a discard
-DISCARD_COUNT             The clear is applied before the increment, so the
-                          count reads 1
-SHADOW_COMMIT             Interface specification section 3.3
-========================= ===================================================
-
-2.5 Error registers
--------------------
-
-The content of the error registers for each class is given below. CODE uses
-the status codes of the interface specification (section 6.6).
-
-====== ============================ ============ ================= ===========
-CLASS  Event                        CODE         ERR_RING_INDEX    FRAME_ID
-====== ============================ ============ ================= ===========
-0      Descriptor fetch error       0x20 or 0x21 Fetch index       Unknown
-1      Status record write error    0x22 or 0x23 Frame ring index  Known
-2      Chirp discarded              0x00         0                 Unknown
-====== ============================ ============ ================= ===========
-
-ERR_ADDR holds the burst address (the descriptor address for CLASS 0, the
-status record address for CLASS 1, zero for CLASS 2). Ring indices include the
-wrap bit.
+The outcomes of the interface specification are built as follows.
+IRQ_STATUS takes (IRQ_STATUS AND NOT clear) OR set in every cycle. An error
+is captured when VALID is clear or is cleared in the same cycle, and the
+capture selects the first of the fetch error, the status write error and the
+discard. The discard counter loads the increment instead of zero on a clear.
+At a frame start the copy takes the shadow bank and COMMIT_PENDING as they
+were before the edge, and an APB write in that edge lands after it.
 
 3 Descriptor ring
 =================
@@ -125,15 +86,13 @@ wrap bit.
 One descriptor is fetched at a time, as one INCR burst of two beats at
 RING_BASE + 64 x (index mod 2^LOG2_ENTRIES). A fetch starts when CTRL.ENABLE is
 set, RING_HALTED is clear, fewer than four contexts are busy and the fetch index
-differs from RING_TAIL. Clearing ENABLE lets a fetch in flight complete and
-stops further fetches, and frames in flight continue.
+differs from RING_TAIL.
 
 A descriptor that returns with an error response on either beat is not used.
 The ring halts (RING_HALTED set), the fetch index stays on the failing entry,
 no context is taken and a CLASS 0 error is captured. No fetch starts from the
 cycle of the error report until software restarts the ring, even when the
-entry would now read without error. A RING_TAIL write while halted fetches
-nothing.
+entry would now read without error.
 
 3.2 Checks
 ----------
@@ -362,12 +321,17 @@ ctl_halt        SLVERR on a descriptor fetch with no frame in flight and      Pa
                 context, RING_HALTED and the CLASS 0 registers, no fetch on a
                 RING_TAIL advance while halted, RING_HEAD restart accepted,
                 and the frames after the restart.
-ctl_regs        Reset values, PSLVERR cases of section 2.2, RAM loads with    Pass
-                their wait state and address step, bank latches with a write
-                in the arm cycle, shadow commit with a shadow write and a
-                commit in the frame-start cycle, IRQ set against W1C clear,
-                DISCARD_COUNT clear against count, accesses in the first
-                cycle after reset.
+ctl_regs        Reset values, the refused writes of the interface             Pass
+                specification (section 3.6) including ring indices of 2N or
+                more, head writes that overfill, a tail moved back with
+                contexts busy and ring writes while a fetch started before
+                ENABLE cleared is outstanding, RAM loads with their wait
+                state and address step, bank latches with a write in the
+                arm cycle, SHADOW_COMMIT write of 0, shadow commit with a
+                shadow write and a commit in the frame-start cycle, IRQ set
+                against W1C clear, DISCARD_COUNT clear against count,
+                read-only CODE and CLASS, accesses in the first cycle after
+                reset.
 ctl_ring        22 frames: normal frames, CFG_ERROR frames for eight field    Pass
                 faults retiring in ring order behind an older frame, record
                 limit, 300 records across a 4 KB page, list overflow, input

@@ -228,6 +228,27 @@ def test_reg_access(test):
     case.read(tt.REG_RING_TAIL, 2, INDEX_MASK)
     case.write(tt.REG_RING_TAIL, 0)
     case.read(tt.REG_STATUS, tt.STATUS_AXI_IDLE, STATUS_LOW)
+
+    # Indices at or above 2^(LOG2_ENTRIES+1), and RING_HEAD writes that
+    # would leave more than 2^LOG2_ENTRIES entries against the tail
+    case.refused(tt.REG_RING_TAIL, 4)
+    case.refused(tt.REG_RING_TAIL, 6)
+    case.read(tt.REG_RING_TAIL, 0, INDEX_MASK)
+    case.write(tt.REG_RING_TAIL, 2)
+    case.refused(tt.REG_RING_HEAD, 3)
+    case.refused(tt.REG_RING_HEAD, 4)
+    case.read(tt.REG_RING_HEAD, 0, INDEX_MASK)
+    case.write(tt.REG_RING_HEAD, 2)
+    case.read(tt.REG_RING_HEAD, 2, INDEX_MASK)
+
+    # ERR_STATUS CODE and CLASS ignore writes; a SHADOW_COMMIT write of 0
+    # leaves a pending commit
+    case.write(tt.REG_ERR_STATUS, 0x7FFFFFFF)
+    case.read(tt.REG_ERR_STATUS, 0, 0x800003FF)
+    case.write(REG_SHADOW_COMMIT, 1)
+    case.write(REG_SHADOW_COMMIT, 0)
+    case.read(REG_SHADOW_COMMIT, 1, 0x1)
+    case.read(tt.REG_STATUS, STATUS_COMMIT_PENDING, STATUS_COMMIT_PENDING)
     case.finish()
     return [(case, None)]
 
@@ -597,9 +618,12 @@ def test_ring_wrap(test):
     slot_file(large, pair, 12, 4095)
     results = [large.expect(s) for s in pair]
     large.watch_status()
+    large.refused(tt.REG_RING_HEAD, 4095)
+    large.read(tt.REG_RING_HEAD, 0, INDEX_MASK)
+    large.write(tt.REG_RING_TAIL, 4095)
     large.write(tt.REG_RING_HEAD, 4095)
     large.refused(tt.REG_RING_TAIL, 0)
-    large.read(tt.REG_RING_TAIL, 0, INDEX_MASK)
+    large.read(tt.REG_RING_TAIL, 4095, INDEX_MASK)
     large.write(tt.REG_RING_TAIL, 8191)
     large.read(tt.REG_RING_TAIL, 8191, INDEX_MASK)
     large.write(tt.REG_RING_TAIL, 4095)
