@@ -192,6 +192,11 @@ The reset values are zero except ID, VERSION, RING_SIZE (1), DC_SHIFT (8),
 FRAME_GAP (256), CHIRP_TIMEOUT (65536), CFAR_SCALE_D and CFAR_SCALE_R (0x3000,
 a factor of 3), JAC_CTRL (ITERATIONS 22, SWEEPS 6) and IRQ_ENABLE (0x7).
 
+JAC_CTRL.ITERATIONS is the CORDIC iteration count of the eigen-solver, 4 to
+27, and a write outside that range is refused (section 3.6). SWEEPS is the
+number of Jacobi sweeps, and 0 runs one sweep. The accuracy of the refined
+angles is specified at the defaults, which also meet the refinement interval.
+
 3.2 Ring
 --------
 
@@ -321,6 +326,7 @@ RING_TAIL                      The index is 2N or more, index - RING_HEAD exceed
                                N, or the ring is not stopped and index - RING_HEAD
                                is below RING_TAIL - RING_HEAD (the tail would move
                                back)
+JAC_CTRL                       ITERATIONS is outside 4 to 27
 RAM_DATA                       RAM_CTRL.RAM is 5 to 7, ADDRESS is past the last
                                word of the RAM, or the bank is latched. ADDRESS
                                stays unchanged.

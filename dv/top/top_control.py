@@ -199,8 +199,20 @@ def test_reg_access(test):
     case.write(tt.REG_RAM_CTRL, 0xFFFFFFFF)
     case.read(tt.REG_RAM_CTRL, 0x3FFF000F)
     for name, width in TUNING_WIDTH.items():
+        if name == "JAC_CTRL":
+            continue
         case.write(TUNING[name][0], 0xFFFFFFFF)
         case.read(TUNING[name][0], width)
+
+    # JAC_CTRL refuses an iteration count outside 4 to 27
+    jac_ctrl = TUNING["JAC_CTRL"][0]
+    case.write(jac_ctrl, 0xFFFFFFFB)
+    case.read(jac_ctrl, 0xF1B)
+    for iterations in (0, 3, 28, 31):
+        case.refused(jac_ctrl, (6 << 8) | iterations)
+        case.read(jac_ctrl, 0xF1B)
+    case.write(jac_ctrl, 0x004)
+    case.read(jac_ctrl, 0x004)
     case.read(tt.REG_STATUS, 0, STATUS_COMMIT_PENDING)
 
     # DISCARD_COUNT is cleared by any write

@@ -197,6 +197,8 @@ module kr_ctl_regs_props
   ));
   a_shadow_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_write_done |=> $stable(shadow));
+  a_jac_iter_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (shadow.jac_iter >= 5'd4) && (shadow.jac_iter <= 5'd27));
   a_commit_sets_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit_write |=> i_commit_pending);
   a_start_clears_pending :

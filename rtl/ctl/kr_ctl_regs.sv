@@ -106,6 +106,8 @@ module kr_ctl_regs
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
   localparam int LOG2_ENTRIES_MIN = 1;
   localparam int LOG2_ENTRIES_MAX = 12;
+  localparam int JAC_ITER_MIN = 4;
+  localparam int JAC_ITER_MAX = 27;
   localparam int IRQ_DONE = 0;
   localparam int IRQ_OVERFLOW = 1;
   localparam int IRQ_ERROR = 2;
@@ -293,6 +295,11 @@ module kr_ctl_regs
       ADDR_RING_SIZE: begin
         if (ring_locked || (i_apb_pwdata[3:0] < 4'(LOG2_ENTRIES_MIN)) ||
             (i_apb_pwdata[3:0] > 4'(LOG2_ENTRIES_MAX))) begin
+          write_refused = 1'b1;
+        end
+      end
+      ADDR_JAC_CTRL: begin
+        if ((i_apb_pwdata[4:0] < 5'(JAC_ITER_MIN)) || (i_apb_pwdata[4:0] > 5'(JAC_ITER_MAX))) begin
           write_refused = 1'b1;
         end
       end
