@@ -636,9 +636,13 @@ property modules bound in, and ``formal_sva_ctl_ring`` also binds the reorder
 and manager properties. The cube test drives ``kr_cube_pipe`` alone, with the
 addressing properties and lemmas bound in and a tracked cell taken from the
 random initial state. The two manager tests rebuild the AXI manager
-testbench with the reorder and manager properties bound in. There the tracked
-client, beat and ID come from the random initial state, ``i_track`` is tied
-high so that each tracked request is followed by the next one, and the stop
+testbench with the reorder and manager properties bound in. In every test
+that binds the reorder properties, the bind sets TRACK_ANY and ties
+``i_track`` high. The tracked request is then the first allocation of any
+client once the previous tracked beat has been delivered, and the tracked beat
+index steps by one at each (limited to the burst's last beat), because a
+client drawn at random may issue no read in a given test. The tracked ID of
+the manager properties comes from the random initial state, and the stop
 bound is 2,000 cycles, because the memory model answers after 1 us. The
 delivery bounds are bound in with READY_STALL 16 and the manager's sizes (3
 clients, 32 IDs, 16-beat bursts, output buffers of 8), so a beat is due at
@@ -669,11 +673,19 @@ formal_sva_axi_mgr_bw    The bandwidth test, one client holding all 32 read    P
                          IDs at 1 us latency with out-of-order return
 ======================== ===================================================== ======
 
-In ``formal_sva_axi_mgr_order`` 13 tracked beats are delivered, all of them
-with their delivery clock running and no client stall past 16 cycles, so the
-order and both delivery bounds are checked on each. In the other two tests
-that bind the reorder properties, the tracked client drawn at start never has
-a tracked beat delivered, so those properties are not exercised there.
+The tracked beats delivered in each test are given below. Each of them was
+delivered with its delivery clock running and no client stall past 16
+cycles, so the order and both delivery bounds are checked on each. The
+property module prints the count at the end of the run, and a test in which
+no tracked beat is delivered fails (cover ``c_tracked_delivered``).
+
+======================== ==============
+Test                     Tracked beats
+======================== ==============
+formal_sva_ctl_ring      23
+formal_sva_axi_mgr_order 28
+formal_sva_axi_mgr_bw    38
+======================== ==============
 
 7 Open items
 ============

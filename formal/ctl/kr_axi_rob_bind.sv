@@ -8,7 +8,8 @@ bind kr_axi_rob kr_axi_rob_props #(
     .LEN_W      (LEN_W),
     .DATA_W     (DATA_W),
     .OUT_DEPTH  (OUT_DEPTH),
-    .READY_STALL(16)
+    .READY_STALL(16),
+    .TRACK_ANY  (1'b1)
 ) u_order_props (
     .i_clk         (i_clk),
     .i_rst_n       (i_rst_n),

@@ -12,6 +12,7 @@ module kr_axi_rob_props
     parameter  int OUT_DEPTH   = 8,
     parameter  int READY_STALL = 2,
     parameter  int PROGRESS    = READY_STALL + NUM_CLIENTS + 4,
+    parameter  bit TRACK_ANY   = 1'b0,
     localparam int CLIENT_W    = 2
 ) (
     input logic                               i_clk,
@@ -46,20 +47,37 @@ module kr_axi_rob_props
   // ==========================================================================
 
   // The raw values hold whatever they start with, so a proof tracks a client
-  // and beat of the solver's choice and a simulation a random one.
-  // i_track picks the request: a free input in a proof, and in a simulation
-  // tied high, so that the next request is tracked once the last one is done.
+  // and beat of the solver's choice. i_track picks the request, a free input
+  // in a proof.
+  // A simulation sets TRACK_ANY and ties i_track high. It then tracks the
+  // next request of whichever client allocates once the last tracked beat is
+  // delivered, and steps the beat index on each, because a client drawn at
+  // random may never issue a read in a given test.
   logic [CLIENT_W-1:0] track_client_raw_r;
   logic [   LEN_W-1:0] track_beat_r;
+  logic [   LEN_W-1:0] next_beat_r;
+  logic [CLIENT_W-1:0] arm_client;
+  logic [   LEN_W-1:0] arm_beat;
+  logic                arm;
+
+  assign arm_beat = (next_beat_r <= i_alloc_len) ? next_beat_r : i_alloc_len;
 
   always_ff @(posedge i_clk) begin
-    track_client_raw_r <= track_client_raw_r;
-    track_beat_r       <= track_beat_r;
+    if (TRACK_ANY && arm) begin
+      track_client_raw_r <= i_alloc_client;
+      track_beat_r       <= arm_beat;
+      next_beat_r        <= next_beat_r + 1'b1;
+    end else begin
+      track_client_raw_r <= track_client_raw_r;
+      track_beat_r       <= track_beat_r;
+      next_beat_r        <= next_beat_r;
+    end
   end
 
   logic [CLIENT_W-1:0] track_client;
 
   assign track_client = (int'(track_client_raw_r) < NUM_CLIENTS) ? track_client_raw_r : '0;
+  assign arm_client   = TRACK_ANY ? i_alloc_client : track_client;
 
   // ==========================================================================
   // Beats owed to each client
@@ -94,12 +112,11 @@ module kr_axi_rob_props
   logic              got_r;
   logic [DATA_W-1:0] data_r;
   logic              err_r;
-  logic              arm;
   logic              tracked_beat_out;
   logic              outstanding;
 
-  assign arm = i_track && !armed_r && i_alloc && (i_alloc_client == track_client) &&
-               (track_beat_r <= i_alloc_len);
+  assign arm = i_track && !armed_r && i_alloc &&
+               (TRACK_ANY || ((i_alloc_client == track_client) && (track_beat_r <= i_alloc_len)));
   assign tracked_beat_out = armed_r && deliver[track_client] && (ahead_r == '0);
   assign outstanding = armed_r && (arrived_r <= {1'b0, len_r});
 
@@ -123,7 +140,8 @@ module kr_axi_rob_props
       id_r      <= i_free_id;
       len_r     <= i_alloc_len;
       arrived_r <= '0;
-      ahead_r   <= owed_r[track_client] - PEND_W'(deliver[track_client]) + PEND_W'(track_beat_r);
+      ahead_r   <= owed_r[arm_client] - PEND_W'(deliver[arm_client]) +
+                   PEND_W'(TRACK_ANY ? arm_beat : track_beat_r);
     end else begin
       if (i_beat_valid && (i_beat_id == id_r) && outstanding) begin
         arrived_r <= arrived_r + 1'b1;
@@ -169,7 +187,7 @@ module kr_axi_rob_props
   always_ff @(posedge i_clk) begin
     for (int id = 0; id < NUM_IDS; id++) begin
       if (arm) begin
-        before_r[id] <= (due_nxt[id] != '0) && (id_client_r[id] == track_client) &&
+        before_r[id] <= (due_nxt[id] != '0) && (id_client_r[id] == arm_client) &&
                         (ID_W'(id) != i_free_id);
       end else begin
         before_r[id] <= before_r[id] && (due_nxt[id] != '0);
@@ -304,6 +322,29 @@ module kr_axi_rob_props
   cover property (@(posedge i_clk) disable iff (!i_rst_n) tracked_beat_out);
   c_delivery_timed :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) tracked_beat_out && go && fair);
+
+  // Tracked deliveries
+  // A test that tracks any request fails when none is delivered, because the
+  // order and time checks would then pass unexercised.
+  int unsigned delivered_count;
+  int unsigned timed_count;
+
+  initial begin
+    delivered_count = 0;
+    timed_count     = 0;
+    forever begin
+      @(posedge i_clk);
+      if (i_rst_n && tracked_beat_out) begin
+        delivered_count++;
+        if (go && fair) timed_count++;
+      end
+    end
+  end
+
+  final begin
+    $display("%m: %0d tracked beats delivered, %0d of them timed", delivered_count, timed_count);
+    if (TRACK_ANY && (delivered_count == 0)) $error("no tracked beat delivered");
+  end
 
 `endif
 
