@@ -131,12 +131,19 @@ FORMAL_RUNS := ctl/kr_ctl_regs:prove ctl/kr_ctl_sched:control ctl/kr_ctl_sched:d
                ctl/kr_axi_mgr:write_cover ctl/kr_axi_mgr:stop ctl/kr_axi_mgr:stop_cover \
                ctl/kr_axi_rob:delivery_order ctl/kr_axi_rob:delivery_time
 
-.PHONY: formal
+.PHONY: formal formal_full
+
+# Proofs outside CI, too slow for the formal and test targets: cube
+# addressing at Nr 2048, Nd 512 for T above 4 (the count with one run per T)
+# and the reorder delivery proofs at 4 IDs
+FORMAL_FULL_RUNS := $(foreach t,5 6 7 8 9 10 11 12,cube/kr_cube_pipe:cells_full_t$(t)) \
+                    cube/kr_cube_pipe:regions_full_t1_12 \
+                    ctl/kr_axi_rob:delivery_order_4id ctl/kr_axi_rob:delivery_time_4id
 
 # A run that fails, times out or returns no status fails the target.
-formal:
+define run_proofs
 	@mkdir -p $(BUILD)/formal
-	@status=0; for run in $(FORMAL_RUNS); do \
+	@status=0; for run in $(1); do \
 	  file=$${run%%:*}; task=$${run#*:}; name=$$(basename $$file)_$$task; \
 	  start=$$(date +%s); \
 	  if $(SBY) -f formal/$$file.sby -d $(BUILD)/formal/$$name $$task \
@@ -144,6 +151,13 @@ formal:
 	  echo "$$result $$name $$(( $$(date +%s) - start )) s"; \
 	done; \
 	exit $$status
+endef
+
+formal:
+	$(call run_proofs,$(FORMAL_RUNS))
+
+formal_full:
+	$(call run_proofs,$(FORMAL_FULL_RUNS))
 
 clean:
 	rm -rf $(BUILD)

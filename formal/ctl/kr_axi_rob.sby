@@ -4,6 +4,8 @@ delivery_order
 delivery_time
 order
 order_cover
+delivery_order_4id
+delivery_time_4id
 
 [options]
 ids: mode prove
@@ -16,6 +18,10 @@ order: mode bmc
 order: depth 14
 order_cover: mode cover
 order_cover: depth 24
+delivery_order_4id: mode prove
+delivery_order_4id: depth 2
+delivery_time_4id: mode prove
+delivery_time_4id: depth 2
 timeout 1500
 
 [engines]
@@ -24,6 +30,8 @@ delivery_order: smtbmc --nomem boolector
 delivery_time: smtbmc --nomem boolector
 order: abc bmc3
 order_cover: smtbmc bitwuzla
+delivery_order_4id: smtbmc --nomem yices
+delivery_time_4id: smtbmc --nomem yices
 
 [script]
 ids: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_IDS --top kr_axi_rob_formal -f formal/ctl/kr_axi_rob.f
@@ -31,6 +39,8 @@ delivery_order: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_DELIVERY -D KR_FO
 delivery_time: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_DELIVERY -D KR_FORMAL_DELIVERY_TIME -G NUM_CLIENTS=2 -G ID_W=1 --top kr_axi_rob_formal -f formal/ctl/kr_axi_rob.f
 order: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_ORDER -G NUM_CLIENTS=2 --top kr_axi_rob_formal -f formal/ctl/kr_axi_rob.f
 order_cover: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_ORDER -G NUM_CLIENTS=2 --top kr_axi_rob_formal -f formal/ctl/kr_axi_rob.f
+delivery_order_4id: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_DELIVERY -D KR_FORMAL_DELIVERY_ORDER -G NUM_CLIENTS=2 -G ID_W=2 --top kr_axi_rob_formal -f formal/ctl/kr_axi_rob.f
+delivery_time_4id: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_DELIVERY -D KR_FORMAL_DELIVERY_TIME -G NUM_CLIENTS=2 -G ID_W=2 --top kr_axi_rob_formal -f formal/ctl/kr_axi_rob.f
 prep -top kr_axi_rob_formal
 
 [files]

@@ -4,6 +4,15 @@ regions
 cells_full
 regions_full
 cells_cover
+cells_full_t5
+cells_full_t6
+cells_full_t7
+cells_full_t8
+cells_full_t9
+cells_full_t10
+cells_full_t11
+cells_full_t12
+regions_full_t1_12
 
 [options]
 cells: mode prove
@@ -16,6 +25,24 @@ regions_full: mode prove
 regions_full: depth 6
 cells_cover: mode cover
 cells_cover: depth 48
+cells_full_t5: mode prove
+cells_full_t5: depth 6
+cells_full_t6: mode prove
+cells_full_t6: depth 6
+cells_full_t7: mode prove
+cells_full_t7: depth 6
+cells_full_t8: mode prove
+cells_full_t8: depth 6
+cells_full_t9: mode prove
+cells_full_t9: depth 6
+cells_full_t10: mode prove
+cells_full_t10: depth 6
+cells_full_t11: mode prove
+cells_full_t11: depth 6
+cells_full_t12: mode prove
+cells_full_t12: depth 6
+regions_full_t1_12: mode prove
+regions_full_t1_12: depth 6
 timeout 1500
 
 [engines]
@@ -24,6 +51,15 @@ regions: smtbmc yices
 cells_full: smtbmc yices
 regions_full: smtbmc yices
 cells_cover: smtbmc bitwuzla
+cells_full_t5: smtbmc yices
+cells_full_t6: smtbmc yices
+cells_full_t7: smtbmc yices
+cells_full_t8: smtbmc yices
+cells_full_t9: smtbmc yices
+cells_full_t10: smtbmc yices
+cells_full_t11: smtbmc yices
+cells_full_t12: smtbmc yices
+regions_full_t1_12: smtbmc yices
 
 [script]
 cells: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_CELLS -G PROOF_TX_MAX=12 --top kr_cube_pipe_formal -f formal/cube/kr_cube_pipe.f
@@ -31,6 +67,15 @@ regions: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_REGIONS -G PROOF_TX_MAX=
 cells_full: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_CELLS -G PROOF_LOG2_NR=11 -G PROOF_LOG2_ND=9 -G PROOF_TX_MAX=4 --top kr_cube_pipe_formal -f formal/cube/kr_cube_pipe.f
 regions_full: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_REGIONS -G PROOF_LOG2_NR=11 -G PROOF_LOG2_ND=9 -G PROOF_TX_MAX=4 --top kr_cube_pipe_formal -f formal/cube/kr_cube_pipe.f
 cells_cover: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_CELLS -G PROOF_LOG2_NR=3 -G PROOF_LOG2_ND=1 --top kr_cube_pipe_formal -f formal/cube/kr_cube_pipe.f
+cells_full_t5: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_CELLS -G PROOF_LOG2_NR=11 -G PROOF_LOG2_ND=9 -G PROOF_TX_MIN=5 -G PROOF_TX_MAX=5 --top kr_cube_pipe_formal -f formal/cube/kr_cube_pipe.f
+cells_full_t6: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_CELLS -G PROOF_LOG2_NR=11 -G PROOF_LOG2_ND=9 -G PROOF_TX_MIN=6 -G PROOF_TX_MAX=6 --top kr_cube_pipe_formal -f formal/cube/kr_cube_pipe.f
+cells_full_t7: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_CELLS -G PROOF_LOG2_NR=11 -G PROOF_LOG2_ND=9 -G PROOF_TX_MIN=7 -G PROOF_TX_MAX=7 --top kr_cube_pipe_formal -f formal/cube/kr_cube_pipe.f
+cells_full_t8: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_CELLS -G PROOF_LOG2_NR=11 -G PROOF_LOG2_ND=9 -G PROOF_TX_MIN=8 -G PROOF_TX_MAX=8 --top kr_cube_pipe_formal -f formal/cube/kr_cube_pipe.f
+cells_full_t9: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_CELLS -G PROOF_LOG2_NR=11 -G PROOF_LOG2_ND=9 -G PROOF_TX_MIN=9 -G PROOF_TX_MAX=9 --top kr_cube_pipe_formal -f formal/cube/kr_cube_pipe.f
+cells_full_t10: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_CELLS -G PROOF_LOG2_NR=11 -G PROOF_LOG2_ND=9 -G PROOF_TX_MIN=10 -G PROOF_TX_MAX=10 --top kr_cube_pipe_formal -f formal/cube/kr_cube_pipe.f
+cells_full_t11: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_CELLS -G PROOF_LOG2_NR=11 -G PROOF_LOG2_ND=9 -G PROOF_TX_MIN=11 -G PROOF_TX_MAX=11 --top kr_cube_pipe_formal -f formal/cube/kr_cube_pipe.f
+cells_full_t12: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_CELLS -G PROOF_LOG2_NR=11 -G PROOF_LOG2_ND=9 -G PROOF_TX_MIN=12 -G PROOF_TX_MAX=12 --top kr_cube_pipe_formal -f formal/cube/kr_cube_pipe.f
+regions_full_t1_12: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_REGIONS -G PROOF_LOG2_NR=11 -G PROOF_LOG2_ND=9 -G PROOF_TX_MAX=12 --top kr_cube_pipe_formal -f formal/cube/kr_cube_pipe.f
 prep -top kr_cube_pipe_formal
 
 [files]

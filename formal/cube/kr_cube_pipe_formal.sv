@@ -10,6 +10,7 @@ module kr_cube_pipe_formal
     parameter logic [3:0] PROOF_LOG2_NR_MAX = PROOF_LOG2_NR,
     parameter logic [3:0] PROOF_LOG2_ND = 4'd5,
     parameter logic [3:0] PROOF_LOG2_ND_MAX = PROOF_LOG2_ND,
+    parameter logic [3:0] PROOF_TX_MIN = 4'd1,
     parameter logic [3:0] PROOF_TX_MAX = 4'd2,
     parameter logic [27:0] PROOF_CUBE_PAGE = 28'h0001000,
     parameter logic [27:0] PROOF_REXP_PAGE = 28'h0002000
@@ -87,7 +88,8 @@ module kr_cube_pipe_formal
                      (i_ctx_cfg[c].log2_nr <= PROOF_LOG2_NR_MAX) &&
                      (i_ctx_cfg[c].log2_nd >= PROOF_LOG2_ND) &&
                      (i_ctx_cfg[c].log2_nd <= PROOF_LOG2_ND_MAX) &&
-                     (i_ctx_cfg[c].num_tx != '0) && (i_ctx_cfg[c].num_tx <= PROOF_TX_MAX));
+                     (i_ctx_cfg[c].num_tx >= PROOF_TX_MIN) &&
+                     (i_ctx_cfg[c].num_tx <= PROOF_TX_MAX));
 
     // Fixed pages, added alike to the cell and to every request address
     e_fixed_pages :
@@ -117,7 +119,7 @@ module kr_cube_pipe_formal
       u_pipe.b_valid_r || u_pipe.c_valid_r || u_pipe.exp_pending_r || u_pipe.exp_req_pending_r;
   assign config_held = (u_pipe.log2_nr_r >= PROOF_LOG2_NR) &&
       (u_pipe.log2_nr_r <= PROOF_LOG2_NR_MAX) && (u_pipe.log2_nd_r >= PROOF_LOG2_ND) &&
-      (u_pipe.log2_nd_r <= PROOF_LOG2_ND_MAX) && (u_pipe.num_tx_r != '0) &&
+      (u_pipe.log2_nd_r <= PROOF_LOG2_ND_MAX) && (u_pipe.num_tx_r >= PROOF_TX_MIN) &&
       (u_pipe.num_tx_r <= PROOF_TX_MAX) &&
       (u_pipe.r8_r == (u_pipe.log2_nd_r != 4'(LOG2_ND_MAX))) &&
       (u_pipe.bin_last_r == BIN_W'((1 << u_pipe.log2_nr_r) - 1)) &&
