@@ -129,7 +129,8 @@ FORMAL_RUNS := ctl/kr_ctl_regs:prove ctl/kr_ctl_sched:control ctl/kr_ctl_sched:d
                cube/kr_cube_pipe:regions_full ctl/kr_axi_rob:ids ctl/kr_axi_rob:order \
                ctl/kr_axi_rob:order_cover ctl/kr_axi_mgr:read ctl/kr_axi_mgr:write \
                ctl/kr_axi_mgr:write_cover ctl/kr_axi_mgr:stop ctl/kr_axi_mgr:stop_cover \
-               ctl/kr_axi_rob:delivery_order ctl/kr_axi_rob:delivery_time
+               ctl/kr_axi_rob:delivery_order ctl/kr_axi_rob:delivery_time \
+               ctl/kr_axi_rob:delivery_order_4id_2beat ctl/kr_axi_rob:delivery_time_4id_2beat
 
 .PHONY: formal formal_full
 

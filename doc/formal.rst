@@ -60,7 +60,8 @@ other tests. ``make formal`` runs the proofs of its own list in turn and writes
 each log to ``build/formal``. Either target fails when any run returns
 anything but PASS, which includes a counterexample, an engine error and the
 SymbiYosys timeout of 1,500 s, set well above the unloaded run times because CI
-runs the proofs beside the simulations.
+runs the proofs beside the simulations. ``make formal_full`` runs the slower
+proofs of section 5.2 in the same way and is not part of CI.
 
 2 Shadow and active banks
 =========================
@@ -222,7 +223,14 @@ added alike to the cell address and to every request address. The
 proved by k-induction at Nr 128 and Nd 32 (R 8), with every T from 1 to 12,
 which is the smallest frame the descriptor checks accept. ``cells_full`` and
 ``regions_full`` prove the same at the largest frame, Nr 2048 and Nd 512
-(R 4), with T from 1 to 4. Induction closes
+(R 4), with T from 1 to 4. ``cells_full_t5`` to ``cells_full_t12`` prove the
+count properties at that frame with T fixed at 5 to 12, one run per value,
+outside CI. The row index (bin / R) x T + t is a product of two variables
+while T is free, and with T free above 4 the induction gave no result
+(section 5.3). With T fixed the product is by a constant, and each run
+closes within a few minutes. ``regions_full_t1_12`` proves the region
+properties at that frame for every T from 1 to 12 in one run, also outside
+CI. Induction closes
 because the properties are proved together with the lemmas of section 3.4,
 which tie the count to the position of the oldest word still in the pipeline.
 ``cells_cover`` runs the same harness on a frame of Nr 8 and Nd 2, set through
@@ -248,9 +256,11 @@ Frame size                          Every context has the task's LOG2_NR,
                                     LOG2_ND and NUM_TX range: 7, 5 and 1 to
                                     12 (Nr 128, Nd 32, R 8), or 11, 9 and 1
                                     to 4 in the ``_full`` tasks (Nr 2048,
-                                    Nd 512, R 4). Every other field is free,
-                                    except the pages in the ``cells`` tasks
-                                    (CUBE_PAGE 0x1000, REXP_PAGE 0x2000).
+                                    Nd 512, R 4). The ``_full_t`` tasks fix
+                                    NUM_TX at their T. Every other field is
+                                    free, except the pages in the ``cells``
+                                    tasks (CUBE_PAGE 0x1000, REXP_PAGE
+                                    0x2000).
 End of frame                        An accepted word carries eof exactly when
                                     it is the last word of the frame (bin
                                     Nr-1, TX slot T-1, chirp Nd-1), as the
@@ -333,8 +343,10 @@ f_config_held       From the context load until the frame has left the
 The reorder proofs run on ``kr_axi_rob`` alone, built with bursts of up to 4
 beats, 1-bit data and output buffers of 2 beats. The ID proof has three
 clients and 4 IDs, the bounded order proof two clients and 4 IDs, and the two
-delivery proofs two clients and 2 IDs. These sizes are parameters of the
-module, and the RTL is otherwise unchanged. A tracked client and beat index
+delivery proofs two clients and 2 IDs. The ``_4id_2beat`` tasks repeat the
+two delivery proofs with 4 IDs and bursts of up to 2 beats, and the ``_4id``
+tasks with 4 IDs and 4-beat bursts, outside CI. These sizes are parameters
+of the module, and the RTL is otherwise unchanged. A tracked client and beat index
 are held in registers that keep their starting value, and the tracked
 request is the allocation of that client in the cycle that the free input
 ``i_track`` chooses. When it is allocated, the number of beats the client is
@@ -363,7 +375,9 @@ The stop proof counts the cycles for which STOP has been held.
 
 ID reuse, delivery order and delivery time in the reorder buffer, the
 manager's ARID rule and the write burst rules are proved by k-induction.
-Delivery order with 4 IDs and the stop bound are bounded.
+With 4 IDs, CI proves delivery order and delivery time by k-induction for
+bursts of up to 2 beats and bounds order for 4-beat bursts, which are proved
+by k-induction only outside CI. The stop bound is bounded.
 
 4.2 Environment
 ---------------
@@ -487,6 +501,9 @@ f_tracked_burst     The tracked burst sits in the data queue at its position
 5 Results
 =========
 
+5.1 Proofs in CI
+----------------
+
 The results of the proof tests of ``dv/formal/tests.txt`` are given below, each
 named by its ``dv/run.py`` entry (``python3 dv/run.py NAME``). A proved result
 is unbounded, and a bounded result holds for every trace of the stated number
@@ -496,64 +513,125 @@ time, which includes the solver processes. The shared build host carried a load
 average of 15 to 38 on its 8 cores during these runs, so wall-clock times were
 2 to 13 times the CPU times, and no run used more than 190 MB.
 
-================================ ======================== ========== ==================== ======
-Test                             Properties               Engine     Result               CPU
-================================ ======================== ========== ==================== ======
-formal_kr_ctl_regs_prove         Section 2.3, bank (16)   smtbmc     Proved, k-induction  10 s
-                                                          boolector  depth 2
-formal_kr_ctl_sched_control      Section 2.3, context     smtbmc     Proved, k-induction  5 s
-                                 (10), section 2.4        boolector  depth 2
-formal_kr_ctl_sched_descriptor   f_descriptor_stable (4), smtbmc     Proved, k-induction  17 s
-                                 section 2.4              boolector  depth 2
-formal_kr_cube_pipe_cells        f_cell_once,             smtbmc     Proved, k-induction  64 s
-                                 f_cell_written,          yices      depth 6, Nr 128, Nd
-                                 f_one_request, section              32, T 1 to 12
-                                 3.4
-formal_kr_cube_pipe_regions      f_row_in_region,         smtbmc     Proved, k-induction  19 s
-                                 f_exp_in_region, section yices      depth 6, Nr 128, Nd
-                                 3.4                                 32, T 1 to 12
-formal_kr_cube_pipe_cells_full   As cells                 smtbmc     Proved, k-induction  59 s
-                                                          yices      depth 6, Nr 2048, Nd
-                                                                     512, T 1 to 4
-formal_kr_cube_pipe_regions_full As regions               smtbmc     Proved, k-induction  19 s
-                                                          yices      depth 6, Nr 2048, Nd
-                                                                     512, T 1 to 4
-formal_kr_cube_pipe_cells_cover  f_frame_checked (cover)  smtbmc     Reached in 24        22 s
-                                                          bitwuzla   cycles, Nr 8, Nd 2
-formal_kr_axi_rob_ids            f_id_kept, first five of smtbmc     Proved, k-induction  16 s
-                                 section 4.4              boolector  depth 4, 3 clients,
-                                                                     4 IDs
-formal_kr_axi_rob_delivery_order f_in_order,              smtbmc     Proved, k-induction  8 s
-                                 f_none_extra, section    boolector  depth 2, 2 clients,
-                                 4.4                                 2 IDs
-formal_kr_axi_rob_delivery_time  f_progress,              smtbmc     Proved, k-induction  9 s
-                                 f_delivered_in_time,     boolector  depth 2, 2 clients,
-                                 section 4.4                         2 IDs
-formal_kr_axi_rob_order          f_in_order, f_none_extra abc bmc3   Bounded, 14 cycles,  11 s
-                                                                     2 clients, 4 IDs
-formal_kr_axi_rob_order_cover    f_tracked_delivered      smtbmc     Reached in 9 cycles  7 s
-                                 (cover)                  bitwuzla
-formal_kr_axi_mgr_read           f_rready, f_id_unique,   smtbmc     Proved, k-induction  21 s
-                                 first four of section    boolector  depth 4
-                                 4.4
-formal_kr_axi_mgr_write          f_w_after_aw,            smtbmc     Proved, k-induction  4 s
-                                 f_burst_length,          yices      depth 4
-                                 f_write_queue,
-                                 f_tracked_burst
-formal_kr_axi_mgr_write_cover    f_burst_seen (cover)     smtbmc     Reached in 7 cycles  5 s
-                                                          boolector
-formal_kr_axi_mgr_stop           f_stop_idle              abc bmc3   Bounded, 29 cycles   14 s
-formal_kr_axi_mgr_stop_cover     f_stop_draining (cover)  smtbmc     Reached in 16 cycles 13 s
-                                                          boolector
-================================ ======================== ========== ==================== ======
+========================================== ======================== ========== ==================== ======
+Test                                       Properties               Engine     Result               CPU
+========================================== ======================== ========== ==================== ======
+formal_kr_ctl_regs_prove                   Section 2.3, bank (16)   smtbmc     Proved, k-induction  10 s
+                                                                    boolector  depth 2
+formal_kr_ctl_sched_control                Section 2.3, context     smtbmc     Proved, k-induction  5 s
+                                           (10), section 2.4        boolector  depth 2
+formal_kr_ctl_sched_descriptor             f_descriptor_stable (4), smtbmc     Proved, k-induction  17 s
+                                           section 2.4              boolector  depth 2
+formal_kr_cube_pipe_cells                  f_cell_once,             smtbmc     Proved, k-induction  64 s
+                                           f_cell_written,          yices      depth 6, Nr 128, Nd
+                                           f_one_request, section              32, T 1 to 12
+                                           3.4
+formal_kr_cube_pipe_regions                f_row_in_region,         smtbmc     Proved, k-induction  19 s
+                                           f_exp_in_region, section yices      depth 6, Nr 128, Nd
+                                           3.4                                 32, T 1 to 12
+formal_kr_cube_pipe_cells_full             As cells                 smtbmc     Proved, k-induction  59 s
+                                                                    yices      depth 6, Nr 2048, Nd
+                                                                               512, T 1 to 4
+formal_kr_cube_pipe_regions_full           As regions               smtbmc     Proved, k-induction  19 s
+                                                                    yices      depth 6, Nr 2048, Nd
+                                                                               512, T 1 to 4
+formal_kr_cube_pipe_cells_cover            f_frame_checked (cover)  smtbmc     Reached in 24        22 s
+                                                                    bitwuzla   cycles, Nr 8, Nd 2
+formal_kr_axi_rob_ids                      f_id_kept, first five of smtbmc     Proved, k-induction  16 s
+                                           section 4.4              boolector  depth 4, 3 clients,
+                                                                               4 IDs
+formal_kr_axi_rob_delivery_order           f_in_order,              smtbmc     Proved, k-induction  8 s
+                                           f_none_extra, section    boolector  depth 2, 2 clients,
+                                           4.4                                 2 IDs
+formal_kr_axi_rob_delivery_time            f_progress,              smtbmc     Proved, k-induction  9 s
+                                           f_delivered_in_time,     boolector  depth 2, 2 clients,
+                                           section 4.4                         2 IDs
+formal_kr_axi_rob_delivery_order_4id_2beat As delivery_order        smtbmc     Proved, k-induction  52 s
+                                                                    boolector  depth 2, 2 clients,
+                                                                               4 IDs, 2-beat bursts
+formal_kr_axi_rob_delivery_time_4id_2beat  As delivery_time         smtbmc     Proved, k-induction  59 s
+                                                                    boolector  depth 2, 2 clients,
+                                                                               4 IDs, 2-beat bursts
+formal_kr_axi_rob_order                    f_in_order, f_none_extra abc bmc3   Bounded, 14 cycles,  11 s
+                                                                               2 clients, 4 IDs
+formal_kr_axi_rob_order_cover              f_tracked_delivered      smtbmc     Reached in 9 cycles  7 s
+                                           (cover)                  bitwuzla
+formal_kr_axi_mgr_read                     f_rready, f_id_unique,   smtbmc     Proved, k-induction  21 s
+                                           first four of section    boolector  depth 4
+                                           4.4
+formal_kr_axi_mgr_write                    f_w_after_aw,            smtbmc     Proved, k-induction  4 s
+                                           f_burst_length,          yices      depth 4
+                                           f_write_queue,
+                                           f_tracked_burst
+formal_kr_axi_mgr_write_cover              f_burst_seen (cover)     smtbmc     Reached in 7 cycles  5 s
+                                                                    boolector
+formal_kr_axi_mgr_stop                     f_stop_idle              abc bmc3   Bounded, 29 cycles   14 s
+formal_kr_axi_mgr_stop_cover               f_stop_draining (cover)  smtbmc     Reached in 16 cycles 13 s
+                                                                    boolector
+========================================== ======================== ========== ==================== ======
 
-The formal tests take 322 s of CPU time together. The two ``kr_ctl``
-proofs that came near their time limit took 449 s (``descriptor``) and 100 s
+The tests above without the two ``_4id_2beat`` runs took 322 s of CPU time
+together. The CPU figures of those two are the process time that SymbiYosys
+reports. ``make formal``, which runs all 20, took 436 s of CPU time and 12.4
+minutes of wall-clock time at a load average of about 15, measured with
+``/usr/bin/time``. The two ``kr_ctl`` proofs that came near their time limit
+took 449 s (``descriptor``) and 100 s
 (``prove``) of CPU time with abc pdr, measured the same way before the change
 to k-induction. Every proof still proves the same properties, and the
 scheduler proofs prove the lemmas of section 2.4 as well.
 
-Further runs, none of them part of the test list, are listed below. Times
+5.2 Proofs outside CI
+---------------------
+
+The proofs below are run by ``make formal_full`` and are not in the test list,
+because together they take 1,308 s of CPU time, three times that of
+``make formal``. They are named by their SymbiYosys task. The
+CPU column is the process time that SymbiYosys reports, and the machine
+carried a load average of 12 to 16 during the runs. No run used more than
+60 MB.
+
+======================== ======================== ========== ==================== ======
+Task                     Properties               Engine     Result               CPU
+======================== ======================== ========== ==================== ======
+``cells_full_t5``        As ``cells``             smtbmc     Proved, k-induction  63 s
+                                                  yices      depth 6, Nr 2048, Nd
+                                                             512, T 5
+``cells_full_t6``        As ``cells``             smtbmc     As above, T 6        30 s
+                                                  yices
+``cells_full_t7``        As ``cells``             smtbmc     As above, T 7        82 s
+                                                  yices
+``cells_full_t8``        As ``cells``             smtbmc     As above, T 8        6 s
+                                                  yices
+``cells_full_t9``        As ``cells``             smtbmc     As above, T 9        72 s
+                                                  yices
+``cells_full_t10``       As ``cells``             smtbmc     As above, T 10       52 s
+                                                  yices
+``cells_full_t11``       As ``cells``             smtbmc     As above, T 11       128 s
+                                                  yices
+``cells_full_t12``       As ``cells``             smtbmc     As above, T 12       38 s
+                                                  yices
+``regions_full_t1_12``   As ``regions``           smtbmc     Proved, k-induction  270 s
+                                                  yices      depth 6, Nr 2048, Nd
+                                                             512, T 1 to 12
+``delivery_order_4id``   As ``delivery_order``    smtbmc     Proved, k-induction  205 s
+                                                  yices      depth 2, 2 clients,
+                                                             4 IDs
+``delivery_time_4id``    As ``delivery_time``     smtbmc     Proved, k-induction  362 s
+                                                  yices      depth 2, 2 clients,
+                                                             4 IDs
+======================== ======================== ========== ==================== ======
+
+With ``cells_full`` these runs prove exactly-once addressing and the region
+bounds at Nr 2048 and Nd 512 for every T from 1 to 12. The ``_4id`` runs, like the
+``_4id_2beat`` runs of section 5.1, prove the same lemmas as the 2-ID tasks
+that they repeat, and no lemma was added for them. The 4-ID order
+proof had given no result in 15 minutes with boolector, and closed with
+yices instead.
+
+5.3 Further runs
+----------------
+
+Further runs, none of them part of a make target, are listed below. Times
 are wall-clock.
 
 ============================================= ========== ======================
@@ -593,6 +671,15 @@ as arrays                                     yices      case no result after
 to 32 cycles                                             after 7 minutes
 ``kr_axi_mgr stop`` with a bound of 24 cycles smtbmc     Step 28 after 6
 to 36 cycles                                  boolector  minutes, stopped
+``cells_full`` with T 9 to 12                 smtbmc     No result, stopped
+                                              yices      after 3 minutes
+``kr_axi_rob delivery_order`` with 4 IDs and  smtbmc     Proved in 106 s
+2-beat bursts                                 boolector
+``kr_axi_rob delivery_order`` with 4 IDs      smtbmc     Fails in the induction
+and 2-beat bursts, depth 1                    boolector  step on
+                                                         ``f_round_robin``
+``kr_axi_mgr stop`` unbounded, bound of 24    abc pdr    No result at a 900 s
+cycles                                                   limit, at frame 26
 ============================================= ========== ======================
 
 One-line faults were applied to copies of the RTL to check that the proofs
@@ -617,12 +704,12 @@ a chirp                         ``f_block_slot``                ``a_cell_written
 ``kr_axi_rob``: the arriving    ``ids`` fails in the induction  Not run
 beat is left out of the next    step on ``f_heads``
 head's arrived count
-``kr_axi_rob``: every beat is   ``order`` fails at step 9 on    Not run
-read from the burst's first     ``f_in_order``, and
-RAM word                        ``delivery_order`` in the
-                                induction step on
+``kr_axi_rob``: every beat is   ``order`` fails at step 9 on    ``formal_sva_axi_mgr_order``,
+read from the burst's first     ``f_in_order``, and             ``formal_sva_axi_mgr_bw``
+RAM word                        ``delivery_order`` in the       and ``formal_sva_ctl_ring``
+                                induction step on               fail on ``a_in_order``
                                 ``f_position``
-``kr_axi_rob``: the round robin ``delivery_time`` fails in the  Not run
+``kr_axi_rob``: the round robin ``delivery_time`` fails in the  The same three tests pass
 starts from client 0 in every   induction step on ``f_timing``
 cycle
 =============================== =============================== ==========================
@@ -692,13 +779,15 @@ formal_sva_axi_mgr_bw    38
 
 The following checks are missing or weaker than intended.
 
-* The cube properties are proved by induction for every T only at Nr 128 and
-  Nd 32. At Nr 2048 and Nd 512 they are proved for T up to 4, and with T up
-  to 12 at Nd 512 the induction gave no result (section 5). Other sizes are
+* The cube properties are proved by induction for every T at Nr 128 and
+  Nd 32, and at Nr 2048 and Nd 512. At the largest frame CI proves them for
+  T up to 4 only, and T 5 to 12 are proved only by ``make formal_full``
+  (section 5.2), the count properties with one run per T. Other sizes are
   covered by simulation only.
-* Delivery order and delivery time in the reorder buffer are proved by
-  induction only with 2 IDs. With 4 IDs the order induction gave no result in
-  15 minutes, so there order is bounded to 14 cycles.
+* CI proves delivery order and delivery time in the reorder buffer by
+  induction with 4-beat bursts only at 2 IDs, and at 4 IDs only for bursts of
+  up to 2 beats. With 4 IDs and 4-beat bursts, order is bounded to 14 cycles
+  in CI, and both are proved only by ``make formal_full``.
 * The delivery clock starts once the tracked beat and every beat ahead of it
   have arrived. A bound from the beat's own arrival would also need a
   bound on how late the subordinate returns the beats of earlier bursts,
@@ -706,4 +795,5 @@ The following checks are missing or weaker than intended.
 * The stop bound is bounded to 29 cycles, so it covers only a STOP raised
   within the first 4 cycles after reset, with little traffic outstanding.
   Its induction would need a bound on the remaining work of every read and
-  write in flight, which no lemma gives yet.
+  write in flight, which no lemma gives yet, and abc pdr without such a lemma
+  gave no result in 15 minutes.

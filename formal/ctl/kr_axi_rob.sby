@@ -6,6 +6,8 @@ order
 order_cover
 delivery_order_4id
 delivery_time_4id
+delivery_order_4id_2beat
+delivery_time_4id_2beat
 
 [options]
 ids: mode prove
@@ -22,6 +24,10 @@ delivery_order_4id: mode prove
 delivery_order_4id: depth 2
 delivery_time_4id: mode prove
 delivery_time_4id: depth 2
+delivery_order_4id_2beat: mode prove
+delivery_order_4id_2beat: depth 2
+delivery_time_4id_2beat: mode prove
+delivery_time_4id_2beat: depth 2
 timeout 1500
 
 [engines]
@@ -32,6 +38,8 @@ order: abc bmc3
 order_cover: smtbmc bitwuzla
 delivery_order_4id: smtbmc --nomem yices
 delivery_time_4id: smtbmc --nomem yices
+delivery_order_4id_2beat: smtbmc --nomem boolector
+delivery_time_4id_2beat: smtbmc --nomem boolector
 
 [script]
 ids: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_IDS --top kr_axi_rob_formal -f formal/ctl/kr_axi_rob.f
@@ -41,6 +49,8 @@ order: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_ORDER -G NUM_CLIENTS=2 --t
 order_cover: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_ORDER -G NUM_CLIENTS=2 --top kr_axi_rob_formal -f formal/ctl/kr_axi_rob.f
 delivery_order_4id: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_DELIVERY -D KR_FORMAL_DELIVERY_ORDER -G NUM_CLIENTS=2 -G ID_W=2 --top kr_axi_rob_formal -f formal/ctl/kr_axi_rob.f
 delivery_time_4id: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_DELIVERY -D KR_FORMAL_DELIVERY_TIME -G NUM_CLIENTS=2 -G ID_W=2 --top kr_axi_rob_formal -f formal/ctl/kr_axi_rob.f
+delivery_order_4id_2beat: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_DELIVERY -D KR_FORMAL_DELIVERY_ORDER -G NUM_CLIENTS=2 -G ID_W=2 -G LEN_W=1 --top kr_axi_rob_formal -f formal/ctl/kr_axi_rob.f
+delivery_time_4id_2beat: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_DELIVERY -D KR_FORMAL_DELIVERY_TIME -G NUM_CLIENTS=2 -G ID_W=2 -G LEN_W=1 --top kr_axi_rob_formal -f formal/ctl/kr_axi_rob.f
 prep -top kr_axi_rob_formal
 
 [files]
