@@ -218,24 +218,23 @@ is checked and cleared there. A frame closed early by eof leaves its later
 cells unwritten by design, so such a frame is not checked for completeness.
 
 The ``cells`` task checks the count properties with fixed pages, which are
-added alike to the cell address and to every request address. The
-``regions`` task checks the region properties with free pages. Both are
-proved by k-induction at Nr 128 and Nd 32 (R 8), with every T from 1 to 12,
-which is the smallest frame the descriptor checks accept. ``cells_full`` and
-``regions_full`` prove the same at the largest frame, Nr 2048 and Nd 512
-(R 4), with T from 1 to 4. ``cells_full_t5`` to ``cells_full_t12`` prove the
-count properties at that frame with T fixed at 5 to 12, one run per value,
-outside CI. The row index (bin / R) x T + t is a product of two variables
-while T is free, and with T free above 4 the induction gave no result
-(section 5.3). With T fixed the product is by a constant, and each run
-closes within a few minutes. ``regions_full_t1_12`` proves the region
-properties at that frame for every T from 1 to 12 in one run, also outside
-CI. Induction closes
-because the properties are proved together with the lemmas of section 3.4,
-which tie the count to the position of the oldest word still in the pipeline.
-``cells_cover`` runs the same harness on a frame of Nr 8 and Nd 2, set through
-the harness parameters, and shows that a frame end with the tracked cell
-written once is reachable.
+added alike to the cell address and to every request address. The ``regions``
+task checks the region properties with free pages. Both are proved by
+k-induction at Nr 128 and Nd 32 (R 8), with every T from 1 to 12, which is the
+smallest frame the descriptor checks accept. ``cells_full`` and
+``regions_full`` prove the same at the largest frame, Nr 2048 and Nd 512 (R 4),
+with T from 1 to 4. ``cells_full_t5`` to ``cells_full_t12`` prove the count
+properties at that frame with T fixed at 5 to 12, one run per value, outside
+CI. The row index (bin / R) x T + t is a product of two variables while T is
+free, and with T free above 4 the induction gave no result (section 5.3). With
+T fixed the product is by a constant, and each run closes within a few minutes.
+``regions_full_t1_12`` proves the region properties at that frame for every T
+from 1 to 12 in one run, also outside CI. Induction closes because the
+properties are proved together with the lemmas of section 3.4, which tie the
+count to the position of the oldest word still in the pipeline. ``cells_cover``
+runs the same harness on a frame of Nr 8 and Nd 2, set through the harness
+parameters, and shows that a frame end with the tracked cell written once is
+reachable.
 
 The proof covers the addresses that enter the request FIFO. That the FIFO
 accepts every request (its room reservation) and that each burst's data
@@ -341,19 +340,19 @@ f_config_held       From the context load until the frame has left the
 -------------
 
 The reorder proofs run on ``kr_axi_rob`` alone, built with bursts of up to 4
-beats, 1-bit data and output buffers of 2 beats. The ID proof has three
-clients and 4 IDs, the bounded order proof two clients and 4 IDs, and the two
-delivery proofs two clients and 2 IDs. The ``_4id_2beat`` tasks repeat the
-two delivery proofs with 4 IDs and bursts of up to 2 beats, and the ``_4id``
-tasks with 4 IDs and 4-beat bursts, outside CI. These sizes are parameters
-of the module, and the RTL is otherwise unchanged. A tracked client and beat index
-are held in registers that keep their starting value, and the tracked
-request is the allocation of that client in the cycle that the free input
-``i_track`` chooses. When it is allocated, the number of beats the client is
-still owed plus the beat index gives the position at which the tracked beat
-must be delivered. Its data and error flag are recorded when it arrives, so a
-lost, duplicated or reordered beat is delivered at that position with data
-the solver can make differ.
+beats, 1-bit data and output buffers of 2 beats. The ID proof has three clients
+and 4 IDs, the bounded order proof two clients and 4 IDs, and the two delivery
+proofs two clients and 2 IDs. The ``_4id_2beat`` tasks repeat the two delivery
+proofs with 4 IDs and bursts of up to 2 beats, and the ``_4id`` tasks with 4
+IDs and 4-beat bursts, outside CI. These sizes are parameters of the module,
+and the RTL is otherwise unchanged. A tracked client and beat index are held in
+registers that keep their starting value, and the tracked request is the
+allocation of that client in the cycle that the free input ``i_track`` chooses.
+When it is allocated, the number of beats the client is still owed plus the
+beat index gives the position at which the tracked beat must be delivered. Its
+data and error flag are recorded when it arrives, so a lost, duplicated or
+reordered beat is delivered at that position with data the solver can make
+differ.
 
 The delivery clock of the tracked beat starts once the beat and every beat
 ahead of it for its client have arrived. The requests ahead are those of the
@@ -575,20 +574,19 @@ together. The CPU figures of those two are the process time that SymbiYosys
 reports. ``make formal``, which runs all 20, took 436 s of CPU time and 12.4
 minutes of wall-clock time at a load average of about 15, measured with
 ``/usr/bin/time``. The two ``kr_ctl`` proofs that came near their time limit
-took 449 s (``descriptor``) and 100 s
-(``prove``) of CPU time with abc pdr, measured the same way before the change
-to k-induction. Every proof still proves the same properties, and the
-scheduler proofs prove the lemmas of section 2.4 as well.
+took 449 s (``descriptor``) and 100 s (``prove``) of CPU time with abc pdr,
+measured the same way before the change to k-induction. Every proof still
+proves the same properties, and the scheduler proofs prove the lemmas of
+section 2.4 as well.
 
 5.2 Proofs outside CI
 ---------------------
 
 The proofs below are run by ``make formal_full`` and are not in the test list,
-because together they take 1,308 s of CPU time, three times that of
-``make formal``. They are named by their SymbiYosys task. The
-CPU column is the process time that SymbiYosys reports, and the machine
-carried a load average of 12 to 16 during the runs. No run used more than
-60 MB.
+because together they take 1,308 s of CPU time, three times that of ``make
+formal``. They are named by their SymbiYosys task. The CPU column is the
+process time that SymbiYosys reports, and the machine carried a load average of
+12 to 16 during the runs. No run used more than 60 MB.
 
 ======================== ======================== ========== ==================== ======
 Task                     Properties               Engine     Result               CPU
@@ -622,11 +620,10 @@ Task                     Properties               Engine     Result             
 ======================== ======================== ========== ==================== ======
 
 With ``cells_full`` these runs prove exactly-once addressing and the region
-bounds at Nr 2048 and Nd 512 for every T from 1 to 12. The ``_4id`` runs, like the
-``_4id_2beat`` runs of section 5.1, prove the same lemmas as the 2-ID tasks
-that they repeat, and no lemma was added for them. The 4-ID order
-proof had given no result in 15 minutes with boolector, and closed with
-yices instead.
+bounds at Nr 2048 and Nd 512 for every T from 1 to 12. The ``_4id`` runs, like
+the ``_4id_2beat`` runs of section 5.1, prove the same lemmas as the 2-ID tasks
+that they repeat, and no lemma was added for them. The 4-ID order proof had
+given no result in 15 minutes with boolector, and closed with yices instead.
 
 5.3 Further runs
 ----------------
