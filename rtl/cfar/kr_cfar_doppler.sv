@@ -39,21 +39,9 @@ module kr_cfar_doppler
   localparam int GUARD_W = $clog2(GUARD_LEN);
   localparam int DIFF_W = ALIGN_W + 2;
 
-  // Power words are normalised, so they compare as unsigned integers.
-  // Exponent and mantissa are compared apart to keep each comparator within
-  // one add width.
-  function automatic logic word_below(input logic [POWER_W-1:0] word,
-                                      input logic [POWER_W-1:0] other);
-    logic [ POWER_EXP_W-1:0] word_exp;
-    logic [ POWER_EXP_W-1:0] other_exp;
-    logic [POWER_MANT_W-1:0] word_mant;
-    logic [POWER_MANT_W-1:0] other_mant;
-    {word_exp, word_mant}   = word;
-    {other_exp, other_mant} = other;
-    if (word_exp != other_exp) return word_exp < other_exp;
-    return word_mant < other_mant;
-  endfunction
-
+  // Every word of a row is aligned to the row exponent as it enters. Aligned
+  // values keep the order of the words, so the value of each rank is that of
+  // the word of the same rank.
   // ==========================================================================
   // Entry register
   // ==========================================================================
@@ -63,8 +51,17 @@ module kr_cfar_doppler
   logic                   first_r;
   logic                   cut_step_r;
   logic                   cut_step_2_r;
-  logic [    POWER_W-1:0] word_r;
+  logic [    ALIGN_W-1:0] value_r;
   logic [POWER_EXP_W-1:0] exp_r;
+  logic [    ALIGN_W-1:0] entry_value;
+
+  kr_cfar_align #(
+      .ALIGN_W(ALIGN_W)
+  ) u_align_entry (
+      .i_word (i_word),
+      .i_exp  (i_exp),
+      .o_value(entry_value)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -84,8 +81,8 @@ module kr_cfar_doppler
 
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
-      word_r <= i_word;
-      exp_r  <= i_exp;
+      value_r <= entry_value;
+      exp_r   <= i_exp;
     end
   end
 
@@ -97,7 +94,7 @@ module kr_cfar_doppler
   // Each side is a ring in which the entering cell takes the slot of the cell
   // that leaves. The rank of a present slot counts the present slots below
   // it, and an older slot sorts below a younger one of equal value.
-  logic [    SLOTS-1:0][POWER_W-1:0] key_r;
+  logic [    SLOTS-1:0][ALIGN_W-1:0] key_r;
   logic [    SLOTS-1:0][ RANK_W-1:0] rank_r;
   logic [    SLOTS-1:0]              present_r;
   logic [   SIDE_W-1:0]              lead_slot_r;
@@ -105,7 +102,7 @@ module kr_cfar_doppler
 
   // Cells between the lead and the lag side, newest first. Position k holds
   // the cell that left the lead side k words ago.
-  logic [GUARD_LEN-1:0][POWER_W-1:0] guard_r;
+  logic [GUARD_LEN-1:0][ALIGN_W-1:0] guard_r;
   logic [GUARD_LEN-1:0]              guard_valid_r;
   logic [  GUARD_W-1:0]              cut_tap;
   logic [  GUARD_W-1:0]              lag_tap;
@@ -122,9 +119,9 @@ module kr_cfar_doppler
   // ring
   logic                          event_valid;
   logic [     SLOT_W-1:0]        event_slot;
-  logic [    POWER_W-1:0]        event_word;
+  logic [    ALIGN_W-1:0]        event_word;
   logic [      SLOTS-1:0]        present_now;
-  logic [    POWER_W-1:0]        old_word;
+  logic [    ALIGN_W-1:0]        old_word;
   logic                          old_present;
   logic [     RANK_W-1:0]        old_rank;
   logic                          remove;
@@ -137,7 +134,7 @@ module kr_cfar_doppler
   assign present_now = (lead_event && first_r) ? '0 : present_r;
   assign event_valid = lead_event || (lag_event_r && guard_valid_r[lag_tap]);
   assign event_slot = lead_event ? {1'b0, lead_slot} : {1'b1, lag_slot_r};
-  assign event_word = lead_event ? word_r : guard_r[lag_tap];
+  assign event_word = lead_event ? value_r : guard_r[lag_tap];
   assign old_word = key_r[event_slot];
   assign old_present = present_now[event_slot];
   assign old_rank = rank_r[event_slot];
@@ -153,7 +150,7 @@ module kr_cfar_doppler
 
   always_comb begin
     for (int i = 0; i < SLOTS; i++) begin
-      less[i] = present_now[i] && (SLOT_W'(i) != event_slot) && !word_below(event_word, key_r[i]);
+      less[i] = present_now[i] && (SLOT_W'(i) != event_slot) && event_word >= key_r[i];
     end
     new_rank = RANK_W'(count_ones(less));
     for (int i = 0; i < SLOTS; i++) begin
@@ -198,25 +195,6 @@ module kr_cfar_doppler
   // Running sums
   // ==========================================================================
 
-  logic [ALIGN_W-1:0] enter_value;
-  logic [ALIGN_W-1:0] leave_value;
-
-  kr_cfar_align #(
-      .ALIGN_W(ALIGN_W)
-  ) u_align_enter (
-      .i_word (event_word),
-      .i_exp  (exp_r),
-      .o_value(enter_value)
-  );
-
-  kr_cfar_align #(
-      .ALIGN_W(ALIGN_W)
-  ) u_align_leave (
-      .i_word (old_word),
-      .i_exp  (exp_r),
-      .o_value(leave_value)
-  );
-
   // The true sums never leave SUM_W bits, so the sums wrap harmlessly
   logic signed [ DIFF_W-1:0] diff_r;
   logic                      lead_add_r;
@@ -238,7 +216,7 @@ module kr_cfar_doppler
   end
 
   always_ff @(posedge i_clk) begin
-    diff_r <= $signed({2'b00, enter_value}) - $signed({2'b00, remove ? leave_value : {ALIGN_W{1'b0}}});
+    diff_r <= $signed({2'b00, event_word}) - $signed({2'b00, remove ? old_word : {ALIGN_W{1'b0}}});
   end
 
   always_ff @(posedge i_clk) begin
@@ -258,18 +236,19 @@ module kr_cfar_doppler
 
   logic                   select_r;
   logic                   output_r;
-  logic [    POWER_W-1:0] cut_word_r;
+  logic [    ALIGN_W-1:0] cut_value_r;
   logic [POWER_EXP_W-1:0] cut_exp_r;
-  logic [    POWER_W-1:0] ordered_word_r;
+  logic [    ALIGN_W-1:0] ordered_value_r;
+  logic [    ALIGN_W-1:0] cut_out_r;
   logic [POWER_EXP_W-1:0] exp_out_r;
-  logic [    POWER_W-1:0] ranked_word;
+  logic [    ALIGN_W-1:0] ranked_value;
   logic [      SLOTS-1:0] hit;
 
   always_comb begin
-    ranked_word = '0;
+    ranked_value = '0;
     for (int i = 0; i < SLOTS; i++) begin
       hit[i] = present_r[i] && rank_r[i] == RANK_W'(i_rank);
-      if (hit[i]) ranked_word = ranked_word | key_r[i];
+      if (hit[i]) ranked_value = ranked_value | key_r[i];
     end
   end
 
@@ -287,38 +266,20 @@ module kr_cfar_doppler
   // event, so the exponent is taken with the centre word
   always_ff @(posedge i_clk) begin
     if (lag_event_r) begin
-      cut_word_r <= guard_r[cut_tap];
-      cut_exp_r  <= exp_r;
+      cut_value_r <= guard_r[cut_tap];
+      cut_exp_r   <= exp_r;
     end
     if (select_r) begin
-      ordered_word_r <= ranked_word;
-      exp_out_r      <= cut_exp_r;
+      ordered_value_r <= ranked_value;
+      cut_out_r       <= cut_value_r;
+      exp_out_r       <= cut_exp_r;
     end
   end
 
-  logic [ALIGN_W-1:0] ordered_value;
-  logic [ALIGN_W-1:0] cut_value;
-
-  kr_cfar_align #(
-      .ALIGN_W(ALIGN_W)
-  ) u_align_ordered (
-      .i_word (ordered_word_r),
-      .i_exp  (exp_out_r),
-      .o_value(ordered_value)
-  );
-
-  kr_cfar_align #(
-      .ALIGN_W(ALIGN_W)
-  ) u_align_cut (
-      .i_word (cut_word_r),
-      .i_exp  (exp_out_r),
-      .o_value(cut_value)
-  );
-
   always_ff @(posedge i_clk) begin
     if (output_r) begin
-      o_ordered  <= ordered_value;
-      o_cut      <= cut_value;
+      o_ordered  <= ordered_value_r;
+      o_cut      <= cut_out_r;
       o_exp      <= exp_out_r;
       o_sum_lag  <= sum_lag_r;
       o_sum_lead <= sum_lead_r;

@@ -106,12 +106,13 @@ module kr_cfar_line
   logic [   ROW_W:0]                  guard_sweep;
   logic                               accept;
   logic                               slot_free;
+  logic                               write_open;
 
   // Sweep s tests row s - E, so its oldest row is s - 2E. A slot is free once
   // no sweep in progress or to come needs its old row.
   assign slot_free = (rows_in_r + (ROW_W + 1)'({i_extent, 1'b0})) <=
       (guard_sweep + (ROW_W + 1)'(SLOTS - 1));
-  assign o_pw_ready = i_rst_n && i_sweeping && (rows_in_r < i_nr) && slot_free;
+  assign o_pw_ready = i_rst_n && i_sweeping && (rows_in_r < i_nr) && slot_free && write_open;
   assign accept = i_pw_valid && o_pw_ready;
 
   always_ff @(posedge i_clk) begin
@@ -350,20 +351,28 @@ module kr_cfar_line
 
   // Slot s sits in bank s mod 9 at row group s / 9. Every bank reads its slot
   // of the column group of a full step, and the bank of the swept row reads
-  // its Doppler word. Both ports are registered per bank, because one address
-  // net would otherwise drive every macro of the buffer.
+  // its Doppler word. Each bank is a one-port RAM with its port registered
+  // next to it, because one address net would otherwise drive every macro of
+  // the buffer.
+  //
+  // The row being written is newer than every row of the sweep, and its slot
+  // held a row older than every row of the sweep, so the column read of that
+  // slot is never used. A write takes the port in any cycle without a read
+  // and in the column read of its own slot, which gives the writing bank at
+  // least one cycle in each full step. Input waits for such a cycle.
   logic [  GROUP_W-1:0]                write_group;
   logic [   BANK_W-1:0]                write_bank;
   logic [LB_ADDR_W-1:0]                entry_addr;
-  logic [    BANKS-1:0]                write_en_r;
-  logic [    BANKS-1:0][LB_ADDR_W-1:0] write_addr_r;
-  logic [    BANKS-1:0][  POWER_W-1:0] write_data_r;
-  logic [    BANKS-1:0]                read_en_r;
-  logic [    BANKS-1:0][LB_ADDR_W-1:0] read_addr_r;
+  logic [    BANKS-1:0]                write_free;
+  logic [    BANKS-1:0]                port_en_r;
+  logic [    BANKS-1:0]                port_write_r;
+  logic [    BANKS-1:0][LB_ADDR_W-1:0] port_addr_r;
+  logic [    BANKS-1:0][  POWER_W-1:0] port_data_r;
 
   assign write_group = group_of(slot_in_r);
   assign write_bank  = bank_of(slot_in_r);
   assign entry_addr  = {group_of(sweep_slot_r), entry_col_r};
+  assign write_open  = write_free[write_bank];
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     logic               write_here;
@@ -372,6 +381,8 @@ module kr_cfar_line
 
     assign write_here = accept && write_bank == BANK_W'(b);
     assign entry_here = entry_step && read_tag.bank == BANK_W'(b);
+    assign write_free[b] = !entry_here && (!gather_step || gather_group == write_group);
+
     always_comb begin
       unique case (phase_r)
         GROUP_W'(1): gather_group = next_group(first_group_r[b]);
@@ -382,32 +393,32 @@ module kr_cfar_line
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        write_en_r[b] <= 1'b0;
-        read_en_r[b]  <= 1'b0;
+        port_en_r[b]    <= 1'b0;
+        port_write_r[b] <= 1'b0;
       end else begin
-        write_en_r[b] <= write_here;
-        read_en_r[b]  <= gather_step || entry_here;
+        port_en_r[b]    <= write_here || gather_step || entry_here;
+        port_write_r[b] <= write_here;
       end
     end
 
     always_ff @(posedge i_clk) begin
       if (write_here) begin
-        write_addr_r[b] <= {write_group, col_in_r};
-        write_data_r[b] <= i_pw.power;
+        port_addr_r[b] <= {write_group, col_in_r};
+        port_data_r[b] <= i_pw.power;
+      end else begin
+        port_addr_r[b] <= entry_here ? entry_addr : {gather_group, gather_col_r};
       end
-      read_addr_r[b] <= entry_here ? entry_addr : {gather_group, gather_col_r};
     end
 
-    kr_ram_1r1w #(
+    kr_ram_1rw #(
         .DEPTH(GROUPS * ND_MAX),
         .WIDTH(POWER_W)
     ) u_ram (
         .i_clk    (i_clk),
-        .i_wr_en  (write_en_r[b]),
-        .i_wr_addr(write_addr_r[b]),
-        .i_wr_data(write_data_r[b]),
-        .i_rd_en  (read_en_r[b]),
-        .i_rd_addr(read_addr_r[b]),
+        .i_en     (port_en_r[b]),
+        .i_wr     (port_write_r[b]),
+        .i_addr   (port_addr_r[b]),
+        .i_wr_data(port_data_r[b]),
         .o_rd_data(o_bank_data[b])
     );
   end

@@ -51,7 +51,6 @@ module kr_cfar_range
   localparam int RANK_W = $clog2(2 * TRAIN_MAX);
   localparam int TALLY_W = RANK_W + 1;
   localparam int RANKS_W = POSITIONS * RANK_W;
-  localparam int LANE_SUM_W = ALIGN_W + 2;
   localparam int EDGE_W = ROW_W + 3;
   localparam int OUT_DELAY = 7;
 
@@ -109,13 +108,25 @@ module kr_cfar_range
 
   // Row of position p is sweep - extent + p - CENTRE, present when inside the
   // frame
+  // Both edges are clipped to the column first, so that each position
+  // compares against a short value
+  function automatic logic [POS_W-1:0] clip_edge(input logic signed [EDGE_W-1:0] edge_pos);
+    if (edge_pos < 0) return '0;
+    if (edge_pos > EDGE_W'(POSITIONS)) return POS_W'(POSITIONS);
+    return POS_W'(edge_pos);
+  endfunction
+
   function automatic logic [POSITIONS-1:0] present_of(input logic [ROW_W:0] sweep);
     logic signed [EDGE_W-1:0] low;
     logic signed [EDGE_W-1:0] high;
-    logic [POSITIONS-1:0] present;
-    low  = EDGE_W'(CENTRE) + EDGE_W'(i_extent) - EDGE_W'(sweep);
-    high = low + EDGE_W'(i_nr);
-    for (int p = 0; p < POSITIONS; p++) present[p] = EDGE_W'(p) >= low && EDGE_W'(p) < high;
+    logic        [ POS_W-1:0] low_clip;
+    logic        [ POS_W-1:0] high_clip;
+    logic        [POSITIONS-1:0] present;
+    low       = EDGE_W'(CENTRE) + EDGE_W'(i_extent) - EDGE_W'(sweep);
+    high      = low + EDGE_W'(i_nr);
+    low_clip  = clip_edge(low);
+    high_clip = clip_edge(high);
+    for (int p = 0; p < POSITIONS; p++) present[p] = POS_W'(p) >= low_clip && POS_W'(p) < high_clip;
     return present;
   endfunction
 
@@ -182,16 +193,21 @@ module kr_cfar_range
   logic [  COL_W-1:0] rank_write_col_r;
   logic [RANKS_W-1:0] rank_write_data_r;
 
-  kr_ram_1r1w #(
+  // Loads come on a fixed phase of the four-cycle step, so the write of a
+  // column, seven cycles after its first group, never meets a read
+  logic rank_read_en;
+
+  assign rank_read_en = i_load && i_load_group == GROUP_W'(1);
+
+  kr_ram_1rw #(
       .DEPTH(ND_MAX),
       .WIDTH(RANKS_W)
   ) u_ranks (
       .i_clk    (i_clk),
-      .i_wr_en  (rank_write_r),
-      .i_wr_addr(rank_write_col_r),
+      .i_en     (rank_read_en || rank_write_r),
+      .i_wr     (rank_write_r),
+      .i_addr   (rank_write_r ? rank_write_col_r : i_col),
       .i_wr_data(rank_write_data_r),
-      .i_rd_en  (i_load && i_load_group == GROUP_W'(1)),
-      .i_rd_addr(i_col),
       .o_rd_data(rank_read)
   );
 
@@ -371,11 +387,21 @@ module kr_cfar_range
   // Sums
   // ==========================================================================
 
-  // Each lane accumulates its three groups, then a tree of one add a stage
-  // joins the lanes
-  logic [LANES-1:0][  ALIGN_W-1:0] lane_value;
-  logic [LANES-1:0][LANE_SUM_W-1:0] lane_lag_r;
-  logic [LANES-1:0][LANE_SUM_W-1:0] lane_lead_r;
+  // Group 0 holds lag cells only and group 2 lead cells only. In group 1,
+  // lanes 0 to 3 are lag cells, lane 4 is the CUT and lanes 5 to 8 are lead
+  // cells. One tree of one add a stage therefore serves both sides: the whole
+  // group goes to its side, and group 1 is split after the third level.
+  localparam int LEVEL_1_W = ALIGN_W + 1;
+  localparam int LEVEL_2_W = ALIGN_W + 2;
+  localparam int LEVEL_3_W = ALIGN_W + 3;
+  localparam int SPLIT_LANE = LANES / 2;
+
+  if (LANES != 9 || CENTRE != LANES + SPLIT_LANE) begin : g_tree_check
+    $error("the sum tree is built for nine lanes around the CUT");
+  end
+
+  logic [LANES-1:0][ALIGN_W-1:0] lane_value;
+  logic [LANES-1:0][ALIGN_W-1:0] lane_train;
 
   for (genvar i = 0; i < LANES; i++) begin : g_lane
     kr_cfar_align #(
@@ -386,46 +412,67 @@ module kr_cfar_range
         .o_value(lane_value[i])
     );
 
-    logic lane_lag;
-    logic lane_lead;
+    logic lane_used;
 
-    assign lane_lag = step_present_r[LANES*int'(process_group)+i] &&
-        lag_new[LANES*int'(process_group)+i];
-    assign lane_lead = step_present_r[LANES*int'(process_group)+i] &&
-        lead_new[LANES*int'(process_group)+i];
-
-    always_ff @(posedge i_clk) begin
-      if (process_valid) begin
-        lane_lag_r[i] <= (process_group == '0 ? '0 : lane_lag_r[i]) +
-            (lane_lag ? LANE_SUM_W'(lane_value[i]) : '0);
-        lane_lead_r[i] <= (process_group == '0 ? '0 : lane_lead_r[i]) +
-            (lane_lead ? LANE_SUM_W'(lane_value[i]) : '0);
-      end
-    end
+    assign lane_used = step_present_r[LANES*int'(process_group)+i] &&
+        (lag_new[LANES*int'(process_group)+i] || lead_new[LANES*int'(process_group)+i]);
+    assign lane_train[i] = lane_used ? lane_value[i] : '0;
   end
 
-  logic [4:0][SUM_W-1:0] lag_1_r;
-  logic [4:0][SUM_W-1:0] lead_1_r;
-  logic [2:0][SUM_W-1:0] lag_2_r;
-  logic [2:0][SUM_W-1:0] lead_2_r;
-  logic [1:0][SUM_W-1:0] lag_3_r;
-  logic [1:0][SUM_W-1:0] lead_3_r;
-  logic [SUM_W-1:0]      lag_4_r;
-  logic [SUM_W-1:0]      lead_4_r;
+  // Tree levels
+  logic [3:0][LEVEL_1_W-1:0] pair_r;
+  logic [  ALIGN_W-1:0]      split_1_r;
+  logic [LEVEL_2_W-1:0]      low_2_r;
+  logic [LEVEL_2_W-1:0]      high_2_r;
+  logic [  ALIGN_W-1:0]      split_2_r;
+  logic [LEVEL_3_W-1:0]      low_3_r;
+  logic [LEVEL_2_W-1:0]      high_3_r;
+  logic [    SUM_W-1:0]      group_4_r;
+  logic [LEVEL_2_W-1:0]      lead_part_r;
+  logic [    SUM_W-1:0]      sum_lag_r;
+  logic [    SUM_W-1:0]      sum_lead_r;
 
   always_ff @(posedge i_clk) begin
-    for (int k = 0; k < 4; k++) begin
-      lag_1_r[k]  <= SUM_W'(lane_lag_r[2*k]) + SUM_W'(lane_lag_r[2*k+1]);
-      lead_1_r[k] <= SUM_W'(lane_lead_r[2*k]) + SUM_W'(lane_lead_r[2*k+1]);
+    pair_r[0] <= LEVEL_1_W'(lane_train[0]) + LEVEL_1_W'(lane_train[1]);
+    pair_r[1] <= LEVEL_1_W'(lane_train[2]) + LEVEL_1_W'(lane_train[3]);
+    pair_r[2] <= LEVEL_1_W'(lane_train[5]) + LEVEL_1_W'(lane_train[6]);
+    pair_r[3] <= LEVEL_1_W'(lane_train[7]) + LEVEL_1_W'(lane_train[8]);
+    split_1_r <= lane_train[SPLIT_LANE];
+    low_2_r   <= LEVEL_2_W'(pair_r[0]) + LEVEL_2_W'(pair_r[1]);
+    high_2_r  <= LEVEL_2_W'(pair_r[2]) + LEVEL_2_W'(pair_r[3]);
+    split_2_r <= split_1_r;
+    low_3_r   <= LEVEL_3_W'(low_2_r) + LEVEL_3_W'(split_2_r);
+    high_3_r  <= high_2_r;
+    group_4_r <= SUM_W'(low_3_r) + SUM_W'(high_3_r);
+  end
+
+  // Group of each tree level
+  logic [3:0]              tree_valid_r;
+  logic [3:0][GROUP_W-1:0] tree_group_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) tree_valid_r <= '0;
+    else tree_valid_r <= {tree_valid_r[2:0], process_valid};
+  end
+
+  always_ff @(posedge i_clk) begin
+    tree_group_r <= {tree_group_r[2:0], process_group};
+  end
+
+  // The lag sum joins group 0 with the lag half of group 1 as both leave the
+  // tree, and the lead half of group 1 waits for group 2
+  logic level_3_split;
+
+  assign level_3_split = tree_valid_r[2] && tree_group_r[2] == GROUP_W'(1);
+
+  always_ff @(posedge i_clk) begin
+    if (level_3_split) begin
+      sum_lag_r   <= group_4_r + SUM_W'(low_3_r);
+      lead_part_r <= high_3_r;
     end
-    lag_1_r[4]  <= SUM_W'(lane_lag_r[8]);
-    lead_1_r[4] <= SUM_W'(lane_lead_r[8]);
-    lag_2_r     <= {lag_1_r[4], lag_1_r[2] + lag_1_r[3], lag_1_r[0] + lag_1_r[1]};
-    lead_2_r    <= {lead_1_r[4], lead_1_r[2] + lead_1_r[3], lead_1_r[0] + lead_1_r[1]};
-    lag_3_r     <= {lag_2_r[2], lag_2_r[0] + lag_2_r[1]};
-    lead_3_r    <= {lead_2_r[2], lead_2_r[0] + lead_2_r[1]};
-    lag_4_r     <= lag_3_r[0] + lag_3_r[1];
-    lead_4_r    <= lead_3_r[0] + lead_3_r[1];
+    if (tree_valid_r[3] && tree_group_r[3] == GROUP_W'(2)) begin
+      sum_lead_r <= group_4_r + SUM_W'(lead_part_r);
+    end
   end
 
   // ==========================================================================
@@ -475,8 +522,8 @@ module kr_cfar_range
     ordered_line_r[1] <= ordered_line_r[0];
   end
 
-  assign o_sum_lag    = lag_4_r;
-  assign o_sum_lead   = lead_4_r;
+  assign o_sum_lag    = sum_lag_r;
+  assign o_sum_lead   = sum_lead_r;
   assign o_count_lag  = side_line_r[OUT_DELAY-1].count_lag;
   assign o_count_lead = side_line_r[OUT_DELAY-1].count_lead;
   assign o_cut        = side_line_r[OUT_DELAY-1].cut;
@@ -490,6 +537,8 @@ module kr_cfar_range
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_load && i_load_group != '0
                    |-> $past(i_load) && i_load_group == $past(i_load_group) + GROUP_W'(1));
+  a_rank_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rank_read_en && rank_write_r));
   a_window_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_load |-> i_train >= 4'd1 && i_train <= 4'(TRAIN_MAX)
