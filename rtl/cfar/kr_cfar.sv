@@ -52,7 +52,7 @@ module kr_cfar
   // feed, to the test inputs, and through the threshold
   localparam int DOPPLER_LATENCY = 5;
   localparam int RANGE_LATENCY = 8;
-  localparam int THRESH_LATENCY = 7;
+  localparam int THRESH_LATENCY = 9;
   localparam int JOIN_STAGE = DOPPLER_LATENCY + THRESH_LATENCY;
   localparam int RANGE_TAIL = RANGE_LATENCY + THRESH_LATENCY;
   // The range column of a cell is fed one full step before its last Doppler
@@ -450,6 +450,8 @@ module kr_cfar
       .COUNT_W(COUNT_W)
   ) u_thresh (
       .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_valid     (dop_to_thresh || range_to_thresh),
       .i_type      (thresh_type),
       .i_scale     (thresh_scale),
       .i_sum_lag   (thresh_sum_lag),

@@ -82,27 +82,33 @@ module kr_cfar_range
 
   // Between two rows each side loses its farthest or nearest cell and gains
   // one at the other end. Positions are those of the new row, and ranks kept
-  // from the row before sit one position higher.
-  logic [POSITIONS-1:0] lag_new;
-  logic [POSITIONS-1:0] lead_new;
-  logic [POSITIONS-1:0] stay;
-  logic [POSITIONS-1:0] test_cells;
-  logic [    POS_W-1:0] in_lag_pos;
-  logic [    POS_W-1:0] in_lead_pos;
-  logic [    POS_W-1:0] out_lag_pos;
-  logic [    POS_W-1:0] out_lead_pos;
+  // from the row before sit one position higher. The window is static for a
+  // frame, so its positions and masks are registered to keep the window
+  // arithmetic out of the exponent search.
+  logic [POSITIONS-1:0] lag_new_r;
+  logic [POSITIONS-1:0] lead_new_r;
+  logic [POSITIONS-1:0] stay_r;
+  logic [POSITIONS-1:0] test_cells_r;
+  logic [    POS_W-1:0] in_lag_pos_r;
+  logic [    POS_W-1:0] in_lead_pos_r;
+  logic [    POS_W-1:0] out_lag_pos_r;
+  logic [    POS_W-1:0] out_lead_pos_r;
 
-  assign in_lag_pos   = POS_W'(CENTRE - 1) - POS_W'(i_guard);
-  assign in_lead_pos  = POS_W'(CENTRE) + POS_W'(i_extent);
-  assign out_lag_pos  = POS_W'(CENTRE - 1) - POS_W'(i_extent);
-  assign out_lead_pos = POS_W'(CENTRE) + POS_W'(i_guard);
+  always_ff @(posedge i_clk) begin
+    in_lag_pos_r   <= POS_W'(CENTRE - 1) - POS_W'(i_guard);
+    in_lead_pos_r  <= POS_W'(CENTRE) + POS_W'(i_extent);
+    out_lag_pos_r  <= POS_W'(CENTRE - 1) - POS_W'(i_extent);
+    out_lead_pos_r <= POS_W'(CENTRE) + POS_W'(i_guard);
+  end
 
-  always_comb begin
+  always_ff @(posedge i_clk) begin
     for (int p = 0; p < POSITIONS; p++) begin
-      lag_new[p] = POS_W'(p) > out_lag_pos && POS_W'(p) <= in_lag_pos;
-      lead_new[p] = POS_W'(p) > out_lead_pos && POS_W'(p) <= in_lead_pos;
-      stay[p] = (lag_new[p] && POS_W'(p) != in_lag_pos) || (lead_new[p] && POS_W'(p) != in_lead_pos);
-      test_cells[p] = lag_new[p] || lead_new[p] || p == CENTRE;
+      lag_new_r[p] <= POS_W'(p) > out_lag_pos_r && POS_W'(p) <= in_lag_pos_r;
+      lead_new_r[p] <= POS_W'(p) > out_lead_pos_r && POS_W'(p) <= in_lead_pos_r;
+      stay_r[p] <= (POS_W'(p) > out_lag_pos_r && POS_W'(p) < in_lag_pos_r) ||
+          (POS_W'(p) > out_lead_pos_r && POS_W'(p) < in_lead_pos_r);
+      test_cells_r[p] <= (POS_W'(p) > out_lag_pos_r && POS_W'(p) <= in_lag_pos_r) ||
+          (POS_W'(p) > out_lead_pos_r && POS_W'(p) <= in_lead_pos_r) || p == CENTRE;
     end
   end
 
@@ -166,12 +172,12 @@ module kr_cfar_range
     in_lead_word = in_lead_run_r;
     for (int i = 0; i < LANES; i++) begin
       lane_in_test[i] = present_now[LANES*int'(i_load_group)+i] &&
-          test_cells[LANES*int'(i_load_group)+i];
+          test_cells_r[LANES*int'(i_load_group)+i];
       if (lane_in_test[i] && i_lanes[i][POWER_W-1-:POWER_EXP_W] > group_exp) begin
         group_exp = i_lanes[i][POWER_W-1-:POWER_EXP_W];
       end
-      if (POS_W'(LANES * int'(i_load_group) + i) == in_lag_pos) in_lag_word = i_lanes[i];
-      if (POS_W'(LANES * int'(i_load_group) + i) == in_lead_pos) in_lead_word = i_lanes[i];
+      if (POS_W'(LANES * int'(i_load_group) + i) == in_lag_pos_r) in_lag_word = i_lanes[i];
+      if (POS_W'(LANES * int'(i_load_group) + i) == in_lead_pos_r) in_lead_word = i_lanes[i];
     end
   end
 
@@ -276,13 +282,13 @@ module kr_cfar_range
   assign process_valid = load_line_r[2];
   assign process_group = group_line_r[2];
   assign lane_word = lanes_line_r[2];
-  assign in_lag_valid = step_present_r[in_lag_pos];
-  assign in_lead_valid = step_present_r[in_lead_pos];
-  assign out_lag_valid = step_present_r[out_lag_pos];
-  assign out_lead_valid = step_present_r[out_lead_pos];
-  assign out_lag_rank = rank_field(step_ranks_r, int'(out_lag_pos) + 1);
-  assign out_lead_rank = rank_field(step_ranks_r, int'(out_lead_pos) + 1);
-  assign cells = TALLY_W'($countones(step_present_r & (lag_new | lead_new)));
+  assign in_lag_valid = step_present_r[in_lag_pos_r];
+  assign in_lead_valid = step_present_r[in_lead_pos_r];
+  assign out_lag_valid = step_present_r[out_lag_pos_r];
+  assign out_lead_valid = step_present_r[out_lead_pos_r];
+  assign out_lag_rank = rank_field(step_ranks_r, int'(out_lag_pos_r) + 1);
+  assign out_lead_rank = rank_field(step_ranks_r, int'(out_lead_pos_r) + 1);
+  assign cells = TALLY_W'($countones(step_present_r & (lag_new_r | lead_new_r)));
   assign target_rank = (TALLY_W'(i_rank) < cells) ? RANK_W'(i_rank) : RANK_W'(cells - TALLY_W'(1));
 
   // Each kept cell moves down for every leaving cell below it and up for
@@ -299,7 +305,7 @@ module kr_cfar_range
       position = LANES * int'(process_group) + i;
       old_rank = rank_field(step_ranks_r, position + 1);
       tie_younger = position > CENTRE;
-      lane_stay[i] = step_present_r[position] && stay[position];
+      lane_stay[i] = step_present_r[position] && stay_r[position];
       below_lag[i] = word_below(step_in_lag_r, lane_word[i]) ||
           (tie_younger && step_in_lag_r == lane_word[i]);
       below_lead[i] = word_below(step_in_lead_r, lane_word[i]);
@@ -363,8 +369,8 @@ module kr_cfar_range
 
   always_comb begin
     written_ranks = new_ranks_r;
-    written_ranks[int'(in_lag_pos)*RANK_W+:RANK_W] = in_lag_rank;
-    written_ranks[int'(in_lead_pos)*RANK_W+:RANK_W] = in_lead_rank;
+    written_ranks[int'(in_lag_pos_r)*RANK_W+:RANK_W] = in_lag_rank;
+    written_ranks[int'(in_lead_pos_r)*RANK_W+:RANK_W] = in_lead_rank;
   end
 
   always_ff @(posedge i_clk) begin
@@ -415,7 +421,7 @@ module kr_cfar_range
     logic lane_used;
 
     assign lane_used = step_present_r[LANES*int'(process_group)+i] &&
-        (lag_new[LANES*int'(process_group)+i] || lead_new[LANES*int'(process_group)+i]);
+        (lag_new_r[LANES*int'(process_group)+i] || lead_new_r[LANES*int'(process_group)+i]);
     assign lane_train[i] = lane_used ? lane_value[i] : '0;
   end
 
@@ -513,8 +519,8 @@ module kr_cfar_range
     side_line_r[0] <= '{
         cut: cut_value,
         exp: step_exp_r,
-        count_lag: COUNT_W'($countones(step_present_r & lag_new)),
-        count_lead: COUNT_W'($countones(step_present_r & lead_new))
+        count_lag: COUNT_W'($countones(step_present_r & lag_new_r)),
+        count_lead: COUNT_W'($countones(step_present_r & lead_new_r))
     };
     for (int k = 1; k < OUT_DELAY; k++) side_line_r[k] <= side_line_r[k-1];
     ordered_value_r   <= ordered_value;

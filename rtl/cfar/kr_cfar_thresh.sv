@@ -10,6 +10,8 @@ module kr_cfar_thresh
     parameter int COUNT_W = 6
 ) (
     input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_valid,
     input  cfar_type_e                   i_type,
     input  logic       [           15:0] i_scale,
     input  logic       [      SUM_W-1:0] i_sum_lag,
@@ -80,101 +82,112 @@ module kr_cfar_thresh
   // Stage 1: sums and reciprocals
   // ==========================================================================
 
-  cfar_type_e                   type_1_r;
-  logic       [    SCALE_W-1:0] scale_1_r;
-  logic       [    TOTAL_W-1:0] sum_a_1_r;
-  logic       [    TOTAL_W-1:0] sum_b_1_r;
-  logic       [    RECIP_W-1:0] recip_a_1_r;
-  logic       [    RECIP_W-1:0] recip_b_1_r;
-  logic                         lag_empty_1_r;
-  logic                         lead_empty_1_r;
-  logic       [    ALIGN_W-1:0] ordered_1_r;
-  logic       [    ALIGN_W-1:0] cut_1_r;
-  logic       [POWER_EXP_W-1:0] exp_1_r;
-  logic       [    COUNT_W-1:0] count_total;
+  // One average unit serves both sides. A test takes it for its lag or total
+  // average on entry and for its lead average two cycles later, and the two
+  // tests of a step enter on consecutive cycles, so the unit is never asked
+  // twice in one cycle.
+  localparam int LEAD_WAIT = 2;
+
+  typedef struct packed {
+    cfar_type_e                   cfar_type;
+    logic       [    SCALE_W-1:0] scale;
+    logic                         lag_empty;
+    logic                         lead_empty;
+    logic       [    ALIGN_W-1:0] ordered;
+    logic       [    ALIGN_W-1:0] cut;
+    logic       [POWER_EXP_W-1:0] exp;
+  } side_t;
+
+  logic [LEAD_WAIT-1:0]              lead_due_r;
+  logic [LEAD_WAIT-1:0][TOTAL_W-1:0] lead_sum_r;
+  logic [LEAD_WAIT-1:0][RECIP_W-1:0] lead_recip_r;
+  logic [    TOTAL_W-1:0]            sum_1_r;
+  logic [    RECIP_W-1:0]            recip_1_r;
+  logic [    COUNT_W-1:0]            count_total;
+  side_t                             side_1_r;
 
   assign count_total = i_count_lag + i_count_lead;
 
   always_ff @(posedge i_clk) begin
-    type_1_r  <= i_type;
-    scale_1_r <= i_scale;
-    if (i_type == CFAR_CA) begin
-      sum_a_1_r   <= TOTAL_W'(i_sum_lag) + TOTAL_W'(i_sum_lead);
-      recip_a_1_r <= reciprocal_of(count_total);
+    if (!i_rst_n) lead_due_r <= '0;
+    else lead_due_r <= {lead_due_r[LEAD_WAIT-2:0], i_valid};
+  end
+
+  always_ff @(posedge i_clk) begin
+    lead_sum_r   <= {lead_sum_r[LEAD_WAIT-2:0], TOTAL_W'(i_sum_lead)};
+    lead_recip_r <= {lead_recip_r[LEAD_WAIT-2:0], reciprocal_of(i_count_lead)};
+    if (lead_due_r[LEAD_WAIT-1]) begin
+      sum_1_r   <= lead_sum_r[LEAD_WAIT-1];
+      recip_1_r <= lead_recip_r[LEAD_WAIT-1];
+    end else if (i_type == CFAR_CA) begin
+      sum_1_r   <= TOTAL_W'(i_sum_lag) + TOTAL_W'(i_sum_lead);
+      recip_1_r <= reciprocal_of(count_total);
     end else begin
-      sum_a_1_r   <= TOTAL_W'(i_sum_lag);
-      recip_a_1_r <= reciprocal_of(i_count_lag);
+      sum_1_r   <= TOTAL_W'(i_sum_lag);
+      recip_1_r <= reciprocal_of(i_count_lag);
     end
-    sum_b_1_r      <= TOTAL_W'(i_sum_lead);
-    recip_b_1_r    <= reciprocal_of(i_count_lead);
-    lag_empty_1_r  <= i_count_lag == '0;
-    lead_empty_1_r <= i_count_lead == '0;
-    ordered_1_r    <= i_ordered;
-    cut_1_r        <= i_cut;
-    exp_1_r        <= i_exp;
+    side_1_r <= '{
+        cfar_type: i_type,
+        scale: i_scale,
+        lag_empty: i_count_lag == '0,
+        lead_empty: i_count_lead == '0,
+        ordered: i_ordered,
+        cut: i_cut,
+        exp: i_exp
+    };
   end
 
   // ==========================================================================
   // Stage 2: partial products
   // ==========================================================================
 
-  cfar_type_e                   type_2_r;
-  logic       [    SCALE_W-1:0] scale_2_r;
-  logic       [    TOTAL_W-1:0] product_a_high_2_r;
-  logic       [  PRODUCT_W-1:0] product_a_low_2_r;
-  logic       [    TOTAL_W-1:0] product_b_high_2_r;
-  logic       [  PRODUCT_W-1:0] product_b_low_2_r;
-  logic                         lag_empty_2_r;
-  logic                         lead_empty_2_r;
-  logic       [    ALIGN_W-1:0] ordered_2_r;
-  logic       [    ALIGN_W-1:0] cut_2_r;
-  logic       [POWER_EXP_W-1:0] exp_2_r;
+  logic [  TOTAL_W-1:0] product_high_2_r;
+  logic [PRODUCT_W-1:0] product_low_2_r;
+  side_t                side_2_r;
 
   always_ff @(posedge i_clk) begin
-    type_2_r           <= type_1_r;
-    scale_2_r          <= scale_1_r;
-    product_a_high_2_r <= TOTAL_W'(sum_a_1_r[TOTAL_W-1:HALF_W] * recip_a_1_r);
-    product_a_low_2_r  <= sum_a_1_r[HALF_W-1:0] * recip_a_1_r;
-    product_b_high_2_r <= TOTAL_W'(sum_b_1_r[TOTAL_W-1:HALF_W] * recip_b_1_r);
-    product_b_low_2_r  <= sum_b_1_r[HALF_W-1:0] * recip_b_1_r;
-    lag_empty_2_r      <= lag_empty_1_r;
-    lead_empty_2_r     <= lead_empty_1_r;
-    ordered_2_r        <= ordered_1_r;
-    cut_2_r            <= cut_1_r;
-    exp_2_r            <= exp_1_r;
+    product_high_2_r <= TOTAL_W'(sum_1_r[TOTAL_W-1:HALF_W] * recip_1_r);
+    product_low_2_r  <= sum_1_r[HALF_W-1:0] * recip_1_r;
+    side_2_r         <= side_1_r;
   end
 
   // ==========================================================================
   // Stage 3: averages
   // ==========================================================================
 
-  // The true sum of the two parts is below 2^27, so a 28-bit add is exact
-  logic       [    TOTAL_W-1:0] average_a_sum;
-  logic       [    TOTAL_W-1:0] average_b_sum;
-  cfar_type_e                   type_3_r;
-  logic       [    SCALE_W-1:0] scale_3_r;
-  logic       [    NOISE_W-1:0] average_a_3_r;
-  logic       [    NOISE_W-1:0] average_b_3_r;
-  logic                         lag_empty_3_r;
-  logic                         lead_empty_3_r;
-  logic       [    ALIGN_W-1:0] ordered_3_r;
-  logic       [    ALIGN_W-1:0] cut_3_r;
-  logic       [POWER_EXP_W-1:0] exp_3_r;
+  // The true sum of the two parts is below 2^27, so a 28-bit add is exact.
+  // The first average of a test waits for its lead average.
+  logic [            TOTAL_W-1:0] average_sum;
+  logic [            NOISE_W-1:0] average_3_r;
+  logic [LEAD_WAIT-1:0][NOISE_W-1:0] first_average_r;
+  side_t [LEAD_WAIT:0]            side_3_r;
+  cfar_type_e                     type_3;
+  logic [            SCALE_W-1:0] scale_3;
+  logic [            NOISE_W-1:0] average_a_3;
+  logic [            NOISE_W-1:0] average_b_3;
+  logic                           lag_empty_3;
+  logic                           lead_empty_3;
+  logic [            ALIGN_W-1:0] ordered_3;
+  logic [            ALIGN_W-1:0] cut_3;
+  logic [        POWER_EXP_W-1:0] exp_3;
 
-  assign average_a_sum = TOTAL_W'(product_a_high_2_r) + TOTAL_W'(product_a_low_2_r >> HALF_W);
-  assign average_b_sum = TOTAL_W'(product_b_high_2_r) + TOTAL_W'(product_b_low_2_r >> HALF_W);
+  assign average_sum = TOTAL_W'(product_high_2_r) + TOTAL_W'(product_low_2_r >> HALF_W);
 
   always_ff @(posedge i_clk) begin
-    type_3_r       <= type_2_r;
-    scale_3_r      <= scale_2_r;
-    average_a_3_r  <= NOISE_W'(average_a_sum >> (RECIP_FRAC - HALF_W));
-    average_b_3_r  <= NOISE_W'(average_b_sum >> (RECIP_FRAC - HALF_W));
-    lag_empty_3_r  <= lag_empty_2_r;
-    lead_empty_3_r <= lead_empty_2_r;
-    ordered_3_r    <= ordered_2_r;
-    cut_3_r        <= cut_2_r;
-    exp_3_r        <= exp_2_r;
+    average_3_r     <= NOISE_W'(average_sum >> (RECIP_FRAC - HALF_W));
+    first_average_r <= {first_average_r[LEAD_WAIT-2:0], average_3_r};
+    side_3_r        <= {side_3_r[LEAD_WAIT-1:0], side_2_r};
   end
+
+  assign type_3       = side_3_r[LEAD_WAIT].cfar_type;
+  assign scale_3      = side_3_r[LEAD_WAIT].scale;
+  assign average_a_3  = first_average_r[LEAD_WAIT-1];
+  assign average_b_3  = average_3_r;
+  assign lag_empty_3  = side_3_r[LEAD_WAIT].lag_empty;
+  assign lead_empty_3 = side_3_r[LEAD_WAIT].lead_empty;
+  assign ordered_3    = side_3_r[LEAD_WAIT].ordered;
+  assign cut_3        = side_3_r[LEAD_WAIT].cut;
+  assign exp_3        = side_3_r[LEAD_WAIT].exp;
 
   // ==========================================================================
   // Stage 4: noise estimate
@@ -187,29 +200,29 @@ module kr_cfar_thresh
   logic [POWER_EXP_W-1:0] exp_4_r;
 
   always_comb begin
-    unique case (type_3_r)
-      CFAR_CA: noise_nxt = average_a_3_r;
+    unique case (type_3)
+      CFAR_CA: noise_nxt = average_a_3;
       CFAR_GO: begin
-        if (lag_empty_3_r) noise_nxt = average_b_3_r;
-        else if (lead_empty_3_r) noise_nxt = average_a_3_r;
-        else if (average_a_3_r > average_b_3_r) noise_nxt = average_a_3_r;
-        else noise_nxt = average_b_3_r;
+        if (lag_empty_3) noise_nxt = average_b_3;
+        else if (lead_empty_3) noise_nxt = average_a_3;
+        else if (average_a_3 > average_b_3) noise_nxt = average_a_3;
+        else noise_nxt = average_b_3;
       end
       CFAR_SO: begin
-        if (lag_empty_3_r) noise_nxt = average_b_3_r;
-        else if (lead_empty_3_r) noise_nxt = average_a_3_r;
-        else if (average_a_3_r < average_b_3_r) noise_nxt = average_a_3_r;
-        else noise_nxt = average_b_3_r;
+        if (lag_empty_3) noise_nxt = average_b_3;
+        else if (lead_empty_3) noise_nxt = average_a_3;
+        else if (average_a_3 < average_b_3) noise_nxt = average_a_3;
+        else noise_nxt = average_b_3;
       end
-      default: noise_nxt = NOISE_W'(ordered_3_r);
+      default: noise_nxt = NOISE_W'(ordered_3);
     endcase
   end
 
   always_ff @(posedge i_clk) begin
     noise_4_r <= noise_nxt;
-    cut_4_r   <= cut_3_r;
-    scale_4_r <= scale_3_r;
-    exp_4_r   <= exp_3_r;
+    cut_4_r   <= cut_3;
+    scale_4_r <= scale_3;
+    exp_4_r   <= exp_3;
   end
 
   // ==========================================================================
@@ -305,5 +318,12 @@ module kr_cfar_thresh
     o_pass  <= SCALED_W'(cut_6_r) > threshold_6_r;
     o_noise <= noise_word_6_r;
   end
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_average_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !(i_valid && lead_due_r[LEAD_WAIT-1]));
+`endif
 
 endmodule
