@@ -265,9 +265,12 @@ def main():
     if args.required_per_cell and cycles > args.required_per_cell * nr * nd:
         errors.append("frame took %.2f cycles a cell, required rate %.2f" %
                       (cycles / (nr * nd), args.required_per_cell))
-    if args.max_idle >= 0 and not 0 <= idle <= args.max_idle:
+    # A gate-level run cannot see the sweeps, so only the checks that need
+    # them are dropped, and a test that asks for the idle count fails
+    observed = "sweeps: not observed" not in log
+    if args.max_idle >= 0 and not (observed and 0 <= idle <= args.max_idle):
         errors.append("sweep engine idle for %d cycles, limit %d" % (idle, args.max_idle))
-    if not frame or started != nr:
+    if not frame or (observed and started != nr):
         errors.append("%d sweeps started for %d rows" % (started, nr))
     if expected.total < args.min_detections:
         errors.append("scene too quiet: %d detections" % expected.total)

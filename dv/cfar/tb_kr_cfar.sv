@@ -171,6 +171,8 @@ module tb_kr_cfar;
   int sweeps_started;
   int idle_cycles;
 
+  // A netlist keeps none of the sequencer names, so the watch is left out
+`ifndef KR_GLS
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
       sweeps_started <= 0;
@@ -185,6 +187,7 @@ module tb_kr_cfar;
       end
     end
   end
+`endif
 
   // ==========================================================================
   // Sequence
@@ -216,7 +219,11 @@ module tb_kr_cfar;
       errors++;
     end
     $display("frame done in %0d cycles", cycles);
+`ifdef KR_GLS
+    $display("sweeps: not observed");
+`else
     $display("sweeps: %0d started, %0d idle cycles", sweeps_started, idle_cycles);
+`endif
   endtask
 
   initial begin
