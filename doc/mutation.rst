@@ -137,3 +137,13 @@ Model, section 7.4. Each row other than M04 and the three proved by eqy was
 killed by the first test that it names, M30 by ``ingress_errors``. M04
 survived, as its waiver states, and M02, M27 and M32 were proved equivalent
 again.
+
+The layout pass of ``kr_cfar`` (kr_cfar Detection Unit, section 8.1) moved
+the line of M04 in ``kr_cfar_doppler`` from 73 to 70 with the same text, and
+its row was re-pointed. M32 kept its line. Its proof now also keeps
+``kr_ram_1rw`` as a black box, because the line buffer moved onto that
+wrapper, and at ND_MAX 32 the flop array that the wrapper builds left the
+partition of the bank read data unproved when eqy stopped after four
+minutes. The five ``kr_cfar`` rows were run again on the new design. M16,
+M21 and M25 were killed by ``cfar_random_1``, M04 survived its three tests
+as its waiver states, and M32 was proved equivalent.

@@ -16,18 +16,21 @@ is detected when it passes both tests and is a local maximum of its 3x3
 neighbourhood. Detections go into the list, which streams to ``kr_snap`` as
 they are found.
 
-Neither test holds its training cells as a register array with taps. The
-Doppler training cells are kept as power words in two rings of 16 slots, one
-per side, and every slot carries its rank among the cells of the window. An
-entering word takes the slot of the word that leaves its side, and all ranks
-are updated in the same cycle. The CA, GO and SO estimates use running sums of
-the aligned words that enter and leave. The range training cells of a cell
-change completely from one column to the next, but only by two cells from one
-row to the next. Their ranks are therefore kept per column in a rank RAM and
-updated once per row, while the range sums are formed again for each column.
-Because power words are normalised, the word of rank K is also the cell whose
-aligned value has rank K, so ranks never depend on the common exponent of a
-test.
+Neither test holds its training cells as a register array with taps. Every
+word of a Doppler window belongs to one row and is aligned to the same common
+exponent, so each word is aligned once as it enters and the window keeps
+23-bit aligned values. The Doppler training cells are kept in two rings of 16
+slots, one per side, and every slot carries its rank among the cells of the
+window. An entering value takes the slot of the value that leaves its side,
+and all ranks are updated in the same cycle. The CA, GO and SO estimates use
+running sums of the values that enter and leave. The range training cells of
+a cell change completely from one column to the next, but only by two cells
+from one row to the next. Their ranks are therefore kept per column in a rank
+RAM and updated once per row, while the range sums are formed again for each
+column by one adder tree that serves both sides. Because power words are
+normalised, alignment keeps their order, so the value of rank K is the
+aligned value of the word of rank K, and ranks never depend on the common
+exponent of a test.
 
 The unit completes one cell per full step of four cycles, with a fixed cost
 per row, which keeps it below the required rate of one cell per eight cycles
@@ -51,21 +54,27 @@ kr_cfar_list         Detection list RAM, counts and output stream
 ==================== ==========================================================
 
 A cell needs its Doppler test and its range test once per full step, so the
-two tests share one threshold pipeline. The RAMs are listed below. All are
-``kr_ram_1r1w`` instances.
+two tests share one threshold pipeline. The range test enters it one cycle
+before the Doppler test, and each test uses the one average unit of the
+pipeline twice, on entry and two cycles later, so the four uses of a step
+never meet. The RAMs are listed below.
 
-=============== ========= ================ ==================================
-RAM             Instances Words x bits     Content
-=============== ========= ================ ==================================
-Line buffer     9         3 ND_MAX x 32    Three row slots per bank
-Rank RAM        1         ND_MAX x 108     Ranks of the 27 row positions of a
-                                           column, 4 bits each
-Detection list  1         1024 x 84        Power, noise, range and Doppler bin
-=============== ========= ================ ==================================
+=============== ========= ================ =============== ==================================
+RAM             Instances Words x bits     Wrapper         Content
+=============== ========= ================ =============== ==================================
+Line buffer     9         3 ND_MAX x 32    ``kr_ram_1rw``  Three row slots per bank
+Rank RAM        1         ND_MAX x 108     ``kr_ram_1rw``  Ranks of the 27 row positions of a
+                                                           column, 4 bits each
+Detection list  1         1024 x 84        ``kr_ram_1r1w`` Power, noise, range and Doppler bin
+=============== ========= ================ =============== ==================================
 
-The sweep pipeline never stalls. Input is throttled by ``o_pw_ready`` when
-the line buffer is full, and the list RAM holds every entry that a frame can
-list, so ``i_det_ready`` only holds the output stream.
+The rank RAM is read in the second cycle of a column and written seven cycles
+after its first, and columns follow the four-cycle step, so the read and the
+write of its one port never meet. The sweep pipeline never stalls. Input is
+throttled by ``o_pw_ready`` when the line buffer is full or the bank of the
+row being written has no free port cycle (section 7.2). The list RAM holds
+every entry that a frame can list, so ``i_det_ready`` only holds the output
+stream.
 
 2 Ports
 =======
@@ -307,11 +316,18 @@ slot from each bank, and group g holds the rows at offsets 9g - 13 to 9g - 5
 from the swept row. Each bank therefore reads the row group that holds its
 slot of the group, and the nine words return rotated by (s + 14) mod 9 for
 the swept slot s, which ``kr_cfar_column`` undoes. A Doppler word is read
-from the bank of the swept row alone. The read and write ports of each bank
-are registered next to it, because one net to all of its macros would not
-meet the clock at ND_MAX 512. A word is therefore written in the cycle after
-it is accepted, and read data returns two cycles after the sequencer issues
-the read.
+from the bank of the swept row alone. The port of each bank is registered
+next to it, because one net to all of its macros would not meet the clock at
+ND_MAX 512. A word is therefore written in the cycle after it is accepted,
+and read data returns two cycles after the sequencer issues the read.
+
+Each bank has one port. A word is accepted only when the port of its bank is
+free in the next cycle or is due to read the slot being written. That column
+read is never used, because the row being written is newer than every row of
+the sweep in progress and the row it replaces is older than all of them, so
+the write takes its place. The bank of the row being written therefore has
+at least one port cycle in every full step and one in two cycles in a
+lead-in, which is more than the rate at which sweeps use rows.
 
 The frame is swept Nr + E times, with E = GR + TR and L = GD + TD. Sweep s
 tests row s - E. The first E sweeps test no row and only bring the ranks of
@@ -360,61 +376,92 @@ contents, pipeline and list, and ``o_idle`` goes high. ``o_idle`` is low from
 8 Area
 ======
 
-The unit was synthesized at ND_MAX 512 with its hierarchy kept, so that the
-flow's own statistics report (``synth_stat.txt``) lists every submodule, by::
+The unit was synthesized with its hierarchy kept, so that the flow's own
+statistics report (``synth_stat.txt``) lists every submodule, by::
 
     make synth UNIT=kr_cfar FILELIST=rtl/cfar/kr_cfar.f PARAMS="ND_MAX 512" SYNTH_HIERARCHICAL=1
 
-The cells, flops and macros of each submodule are listed below. Cells include
-flops and macros. Each row counts the module's own cells, without the
-submodules that have rows of their own.
+The cells, flops and macros of each submodule at ND_MAX 512 are listed below.
+Cells include flops and macros. Each row counts the module's own cells,
+without the submodules that have rows of their own, and the RAM wrappers are
+counted with the module that holds them.
 
 ================== ====== ====== ====== =====================================
 Module             Cells  Flops  Macros Main content
 ================== ====== ====== ====== =====================================
-kr_cfar_range      20,422 2,958  0      Column groups, 9 aligners, lane sums,
-                                        rank update
-kr_cfar_doppler    16,771 2,125  0      32 training words with ranks, 18
-                                        guard words, sums
-kr_cfar_thresh     9,542  739    0      Averages, scale product, noise word
-kr_cfar            8,391  1,970  0      Sequencer, bank ports, delay lines,
-                                        join
-kr_ram_1r1w (9)    6,795  36     108    Line buffer banks
-kr_cfar_column     4,987  577    0      Lane rotation, local maximum
+kr_cfar_range      14,772 2,396  2      Column groups, 9 aligners, one sum
+                                        tree, rank update, rank RAM
+kr_cfar_doppler    14,154 1,671  0      32 training values with ranks, 18
+                                        guard values, sums
+kr_cfar_line       8,580  847    54     Sequencer, column reads, nine
+                                        line buffer banks
+kr_cfar_thresh     7,267  909    0      One average unit, scale product,
+                                        noise word
+kr_cfar_column     5,012  577    0      Lane rotation, local maximum
+kr_cfar            3,742  1,172  0      Configuration, delay lines, join
 kr_cfar_list       2,253  271    16     List RAM (1024 x 84) and queue
-Rank RAM           857    2      8      ND_MAX x 108
-Total              70,018 8,678  132
+Total              55,780 7,843  72
 ================== ====== ====== ====== =====================================
 
-The results for the whole unit are given below. Area is in um2 and slack in
+The results for the whole unit are given below, for the command above and
+for the same command with ND_MAX 64. Area is in um2 and slack in
 picoseconds. Hold is the worst hold slack of both corners.
 
 ======= ======= ====== ========== ========== ======== ======== ====
 ND_MAX  Cells   Macros Area       Macro area WC setup BC setup Hold
 ======= ======= ====== ========== ========== ======== ======== ====
-512     70,018  132    46,445     37,078     129.5    1035.8   7.4
+512     55,780  72     33,852     26,264     18.5     992.3    1.4
+64      51,652  27     15,640     8,377      21.7     997.7    -2.3
 ======= ======= ====== ========== ========== ======== ======== ====
 
-No path fails at either corner. The worst setup path runs from the range
-extent register through the masks of the rows present into the exponent
-search of ``kr_cfar_range``. Two earlier runs of this design failed at the
-slow corner, by 406.9 ps from the line-buffer macros through the lane
-rotation into the exponent search, and by 549.3 ps from the range extent
-through the edge arithmetic into the same search. The rotated lanes and the
-rows present are now registered, which costs one cycle of range latency.
+Setup is met at both corners and both sizes. The worst setup path of both
+sizes runs from the group number of a column read through the selection of
+the rows in the test into the exponent search of ``kr_cfar_range``. The
+hold violation at ND_MAX 64 is at the fast corner, from the port address
+flops of the line buffer wired straight to the address pins of its macros,
+whose 50 ps hold time exceeds the path delay. It is the case of the other
+units in section 6 of Karratha-RSP Synthesis, which hold buffering after
+clock tree synthesis is expected to remove.
 
-The unit is at 100,273 cells before this design (one engine with a Doppler
-window register and range taps, section 8 of Karratha-RSP Synthesis), and
-the ND_MAX 64 run was not repeated for this design. It is still above the
-about 60,000 cells that one layout run on the build machines takes. The range
-test and the Doppler window are the largest parts. In the range test most
-flops are the three groups of the column waiting for their common exponent
-(864), the lane sums and their adder tree, and the delay lines that align
-its outputs. In the Doppler window they are the 32 training words of 32 bits
-with their ranks and the 18 guard words. Keeping aligned 23-bit values
-instead of whole words in both places, and one lane adder tree shared by the
-lag and lead sums, are the next steps. Placement and routing have not been
-run.
+At ND_MAX 512 the unit is below the about 60,000 cells that one layout run on
+the build machines takes. Placement and routing have not been run.
+
+8.1 Changes for Layout
+----------------------
+
+The design before this one had 69,789 cells at ND_MAX 512 by the command
+above (70,018 in an earlier run of the same design), with the range test at
+19,788 cells and the Doppler window at 17,198. It failed the slow corner by
+31.3 ps, from the range extent through the window positions into the
+exponent search. Read against the required rate of one cell per eight
+cycles, the parts listed below held state or logic that the rate does not
+need, and they were changed as shown.
+
+================ ========================================== ==========================================
+Part             Before                                     Now
+================ ========================================== ==========================================
+Doppler window   32 training and 18 guard words of 32 bits, 23-bit values, aligned once as they
+                 aligned on the way out by four aligners    enter, because a window holds one row
+Range sums       One lag and one lead accumulator per lane, One tree of ten adders for both sides,
+                 then a tree of nine lanes per side (34     split at the CUT in group 1
+                 adders, 1,044 flops)
+Line buffer      Twelve 128 x 64 register files per bank,   Six one-port 256 x 32 macros per bank,
+                 32 bits used, behind a 12-way read mux     a write taking an unused column read
+Rank RAM         Eight register files of 1R1W               Two one-port macros, since its read and
+                                                            write never meet
+Threshold        Two average units, each used in two        One average unit used in all four
+                 cycles of a step                           cycles of a step
+Range window     Positions and masks decoded from the       Registered once, which removes the
+                 configuration in every cycle               failing path
+================ ========================================== ==========================================
+
+The per-cell compares of the ranks were kept. Every entering cell changes the
+rank of every cell of its window, and a lead-in enters a Doppler word every
+second cycle, so the 32 compares of the Doppler window cannot be spread over
+more cycles without slowing the lead-in. At eight cycles a full step, a frame
+of Nd 32 with the widest Doppler window would take over ten cycles a cell.
+The range test reads the 27 rows of a column in three cycles of the step for
+the same reason, and needs its nine aligners and 18 compares in each of them.
 
 9 Verification
 ==============
@@ -469,17 +516,17 @@ limit is Nr x 4 (Nd + L + 1) + E x 4 (Nd + 2) + (E + 1) x Nd + 100 cycles.
 ========================= =========== ============ ============== =============
 Test                      Nr x Nd     Cycles       Limit          Cycles a cell
 ========================= =========== ============ ============== =============
-cfar_full_rate            128 x 64    38,751       38,892         4.73
-cfar_full_rate_window_max 128 x 64    48,823       49,668         5.96
-cfar_full_rate_nd32       128 x 32    24,903       25,044         6.08
-cfar_full_rate_exponents  128 x 64    35,695       35,964         4.36
+cfar_full_rate            128 x 64    38,753       38,892         4.73
+cfar_full_rate_window_max 128 x 64    48,825       49,668         5.96
+cfar_full_rate_nd32       128 x 32    24,905       25,044         6.08
+cfar_full_rate_exponents  128 x 64    35,697       35,964         4.36
 ========================= =========== ============ ============== =============
 
 Every test passes (``python3 dv/run.py --list dv/cfar/tests.txt``). Of the
 top-level tests, ``top_e2e``, ``top_random_1`` and ``top_random_3`` were run
-on this design and pass. They ran before the last changes (registered lanes
-and rows present), which the unit tests cover. The other top-level tests were not
-run on this design.
+on this design and pass. The other top-level tests were not run on this
+design. The five mutants of the unit (M04, M16, M21, M25 and M32 of
+Karratha-RSP Mutation Run) were run on it with the results given there.
 ``verilator -Wall`` and ``slang`` accept the unit with the waivers in the
 shared waiver file, and Yosys elaborates it with no latch, loop, undriven or
 multiply driven net.
