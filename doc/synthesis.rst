@@ -843,12 +843,15 @@ unknown, because the Liberty view does not define it, as in
 ``kr_sram_model``. In both kinds an unknown enable or write address makes
 the whole array unknown.
 
-Three testbenches differ under ``KR_GLS``. The ``kr_cube`` testbench leaves
+Four testbenches differ under ``KR_GLS``. The ``kr_cube`` testbench leaves
 out its error injection into the staging RAM, so its ECC tests cannot run on
 a netlist. The ``kr_ingress`` testbench drops its ``NR_MAX`` override, which
 the netlist has no parameter for, and the netlist is synthesized at the same
 NR_MAX of 512. The ``kr_rfft`` testbench leaves out its
-watch on the lane input, so ``rfft_gap`` cannot run on a netlist.
+watch on the lane input, so ``rfft_gap`` cannot run on a netlist. The
+``kr_cfar`` testbench leaves out its watch on the sweep sequencer, so its
+tests skip the sweep count on a netlist, and the full-rate tests, which
+limit the idle cycles of the sweep engine, fail there.
 
 The whole ``kr_rsp`` has about 1.9 million cells at reduced size, which is
 too large for synthesis and gate-level simulation on the shared build
@@ -863,6 +866,8 @@ Unit        Cells   Test             Test result                      Memory Res
 =========== ======= ================ ================================ ====== ==========
 kr_snap     47,800  snap_basic       Pass, 1,561 grid items in 4,622  1.1 GB Pass
                                      cycles
+kr_cfar     49,843  cfar_ca          Pass, 207 entries in 40,081      1.1 GB Pass
+                                     cycles
 kr_music    51,507  music_random     Pass, 48 cases in 285,514        1.2 GB Pass
                                      cycles, reset at cycle 40,000
 kr_ingress  63,739  ingress_normal   Pass, 2 frames, 458,752 samples  1.4 GB Pass
@@ -874,13 +879,15 @@ kr_ctl      106,669 ctl_ring         Pass, 19 frame results in 6,238  2.2 GB Pas
                                      cycles
 kr_afft     \-      afft_scene       Not run                          \-     Not run
 kr_rfft     \-      rfft_frames      Not run                          \-     Not run
-kr_cfar     \-      cfar_ca          Not run                          \-     Not run
 kr_jac      \-      jac_accuracy     Not run                          \-     Not run
 kr_dfft     \-      dfft_nd32        Not run                          \-     Not run
 =========== ======= ================ ================================ ====== ==========
 
 Each netlist was made with ``make gls_synth UNIT=<unit>``, at NR_MAX 512 for
-``kr_ingress`` and at full size for the units without a size parameter. In
+``kr_ingress``, at ND_MAX 64 for ``kr_cfar`` and at full size for the units
+without a size parameter. The flat ``kr_cfar`` netlist has 49,843 cells and
++36.6 ps of setup slack at the slow corner, against 51,652 cells in the
+hierarchical run at the same size (section 6). In
 every reset run the control outputs were partly unknown at the start and
 known from the end of reset on. The test result is that of
 ``make gls_test`` and the reset result that of ``make gls_reset``. The build
@@ -902,8 +909,8 @@ section 6.
 
 Every unit marked not run was left out because of time. ``kr_afft`` and
 ``kr_rfft`` (143,128 and 289,385 cells in section 6) were next in order of
-size. ``kr_cfar``, ``kr_jac`` and ``kr_dfft`` were to come last, because
-their RTL was being changed.
+size. ``kr_jac`` and ``kr_dfft`` were to come last, because their RTL was
+being changed.
 
 The routed netlist of ``kr_cube`` (``kr_pnr.v`` of section 9) was run with
 this set-up by ``make gls UNIT=kr_cube NETLIST=<kr_pnr.v>``. Its

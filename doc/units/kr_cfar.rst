@@ -527,6 +527,11 @@ top-level tests, ``top_e2e``, ``top_random_1`` and ``top_random_3`` were run
 on this design and pass. The other top-level tests were not run on this
 design. The five mutants of the unit (M04, M16, M21, M25 and M32 of
 Karratha-RSP Mutation Run) were run on it with the results given there.
+The ND_MAX 64 netlist of ``make gls_synth UNIT=kr_cfar`` passes ``cfar_ca``
+and the reset check of ``make gls UNIT=kr_cfar`` (Karratha-RSP Synthesis,
+section 10). A netlist keeps none of the sequencer names that the testbench
+watches, so the sweep count is not checked there, and the full-rate tests
+cannot run on it.
 ``verilator -Wall`` and ``slang`` accept the unit with the waivers in the
 shared waiver file, and Yosys elaborates it with no latch, loop, undriven or
 multiply driven net.

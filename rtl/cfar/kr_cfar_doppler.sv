@@ -117,18 +117,18 @@ module kr_cfar_doppler
   // A lead event enters the new word into the lead ring, and the lag event in
   // the cycle after it enters the cell leaving the guard cells into the lag
   // ring
-  logic                          event_valid;
-  logic [     SLOT_W-1:0]        event_slot;
-  logic [    ALIGN_W-1:0]        event_word;
-  logic [      SLOTS-1:0]        present_now;
-  logic [    ALIGN_W-1:0]        old_word;
-  logic                          old_present;
-  logic [     RANK_W-1:0]        old_rank;
-  logic                          remove;
-  logic [      SLOTS-1:0]        less;
-  logic [     RANK_W-1:0]        new_rank;
-  logic [      SLOTS-1:0][RANK_W-1:0] rank_nxt;
-  logic [     SIDE_W-1:0]        lead_slot;
+  logic                           event_valid;
+  logic [ SLOT_W-1:0]             event_slot;
+  logic [ALIGN_W-1:0]             event_word;
+  logic [  SLOTS-1:0]             present_now;
+  logic [ALIGN_W-1:0]             old_word;
+  logic                           old_present;
+  logic [ RANK_W-1:0]             old_rank;
+  logic                           remove;
+  logic [  SLOTS-1:0]             less;
+  logic [ RANK_W-1:0]             new_rank;
+  logic [  SLOTS-1:0][RANK_W-1:0] rank_nxt;
+  logic [ SIDE_W-1:0]             lead_slot;
 
   assign lead_slot = first_r ? '0 : lead_slot_r;
   assign present_now = (lead_event && first_r) ? '0 : present_r;
@@ -154,8 +154,7 @@ module kr_cfar_doppler
     end
     new_rank = RANK_W'(count_ones(less));
     for (int i = 0; i < SLOTS; i++) begin
-      rank_nxt[i] = rank_r[i] - RANK_W'(remove && old_rank < rank_r[i])
-          + RANK_W'(!less[i]);
+      rank_nxt[i] = rank_r[i] - RANK_W'(remove && old_rank < rank_r[i]) + RANK_W'(!less[i]);
     end
   end
 
@@ -169,8 +168,9 @@ module kr_cfar_doppler
       if (lead_event) begin
         present_r <= present_now;
         present_r[event_slot] <= 1'b1;
-        guard_valid_r <= {first_r ? {(GUARD_LEN - 1) {1'b0}} : guard_valid_r[GUARD_LEN-2:0],
-                          old_present};
+        guard_valid_r <= {
+          first_r ? {(GUARD_LEN - 1) {1'b0}} : guard_valid_r[GUARD_LEN-2:0], old_present
+        };
         lead_slot_r <= (lead_slot == SIDE_W'(i_train - 5'd1)) ? '0 : lead_slot + SIDE_W'(1);
         if (first_r) lag_slot_r <= '0;
       end else if (event_valid) begin
@@ -196,12 +196,12 @@ module kr_cfar_doppler
   // ==========================================================================
 
   // The true sums never leave SUM_W bits, so the sums wrap harmlessly
-  logic signed [ DIFF_W-1:0] diff_r;
-  logic                      lead_add_r;
-  logic                      lag_add_r;
-  logic                      clear_r;
-  logic        [  SUM_W-1:0] sum_lead_r;
-  logic        [  SUM_W-1:0] sum_lag_r;
+  logic signed [DIFF_W-1:0] diff_r;
+  logic                     lead_add_r;
+  logic                     lag_add_r;
+  logic                     clear_r;
+  logic        [ SUM_W-1:0] sum_lead_r;
+  logic        [ SUM_W-1:0] sum_lag_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -299,8 +299,9 @@ module kr_cfar_doppler
   a_one_ranked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) select_r |-> $onehot(hit));
   a_window_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   select_r |-> 6'(count_ones(present_r)) == {i_train, 1'b0});
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) select_r |-> 6'(count_ones(
+      present_r
+  )) == {i_train, 1'b0});
   localparam logic [SUM_W:0] SUM_LIMIT = (SUM_W + 1)'(TRAIN_MAX) << ALIGN_W;
 
   a_sums_bounded :

@@ -16,31 +16,31 @@ module kr_cfar_range
     localparam int COL_W     = $clog2(ND_MAX),
     localparam int GROUP_W   = 2
 ) (
-    input  logic                               i_clk,
-    input  logic                               i_rst_n,
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
     // Static for the frame
-    input  logic [            3:0]             i_train,
-    input  logic [            2:0]             i_guard,
-    input  logic [            4:0]             i_rank,
-    input  logic [            4:0]             i_extent,
-    input  logic [        ROW_W:0]             i_nr,
+    input  logic [            3:0]              i_train,
+    input  logic [            2:0]              i_guard,
+    input  logic [            4:0]              i_rank,
+    input  logic [            4:0]              i_extent,
+    input  logic [        ROW_W:0]              i_nr,
     // One group of the column, lanes in row order
-    input  logic                               i_load,
-    input  logic [  GROUP_W-1:0]               i_load_group,
-    input  logic [    LANES-1:0][POWER_W-1:0]  i_lanes,
-    input  logic [        ROW_W:0]             i_sweep,
-    input  logic [    COL_W-1:0]               i_col,
-    input  logic                               i_update,
+    input  logic                                i_load,
+    input  logic [    GROUP_W-1:0]              i_load_group,
+    input  logic [      LANES-1:0][POWER_W-1:0] i_lanes,
+    input  logic [        ROW_W:0]              i_sweep,
+    input  logic [      COL_W-1:0]              i_col,
+    input  logic                                i_update,
     // Rows of the sweep present in the frame, from the first group on
-    output logic [3*LANES-1:0]                 o_present,
+    output logic [    3*LANES-1:0]              o_present,
     // Test inputs, ten cycles after the first group
-    output logic [      SUM_W-1:0]             o_sum_lag,
-    output logic [    COUNT_W-1:0]             o_count_lag,
-    output logic [      SUM_W-1:0]             o_sum_lead,
-    output logic [    COUNT_W-1:0]             o_count_lead,
-    output logic [    ALIGN_W-1:0]             o_ordered,
-    output logic [    ALIGN_W-1:0]             o_cut,
-    output logic [POWER_EXP_W-1:0]             o_exp
+    output logic [      SUM_W-1:0]              o_sum_lag,
+    output logic [    COUNT_W-1:0]              o_count_lag,
+    output logic [      SUM_W-1:0]              o_sum_lead,
+    output logic [    COUNT_W-1:0]              o_count_lead,
+    output logic [    ALIGN_W-1:0]              o_ordered,
+    output logic [    ALIGN_W-1:0]              o_cut,
+    output logic [POWER_EXP_W-1:0]              o_exp
 );
 
   // Position p of a column holds the row at offset p - CENTRE from the cell
@@ -123,10 +123,10 @@ module kr_cfar_range
   endfunction
 
   function automatic logic [POSITIONS-1:0] present_of(input logic [ROW_W:0] sweep);
-    logic signed [EDGE_W-1:0] low;
-    logic signed [EDGE_W-1:0] high;
-    logic        [ POS_W-1:0] low_clip;
-    logic        [ POS_W-1:0] high_clip;
+    logic signed [   EDGE_W-1:0] low;
+    logic signed [   EDGE_W-1:0] high;
+    logic        [    POS_W-1:0] low_clip;
+    logic        [    POS_W-1:0] high_clip;
     logic        [POSITIONS-1:0] present;
     low       = EDGE_W'(CENTRE) + EDGE_W'(i_extent) - EDGE_W'(sweep);
     high      = low + EDGE_W'(i_nr);
@@ -142,29 +142,29 @@ module kr_cfar_range
 
   // The common exponent and the entering cells are known once the last group
   // is in, so every group waits three cycles before it is used
-  logic [POSITIONS-1:0]              present_now;
-  logic [    LANES-1:0]              lane_in_test;
-  logic [POWER_EXP_W-1:0]            group_exp;
-  logic [POWER_EXP_W-1:0]            exp_run_r;
-  logic [    POWER_W-1:0]            in_lag_run_r;
-  logic [    POWER_W-1:0]            in_lead_run_r;
-  logic [    POWER_W-1:0]            in_lag_word;
-  logic [    POWER_W-1:0]            in_lead_word;
-  logic [    POWER_W-1:0]            cut_run_r;
-  logic [POSITIONS-1:0]              present_r;
-  logic                              last_group;
+  logic [  POSITIONS-1:0] present_now;
+  logic [      LANES-1:0] lane_in_test;
+  logic [POWER_EXP_W-1:0] group_exp;
+  logic [POWER_EXP_W-1:0] exp_run_r;
+  logic [    POWER_W-1:0] in_lag_run_r;
+  logic [    POWER_W-1:0] in_lead_run_r;
+  logic [    POWER_W-1:0] in_lag_word;
+  logic [    POWER_W-1:0] in_lead_word;
+  logic [    POWER_W-1:0] cut_run_r;
+  logic [  POSITIONS-1:0] present_r;
+  logic                   last_group;
 
   // The rows present are taken from the sweep of the cycle before, which is
   // the same sweep for every column that updates ranks or feeds a test, to
   // keep the edge arithmetic out of the exponent search
-  logic [POSITIONS-1:0] present_next_r;
+  logic [  POSITIONS-1:0] present_next_r;
 
   always_ff @(posedge i_clk) begin
     present_next_r <= present_of(i_sweep);
   end
 
   assign present_now = present_next_r;
-  assign last_group = i_load && i_load_group == GROUP_W'(2);
+  assign last_group  = i_load && i_load_group == GROUP_W'(2);
 
   always_comb begin
     group_exp    = '0;
@@ -201,7 +201,7 @@ module kr_cfar_range
 
   // Loads come on a fixed phase of the four-cycle step, so the write of a
   // column, seven cycles after its first group, never meets a read
-  logic rank_read_en;
+  logic               rank_read_en;
 
   assign rank_read_en = i_load && i_load_group == GROUP_W'(1);
 
@@ -218,14 +218,14 @@ module kr_cfar_range
   );
 
   // Column context, taken with the last group
-  logic [POSITIONS-1:0]              step_present_r;
-  logic [POWER_EXP_W-1:0]            step_exp_r;
-  logic [    POWER_W-1:0]            step_in_lag_r;
-  logic [    POWER_W-1:0]            step_in_lead_r;
-  logic [    POWER_W-1:0]            step_cut_r;
-  logic [    RANKS_W-1:0]            step_ranks_r;
-  logic                              step_update_r;
-  logic [      COL_W-1:0]            step_col_r;
+  logic [  POSITIONS-1:0] step_present_r;
+  logic [POWER_EXP_W-1:0] step_exp_r;
+  logic [    POWER_W-1:0] step_in_lag_r;
+  logic [    POWER_W-1:0] step_in_lead_r;
+  logic [    POWER_W-1:0] step_cut_r;
+  logic [    RANKS_W-1:0] step_ranks_r;
+  logic                   step_update_r;
+  logic [      COL_W-1:0] step_col_r;
 
   always_ff @(posedge i_clk) begin
     if (last_group) begin
@@ -242,8 +242,8 @@ module kr_cfar_range
 
   // Groups three cycles late
   logic [2:0]                           load_line_r;
-  logic [2:0][  GROUP_W-1:0]            group_line_r;
-  logic [2:0][    LANES-1:0][POWER_W-1:0] lanes_line_r;
+  logic [2:0][GROUP_W-1:0]              group_line_r;
+  logic [2:0][  LANES-1:0][POWER_W-1:0] lanes_line_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) load_line_r <= '0;
@@ -259,25 +259,25 @@ module kr_cfar_range
   // Rank update
   // ==========================================================================
 
-  logic                                  process_valid;
-  logic [  GROUP_W-1:0]                  process_group;
-  logic [    LANES-1:0][POWER_W-1:0]     lane_word;
-  logic                                  in_lag_valid;
-  logic                                  in_lead_valid;
-  logic                                  out_lag_valid;
-  logic                                  out_lead_valid;
-  logic [   RANK_W-1:0]                  out_lag_rank;
-  logic [   RANK_W-1:0]                  out_lead_rank;
-  logic [  TALLY_W-1:0]                  cells;
-  logic [   RANK_W-1:0]                  target_rank;
-  logic [    LANES-1:0][   RANK_W-1:0]   lane_rank;
-  logic [    LANES-1:0]                  lane_hit;
-  logic [    LANES-1:0]                  lane_stay;
-  logic [    LANES-1:0]                  below_lag;
-  logic [    LANES-1:0]                  below_lead;
-  logic [  TALLY_W-1:0]                  group_below_lag;
-  logic [  TALLY_W-1:0]                  group_below_lead;
-  logic [  POWER_W-1:0]                  group_hit_word;
+  logic                            process_valid;
+  logic [GROUP_W-1:0]              process_group;
+  logic [  LANES-1:0][POWER_W-1:0] lane_word;
+  logic                            in_lag_valid;
+  logic                            in_lead_valid;
+  logic                            out_lag_valid;
+  logic                            out_lead_valid;
+  logic [ RANK_W-1:0]              out_lag_rank;
+  logic [ RANK_W-1:0]              out_lead_rank;
+  logic [TALLY_W-1:0]              cells;
+  logic [ RANK_W-1:0]              target_rank;
+  logic [  LANES-1:0][ RANK_W-1:0] lane_rank;
+  logic [  LANES-1:0]              lane_hit;
+  logic [  LANES-1:0]              lane_stay;
+  logic [  LANES-1:0]              below_lag;
+  logic [  LANES-1:0]              below_lead;
+  logic [TALLY_W-1:0]              group_below_lag;
+  logic [TALLY_W-1:0]              group_below_lead;
+  logic [POWER_W-1:0]              group_hit_word;
 
   assign process_valid = load_line_r[2];
   assign process_group = group_line_r[2];
@@ -353,18 +353,18 @@ module kr_cfar_range
   // Entering cells
   // ==========================================================================
 
-  logic               lead_below_lag_r;
-  logic [RANK_W-1:0]  in_lag_rank;
-  logic [RANK_W-1:0]  in_lead_rank;
-  logic [POWER_W-1:0] ordered_word_r;
+  logic                   lead_below_lag_r;
+  logic [     RANK_W-1:0] in_lag_rank;
+  logic [     RANK_W-1:0] in_lead_rank;
+  logic [    POWER_W-1:0] ordered_word_r;
   logic [POWER_EXP_W-1:0] ordered_exp_r;
-  logic [RANKS_W-1:0] written_ranks;
+  logic [    RANKS_W-1:0] written_ranks;
 
   always_ff @(posedge i_clk) begin
     if (process_valid) lead_below_lag_r <= word_below(step_in_lead_r, step_in_lag_r);
   end
 
-  assign in_lag_rank = RANK_W'(below_lag_r) + RANK_W'(in_lead_valid && lead_below_lag_r);
+  assign in_lag_rank  = RANK_W'(below_lag_r) + RANK_W'(in_lead_valid && lead_below_lag_r);
   assign in_lead_rank = RANK_W'(below_lead_r) + RANK_W'(in_lag_valid && !lead_below_lag_r);
 
   always_comb begin
@@ -426,17 +426,17 @@ module kr_cfar_range
   end
 
   // Tree levels
-  logic [3:0][LEVEL_1_W-1:0] pair_r;
-  logic [  ALIGN_W-1:0]      split_1_r;
-  logic [LEVEL_2_W-1:0]      low_2_r;
-  logic [LEVEL_2_W-1:0]      high_2_r;
-  logic [  ALIGN_W-1:0]      split_2_r;
-  logic [LEVEL_3_W-1:0]      low_3_r;
-  logic [LEVEL_2_W-1:0]      high_3_r;
-  logic [    SUM_W-1:0]      group_4_r;
-  logic [LEVEL_2_W-1:0]      lead_part_r;
-  logic [    SUM_W-1:0]      sum_lag_r;
-  logic [    SUM_W-1:0]      sum_lead_r;
+  logic [          3:0][LEVEL_1_W-1:0] pair_r;
+  logic [  ALIGN_W-1:0]                split_1_r;
+  logic [LEVEL_2_W-1:0]                low_2_r;
+  logic [LEVEL_2_W-1:0]                high_2_r;
+  logic [  ALIGN_W-1:0]                split_2_r;
+  logic [LEVEL_3_W-1:0]                low_3_r;
+  logic [LEVEL_2_W-1:0]                high_3_r;
+  logic [    SUM_W-1:0]                group_4_r;
+  logic [LEVEL_2_W-1:0]                lead_part_r;
+  logic [    SUM_W-1:0]                sum_lag_r;
+  logic [    SUM_W-1:0]                sum_lead_r;
 
   always_ff @(posedge i_clk) begin
     pair_r[0] <= LEVEL_1_W'(lane_train[0]) + LEVEL_1_W'(lane_train[1]);
@@ -493,11 +493,11 @@ module kr_cfar_range
     logic [COUNT_W-1:0]     count_lead;
   } side_t;
 
-  logic  [ ALIGN_W-1:0] cut_value;
-  logic  [ ALIGN_W-1:0] ordered_value;
-  logic  [ ALIGN_W-1:0] ordered_value_r;
-  side_t                side_line_r   [OUT_DELAY];
-  logic  [ ALIGN_W-1:0] ordered_line_r[2];
+  logic  [ALIGN_W-1:0] cut_value;
+  logic  [ALIGN_W-1:0] ordered_value;
+  logic  [ALIGN_W-1:0] ordered_value_r;
+  side_t               side_line_r     [OUT_DELAY];
+  logic  [ALIGN_W-1:0] ordered_line_r  [        2];
 
   kr_cfar_align #(
       .ALIGN_W(ALIGN_W)
@@ -540,9 +540,11 @@ module kr_cfar_range
 `ifndef SYNTHESIS
   // An abort may cut a column short, so only the order of groups is checked
   a_groups_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_load && i_load_group != '0
-                   |-> $past(i_load) && i_load_group == $past(i_load_group) + GROUP_W'(1));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load && i_load_group != '0 |-> $past(
+      i_load
+  ) && i_load_group == $past(
+      i_load_group
+  ) + GROUP_W'(1));
   a_rank_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rank_read_en && rank_write_r));
   a_window_fits :

@@ -89,22 +89,22 @@ module kr_cfar_thresh
   localparam int LEAD_WAIT = 2;
 
   typedef struct packed {
-    cfar_type_e                   cfar_type;
-    logic       [    SCALE_W-1:0] scale;
-    logic                         lag_empty;
-    logic                         lead_empty;
-    logic       [    ALIGN_W-1:0] ordered;
-    logic       [    ALIGN_W-1:0] cut;
-    logic       [POWER_EXP_W-1:0] exp;
+    cfar_type_e             cfar_type;
+    logic [SCALE_W-1:0]     scale;
+    logic                   lag_empty;
+    logic                   lead_empty;
+    logic [ALIGN_W-1:0]     ordered;
+    logic [ALIGN_W-1:0]     cut;
+    logic [POWER_EXP_W-1:0] exp;
   } side_t;
 
-  logic [LEAD_WAIT-1:0]              lead_due_r;
-  logic [LEAD_WAIT-1:0][TOTAL_W-1:0] lead_sum_r;
-  logic [LEAD_WAIT-1:0][RECIP_W-1:0] lead_recip_r;
-  logic [    TOTAL_W-1:0]            sum_1_r;
-  logic [    RECIP_W-1:0]            recip_1_r;
-  logic [    COUNT_W-1:0]            count_total;
-  side_t                             side_1_r;
+  logic  [LEAD_WAIT-1:0]              lead_due_r;
+  logic  [LEAD_WAIT-1:0][TOTAL_W-1:0] lead_sum_r;
+  logic  [LEAD_WAIT-1:0][RECIP_W-1:0] lead_recip_r;
+  logic  [  TOTAL_W-1:0]              sum_1_r;
+  logic  [  RECIP_W-1:0]              recip_1_r;
+  logic  [  COUNT_W-1:0]              count_total;
+  side_t                              side_1_r;
 
   assign count_total = i_count_lag + i_count_lead;
 
@@ -141,9 +141,9 @@ module kr_cfar_thresh
   // Stage 2: partial products
   // ==========================================================================
 
-  logic [  TOTAL_W-1:0] product_high_2_r;
-  logic [PRODUCT_W-1:0] product_low_2_r;
-  side_t                side_2_r;
+  logic  [  TOTAL_W-1:0] product_high_2_r;
+  logic  [PRODUCT_W-1:0] product_low_2_r;
+  side_t                 side_2_r;
 
   always_ff @(posedge i_clk) begin
     product_high_2_r <= TOTAL_W'(sum_1_r[TOTAL_W-1:HALF_W] * recip_1_r);
@@ -157,19 +157,19 @@ module kr_cfar_thresh
 
   // The true sum of the two parts is below 2^27, so a 28-bit add is exact.
   // The first average of a test waits for its lead average.
-  logic [            TOTAL_W-1:0] average_sum;
-  logic [            NOISE_W-1:0] average_3_r;
-  logic [LEAD_WAIT-1:0][NOISE_W-1:0] first_average_r;
-  side_t [LEAD_WAIT:0]            side_3_r;
-  cfar_type_e                     type_3;
-  logic [            SCALE_W-1:0] scale_3;
-  logic [            NOISE_W-1:0] average_a_3;
-  logic [            NOISE_W-1:0] average_b_3;
-  logic                           lag_empty_3;
-  logic                           lead_empty_3;
-  logic [            ALIGN_W-1:0] ordered_3;
-  logic [            ALIGN_W-1:0] cut_3;
-  logic [        POWER_EXP_W-1:0] exp_3;
+  logic       [    TOTAL_W-1:0]              average_sum;
+  logic       [    NOISE_W-1:0]              average_3_r;
+  logic       [  LEAD_WAIT-1:0][NOISE_W-1:0] first_average_r;
+  side_t      [    LEAD_WAIT:0]              side_3_r;
+  cfar_type_e                                type_3;
+  logic       [    SCALE_W-1:0]              scale_3;
+  logic       [    NOISE_W-1:0]              average_a_3;
+  logic       [    NOISE_W-1:0]              average_b_3;
+  logic                                      lag_empty_3;
+  logic                                      lead_empty_3;
+  logic       [    ALIGN_W-1:0]              ordered_3;
+  logic       [    ALIGN_W-1:0]              cut_3;
+  logic       [POWER_EXP_W-1:0]              exp_3;
 
   assign average_sum = TOTAL_W'(product_high_2_r) + TOTAL_W'(product_low_2_r >> HALF_W);
 
@@ -322,8 +322,7 @@ module kr_cfar_thresh
   // Assertions
 `ifndef SYNTHESIS
   a_average_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   !(i_valid && lead_due_r[LEAD_WAIT-1]));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_valid && lead_due_r[LEAD_WAIT-1]));
 `endif
 
 endmodule

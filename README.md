@@ -142,9 +142,9 @@ hold at the fast corner. No other unit has been laid out. `make gls
 UNIT=<unit>` runs one of the unit's own tests on its gate-level netlist and
 checks that every control output is known after reset from an unknown
 state. `kr_cube` passed both on its synthesis, post-clock-tree and routed netlists,
-and `kr_snap`, `kr_music`, `kr_ingress`, `kr_cov` and `kr_ctl` passed both on
-their synthesis netlists. `kr_afft`, `kr_rfft`, `kr_cfar`, `kr_jac` and
-`kr_dfft` have not been run at gate level, and the whole `kr_rsp` netlist
+and `kr_snap`, `kr_music`, `kr_ingress`, `kr_cov`, `kr_ctl` and `kr_cfar`
+(at ND_MAX 64) passed both on their synthesis netlists. `kr_afft`, `kr_rfft`,
+`kr_jac` and `kr_dfft` have not been run at gate level, and the whole `kr_rsp` netlist
 (about 1.9 million cells) is too large to simulate on the build machine.
 
 | Unit | Cells | Slow-corner setup slack (ps) |
