@@ -315,7 +315,7 @@ Hold is the worst hold slack of both corners.
 Unit       Cells   Macros Area (um2) Macro area (um2) WC setup WC TNS      BC setup Hold
 ========== ======= ====== ========== ================ ======== =========== ======== ====
 kr_rfft    289,385 124    70,076     32,329           106.4    0           1034.2   -2.3
-kr_cfar    55,780  72     33,852     26,264           18.5     0           992.3    1.4
+kr_cfar    57,236  72     34,026     26,264           433.1    0           1193.8   1.4
 kr_dfft    500,912 147    209,942    143,421          -29.2    -596        938.0    -3.2
 kr_ingress 63,679  46     23,298     14,607           135.3    0           1023.3   0.9
 kr_cube    24,040  21     9,344      5,899            920.5    0           1219.1   -1.9
@@ -350,8 +350,8 @@ The ``kr_jac`` row was measured after its PE register banks were rebuilt
 the slow corner.
 
 The ``kr_cfar`` row was measured after the changes of section 8. The same
-command with ``PARAMS="ND_MAX 64"`` gives 51,652 cells with 27 macros,
-15,640 um2, +21.7 ps setup at the slow corner and a worst hold slack of
+command with ``PARAMS="ND_MAX 64"`` gives 52,442 cells with 27 macros,
+15,716 um2, +444.8 ps setup at the slow corner and a worst hold slack of
 -2.3 ps at the fast corner, on the macro pins described below.
 
 ``kr_fft_sdf`` is measured inside ``kr_rfft``, which holds two instances of
@@ -460,10 +460,10 @@ Unit                              Cells      Run
 kr_rfft                           351,226    NR_MAX 2048, section 6.1
 kr_dfft                           500,912    ND_MAX 64, section 6 (ND_MAX 512 not run)
 kr_ingress                        64,472     NR_MAX 2048, section 6.1
-kr_cfar                           55,780     ND_MAX 512, hierarchical
+kr_cfar                           57,236     ND_MAX 512, hierarchical
 kr_cube, kr_ctl, kr_snap, kr_afft 949,762    Section 6, no size parameter
 kr_jac, kr_cov, kr_music
-Total                             1,922,152
+Total                             1,923,608
 ================================= ========== ==========================================
 
 At 405 to 460 MB per 100,000 cells the Yosys step of the whole block would
@@ -708,7 +708,7 @@ Doppler window 16,771, against 100,273 before. A second pass aligned the
 Doppler window once on entry, gave the range test one sum tree for both
 sides, moved the line buffer and the rank RAM onto one-port macros and left
 the threshold one average unit (kr_cfar Detection Unit, section 8.1). The
-unit then has 55,780 cells at ND_MAX 512, and its breakdown is given in the
+unit then has 57,236 cells at ND_MAX 512, and its breakdown is given in the
 unit document (section 8). The first runs of the new design stopped
 with an ABC assertion in ``Aig_ManDupDfs`` on the top module, flat and
 hierarchical alike. It went away when the row group of each line-buffer
@@ -941,7 +941,7 @@ The following checks were not run, and the results above do not cover them.
 * Layout of any unit other than ``kr_cube``. ``kr_jac``, ``kr_dfft``,
   ``kr_rfft``, ``kr_afft``, ``kr_ctl`` and ``kr_cov`` are above the size of
   one layout run here, and no hardened PE of ``kr_jac`` has been laid out.
-  ``kr_cfar`` (55,780 cells at ND_MAX 512) is below it but has not been laid
+  ``kr_cfar`` (57,236 cells at ND_MAX 512) is below it but has not been laid
   out.
 * Synthesis of the whole block ``kr_rsp`` at any size. Section 6.2 gives
   its estimated size and memory.

@@ -389,18 +389,18 @@ counted with the module that holds them.
 ================== ====== ====== ====== =====================================
 Module             Cells  Flops  Macros Main content
 ================== ====== ====== ====== =====================================
-kr_cfar_range      14,772 2,396  2      Column groups, 9 aligners, one sum
+kr_cfar_range      16,245 2,396  2      Column groups, 9 aligners, one sum
                                         tree, rank update, rank RAM
-kr_cfar_doppler    14,154 1,671  0      32 training values with ranks, 18
+kr_cfar_doppler    14,038 1,671  0      32 training values with ranks, 18
                                         guard values, sums
-kr_cfar_line       8,580  847    54     Sequencer, column reads, nine
+kr_cfar_line       8,725  847    54     Sequencer, column reads, nine
                                         line buffer banks
-kr_cfar_thresh     7,267  909    0      One average unit, scale product,
+kr_cfar_thresh     7,221  909    0      One average unit, scale product,
                                         noise word
 kr_cfar_column     5,012  577    0      Lane rotation, local maximum
 kr_cfar            3,742  1,172  0      Configuration, delay lines, join
 kr_cfar_list       2,253  271    16     List RAM (1024 x 84) and queue
-Total              55,780 7,843  72
+Total              57,236 7,843  72
 ================== ====== ====== ====== =====================================
 
 The results for the whole unit are given below, for the command above and
@@ -410,13 +410,13 @@ picoseconds. Hold is the worst hold slack of both corners.
 ======= ======= ====== ========== ========== ======== ======== ====
 ND_MAX  Cells   Macros Area       Macro area WC setup BC setup Hold
 ======= ======= ====== ========== ========== ======== ======== ====
-512     55,780  72     33,852     26,264     18.5     992.3    1.4
-64      51,652  27     15,640     8,377      21.7     997.7    -2.3
+512     57,236  72     34,026     26,264     433.1    1193.8   1.4
+64      52,442  27     15,716     8,377      444.8    1117.2   -2.3
 ======= ======= ====== ========== ========== ======== ======== ====
 
 Setup is met at both corners and both sizes. The worst setup path of both
-sizes runs from the group number of a column read through the selection of
-the rows in the test into the exponent search of ``kr_cfar_range``. The
+sizes runs from the Doppler guard size through the guard tap and the rank
+compares into the ranks of ``kr_cfar_doppler``. The
 hold violation at ND_MAX 64 is at the fast corner, from the port address
 flops of the line buffer wired straight to the address pins of its macros,
 whose 50 ps hold time exceeds the path delay. It is the case of the other
@@ -453,7 +453,15 @@ Threshold        Two average units, each used in two        One average unit use
                  cycles of a step                           cycles of a step
 Range window     Positions and masks decoded from the       Registered once, which removes the
                  configuration in every cycle               failing path
+Range exponent   Nine lanes of a group compared one after   A tree of compares
+                 another
 ================ ========================================== ==========================================
+
+The first run with these changes, before the exponent tree, had 55,780 cells
+and +18.5 ps at the slow corner, with its worst path from the group number
+of a column read through the rows in the test into the exponent search. The
+tree removed that path, and the flow then mapped the range test into 1,473
+more cells.
 
 The per-cell compares of the ranks were kept. Every entering cell changes the
 rank of every cell of its window, and a lead-in enters a Doppler word every

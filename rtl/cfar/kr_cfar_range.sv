@@ -166,19 +166,36 @@ module kr_cfar_range
   assign present_now = present_next_r;
   assign last_group  = i_load && i_load_group == GROUP_W'(2);
 
+  // The largest exponent of a group is taken by a tree of compares, which
+  // keeps the search within the cycle behind the row selection
+  localparam int EXP_LEAVES = 16;
+
+  logic [POWER_EXP_W-1:0] exp_node[2*EXP_LEAVES];
+
   always_comb begin
-    group_exp    = '0;
     in_lag_word  = in_lag_run_r;
     in_lead_word = in_lead_run_r;
     for (int i = 0; i < LANES; i++) begin
       lane_in_test[i] = present_now[LANES*int'(i_load_group)+i] &&
           test_cells_r[LANES*int'(i_load_group)+i];
-      if (lane_in_test[i] && i_lanes[i][POWER_W-1-:POWER_EXP_W] > group_exp) begin
-        group_exp = i_lanes[i][POWER_W-1-:POWER_EXP_W];
-      end
       if (POS_W'(LANES * int'(i_load_group) + i) == in_lag_pos_r) in_lag_word = i_lanes[i];
       if (POS_W'(LANES * int'(i_load_group) + i) == in_lead_pos_r) in_lead_word = i_lanes[i];
     end
+  end
+
+  always_comb begin
+    exp_node[0] = '0;
+    for (int i = 0; i < EXP_LEAVES; i++) begin
+      if (i < LANES && lane_in_test[i]) begin
+        exp_node[EXP_LEAVES+i] = i_lanes[i][POWER_W-1-:POWER_EXP_W];
+      end else begin
+        exp_node[EXP_LEAVES+i] = '0;
+      end
+    end
+    for (int i = EXP_LEAVES - 1; i >= 1; i--) begin
+      exp_node[i] = (exp_node[2*i] > exp_node[2*i+1]) ? exp_node[2*i] : exp_node[2*i+1];
+    end
+    group_exp = exp_node[1];
   end
 
   always_ff @(posedge i_clk) begin
@@ -402,7 +419,7 @@ module kr_cfar_range
   localparam int LEVEL_3_W = ALIGN_W + 3;
   localparam int SPLIT_LANE = LANES / 2;
 
-  if (LANES != 9 || CENTRE != LANES + SPLIT_LANE) begin : g_tree_check
+  if (LANES != 9 || CENTRE != LANES + SPLIT_LANE || LANES > EXP_LEAVES) begin : g_tree_check
     $error("the sum tree is built for nine lanes around the CUT");
   end
 

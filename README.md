@@ -155,7 +155,7 @@ and `kr_snap`, `kr_music`, `kr_ingress`, `kr_cov`, `kr_ctl` and `kr_cfar`
 | kr_rfft, NR_MAX 2048 | 351,226 | +66.5 |
 | kr_cube | 24,040 | +920.5 |
 | kr_dfft | 500,912 | -29.2 (listed in `dv/known_issues.txt`) |
-| kr_cfar | 55,780 | +18.5 |
+| kr_cfar | 57,236 | +433.1 |
 | kr_snap | 47,800 | +124.4 |
 | kr_afft | 143,128 | +94.4 |
 | kr_cov | 98,827 | +187.9 |
