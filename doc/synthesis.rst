@@ -866,7 +866,7 @@ Unit        Cells   Test             Test result                      Memory Res
 =========== ======= ================ ================================ ====== ==========
 kr_snap     47,800  snap_basic       Pass, 1,561 grid items in 4,622  1.1 GB Pass
                                      cycles
-kr_cfar     49,843  cfar_ca          Pass, 207 entries in 40,081      1.1 GB Pass
+kr_cfar     51,664  cfar_ca          Pass, 207 entries in 40,081      1.2 GB Pass
                                      cycles
 kr_music    51,507  music_random     Pass, 48 cases in 285,514        1.2 GB Pass
                                      cycles, reset at cycle 40,000
@@ -885,8 +885,8 @@ kr_dfft     \-      dfft_nd32        Not run                          \-     Not
 
 Each netlist was made with ``make gls_synth UNIT=<unit>``, at NR_MAX 512 for
 ``kr_ingress``, at ND_MAX 64 for ``kr_cfar`` and at full size for the units
-without a size parameter. The flat ``kr_cfar`` netlist has 49,843 cells and
-+36.6 ps of setup slack at the slow corner, against 51,652 cells in the
+without a size parameter. The flat ``kr_cfar`` netlist has 51,664 cells and
++345.4 ps of setup slack at the slow corner, against 52,442 cells in the
 hierarchical run at the same size (section 6). In
 every reset run the control outputs were partly unknown at the start and
 known from the end of reset on. The test result is that of
