@@ -416,12 +416,12 @@ ND_MAX  Cells   Macros Area       Macro area WC setup BC setup Hold
 
 Setup is met at both corners and both sizes. The worst setup path of both
 sizes runs from the Doppler guard size through the guard tap and the rank
-compares into the ranks of ``kr_cfar_doppler``. The
-hold violation at ND_MAX 64 is at the fast corner, from the port address
-flops of the line buffer wired straight to the address pins of its macros,
-whose 50 ps hold time exceeds the path delay. It is the case of the other
-units in section 6 of Karratha-RSP Synthesis, which hold buffering after
-clock tree synthesis is expected to remove.
+compares into the ranks of ``kr_cfar_doppler``. The hold violation at
+ND_MAX 64 is at the fast corner, from the port address flops of the line
+buffer wired straight to the address pins of its macros, whose 50 ps hold
+time exceeds the path delay. It is the case of the other units in section 6
+of Karratha-RSP Synthesis, which hold buffering after clock tree synthesis
+is expected to remove.
 
 At ND_MAX 512 the unit is below the about 60,000 cells that one layout run on
 the build machines takes. Placement and routing have not been run.
@@ -430,10 +430,10 @@ the build machines takes. Placement and routing have not been run.
 ----------------------
 
 The design before this one had 69,789 cells at ND_MAX 512 by the command
-above (70,018 in an earlier run of the same design), with the range test at
-19,788 cells and the Doppler window at 17,198. It failed the slow corner by
-31.3 ps, from the range extent through the window positions into the
-exponent search. Read against the required rate of one cell per eight
+above, with the range test at 19,788 cells and the Doppler window at 17,198.
+That run failed the slow corner by 31.3 ps, from the range extent through
+the window positions into the exponent search, although an earlier run of
+the same design had 70,018 cells and +129.5 ps. Read against the required rate of one cell per eight
 cycles, the parts listed below held state or logic that the rate does not
 need, and they were changed as shown.
 
