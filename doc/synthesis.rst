@@ -315,7 +315,7 @@ Hold is the worst hold slack of both corners.
 Unit       Cells   Macros Area (um2) Macro area (um2) WC setup WC TNS      BC setup Hold
 ========== ======= ====== ========== ================ ======== =========== ======== ====
 kr_rfft    289,385 124    70,076     32,329           106.4    0           1034.2   -2.3
-kr_cfar    70,018  132    46,445     37,078           129.5    0           1035.8   7.4
+kr_cfar    57,236  72     34,026     26,264           433.1    0           1193.8   1.4
 kr_dfft    500,912 147    209,942    143,421          -29.2    -596        938.0    -3.2
 kr_ingress 63,679  46     23,298     14,607           135.3    0           1023.3   0.9
 kr_cube    24,040  21     9,344      5,899            920.5    0           1219.1   -1.9
@@ -348,6 +348,11 @@ kr_music   ``make synth UNIT=kr_music FILELIST=rtl/music/kr_music_unit.f``
 The ``kr_jac`` row was measured after its PE register banks were rebuilt
 (section 8). The run before had 477,791 cells, 60,276 um2 and +702.5 ps at
 the slow corner.
+
+The ``kr_cfar`` row was measured after the changes of section 8. The same
+command with ``PARAMS="ND_MAX 64"`` gives 52,442 cells with 27 macros,
+15,716 um2, +444.8 ps setup at the slow corner and a worst hold slack of
+-2.3 ps at the fast corner, on the macro pins described below.
 
 ``kr_fft_sdf`` is measured inside ``kr_rfft``, which holds two instances of
 it, and again inside ``kr_dfft``. Units without a size parameter run at full
@@ -455,10 +460,10 @@ Unit                              Cells      Run
 kr_rfft                           351,226    NR_MAX 2048, section 6.1
 kr_dfft                           500,912    ND_MAX 64, section 6 (ND_MAX 512 not run)
 kr_ingress                        64,472     NR_MAX 2048, section 6.1
-kr_cfar                           100,273    ND_MAX 512, hierarchical
+kr_cfar                           57,236     ND_MAX 512, hierarchical
 kr_cube, kr_ctl, kr_snap, kr_afft 949,762    Section 6, no size parameter
 kr_jac, kr_cov, kr_music
-Total                             1,966,645
+Total                             1,923,608
 ================================= ========== ==========================================
 
 At 405 to 460 MB per 100,000 cells the Yosys step of the whole block would
@@ -698,9 +703,13 @@ entering word updates. The range training cells of a column change by only
 two cells from one row to the next, so their ranks can live in a RAM per
 column and be updated while the column is read from the line buffer. The
 unit was rebuilt that way (kr_cfar Detection Unit, section 1). At ND_MAX 512
-it then has 70,018 cells, of which the range test has 20,422 and the
-Doppler window 16,771, against 100,273 before. Its breakdown is given in
-the unit document (section 8). The first runs of the new design stopped
+it then had 70,018 cells, of which the range test had 20,422 and the
+Doppler window 16,771, against 100,273 before. A second pass aligned the
+Doppler window once on entry, gave the range test one sum tree for both
+sides, moved the line buffer and the rank RAM onto one-port macros and left
+the threshold one average unit (kr_cfar Detection Unit, section 8.1). The
+unit then has 57,236 cells at ND_MAX 512, and its breakdown is given in the
+unit document (section 8). The first runs of the new design stopped
 with an ABC assertion in ``Aig_ManDupDfs`` on the top module, flat and
 hierarchical alike. It went away when the row group of each line-buffer
 bank was taken from a small table instead of an add and compare per bank.
@@ -834,12 +843,15 @@ unknown, because the Liberty view does not define it, as in
 ``kr_sram_model``. In both kinds an unknown enable or write address makes
 the whole array unknown.
 
-Three testbenches differ under ``KR_GLS``. The ``kr_cube`` testbench leaves
+Four testbenches differ under ``KR_GLS``. The ``kr_cube`` testbench leaves
 out its error injection into the staging RAM, so its ECC tests cannot run on
 a netlist. The ``kr_ingress`` testbench drops its ``NR_MAX`` override, which
 the netlist has no parameter for, and the netlist is synthesized at the same
 NR_MAX of 512. The ``kr_rfft`` testbench leaves out its
-watch on the lane input, so ``rfft_gap`` cannot run on a netlist.
+watch on the lane input, so ``rfft_gap`` cannot run on a netlist. The
+``kr_cfar`` testbench leaves out its watch on the sweep sequencer, so its
+tests skip the sweep count on a netlist, and the full-rate tests, which
+limit the idle cycles of the sweep engine, fail there.
 
 The whole ``kr_rsp`` has about 1.9 million cells at reduced size, which is
 too large for synthesis and gate-level simulation on the shared build
@@ -854,6 +866,8 @@ Unit        Cells   Test             Test result                      Memory Res
 =========== ======= ================ ================================ ====== ==========
 kr_snap     47,800  snap_basic       Pass, 1,561 grid items in 4,622  1.1 GB Pass
                                      cycles
+kr_cfar     51,664  cfar_ca          Pass, 207 entries in 40,081      1.2 GB Pass
+                                     cycles
 kr_music    51,507  music_random     Pass, 48 cases in 285,514        1.2 GB Pass
                                      cycles, reset at cycle 40,000
 kr_ingress  63,739  ingress_normal   Pass, 2 frames, 458,752 samples  1.4 GB Pass
@@ -865,13 +879,15 @@ kr_ctl      106,669 ctl_ring         Pass, 19 frame results in 6,238  2.2 GB Pas
                                      cycles
 kr_afft     \-      afft_scene       Not run                          \-     Not run
 kr_rfft     \-      rfft_frames      Not run                          \-     Not run
-kr_cfar     \-      cfar_ca          Not run                          \-     Not run
 kr_jac      \-      jac_accuracy     Not run                          \-     Not run
 kr_dfft     \-      dfft_nd32        Not run                          \-     Not run
 =========== ======= ================ ================================ ====== ==========
 
 Each netlist was made with ``make gls_synth UNIT=<unit>``, at NR_MAX 512 for
-``kr_ingress`` and at full size for the units without a size parameter. In
+``kr_ingress``, at ND_MAX 64 for ``kr_cfar`` and at full size for the units
+without a size parameter. The flat ``kr_cfar`` netlist has 51,664 cells and
++345.4 ps of setup slack at the slow corner, against 52,442 cells in the
+hierarchical run at the same size (section 6). In
 every reset run the control outputs were partly unknown at the start and
 known from the end of reset on. The test result is that of
 ``make gls_test`` and the reset result that of ``make gls_reset``. The build
@@ -893,8 +909,8 @@ section 6.
 
 Every unit marked not run was left out because of time. ``kr_afft`` and
 ``kr_rfft`` (143,128 and 289,385 cells in section 6) were next in order of
-size. ``kr_cfar``, ``kr_jac`` and ``kr_dfft`` were to come last, because
-their RTL was being changed.
+size. ``kr_jac`` and ``kr_dfft`` were to come last, because their RTL was
+being changed.
 
 The routed netlist of ``kr_cube`` (``kr_pnr.v`` of section 9) was run with
 this set-up by ``make gls UNIT=kr_cube NETLIST=<kr_pnr.v>``. Its
@@ -922,10 +938,11 @@ After clock tree synthesis   ``make gls_reset``      Pass, outputs 0 after reset
 
 The following checks were not run, and the results above do not cover them.
 
-* Layout of any unit other than ``kr_cube``. ``kr_cfar``, ``kr_jac``,
-  ``kr_dfft``, ``kr_rfft``, ``kr_afft``, ``kr_ctl`` and ``kr_cov`` are above
-  the size of one layout run here, and no hardened PE of ``kr_jac`` has been
-  laid out.
+* Layout of any unit other than ``kr_cube``. ``kr_jac``, ``kr_dfft``,
+  ``kr_rfft``, ``kr_afft``, ``kr_ctl`` and ``kr_cov`` are above the size of
+  one layout run here, and no hardened PE of ``kr_jac`` has been laid out.
+  ``kr_cfar`` (57,236 cells at ND_MAX 512) is below it but has not been laid
+  out.
 * Synthesis of the whole block ``kr_rsp`` at any size. Section 6.2 gives
   its estimated size and memory.
 * Synthesis of ``kr_dfft`` at ND_MAX 512, and of ``kr_rfft`` and

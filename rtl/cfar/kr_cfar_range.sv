@@ -16,31 +16,31 @@ module kr_cfar_range
     localparam int COL_W     = $clog2(ND_MAX),
     localparam int GROUP_W   = 2
 ) (
-    input  logic                               i_clk,
-    input  logic                               i_rst_n,
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
     // Static for the frame
-    input  logic [            3:0]             i_train,
-    input  logic [            2:0]             i_guard,
-    input  logic [            4:0]             i_rank,
-    input  logic [            4:0]             i_extent,
-    input  logic [        ROW_W:0]             i_nr,
+    input  logic [            3:0]              i_train,
+    input  logic [            2:0]              i_guard,
+    input  logic [            4:0]              i_rank,
+    input  logic [            4:0]              i_extent,
+    input  logic [        ROW_W:0]              i_nr,
     // One group of the column, lanes in row order
-    input  logic                               i_load,
-    input  logic [  GROUP_W-1:0]               i_load_group,
-    input  logic [    LANES-1:0][POWER_W-1:0]  i_lanes,
-    input  logic [        ROW_W:0]             i_sweep,
-    input  logic [    COL_W-1:0]               i_col,
-    input  logic                               i_update,
+    input  logic                                i_load,
+    input  logic [    GROUP_W-1:0]              i_load_group,
+    input  logic [      LANES-1:0][POWER_W-1:0] i_lanes,
+    input  logic [        ROW_W:0]              i_sweep,
+    input  logic [      COL_W-1:0]              i_col,
+    input  logic                                i_update,
     // Rows of the sweep present in the frame, from the first group on
-    output logic [3*LANES-1:0]                 o_present,
+    output logic [    3*LANES-1:0]              o_present,
     // Test inputs, ten cycles after the first group
-    output logic [      SUM_W-1:0]             o_sum_lag,
-    output logic [    COUNT_W-1:0]             o_count_lag,
-    output logic [      SUM_W-1:0]             o_sum_lead,
-    output logic [    COUNT_W-1:0]             o_count_lead,
-    output logic [    ALIGN_W-1:0]             o_ordered,
-    output logic [    ALIGN_W-1:0]             o_cut,
-    output logic [POWER_EXP_W-1:0]             o_exp
+    output logic [      SUM_W-1:0]              o_sum_lag,
+    output logic [    COUNT_W-1:0]              o_count_lag,
+    output logic [      SUM_W-1:0]              o_sum_lead,
+    output logic [    COUNT_W-1:0]              o_count_lead,
+    output logic [    ALIGN_W-1:0]              o_ordered,
+    output logic [    ALIGN_W-1:0]              o_cut,
+    output logic [POWER_EXP_W-1:0]              o_exp
 );
 
   // Position p of a column holds the row at offset p - CENTRE from the cell
@@ -51,7 +51,6 @@ module kr_cfar_range
   localparam int RANK_W = $clog2(2 * TRAIN_MAX);
   localparam int TALLY_W = RANK_W + 1;
   localparam int RANKS_W = POSITIONS * RANK_W;
-  localparam int LANE_SUM_W = ALIGN_W + 2;
   localparam int EDGE_W = ROW_W + 3;
   localparam int OUT_DELAY = 7;
 
@@ -83,39 +82,57 @@ module kr_cfar_range
 
   // Between two rows each side loses its farthest or nearest cell and gains
   // one at the other end. Positions are those of the new row, and ranks kept
-  // from the row before sit one position higher.
-  logic [POSITIONS-1:0] lag_new;
-  logic [POSITIONS-1:0] lead_new;
-  logic [POSITIONS-1:0] stay;
-  logic [POSITIONS-1:0] test_cells;
-  logic [    POS_W-1:0] in_lag_pos;
-  logic [    POS_W-1:0] in_lead_pos;
-  logic [    POS_W-1:0] out_lag_pos;
-  logic [    POS_W-1:0] out_lead_pos;
+  // from the row before sit one position higher. The window is static for a
+  // frame, so its positions and masks are registered to keep the window
+  // arithmetic out of the exponent search.
+  logic [POSITIONS-1:0] lag_new_r;
+  logic [POSITIONS-1:0] lead_new_r;
+  logic [POSITIONS-1:0] stay_r;
+  logic [POSITIONS-1:0] test_cells_r;
+  logic [    POS_W-1:0] in_lag_pos_r;
+  logic [    POS_W-1:0] in_lead_pos_r;
+  logic [    POS_W-1:0] out_lag_pos_r;
+  logic [    POS_W-1:0] out_lead_pos_r;
 
-  assign in_lag_pos   = POS_W'(CENTRE - 1) - POS_W'(i_guard);
-  assign in_lead_pos  = POS_W'(CENTRE) + POS_W'(i_extent);
-  assign out_lag_pos  = POS_W'(CENTRE - 1) - POS_W'(i_extent);
-  assign out_lead_pos = POS_W'(CENTRE) + POS_W'(i_guard);
+  always_ff @(posedge i_clk) begin
+    in_lag_pos_r   <= POS_W'(CENTRE - 1) - POS_W'(i_guard);
+    in_lead_pos_r  <= POS_W'(CENTRE) + POS_W'(i_extent);
+    out_lag_pos_r  <= POS_W'(CENTRE - 1) - POS_W'(i_extent);
+    out_lead_pos_r <= POS_W'(CENTRE) + POS_W'(i_guard);
+  end
 
-  always_comb begin
+  always_ff @(posedge i_clk) begin
     for (int p = 0; p < POSITIONS; p++) begin
-      lag_new[p] = POS_W'(p) > out_lag_pos && POS_W'(p) <= in_lag_pos;
-      lead_new[p] = POS_W'(p) > out_lead_pos && POS_W'(p) <= in_lead_pos;
-      stay[p] = (lag_new[p] && POS_W'(p) != in_lag_pos) || (lead_new[p] && POS_W'(p) != in_lead_pos);
-      test_cells[p] = lag_new[p] || lead_new[p] || p == CENTRE;
+      lag_new_r[p] <= POS_W'(p) > out_lag_pos_r && POS_W'(p) <= in_lag_pos_r;
+      lead_new_r[p] <= POS_W'(p) > out_lead_pos_r && POS_W'(p) <= in_lead_pos_r;
+      stay_r[p] <= (POS_W'(p) > out_lag_pos_r && POS_W'(p) < in_lag_pos_r) ||
+          (POS_W'(p) > out_lead_pos_r && POS_W'(p) < in_lead_pos_r);
+      test_cells_r[p] <= (POS_W'(p) > out_lag_pos_r && POS_W'(p) <= in_lag_pos_r) ||
+          (POS_W'(p) > out_lead_pos_r && POS_W'(p) <= in_lead_pos_r) || p == CENTRE;
     end
   end
 
   // Row of position p is sweep - extent + p - CENTRE, present when inside the
   // frame
+  // Both edges are clipped to the column first, so that each position
+  // compares against a short value
+  function automatic logic [POS_W-1:0] clip_edge(input logic signed [EDGE_W-1:0] edge_pos);
+    if (edge_pos < 0) return '0;
+    if (edge_pos > EDGE_W'(POSITIONS)) return POS_W'(POSITIONS);
+    return POS_W'(edge_pos);
+  endfunction
+
   function automatic logic [POSITIONS-1:0] present_of(input logic [ROW_W:0] sweep);
-    logic signed [EDGE_W-1:0] low;
-    logic signed [EDGE_W-1:0] high;
-    logic [POSITIONS-1:0] present;
-    low  = EDGE_W'(CENTRE) + EDGE_W'(i_extent) - EDGE_W'(sweep);
-    high = low + EDGE_W'(i_nr);
-    for (int p = 0; p < POSITIONS; p++) present[p] = EDGE_W'(p) >= low && EDGE_W'(p) < high;
+    logic signed [   EDGE_W-1:0] low;
+    logic signed [   EDGE_W-1:0] high;
+    logic        [    POS_W-1:0] low_clip;
+    logic        [    POS_W-1:0] high_clip;
+    logic        [POSITIONS-1:0] present;
+    low       = EDGE_W'(CENTRE) + EDGE_W'(i_extent) - EDGE_W'(sweep);
+    high      = low + EDGE_W'(i_nr);
+    low_clip  = clip_edge(low);
+    high_clip = clip_edge(high);
+    for (int p = 0; p < POSITIONS; p++) present[p] = POS_W'(p) >= low_clip && POS_W'(p) < high_clip;
     return present;
   endfunction
 
@@ -125,43 +142,60 @@ module kr_cfar_range
 
   // The common exponent and the entering cells are known once the last group
   // is in, so every group waits three cycles before it is used
-  logic [POSITIONS-1:0]              present_now;
-  logic [    LANES-1:0]              lane_in_test;
-  logic [POWER_EXP_W-1:0]            group_exp;
-  logic [POWER_EXP_W-1:0]            exp_run_r;
-  logic [    POWER_W-1:0]            in_lag_run_r;
-  logic [    POWER_W-1:0]            in_lead_run_r;
-  logic [    POWER_W-1:0]            in_lag_word;
-  logic [    POWER_W-1:0]            in_lead_word;
-  logic [    POWER_W-1:0]            cut_run_r;
-  logic [POSITIONS-1:0]              present_r;
-  logic                              last_group;
+  logic [  POSITIONS-1:0] present_now;
+  logic [      LANES-1:0] lane_in_test;
+  logic [POWER_EXP_W-1:0] group_exp;
+  logic [POWER_EXP_W-1:0] exp_run_r;
+  logic [    POWER_W-1:0] in_lag_run_r;
+  logic [    POWER_W-1:0] in_lead_run_r;
+  logic [    POWER_W-1:0] in_lag_word;
+  logic [    POWER_W-1:0] in_lead_word;
+  logic [    POWER_W-1:0] cut_run_r;
+  logic [  POSITIONS-1:0] present_r;
+  logic                   last_group;
 
   // The rows present are taken from the sweep of the cycle before, which is
   // the same sweep for every column that updates ranks or feeds a test, to
   // keep the edge arithmetic out of the exponent search
-  logic [POSITIONS-1:0] present_next_r;
+  logic [  POSITIONS-1:0] present_next_r;
 
   always_ff @(posedge i_clk) begin
     present_next_r <= present_of(i_sweep);
   end
 
   assign present_now = present_next_r;
-  assign last_group = i_load && i_load_group == GROUP_W'(2);
+  assign last_group  = i_load && i_load_group == GROUP_W'(2);
+
+  // The largest exponent of a group is taken by a tree of compares, which
+  // keeps the search within the cycle behind the row selection
+  localparam int EXP_LEAVES = 16;
+
+  logic [POWER_EXP_W-1:0] exp_node[2*EXP_LEAVES];
 
   always_comb begin
-    group_exp    = '0;
     in_lag_word  = in_lag_run_r;
     in_lead_word = in_lead_run_r;
     for (int i = 0; i < LANES; i++) begin
       lane_in_test[i] = present_now[LANES*int'(i_load_group)+i] &&
-          test_cells[LANES*int'(i_load_group)+i];
-      if (lane_in_test[i] && i_lanes[i][POWER_W-1-:POWER_EXP_W] > group_exp) begin
-        group_exp = i_lanes[i][POWER_W-1-:POWER_EXP_W];
-      end
-      if (POS_W'(LANES * int'(i_load_group) + i) == in_lag_pos) in_lag_word = i_lanes[i];
-      if (POS_W'(LANES * int'(i_load_group) + i) == in_lead_pos) in_lead_word = i_lanes[i];
+          test_cells_r[LANES*int'(i_load_group)+i];
+      if (POS_W'(LANES * int'(i_load_group) + i) == in_lag_pos_r) in_lag_word = i_lanes[i];
+      if (POS_W'(LANES * int'(i_load_group) + i) == in_lead_pos_r) in_lead_word = i_lanes[i];
     end
+  end
+
+  always_comb begin
+    exp_node[0] = '0;
+    for (int i = 0; i < EXP_LEAVES; i++) begin
+      if (i < LANES && lane_in_test[i]) begin
+        exp_node[EXP_LEAVES+i] = i_lanes[i][POWER_W-1-:POWER_EXP_W];
+      end else begin
+        exp_node[EXP_LEAVES+i] = '0;
+      end
+    end
+    for (int i = EXP_LEAVES - 1; i >= 1; i--) begin
+      exp_node[i] = (exp_node[2*i] > exp_node[2*i+1]) ? exp_node[2*i] : exp_node[2*i+1];
+    end
+    group_exp = exp_node[1];
   end
 
   always_ff @(posedge i_clk) begin
@@ -182,28 +216,33 @@ module kr_cfar_range
   logic [  COL_W-1:0] rank_write_col_r;
   logic [RANKS_W-1:0] rank_write_data_r;
 
-  kr_ram_1r1w #(
+  // Loads come on a fixed phase of the four-cycle step, so the write of a
+  // column, seven cycles after its first group, never meets a read
+  logic               rank_read_en;
+
+  assign rank_read_en = i_load && i_load_group == GROUP_W'(1);
+
+  kr_ram_1rw #(
       .DEPTH(ND_MAX),
       .WIDTH(RANKS_W)
   ) u_ranks (
       .i_clk    (i_clk),
-      .i_wr_en  (rank_write_r),
-      .i_wr_addr(rank_write_col_r),
+      .i_en     (rank_read_en || rank_write_r),
+      .i_wr     (rank_write_r),
+      .i_addr   (rank_write_r ? rank_write_col_r : i_col),
       .i_wr_data(rank_write_data_r),
-      .i_rd_en  (i_load && i_load_group == GROUP_W'(1)),
-      .i_rd_addr(i_col),
       .o_rd_data(rank_read)
   );
 
   // Column context, taken with the last group
-  logic [POSITIONS-1:0]              step_present_r;
-  logic [POWER_EXP_W-1:0]            step_exp_r;
-  logic [    POWER_W-1:0]            step_in_lag_r;
-  logic [    POWER_W-1:0]            step_in_lead_r;
-  logic [    POWER_W-1:0]            step_cut_r;
-  logic [    RANKS_W-1:0]            step_ranks_r;
-  logic                              step_update_r;
-  logic [      COL_W-1:0]            step_col_r;
+  logic [  POSITIONS-1:0] step_present_r;
+  logic [POWER_EXP_W-1:0] step_exp_r;
+  logic [    POWER_W-1:0] step_in_lag_r;
+  logic [    POWER_W-1:0] step_in_lead_r;
+  logic [    POWER_W-1:0] step_cut_r;
+  logic [    RANKS_W-1:0] step_ranks_r;
+  logic                   step_update_r;
+  logic [      COL_W-1:0] step_col_r;
 
   always_ff @(posedge i_clk) begin
     if (last_group) begin
@@ -220,8 +259,8 @@ module kr_cfar_range
 
   // Groups three cycles late
   logic [2:0]                           load_line_r;
-  logic [2:0][  GROUP_W-1:0]            group_line_r;
-  logic [2:0][    LANES-1:0][POWER_W-1:0] lanes_line_r;
+  logic [2:0][GROUP_W-1:0]              group_line_r;
+  logic [2:0][  LANES-1:0][POWER_W-1:0] lanes_line_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) load_line_r <= '0;
@@ -237,36 +276,36 @@ module kr_cfar_range
   // Rank update
   // ==========================================================================
 
-  logic                                  process_valid;
-  logic [  GROUP_W-1:0]                  process_group;
-  logic [    LANES-1:0][POWER_W-1:0]     lane_word;
-  logic                                  in_lag_valid;
-  logic                                  in_lead_valid;
-  logic                                  out_lag_valid;
-  logic                                  out_lead_valid;
-  logic [   RANK_W-1:0]                  out_lag_rank;
-  logic [   RANK_W-1:0]                  out_lead_rank;
-  logic [  TALLY_W-1:0]                  cells;
-  logic [   RANK_W-1:0]                  target_rank;
-  logic [    LANES-1:0][   RANK_W-1:0]   lane_rank;
-  logic [    LANES-1:0]                  lane_hit;
-  logic [    LANES-1:0]                  lane_stay;
-  logic [    LANES-1:0]                  below_lag;
-  logic [    LANES-1:0]                  below_lead;
-  logic [  TALLY_W-1:0]                  group_below_lag;
-  logic [  TALLY_W-1:0]                  group_below_lead;
-  logic [  POWER_W-1:0]                  group_hit_word;
+  logic                            process_valid;
+  logic [GROUP_W-1:0]              process_group;
+  logic [  LANES-1:0][POWER_W-1:0] lane_word;
+  logic                            in_lag_valid;
+  logic                            in_lead_valid;
+  logic                            out_lag_valid;
+  logic                            out_lead_valid;
+  logic [ RANK_W-1:0]              out_lag_rank;
+  logic [ RANK_W-1:0]              out_lead_rank;
+  logic [TALLY_W-1:0]              cells;
+  logic [ RANK_W-1:0]              target_rank;
+  logic [  LANES-1:0][ RANK_W-1:0] lane_rank;
+  logic [  LANES-1:0]              lane_hit;
+  logic [  LANES-1:0]              lane_stay;
+  logic [  LANES-1:0]              below_lag;
+  logic [  LANES-1:0]              below_lead;
+  logic [TALLY_W-1:0]              group_below_lag;
+  logic [TALLY_W-1:0]              group_below_lead;
+  logic [POWER_W-1:0]              group_hit_word;
 
   assign process_valid = load_line_r[2];
   assign process_group = group_line_r[2];
   assign lane_word = lanes_line_r[2];
-  assign in_lag_valid = step_present_r[in_lag_pos];
-  assign in_lead_valid = step_present_r[in_lead_pos];
-  assign out_lag_valid = step_present_r[out_lag_pos];
-  assign out_lead_valid = step_present_r[out_lead_pos];
-  assign out_lag_rank = rank_field(step_ranks_r, int'(out_lag_pos) + 1);
-  assign out_lead_rank = rank_field(step_ranks_r, int'(out_lead_pos) + 1);
-  assign cells = TALLY_W'($countones(step_present_r & (lag_new | lead_new)));
+  assign in_lag_valid = step_present_r[in_lag_pos_r];
+  assign in_lead_valid = step_present_r[in_lead_pos_r];
+  assign out_lag_valid = step_present_r[out_lag_pos_r];
+  assign out_lead_valid = step_present_r[out_lead_pos_r];
+  assign out_lag_rank = rank_field(step_ranks_r, int'(out_lag_pos_r) + 1);
+  assign out_lead_rank = rank_field(step_ranks_r, int'(out_lead_pos_r) + 1);
+  assign cells = TALLY_W'($countones(step_present_r & (lag_new_r | lead_new_r)));
   assign target_rank = (TALLY_W'(i_rank) < cells) ? RANK_W'(i_rank) : RANK_W'(cells - TALLY_W'(1));
 
   // Each kept cell moves down for every leaving cell below it and up for
@@ -283,7 +322,7 @@ module kr_cfar_range
       position = LANES * int'(process_group) + i;
       old_rank = rank_field(step_ranks_r, position + 1);
       tie_younger = position > CENTRE;
-      lane_stay[i] = step_present_r[position] && stay[position];
+      lane_stay[i] = step_present_r[position] && stay_r[position];
       below_lag[i] = word_below(step_in_lag_r, lane_word[i]) ||
           (tie_younger && step_in_lag_r == lane_word[i]);
       below_lead[i] = word_below(step_in_lead_r, lane_word[i]);
@@ -331,24 +370,24 @@ module kr_cfar_range
   // Entering cells
   // ==========================================================================
 
-  logic               lead_below_lag_r;
-  logic [RANK_W-1:0]  in_lag_rank;
-  logic [RANK_W-1:0]  in_lead_rank;
-  logic [POWER_W-1:0] ordered_word_r;
+  logic                   lead_below_lag_r;
+  logic [     RANK_W-1:0] in_lag_rank;
+  logic [     RANK_W-1:0] in_lead_rank;
+  logic [    POWER_W-1:0] ordered_word_r;
   logic [POWER_EXP_W-1:0] ordered_exp_r;
-  logic [RANKS_W-1:0] written_ranks;
+  logic [    RANKS_W-1:0] written_ranks;
 
   always_ff @(posedge i_clk) begin
     if (process_valid) lead_below_lag_r <= word_below(step_in_lead_r, step_in_lag_r);
   end
 
-  assign in_lag_rank = RANK_W'(below_lag_r) + RANK_W'(in_lead_valid && lead_below_lag_r);
+  assign in_lag_rank  = RANK_W'(below_lag_r) + RANK_W'(in_lead_valid && lead_below_lag_r);
   assign in_lead_rank = RANK_W'(below_lead_r) + RANK_W'(in_lag_valid && !lead_below_lag_r);
 
   always_comb begin
     written_ranks = new_ranks_r;
-    written_ranks[int'(in_lag_pos)*RANK_W+:RANK_W] = in_lag_rank;
-    written_ranks[int'(in_lead_pos)*RANK_W+:RANK_W] = in_lead_rank;
+    written_ranks[int'(in_lag_pos_r)*RANK_W+:RANK_W] = in_lag_rank;
+    written_ranks[int'(in_lead_pos_r)*RANK_W+:RANK_W] = in_lead_rank;
   end
 
   always_ff @(posedge i_clk) begin
@@ -371,11 +410,21 @@ module kr_cfar_range
   // Sums
   // ==========================================================================
 
-  // Each lane accumulates its three groups, then a tree of one add a stage
-  // joins the lanes
-  logic [LANES-1:0][  ALIGN_W-1:0] lane_value;
-  logic [LANES-1:0][LANE_SUM_W-1:0] lane_lag_r;
-  logic [LANES-1:0][LANE_SUM_W-1:0] lane_lead_r;
+  // Group 0 holds lag cells only and group 2 lead cells only. In group 1,
+  // lanes 0 to 3 are lag cells, lane 4 is the CUT and lanes 5 to 8 are lead
+  // cells. One tree of one add a stage therefore serves both sides: the whole
+  // group goes to its side, and group 1 is split after the third level.
+  localparam int LEVEL_1_W = ALIGN_W + 1;
+  localparam int LEVEL_2_W = ALIGN_W + 2;
+  localparam int LEVEL_3_W = ALIGN_W + 3;
+  localparam int SPLIT_LANE = LANES / 2;
+
+  if (LANES != 9 || CENTRE != LANES + SPLIT_LANE || LANES > EXP_LEAVES) begin : g_tree_check
+    $error("the sum tree is built for nine lanes around the CUT");
+  end
+
+  logic [LANES-1:0][ALIGN_W-1:0] lane_value;
+  logic [LANES-1:0][ALIGN_W-1:0] lane_train;
 
   for (genvar i = 0; i < LANES; i++) begin : g_lane
     kr_cfar_align #(
@@ -386,46 +435,67 @@ module kr_cfar_range
         .o_value(lane_value[i])
     );
 
-    logic lane_lag;
-    logic lane_lead;
+    logic lane_used;
 
-    assign lane_lag = step_present_r[LANES*int'(process_group)+i] &&
-        lag_new[LANES*int'(process_group)+i];
-    assign lane_lead = step_present_r[LANES*int'(process_group)+i] &&
-        lead_new[LANES*int'(process_group)+i];
-
-    always_ff @(posedge i_clk) begin
-      if (process_valid) begin
-        lane_lag_r[i] <= (process_group == '0 ? '0 : lane_lag_r[i]) +
-            (lane_lag ? LANE_SUM_W'(lane_value[i]) : '0);
-        lane_lead_r[i] <= (process_group == '0 ? '0 : lane_lead_r[i]) +
-            (lane_lead ? LANE_SUM_W'(lane_value[i]) : '0);
-      end
-    end
+    assign lane_used = step_present_r[LANES*int'(process_group)+i] &&
+        (lag_new_r[LANES*int'(process_group)+i] || lead_new_r[LANES*int'(process_group)+i]);
+    assign lane_train[i] = lane_used ? lane_value[i] : '0;
   end
 
-  logic [4:0][SUM_W-1:0] lag_1_r;
-  logic [4:0][SUM_W-1:0] lead_1_r;
-  logic [2:0][SUM_W-1:0] lag_2_r;
-  logic [2:0][SUM_W-1:0] lead_2_r;
-  logic [1:0][SUM_W-1:0] lag_3_r;
-  logic [1:0][SUM_W-1:0] lead_3_r;
-  logic [SUM_W-1:0]      lag_4_r;
-  logic [SUM_W-1:0]      lead_4_r;
+  // Tree levels
+  logic [          3:0][LEVEL_1_W-1:0] pair_r;
+  logic [  ALIGN_W-1:0]                split_1_r;
+  logic [LEVEL_2_W-1:0]                low_2_r;
+  logic [LEVEL_2_W-1:0]                high_2_r;
+  logic [  ALIGN_W-1:0]                split_2_r;
+  logic [LEVEL_3_W-1:0]                low_3_r;
+  logic [LEVEL_2_W-1:0]                high_3_r;
+  logic [    SUM_W-1:0]                group_4_r;
+  logic [LEVEL_2_W-1:0]                lead_part_r;
+  logic [    SUM_W-1:0]                sum_lag_r;
+  logic [    SUM_W-1:0]                sum_lead_r;
 
   always_ff @(posedge i_clk) begin
-    for (int k = 0; k < 4; k++) begin
-      lag_1_r[k]  <= SUM_W'(lane_lag_r[2*k]) + SUM_W'(lane_lag_r[2*k+1]);
-      lead_1_r[k] <= SUM_W'(lane_lead_r[2*k]) + SUM_W'(lane_lead_r[2*k+1]);
+    pair_r[0] <= LEVEL_1_W'(lane_train[0]) + LEVEL_1_W'(lane_train[1]);
+    pair_r[1] <= LEVEL_1_W'(lane_train[2]) + LEVEL_1_W'(lane_train[3]);
+    pair_r[2] <= LEVEL_1_W'(lane_train[5]) + LEVEL_1_W'(lane_train[6]);
+    pair_r[3] <= LEVEL_1_W'(lane_train[7]) + LEVEL_1_W'(lane_train[8]);
+    split_1_r <= lane_train[SPLIT_LANE];
+    low_2_r   <= LEVEL_2_W'(pair_r[0]) + LEVEL_2_W'(pair_r[1]);
+    high_2_r  <= LEVEL_2_W'(pair_r[2]) + LEVEL_2_W'(pair_r[3]);
+    split_2_r <= split_1_r;
+    low_3_r   <= LEVEL_3_W'(low_2_r) + LEVEL_3_W'(split_2_r);
+    high_3_r  <= high_2_r;
+    group_4_r <= SUM_W'(low_3_r) + SUM_W'(high_3_r);
+  end
+
+  // Group of each tree level
+  logic [3:0]              tree_valid_r;
+  logic [3:0][GROUP_W-1:0] tree_group_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) tree_valid_r <= '0;
+    else tree_valid_r <= {tree_valid_r[2:0], process_valid};
+  end
+
+  always_ff @(posedge i_clk) begin
+    tree_group_r <= {tree_group_r[2:0], process_group};
+  end
+
+  // The lag sum joins group 0 with the lag half of group 1 as both leave the
+  // tree, and the lead half of group 1 waits for group 2
+  logic level_3_split;
+
+  assign level_3_split = tree_valid_r[2] && tree_group_r[2] == GROUP_W'(1);
+
+  always_ff @(posedge i_clk) begin
+    if (level_3_split) begin
+      sum_lag_r   <= group_4_r + SUM_W'(low_3_r);
+      lead_part_r <= high_3_r;
     end
-    lag_1_r[4]  <= SUM_W'(lane_lag_r[8]);
-    lead_1_r[4] <= SUM_W'(lane_lead_r[8]);
-    lag_2_r     <= {lag_1_r[4], lag_1_r[2] + lag_1_r[3], lag_1_r[0] + lag_1_r[1]};
-    lead_2_r    <= {lead_1_r[4], lead_1_r[2] + lead_1_r[3], lead_1_r[0] + lead_1_r[1]};
-    lag_3_r     <= {lag_2_r[2], lag_2_r[0] + lag_2_r[1]};
-    lead_3_r    <= {lead_2_r[2], lead_2_r[0] + lead_2_r[1]};
-    lag_4_r     <= lag_3_r[0] + lag_3_r[1];
-    lead_4_r    <= lead_3_r[0] + lead_3_r[1];
+    if (tree_valid_r[3] && tree_group_r[3] == GROUP_W'(2)) begin
+      sum_lead_r <= group_4_r + SUM_W'(lead_part_r);
+    end
   end
 
   // ==========================================================================
@@ -440,11 +510,11 @@ module kr_cfar_range
     logic [COUNT_W-1:0]     count_lead;
   } side_t;
 
-  logic  [ ALIGN_W-1:0] cut_value;
-  logic  [ ALIGN_W-1:0] ordered_value;
-  logic  [ ALIGN_W-1:0] ordered_value_r;
-  side_t                side_line_r   [OUT_DELAY];
-  logic  [ ALIGN_W-1:0] ordered_line_r[2];
+  logic  [ALIGN_W-1:0] cut_value;
+  logic  [ALIGN_W-1:0] ordered_value;
+  logic  [ALIGN_W-1:0] ordered_value_r;
+  side_t               side_line_r     [OUT_DELAY];
+  logic  [ALIGN_W-1:0] ordered_line_r  [        2];
 
   kr_cfar_align #(
       .ALIGN_W(ALIGN_W)
@@ -466,8 +536,8 @@ module kr_cfar_range
     side_line_r[0] <= '{
         cut: cut_value,
         exp: step_exp_r,
-        count_lag: COUNT_W'($countones(step_present_r & lag_new)),
-        count_lead: COUNT_W'($countones(step_present_r & lead_new))
+        count_lag: COUNT_W'($countones(step_present_r & lag_new_r)),
+        count_lead: COUNT_W'($countones(step_present_r & lead_new_r))
     };
     for (int k = 1; k < OUT_DELAY; k++) side_line_r[k] <= side_line_r[k-1];
     ordered_value_r   <= ordered_value;
@@ -475,8 +545,8 @@ module kr_cfar_range
     ordered_line_r[1] <= ordered_line_r[0];
   end
 
-  assign o_sum_lag    = lag_4_r;
-  assign o_sum_lead   = lead_4_r;
+  assign o_sum_lag    = sum_lag_r;
+  assign o_sum_lead   = sum_lead_r;
   assign o_count_lag  = side_line_r[OUT_DELAY-1].count_lag;
   assign o_count_lead = side_line_r[OUT_DELAY-1].count_lead;
   assign o_cut        = side_line_r[OUT_DELAY-1].cut;
@@ -487,9 +557,13 @@ module kr_cfar_range
 `ifndef SYNTHESIS
   // An abort may cut a column short, so only the order of groups is checked
   a_groups_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_load && i_load_group != '0
-                   |-> $past(i_load) && i_load_group == $past(i_load_group) + GROUP_W'(1));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load && i_load_group != '0 |-> $past(
+      i_load
+  ) && i_load_group == $past(
+      i_load_group
+  ) + GROUP_W'(1));
+  a_rank_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rank_read_en && rank_write_r));
   a_window_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_load |-> i_train >= 4'd1 && i_train <= 4'(TRAIN_MAX)
