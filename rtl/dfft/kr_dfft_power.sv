@@ -291,30 +291,39 @@ module kr_dfft_power
     end
   end
 
-  // Stage 1 orders the operands by exponent
-  logic [        3:0][POWER_W-1:0] acc_r;
-  logic [POWER_W-1:0]              acc_in;
-  logic [POWER_W-1:0]              larger;
-  logic [POWER_W-1:0]              smaller;
+  // Stage 1 orders the operands by exponent and aligns the smaller one. Both
+  // differences and both shifts are formed before the pick, to keep the loop
+  // through acc_r to one subtract and one shifter.
+  logic [             3:0][POWER_W-1:0] acc_r;
+  logic [     POWER_W-1:0]              acc_in;
+  logic [ POWER_EXP_W-1:0]              acc_exp;
+  logic [ POWER_EXP_W-1:0]              word_exp;
+  logic [   POWER_EXP_W:0]              acc_minus_word;
+  logic [ POWER_EXP_W-1:0]              word_minus_acc;
+  logic                                 acc_larger;
+  logic [POWER_MANT_W-1:0]              acc_aligned;
+  logic [POWER_MANT_W-1:0]              word_aligned;
 
   always_comb begin
     if (!t1_first_rx_r) acc_in = acc_r[t1_rl_r];
     else if (t1_first_tx_r) acc_in = '0;
     else acc_in = acc_rd_data[t1_bank_r];
-    if (acc_in[POWER_W-1-:POWER_EXP_W] >= tr_rd_data[POWER_W-1-:POWER_EXP_W]) begin
-      larger  = acc_in;
-      smaller = tr_rd_data;
-    end else begin
-      larger  = tr_rd_data;
-      smaller = acc_in;
-    end
   end
+
+  assign acc_exp        = acc_in[POWER_W-1-:POWER_EXP_W];
+  assign word_exp       = tr_rd_data[POWER_W-1-:POWER_EXP_W];
+  assign acc_minus_word = {1'b0, acc_exp} - {1'b0, word_exp};
+  assign word_minus_acc = word_exp - acc_exp;
+  assign acc_larger     = !acc_minus_word[POWER_EXP_W];
+  assign acc_aligned    = acc_in[POWER_MANT_W-1:0] >> word_minus_acc;
+  assign word_aligned   = tr_rd_data[POWER_MANT_W-1:0] >> acc_minus_word[POWER_EXP_W-1:0];
 
   logic                    s1_valid_r;
   logic [ POWER_EXP_W-1:0] s1_exp_r;
+  logic [ POWER_EXP_W-1:0] s1_exp_next_r;
+  logic                    s1_exp_max_r;
   logic [POWER_MANT_W-1:0] s1_big_r;
   logic [POWER_MANT_W-1:0] s1_small_r;
-  logic [ POWER_EXP_W-1:0] s1_diff_r;
   logic [             1:0] s1_rl_r;
   logic                    s1_write_r;
   logic                    s1_done_r;
@@ -331,10 +340,19 @@ module kr_dfft_power
 
   always_ff @(posedge i_clk) begin
     if (t1_valid_r) begin
-      s1_exp_r   <= larger[POWER_W-1-:POWER_EXP_W];
-      s1_big_r   <= larger[POWER_MANT_W-1:0];
-      s1_small_r <= smaller[POWER_MANT_W-1:0];
-      s1_diff_r  <= larger[POWER_W-1-:POWER_EXP_W] - smaller[POWER_W-1-:POWER_EXP_W];
+      if (acc_larger) begin
+        s1_exp_r      <= acc_exp;
+        s1_exp_next_r <= acc_exp + 1'b1;
+        s1_exp_max_r  <= acc_exp == '1;
+        s1_big_r      <= acc_in[POWER_MANT_W-1:0];
+        s1_small_r    <= word_aligned;
+      end else begin
+        s1_exp_r      <= word_exp;
+        s1_exp_next_r <= word_exp + 1'b1;
+        s1_exp_max_r  <= word_exp == '1;
+        s1_big_r      <= tr_rd_data[POWER_MANT_W-1:0];
+        s1_small_r    <= acc_aligned;
+      end
       s1_rl_r    <= t1_rl_r;
       s1_write_r <= t1_last_rx_r;
       s1_done_r  <= t1_last_r && t1_job_end_r && t1_last_tx_r;
@@ -343,27 +361,46 @@ module kr_dfft_power
     end
   end
 
-  // Stage 2 aligns, adds and renormalizes a carry
+  // Stage 2 adds and renormalizes a carry
   logic [POWER_MANT_W:0] sum;
   logic [POWER_W-1:0] result;
 
   always_comb begin
-    sum = (POWER_MANT_W + 1)'(s1_big_r) +
-          ((s1_diff_r >= 6'(POWER_MANT_W)) ? '0 : (POWER_MANT_W + 1)'(s1_small_r >> s1_diff_r));
+    sum = (POWER_MANT_W + 1)'(s1_big_r) + (POWER_MANT_W + 1)'(s1_small_r);
     if (!sum[POWER_MANT_W]) result = {s1_exp_r, sum[POWER_MANT_W-1:0]};
-    else if (s1_exp_r == '1) result = '1;
-    else result = {s1_exp_r + 1'b1, sum[POWER_MANT_W:1]};
+    else if (s1_exp_max_r) result = '1;
+    else result = {s1_exp_next_r, sum[POWER_MANT_W:1]};
   end
 
   always_ff @(posedge i_clk) begin
     if (s1_valid_r) acc_r[s1_rl_r] <= result;
   end
 
+  // Registered accumulator write, so that the macro load stays off the loop.
+  // The block completes a cycle later to match.
+  logic                  wr_en_r;
+  logic                  wr_done_r;
+  logic                  wr_bank_r;
+  logic [ACC_ADDR_W-1:0] wr_addr_r;
+  logic [   POWER_W-1:0] wr_data_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      wr_en_r      <= 1'b0;
+      wr_done_r    <= 1'b0;
       o_block_done <= 1'b0;
     end else begin
-      o_block_done <= s1_valid_r && s1_done_r;
+      wr_en_r      <= s1_valid_r && s1_write_r;
+      wr_done_r    <= s1_valid_r && s1_done_r;
+      o_block_done <= wr_done_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s1_valid_r && s1_write_r) begin
+      wr_bank_r <= s1_bank_r;
+      wr_addr_r <= s1_addr_r;
+      wr_data_r <= result;
     end
   end
 
@@ -388,9 +425,9 @@ module kr_dfft_power
         .WIDTH(POWER_W)
     ) u_acc (
         .i_clk    (i_clk),
-        .i_wr_en  (s1_valid_r && s1_write_r && s1_bank_r == 1'(bank)),
-        .i_wr_addr(s1_addr_r),
-        .i_wr_data(result),
+        .i_wr_en  (wr_en_r && wr_bank_r == 1'(bank)),
+        .i_wr_addr(wr_addr_r),
+        .i_wr_data(wr_data_r),
         .i_rd_en  (acc_rd_en[bank]),
         .i_rd_addr(rd_addr),
         .o_rd_data(acc_rd_data[bank])
