@@ -316,7 +316,7 @@ Unit       Cells   Macros Area (um2) Macro area (um2) WC setup WC TNS      BC se
 ========== ======= ====== ========== ================ ======== =========== ======== ====
 kr_rfft    289,385 124    70,076     32,329           106.4    0           1034.2   -2.3
 kr_cfar    70,018  132    46,445     37,078           129.5    0           1035.8   7.4
-kr_dfft    500,912 147    209,942    143,421          -29.2    -596        938.0    -3.2
+kr_dfft    500,004 147    209,876    143,421          37.6     0           965.3    -3.1
 kr_ingress 63,679  46     23,298     14,607           135.3    0           1023.3   0.9
 kr_cube    24,040  21     9,344      5,899            920.5    0           1219.1   -1.9
 kr_ctl     106,669 48     \-         \-               73.4     0           \-       \-
@@ -353,13 +353,13 @@ the slow corner.
 it, and again inside ``kr_dfft``. Units without a size parameter run at full
 size.
 
-The ``kr_dfft`` row was measured after the deep memories moved to the
-one-port macros of section 5. The row of ``kr_rfft`` was measured with every
+The ``kr_dfft`` row was measured after the power accumulation loop was
+rebalanced (section 7). The row of ``kr_rfft`` was measured with every
 array on ``kr_ram_1r1w`` and was not run again at this size. Its full-size
 run, on the current RTL, is given in section 6.1. The ``kr_ingress`` row was
 measured after the release decision of its blanking delay line was
 registered (section 7.1), with the delay line on ``kr_ram_pair``.
-The two ``kr_dfft`` runs, both made with the command of its row, compare as
+The three ``kr_dfft`` runs, all made with the command of its row, compare as
 follows.
 
 ============================ ======= ====== ========== ================ ========
@@ -367,6 +367,7 @@ follows.
 ============================ ======= ====== ========== ================ ========
 Register files only          510,606 447    188,258    122,343          17.2
 One-port macros, section 5   500,912 147    209,942    143,421          -29.2
+Power loop rebalanced        500,004 147    209,876    143,421          37.6
 ============================ ======= ====== ========== ================ ========
 
 Macro area grows because a fakeram holds fewer bits per square micron than a
@@ -376,8 +377,12 @@ by only 2 %, because the datapath and its flops dominate the unit.
 The 36 failing setup endpoints of the second run were all in
 ``kr_dfft_power`` of lane 1, from ``s1_diff_r`` through the alignment shift
 and the add of the second accumulation stage to ``acc_r`` and to the write
-data of the accumulator RAMs. Section 7 gives the attempt to split the
-shift and its result.
+data of the accumulator RAMs. Section 7 gives both attempts to repair them.
+The third run meets timing. Its three worst paths run in the twiddle
+multipliers of the SDF stages (``u_mul.pass_re_r`` to
+``u_dot_im.product1_r``), and none of them passes through ``kr_dfft_power``.
+The run took 50 minutes of wall time and 44 minutes of CPU, with a Yosys
+peak of 1,858 MB and a largest process of 2,341 MB.
 
 The hold violations of a few picoseconds at the fast corner are all flop
 outputs or inputs wired straight to a macro pin, where the macro's 50 ps hold
@@ -474,27 +479,38 @@ cell. A whole-block run therefore needs a machine of its own with about
 7 Failing Paths
 ===============
 
-After synthesis at ND_MAX 64, ``kr_dfft`` fails by 29.2 ps at the slow
-corner on 36 endpoints of lane 1's ``kr_dfft_power``, from ``s1_diff_r``
-through the alignment shift and add into ``acc_r`` and the accumulator write
-data. The accumulation of one cell is a loop of two cycles, because at R 4
-each lane interleaves only two range bins, so a register between the shift
-and the add would halve the rate at Nd 512.
+After the deep memories moved to the one-port macros, ``kr_dfft`` failed by
+29.2 ps at the slow corner at ND_MAX 64 on 36 endpoints of lane 1's
+``kr_dfft_power``, from ``s1_diff_r`` through the alignment shift and add
+into ``acc_r`` and the accumulator write data. The accumulation of one cell
+is a loop of two cycles, because at R 4 each lane interleaves only two range
+bins, so a register between the shift and the add would halve the rate at
+Nd 512.
 
-The shift was split instead. The first stage formed the exponent difference
-in both directions beside the compare and shifted the smaller mantissa by
-the difference rounded down to a multiple of four, and the second stage kept
-the last two shift steps, the add and the carry renormalization. Every sum
-was unchanged, and the ``kr_dfft`` unit tests (``dfft_nd512`` included) and
-``top_e2e`` passed. With the command of section 6 the unit then gave
--33.2 ps (TNS -1153 ps, 501,927 cells) on 52 endpoints of both lanes, from
-``s1_fine_r`` through the two shift steps, the 27-bit add, which ABC maps as
-a carry chain of about 20 majority gates, and the renormalization into
-``acc_r`` and the write data of four register files. The change was reverted,
-and the miss is listed in ``dv/known_issues.txt`` at its best figure of
--29.2 ps. Moving the whole shift into the first stage would leave the add,
-the renormalization and the macro load of about 1.5 ns in the second, but the
-first stage was not timed on its own, and no second attempt was run.
+The first attempt split the shift. The first stage formed the exponent
+difference in both directions beside the compare and shifted the smaller
+mantissa by the difference rounded down to a multiple of four, and the
+second stage kept the last two shift steps, the add and the carry
+renormalization. Every sum was unchanged, and the ``kr_dfft`` unit tests
+(``dfft_nd512`` included) and ``top_e2e`` passed. With the command of
+section 6 the unit then gave -33.2 ps (TNS -1153 ps, 501,927 cells) on 52
+endpoints of both lanes, from ``s1_fine_r`` through the two shift steps, the
+27-bit add, which ABC maps as a carry chain of about 20 majority gates, and
+the renormalization into ``acc_r`` and the write data of four register
+files. The change was reverted.
+
+The second attempt moved the whole alignment into the first stage. Both
+exponent differences and both shifted mantissas are formed at once, and the
+compare only picks the pair, so the loop through ``acc_r`` crosses the
+operand mux, one 6-bit subtract and one shifter in that stage. The second
+stage holds the 27-bit add and the carry renormalization, with the
+incremented exponent and its overflow flag prepared in the first stage. The
+accumulator RAM write is registered, which takes the load of the register
+files off the loop, and the block completion pulse is delayed by one cycle
+to match. Every sum is unchanged. The ``kr_dfft`` unit tests, ``top_e2e``
+and ``top_random_1`` pass, and the unit meets timing with +37.6 ps at the
+slow corner (section 6, 500,004 cells), its worst path now in the SDF
+twiddle multipliers. It is listed in section 7.1.
 
 No other unit fails setup at the sizes of section 6 or at the full sizes of
 section 6.1. The worst ``kr_afft`` path now runs from
@@ -561,6 +577,10 @@ kr_dfft    ``u_fft.log2_ch_r`` and          -5772.2 17.2    Delay RAM ports regi
 kr_dfft    ``u_fft.g_memory[8]`` read,      -2955.7 17.2    Delay RAM read two steps ahead and its
            butterfly add and write-back                     output registered. Write port
                                                             registered.
+kr_dfft    ``s1_diff_r`` of                 -29.2   37.6    Whole alignment shift in the first
+           ``kr_dfft_power`` through the                    stage of the two-cycle loop, both
+           shift and add to ``acc_r`` and                   differences and shifts formed before
+           the accumulator write data                       the pick. Accumulator write registered.
 ========== ================================ ======= ======= =========================================
 
 The ``kr_ingress`` slack before the change was measured with

@@ -70,6 +70,15 @@ by the parity of the range block, the top bit of the address. The drain reads
 only complete blocks, and a lane writes at most one block ahead of it, so a
 read and a write never meet in one bank.
 
+The power words of a lane are added in a loop of two cycles per cell,
+because at R = 4 a lane interleaves only two range bins and a cell's next
+word follows two cycles later. The first stage picks the accumulator or the
+fetched partial sum, compares the exponents and shifts the smaller mantissa.
+Both differences and both shifts are formed before the pick. The second
+stage holds only the 27-bit add and the carry renormalization. The
+accumulator RAM write is registered outside the loop, and the block
+completion pulse to the drain is delayed by the same cycle.
+
 2 Ports
 =======
 
@@ -373,5 +382,6 @@ dfft_throughput  Rates of section 8, at least 1.95 samples/cycle steady       Pa
 
 Lint is clean with Verilator ``-Wall`` and slang, and Yosys elaborates the
 unit with no latch, undriven net or loop. A full-size frame (Nr 2048, Nd 512,
-T 12) is not simulated in the unit tests, and the unit has not been
-synthesized or timed on its own.
+T 12) is not simulated in the unit tests. The unit meets the 533 MHz clock
+after synthesis at ND_MAX 64 with +37.6 ps at the slow corner, as given in
+the synthesis document (section 6).

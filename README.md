@@ -154,7 +154,7 @@ their synthesis netlists. `kr_afft`, `kr_rfft`, `kr_cfar`, `kr_jac` and
 | kr_rfft | 289,385 | +106.4 (before the move to one-port macros) |
 | kr_rfft, NR_MAX 2048 | 351,226 | +66.5 |
 | kr_cube | 24,040 | +920.5 |
-| kr_dfft | 500,912 | -29.2 (listed in `dv/known_issues.txt`) |
+| kr_dfft | 500,004 | +37.6 |
 | kr_cfar | 70,018 | +129.5 |
 | kr_snap | 47,800 | +124.4 |
 | kr_afft | 143,128 | +94.4 |
