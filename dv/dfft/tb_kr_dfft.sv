@@ -364,6 +364,8 @@ module tb_kr_dfft;
   // Progress trace
   int unsigned trace = 0;
 
+  // A gate-level netlist has no lane counts or state register to show
+`ifndef KR_GLS
   always @(posedge clk) begin
     if (trace != 0 && cycle % longint'(trace) == 0) begin
       $display("%0d: reads %0d writes %0d commit %0d pw %0d lanes %0d %0d state %0d", cycle,
@@ -371,6 +373,7 @@ module tb_kr_dfft;
                u_dut.lane_count[1], u_dut.state_r);
     end
   end
+`endif
 
   // ==========================================================================
   // Sequence

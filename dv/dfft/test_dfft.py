@@ -36,7 +36,7 @@ def source_files(filelist):
     return files
 
 
-def build_once(build):
+def build_once(build, always=False):
     """One testbench build shared by every test, rebuilt when a source changes."""
     os.makedirs(build, exist_ok=True)
     digest = hashlib.sha256()
@@ -46,7 +46,7 @@ def build_once(build):
     stamp = os.path.join(build, "stamp")
     with open(os.path.join(build, "lock"), "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
-        if os.path.exists(stamp) and open(stamp).read() == digest.hexdigest():
+        if not always and os.path.exists(stamp) and open(stamp).read() == digest.hexdigest():
             return True
         proc = subprocess.run(["bash", os.path.join(ROOT, "dv", "sim.sh"), build, TOP, FILELIST,
                                "+build_only"], cwd=ROOT, stdout=subprocess.PIPE,
@@ -234,8 +234,11 @@ def main():
     parser.add_argument("--plusarg", action="append", default=[])
     args = parser.parse_args()
 
-    binary = os.path.join(ROOT, "build", "dfft", "tb")
-    if not build_once(binary):
+    # A gate-level run builds in a folder of its own and always calls the
+    # build, because the stamp covers only the RTL sources
+    gate_level = bool(os.environ.get("KR_GLS_SOURCES"))
+    binary = os.path.join(ROOT, "build", "dfft", "tb_gls" if gate_level else "tb")
+    if not build_once(binary, gate_level):
         print("FAIL %s: testbench build failed" % args.name)
         return 1
     build = os.path.join(ROOT, "build", "dfft", args.name)
