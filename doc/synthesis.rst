@@ -401,6 +401,7 @@ Unit       Size        Cells   Macros Area (um2) Macro area (um2) WC setup WC TN
 ========== =========== ======= ====== ========== ================ ======== ====== ======== ====
 kr_rfft    NR_MAX 2048 351,226 72     197,903    151,483          66.5     0      1020.9   -2.3
 kr_ingress NR_MAX 2048 64,805  70     30,159     21,348           125.5    0      972.1    0.9
+kr_dfft    ND_MAX 512  446,713 204    266,865    208,071          27.1     0      980.9    -2.3
 ========== =========== ======= ====== ========== ================ ======== ====== ======== ====
 
 The make command of each run is given below.
@@ -410,6 +411,7 @@ Unit       Command
 ========== ====================================================================================
 kr_rfft    ``make synth UNIT=kr_rfft FILELIST=rtl/rfft/kr_rfft.f PARAMS="NR_MAX 2048"``
 kr_ingress ``make synth UNIT=kr_ingress FILELIST=rtl/ingress/kr_ingress.f PARAMS="NR_MAX 2048"``
+kr_dfft    ``make synth UNIT=kr_dfft FILELIST=rtl/dfft/kr_dfft_unit.f PARAMS="ND_MAX 512"``
 ========== ====================================================================================
 
 The memory and time of each run are listed below. The Yosys peak is the peak
@@ -425,6 +427,7 @@ Unit       Yosys peak     Yosys peak per 100,000  Largest process (MB) Wall time
 ========== ============== ======================= ==================== ============ ========
 kr_rfft    1,423          405                     1,725                84 min       32 min
 kr_ingress 297            460                     561                  14 min       6 min
+kr_dfft    1,774          397                     2,134                44 min       37 min
 ========== ============== ======================= ==================== ============ ========
 
 ``kr_rfft`` meets timing at full size with +66.5 ps, against +106.4 ps at
@@ -442,32 +445,38 @@ made under ``time`` and took about 11 minutes of wall time. The worst path
 of both sizes now starts at ``spare_valid_r`` of the lane skid buffers and
 reaches the delay-line macro addresses through ``kr_ram_pair``.
 
-``kr_dfft`` at ND_MAX 512 was not run, because a run was expected to take
-over an hour on the loaded machine.
+``kr_dfft`` meets timing at full size with +27.1 ps, against +37.6 ps at
+ND_MAX 64, on the RTL of section 7. Its worst paths run into the product
+registers of the twiddle multipliers of the SDF stages, and from
+``log2_ch_r`` of a butterfly stage into the write data register of a delay
+RAM. It has 53,291 fewer cells than at ND_MAX 64 and 57 more macros, with
+64,650 um2 more macro area, so more of its storage is held in macros at
+full size. The run was made with ``BUILD=build/full``, which keeps the
+ND_MAX 64 netlist of section 6 in place for section 10, at a load average of
+about 12.
 
 6.2 Whole Block
 ---------------
 
 ``kr_rsp`` has not been synthesized. Its size is estimated below as the sum
 of the unit cell counts at full size, and its memory from the Yosys peak per
-100,000 cells of section 6.1. The sum takes ``kr_dfft`` at ND_MAX 64, so it
-is low by the growth of ``kr_dfft`` at ND_MAX 512, and it leaves out the
-glue logic of ``kr_rsp`` and ``kr_refine``.
+100,000 cells of section 6.1. The sum leaves out the glue logic of
+``kr_rsp`` and ``kr_refine``.
 
 ================================= ========== ==========================================
 Unit                              Cells      Run
 ================================= ========== ==========================================
 kr_rfft                           351,226    NR_MAX 2048, section 6.1
-kr_dfft                           500,912    ND_MAX 64, section 6 (ND_MAX 512 not run)
+kr_dfft                           446,713    ND_MAX 512, section 6.1
 kr_ingress                        64,472     NR_MAX 2048, section 6.1
 kr_cfar                           100,273    ND_MAX 512, hierarchical
 kr_cube, kr_ctl, kr_snap, kr_afft 949,762    Section 6, no size parameter
 kr_jac, kr_cov, kr_music
-Total                             1,966,645
+Total                             1,912,446
 ================================= ========== ==========================================
 
-At 405 to 460 MB per 100,000 cells the Yosys step of the whole block would
-need 7.8 to 8.8 GB, and its largest process about 9.5 GB at the ratio of the
+At 397 to 460 MB per 100,000 cells the Yosys step of the whole block would
+need 7.6 to 8.8 GB, and its largest process about 9.5 GB at the ratio of the
 ``kr_rfft`` run. The machine has 23 GB, shared by seven designers and a
 layout run, and during these runs no more than 6 to 7 GB of it was
 available. The Yosys step of ``kr_rfft`` also took 30 minutes of CPU,
@@ -948,9 +957,8 @@ The following checks were not run, and the results above do not cover them.
   laid out.
 * Synthesis of the whole block ``kr_rsp`` at any size. Section 6.2 gives
   its estimated size and memory.
-* Synthesis of ``kr_dfft`` at ND_MAX 512, and of ``kr_rfft`` and
-  ``kr_ingress`` at NR_MAX 512 on the current RTL, which would bring their
-  rows of section 6 up to date.
+* Synthesis of ``kr_rfft`` and ``kr_ingress`` at NR_MAX 512 on the current
+  RTL, which would bring their rows of section 6 up to date.
 * ``kr_refine``, which holds ``kr_cov``, ``kr_jac`` and ``kr_music``. Its
   parts are run on their own.
 * Timing of the register-file macros at their own slow and fast conditions.

@@ -130,8 +130,8 @@ Each unit was synthesized on its own for ASAP7 with the OpenROAD flow scripts
 (`make synth`, reduced sizes NR_MAX 512 and ND_MAX 64, `kr_cfar` at
 ND_MAX 512) and timed at the
 1,876 ps clock before placement. `kr_rfft` and `kr_ingress` were also run at
-the full size of NR_MAX 2048. `kr_dfft` at ND_MAX 512 and the whole `kr_rsp`
-have not been synthesized. The worst setup slack at the slow corner is
+the full size of NR_MAX 2048, and `kr_dfft` at ND_MAX 512. The whole
+`kr_rsp` has not been synthesized. The worst setup slack at the slow corner is
 given below. The full table and commands are in `doc/synthesis.rst`, with
 an area breakdown of `kr_jac`, `kr_cfar` and `kr_afft`. `make pnr` runs the same flow
 through routing, unit by unit, and ends with a pass/fail check. `kr_cube`
@@ -155,6 +155,7 @@ their synthesis netlists. `kr_afft`, `kr_rfft`, `kr_cfar`, `kr_jac` and
 | kr_rfft, NR_MAX 2048 | 351,226 | +66.5 |
 | kr_cube | 24,040 | +920.5 |
 | kr_dfft | 500,004 | +37.6 |
+| kr_dfft, ND_MAX 512 | 446,713 | +27.1 |
 | kr_cfar | 70,018 | +129.5 |
 | kr_snap | 47,800 | +124.4 |
 | kr_afft | 143,128 | +94.4 |
