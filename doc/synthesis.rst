@@ -896,7 +896,7 @@ kr_afft     \-      afft_scene       Not run                          \-     Not
 kr_rfft     \-      rfft_frames      Not run                          \-     Not run
 kr_cfar     \-      cfar_ca          Not run                          \-     Not run
 kr_jac      \-      jac_accuracy     Not run                          \-     Not run
-kr_dfft     \-      dfft_nd32        Not run                          \-     Not run
+kr_dfft     500,004 dfft_flush       Stopped in the Verilator build   4.7 GB Pass
 =========== ======= ================ ================================ ====== ==========
 
 Each netlist was made with ``make gls_synth UNIT=<unit>``, at NR_MAX 512 for
@@ -924,6 +924,21 @@ Every unit marked not run was left out because of time. ``kr_afft`` and
 ``kr_rfft`` (143,128 and 289,385 cells in section 6) were next in order of
 size. ``kr_cfar``, ``kr_jac`` and ``kr_dfft`` were to come last, because
 their RTL was being changed.
+
+The ``kr_dfft`` netlist is the ND_MAX 64 netlist of section 6, on the RTL
+of section 7, and its checks were run as ``make gls UNIT=kr_dfft`` and
+``make gls_reset UNIT=kr_dfft``. The reset check passed, with every control
+output unknown at the start, ``o_idle`` at 1 and the valid and ready outputs
+at 0 from the end of reset on. Its Icarus build took 2 minutes at 4.8 GB
+and its run 2 minutes at 1.7 GB. The unit test was stopped before it ran.
+The Yosys step that rebuilds the cells peaked at 4.2 GB, and after 45
+minutes of wall time (37 minutes of CPU) Verilator had not finished
+elaborating the netlist, with a steady 4.7 GB, so no model was built. The
+test is ``dfft_flush``, two frames of one TX slot at Nd 32 and 64 with 216,049
+cycles in the RTL run. Under ``KR_GLS`` the ``kr_dfft`` testbench leaves out
+its progress trace, which reads the lane counts and state register of the
+RTL. Its test script then builds in a folder of its own and always calls the
+build, because the build stamp covers only the RTL sources.
 
 The routed netlist of ``kr_cube`` (``kr_pnr.v`` of section 9) was run with
 this set-up by ``make gls UNIT=kr_cube NETLIST=<kr_pnr.v>``. Its
@@ -969,6 +984,8 @@ The following checks were not run, and the results above do not cover them.
 * A gate-level run of the whole ``kr_rsp`` netlist, which is too large for
   the build machine, and of the units marked not run in section 10.
 * A gate-level run of a routed netlist other than that of ``kr_cube``.
+* The ``kr_dfft`` unit test on its netlist, which was stopped in the
+  Verilator build (section 10).
 * A gate-level run with timing. Every check of section 10 is functional
   with zero-delay cells.
 * An area breakdown of units other than ``kr_jac``, ``kr_cfar`` and ``kr_afft``.

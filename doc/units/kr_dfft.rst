@@ -383,5 +383,6 @@ dfft_throughput  Rates of section 8, at least 1.95 samples/cycle steady       Pa
 Lint is clean with Verilator ``-Wall`` and slang, and Yosys elaborates the
 unit with no latch, undriven net or loop. A full-size frame (Nr 2048, Nd 512,
 T 12) is not simulated in the unit tests. The unit meets the 533 MHz clock
-after synthesis at ND_MAX 64 with +37.6 ps at the slow corner, as given in
-the synthesis document (section 6).
+after synthesis at ND_MAX 64 with +37.6 ps at the slow corner and at
+ND_MAX 512 with +27.1 ps, as given in the synthesis document (sections 6
+and 6.1).
