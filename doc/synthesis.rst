@@ -316,7 +316,7 @@ Unit       Cells   Macros Area (um2) Macro area (um2) WC setup WC TNS      BC se
 ========== ======= ====== ========== ================ ======== =========== ======== ====
 kr_rfft    289,385 124    70,076     32,329           106.4    0           1034.2   -2.3
 kr_cfar    57,236  72     34,026     26,264           433.1    0           1193.8   1.4
-kr_dfft    500,912 147    209,942    143,421          -29.2    -596        938.0    -3.2
+kr_dfft    500,004 147    209,876    143,421          37.6     0           965.3    -3.1
 kr_ingress 63,679  46     23,298     14,607           135.3    0           1023.3   0.9
 kr_cube    24,040  21     9,344      5,899            920.5    0           1219.1   -1.9
 kr_ctl     106,669 48     \-         \-               73.4     0           \-       \-
@@ -358,13 +358,13 @@ command with ``PARAMS="ND_MAX 64"`` gives 52,442 cells with 27 macros,
 it, and again inside ``kr_dfft``. Units without a size parameter run at full
 size.
 
-The ``kr_dfft`` row was measured after the deep memories moved to the
-one-port macros of section 5. The row of ``kr_rfft`` was measured with every
+The ``kr_dfft`` row was measured after the power accumulation loop was
+rebalanced (section 7). The row of ``kr_rfft`` was measured with every
 array on ``kr_ram_1r1w`` and was not run again at this size. Its full-size
 run, on the current RTL, is given in section 6.1. The ``kr_ingress`` row was
 measured after the release decision of its blanking delay line was
 registered (section 7.1), with the delay line on ``kr_ram_pair``.
-The two ``kr_dfft`` runs, both made with the command of its row, compare as
+The three ``kr_dfft`` runs, all made with the command of its row, compare as
 follows.
 
 ============================ ======= ====== ========== ================ ========
@@ -372,6 +372,7 @@ follows.
 ============================ ======= ====== ========== ================ ========
 Register files only          510,606 447    188,258    122,343          17.2
 One-port macros, section 5   500,912 147    209,942    143,421          -29.2
+Power loop rebalanced        500,004 147    209,876    143,421          37.6
 ============================ ======= ====== ========== ================ ========
 
 Macro area grows because a fakeram holds fewer bits per square micron than a
@@ -381,8 +382,12 @@ by only 2 %, because the datapath and its flops dominate the unit.
 The 36 failing setup endpoints of the second run were all in
 ``kr_dfft_power`` of lane 1, from ``s1_diff_r`` through the alignment shift
 and the add of the second accumulation stage to ``acc_r`` and to the write
-data of the accumulator RAMs. Section 7 gives the attempt to split the
-shift and its result.
+data of the accumulator RAMs. Section 7 gives both attempts to repair them.
+The third run meets timing. Its three worst paths run in the twiddle
+multipliers of the SDF stages (``u_mul.pass_re_r`` to
+``u_dot_im.product1_r``), and none of them passes through ``kr_dfft_power``.
+The run took 50 minutes of wall time and 44 minutes of CPU, with a Yosys
+peak of 1,858 MB and a largest process of 2,341 MB.
 
 The hold violations of a few picoseconds at the fast corner are all flop
 outputs or inputs wired straight to a macro pin, where the macro's 50 ps hold
@@ -401,6 +406,7 @@ Unit       Size        Cells   Macros Area (um2) Macro area (um2) WC setup WC TN
 ========== =========== ======= ====== ========== ================ ======== ====== ======== ====
 kr_rfft    NR_MAX 2048 351,226 72     197,903    151,483          66.5     0      1020.9   -2.3
 kr_ingress NR_MAX 2048 64,805  70     30,159     21,348           125.5    0      972.1    0.9
+kr_dfft    ND_MAX 512  446,713 204    266,865    208,071          27.1     0      980.9    -2.3
 ========== =========== ======= ====== ========== ================ ======== ====== ======== ====
 
 The make command of each run is given below.
@@ -410,6 +416,7 @@ Unit       Command
 ========== ====================================================================================
 kr_rfft    ``make synth UNIT=kr_rfft FILELIST=rtl/rfft/kr_rfft.f PARAMS="NR_MAX 2048"``
 kr_ingress ``make synth UNIT=kr_ingress FILELIST=rtl/ingress/kr_ingress.f PARAMS="NR_MAX 2048"``
+kr_dfft    ``make synth UNIT=kr_dfft FILELIST=rtl/dfft/kr_dfft_unit.f PARAMS="ND_MAX 512"``
 ========== ====================================================================================
 
 The memory and time of each run are listed below. The Yosys peak is the peak
@@ -425,6 +432,7 @@ Unit       Yosys peak     Yosys peak per 100,000  Largest process (MB) Wall time
 ========== ============== ======================= ==================== ============ ========
 kr_rfft    1,423          405                     1,725                84 min       32 min
 kr_ingress 297            460                     561                  14 min       6 min
+kr_dfft    1,774          397                     2,134                44 min       37 min
 ========== ============== ======================= ==================== ============ ========
 
 ``kr_rfft`` meets timing at full size with +66.5 ps, against +106.4 ps at
@@ -442,34 +450,40 @@ made under ``time`` and took about 11 minutes of wall time. The worst path
 of both sizes now starts at ``spare_valid_r`` of the lane skid buffers and
 reaches the delay-line macro addresses through ``kr_ram_pair``.
 
-``kr_dfft`` at ND_MAX 512 was not run, because a run was expected to take
-over an hour on the loaded machine.
+``kr_dfft`` meets timing at full size with +27.1 ps, against +37.6 ps at
+ND_MAX 64, on the RTL of section 7. Its worst paths run into the product
+registers of the twiddle multipliers of the SDF stages, and from
+``log2_ch_r`` of a butterfly stage into the write data register of a delay
+RAM. It has 53,291 fewer cells than at ND_MAX 64 and 57 more macros, with
+64,650 um2 more macro area, so more of its storage is held in macros at
+full size. The run was made with ``BUILD=build/full``, which keeps the
+ND_MAX 64 netlist of section 6 in place for section 10, at a load average of
+about 12.
 
 6.2 Whole Block
 ---------------
 
 ``kr_rsp`` has not been synthesized. Its size is estimated below as the sum
 of the unit cell counts at full size, and its memory from the Yosys peak per
-100,000 cells of section 6.1. The sum takes ``kr_dfft`` at ND_MAX 64, so it
-is low by the growth of ``kr_dfft`` at ND_MAX 512, and it leaves out the
-glue logic of ``kr_rsp`` and ``kr_refine``.
+100,000 cells of section 6.1. The sum leaves out the glue logic of
+``kr_rsp`` and ``kr_refine``.
 
 ================================= ========== ==========================================
 Unit                              Cells      Run
 ================================= ========== ==========================================
 kr_rfft                           351,226    NR_MAX 2048, section 6.1
-kr_dfft                           500,912    ND_MAX 64, section 6 (ND_MAX 512 not run)
+kr_dfft                           446,713    ND_MAX 512, section 6.1
 kr_ingress                        64,472     NR_MAX 2048, section 6.1
 kr_cfar                           57,236     ND_MAX 512, hierarchical
 kr_cube, kr_ctl, kr_snap, kr_afft 949,762    Section 6, no size parameter
 kr_jac, kr_cov, kr_music
-Total                             1,923,608
+Total                             1,869,409
 ================================= ========== ==========================================
 
-At 405 to 460 MB per 100,000 cells the Yosys step of the whole block would
-need 7.8 to 8.8 GB, and its largest process about 9.5 GB at the ratio of the
-``kr_rfft`` run. The machine has 23 GB, shared by seven designers and a
-layout run, and during these runs no more than 6 to 7 GB of it was
+At 397 to 460 MB per 100,000 cells the Yosys step of the whole block would
+need 7.4 to 8.6 GB, and its largest process about 9.5 GB at the ratio of the
+``kr_rfft`` run. The machine has 23 GB, shared with a layout run and other
+jobs, and during these runs no more than 6 to 7 GB of it was
 available. The Yosys step of ``kr_rfft`` also took 30 minutes of CPU,
 four fifths of it in the single-threaded ABC mapping, so the whole block
 would take about three hours of CPU in that step alone at the same rate per
@@ -479,27 +493,38 @@ cell. A whole-block run therefore needs a machine of its own with about
 7 Failing Paths
 ===============
 
-After synthesis at ND_MAX 64, ``kr_dfft`` fails by 29.2 ps at the slow
-corner on 36 endpoints of lane 1's ``kr_dfft_power``, from ``s1_diff_r``
-through the alignment shift and add into ``acc_r`` and the accumulator write
-data. The accumulation of one cell is a loop of two cycles, because at R 4
-each lane interleaves only two range bins, so a register between the shift
-and the add would halve the rate at Nd 512.
+After the deep memories moved to the one-port macros, ``kr_dfft`` failed by
+29.2 ps at the slow corner at ND_MAX 64 on 36 endpoints of lane 1's
+``kr_dfft_power``, from ``s1_diff_r`` through the alignment shift and add
+into ``acc_r`` and the accumulator write data. The accumulation of one cell
+is a loop of two cycles, because at R 4 each lane interleaves only two range
+bins, so a register between the shift and the add would halve the rate at
+Nd 512.
 
-The shift was split instead. The first stage formed the exponent difference
-in both directions beside the compare and shifted the smaller mantissa by
-the difference rounded down to a multiple of four, and the second stage kept
-the last two shift steps, the add and the carry renormalization. Every sum
-was unchanged, and the ``kr_dfft`` unit tests (``dfft_nd512`` included) and
-``top_e2e`` passed. With the command of section 6 the unit then gave
--33.2 ps (TNS -1153 ps, 501,927 cells) on 52 endpoints of both lanes, from
-``s1_fine_r`` through the two shift steps, the 27-bit add, which ABC maps as
-a carry chain of about 20 majority gates, and the renormalization into
-``acc_r`` and the write data of four register files. The change was reverted,
-and the miss is listed in ``dv/known_issues.txt`` at its best figure of
--29.2 ps. Moving the whole shift into the first stage would leave the add,
-the renormalization and the macro load of about 1.5 ns in the second, but the
-first stage was not timed on its own, and no second attempt was run.
+The first attempt split the shift. The first stage formed the exponent
+difference in both directions beside the compare and shifted the smaller
+mantissa by the difference rounded down to a multiple of four, and the
+second stage kept the last two shift steps, the add and the carry
+renormalization. Every sum was unchanged, and the ``kr_dfft`` unit tests
+(``dfft_nd512`` included) and ``top_e2e`` passed. With the command of
+section 6 the unit then gave -33.2 ps (TNS -1153 ps, 501,927 cells) on 52
+endpoints of both lanes, from ``s1_fine_r`` through the two shift steps, the
+27-bit add, which ABC maps as a carry chain of about 20 majority gates, and
+the renormalization into ``acc_r`` and the write data of four register
+files. The change was reverted.
+
+The second attempt moved the whole alignment into the first stage. Both
+exponent differences and both shifted mantissas are formed at once, and the
+compare only picks the pair, so the loop through ``acc_r`` crosses the
+operand mux, one 6-bit subtract and one shifter in that stage. The second
+stage holds the 27-bit add and the carry renormalization, with the
+incremented exponent and its overflow flag prepared in the first stage. The
+accumulator RAM write is registered, which takes the load of the register
+files off the loop, and the block completion pulse is delayed by one cycle
+to match. Every sum is unchanged. The ``kr_dfft`` unit tests, ``top_e2e``
+and ``top_random_1`` pass, and the unit meets timing with +37.6 ps at the
+slow corner (section 6, 500,004 cells), its worst path now in the SDF
+twiddle multipliers. It is listed in section 7.1.
 
 No other unit fails setup at the sizes of section 6 or at the full sizes of
 section 6.1. The worst ``kr_afft`` path now runs from
@@ -566,6 +591,10 @@ kr_dfft    ``u_fft.log2_ch_r`` and          -5772.2 17.2    Delay RAM ports regi
 kr_dfft    ``u_fft.g_memory[8]`` read,      -2955.7 17.2    Delay RAM read two steps ahead and its
            butterfly add and write-back                     output registered. Write port
                                                             registered.
+kr_dfft    ``s1_diff_r`` of                 -29.2   37.6    Whole alignment shift in the first
+           ``kr_dfft_power`` through the                    stage of the two-cycle loop, both
+           shift and add to ``acc_r`` and                   differences and shifts formed before
+           the accumulator write data                       the pick. Accumulator write registered.
 ========== ================================ ======= ======= =========================================
 
 The ``kr_ingress`` slack before the change was measured with
@@ -880,7 +909,7 @@ kr_ctl      106,669 ctl_ring         Pass, 19 frame results in 6,238  2.2 GB Pas
 kr_afft     \-      afft_scene       Not run                          \-     Not run
 kr_rfft     \-      rfft_frames      Not run                          \-     Not run
 kr_jac      \-      jac_accuracy     Not run                          \-     Not run
-kr_dfft     \-      dfft_nd32        Not run                          \-     Not run
+kr_dfft     500,004 dfft_flush       Stopped in the Verilator build   4.7 GB Pass
 =========== ======= ================ ================================ ====== ==========
 
 Each netlist was made with ``make gls_synth UNIT=<unit>``, at NR_MAX 512 for
@@ -911,6 +940,21 @@ Every unit marked not run was left out because of time. ``kr_afft`` and
 ``kr_rfft`` (143,128 and 289,385 cells in section 6) were next in order of
 size. ``kr_jac`` and ``kr_dfft`` were to come last, because their RTL was
 being changed.
+
+The ``kr_dfft`` netlist is the ND_MAX 64 netlist of section 6, on the RTL
+of section 7, and its checks were run as ``make gls UNIT=kr_dfft`` and
+``make gls_reset UNIT=kr_dfft``. The reset check passed, with every control
+output unknown at the start, ``o_idle`` at 1 and the valid and ready outputs
+at 0 from the end of reset on. Its Icarus build took 2 minutes at 4.8 GB
+and its run 2 minutes at 1.7 GB. The unit test was stopped before it ran.
+The Yosys step that rebuilds the cells peaked at 4.2 GB, and after 45
+minutes of wall time (37 minutes of CPU) Verilator had not finished
+elaborating the netlist, with a steady 4.7 GB, so no model was built. The
+test is ``dfft_flush``, two frames of one TX slot at Nd 32 and 64 with 216,049
+cycles in the RTL run. Under ``KR_GLS`` the ``kr_dfft`` testbench leaves out
+its progress trace, which reads the lane counts and state register of the
+RTL. Its test script then builds in a folder of its own and always calls the
+build, because the build stamp covers only the RTL sources.
 
 The routed netlist of ``kr_cube`` (``kr_pnr.v`` of section 9) was run with
 this set-up by ``make gls UNIT=kr_cube NETLIST=<kr_pnr.v>``. Its
@@ -945,9 +989,8 @@ The following checks were not run, and the results above do not cover them.
   out.
 * Synthesis of the whole block ``kr_rsp`` at any size. Section 6.2 gives
   its estimated size and memory.
-* Synthesis of ``kr_dfft`` at ND_MAX 512, and of ``kr_rfft`` and
-  ``kr_ingress`` at NR_MAX 512 on the current RTL, which would bring their
-  rows of section 6 up to date.
+* Synthesis of ``kr_rfft`` and ``kr_ingress`` at NR_MAX 512 on the current
+  RTL, which would bring their rows of section 6 up to date.
 * ``kr_refine``, which holds ``kr_cov``, ``kr_jac`` and ``kr_music``. Its
   parts are run on their own.
 * Timing of the register-file macros at their own slow and fast conditions.
@@ -958,6 +1001,8 @@ The following checks were not run, and the results above do not cover them.
 * A gate-level run of the whole ``kr_rsp`` netlist, which is too large for
   the build machine, and of the units marked not run in section 10.
 * A gate-level run of a routed netlist other than that of ``kr_cube``.
+* The ``kr_dfft`` unit test on its netlist, which was stopped in the
+  Verilator build (section 10).
 * A gate-level run with timing. Every check of section 10 is functional
   with zero-delay cells.
 * An area breakdown of units other than ``kr_jac``, ``kr_cfar`` and ``kr_afft``.
