@@ -169,9 +169,11 @@ shadow-bank swap and the frame-context rules by induction, exactly-once cube
 addressing and the cube region bound by k-induction (T 1 to 12 at Nr 128,
 Nd 32, and T 1 to 4 at Nr 2048, Nd 512), ID reuse in the read reorder buffer
 and the write burst rules by induction, in-order delivery and a delivery
-time bound by k-induction at 2 IDs (bounded to 14 cycles at 4 IDs), the
-read ID rule by k-induction, and the STOP to AXI_IDLE bound as a bounded
-proof of depth 29, as `doc/formal.rst` states. The coverage check of `.ci/run` on this tree
+time bound by k-induction at 2 IDs with 4-beat bursts and at 4 IDs with
+2-beat bursts, the read ID rule by k-induction, and the STOP to AXI_IDLE
+bound as a bounded proof of depth 29. `make formal_full`, outside CI, proves
+exactly-once addressing at Nr 2048, Nd 512 for each T from 5 to 12 and the
+delivery proofs at 4 IDs with 4-beat bursts, as `doc/formal.rst` states. The coverage check of `.ci/run` on this tree
 measured 99.2 % of lines and 97.7 % of branches, every unit above 90 %, and
 every cover point of the test plan was hit (`doc/coverage.rst`). Of the 30 mutants
 in `dv/mutants/mutants.tsv`, 26 are killed by their tests, three are proved
