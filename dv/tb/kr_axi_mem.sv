@@ -68,6 +68,8 @@ module kr_axi_mem #(
     bit                on_read;
     bit                on_write;
     int                count;
+    int                skip;
+    bit                by_beat;
   } error_window_t;
 
   error_window_t              error_windows   [$];
@@ -118,25 +120,62 @@ module kr_axi_mem #(
     window.on_read  = on_read;
     window.on_write = on_write;
     window.count    = count;
+    window.skip     = 0;
+    window.by_beat  = 1'b0;
     error_windows.push_back(window);
   endfunction
 
-  // First matching window answers; a count of zero means every access
+  // Window that lets `skip` matching bursts pass first. With `by_beat`, only
+  // the read beats inside the window answer with the error, so a burst can
+  // fail on one middle or last beat alone.
+  function automatic void add_error_after(input logic [ADDR_W-1:0] low,
+                                          input logic [ADDR_W-1:0] high, input logic [1:0] resp,
+                                          input bit on_read, input bit on_write, input int count,
+                                          input int skip, input bit by_beat);
+    add_error(low, high, resp, on_read, on_write, count);
+    error_windows[error_windows.size()-1].skip    = skip;
+    error_windows[error_windows.size()-1].by_beat = by_beat;
+  endfunction
+
+  // First matching window answers; a count of zero means every access. A
+  // window still skipping lets the burst pass on to the windows after it.
   function automatic logic [1:0] error_for(input logic [ADDR_W-1:0] addr, input int len,
                                            input bit is_read);
+    logic [1:0] resp;
+    logic [ADDR_W-1:0] low;
+    logic [ADDR_W-1:0] high;
+    bit by_beat;
+    match_window(addr, len, is_read, resp, low, high, by_beat);
+    return by_beat ? 2'b00 : resp;
+  endfunction
+
+  function automatic void match_window(input logic [ADDR_W-1:0] addr, input int len,
+                                       input bit is_read, output logic [1:0] resp,
+                                       output logic [ADDR_W-1:0] low,
+                                       output logic [ADDR_W-1:0] high, output bit by_beat);
     logic [ADDR_W-1:0] last = addr + ADDR_W'((len + 1) * BEAT_BYTES - 1);
+    resp    = 2'b00;
+    low     = '0;
+    high    = '0;
+    by_beat = 1'b0;
     foreach (error_windows[k]) begin
       if (((is_read && error_windows[k].on_read) || (!is_read && error_windows[k].on_write)) &&
           last >= error_windows[k].low && addr <= error_windows[k].high) begin
-        logic [1:0] resp = error_windows[k].resp;
+        if (error_windows[k].skip > 0) begin
+          error_windows[k].skip--;
+          continue;
+        end
+        resp    = error_windows[k].resp;
+        low     = error_windows[k].low;
+        high    = error_windows[k].high;
+        by_beat = is_read && error_windows[k].by_beat;
         if (error_windows[k].count > 0) begin
           error_windows[k].count--;
           if (error_windows[k].count == 0) error_windows.delete(k);
         end
-        return resp;
+        return;
       end
     end
-    return 2'b00;
   endfunction
 
   function automatic bit stall_now();
@@ -274,6 +313,8 @@ module kr_axi_mem #(
 
       // Response
       if (o_bvalid && i_bready) begin
+        if (write_resps[0].resp != 2'b00)
+          $display("EVENT error_write %h %0d %0d", write_resps[0].addr, write_resps[0].resp, cycle);
         void'(write_resps.pop_front());
       end
       if (!o_bvalid || i_bready) begin
@@ -310,6 +351,10 @@ module kr_axi_mem #(
     int                len;
     logic [1:0]        resp;
     longint            due;
+    bit                by_beat;
+    logic [1:0]        beat_resp;
+    logic [ADDR_W-1:0] beat_low;
+    logic [ADDR_W-1:0] beat_high;
   } read_burst_t;
 
   read_burst_t read_bursts  [      $];
@@ -337,7 +382,9 @@ module kr_axi_mem #(
         burst.id = i_arid;
         burst.addr = i_araddr;
         burst.len = int'(i_arlen);
-        burst.resp = error_for(i_araddr, int'(i_arlen), 1'b1);
+        match_window(i_araddr, int'(i_arlen), 1'b1, burst.beat_resp, burst.beat_low,
+                     burst.beat_high, burst.by_beat);
+        burst.resp = burst.by_beat ? 2'b00 : burst.beat_resp;
         burst.due = cycle + longint'(read_latency);
         read_bursts.push_back(burst);
         if (read_bursts.size() > reads_open_max) reads_open_max = read_bursts.size();
@@ -372,11 +419,18 @@ module kr_axi_mem #(
         end
         if (read_active && !stall_now()) begin
           logic [ADDR_W-1:0] addr;
+          logic [1:0] resp;
           addr = read_current.addr + ADDR_W'(read_beat * BEAT_BYTES);
+          resp = read_current.resp;
+          if (read_current.by_beat && addr >= read_current.beat_low &&
+              addr <= read_current.beat_high)
+            resp = read_current.beat_resp;
           o_rvalid <= 1'b1;
           o_rid    <= read_current.id;
-          o_rdata  <= (read_current.resp == 2'b00) ? peek(addr) : {(DATA_W / 32) {32'hDEADBEEF}};
-          o_rresp  <= read_current.resp;
+          o_rdata  <= (resp == 2'b00) ? peek(addr) : {(DATA_W / 32) {32'hDEADBEEF}};
+          o_rresp  <= resp;
+          if (resp != 2'b00)
+            $display("EVENT error_read %h %0d %0d %0d", addr, resp, read_beat, cycle);
           o_rlast  <= (read_beat == read_current.len);
           read_beats++;
           read_beat++;

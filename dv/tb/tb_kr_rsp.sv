@@ -522,6 +522,8 @@ module tb_kr_rsp;
     string        name;
     logic  [31:0] seen;
     logic         slverr;
+    int           skip;
+    int           by_beat;
 
     file = $fopen(path, "r");
     if (file == 0) begin
@@ -552,6 +554,28 @@ module tb_kr_rsp;
             $error("APB read %h expected %h seen %h mask %h", a, d, seen, m);
             errors++;
           end
+        end
+        // Wait for an address handshake at a, so that a command can land
+        // while that burst is outstanding
+        "AWAIT": begin
+          void'($fscanf(file, "%d %h %d", k, a, n));
+          m = 0;
+          while (m < n && !(k != 0 ? (arvalid && arready && araddr == a) :
+                                     (awvalid && awready && awaddr == a))) begin
+            @(posedge clk);
+            m++;
+          end
+          if (m >= n) begin
+            $error("watchdog: no %s address %h after %0d cycles", k != 0 ? "read" : "write", a,
+                   n);
+            errors++;
+          end
+          $display("EVENT address_seen %h %0d", a, cycle);
+        end
+        "SHOW": begin
+          void'($fscanf(file, "%h", a));
+          u_apb.read(a[15:0], seen, slverr);
+          $display("EVENT register %h %h %0d %0d", a[15:0], seen, slverr, cycle);
         end
         "RX": begin
           void'($fscanf(file, "%h %h %h", a, d, m));
@@ -630,6 +654,10 @@ module tb_kr_rsp;
         "ERROR": begin
           void'($fscanf(file, "%h %h %d %d %d %d", a, b, n, k, d, m));
           u_mem.add_error(a, b, 2'(n), k != 0, d != 0, int'(m));
+        end
+        "ERRORX": begin
+          void'($fscanf(file, "%h %h %d %d %d %d %d %d", a, b, n, k, d, m, skip, by_beat));
+          u_mem.add_error_after(a, b, 2'(n), k != 0, d != 0, int'(m), skip, by_beat != 0);
         end
         "WAIT": begin
           void'($fscanf(file, "%d", n));
