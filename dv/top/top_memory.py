@@ -34,9 +34,9 @@ ADDRESS_LIMIT = 400_000
 # Helpers
 # ============================================================================
 
-def small(seed, index, num_tx=1, **fields):
+def small(seed, index, num_tx=1, tuning=None, **fields):
     """Frame of Nr 128 and Nd 32 at the regions of ring position index."""
-    return place(scene_of(seed, 7, 5, num_tx), index, **fields)
+    return place(scene_of(seed, 7, 5, num_tx, tuning=tuning), index, **fields)
 
 
 def window(case, low, high, resp, read, count=1, skip=0, by_beat=False):
@@ -152,12 +152,13 @@ def finish(case, count, good, bad, acquiring=False):
 
 
 def fail_then_good(test, name, seeds, place_error, num_tx=1, acquiring=False, bad_fields=None,
-                   latency=None):
+                   latency=None, tuning=None):
     """A frame that fails on the error window that place_error(case, scene)
-    adds, returning (low, high, kind), then a normal frame that compares."""
+    adds, returning (low, high, kind), then a normal frame that compares.
+    Both frames run with the same tuning bank."""
     case = Case(test, name)
-    bad = small(seeds[0], 0, num_tx, **(bad_fields or {}))
-    good = small(seeds[1], 1, num_tx)
+    bad = small(seeds[0], 0, num_tx, tuning, **(bad_fields or {}))
+    good = small(seeds[1], 1, num_tx, tuning)
     if latency:
         case.add("LATENCY %d %d" % latency)
     low, high, kind = place_error(case, bad)
@@ -246,9 +247,10 @@ def test_writes(test):
 
 
 def test_late(test):
-    """Errors late in a frame: the last power-map burst, and the snapshot
-    gather of a detected cell (the last beat of its cube read after the
-    write-back, and its Doppler exponent entry)."""
+    """Errors late in a frame: the last power-map burst, the gather of a
+    neighbouring Doppler row for a refined detection with DOP_AVG_EN (its
+    last beat, read after the write-back), and the gather of a detected
+    cell's Doppler exponent entry."""
     out = []
 
     def pmap_last(case, scene):
@@ -258,24 +260,43 @@ def test_late(test):
 
     out.append(fail_then_good(test, "pmap_last", (317, 318), pmap_last,
                               bad_fields=dict(pmap_en=1)))
-    for name, seeds, beat in (("snap_last_beat", (321, 322), True),
-                              ("dexp_read", (323, 324), False)):
-        bad = small(seeds[0], 0)
-        row, dbin = detected_cell(bad, frame.run_scene(bad))
-        print("%s: gathered cell range %d, Doppler %d" % (name, row, dbin))
 
-        def place_error(case, scene, row=row, dbin=dbin, beat=beat):
-            if beat:
-                cell = bases(scene)["cube"] + int(layout.cube_offset(row, dbin, 0, 0, scene.nd,
-                                                                     scene.num_tx))
-                last = cell + BEAT_BYTES
-                window(case, last, last + BEAT_BYTES - 1, tt.RESP_SLVERR, True, skip=1,
-                       by_beat=True)
-                return last, last, "read"
-            entry = bases(scene)["dexp"] + int(layout.dexp_offset(row, dbin // 8, scene.nd))
-            window(case, entry, entry + DEXP_ENTRY_BYTES - 1, tt.RESP_DECERR, True)
-            return entry, entry + DEXP_ENTRY_BYTES - 1, "read"
-        out.append(fail_then_good(test, name, seeds, place_error))
+    # REFINE_THRESH 0xFFFF marks every detection, so the first is refined
+    averaged = dict(refine_en=1, refine_limit=1, dop_avg_en=1)
+    tuning = {"REFINE_THRESH": 0xFFFF}
+    result = frame.run_scene(small(321, 0, 1, tuning, **averaged))
+    if len(result.refined) != 1:
+        raise SystemExit("FAIL the averaged scene refines %d detections" % len(result.refined))
+    row = result.refined[0].fields["range"]
+    dbin = result.refined[0].fields["doppler"] % 32
+    cells = {(r["range"], r["doppler"] % 32) for r in result.records}
+    above = (dbin + 1) % 32
+    if (row, above) in cells or (row, (dbin + 2) % 32) in cells:
+        raise SystemExit("FAIL another detection gathers the row of Doppler bin %d" % above)
+    print("refined detection at range %d, Doppler %d; error on the gather of Doppler bin %d"
+          % (row, dbin, above))
+
+    def neighbour(case, scene):
+        cell = bases(scene)["cube"] + int(layout.cube_offset(row, above, 0, 0, scene.nd,
+                                                             scene.num_tx))
+        last = cell + BEAT_BYTES
+        window(case, last, last + BEAT_BYTES - 1, tt.RESP_SLVERR, True, skip=1, by_beat=True)
+        return last, last, "read"
+
+    out.append(fail_then_good(test, "avg_neighbour_beat", (321, 322), neighbour,
+                              bad_fields=averaged, tuning=tuning))
+
+    bad = small(323, 0)
+    row_dexp, dbin_dexp = detected_cell(bad, frame.run_scene(bad))
+    print("Doppler exponent entry of the cell at range %d, Doppler %d" % (row_dexp, dbin_dexp))
+
+    def dexp_read(case, scene):
+        entry = bases(scene)["dexp"] + int(layout.dexp_offset(row_dexp, dbin_dexp // 8,
+                                                              scene.nd))
+        window(case, entry, entry + DEXP_ENTRY_BYTES - 1, tt.RESP_DECERR, True)
+        return entry, entry + DEXP_ENTRY_BYTES - 1, "read"
+
+    out.append(fail_then_good(test, "dexp_read", (323, 324), dexp_read))
     return out
 
 
@@ -285,7 +306,7 @@ def limit_case(test):
     record region and the next frame completes."""
     case = Case(test, "record_limit")
     limit = 2
-    bad = place(scene_of(112, 7, 5, 2, count=5, noise_rms=2.0), 0, det_limit=3,
+    bad = place(scene_of(112, 7, 5, 1, count=5, noise_rms=2.0), 0, det_limit=3,
                 record_limit=limit, refine_limit=0)
     good = small(326, 1)
     pc = bases(bad)["pc"]
