@@ -562,6 +562,14 @@ Random              ``top_random_1`` to ``top_random_8``: one or two frames of
                     random legal size and configuration, random memory latency,
                     stalls and read order, TVALID pauses, and by seed an SLVERR
                     or a reset in mid-traffic
+Memory errors       ``top_mem_reads``, ``top_mem_writes``, ``top_mem_late``,
+                    ``top_mem_overlap``, ``top_mem_combined`` and
+                    ``top_mem_stop``: an error response on one middle or last
+                    beat of a read, on range exponent, write-back, Doppler
+                    exponent and power-map writes, on the snapshot gather
+                    with Doppler averaging, in a frame that overlaps another,
+                    twice in one frame, past the list and record limits, and
+                    with CTRL.STOP set while it is outstanding
 Edge scenes         ``top_scene_*``: zero input, input at the rails with the
                     largest window words, targets on the first and last range
                     and Doppler bins under the CFAR window extremes, DC_SHIFT 1
@@ -578,7 +586,8 @@ Full size           ``make full``: Nr 2048, Nd 512, T 12, and ingress at Nd 512
 Every completed frame is compared with the model region by region, and refined
 records are checked within the tolerances of section 1.4. A frame that fails on
 an error response is checked for its status code, frame ID and error address,
-and every later frame must complete.
+and every later frame must complete. The memory model injects errors by address
+window, after a given number of matching bursts, and on single read beats.
 
 6.3 Results
 -----------
