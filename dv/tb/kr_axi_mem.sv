@@ -128,10 +128,9 @@ module kr_axi_mem #(
   // Window that lets `skip` matching bursts pass first. With `by_beat`, only
   // the read beats inside the window answer with the error, so a burst can
   // fail on one middle or last beat alone.
-  function automatic void add_error_after(input logic [ADDR_W-1:0] low,
-                                          input logic [ADDR_W-1:0] high, input logic [1:0] resp,
-                                          input bit on_read, input bit on_write, input int count,
-                                          input int skip, input bit by_beat);
+  function automatic void add_error_after(
+      input logic [ADDR_W-1:0] low, input logic [ADDR_W-1:0] high, input logic [1:0] resp,
+      input bit on_read, input bit on_write, input int count, input int skip, input bit by_beat);
     add_error(low, high, resp, on_read, on_write, count);
     error_windows[error_windows.size()-1].skip    = skip;
     error_windows[error_windows.size()-1].by_beat = by_beat;
@@ -149,10 +148,9 @@ module kr_axi_mem #(
     return by_beat ? 2'b00 : resp;
   endfunction
 
-  function automatic void match_window(input logic [ADDR_W-1:0] addr, input int len,
-                                       input bit is_read, output logic [1:0] resp,
-                                       output logic [ADDR_W-1:0] low,
-                                       output logic [ADDR_W-1:0] high, output bit by_beat);
+  function automatic void match_window(
+      input logic [ADDR_W-1:0] addr, input int len, input bit is_read, output logic [1:0] resp,
+      output logic [ADDR_W-1:0] low, output logic [ADDR_W-1:0] high, output bit by_beat);
     logic [ADDR_W-1:0] last = addr + ADDR_W'((len + 1) * BEAT_BYTES - 1);
     resp    = 2'b00;
     low     = '0;
@@ -385,7 +383,7 @@ module kr_axi_mem #(
         match_window(i_araddr, int'(i_arlen), 1'b1, burst.beat_resp, burst.beat_low,
                      burst.beat_high, burst.by_beat);
         burst.resp = burst.by_beat ? 2'b00 : burst.beat_resp;
-        burst.due = cycle + longint'(read_latency);
+        burst.due  = cycle + longint'(read_latency);
         read_bursts.push_back(burst);
         if (read_bursts.size() > reads_open_max) reads_open_max = read_bursts.size();
       end
@@ -431,7 +429,7 @@ module kr_axi_mem #(
           o_rresp  <= resp;
           if (resp != 2'b00)
             $display("EVENT error_read %h %0d %0d %0d", addr, resp, read_beat, cycle);
-          o_rlast  <= (read_beat == read_current.len);
+          o_rlast <= (read_beat == read_current.len);
           read_beats++;
           read_beat++;
           if (read_beat > read_current.len) read_active = 1'b0;

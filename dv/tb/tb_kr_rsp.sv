@@ -566,8 +566,7 @@ module tb_kr_rsp;
             m++;
           end
           if (m >= n) begin
-            $error("watchdog: no %s address %h after %0d cycles", k != 0 ? "read" : "write", a,
-                   n);
+            $error("watchdog: no %s address %h after %0d cycles", k != 0 ? "read" : "write", a, n);
             errors++;
           end
           $display("EVENT address_seen %h %0d", a, cycle);

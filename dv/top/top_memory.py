@@ -26,7 +26,7 @@ TILE_BYTES = 512
 ENTRY_BYTES = 64
 DEXP_ENTRY_BYTES = 256
 STATUS_WORDS = 16
-STOP_LATENCY = 600
+LONG_LATENCY = 600
 ADDRESS_LIMIT = 400_000
 
 
@@ -419,7 +419,7 @@ def test_combined(test):
             window(case, second, second + TILE_BYTES - 1, tt.RESP_SLVERR, read)
             return first, second, "read" if read else "write"
         case, status = fail_then_good(test, name, seeds, place_error, acquiring=not read,
-                                      latency=(STOP_LATENCY, STOP_LATENCY))
+                                      latency=(LONG_LATENCY, LONG_LATENCY))
 
         def check(output, status=status):
             fails = status(output)
@@ -492,7 +492,7 @@ def test_stop(test):
         bad = small(seeds[0], 0)
         good = small(seeds[1], 1)
         tile = tile_address(bad, tiles(bad) // 2)
-        case.add("LATENCY %d %d" % (STOP_LATENCY, STOP_LATENCY))
+        case.add("LATENCY %d %d" % (LONG_LATENCY, LONG_LATENCY))
         window(case, tile, tile + TILE_BYTES - 1, tt.RESP_SLVERR, read)
         tt.setup(case, [bad, good], 2)
         results = [failed(case, bad), case.expect(good)]
@@ -523,7 +523,7 @@ def stop_descriptor(test):
     case = Case(test, "descriptor")
     scene = small(355, 0)
     second = tt.RING_BASE + BEAT_BYTES
-    case.add("LATENCY %d %d" % (STOP_LATENCY, STOP_LATENCY))
+    case.add("LATENCY %d %d" % (LONG_LATENCY, LONG_LATENCY))
     window(case, second, second + BEAT_BYTES - 1, tt.RESP_SLVERR, True, by_beat=True)
     tt.setup(case, [scene], 1, armed=False)
     stop_on(case, True, tt.RING_BASE)
