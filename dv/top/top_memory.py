@@ -128,7 +128,7 @@ def status_check(path, scene, low, high, kind):
     return check
 
 
-def finish(case, count, good, bad, acquiring=False):
+def finish(case, count, good, bad, acquiring=False, error=None):
     """Registers after every frame retired. A failed frame's overflow is not
     specified, so its interrupt bit is masked when the model overflows."""
     irq = tt.irq_of(good) | tt.IRQ_DONE | tt.IRQ_ERROR
@@ -145,7 +145,9 @@ def finish(case, count, good, bad, acquiring=False):
     case.add("IRQMASK %x %x" % (irq, mask))
 
     # Chirps left behind by a failed acquisition may be counted as discards
-    if acquiring:
+    if error is not None:
+        case.read(tt.REG_ERR_STATUS, error, 0x800003FF)
+    elif acquiring:
         case.read(tt.REG_ERR_STATUS, 0, 0x1FF)
     else:
         case.read(tt.REG_ERR_STATUS, 0, tt.ERR_VALID)
@@ -300,6 +302,43 @@ def test_late(test):
     return out
 
 
+def status_after_error(test):
+    """SLVERR on a Doppler read, and then DECERR on the status write of the
+    failed frame: the record stays unwritten, the error registers take the
+    status write (CLASS 1), the head advances and the next frame compares."""
+    case = Case(test, "status_after_error")
+    bad = small(327, 0)
+    good = small(328, 1)
+    tile = tile_address(bad, tiles(bad) // 2)
+    status = bases(bad)["status"]
+    window(case, tile, tile + TILE_BYTES - 1, tt.RESP_SLVERR, True)
+    window(case, status, status + 63, tt.RESP_DECERR, False)
+    tt.setup(case, [bad, good], 2)
+    results = [failed(case, bad), case.expect(good)]
+    case.watch_status()
+    case.stream(tt.joined([(bad, None), (good, tt.flush_gap(bad, good))]))
+    finish(case, 2, results[1:], results[:1],
+           error=tt.ERR_VALID | (1 << 8) | tt.CODE_WR[tt.RESP_DECERR])
+    case.read(tt.REG_ERR_ADDR_LO, status & 0xFFFFFFFF)
+    case.read(tt.REG_ERR_ADDR_HI, status >> 32, 0xFF)
+    case.read(tt.REG_ERR_RING_INDEX, 0, 0x1FFF)
+    case.read(tt.REG_ERR_FRAME_ID, tt.ERR_KNOWN | bad.desc["frame_id"], tt.ERR_KNOWN | 0xFFFF)
+    case.compare_all()
+    case.add("COMPARE %s" % case.zero_words(status, STATUS_WORDS, "status_unwritten"))
+    case.finish()
+
+    def check(output):
+        fails = tt.status_order(case, output)
+        seen = [(r[0], min(r[4])) for r in error_responses(output)]
+        wanted = [("read", tile), ("write", status)]
+        if sorted(set(seen)) != sorted(wanted) or seen[0] != wanted[0]:
+            fails.append("error responses %s, expected the read at %x and then the status "
+                         "write at %x" % ([(k, hex(a)) for k, a in sorted(set(seen))], tile,
+                                          status))
+        return fails
+    return case, check
+
+
 def limit_case(test):
     """DET_LIMIT 3 and RECORD_LIMIT 2 below the frame's detections, with
     SLVERR on the first point-cloud burst: nothing is written past the
@@ -333,11 +372,11 @@ def limit_case(test):
 
 
 def test_overlap(test):
-    """A processing frame that fails while the next one acquires, and an
+    """A processing frame that fails while the next one acquires, an
     acquiring frame that fails while the one before it processes (its
-    status then waits for that frame to retire), each followed by frames
-    that compare."""
-    out = []
+    status then waits for that frame to retire), and a failed frame whose
+    status write fails too, each followed by frames that compare."""
+    out = [status_after_error(test)]
 
     # Frame 0 fails in its Doppler pass while frame 1 arrives
     case = Case(test, "process_fails")
@@ -372,7 +411,7 @@ def test_overlap(test):
     # Frame 1 fails on a cube write while frame 0 processes
     case = Case(test, "acquire_fails")
     first = small(333, 0, 2)
-    bad = small(334, 1, 2)
+    bad = small(334, 1)
     third = small(335, 2, 1)
     tile = tile_address(bad, tiles(bad) // 2)
     window(case, tile, tile + TILE_BYTES - 1, tt.RESP_DECERR, False)
