@@ -568,8 +568,9 @@ Memory errors       ``top_mem_reads``, ``top_mem_writes``, ``top_mem_late``,
                     beat of a read, on range exponent, write-back, Doppler
                     exponent and power-map writes, on the snapshot gather
                     with Doppler averaging, in a frame that overlaps another,
-                    twice in one frame, past the list and record limits, and
-                    with CTRL.STOP set while it is outstanding
+                    twice in one frame, on the status write of a failed
+                    frame, past the list and record limits, and with
+                    CTRL.STOP set while it is outstanding
 Edge scenes         ``top_scene_*``: zero input, input at the rails with the
                     largest window words, targets on the first and last range
                     and Doppler bins under the CFAR window extremes, DC_SHIFT 1
