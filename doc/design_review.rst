@@ -165,7 +165,8 @@ R3    top_record_limit (three-source refinements past              pass; make pe
       RECORD_LIMIT 7), top_overflow, ctl_ring, make perf           1,024 detections and 64 three-source
       (1,024 detections, 64 refined, RECORD_LIMIT 1,024)           refinements: RECORDS 1,024, DROPPED 128,
                                                                    overflow flag and interrupt set
-R4    top_retire, ctl_ring                                         pass
+R4    top_retire, ctl_ring, top_mem_overlap (cube write error      pass
+      in a frame acquired while the one before it processes)
 R5    top_frames, top_flush, top_input_short, _long, _missing,     pass
       _tx, _group, _timeout_last
 R6    top_axi_descriptor, top_axi_status, ctl_halt, ctl_ring       pass

@@ -288,7 +288,9 @@ CLASS Event                      CODE         ERR_ADDR                 ERR_RING_
 ===== ========================== ============ ======================== ================ =====
 
 ERR_FRAME_ID holds the frame ID of the descriptor when KNOWN is set and zero
-otherwise.
+otherwise. A descriptor fetch error leaves KNOWN clear even when the beat that
+holds the frame ID arrived without error, because no part of a failed
+descriptor is taken.
 
 3.6 Access rules and simultaneous events
 ----------------------------------------
@@ -501,7 +503,9 @@ is armed are discarded and counted in DISCARD_COUNT, and raise IRQ_STATUS.ERROR.
 
 Every transaction carries the context that issued it. The first SLVERR or
 DECERR of a frame sets its status (RD_SLVERR, RD_DECERR, WR_SLVERR or
-WR_DECERR) and error address. Read data with an error still reaches its client,
+WR_DECERR) and error address. The error address is the start address of the
+burst that carried the error response, for reads as for writes, whichever beat
+of a read burst carried it. Read data with an error still reaches its client,
 flagged. A processing frame that fails stops issuing work, drains every
 outstanding response, flushes its units and writes its status. An acquiring
 frame that fails discards its remaining input until the next frame gap and
@@ -655,6 +659,10 @@ Word  Bits    Field            Meaning
 12    12:0    ERR_CHIRP        Chirp number at an input error
 13    31:0    PROC_CYCLES      Cycles from acquisition done to the last record
 ===== ======= ================ =========================================================
+
+In the record of a frame that failed, the counts (words 1 to 9), the two
+overflow flags and PROC_CYCLES are not defined, because the units stop at
+different points of the frame.
 
 The status codes are given below.
 

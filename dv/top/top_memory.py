@@ -71,8 +71,8 @@ def dump_status(case, scene, stem):
 
 def error_responses(output):
     """(kind, address, resp, cycle, allowed error addresses) of every error
-    beat or write response, in the order the memory model gave them. A read
-    beat's failing address may be that of the beat or of its burst."""
+    beat or write response, in the order the memory model gave them. The
+    failing address is that of the burst that carried the error."""
     out = []
     for line in output.splitlines():
         words = line.split()
@@ -81,8 +81,7 @@ def error_responses(output):
         if words[1] == "error_read":
             address, resp, beat, cycle = int(words[2], 16), int(words[3]), int(words[4]), \
                 int(words[5])
-            out.append(("read", address, resp, cycle,
-                        {address, address - BEAT_BYTES * beat}))
+            out.append(("read", address, resp, cycle, {address - BEAT_BYTES * beat}))
         elif words[1] == "error_write":
             address, resp, cycle = int(words[2], 16), int(words[3]), int(words[4])
             out.append(("write", address, resp, cycle, {address}))
@@ -596,8 +595,8 @@ def stop_descriptor(test):
     case.compare_all()
     case.finish()
 
-    # The failing address of a beat and whether a frame ID read from a good
-    # beat counts as known are not specified, so either is taken
+    # A fetch error gives the descriptor address and no known frame ID, even
+    # when the beat holding the frame ID arrived without error
     def check(output):
         fails = stopped(output)
         shown = {int(e[0], 16): int(e[1], 16) for e in bench.events(output, "register")}
@@ -605,10 +604,10 @@ def stop_descriptor(test):
             return fails + ["error registers not read"]
         address, frame_id = shown[tt.REG_ERR_ADDR_LO], shown[tt.REG_ERR_FRAME_ID]
         print("ERR_ADDR %x, ERR_FRAME_ID %08x" % (address, frame_id))
-        if address not in (tt.RING_BASE, second):
-            fails.append("ERR_ADDR %x, expected %x or %x" % (address, tt.RING_BASE, second))
-        if frame_id & tt.ERR_KNOWN and frame_id & 0xFFFF != scene.desc["frame_id"]:
-            fails.append("ERR_FRAME_ID %08x marked known with a wrong ID" % frame_id)
+        if address != tt.RING_BASE:
+            fails.append("ERR_ADDR %x, expected %x" % (address, tt.RING_BASE))
+        if frame_id != 0:
+            fails.append("ERR_FRAME_ID %08x, expected 0" % frame_id)
         return fails
     return case, check
 
