@@ -2,41 +2,31 @@
 // fakeregfile_32x46.sv : gate-level model of the ASAP7 register file macro
 // ============================================================================
 
-module fakeregfile_32x46 #(
-    parameter int DEPTH  = 32,
-    parameter int WIDTH  = 46,
-    parameter int ADDR_W = 5
-) (
-    input  logic              rclk,
-    input  logic              wclk,
-    input  logic              wen_in,
-    input  logic              ren_in,
-    input  logic [ADDR_W-1:0] waddr_in,
-    input  logic [ADDR_W-1:0] raddr_in,
-    input  logic [ WIDTH-1:0] wdata_in,
-    input  logic [ WIDTH-1:0] wmask_in,
-    output logic [ WIDTH-1:0] rdata_out
+module fakeregfile_32x46 (
+    input  logic        rclk,
+    input  logic        wclk,
+    input  logic        wen_in,
+    input  logic        ren_in,
+    input  logic [ 4:0] waddr_in,
+    input  logic [ 4:0] raddr_in,
+    input  logic [45:0] wdata_in,
+    input  logic [45:0] wmask_in,
+    output logic [45:0] rdata_out
 );
 
-  logic [WIDTH-1:0] mem[DEPTH];
-
-  // An unknown write enable or address spoils every word, as a real array
-  // would be written at an unknown place
-  always @(posedge wclk) begin
-    if (wen_in === 1'b1 && !$isunknown(waddr_in)) begin
-      mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
-    end else if (wen_in !== 1'b0) begin
-      for (int word = 0; word < DEPTH; word++) mem[word] <= 'x;
-    end
-  end
-
-  // Reads return the old word on a collision and hold when not enabled
-  always @(posedge rclk) begin
-    if (ren_in === 1'b1) begin
-      rdata_out <= mem[raddr_in];
-    end else if (ren_in !== 1'b0) begin
-      rdata_out <= 'x;
-    end
-  end
+  fakeregfile_array #(
+      .DEPTH(32),
+      .WIDTH(46)
+  ) u_array (
+      .rclk     (rclk),
+      .wclk     (wclk),
+      .wen_in   (wen_in),
+      .ren_in   (ren_in),
+      .waddr_in (waddr_in),
+      .raddr_in (raddr_in),
+      .wdata_in (wdata_in),
+      .wmask_in (wmask_in),
+      .rdata_out(rdata_out)
+  );
 
 endmodule
