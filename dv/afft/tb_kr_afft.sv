@@ -4,6 +4,7 @@
 
 module tb_kr_afft;
   import kr_pkg::*;
+  import kr_tb_pkg::*;
 
   // ==========================================================================
   // Clock, reset and options
@@ -117,75 +118,31 @@ module tb_kr_afft;
 
   task automatic load_vectors();
     int fd;
-    int v[18];
-    logic [31:0] power;
-    logic [31:0] noise;
+    int v[$];
     grid_smp_t item;
 
     fd = $fopen("frames.txt", "r");
-    while ($fscanf(
-        fd,
-        "%d %d %d %d %d %d %d %d %d %d",
-        v[0],
-        v[1],
-        v[2],
-        v[3],
-        v[4],
-        v[5],
-        v[6],
-        v[7],
-        v[8],
-        v[9]
-    ) == 10) begin
+    while (read_fields(
+        fd, "dddddddddd", v
+    )) begin
       frames.push_back('{v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7], v[8], v[9]});
     end
     $fclose(fd);
 
     fd = $fopen("requests.txt", "r");
-    while ($fscanf(
-        fd,
-        "%d %d %d %d %d %d %d %d %d %d %d %d",
-        v[0],
-        v[1],
-        v[2],
-        v[3],
-        v[4],
-        v[5],
-        v[6],
-        v[7],
-        v[8],
-        v[9],
-        v[10],
-        v[11]
-    ) == 12) begin
+    while (read_fields(
+        fd, "dddddddddddd", v
+    )) begin
       requests.push_back('{v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7], v[8], v[9], v[10], v[11]
                          });
     end
     $fclose(fd);
 
+    // Power and noise in hex
     fd = $fopen("grid.txt", "r");
-    while ($fscanf(
-        fd,
-        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %h %h %d",
-        v[0],
-        v[1],
-        v[2],
-        v[3],
-        v[4],
-        v[5],
-        v[6],
-        v[7],
-        v[8],
-        v[9],
-        v[10],
-        v[11],
-        v[12],
-        v[13],
-        v[14],
-        power,
-        noise,
-        v[15]
-    ) == 18) begin
+    while (read_fields(
+        fd, "dddddddddddddddhhd", v
+    )) begin
       item           = '0;
       item.re        = 18'(v[0]);
       item.im        = 18'(v[1]);
@@ -202,28 +159,17 @@ module tb_kr_afft;
       item.det.rbin  = 11'(v[12]);
       item.det.dbin  = 9'(v[13]);
       item.det.index = DET_W'(v[14]);
-      item.det.power = power;
-      item.det.noise = noise;
-      item.det.eof   = v[15][0];
+      item.det.power = 32'(v[15]);
+      item.det.noise = 32'(v[16]);
+      item.det.eof   = v[17][0];
       items.push_back(item);
     end
     $fclose(fd);
 
     fd = $fopen("expected.txt", "r");
-    while ($fscanf(
-        fd,
-        "%d %d %d %d %d %d %d %d %d %d",
-        v[0],
-        v[1],
-        v[2],
-        v[3],
-        v[4],
-        v[5],
-        v[6],
-        v[7],
-        v[8],
-        v[9]
-    ) == 10) begin
+    while (read_fields(
+        fd, "dddddddddd", v
+    )) begin
       expected.push_back('{v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7], v[8], v[9]});
     end
     $fclose(fd);

@@ -1,4 +1,7 @@
 -f rtl/common/common.f
 -f rtl/snap/kr_snap.f
 -f rtl/afft/kr_afft.f
+dv/common/kr_tb_pkg.sv
+dv/common/kr_tb_rd_mem.sv
+dv/common/kr_tb_snap_src.sv
 dv/afft/tb_kr_chain.sv

@@ -4,6 +4,7 @@
 
 module tb_kr_chain;
   import kr_pkg::*;
+  import kr_tb_pkg::*;
 
   // ==========================================================================
   // Clock, reset and options
@@ -130,33 +131,25 @@ module tb_kr_chain;
     int dbin;
   } beat_t;
 
-  int              num_tx;
-  int              log2_nd;
-  int              avg;
-  int              log2_naz;
-  int              log2_nel;
-  int              use_bank;
-  int              cube_page;
-  int              dexp_page;
-  int              nr_used;
-  int              refine_en;
-  int              refine_limit;
-  beat_t           requests     [  $];
-  logic    [ 31:0] cal_words    [768];
-  logic    [255:0] memory       [longint];
-  det_t            dets         [  $];
-  record_t         expected     [  $];
-  int              got_file;
+  int      num_tx;
+  int      log2_nd;
+  int      avg;
+  int      log2_naz;
+  int      log2_nel;
+  int      use_bank;
+  int      cube_page;
+  int      dexp_page;
+  int      nr_used;
+  int      refine_en;
+  int      refine_limit;
+  beat_t   requests     [$];
+  record_t expected     [$];
+  int      got_file;
 
   task automatic load_vectors();
     int fd;
     int code;
-    longint addr;
-    logic [255:0] data;
-    int values[12];
-    det_t entry;
-    logic [31:0] power;
-    logic [31:0] noise;
+    int v[$];
 
     fd = $fopen("cfg.txt", "r");
     code = $fscanf(
@@ -175,69 +168,26 @@ module tb_kr_chain;
         refine_limit
     );
     $fclose(fd);
-    $readmemh("cal.txt", cal_words);
-
-    fd = $fopen("mem.txt", "r");
-    while ($fscanf(fd, "%h %h", addr, data) == 2) memory[addr] = data;
-    $fclose(fd);
-
-    fd = $fopen("dets.txt", "r");
-    while ($fscanf(
-        fd, "%d %d %d %h %h %d", values[0], values[1], values[2], power, noise, values[3]
-    ) == 6) begin
-      entry       = '0;
-      entry.rbin  = 11'(values[0]);
-      entry.dbin  = 9'(values[1]);
-      entry.index = DET_W'(values[2]);
-      entry.power = power;
-      entry.noise = noise;
-      entry.eof   = values[3][0];
-      dets.push_back(entry);
-    end
-    $fclose(fd);
+    u_src.load("dets.txt", "cal.txt");
+    u_mem.load("mem.txt");
 
     fd = $fopen("expected.txt", "r");
-    while ($fscanf(
-        fd,
-        "%d %d %d %d %d %d %d %d %d %d",
-        values[0],
-        values[1],
-        values[2],
-        values[3],
-        values[4],
-        values[5],
-        values[6],
-        values[7],
-        values[8],
-        values[9]
-    ) == 10) begin
-      expected.push_back('{values[0], values[1], values[2], values[3], values[4], values[5],
-                         values[6], values[7], values[8], values[9]});
+    while (read_fields(
+        fd, "dddddddddd", v
+    )) begin
+      expected.push_back('{v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7], v[8], v[9]});
     end
     $fclose(fd);
     fd = $fopen("requests.txt", "r");
-    while ($fscanf(
-        fd,
-        "%d %d %d %d %d %d %d %d %d %d %d %d",
-        values[0],
-        values[1],
-        values[2],
-        values[3],
-        values[4],
-        values[5],
-        values[6],
-        values[7],
-        values[8],
-        values[9],
-        values[10],
-        values[11]
-    ) == 12) begin
-      requests.push_back('{values[0], values[1], values[2], values[3], values[4], values[5],
-                         values[6], values[7], values[8], values[9], values[10], values[11]});
+    while (read_fields(
+        fd, "dddddddddddd", v
+    )) begin
+      requests.push_back('{v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7], v[8], v[9], v[10], v[11]
+                         });
     end
     $fclose(fd);
-    $display("loaded %0d beats, %0d detections, %0d records, %0d request beats", memory.num(),
-             dets.size(), expected.size(), requests.size());
+    $display("loaded %0d beats, %0d detections, %0d records, %0d request beats",
+             u_mem.memory.num(), u_src.dets.size(), expected.size(), requests.size());
   endtask
 
   function automatic frame_cfg_t make_cfg(int ctx);
@@ -260,94 +210,39 @@ module tb_kr_chain;
   endfunction
 
   // ==========================================================================
-  // Detection source and commit count
+  // Detection source and read memory
   // ==========================================================================
 
-  int   det_next = 0;
   logic source_on = 1'b0;
 
-  always @(posedge clk) begin
-    if (!rst_n || !source_on) begin
-      det_valid <= 1'b0;
-    end else if (!det_valid || det_ready) begin
-      if (det_valid && det_ready) det_next++;
-      if (det_next < dets.size() && ($urandom_range(99) >= stall_pct)) begin
-        det_valid <= 1'b1;
-        det       <= dets[det_next];
-        det.ctx   <= start_ctx;
-      end else begin
-        det_valid <= 1'b0;
-      end
-    end
-  end
+  kr_tb_snap_src u_src (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_cycle       (cycle),
+      .i_stall_pct   (stall_pct),
+      .i_on          (source_on),
+      .i_ctx         (start_ctx),
+      .i_nr_used     (nr_used),
+      .o_ram_wr_valid(ram_wr_valid),
+      .o_ram_wr      (ram_wr),
+      .o_det_valid   (det_valid),
+      .i_det_ready   (det_ready),
+      .o_det         (det),
+      .o_commit_rbins(commit_rbins)
+  );
 
-  always @(posedge clk) begin
-    if (!rst_n || !source_on) begin
-      commit_rbins <= '0;
-    end else if ((cycle % 25) == 0 && commit_rbins < 12'(nr_used)) begin
-      commit_rbins <= commit_rbins + 12'd1;
-    end
-  end
-
-  // ==========================================================================
-  // Read memory model: in order, random latency, stalls and gaps
-  // ==========================================================================
-
-  // Random gaps in the returned beats
-  logic     gap = 1'b0;
-  mem_req_t pending         [$];
-  int       due             [$];
-  int       beat = 0;
-  int       unmapped = 0;
-  int       outstanding = 0;
-
-  always @(posedge clk) rreq_ready <= rst_n && ($urandom_range(99) >= stall_pct);
-
-  always @(posedge clk) gap <= ($urandom_range(99) < stall_pct / 2);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      pending.delete();
-      due.delete();
-      beat = 0;
-      outstanding = 0;
-    end
-    if (rst_n && rreq_valid && rreq_ready) begin
-      pending.push_back(rreq);
-      due.push_back(cycle + $urandom_range(60, 6));
-      outstanding++;
-    end
-    if (rst_n && rdata_valid && rdata_ready) begin
-      if (rdata.last) begin
-        void'(pending.pop_front());
-        void'(due.pop_front());
-        beat = 0;
-        outstanding--;
-      end else begin
-        beat++;
-      end
-    end
-  end
-
-  always_comb begin
-    rdata_valid = 1'b0;
-    rdata       = '0;
-    if (rst_n && pending.size() != 0 && due[0] <= cycle && !gap) begin
-      rdata_valid = 1'b1;
-      if (memory.exists(longint'(pending[0].addr >> 5) + beat)) begin
-        rdata.data = memory[longint'(pending[0].addr>>5)+beat];
-      end else begin
-        rdata.data = {8{32'hdead_beef}};
-      end
-      rdata.last = (beat == int'(pending[0].len));
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rdata_valid && rdata_ready && !memory.exists(longint'(pending[0].addr >> 5) + beat)) begin
-      unmapped++;
-    end
-  end
+  kr_tb_rd_mem u_mem (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_cycle      (cycle),
+      .i_stall_pct  (stall_pct),
+      .i_rreq_valid (rreq_valid),
+      .o_rreq_ready (rreq_ready),
+      .i_rreq       (rreq),
+      .o_rdata_valid(rdata_valid),
+      .i_rdata_ready(rdata_ready),
+      .o_rdata      (rdata)
+  );
 
   // ==========================================================================
   // Record sink and checks
@@ -440,29 +335,6 @@ module tb_kr_chain;
   // Sequence
   // ==========================================================================
 
-  task automatic load_cal();
-    for (int bank = 0; bank < 2; bank++) begin
-      for (int word = 0; word < 384; word++) begin
-        @(posedge clk);
-        ram_wr_valid <= 1'b1;
-        ram_wr.ram   <= RAM_CAL;
-        ram_wr.bank  <= bank[0];
-        ram_wr.addr  <= CFG_RAM_ADDR_W'(word);
-        ram_wr.data  <= cal_words[bank*384+word];
-      end
-    end
-    // Writes to other RAMs and past the end must not land in CAL
-    @(posedge clk);
-    ram_wr.ram  <= RAM_STEER;
-    ram_wr.addr <= '0;
-    ram_wr.data <= 32'hffff_ffff;
-    @(posedge clk);
-    ram_wr.ram  <= RAM_CAL;
-    ram_wr.addr <= CFG_RAM_ADDR_W'(384);
-    @(posedge clk);
-    ram_wr_valid <= 1'b0;
-  endtask
-
   task automatic start_frame(int ctx);
     @(posedge clk);
     start     <= 1'b1;
@@ -492,14 +364,12 @@ module tb_kr_chain;
     load_vectors();
     got_file = $fopen("got.txt", "w");
     for (int ctx = 0; ctx < NCTX; ctx++) ctx_cfg[ctx] = make_cfg(ctx);
-    start        = 1'b0;
-    start_ctx    = '0;
-    abort        = 1'b0;
-    ram_wr_valid = 1'b0;
-    ram_wr       = '0;
+    start     = 1'b0;
+    start_ctx = '0;
+    abort     = 1'b0;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
-    load_cal();
+    u_src.load_cal();
 
     if (abort_at > 0) begin
       start_frame(2);
@@ -514,7 +384,7 @@ module tb_kr_chain;
       // Items before the abort were checked as a prefix; the new frame starts over
       received = 0;
       beats_received = 0;
-      det_next = 0;
+      u_src.det_next = 0;
       repeat (3000) @(posedge clk);
     end
 
@@ -528,17 +398,17 @@ module tb_kr_chain;
       rst_n <= 1'b1;
       received = 0;
       beats_received = 0;
-      det_next = 0;
+      u_src.det_next = 0;
       // A detection offered from the first cycle after reset waits for a frame
       source_on <= 1'b1;
       stall_pct = 0;
       repeat (4) @(posedge clk);
-      if (det_next != 0) begin
+      if (u_src.det_next != 0) begin
         $display("ERROR detection taken with no frame after reset");
         errors++;
       end
       void'($value$plusargs("stall=%d", stall_pct));
-      load_cal();
+      u_src.load_cal();
       repeat (2100) @(posedge clk);
     end
 
@@ -560,12 +430,12 @@ module tb_kr_chain;
       $display("ERROR received %0d of %0d request beats", beats_received, requests.size());
       errors++;
     end
-    if (unmapped != 0) begin
-      $display("ERROR %0d beats read from unmapped addresses", unmapped);
+    if (u_mem.unmapped != 0) begin
+      $display("ERROR %0d beats read from unmapped addresses", u_mem.unmapped);
       errors++;
     end
-    if (outstanding != 0) begin
-      $display("ERROR %0d reads still outstanding", outstanding);
+    if (u_mem.outstanding != 0) begin
+      $display("ERROR %0d reads still outstanding", u_mem.outstanding);
       errors++;
     end
     if (errors == 0) begin
