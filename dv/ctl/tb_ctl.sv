@@ -1159,8 +1159,42 @@ module tb_ctl;
   // Register test
   // ==========================================================================
 
+  // Write whose access phase is the cycle in which the armed frame starts
+  task automatic write_at_frame_start(input logic [15:0] addr, input logic [31:0] value,
+                                      output logic [CTX_W-1:0] ctx);
+    psel   = 1'b1;
+    pwrite = 1'b1;
+    paddr  = addr;
+    pwdata = value;
+    @(negedge i_clk);
+    penable         = 1'b1;
+    frame_start     = 1'b1;
+    frame_start_ctx = arm_ctx;
+    ctx             = arm_ctx;
+    @(negedge i_clk);
+    frame_start = 1'b0;
+    psel        = 1'b0;
+    penable     = 1'b0;
+  endtask
+
+  // Write whose access phase is a discarded chirp
+  task automatic write_at_discard(input logic [15:0] addr, input logic [31:0] value);
+    psel   = 1'b1;
+    pwrite = 1'b1;
+    paddr  = addr;
+    pwdata = value;
+    @(negedge i_clk);
+    penable       = 1'b1;
+    discard_chirp = 1'b1;
+    @(negedge i_clk);
+    psel          = 1'b0;
+    penable       = 1'b0;
+    discard_chirp = 1'b0;
+  endtask
+
   task automatic run_regs();
     logic [31:0] data;
+    logic [CTX_W-1:0] ctx;
     bit err;
     int waits;
 
@@ -1292,20 +1326,8 @@ module tb_ctl;
     expect_reg(R_RING_TAIL, 32'd2);
 
     // Shadow write and commit in the frame-start cycle
-    psel   = 1'b1;
-    pwrite = 1'b1;
-    paddr  = R_DC_SHIFT;
-    pwdata = 32'd9;
-    @(negedge i_clk);
-    penable         = 1'b1;
-    frame_start     = 1'b1;
-    frame_start_ctx = arm_ctx;
-    data            = 32'(arm_ctx);
-    @(negedge i_clk);
-    frame_start = 1'b0;
-    psel        = 1'b0;
-    penable     = 1'b0;
-    if (ctx_cfg[data[1:0]].frame_gap != 16'd300 || ctx_cfg[data[1:0]].dc_shift != 4'd5) begin
+    write_at_frame_start(R_DC_SHIFT, 32'd9, ctx);
+    if (ctx_cfg[ctx].frame_gap != 16'd300 || ctx_cfg[ctx].dc_shift != 4'd5) begin
       fail("starting frame did not take the committed bank");
     end
     expect_reg(R_STATUS, 32'h0, 32'h100);
@@ -1314,20 +1336,8 @@ module tb_ctl;
 
     // Second frame: commit written in its start cycle waits for the next start
     while (!arm_valid) cycles(1);
-    psel   = 1'b1;
-    pwrite = 1'b1;
-    paddr  = R_SHADOW_COMMIT;
-    pwdata = 32'h1;
-    @(negedge i_clk);
-    penable         = 1'b1;
-    frame_start     = 1'b1;
-    frame_start_ctx = arm_ctx;
-    data            = 32'(arm_ctx);
-    @(negedge i_clk);
-    frame_start = 1'b0;
-    psel        = 1'b0;
-    penable     = 1'b0;
-    if (ctx_cfg[data[1:0]].dc_shift != 4'd9) fail("second frame did not take the pending bank");
+    write_at_frame_start(R_SHADOW_COMMIT, 32'h1, ctx);
+    if (ctx_cfg[ctx].dc_shift != 4'd9) fail("second frame did not take the pending bank");
     expect_reg(R_STATUS, 32'h100, 32'h100);
     if (ctx_cfg[0].dc_shift != 4'd5) fail("first frame changed its captured bank");
 
@@ -1339,29 +1349,9 @@ module tb_ctl;
     expect_reg(R_DISCARD_COUNT, 32'd1);
     expect_reg(R_ERR_STATUS, 32'h8000_0200, 32'h8000_03FF);
     if (!irq_error) fail("error interrupt output");
-    psel   = 1'b1;
-    pwrite = 1'b1;
-    paddr  = R_IRQ_STATUS;
-    pwdata = 32'h4;
-    @(negedge i_clk);
-    penable       = 1'b1;
-    discard_chirp = 1'b1;
-    @(negedge i_clk);
-    psel          = 1'b0;
-    penable       = 1'b0;
-    discard_chirp = 1'b0;
+    write_at_discard(R_IRQ_STATUS, 32'h4);
     expect_reg(R_IRQ_STATUS, 32'h4);
-    psel   = 1'b1;
-    pwrite = 1'b1;
-    paddr  = R_DISCARD_COUNT;
-    pwdata = 32'h0;
-    @(negedge i_clk);
-    penable       = 1'b1;
-    discard_chirp = 1'b1;
-    @(negedge i_clk);
-    psel          = 1'b0;
-    penable       = 1'b0;
-    discard_chirp = 1'b0;
+    write_at_discard(R_DISCARD_COUNT, 32'h0);
     expect_reg(R_DISCARD_COUNT, 32'd1);
     wr(R_IRQ_STATUS, 32'h4);
     expect_reg(R_IRQ_STATUS, 32'h0);
