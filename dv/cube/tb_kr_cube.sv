@@ -144,101 +144,42 @@ module tb_kr_cube;
   // Memory responder
   // ==========================================================================
 
-  typedef struct {
-    logic [AXI_ADDR_W-1:0] addr;
-    int                    beats;
-    logic [CTX_W-1:0]      ctx;
-  } burst_t;
+  longint cycle;
+  logic   rst_prev;
+  int     done_count;
+  int     burst_count;
 
-  typedef struct {
-    logic [CTX_W-1:0] ctx;
-    longint           due;
-  } resp_t;
-
-  burst_t                  bursts     [$];
-  resp_t                   responses  [$];
-  logic   [AXI_DATA_W-1:0] memory     [logic [AXI_ADDR_W-1:0]];
-  int                      beat_index;
-  longint                  cycle;
-
-  logic                    rst_prev;
+  kr_tb_wr_mem u_mem (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_cycle      (cycle),
+      .i_aw_pct     (aw_pct),
+      .i_w_pct      (w_pct),
+      .i_bdelay_max (bdelay_max),
+      .i_wreq_valid (wreq_valid),
+      .o_wreq_ready (wreq_ready),
+      .i_wreq       (wreq),
+      .i_wdata_valid(wdata_valid),
+      .o_wdata_ready(wdata_ready),
+      .i_wdata      (wdata),
+      .o_bresp_valid(bresp_valid),
+      .o_bresp      (bresp)
+  );
 
   always @(posedge clk) begin
     cycle++;
     rst_prev <= rst_n;
   end
-  int done_count;
-  int burst_count;
 
+  // Outputs in reset and frame completions
   always @(posedge clk) begin
     if (!rst_n) begin
-      wreq_ready  <= 1'b0;
-      wdata_ready <= 1'b0;
-      bresp_valid <= 1'b0;
-      beat_index = 0;
-      bursts.delete();
-      responses.delete();
       if (!rst_prev && (wreq_valid || wdata_valid || done_valid)) begin
         $display("ERROR valid output in reset at cycle %0d", cycle);
         errors++;
       end
     end else begin
-      if (wreq_valid && wreq_ready) begin
-        burst_t burst;
-        burst.addr  = wreq.addr;
-        burst.beats = int'(wreq.len) + 1;
-        burst.ctx   = wreq.ctx;
-        bursts.push_back(burst);
-        burst_count++;
-        if (wreq.addr[11:0] + (int'(wreq.len) + 1) * 32 > 4096) begin
-          $display("ERROR burst crosses 4 KB at %h", wreq.addr);
-          errors++;
-        end
-      end
-
-      if (wdata_valid && wdata_ready) begin
-        logic [AXI_ADDR_W-1:0] beat_addr;
-        if (bursts.size() == 0) begin
-          $display("ERROR data beat without a burst");
-          errors++;
-        end else begin
-          beat_addr = bursts[0].addr + AXI_ADDR_W'(beat_index * 32);
-          if (memory.exists(beat_addr)) begin
-            $display("ERROR second write of %h", beat_addr);
-            errors++;
-          end
-          memory[beat_addr] = wdata.data;
-          if (wdata.strb != '1) begin
-            $display("ERROR partial strobe at %h", beat_addr);
-            errors++;
-          end
-          if (wdata.last != (beat_index == bursts[0].beats - 1)) begin
-            $display("ERROR WLAST misplaced at %h", beat_addr);
-            errors++;
-          end
-          beat_index++;
-          if (beat_index == bursts[0].beats) begin
-            resp_t resp;
-            resp.ctx = bursts[0].ctx;
-            resp.due = cycle + longint'($urandom_range(bdelay_max));
-            if (responses.size() > 0 && responses[$].due > resp.due) resp.due = responses[$].due;
-            responses.push_back(resp);
-            void'(bursts.pop_front());
-            beat_index = 0;
-          end
-        end
-      end
-
-      bresp_valid <= 1'b0;
-      if (responses.size() > 0 && responses[0].due <= cycle) begin
-        bresp_valid <= 1'b1;
-        bresp.ctx   <= responses[0].ctx;
-        bresp.err   <= 1'b0;
-        void'(responses.pop_front());
-      end
-
-      wreq_ready  <= ($urandom_range(99) < aw_pct);
-      wdata_ready <= ($urandom_range(99) < w_pct);
+      if (wreq_valid && wreq_ready) burst_count++;
 
       if (done_valid) begin
         int file;
@@ -246,14 +187,14 @@ module tb_kr_cube;
         $fwrite(file, "%0d\n", done_ctx);
         $fclose(file);
         done_count++;
-        foreach (bursts[i]) begin
-          if (bursts[i].ctx == done_ctx) begin
+        foreach (u_mem.bursts[i]) begin
+          if (u_mem.bursts[i].ctx == done_ctx) begin
             $display("ERROR acq_done for ctx %0d with data still to come", done_ctx);
             errors++;
           end
         end
-        foreach (responses[i]) begin
-          if (responses[i].ctx == done_ctx) begin
+        foreach (u_mem.responses[i]) begin
+          if (u_mem.responses[i].ctx == done_ctx) begin
             $display("ERROR acq_done for ctx %0d with a response still to come", done_ctx);
             errors++;
           end
@@ -401,7 +342,7 @@ module tb_kr_cube;
     rst_n <= 1'b1;
 
     limit = 64'd20_000_000;
-    while ((words.size() > 0 || bursts.size() > 0 || responses.size() > 0 ||
+    while ((words.size() > 0 || u_mem.bursts.size() > 0 || u_mem.responses.size() > 0 ||
             done_count < frames_expected) && cycle < limit) begin
       @(posedge clk);
       if (reset_request) begin
@@ -443,7 +384,7 @@ module tb_kr_cube;
     repeat (20) @(posedge clk);
     if (cycle >= limit) begin
       $display("ERROR timeout: %0d words, %0d bursts left, %0d frames done", words.size(),
-               bursts.size(), done_count);
+               u_mem.bursts.size(), done_count);
       errors++;
     end
 
@@ -463,9 +404,8 @@ module tb_kr_cube;
     $fwrite(file, "%0d %0d %0d\n", injected_single, injected_double, double_data_flips);
     $fclose(file);
 
-    file = $fopen({dir, "/memory.txt"}, "w");
-    foreach (memory[addr]) $fwrite(file, "%010h %064h\n", addr, memory[addr]);
-    $fclose(file);
+    u_mem.dump({dir, "/memory.txt"});
+    errors += u_mem.errors;
     $display("tb_kr_cube: %0d bursts, %0d frames done, %0d cycles, %0d errors", burst_count,
              done_count, cycle, errors);
     $display(

@@ -173,70 +173,22 @@ module tb_kr_fe;
   // Memory responder
   // ==========================================================================
 
-  typedef struct {
-    logic [AXI_ADDR_W-1:0] addr;
-    int                    beats;
-    logic [CTX_W-1:0]      ctx;
-  } burst_t;
-
-  typedef struct {
-    logic [CTX_W-1:0] ctx;
-    longint           due;
-  } resp_t;
-
-  burst_t                  bursts     [$];
-  resp_t                   responses  [$];
-  logic   [AXI_DATA_W-1:0] memory     [logic [AXI_ADDR_W-1:0]];
-  int                      beat_index;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      wreq_ready  <= 1'b0;
-      wdata_ready <= 1'b0;
-      bresp_valid <= 1'b0;
-      beat_index = 0;
-    end else begin
-      if (wreq_valid && wreq_ready) begin
-        burst_t burst;
-        burst.addr  = wreq.addr;
-        burst.beats = int'(wreq.len) + 1;
-        burst.ctx   = wreq.ctx;
-        bursts.push_back(burst);
-      end
-      if (wdata_valid && wdata_ready) begin
-        logic [AXI_ADDR_W-1:0] beat_addr;
-        beat_addr = bursts[0].addr + AXI_ADDR_W'(beat_index * 32);
-        if (memory.exists(beat_addr)) begin
-          $display("ERROR second write of %h", beat_addr);
-          errors++;
-        end
-        memory[beat_addr] = wdata.data;
-        beat_index++;
-        if (beat_index == bursts[0].beats) begin
-          resp_t resp;
-          if (!wdata.last) begin
-            $display("ERROR WLAST missing at %h", beat_addr);
-            errors++;
-          end
-          resp.ctx = bursts[0].ctx;
-          resp.due = cycle + longint'($urandom_range(bdelay_max));
-          if (responses.size() > 0 && responses[$].due > resp.due) resp.due = responses[$].due;
-          responses.push_back(resp);
-          void'(bursts.pop_front());
-          beat_index = 0;
-        end
-      end
-      bresp_valid <= 1'b0;
-      if (responses.size() > 0 && responses[0].due <= cycle) begin
-        bresp_valid <= 1'b1;
-        bresp.ctx   <= responses[0].ctx;
-        bresp.err   <= 1'b0;
-        void'(responses.pop_front());
-      end
-      wreq_ready  <= ($urandom_range(99) < aw_pct);
-      wdata_ready <= ($urandom_range(99) < w_pct);
-    end
-  end
+  kr_tb_wr_mem u_mem (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_cycle      (cycle),
+      .i_aw_pct     (aw_pct),
+      .i_w_pct      (w_pct),
+      .i_bdelay_max (bdelay_max),
+      .i_wreq_valid (wreq_valid),
+      .o_wreq_ready (wreq_ready),
+      .i_wreq       (wreq),
+      .i_wdata_valid(wdata_valid),
+      .o_wdata_ready(wdata_ready),
+      .i_wdata      (wdata),
+      .o_bresp_valid(bresp_valid),
+      .o_bresp      (bresp)
+  );
 
   // ==========================================================================
   // Script and configuration
@@ -316,7 +268,6 @@ module tb_kr_fe;
   endtask
 
   initial begin
-    int     file;
     int     seed;
     int     frames;
     longint limit;
@@ -349,17 +300,16 @@ module tb_kr_fe;
     run_script();
 
     limit = 64'd20_000_000;
-    while ((dones < frames || responses.size() > 0) && cycle < limit) @(posedge clk);
+    while ((dones < frames || u_mem.responses.size() > 0) && cycle < limit) @(posedge clk);
     repeat (100) @(posedge clk);
     if (cycle >= limit) begin
       $display("ERROR timeout with %0d frames ended and %0d done", ends, dones);
       errors++;
     end
 
-    file = $fopen({dir, "/memory.txt"}, "w");
-    foreach (memory[addr]) $fwrite(file, "%010h %064h\n", addr, memory[addr]);
-    $fclose(file);
+    u_mem.dump({dir, "/memory.txt"});
     $fclose(event_file);
+    errors += u_mem.errors;
     $display("tb_kr_fe: %0d cycles, %0d frames ended, %0d done, %0d errors", cycle, ends, dones,
              errors);
     if (errors == 0) $display("SIM-OK");
