@@ -81,34 +81,6 @@ module tb_kr_afft;
     int dop_avg;
   } frame_t;
 
-  typedef struct {
-    int re;
-    int im;
-    int elem;
-    int dop;
-    int exp;
-    int last;
-    int az_fft;
-    int el_fft;
-    int snr;
-    int det_index;
-    int rbin;
-    int dbin;
-  } beat_t;
-
-  typedef struct {
-    int range;
-    int doppler;
-    int azimuth;
-    int elevation;
-    int snr;
-    int flags;
-    int det_index;
-    int src_index;
-    int num_src;
-    int eof;
-  } record_t;
-
   frame_t    frames     [$];
   grid_smp_t items      [$];
   int        frame_first[$];
@@ -120,6 +92,8 @@ module tb_kr_afft;
     int fd;
     int v[$];
     grid_smp_t item;
+    record_t record;
+    beat_t beat;
 
     fd = $fopen("frames.txt", "r");
     while (read_fields(
@@ -130,12 +104,7 @@ module tb_kr_afft;
     $fclose(fd);
 
     fd = $fopen("requests.txt", "r");
-    while (read_fields(
-        fd, "dddddddddddd", v
-    )) begin
-      requests.push_back('{v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7], v[8], v[9], v[10], v[11]
-                         });
-    end
+    while (read_beat(fd, beat)) requests.push_back(beat);
     $fclose(fd);
 
     // Power and noise in hex
@@ -167,11 +136,7 @@ module tb_kr_afft;
     $fclose(fd);
 
     fd = $fopen("expected.txt", "r");
-    while (read_fields(
-        fd, "dddddddddd", v
-    )) begin
-      expected.push_back('{v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7], v[8], v[9]});
-    end
+    while (read_record(fd, record)) expected.push_back(record);
     $fclose(fd);
     $display("loaded %0d frames, %0d items, %0d records, %0d request beats", frames.size(),
              items.size(), expected.size(), requests.size());
@@ -265,18 +230,7 @@ module tb_kr_afft;
     if (rst_n && pc_valid && pc_ready) begin
       record_t want;
       record_t got;
-      got = '{
-          int'(pc.rec.range),
-          int'($signed(pc.rec.doppler)),
-          int'($signed(pc.rec.azimuth)),
-          int'($signed(pc.rec.elevation)),
-          int'($signed(pc.rec.snr)),
-          int'(pc.rec.flags),
-          int'(pc.rec.det_index),
-          int'(pc.rec.src_index),
-          int'(pc.rec.num_src),
-          int'(pc.eof)
-      };
+      got = record_of(pc);
       if (!pc.eof) begin
         $fdisplay(got_file, "%0d %0d %0d %0d", got.det_index, got.azimuth, got.elevation,
                   got.flags);
@@ -313,20 +267,7 @@ module tb_kr_afft;
     if (rst_n && ref_valid && ref_ready) begin
       beat_t want;
       beat_t got;
-      got = '{
-          int'(ref_beat.re),
-          int'(ref_beat.im),
-          int'(ref_beat.elem),
-          int'(ref_beat.dop),
-          int'(ref_beat.exp),
-          int'(ref_beat.last),
-          int'(ref_beat.az_fft),
-          int'(ref_beat.el_fft),
-          int'(ref_beat.snr),
-          int'(ref_beat.det.index),
-          int'(ref_beat.det.rbin),
-          int'(ref_beat.det.dbin)
-      };
+      got = beat_of(ref_beat);
       if (ref_beat.last) begin
         $fdisplay(got_file, "%0d %0d %0d %0d", got.det_index, got.az_fft, got.el_fft, 6);
         detection_done(got.det_index);

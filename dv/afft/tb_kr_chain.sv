@@ -103,34 +103,6 @@ module tb_kr_chain;
   // Vectors
   // ==========================================================================
 
-  typedef struct {
-    int range;
-    int doppler;
-    int azimuth;
-    int elevation;
-    int snr;
-    int flags;
-    int det_index;
-    int src_index;
-    int num_src;
-    int eof;
-  } record_t;
-
-  typedef struct {
-    int re;
-    int im;
-    int elem;
-    int dop;
-    int exp;
-    int last;
-    int az_fft;
-    int el_fft;
-    int snr;
-    int det_index;
-    int rbin;
-    int dbin;
-  } beat_t;
-
   int      num_tx;
   int      log2_nd;
   int      avg;
@@ -149,7 +121,8 @@ module tb_kr_chain;
   task automatic load_vectors();
     int fd;
     int code;
-    int v[$];
+    record_t record;
+    beat_t beat;
 
     fd = $fopen("cfg.txt", "r");
     code = $fscanf(
@@ -172,19 +145,10 @@ module tb_kr_chain;
     u_mem.load("mem.txt");
 
     fd = $fopen("expected.txt", "r");
-    while (read_fields(
-        fd, "dddddddddd", v
-    )) begin
-      expected.push_back('{v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7], v[8], v[9]});
-    end
+    while (read_record(fd, record)) expected.push_back(record);
     $fclose(fd);
     fd = $fopen("requests.txt", "r");
-    while (read_fields(
-        fd, "dddddddddddd", v
-    )) begin
-      requests.push_back('{v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7], v[8], v[9], v[10], v[11]
-                         });
-    end
+    while (read_beat(fd, beat)) requests.push_back(beat);
     $fclose(fd);
     $display("loaded %0d beats, %0d detections, %0d records, %0d request beats",
              u_mem.memory.num(), u_src.dets.size(), expected.size(), requests.size());
@@ -210,19 +174,19 @@ module tb_kr_chain;
   endfunction
 
   // ==========================================================================
-  // Detection source and read memory
+  // Frame control, detections and read memory
   // ==========================================================================
-
-  logic source_on = 1'b0;
 
   kr_tb_snap_src u_src (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
       .i_cycle       (cycle),
       .i_stall_pct   (stall_pct),
-      .i_on          (source_on),
-      .i_ctx         (start_ctx),
       .i_nr_used     (nr_used),
+      .o_start       (start),
+      .o_start_ctx   (start_ctx),
+      .o_abort       (abort),
+      .i_idle        (idle),
       .o_ram_wr_valid(ram_wr_valid),
       .o_ram_wr      (ram_wr),
       .o_det_valid   (det_valid),
@@ -256,18 +220,7 @@ module tb_kr_chain;
     if (rst_n && pc_valid && pc_ready) begin
       record_t want;
       record_t got;
-      got = '{
-          int'(pc.rec.range),
-          int'($signed(pc.rec.doppler)),
-          int'($signed(pc.rec.azimuth)),
-          int'($signed(pc.rec.elevation)),
-          int'($signed(pc.rec.snr)),
-          int'(pc.rec.flags),
-          int'(pc.rec.det_index),
-          int'(pc.rec.src_index),
-          int'(pc.rec.num_src),
-          int'(pc.eof)
-      };
+      got = record_of(pc);
       if (!pc.eof) $fdisplay(got_file, "%0d %0d %0d", got.det_index, got.azimuth, got.flags);
       if (pc.eof && beats_received != requests.size()) begin
         $display("ERROR eof after %0d of %0d request beats", beats_received, requests.size());
@@ -300,20 +253,7 @@ module tb_kr_chain;
     if (rst_n && ref_valid && ref_ready) begin
       beat_t want;
       beat_t got;
-      got = '{
-          int'(ref_beat.re),
-          int'(ref_beat.im),
-          int'(ref_beat.elem),
-          int'(ref_beat.dop),
-          int'(ref_beat.exp),
-          int'(ref_beat.last),
-          int'(ref_beat.az_fft),
-          int'(ref_beat.el_fft),
-          int'(ref_beat.snr),
-          int'(ref_beat.det.index),
-          int'(ref_beat.det.rbin),
-          int'(ref_beat.det.dbin)
-      };
+      got = beat_of(ref_beat);
       // The requested mark stands in for the record's flags in the scene check
       if (ref_beat.last) $fdisplay(got_file, "%0d %0d %0d", got.det_index, got.az_fft, 4);
       if (beats_received >= requests.size()) begin
@@ -335,28 +275,6 @@ module tb_kr_chain;
   // Sequence
   // ==========================================================================
 
-  task automatic start_frame(int ctx);
-    @(posedge clk);
-    start     <= 1'b1;
-    start_ctx <= CTX_W'(ctx);
-    @(posedge clk);
-    start     <= 1'b0;
-    source_on <= 1'b1;
-  endtask
-
-  task automatic wait_idle(int limit);
-    int count;
-    count = 0;
-    while (!idle && count < limit) begin
-      @(posedge clk);
-      count++;
-    end
-    if (!idle) begin
-      $display("ERROR unit not idle after %0d cycles", limit);
-      errors++;
-    end
-  endtask
-
   initial begin
     void'($value$plusargs("stall=%d", stall_pct));
     void'($value$plusargs("abort_at=%d", abort_at));
@@ -364,43 +282,34 @@ module tb_kr_chain;
     load_vectors();
     got_file = $fopen("got.txt", "w");
     for (int ctx = 0; ctx < NCTX; ctx++) ctx_cfg[ctx] = make_cfg(ctx);
-    start     = 1'b0;
-    start_ctx = '0;
-    abort     = 1'b0;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     u_src.load_cal();
 
     if (abort_at > 0) begin
-      start_frame(2);
+      u_src.start_frame(2);
       repeat (abort_at) @(posedge clk);
       $display("abort at cycle %0d after %0d items", cycle, received);
-      @(posedge clk);
-      abort     <= 1'b1;
-      source_on <= 1'b0;
-      @(posedge clk);
-      abort <= 1'b0;
-      wait_idle(20000);
+      u_src.abort_frame(20000);
       // Items before the abort were checked as a prefix; the new frame starts over
       received = 0;
       beats_received = 0;
-      u_src.det_next = 0;
       repeat (3000) @(posedge clk);
     end
 
     if (reset_at > 0) begin
-      start_frame(3);
+      u_src.start_frame(3);
       repeat (reset_at) @(posedge clk);
       $display("reset at cycle %0d after %0d items", cycle, received);
-      rst_n     <= 1'b0;
-      source_on <= 1'b0;
+      rst_n           <= 1'b0;
+      u_src.source_on <= 1'b0;
       repeat (3) @(posedge clk);
       rst_n <= 1'b1;
       received = 0;
       beats_received = 0;
       u_src.det_next = 0;
       // A detection offered from the first cycle after reset waits for a frame
-      source_on <= 1'b1;
+      u_src.source_on <= 1'b1;
       stall_pct = 0;
       repeat (4) @(posedge clk);
       if (u_src.det_next != 0) begin
@@ -412,10 +321,9 @@ module tb_kr_chain;
       repeat (2100) @(posedge clk);
     end
 
-    start_frame(1);
+    u_src.start_frame(1);
     while (received < expected.size() && cycle < max_cycles) @(posedge clk);
-    source_on <= 1'b0;
-    wait_idle(5000);
+    u_src.stop_frame(5000);
     repeat (50) @(posedge clk);
     $fclose(got_file);
     if (!afft_idle) begin
@@ -438,6 +346,7 @@ module tb_kr_chain;
       $display("ERROR %0d reads still outstanding", u_mem.outstanding);
       errors++;
     end
+    errors += u_src.errors;
     if (errors == 0) begin
       $display("PASS kr_snap and kr_afft %0d records and %0d request beats in %0d cycles",
                received, beats_received, cycle);

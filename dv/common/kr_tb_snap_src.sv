@@ -1,5 +1,5 @@
 // ============================================================================
-// kr_tb_snap_src.sv : detections, commit count and calibration for kr_snap
+// kr_tb_snap_src.sv : frame control, detections and calibration for kr_snap
 // ============================================================================
 
 module kr_tb_snap_src
@@ -9,9 +9,11 @@ module kr_tb_snap_src
     input  logic                    i_rst_n,
     input  int                      i_cycle,
     input  int                      i_stall_pct,
-    input  logic                    i_on,
-    input  logic        [CTX_W-1:0] i_ctx,
     input  int                      i_nr_used,
+    output logic                    o_start,
+    output logic        [CTX_W-1:0] o_start_ctx,
+    output logic                    o_abort,
+    input  logic                    i_idle,
     output logic                    o_ram_wr_valid,
     output cfg_ram_wr_t             o_ram_wr,
     output logic                    o_det_valid,
@@ -24,11 +26,16 @@ module kr_tb_snap_src
   // Vectors
   // ==========================================================================
 
-  logic [31:0] cal_words    [768];
-  det_t        dets         [  $];
+  logic [31:0] cal_words        [768];
+  det_t        dets             [  $];
   int          det_next = 0;
+  logic        source_on = 1'b0;
+  int          errors = 0;
 
   initial begin
+    o_start        = 1'b0;
+    o_start_ctx    = '0;
+    o_abort        = 1'b0;
     o_ram_wr_valid = 1'b0;
     o_ram_wr       = '0;
   end
@@ -63,14 +70,14 @@ module kr_tb_snap_src
   // ==========================================================================
 
   always @(posedge i_clk) begin
-    if (!i_rst_n || !i_on) begin
+    if (!i_rst_n || !source_on) begin
       o_det_valid <= 1'b0;
     end else if (!o_det_valid || i_det_ready) begin
       if (o_det_valid && i_det_ready) det_next++;
       if (det_next < dets.size() && ($urandom_range(99) >= i_stall_pct)) begin
         o_det_valid <= 1'b1;
         o_det       <= dets[det_next];
-        o_det.ctx   <= i_ctx;
+        o_det.ctx   <= o_start_ctx;
       end else begin
         o_det_valid <= 1'b0;
       end
@@ -82,12 +89,54 @@ module kr_tb_snap_src
   // ==========================================================================
 
   always @(posedge i_clk) begin
-    if (!i_rst_n || !i_on) begin
+    if (!i_rst_n || !source_on) begin
       o_commit_rbins <= '0;
     end else if ((i_cycle % 25) == 0 && o_commit_rbins < 12'(i_nr_used)) begin
       o_commit_rbins <= o_commit_rbins + 12'd1;
     end
   end
+
+  // ==========================================================================
+  // Frame control
+  // ==========================================================================
+
+  task automatic start_frame(input int ctx);
+    @(posedge i_clk);
+    o_start     <= 1'b1;
+    o_start_ctx <= CTX_W'(ctx);
+    @(posedge i_clk);
+    o_start   <= 1'b0;
+    source_on <= 1'b1;
+  endtask
+
+  // The next frame starts again from the first detection
+  task automatic abort_frame(input int limit);
+    @(posedge i_clk);
+    o_abort   <= 1'b1;
+    source_on <= 1'b0;
+    @(posedge i_clk);
+    o_abort <= 1'b0;
+    wait_idle(limit);
+    det_next = 0;
+  endtask
+
+  task automatic stop_frame(input int limit);
+    source_on <= 1'b0;
+    wait_idle(limit);
+  endtask
+
+  task automatic wait_idle(input int limit);
+    int count;
+    count = 0;
+    while (!i_idle && count < limit) begin
+      @(posedge i_clk);
+      count++;
+    end
+    if (!i_idle) begin
+      $display("ERROR unit not idle after %0d cycles", limit);
+      errors++;
+    end
+  endtask
 
   // ==========================================================================
   // Calibration RAM writes

@@ -159,19 +159,19 @@ module tb_kr_snap;
   endfunction
 
   // ==========================================================================
-  // Detection source and read memory
+  // Frame control, detections and read memory
   // ==========================================================================
-
-  logic source_on = 1'b0;
 
   kr_tb_snap_src u_src (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
       .i_cycle       (cycle),
       .i_stall_pct   (stall_pct),
-      .i_on          (source_on),
-      .i_ctx         (start_ctx),
       .i_nr_used     (nr_used),
+      .o_start       (start),
+      .o_start_ctx   (start_ctx),
+      .o_abort       (abort),
+      .i_idle        (idle),
       .o_ram_wr_valid(ram_wr_valid),
       .o_ram_wr      (ram_wr),
       .o_det_valid   (det_valid),
@@ -255,27 +255,9 @@ module tb_kr_snap;
   // ==========================================================================
 
   task automatic start_frame(int ctx);
-    @(posedge clk);
-    start     <= 1'b1;
-    start_ctx <= CTX_W'(ctx);
     requests   = 0;
     prefetched = 0;
-    @(posedge clk);
-    start     <= 1'b0;
-    source_on <= 1'b1;
-  endtask
-
-  task automatic wait_idle(int limit);
-    int count;
-    count = 0;
-    while (!idle && count < limit) begin
-      @(posedge clk);
-      count++;
-    end
-    if (!idle) begin
-      $display("ERROR unit not idle after %0d cycles", limit);
-      errors++;
-    end
+    u_src.start_frame(ctx);
   endtask
 
   initial begin
@@ -284,9 +266,6 @@ module tb_kr_snap;
     void'($value$plusargs("reset_at=%d", reset_at));
     load_vectors();
     for (int ctx = 0; ctx < NCTX; ctx++) ctx_cfg[ctx] = make_cfg(ctx);
-    start     = 1'b0;
-    start_ctx = '0;
-    abort     = 1'b0;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     u_src.load_cal();
@@ -295,15 +274,9 @@ module tb_kr_snap;
       start_frame(2);
       repeat (abort_at) @(posedge clk);
       $display("abort at cycle %0d after %0d items", cycle, received);
-      @(posedge clk);
-      abort     <= 1'b1;
-      source_on <= 1'b0;
-      @(posedge clk);
-      abort <= 1'b0;
-      wait_idle(20000);
+      u_src.abort_frame(20000);
       // Items before the abort were checked as a prefix; the new frame starts over
       received = 0;
-      u_src.det_next = 0;
       repeat (3000) @(posedge clk);
     end
 
@@ -311,14 +284,14 @@ module tb_kr_snap;
       start_frame(3);
       repeat (reset_at) @(posedge clk);
       $display("reset at cycle %0d after %0d items", cycle, received);
-      rst_n     <= 1'b0;
-      source_on <= 1'b0;
+      rst_n           <= 1'b0;
+      u_src.source_on <= 1'b0;
       repeat (3) @(posedge clk);
       rst_n <= 1'b1;
       received = 0;
       u_src.det_next = 0;
       // A detection offered from the first cycle after reset waits for a frame
-      source_on <= 1'b1;
+      u_src.source_on <= 1'b1;
       stall_pct = 0;
       repeat (4) @(posedge clk);
       if (u_src.det_next != 0) begin
@@ -332,8 +305,7 @@ module tb_kr_snap;
 
     start_frame(1);
     while (received < expected.size() && cycle < max_cycles) @(posedge clk);
-    source_on <= 1'b0;
-    wait_idle(5000);
+    u_src.stop_frame(5000);
     repeat (50) @(posedge clk);
     if (received != expected.size()) begin
       $display("ERROR received %0d of %0d items", received, expected.size());
@@ -353,6 +325,7 @@ module tb_kr_snap;
       $display("ERROR no detection was prefetched");
       errors++;
     end
+    errors += u_src.errors;
     if (errors == 0) begin
       $display("PASS kr_snap %0d items in %0d cycles", received, cycle);
     end else begin
