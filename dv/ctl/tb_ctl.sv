@@ -1159,15 +1159,20 @@ module tb_ctl;
   // Register test
   // ==========================================================================
 
-  // Write whose access phase is the cycle in which the armed frame starts
-  task automatic write_at_frame_start(input logic [15:0] addr, input logic [31:0] value,
-                                      output logic [CTX_W-1:0] ctx);
+  // Setup phase of a write, after which the caller drives the access phase
+  task automatic write_setup(input logic [15:0] addr, input logic [31:0] value);
     psel   = 1'b1;
     pwrite = 1'b1;
     paddr  = addr;
     pwdata = value;
     @(negedge i_clk);
-    penable         = 1'b1;
+    penable = 1'b1;
+  endtask
+
+  // Write whose access phase is the cycle in which the armed frame starts
+  task automatic write_at_frame_start(input logic [15:0] addr, input logic [31:0] value,
+                                      output logic [CTX_W-1:0] ctx);
+    write_setup(addr, value);
     frame_start     = 1'b1;
     frame_start_ctx = arm_ctx;
     ctx             = arm_ctx;
@@ -1179,12 +1184,7 @@ module tb_ctl;
 
   // Write whose access phase is a discarded chirp
   task automatic write_at_discard(input logic [15:0] addr, input logic [31:0] value);
-    psel   = 1'b1;
-    pwrite = 1'b1;
-    paddr  = addr;
-    pwdata = value;
-    @(negedge i_clk);
-    penable       = 1'b1;
+    write_setup(addr, value);
     discard_chirp = 1'b1;
     @(negedge i_clk);
     psel          = 1'b0;
