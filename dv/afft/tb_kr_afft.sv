@@ -304,6 +304,16 @@ module tb_kr_afft;
     end
   endtask
 
+  // Frame start, then its items from first on
+  task automatic start_frame(input int number, input int first);
+    start     <= 1'b1;
+    start_ctx <= CTX_W'(number % NCTX);
+    @(posedge clk);
+    start <= 1'b0;
+    item_next = first;
+    source_on <= 1'b1;
+  endtask
+
   initial begin
     int first_item;
     int first_record;
@@ -338,14 +348,9 @@ module tb_kr_afft;
       end
       ctx_cfg[number%NCTX] = make_cfg(frames[number]);
       @(posedge clk);
-      start     <= 1'b1;
-      start_ctx <= CTX_W'(number % NCTX);
-      @(posedge clk);
-      start <= 1'b0;
-      item_next = first_item;
+      start_frame(number, first_item);
       item_end = first_item + frame_items;
       frame_beats_end = first_beat + frames[number].beats;
-      source_on <= 1'b1;
 
       if (number == 0 && reset_at > 0) begin
         repeat (reset_at) @(posedge clk);
@@ -372,12 +377,7 @@ module tb_kr_afft;
         source_on <= 1'b0;
         @(posedge clk);
         ctx_cfg[number%NCTX] = make_cfg(frames[number]);
-        start     <= 1'b1;
-        start_ctx <= CTX_W'(number % NCTX);
-        @(posedge clk);
-        start <= 1'b0;
-        item_next = first_item;
-        source_on <= 1'b1;
+        start_frame(number, first_item);
       end
 
       if (number == 0 && abort_at > 0) begin
@@ -396,12 +396,7 @@ module tb_kr_afft;
         frame_records        = 0;
         // Access right after the abort: the frame restarts at once
         ctx_cfg[number%NCTX] = make_cfg(frames[number]);
-        start     <= 1'b1;
-        start_ctx <= CTX_W'(number % NCTX);
-        @(posedge clk);
-        start <= 1'b0;
-        item_next = first_item;
-        source_on <= 1'b1;
+        start_frame(number, first_item);
       end
 
       while (received < first_record + frames[number].records && cycle < max_cycles) begin
