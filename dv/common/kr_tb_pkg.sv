@@ -4,6 +4,10 @@
 
 package kr_tb_pkg;
 
+  // ==========================================================================
+  // Vector files
+  // ==========================================================================
+
   // Reads the next line of a vector file into values, one field per letter
   // of kinds: d for decimal, h for hex. Returns 0 at the end of the file.
   function automatic bit read_fields(input int fd, input string kinds, output int values[$]);

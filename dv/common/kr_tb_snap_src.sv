@@ -42,24 +42,22 @@ module kr_tb_snap_src
 
   // Lines of "rbin dbin index power noise eof", power and noise in hex
   task automatic load(input string det_path, input string cal_path);
-    int          fd;
-    int          values[4];
-    det_t        entry;
-    logic [31:0] power;
-    logic [31:0] noise;
+    int fd;
+    int v[$];
+    det_t entry;
 
     $readmemh(cal_path, cal_words);
     fd = $fopen(det_path, "r");
-    while ($fscanf(
-        fd, "%d %d %d %h %h %d", values[0], values[1], values[2], power, noise, values[3]
-    ) == 6) begin
+    while (kr_tb_pkg::read_fields(
+        fd, "dddhhd", v
+    )) begin
       entry       = '0;
-      entry.rbin  = 11'(values[0]);
-      entry.dbin  = 9'(values[1]);
-      entry.index = DET_W'(values[2]);
-      entry.power = power;
-      entry.noise = noise;
-      entry.eof   = values[3][0];
+      entry.rbin  = 11'(v[0]);
+      entry.dbin  = 9'(v[1]);
+      entry.index = DET_W'(v[2]);
+      entry.power = 32'(v[3]);
+      entry.noise = 32'(v[4]);
+      entry.eof   = v[5][0];
       dets.push_back(entry);
     end
     $fclose(fd);
