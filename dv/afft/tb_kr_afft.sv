@@ -4,6 +4,7 @@
 
 module tb_kr_afft;
   import kr_pkg::*;
+  import kr_tb_pkg::*;
 
   // ==========================================================================
   // Clock, reset and options
@@ -80,34 +81,6 @@ module tb_kr_afft;
     int dop_avg;
   } frame_t;
 
-  typedef struct {
-    int re;
-    int im;
-    int elem;
-    int dop;
-    int exp;
-    int last;
-    int az_fft;
-    int el_fft;
-    int snr;
-    int det_index;
-    int rbin;
-    int dbin;
-  } beat_t;
-
-  typedef struct {
-    int range;
-    int doppler;
-    int azimuth;
-    int elevation;
-    int snr;
-    int flags;
-    int det_index;
-    int src_index;
-    int num_src;
-    int eof;
-  } record_t;
-
   frame_t    frames     [$];
   grid_smp_t items      [$];
   int        frame_first[$];
@@ -117,75 +90,28 @@ module tb_kr_afft;
 
   task automatic load_vectors();
     int fd;
-    int v[18];
-    logic [31:0] power;
-    logic [31:0] noise;
+    int v[$];
     grid_smp_t item;
+    record_t record;
+    beat_t beat;
 
     fd = $fopen("frames.txt", "r");
-    while ($fscanf(
-        fd,
-        "%d %d %d %d %d %d %d %d %d %d",
-        v[0],
-        v[1],
-        v[2],
-        v[3],
-        v[4],
-        v[5],
-        v[6],
-        v[7],
-        v[8],
-        v[9]
-    ) == 10) begin
+    while (read_fields(
+        fd, "dddddddddd", v
+    )) begin
       frames.push_back('{v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7], v[8], v[9]});
     end
     $fclose(fd);
 
     fd = $fopen("requests.txt", "r");
-    while ($fscanf(
-        fd,
-        "%d %d %d %d %d %d %d %d %d %d %d %d",
-        v[0],
-        v[1],
-        v[2],
-        v[3],
-        v[4],
-        v[5],
-        v[6],
-        v[7],
-        v[8],
-        v[9],
-        v[10],
-        v[11]
-    ) == 12) begin
-      requests.push_back('{v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7], v[8], v[9], v[10], v[11]
-                         });
-    end
+    while (read_beat(fd, beat)) requests.push_back(beat);
     $fclose(fd);
 
+    // Power and noise in hex
     fd = $fopen("grid.txt", "r");
-    while ($fscanf(
-        fd,
-        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %h %h %d",
-        v[0],
-        v[1],
-        v[2],
-        v[3],
-        v[4],
-        v[5],
-        v[6],
-        v[7],
-        v[8],
-        v[9],
-        v[10],
-        v[11],
-        v[12],
-        v[13],
-        v[14],
-        power,
-        noise,
-        v[15]
-    ) == 18) begin
+    while (read_fields(
+        fd, "dddddddddddddddhhd", v
+    )) begin
       item           = '0;
       item.re        = 18'(v[0]);
       item.im        = 18'(v[1]);
@@ -202,30 +128,15 @@ module tb_kr_afft;
       item.det.rbin  = 11'(v[12]);
       item.det.dbin  = 9'(v[13]);
       item.det.index = DET_W'(v[14]);
-      item.det.power = power;
-      item.det.noise = noise;
-      item.det.eof   = v[15][0];
+      item.det.power = 32'(v[15]);
+      item.det.noise = 32'(v[16]);
+      item.det.eof   = v[17][0];
       items.push_back(item);
     end
     $fclose(fd);
 
     fd = $fopen("expected.txt", "r");
-    while ($fscanf(
-        fd,
-        "%d %d %d %d %d %d %d %d %d %d",
-        v[0],
-        v[1],
-        v[2],
-        v[3],
-        v[4],
-        v[5],
-        v[6],
-        v[7],
-        v[8],
-        v[9]
-    ) == 10) begin
-      expected.push_back('{v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7], v[8], v[9]});
-    end
+    while (read_record(fd, record)) expected.push_back(record);
     $fclose(fd);
     $display("loaded %0d frames, %0d items, %0d records, %0d request beats", frames.size(),
              items.size(), expected.size(), requests.size());
@@ -319,18 +230,7 @@ module tb_kr_afft;
     if (rst_n && pc_valid && pc_ready) begin
       record_t want;
       record_t got;
-      got = '{
-          int'(pc.rec.range),
-          int'($signed(pc.rec.doppler)),
-          int'($signed(pc.rec.azimuth)),
-          int'($signed(pc.rec.elevation)),
-          int'($signed(pc.rec.snr)),
-          int'(pc.rec.flags),
-          int'(pc.rec.det_index),
-          int'(pc.rec.src_index),
-          int'(pc.rec.num_src),
-          int'(pc.eof)
-      };
+      got = record_of(pc);
       if (!pc.eof) begin
         $fdisplay(got_file, "%0d %0d %0d %0d", got.det_index, got.azimuth, got.elevation,
                   got.flags);
@@ -367,20 +267,7 @@ module tb_kr_afft;
     if (rst_n && ref_valid && ref_ready) begin
       beat_t want;
       beat_t got;
-      got = '{
-          int'(ref_beat.re),
-          int'(ref_beat.im),
-          int'(ref_beat.elem),
-          int'(ref_beat.dop),
-          int'(ref_beat.exp),
-          int'(ref_beat.last),
-          int'(ref_beat.az_fft),
-          int'(ref_beat.el_fft),
-          int'(ref_beat.snr),
-          int'(ref_beat.det.index),
-          int'(ref_beat.det.rbin),
-          int'(ref_beat.det.dbin)
-      };
+      got = beat_of(ref_beat);
       if (ref_beat.last) begin
         $fdisplay(got_file, "%0d %0d %0d %0d", got.det_index, got.az_fft, got.el_fft, 6);
         detection_done(got.det_index);
@@ -417,6 +304,16 @@ module tb_kr_afft;
     end
   endtask
 
+  // Frame start, then its items from first on
+  task automatic start_frame(input int number, input int first);
+    start     <= 1'b1;
+    start_ctx <= CTX_W'(number % NCTX);
+    @(posedge clk);
+    start <= 1'b0;
+    item_next = first;
+    source_on <= 1'b1;
+  endtask
+
   initial begin
     int first_item;
     int first_record;
@@ -451,14 +348,9 @@ module tb_kr_afft;
       end
       ctx_cfg[number%NCTX] = make_cfg(frames[number]);
       @(posedge clk);
-      start     <= 1'b1;
-      start_ctx <= CTX_W'(number % NCTX);
-      @(posedge clk);
-      start <= 1'b0;
-      item_next = first_item;
+      start_frame(number, first_item);
       item_end = first_item + frame_items;
       frame_beats_end = first_beat + frames[number].beats;
-      source_on <= 1'b1;
 
       if (number == 0 && reset_at > 0) begin
         repeat (reset_at) @(posedge clk);
@@ -485,12 +377,7 @@ module tb_kr_afft;
         source_on <= 1'b0;
         @(posedge clk);
         ctx_cfg[number%NCTX] = make_cfg(frames[number]);
-        start     <= 1'b1;
-        start_ctx <= CTX_W'(number % NCTX);
-        @(posedge clk);
-        start <= 1'b0;
-        item_next = first_item;
-        source_on <= 1'b1;
+        start_frame(number, first_item);
       end
 
       if (number == 0 && abort_at > 0) begin
@@ -509,12 +396,7 @@ module tb_kr_afft;
         frame_records        = 0;
         // Access right after the abort: the frame restarts at once
         ctx_cfg[number%NCTX] = make_cfg(frames[number]);
-        start     <= 1'b1;
-        start_ctx <= CTX_W'(number % NCTX);
-        @(posedge clk);
-        start <= 1'b0;
-        item_next = first_item;
-        source_on <= 1'b1;
+        start_frame(number, first_item);
       end
 
       while (received < first_record + frames[number].records && cycle < max_cycles) begin
