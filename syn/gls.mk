@@ -26,6 +26,7 @@ GLS_FILELIST := $(call gls_field,1)
 GLS_PARAMS   := $(call gls_field,2)
 GLS_TEST     ?= $(call gls_field,3)
 GLS_CONTROL  := $(call gls_field,4)
+GLS_PART     := $(call gls_field,5)
 
 # The routed netlist when the unit has one, otherwise the synthesis netlist
 NETLIST ?= $(if $(wildcard $(PNR_NETLIST)),$(PNR_NETLIST),$(SYN_NETLIST))
@@ -66,7 +67,9 @@ gls_synth: gls_unit
 # functions because Verilator cannot read the cell models' primitives.
 # dv/build_tb.sh swaps the RTL of the test's file list for the netlist.
 # The cells are flattened into the unit before Verilator reads it, because
-# that takes about 40 % off the memory of the Verilator build.
+# that takes about 40 % off the memory of the Verilator build. The netlist of
+# a part (a row marked "part") is renamed <unit>_gate and runs beside the RTL
+# of the other instances in its test.
 gls_test: gls_unit $(NETLIST)
 	@mkdir -p $(GLS_DIR)
 	yosys -q -l $(GLS_DIR)/cells.log -p " \
@@ -76,8 +79,10 @@ gls_test: gls_unit $(NETLIST)
 	  hierarchy -check -top $(UNIT); \
 	  flatten; \
 	  opt_clean -purge; \
+	  $(if $(GLS_PART),rename $(UNIT) $(UNIT)_gate;) \
 	  write_verilog -noattr $(GLS_DIR)/$(UNIT)_cells.v"
-	printf '%s\n' +define+KR_GLS $(GLS_MODELS) $(GLS_DIR)/$(UNIT)_cells.v > $(GLS_DIR)/netlist.f
+	printf '%s\n' +define+KR_GLS $(if $(GLS_PART),+define+KR_GLS_PART) $(GLS_MODELS) \
+	  $(GLS_DIR)/$(UNIT)_cells.v > $(GLS_DIR)/netlist.f
 	@command="$$(sed -n 's/^$(GLS_TEST) *| *//p' dv/*/tests.txt)"; \
 	  test -n "$$command" || { echo "test $(GLS_TEST) not found"; exit 1; }; \
 	  echo "$$command"; \

@@ -9,8 +9,9 @@ usage: gls_filelist.py TESTBENCH_LIST NETLIST_LIST
 The testbench list is expanded through its nested -f lists. Its RTL files
 (under rtl/) are dropped except packages, which the testbench needs for its
 types, and the netlist list (defines, macro models and the cell netlist)
-takes their place. Paths are taken from the working folder, as Verilator
-takes them.
+takes their place. A netlist list that defines KR_GLS_PART holds one part
+of the unit, which runs beside the RTL, so the RTL files are kept. Paths are
+taken from the working folder, as Verilator takes them.
 """
 import os
 import sys
@@ -57,6 +58,8 @@ def main():
     kept = [word for word in words if not is_rtl(word, root)]
     if len(kept) == len(words):
         sys.exit("%s: no RTL file to replace" % testbench)
+    if "+define+KR_GLS_PART" in tokens(netlist):
+        kept = words
 
     # Defines of the netlist list go first, so they reach every testbench file
     print("-f " + os.path.abspath(netlist))

@@ -48,42 +48,87 @@ module tb_jac_pe;
     jfloat_t [2*PE_LOCAL-1:0] col_last;
     jfloat_t [           3:0] block3;
 
-    kr_jac_pe #(
-        .ROW(PE_ROW[index]),
-        .COL(PE_COL[index])
-    ) u_pe (
-        .i_clk           (clk),
-        .i_rst_n         (rst_n),
-        .i_bus           (bus),
-        .i_dec_a         (dec_a),
-        .i_dec_v         (dec_v),
-        .i_scale_a       (scale_a),
-        .i_scale_v       (scale_v),
-        .i_load_en       (load_en),
-        .i_load_bank     (load_bank),
-        .i_load_index    (load_index),
-        .i_load_value    (load_value),
-        .i_read_bank     (read_bank),
-        .i_read_index    (read_index),
-        .o_read_value    (read_value[index]),
-        .o_row_first     (row_first),
-        .o_row_last      (row_last),
-        .i_row_from_up   (row_from_up),
-        .i_row_from_down (row_from_down),
-        .o_col_first     (col_first),
-        .o_col_last      (col_last),
-        .i_col_from_left (col_from_left),
-        .i_col_from_right(col_from_right),
-        .o_block3        (block3),
-        .i_diag_block3   (diag_block3),
-        .o_theta         (theta[index]),
-        .o_phi           (phi[index]),
-        .i_theta_lo      (theta_lo),
-        .i_theta_hi      (theta_hi),
-        .i_phi_lo        (phi_lo),
-        .i_phi_hi        (phi_hi),
-        .o_busy          (busy[index])
-    );
+`ifdef KR_GLS
+    // A gate-level run puts the PE netlist in place of PE (1, 2) only
+    localparam bit GATE = (PE_ROW[index] == 1) && (PE_COL[index] == 2);
+
+    if (GATE) begin : g_gate
+      kr_jac_pe_gate u_pe (
+          .i_clk           (clk),
+          .i_rst_n         (rst_n),
+          .i_bus           (bus),
+          .i_dec_a         (dec_a),
+          .i_dec_v         (dec_v),
+          .i_scale_a       (scale_a),
+          .i_scale_v       (scale_v),
+          .i_load_en       (load_en),
+          .i_load_bank     (load_bank),
+          .i_load_index    (load_index),
+          .i_load_value    (load_value),
+          .i_read_bank     (read_bank),
+          .i_read_index    (read_index),
+          .o_read_value    (read_value[index]),
+          .o_row_first     (row_first),
+          .o_row_last      (row_last),
+          .i_row_from_up   (row_from_up),
+          .i_row_from_down (row_from_down),
+          .o_col_first     (col_first),
+          .o_col_last      (col_last),
+          .i_col_from_left (col_from_left),
+          .i_col_from_right(col_from_right),
+          .o_block3        (block3),
+          .i_diag_block3   (diag_block3),
+          .o_theta         (theta[index]),
+          .o_phi           (phi[index]),
+          .i_theta_lo      (theta_lo),
+          .i_theta_hi      (theta_hi),
+          .i_phi_lo        (phi_lo),
+          .i_phi_hi        (phi_hi),
+          .o_busy          (busy[index])
+      );
+    end
+`else
+    localparam bit GATE = 1'b0;
+`endif
+
+    if (!GATE) begin : g_rtl
+      kr_jac_pe #(
+          .ROW(PE_ROW[index]),
+          .COL(PE_COL[index])
+      ) u_pe (
+          .i_clk           (clk),
+          .i_rst_n         (rst_n),
+          .i_bus           (bus),
+          .i_dec_a         (dec_a),
+          .i_dec_v         (dec_v),
+          .i_scale_a       (scale_a),
+          .i_scale_v       (scale_v),
+          .i_load_en       (load_en),
+          .i_load_bank     (load_bank),
+          .i_load_index    (load_index),
+          .i_load_value    (load_value),
+          .i_read_bank     (read_bank),
+          .i_read_index    (read_index),
+          .o_read_value    (read_value[index]),
+          .o_row_first     (row_first),
+          .o_row_last      (row_last),
+          .i_row_from_up   (row_from_up),
+          .i_row_from_down (row_from_down),
+          .o_col_first     (col_first),
+          .o_col_last      (col_last),
+          .i_col_from_left (col_from_left),
+          .i_col_from_right(col_from_right),
+          .o_block3        (block3),
+          .i_diag_block3   (diag_block3),
+          .o_theta         (theta[index]),
+          .o_phi           (phi[index]),
+          .i_theta_lo      (theta_lo),
+          .i_theta_hi      (theta_hi),
+          .i_phi_lo        (phi_lo),
+          .i_phi_hi        (phi_hi),
+          .o_busy          (busy[index])
+      );
+    end
   end
 
   initial clk = 1'b0;
