@@ -808,7 +808,8 @@ of its synthesis, the unit test to run and the control outputs to check.
 Target               Check
 ==================== ========================================================
 ``make gls_test``    The unit test of the table on Verilator, with every
-                     cell rebuilt from its Liberty function by Yosys. The
+                     cell rebuilt from its Liberty function by Yosys and
+                     flattened into the unit. The
                      test runs its usual command, and ``dv/build_tb.sh``
                      builds its testbench from its own file list with the
                      RTL files replaced by the netlist and the macro
@@ -825,6 +826,13 @@ Target               Check
                      reset and in each of the 64 cycles after it.
 ==================== ========================================================
 
+The cells are flattened before the Verilator build because the build then
+needs about 40 % less memory. On the ``kr_ingress`` netlist, Verilator
+allocated 764 MB with the cells flattened and 1,352 MB with one module
+instance per cell, and the build took 184 s against 301 s of wall time
+(``make gls_test UNIT=kr_ingress``). The macros stay instances of their
+models.
+
 The macros have no usable simulation model in the platform, so ``dv/gls``
 holds one per macro. A register-file read returns the old word when it meets
 a write to the same address, and the output holds while reads are off, as
@@ -834,20 +842,31 @@ unknown, because the Liberty view does not define it, as in
 ``kr_sram_model``. In both kinds an unknown enable or write address makes
 the whole array unknown.
 
-Three testbenches differ under ``KR_GLS``. The ``kr_cube`` testbench leaves
+Four testbenches differ under ``KR_GLS``. The ``kr_cube`` testbench leaves
 out its error injection into the staging RAM, so its ECC tests cannot run on
 a netlist. The ``kr_ingress`` testbench drops its ``NR_MAX`` override, which
 the netlist has no parameter for, and the netlist is synthesized at the same
-NR_MAX of 512. The ``kr_rfft`` testbench leaves out its
-watch on the lane input, so ``rfft_gap`` cannot run on a netlist.
+NR_MAX of 512. The ``kr_rfft`` testbench leaves out its watch on the lane
+input, a hierarchical reference, so ``rfft_gap`` cannot run on a netlist. The
+PE testbench of ``kr_jac`` places the netlist of PE (1, 2) where it
+otherwise places the RTL of that PE. The ``kr_afft`` and ``kr_jac``
+testbenches use only the ports and need no change.
+
+A row of ``dv/gls/units.txt`` marked ``part`` holds one instance of a unit
+rather than the whole unit. Its netlist is renamed ``<unit>_gate``, the RTL
+of the test's file list is kept, and ``KR_GLS_PART`` is defined, so the test
+runs the netlist beside the RTL of the other instances. The one such row is
+``kr_jac_pe``, synthesized as PE (1, 2), a helper PE with neighbours on every
+side.
 
 The whole ``kr_rsp`` has about 1.9 million cells at reduced size, which is
 too large for synthesis and gate-level simulation on the shared build
 machine of 23 GB. Each unit's netlist was therefore run on its own, with one
 of its own tests. Each synthesis was run alone, and each Verilator build was
 kept under 6 GB. The results on the synthesis netlists are listed below.
-Memory is the largest process of ``make gls_test``, which is the Verilator
-build.
+Memory is the largest process of ``make gls_test`` as ``/usr/bin/time``
+reports it. That is the Verilator build, except for ``kr_ingress``, where it
+is the test's Python model, and ``kr_jac_pe``, where it is the C++ compiler.
 
 =========== ======= ================ ================================ ====== ==========
 Unit        Cells   Test             Test result                      Memory Reset
@@ -856,45 +875,90 @@ kr_snap     47,800  snap_basic       Pass, 1,561 grid items in 4,622  1.1 GB Pas
                                      cycles
 kr_music    51,507  music_random     Pass, 48 cases in 285,514        1.2 GB Pass
                                      cycles, reset at cycle 40,000
-kr_ingress  63,739  ingress_normal   Pass, 2 frames, 458,752 samples  1.4 GB Pass
+kr_ingress  63,679  ingress_normal   Pass, 2 frames, 458,752 samples  1.3 GB Pass
                                      per lane
 kr_cov      98,827  cov_random       Pass, 30 requests in 36,943      2.1 GB Pass
                                      cycles with a flush and a reset,
                                      28 matrices checked
 kr_ctl      106,669 ctl_ring         Pass, 19 frame results in 6,238  2.2 GB Pass
                                      cycles
-kr_afft     \-      afft_scene       Not run                          \-     Not run
-kr_rfft     \-      rfft_frames      Not run                          \-     Not run
+kr_afft     143,128 afft_scene       Pass, 7 records from 4           2.0 GB Pass
+                                     detections in 17,741 cycles
+kr_rfft     295,629 rfft_frames      Pass, 3,456 words of 5 frames    3.9 GB Pass
+                                     exact, Nr 128 and 512
 kr_cfar     \-      cfar_ca          Not run                          \-     Not run
+kr_jac_pe   21,707  jac_pe           Pass, 13,120 checks on PEs       1.5 GB Pass
+                                     (0, 0), (1, 2) and (3, 2)
 kr_jac      \-      jac_accuracy     Not run                          \-     Not run
 kr_dfft     \-      dfft_nd32        Not run                          \-     Not run
 =========== ======= ================ ================================ ====== ==========
 
-Each netlist was made with ``make gls_synth UNIT=<unit>``, at NR_MAX 512 for
-``kr_ingress`` and at full size for the units without a size parameter. In
-every reset run the control outputs were partly unknown at the start and
-known from the end of reset on. The test result is that of
-``make gls_test`` and the reset result that of ``make gls_reset``. The build
-machine was loaded well beyond its eight cores during these runs, so a
-synthesis took 5 to 39 minutes of wall time and a ``make gls_test`` 7 to 42
+The make commands of each run are listed below. Every netlist is a
+synthesis netlist except the routed one of ``kr_cube``. The set-up is the
+form of the cells in the Verilator build, flattened as now or one module
+instance per cell as before.
+
+============ =================================================== =========
+Unit         Commands                                            Set-up
+============ =================================================== =========
+kr_cube      ``make gls_synth UNIT=kr_cube``, then ``make gls    Instances
+             UNIT=kr_cube``, and for the routed netlist ``make
+             gls UNIT=kr_cube NETLIST=<kr_pnr.v>``
+kr_snap      ``make gls_synth UNIT=kr_snap``, then ``make gls    Instances
+             UNIT=kr_snap``
+kr_music     ``make gls_synth UNIT=kr_music``, then ``make gls   Instances
+             UNIT=kr_music``
+kr_ingress   ``make gls_synth UNIT=kr_ingress`` (NR_MAX 512),    Flattened
+             then ``make gls UNIT=kr_ingress``
+kr_cov       ``make gls_synth UNIT=kr_cov``, then ``make gls     Instances
+             UNIT=kr_cov``
+kr_ctl       ``make gls_synth UNIT=kr_ctl``, then ``make gls     Instances
+             UNIT=kr_ctl``
+kr_afft      ``make gls_synth UNIT=kr_afft``, then ``make gls    Flattened
+             UNIT=kr_afft``
+kr_rfft      ``make gls_synth UNIT=kr_rfft`` (NR_MAX 512), then  Flattened
+             ``make gls UNIT=kr_rfft``
+kr_jac_pe    ``make synth UNIT=kr_jac_pe                         Flattened
+             FILELIST=rtl/jac/kr_jac_unit.f PARAMS="ROW 1 COL
+             2"``, then ``make gls UNIT=kr_jac_pe``
+============ =================================================== =========
+
+The units without a size parameter were run at full size. In every reset
+run the control outputs were partly unknown at the start and known from the
+end of reset on. The test result is that of ``make gls_test`` and the reset
+result that of ``make gls_reset``. The reset runs on Icarus stayed under
+3.1 GB, the largest being the compile of the ``kr_rfft`` netlist, and each
+compile and each run took under a minute.
+
+The runs of this revision were made on the current RTL. ``kr_ingress`` was
+run again after the release decision of its blanking delay line was
+registered a cycle earlier (section 7.1), and its netlist now matches its row
+of section 6 (63,679 cells, +135.3 ps at the slow corner). The earlier run
+was of a netlist of 63,739 cells with -166.8 ps. ``kr_afft`` matched section
+6 with 143,128 cells and +94.4 ps. ``kr_rfft`` gave 295,629 cells and
++150.5 ps at the slow corner (+1,050.9 ps at the fast corner), against the
+289,385 cells and +106.4 ps of section 6, which were measured with every
+array on ``kr_ram_1r1w``. The PE netlist gave 21,707 cells and +631.6 ps.
+``kr_snap``, ``kr_music``, ``kr_cov`` and ``kr_ctl`` matched section 6 when
+they were run.
+
+The build machine carried other synthesis, simulation and layout jobs during
+these runs at a load average of about 13 on its eight cores. A synthesis took
+6 minutes for ``kr_ingress``, 22 for ``kr_afft``, 32 for ``kr_rfft`` and 3
+for the PE, with a largest process of 0.6 to 1.5 GB. A ``make gls_test`` took
+8 minutes for ``kr_ingress``, 9 for ``kr_afft``, 22 for ``kr_rfft`` and 3
+for the PE, most of it in the Verilator build (17 minutes and 3.8 GB for
+``kr_rfft``). The earlier runs with one instance per cell took 7 to 42
 minutes.
 
-One unit did not match its row of section 6. ``kr_ingress`` gave 63,739
-cells and -166.8 ps of setup slack at the slow corner (TNS -32,018.5 ps),
-against 61,897 cells and +208.2 ps measured before its delay lines moved to
-the one-port macros. The failing paths run from ``u_ctrl.o_taper`` through
-the address arithmetic of the blanking delay in ``u_blank`` to the address
-pins of its fakeram7_256x32 macros, where one buffer drives 24 macro pins
-with a 1.7 ns slew. The release decision of ``kr_ingress_blank`` is now
-registered a cycle ahead (section 7.1), and the unit meets timing, but its
-gate-level run above is of the netlist before that change and was not
-repeated. ``kr_snap``, ``kr_music``, ``kr_cov`` and ``kr_ctl`` matched
-section 6.
-
-Every unit marked not run was left out because of time. ``kr_afft`` and
-``kr_rfft`` (143,128 and 289,385 cells in section 6) were next in order of
-size. ``kr_cfar``, ``kr_jac`` and ``kr_dfft`` were to come last, because
-their RTL was being changed.
+``kr_jac`` was not run as a whole, because time ran out. Its synthesis of
+344,457 cells (section 6) was expected to take over 30 minutes, and at the
+rate of ``kr_rfft`` its Verilator build would need about 4.4 GB and 20
+minutes. Less than 8 GB of memory was free while ``kr_rfft`` was built, so
+the two could not run together. The PE run above covers one of the 16 PEs in
+the PE test, beside the RTL of two others. It does not cover the sequencer,
+the other 15 PEs or the links between them. ``kr_cfar`` and ``kr_dfft``
+are run after their current RTL changes and are not run here.
 
 The routed netlist of ``kr_cube`` (``kr_pnr.v`` of section 9) was run with
 this set-up by ``make gls UNIT=kr_cube NETLIST=<kr_pnr.v>``. Its
@@ -928,9 +992,9 @@ The following checks were not run, and the results above do not cover them.
   laid out.
 * Synthesis of the whole block ``kr_rsp`` at any size. Section 6.2 gives
   its estimated size and memory.
-* Synthesis of ``kr_dfft`` at ND_MAX 512, and of ``kr_rfft`` and
-  ``kr_ingress`` at NR_MAX 512 on the current RTL, which would bring their
-  rows of section 6 up to date.
+* Synthesis of ``kr_dfft`` at ND_MAX 512. The ``kr_rfft`` row of section 6
+  predates the move of its arrays to the one-port macros, and its run at
+  NR_MAX 512 on the current RTL is given in section 10.
 * ``kr_refine``, which holds ``kr_cov``, ``kr_jac`` and ``kr_music``. Its
   parts are run on their own.
 * Timing of the register-file macros at their own slow and fast conditions.
@@ -940,6 +1004,9 @@ The following checks were not run, and the results above do not cover them.
   models of ``dv/gls``.
 * A gate-level run of the whole ``kr_rsp`` netlist, which is too large for
   the build machine, and of the units marked not run in section 10.
+* A gate-level run of the whole ``kr_jac`` netlist. Only PE (1, 2) was run,
+  in the PE test.
+* Gate-level runs of any test other than the one of each unit in section 10.
 * A gate-level run of a routed netlist other than that of ``kr_cube``.
 * A gate-level run with timing. Every check of section 10 is functional
   with zero-delay cells.
