@@ -951,11 +951,12 @@ for the PE, most of it in the Verilator build (17 minutes and 3.8 GB for
 ``kr_rfft``). The earlier runs with one instance per cell took 7 to 42
 minutes.
 
-``kr_jac`` was not run as a whole, because time ran out. Its synthesis of
-344,457 cells (section 6) was expected to take over 30 minutes, and at the
-rate of ``kr_rfft`` its Verilator build would need about 4.4 GB and 20
-minutes. Less than 8 GB of memory was free while ``kr_rfft`` was built, so
-the two could not run together. The PE run above covers one of the 16 PEs in
+``kr_jac`` was not run as a whole, because time ran out. Less than 8 GB of
+memory was free while ``kr_rfft`` was built, so its synthesis (344,457 cells
+in section 6) was started after that run. It was stopped after 33 minutes,
+still in the ABC mapping, with a largest process of 1.5 GB, so neither check
+ran. At the rate of ``kr_rfft`` its Verilator build would need about 4.4 GB
+and 20 minutes. The PE run above covers one of the 16 PEs in
 the PE test, beside the RTL of two others. It does not cover the sequencer,
 the other 15 PEs or the links between them. ``kr_cfar`` and ``kr_dfft``
 are run after their current RTL changes and are not run here.
