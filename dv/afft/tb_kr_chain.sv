@@ -213,6 +213,7 @@ module tb_kr_chain;
   // ==========================================================================
 
   int received = 0;
+  int beats_received = 0;
 
   always @(posedge clk) pc_ready <= ($urandom_range(99) >= stall_pct);
 
@@ -244,8 +245,6 @@ module tb_kr_chain;
   // ==========================================================================
   // Request sink and checks
   // ==========================================================================
-
-  int beats_received = 0;
 
   always @(posedge clk) ref_ready <= ($urandom_range(99) >= stall_pct);
 

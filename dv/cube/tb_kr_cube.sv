@@ -148,6 +148,10 @@ module tb_kr_cube;
   logic   rst_prev;
   int     done_count;
   int     burst_count;
+  int     expected_corr     [NCTX];
+  int     expected_uncorr   [NCTX];
+  int     reported_corr;
+  int     reported_uncorr;
 
   kr_tb_wr_mem u_mem (
       .i_clk        (clk),
@@ -230,10 +234,6 @@ module tb_kr_cube;
   int         injected_single;
   int         injected_double;
   int         double_data_flips;
-  int         expected_corr     [NCTX];
-  int         expected_uncorr   [NCTX];
-  int         reported_corr;
-  int         reported_uncorr;
   int         lost_corr;
   int         lost_uncorr;
   logic [7:0] last_injected_ptr;
