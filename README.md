@@ -142,16 +142,19 @@ hold at the fast corner. No other unit has been laid out. `make gls
 UNIT=<unit>` runs one of the unit's own tests on its gate-level netlist and
 checks that every control output is known after reset from an unknown
 state. `kr_cube` passed both on its synthesis, post-clock-tree and routed netlists,
-and `kr_snap`, `kr_music`, `kr_ingress`, `kr_cov`, `kr_ctl` and `kr_cfar`
-(at ND_MAX 64) passed both on their synthesis netlists. `kr_afft`, `kr_rfft`,
-`kr_jac` and `kr_dfft` have not been run at gate level, and the whole `kr_rsp` netlist
-(about 1.9 million cells) is too large to simulate on the build machine.
+and `kr_snap`, `kr_music`, `kr_ingress`, `kr_cov`, `kr_ctl`, `kr_afft`,
+`kr_rfft` and `kr_cfar` (at ND_MAX 64) passed both on their synthesis
+netlists. The netlist of one `kr_jac` PE passed the PE test beside the RTL of
+two other PEs, and the whole `kr_jac` netlist has not been run. `kr_dfft`
+passed the reset check, and its unit test was stopped in a Verilator build
+that had not finished after 45 minutes. The whole `kr_rsp` netlist (about 1.9
+million cells) is too large to simulate on the build machine.
 
 | Unit | Cells | Slow-corner setup slack (ps) |
 |---|---|---|
 | kr_ingress | 63,679 | +135.3 |
 | kr_ingress, NR_MAX 2048 | 64,805 | +125.5 |
-| kr_rfft | 289,385 | +106.4 (before the move to one-port macros) |
+| kr_rfft | 295,629 | +150.5 (`make gls_synth UNIT=kr_rfft`) |
 | kr_rfft, NR_MAX 2048 | 351,226 | +66.5 |
 | kr_cube | 24,040 | +920.5 |
 | kr_dfft | 500,004 | +37.6 |
