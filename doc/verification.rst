@@ -609,8 +609,8 @@ make perf               Pass. 4,446,482 cycles from the last beat to frame
 make full               top_full_ingress passes: no TREADY stall in the
                         paced frame beside the first frame's Doppler pass,
                         both frames exact. Its short form (first frame Nr
-                        128) passes. top_full_frame has not been simulated
-                        (section 6.4)
+                        128) passes. top_full_frame has not run to its
+                        end (section 6.4)
 ======================= ====================================================
 
 6.4 Full-size runs
@@ -678,6 +678,16 @@ frame's done interrupt came at cycle 12,769,029, so its Doppler pass ran
 beside the paced frame. Every region of both frames compared with no
 mismatch. The run took 1,414 s of CPU (about 9,300 cycles per CPU second on
 a loaded machine) and 25 min of wall time.
+
+A run of ``top_full_frame`` took 29 s for its scene, 1,011 s for its model,
+158 s for its expect files and 304 s for its stream files, and its
+testbench was built in 200 s of wall time. The simulation then ran at 5,500
+to 13,400 cycles per second of wall time, on eight cores shared with a
+layout run and other builds, and reached cycle 61,000,000 of about 205
+million after 7,709 s with no assertion or watchdog failure. It was lost at
+that point when the disk of the build machine filled, so the frame has not
+been compared with the model. At the rates seen, a whole run takes 4 to 10
+hours of wall time.
 
 A frame above 2^25 cube samples is generated and modelled by blocks, and the
 scene and model of ``top_full_frame`` (201,326,592 cube samples) run that way.

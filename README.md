@@ -107,9 +107,9 @@ The figures below were measured by the named make target or test.
 | Ingress at Nd 512 with 5 us write stalls beside a Doppler pass (design review R8), full-size build | TREADY never fell in the paced frame (3,519,808 cycles of input, 0 stalled) while the first frame's Doppler pass ran, both frames bit-exact | lossless, TREADY never low | `make full` (top_full_ingress), `python3 dv/top/top_large.py full_ingress_short` |
 | Run of top_full_ingress, one thread | about 13.9 million cycles, 1,414 s of CPU, 25 min wall on loaded cores | | `make full` |
 | Simulation rate of the full-size build, first 400,000 cycles of top_full_ingress | 9,500 cycles per CPU second on one thread, 374 on four | | `make full` |
-| Full-size frame, Nr 2048, Nd 512, T 12 | not simulated (about 205 million cycles, about 4 h of simulator CPU) | bit-exact to the model | `make full` |
+| Full-size frame, Nr 2048, Nd 512, T 12 | not completed: one run reached 61 million of its about 205 million cycles in 2.1 h of wall time (5,500 to 13,400 cycles per second on shared cores) and was then lost when the disk of the build machine filled | bit-exact to the model | `make full` |
 | Scene and model of the full-size frame | 5.42 GB peak, 1,169 s of CPU | | `make full` |
-| Full-size build of the testbench, one thread, C++ -O1 | 11.5 min wall on loaded cores, 259 s CPU, 620 MB | | `make full` |
+| Full-size build of the testbench, one thread, C++ -O1 | 3.3 to 11.5 min wall on loaded cores, 242 to 259 s CPU, 620 MB | | `make full` |
 | Random top-level cases (sizes, CFAR, angle, refinement, banks, latency, stalls, SLVERR, reset) | 8 of 8 seeds pass | every output equal to the model | `top_random_1` to `top_random_8` (`make test`) |
 | Power-map noise floor against double precision, -1 dBFS tone on 4 LSB rms noise | +0.0016 dB | at most 0.1 dB | `top_precision` (`make test`) |
 | Strongest non-target bin against double precision | -0.0001 dB | within 1 dB | `top_precision` (`make test`) |
