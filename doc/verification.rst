@@ -881,7 +881,13 @@ Command                                          Jobs Wall time  CPU, summed Res
 ``taskset -c 6,7 bash .ci/run``                  2    115.7 min  158.4 min   207 passed, 1 failed about 7 to 38
 ``bash .ci/run``                                 8    25.1 min   154.4 min   210 passed, 0 failed about 4 to 15
 ``taskset -c 0,1 bash .ci/run``                  2    72.5 min   143.0 min   210 passed, 0 failed
+``bash .ci/run``                                 8    26.9 min   167.1 min   234 passed, 0 failed
 ================================================ ==== ========== =========== ==================== ============
+
+The last row is the run after the control, edge-scene and memory-error tests
+(22 top-level tests) and two reorder proofs at 4 IDs were added. It shared
+the machine with a layout run on three threads and a full-size simulation,
+and its coverage check measured 99.2 % of lines and 97.7 % of branches.
 
 The failure of the 8-job run was ``formal_kr_ctl_sched_descriptor``, which
 reached the 1,500 s limit of SymbiYosys after 690 s of engine CPU. The

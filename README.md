@@ -80,13 +80,14 @@ and ends with a line `N passed, N failed`, after the wall time of the run and
 the summed CPU time of its tests. Every simulation is built with coverage
 points, and the last entry merges their data and checks the coverage target,
 so `make coverage` is the same run with its report printed.
-`.ci/run` on a clean clone of this tree took 25.1 minutes of wall time with
-eight jobs and 154.4 minutes of summed CPU time (210 passed, 0 failed), on
-eight cores shared with a layout run. Pinned to two cores
-(`taskset -c 0,1 bash .ci/run`, two jobs) it took 72.5 minutes and 143.0
-minutes of summed CPU time (210 passed, 0 failed) on the tree before the
-last testbench change of R8, after which lint and the whole top-level list
-passed again (verification model document, section 7.4).
+`.ci/run` on a clean clone of this tree took 26.9 minutes of wall time with
+eight jobs and 167.1 minutes of summed CPU time (234 passed, 0 failed), on
+eight cores shared with a layout run and a full-size simulation. Pinned to
+two cores (`taskset -c 0,1 bash .ci/run`, two jobs) the tree before the 24
+tests of this revision took 72.5 minutes and 143.0 minutes of summed CPU
+time (210 passed, 0 failed). The two-core run of this tree has not finished,
+and at the added 24 minutes of CPU it is expected near 85 minutes
+(verification model document, section 7.4).
 Tests listed in `dv/known_issues.txt`
 are reported but do not fail the run. `make lint` runs Verilator `-Wall` and slang on the block,
 and `make elab` reads it with Yosys and checks for latches, loops, undriven and
