@@ -34,16 +34,13 @@ with NUM_CORES threads, and writes to ``$(BUILD)/pnr/<unit>``, so a synthesis
 run never clears a layout. It ends with ``make pnr_check``, which can be run
 again on a finished layout. That target extracts the routed parasitics, times
 both corners, writes ``kr_pnr_summary.rpt``, ``kr_pnr_paths_<corner>.rpt`` and
-the netlist ``kr_pnr.v``, prints the cells, macros, areas, utilisation, worst
-and total negative slack per corner and DRC count, and fails the run through
-``syn/pnr_check.py`` on any of the following:
-
-* a signal net with more than one pin and no wire;
-* a detailed-router DRC violation, counted in the router log and in
-  ``5_route_drc.rpt``, which must agree;
-* negative setup or hold slack at either corner, or a corner without timing;
-* a missing report or log, a line of the summary that does not parse, or a
-  slack that is not a number.
+the netlist ``kr_pnr.v``, and prints the cells, macros, areas, utilisation,
+worst and total negative slack per corner and DRC count. ``syn/pnr_check.py``
+then fails the run on a signal net of more than one pin without wire, on a
+detailed-router DRC violation (counted in the router log and in
+``5_route_drc.rpt``, which must agree), on negative setup or hold slack or a
+missing timing at either corner, and on a missing report or log, a summary line
+that does not parse or a slack that is not a number.
 
 The set-up lies in ``syn``: ``synth.mk``, ``pnr.mk`` and ``gls.mk`` (the make
 steps), ``config.mk`` (settings, RAM macros, corners), ``constraint.sdc``,
@@ -306,12 +303,12 @@ kr_dfft    1,774           397                     2,134                44 min  
 
 ``kr_rsp`` has not been synthesized. Its unit cell counts at full size, without
 glue logic, summed to 1,869,409 when ``kr_jac`` had 477,791 cells (before its
-PE banks were rebuilt) and ``kr_ingress`` 64,472, and the current counts
-lower the sum. At 397 to 460 MB per 100,000 cells, that needs 7.4 to 8.6 GB
-in the Yosys step and a largest process of about 9.5 GB, while at most 6 to
-7 GB of the machine's 23 GB was free. The ``kr_rfft`` Yosys step took 30
-minutes of CPU, four fifths in the single-threaded ABC mapping, so the block
-would take about three hours there. It needs a machine with about 16 GB free.
+PE banks were rebuilt) and ``kr_ingress`` 64,472, and the current counts lower
+the sum. At 397 to 460 MB per 100,000 cells, that needs 7.4 to 8.6 GB in the
+Yosys step and a largest process of about 9.5 GB, while at most 6 to 7 GB of
+the machine's 23 GB was free. The ``kr_rfft`` Yosys step took 30 minutes of
+CPU, four fifths in single-threaded ABC, so the block would take about three
+hours there and needs a machine with about 16 GB free.
 
 7 Timing Paths
 ==============
@@ -333,15 +330,22 @@ kr_ctl     ``rbeat_id_r`` through the mux of ``arrived_r[i_beat_id]`` to its inc
            fanout 22 (664 ps)
 ========== ========================================================================================================
 
-Two timing measures are not plain pipelining. The release decision of the
+None of the timing measures of the RTL changes the arithmetic. ``kr_snap``
+registers its grid read data before the add and its neighbour RAM write port
+(48 macros of load), with the writes in between forwarded. ``kr_music``
+registers the steering RAM load per group of 16 macros and issues the read a
+cycle later from an address register of its own, loaded only in the steering
+state so that synthesis does not merge it with the slot registers. ``kr_ctl``
+holds the head of the read reorder buffer in registers and prepares both
+outcomes of a delivery before the round-robin pick. The release decision of the
 ``kr_ingress`` blanking delay line is formed a cycle ahead and registered,
 which is exact because the taper is loaded only at a frame start, when the
 delay line is empty, and an assertion checks it against the combinational
 decision in every cycle. The accumulation loop of ``kr_dfft_power`` takes two
 cycles, because at R 4 a lane interleaves only two range bins and one more
-register would halve the rate at Nd 512, so its first stage forms both
-exponent differences and shifted mantissas and picks a pair, and the second
-holds the 27-bit add, the carry renormalization and a registered RAM write.
+register would halve the rate at Nd 512, so its first stage forms both exponent
+differences and shifted mantissas and picks a pair, and the second holds the
+27-bit add, the carry renormalization and a registered RAM write.
 
 8 Area
 ======
@@ -436,9 +440,11 @@ kr_cube    ``make pnr UNIT=kr_cube FILELIST=rtl/cube/kr_cube.f NUM_CORES=3`` 569
 -----------
 
 ``kr_cube`` runs at full size on a floorplan 156.8 um square at 40 %
-utilisation, its 21 register files placed by the macro placer. Its steps are
-listed below with the worst slack of both corners (setup slow, hold fast),
-estimated in the first three rows and extracted in the last.
+utilisation, its 21 register files placed by the macro placer, with up to seven
+other jobs on the machine. Its steps are listed below with the worst slack of
+both corners (setup slow, hold fast), estimated in the first three rows and
+extracted in the last. The worst setup paths of every step run from
+``i_wdata_ready`` into the spare register of the staging FIFO.
 
 ==================== ====== ===== ======================================================================================
 Step                 Setup  Hold  Notes
@@ -451,19 +457,15 @@ Detailed routing     \-     \-    0 violations after 4 iterations (7,620 after t
 ``make pnr_check``   569.5  7.9   Pass: 27,141 cells, 41.4 % utilisation, 0 unrouted nets, 0 DRC violations, TNS 0.0
 ==================== ====== ===== ======================================================================================
 
-The worst setup paths of every step run from ``i_wdata_ready`` into the spare
-register of the staging FIFO. Up to seven other jobs shared the machine.
-
 10 Gate-Level Simulation
 ========================
 
 Two targets check a unit's netlist with the settings of its row of
-``dv/gls/units.txt`` (file list and parameters of its synthesis, unit test and
-control outputs). ``make gls_synth UNIT=<unit>`` synthesizes the unit, and
-``make gls UNIT=<unit>`` runs ``make gls_test`` and ``make gls_reset`` on the
-routed netlist (``kr_pnr.v``) where the unit has been laid out, else on the
-synthesis netlist (``1_2_yosys.v``), or on ``NETLIST=<file>``.
-``GLS_TEST=<test>`` runs another test of the unit.
+``dv/gls/units.txt`` (synthesis file list and parameters, unit test, control
+outputs). ``make gls_synth UNIT=<unit>`` synthesizes the unit, and ``make gls
+UNIT=<unit>`` runs ``make gls_test`` and ``make gls_reset`` on ``kr_pnr.v``
+where the unit has been laid out, else on ``1_2_yosys.v``, or on
+``NETLIST=<file>``, and ``GLS_TEST=<test>`` picks another test.
 
 * ``make gls_test`` runs the unit test on Verilator, with the cells rebuilt
   from their Liberty functions and flattened (40 % less memory than one
@@ -486,9 +488,9 @@ holds one instance, whose netlist is renamed ``<unit>_gate`` and runs beside
 the RTL of the other instances with ``KR_GLS_PART`` defined. The one such row
 is ``kr_jac_pe``, PE (1, 2) of section 8.1 in the PE test.
 
-The results are listed below. Each unit ran ``make gls_synth`` and then
-``make gls``, at NR_MAX 512 for ``kr_ingress`` and ``kr_rfft`` and ND_MAX 64
-for ``kr_cfar``. Memory is the largest process of ``make gls_test``.
+The results of ``make gls_synth`` and ``make gls`` are listed below, at
+NR_MAX 512 and ND_MAX 64 where sized. Memory is the largest process of
+``make gls_test``.
 
 ============ ======= ============== ================================================================= ====== =====
 Netlist      Cells   Test           Test result                                                       Memory Reset
@@ -508,27 +510,25 @@ kr_jac_pe    21,707  jac_pe         Pass, 13,120 checks on PEs (0, 0), (1, 2) an
 kr_dfft      500,004 dfft_flush     Stopped in the Verilator build                                    4.7 GB Pass
 ============ ======= ============== ================================================================= ====== =====
 
-The routed ``kr_cube`` netlist is the ``kr_pnr.v`` of section 9, given by
-``NETLIST=``, and the one after clock tree synthesis (``write_verilog``
-without fill and tap cells) holds the tree and 1,046 hold buffers. The two
-earlier ``kr_cube`` netlists ran with a hand-written reset testbench and no
-cover points. The ``kr_dfft`` netlist is the ND_MAX 64 one of section 6, and
-its ``dfft_flush`` (two frames at Nd 32 and 64) was stopped after 45 minutes
-with Verilator still elaborating at 4.7 GB. The reset runs stayed under
-3.1 GB and a minute each, and a ``make gls_test`` took 3 to 22 minutes.
+The routed ``kr_cube`` netlist is the ``kr_pnr.v`` of section 9, and the one
+after clock tree synthesis (``write_verilog`` without fill and tap cells) holds
+the tree and 1,046 hold buffers. The two earlier ``kr_cube`` netlists ran with
+a hand-written reset testbench and no cover points. The ``dfft_flush`` run of
+the ND_MAX 64 ``kr_dfft`` netlist (two frames at Nd 32 and 64) was stopped
+after 45 minutes with Verilator still elaborating at 4.7 GB. The reset runs
+stayed under 3.1 GB and a minute each, and a ``make gls_test`` took 3 to 22
+minutes.
 
 11 Not Run
 ==========
 
-The following were not run, and the results above do not cover them.
+The results above do not cover the following, which were not run.
 
-* Layout of any unit but ``kr_cube``. ``kr_jac``, ``kr_dfft``, ``kr_rfft``,
-  ``kr_afft``, ``kr_ctl`` and ``kr_cov`` are above the about 60,000 cells of
-  one layout run here, and ``kr_cfar`` (57,236 cells) is below it. The layout
-  of one ``kr_jac`` PE (``make pnr UNIT=kr_jac_pe
-  FILELIST=rtl/jac/kr_jac_unit.f PARAMS="ROW 1 COL 2"``) reached detailed
-  routing and was lost when the build machine's disk filled, and a rerun of
-  its detailed routing from the saved global route has not finished.
+* Layout of any unit but ``kr_cube``. ``kr_cfar`` (57,236 cells) is below
+  the about 60,000 cells of one layout run here, and the others are above it.
+  The layout of the ``kr_jac`` PE of section 8.1 by ``make pnr`` reached
+  detailed routing and was lost when the build machine's disk filled, and a
+  rerun of its detailed routing from the saved global route has not finished.
 * Synthesis of the whole ``kr_rsp`` (section 6.2) or of ``kr_refine``, whose
   parts run on their own, and the hierarchical run of the rebuilt ``kr_jac``.
 * Timing of the register-file macros at their own slow and fast conditions,
