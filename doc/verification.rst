@@ -386,11 +386,11 @@ to 10 hours. It is started with the command below.
 entry (``name | command``) passes when the command exits 0, prints a line
 starting with PASS, and reports no failed assertion and no ``%Error``. Entries
 below an ``[after]`` line, such as the coverage check, wait for all others.
-Each test runs in its own process session with a timeout of 1,800 s and NumPy
-on one thread, and its wall and CPU time (from ``wait4``) are printed and kept
-in ``build/logs/summary.tsv``. The entry with the longest chain of CPU time
-starts first, by the times of ``dv/costs.tsv`` (written by ``python3 dv/run.py
---save-costs``), so a stale row costs only time.
+Each test runs in its own process session with a 1,800 s timeout and NumPy on
+one thread, and its wall and CPU time (``wait4``) are printed and kept in
+``build/logs/summary.tsv``. The entry with the longest chain of CPU time starts
+first, by the times of ``dv/costs.tsv`` (written by ``--save-costs``), else of
+the summary, else the median, so a stale row costs only time.
 
 7.2 Testbench builds
 --------------------
