@@ -487,13 +487,8 @@ The model does not cover the following.
   PROC_CYCLES, a lane FIFO full when a chirp timeout would be flagged, and
   frame sequences, which are modelled one frame at a time from an idle input
   (resets and aborts are checked by the testbenches that drive them).
-* A long last chirp, which is not reported, as the kr_ingress section of the
-  data path document states, although the LONG_CHIRP row of the interface
-  specification (section 5.3) also names the end of the frame.
-* REFINED counts the detections sent, as the interface specification (section
-  6.6) defines it. The status record table of the kr_ctl data path counts
-  records with REFINED set and SRC_INDEX 0, which leaves out a detection that
-  ends in a fallback record, so the two disagree only when a fallback occurs.
+* A long last chirp, which is not reported, as the interface specification
+  (section 5.3) states.
 
 Unfinished are ``top_full_frame`` (section 6.4), a two-core run of the
 current tree (section 7.4), and full-size builds at ``-O3`` or on two
