@@ -306,9 +306,39 @@ Read         Content
 Operands     One quad of the active bank or the temporaries. The x and y
              items both come from it.
 Result       Any word of either bank, by {bank, register}, for the unload
-Links        Edge rows and columns of the active bank, and block 3 for the
-             helper
+Links        First, third and last rows and columns of the active bank, and
+             blocks 0 and 3 for the temporaries
 ============ ================================================================
+
+6.5 PE position
+---------------
+
+Every PE is built from the same netlist, so one hardened PE can be placed at
+all 16 positions. The position reaches a PE through its ports: ``i_row`` and
+``i_col`` (type ``pe_index_t``) are tied to I and J at the instance, and the
+edge PEs have some exchange and temporary inputs tied back to their own
+outputs. The position-dependent inputs are listed below.
+
+=================== ============================================================
+Input               Connection
+=================== ============================================================
+i_row, i_col        I and J. They decode the class and, on a diagonal PE, the
+                    1.0 loaded on the eigenvector diagonal. At I = 0 (J = 0)
+                    the XROW (XCOL) write of local row (column) 0 is masked,
+                    so it keeps its value.
+i_row_from_up       Last row of PE (I-1, J), or the PE's own third row at I = 0
+i_row_from_down     First row of PE (I+1, J), or the PE's own last row at I = 3
+i_col_from_left     Last column of PE (I, J-1), or the PE's own third column at
+                    J = 0
+i_col_from_right    First column of PE (I, J+1), or the PE's own last column at
+                    J = 3
+i_temp_block        Block 0 of the PE itself on a diagonal PE, block 3 of PE
+                    (I, I) on every other PE
+=================== ============================================================
+
+With these ties every row of the exchange table of section 6.2 is the same
+inside the PE: new local 0 takes old local 2, new local 1 the up or left
+input, new local 2 the down or right input and new local 3 old local 1.
 
 7 Scale-factor correction
 =========================

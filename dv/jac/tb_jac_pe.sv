@@ -43,10 +43,25 @@ module tb_jac_pe;
 
   for (genvar index = 0; index < PES; index++) begin : g_pe
     jfloat_t [  PE_LOCAL-1:0] row_first;
+    jfloat_t [  PE_LOCAL-1:0] row_third;
     jfloat_t [  PE_LOCAL-1:0] row_last;
     jfloat_t [2*PE_LOCAL-1:0] col_first;
+    jfloat_t [2*PE_LOCAL-1:0] col_third;
     jfloat_t [2*PE_LOCAL-1:0] col_last;
+    jfloat_t [           3:0] block0;
     jfloat_t [           3:0] block3;
+    jfloat_t [  PE_LOCAL-1:0] pe_row_from_up;
+    jfloat_t [  PE_LOCAL-1:0] pe_row_from_down;
+    jfloat_t [2*PE_LOCAL-1:0] pe_col_from_left;
+    jfloat_t [2*PE_LOCAL-1:0] pe_col_from_right;
+    jfloat_t [           3:0] pe_temp_block;
+
+    // Edge loopbacks as kr_jac ties them
+    assign pe_row_from_up = (PE_ROW[index] == 0) ? row_third : row_from_up;
+    assign pe_row_from_down = (PE_ROW[index] == PE_SIDE - 1) ? row_last : row_from_down;
+    assign pe_col_from_left = (PE_COL[index] == 0) ? col_third : col_from_left;
+    assign pe_col_from_right = (PE_COL[index] == PE_SIDE - 1) ? col_last : col_from_right;
+    assign pe_temp_block = (PE_ROW[index] == PE_COL[index]) ? block0 : diag_block3;
 
 `ifdef KR_GLS
     // A gate-level run puts the PE netlist in place of PE (1, 2) only
@@ -56,6 +71,8 @@ module tb_jac_pe;
       kr_jac_pe_gate u_pe (
           .i_clk           (clk),
           .i_rst_n         (rst_n),
+          .i_row           (PE_INDEX_W'(PE_ROW[index])),
+          .i_col           (PE_INDEX_W'(PE_COL[index])),
           .i_bus           (bus),
           .i_dec_a         (dec_a),
           .i_dec_v         (dec_v),
@@ -69,15 +86,18 @@ module tb_jac_pe;
           .i_read_index    (read_index),
           .o_read_value    (read_value[index]),
           .o_row_first     (row_first),
+          .o_row_third     (row_third),
           .o_row_last      (row_last),
-          .i_row_from_up   (row_from_up),
-          .i_row_from_down (row_from_down),
+          .i_row_from_up   (pe_row_from_up),
+          .i_row_from_down (pe_row_from_down),
           .o_col_first     (col_first),
+          .o_col_third     (col_third),
           .o_col_last      (col_last),
-          .i_col_from_left (col_from_left),
-          .i_col_from_right(col_from_right),
+          .i_col_from_left (pe_col_from_left),
+          .i_col_from_right(pe_col_from_right),
+          .o_block0        (block0),
           .o_block3        (block3),
-          .i_diag_block3   (diag_block3),
+          .i_temp_block    (pe_temp_block),
           .o_theta         (theta[index]),
           .o_phi           (phi[index]),
           .i_theta_lo      (theta_lo),
@@ -92,12 +112,11 @@ module tb_jac_pe;
 `endif
 
     if (!GATE) begin : g_rtl
-      kr_jac_pe #(
-          .ROW(PE_ROW[index]),
-          .COL(PE_COL[index])
-      ) u_pe (
+      kr_jac_pe u_pe (
           .i_clk           (clk),
           .i_rst_n         (rst_n),
+          .i_row           (PE_INDEX_W'(PE_ROW[index])),
+          .i_col           (PE_INDEX_W'(PE_COL[index])),
           .i_bus           (bus),
           .i_dec_a         (dec_a),
           .i_dec_v         (dec_v),
@@ -111,15 +130,18 @@ module tb_jac_pe;
           .i_read_index    (read_index),
           .o_read_value    (read_value[index]),
           .o_row_first     (row_first),
+          .o_row_third     (row_third),
           .o_row_last      (row_last),
-          .i_row_from_up   (row_from_up),
-          .i_row_from_down (row_from_down),
+          .i_row_from_up   (pe_row_from_up),
+          .i_row_from_down (pe_row_from_down),
           .o_col_first     (col_first),
+          .o_col_third     (col_third),
           .o_col_last      (col_last),
-          .i_col_from_left (col_from_left),
-          .i_col_from_right(col_from_right),
+          .i_col_from_left (pe_col_from_left),
+          .i_col_from_right(pe_col_from_right),
+          .o_block0        (block0),
           .o_block3        (block3),
-          .i_diag_block3   (diag_block3),
+          .i_temp_block    (pe_temp_block),
           .o_theta         (theta[index]),
           .o_phi           (phi[index]),
           .i_theta_lo      (theta_lo),

@@ -180,9 +180,12 @@ module kr_jac
   // ==========================================================================
 
   jfloat_t [  PE_LOCAL-1:0]              row_first    [PE_SIDE][PE_SIDE];
+  jfloat_t [  PE_LOCAL-1:0]              row_third    [PE_SIDE][PE_SIDE];
   jfloat_t [  PE_LOCAL-1:0]              row_last     [PE_SIDE][PE_SIDE];
   jfloat_t [2*PE_LOCAL-1:0]              col_first    [PE_SIDE][PE_SIDE];
+  jfloat_t [2*PE_LOCAL-1:0]              col_third    [PE_SIDE][PE_SIDE];
   jfloat_t [2*PE_LOCAL-1:0]              col_last     [PE_SIDE][PE_SIDE];
+  jfloat_t [           3:0]              block0       [PE_SIDE][PE_SIDE];
   jfloat_t [           3:0]              block3       [PE_SIDE][PE_SIDE];
   logic    [   ANGLE_W-1:0]              theta        [PE_SIDE][PE_SIDE];
   logic    [   ANGLE_W-1:0]              phi          [PE_SIDE][PE_SIDE];
@@ -201,17 +204,28 @@ module kr_jac
       localparam int ROW_HELP = (row == PE_SIDE - 1) ? row - 1 : row + 1;
       localparam int COL_HELP = (col == PE_SIDE - 1) ? col - 1 : col + 1;
 
-      logic load_en;
+      logic                     load_en;
+      jfloat_t [  PE_LOCAL-1:0] row_from_up;
+      jfloat_t [  PE_LOCAL-1:0] row_from_down;
+      jfloat_t [2*PE_LOCAL-1:0] col_from_left;
+      jfloat_t [2*PE_LOCAL-1:0] col_from_right;
+      jfloat_t [           3:0] temp_block;
+
+      // Edge PEs take their own third or last words in place of a neighbour's
+      assign row_from_up = (row == 0) ? row_third[row][col] : row_last[UP][col];
+      assign row_from_down = (row == PE_SIDE - 1) ? row_last[row][col] : row_first[DOWN][col];
+      assign col_from_left = (col == 0) ? col_third[row][col] : col_last[row][LEFT];
+      assign col_from_right = (col == PE_SIDE - 1) ? col_last[row][col] : col_first[row][RIGHT];
+      assign temp_block = (row == col) ? block0[row][col] : block3[row][row];
 
       assign load_en = load_valid_r && (load_index_r[7:6] == 2'(row)) &&
                        (load_index_r[3:2] == 2'(col));
 
-      kr_jac_pe #(
-          .ROW(row),
-          .COL(col)
-      ) u_pe (
+      kr_jac_pe u_pe (
           .i_clk           (i_clk),
           .i_rst_n         (i_rst_n),
+          .i_row           (PE_INDEX_W'(row)),
+          .i_col           (PE_INDEX_W'(col)),
           .i_bus           (bus),
           .i_dec_a         (dec_a),
           .i_dec_v         (dec_v),
@@ -225,15 +239,18 @@ module kr_jac
           .i_read_index    (read_index_r),
           .o_read_value    (read_value[row][col]),
           .o_row_first     (row_first[row][col]),
+          .o_row_third     (row_third[row][col]),
           .o_row_last      (row_last[row][col]),
-          .i_row_from_up   (row_last[UP][col]),
-          .i_row_from_down (row_first[DOWN][col]),
+          .i_row_from_up   (row_from_up),
+          .i_row_from_down (row_from_down),
           .o_col_first     (col_first[row][col]),
+          .o_col_third     (col_third[row][col]),
           .o_col_last      (col_last[row][col]),
-          .i_col_from_left (col_last[row][LEFT]),
-          .i_col_from_right(col_first[row][RIGHT]),
+          .i_col_from_left (col_from_left),
+          .i_col_from_right(col_from_right),
+          .o_block0        (block0[row][col]),
           .o_block3        (block3[row][col]),
-          .i_diag_block3   (block3[row][row]),
+          .i_temp_block    (temp_block),
           .o_theta         (theta[row][col]),
           .o_phi           (phi[row][col]),
           .i_theta_lo      (theta[row][row]),

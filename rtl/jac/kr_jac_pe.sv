@@ -4,54 +4,53 @@
 
 module kr_jac_pe
   import kr_jac_pkg::*;
-#(
-    parameter int ROW = 0,
-    parameter int COL = 0
-) (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
+(
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    // Array position, tied at the instance
+    input  pe_index_t                  i_row,
+    input  pe_index_t                  i_col,
     // Sequencer broadcast
-    input  jbus_t                    i_bus,
-    input  logic    [     DEC_W-1:0] i_dec_a,
-    input  logic    [     DEC_W-1:0] i_dec_v,
-    input  logic    [   ANGLE_W-1:0] i_scale_a,
-    input  logic    [   ANGLE_W-1:0] i_scale_v,
+    input  jbus_t                      i_bus,
+    input  logic      [     DEC_W-1:0] i_dec_a,
+    input  logic      [     DEC_W-1:0] i_dec_v,
+    input  logic      [   ANGLE_W-1:0] i_scale_a,
+    input  logic      [   ANGLE_W-1:0] i_scale_v,
     // Matrix load into the idle bank
-    input  logic                     i_load_en,
-    input  logic                     i_load_bank,
-    input  logic    [           3:0] i_load_index,
-    input  jfloat_t                  i_load_value,
+    input  logic                       i_load_en,
+    input  logic                       i_load_bank,
+    input  logic      [           3:0] i_load_index,
+    input  jfloat_t                    i_load_value,
     // Result read from the idle bank
-    input  logic                     i_read_bank,
-    input  logic    [           4:0] i_read_index,
-    output jfloat_t                  o_read_value,
-    // Row exchange links
-    output jfloat_t [  PE_LOCAL-1:0] o_row_first,
-    output jfloat_t [  PE_LOCAL-1:0] o_row_last,
-    input  jfloat_t [  PE_LOCAL-1:0] i_row_from_up,
-    input  jfloat_t [  PE_LOCAL-1:0] i_row_from_down,
+    input  logic                       i_read_bank,
+    input  logic      [           4:0] i_read_index,
+    output jfloat_t                    o_read_value,
+    // Row exchange links, the third row looped back at the first position
+    output jfloat_t   [  PE_LOCAL-1:0] o_row_first,
+    output jfloat_t   [  PE_LOCAL-1:0] o_row_third,
+    output jfloat_t   [  PE_LOCAL-1:0] o_row_last,
+    input  jfloat_t   [  PE_LOCAL-1:0] i_row_from_up,
+    input  jfloat_t   [  PE_LOCAL-1:0] i_row_from_down,
     // Column exchange links, matrix then eigenvectors
-    output jfloat_t [2*PE_LOCAL-1:0] o_col_first,
-    output jfloat_t [2*PE_LOCAL-1:0] o_col_last,
-    input  jfloat_t [2*PE_LOCAL-1:0] i_col_from_left,
-    input  jfloat_t [2*PE_LOCAL-1:0] i_col_from_right,
-    // Offloaded diagonal block
-    output jfloat_t [           3:0] o_block3,
-    input  jfloat_t [           3:0] i_diag_block3,
+    output jfloat_t   [2*PE_LOCAL-1:0] o_col_first,
+    output jfloat_t   [2*PE_LOCAL-1:0] o_col_third,
+    output jfloat_t   [2*PE_LOCAL-1:0] o_col_last,
+    input  jfloat_t   [2*PE_LOCAL-1:0] i_col_from_left,
+    input  jfloat_t   [2*PE_LOCAL-1:0] i_col_from_right,
+    // Temporaries, the diagonal PE's own block 0 or its block 3 offloaded
+    output jfloat_t   [           3:0] o_block0,
+    output jfloat_t   [           3:0] o_block3,
+    input  jfloat_t   [           3:0] i_temp_block,
     // Angles
-    output logic    [   ANGLE_W-1:0] o_theta,
-    output logic    [   ANGLE_W-1:0] o_phi,
-    input  logic    [   ANGLE_W-1:0] i_theta_lo,
-    input  logic    [   ANGLE_W-1:0] i_theta_hi,
-    input  logic    [   ANGLE_W-1:0] i_phi_lo,
-    input  logic    [   ANGLE_W-1:0] i_phi_hi,
-    output logic                     o_busy
+    output logic      [   ANGLE_W-1:0] o_theta,
+    output logic      [   ANGLE_W-1:0] o_phi,
+    input  logic      [   ANGLE_W-1:0] i_theta_lo,
+    input  logic      [   ANGLE_W-1:0] i_theta_hi,
+    input  logic      [   ANGLE_W-1:0] i_phi_lo,
+    input  logic      [   ANGLE_W-1:0] i_phi_hi,
+    output logic                       o_busy
 );
 
-  localparam bit IS_DIAG = (ROW == COL);
-  localparam bit IS_HELP = ((ROW < PE_SIDE - 1) && (COL == ROW + 1)) ||
-                           ((ROW == PE_SIDE - 1) && (COL == ROW - 1));
-  localparam int MY_CLASS = IS_DIAG ? CLASS_DIAG : (IS_HELP ? CLASS_HELP : CLASS_PLAIN);
   localparam int TEMP_REGS = 4;
   localparam int QUAD_REGS = 4;
   localparam int BANK_REGS = 2 * LOCAL_REGS;
@@ -84,12 +83,36 @@ module kr_jac_pe
   assign vector_now = bank ? vector_r[BANK_REGS-1:LOCAL_REGS] : vector_r[LOCAL_REGS-1:0];
 
   // ==========================================================================
+  // Position
+  // ==========================================================================
+
+  localparam pe_index_t EDGE_INDEX = PE_INDEX_W'(PE_SIDE - 1);
+
+  logic               is_diag;
+  logic               is_help;
+  logic [CLASS_W-1:0] my_class;
+  logic               row_is_first;
+  logic               col_is_first;
+
+  assign is_diag = (i_row == i_col);
+  assign is_help = (i_row == EDGE_INDEX) ? (i_col == i_row - 1'b1) : (i_col == i_row + 1'b1);
+  assign row_is_first = (i_row == '0);
+  assign col_is_first = (i_col == '0);
+
+  always_comb begin
+    my_class              = '0;
+    my_class[CLASS_DIAG]  = is_diag;
+    my_class[CLASS_HELP]  = !is_diag && is_help;
+    my_class[CLASS_PLAIN] = !is_diag && !is_help;
+  end
+
+  // ==========================================================================
   // Decode
   // ==========================================================================
 
   logic execute;
 
-  assign execute = i_bus.valid && i_bus.classes[MY_CLASS];
+  assign execute = i_bus.valid && |(i_bus.classes & my_class);
 
   // Quad element (a, b; c, d) taken as x and y of the item on the bus
   logic    [1:0] x_element;
@@ -279,80 +302,49 @@ module kr_jac_pe
   // Exchange sources
   // ==========================================================================
 
-  // New local row or column k comes from old local k_source, or from a neighbour
-  localparam int FROM_PREV = 4;
-  localparam int FROM_NEXT = 5;
-
-  function automatic int exchange_source(input int pe_index, input int local_index);
-    if (pe_index == 0) begin
-      unique case (local_index)
-        0:       return 0;
-        1:       return 2;
-        2:       return FROM_NEXT;
-        default: return 1;
-      endcase
-    end else if (pe_index == PE_SIDE - 1) begin
-      unique case (local_index)
-        0:       return 2;
-        1:       return FROM_PREV;
-        2:       return 3;
-        default: return 1;
-      endcase
-    end else begin
-      unique case (local_index)
-        0:       return 2;
-        1:       return FROM_PREV;
-        2:       return FROM_NEXT;
-        default: return 1;
-      endcase
-    end
-  endfunction
-
+  // New local rows and columns 0 to 3 come from old local 2, the previous
+  // neighbour, the next neighbour and old local 1. At the first position
+  // local 0 keeps its value, so its exchange write is masked. The other edge
+  // cases take the PE's own words looped back at the instance.
   jfloat_t [LOCAL_REGS-1:0] matrix_row_moved;
   jfloat_t [LOCAL_REGS-1:0] matrix_col_moved;
   jfloat_t [LOCAL_REGS-1:0] vector_col_moved;
 
   always_comb begin
+    for (int col = 0; col < PE_LOCAL; col++) begin
+      matrix_row_moved[col]            = matrix_now[2*PE_LOCAL+col];
+      matrix_row_moved[PE_LOCAL+col]   = i_row_from_up[col];
+      matrix_row_moved[2*PE_LOCAL+col] = i_row_from_down[col];
+      matrix_row_moved[3*PE_LOCAL+col] = matrix_now[PE_LOCAL+col];
+    end
+
     for (int row = 0; row < PE_LOCAL; row++) begin
-      for (int col = 0; col < PE_LOCAL; col++) begin
-        int row_source;
-        int col_source;
-        row_source = exchange_source(ROW, row);
-        col_source = exchange_source(COL, col);
-
-        if (row_source == FROM_PREV) begin
-          matrix_row_moved[row*PE_LOCAL+col] = i_row_from_up[col];
-        end else if (row_source == FROM_NEXT) begin
-          matrix_row_moved[row*PE_LOCAL+col] = i_row_from_down[col];
-        end else begin
-          matrix_row_moved[row*PE_LOCAL+col] = matrix_now[row_source*PE_LOCAL+col];
-        end
-
-        if (col_source == FROM_PREV) begin
-          matrix_col_moved[row*PE_LOCAL+col] = i_col_from_left[row];
-          vector_col_moved[row*PE_LOCAL+col] = i_col_from_left[PE_LOCAL+row];
-        end else if (col_source == FROM_NEXT) begin
-          matrix_col_moved[row*PE_LOCAL+col] = i_col_from_right[row];
-          vector_col_moved[row*PE_LOCAL+col] = i_col_from_right[PE_LOCAL+row];
-        end else begin
-          matrix_col_moved[row*PE_LOCAL+col] = matrix_now[row*PE_LOCAL+col_source];
-          vector_col_moved[row*PE_LOCAL+col] = vector_now[row*PE_LOCAL+col_source];
-        end
-      end
+      matrix_col_moved[row*PE_LOCAL]   = matrix_now[row*PE_LOCAL+2];
+      matrix_col_moved[row*PE_LOCAL+1] = i_col_from_left[row];
+      matrix_col_moved[row*PE_LOCAL+2] = i_col_from_right[row];
+      matrix_col_moved[row*PE_LOCAL+3] = matrix_now[row*PE_LOCAL+1];
+      vector_col_moved[row*PE_LOCAL]   = vector_now[row*PE_LOCAL+2];
+      vector_col_moved[row*PE_LOCAL+1] = i_col_from_left[PE_LOCAL+row];
+      vector_col_moved[row*PE_LOCAL+2] = i_col_from_right[PE_LOCAL+row];
+      vector_col_moved[row*PE_LOCAL+3] = vector_now[row*PE_LOCAL+1];
     end
   end
 
   always_comb begin
     for (int index = 0; index < PE_LOCAL; index++) begin
       o_row_first[index]          = matrix_now[index];
+      o_row_third[index]          = matrix_now[2*PE_LOCAL+index];
       o_row_last[index]           = matrix_now[(PE_LOCAL-1)*PE_LOCAL+index];
       o_col_first[index]          = matrix_now[index*PE_LOCAL];
+      o_col_third[index]          = matrix_now[index*PE_LOCAL+2];
       o_col_last[index]           = matrix_now[index*PE_LOCAL+PE_LOCAL-1];
       o_col_first[PE_LOCAL+index] = vector_now[index*PE_LOCAL];
+      o_col_third[PE_LOCAL+index] = vector_now[index*PE_LOCAL+2];
       o_col_last[PE_LOCAL+index]  = vector_now[index*PE_LOCAL+PE_LOCAL-1];
     end
   end
 
+  assign o_block0 = {matrix_now[5], matrix_now[4], matrix_now[1], matrix_now[0]};
   assign o_block3 = {matrix_now[15], matrix_now[14], matrix_now[11], matrix_now[10]};
 
   // ==========================================================================
@@ -380,7 +372,7 @@ module kr_jac_pe
   jfloat_t [1:0] vector_port;
   jfloat_t       vector_load_value;
 
-  assign vector_load_value = (IS_DIAG && (i_load_index[3:2] == i_load_index[1:0])) ?
+  assign vector_load_value = (is_diag && (i_load_index[3:2] == i_load_index[1:0])) ?
                              FLOAT_ONE : FLOAT_ZERO;
 
   always_comb begin
@@ -413,13 +405,16 @@ module kr_jac_pe
 
   always_comb begin
     for (int word = 0; word < BANK_REGS; word++) begin
-      load_hit[word]        = i_load_en && (load_word == WORD_W'(word));
-      matrix_x_hit[word]    = result_matrix && (x_word == WORD_W'(word));
-      matrix_y_hit[word]    = result_matrix && (y_word == WORD_W'(word));
-      vector_x_hit[word]    = result_vector && (x_word == WORD_W'(word));
-      vector_y_hit[word]    = result_vector && (y_word == WORD_W'(word));
-      matrix_move_hit[word] = (do_xrow || do_xcol) && (bank == (word >= LOCAL_REGS));
-      vector_move_hit[word] = do_xcol && (bank == (word >= LOCAL_REGS));
+      load_hit[word] = i_load_en && (load_word == WORD_W'(word));
+      matrix_x_hit[word] = result_matrix && (x_word == WORD_W'(word));
+      matrix_y_hit[word] = result_matrix && (y_word == WORD_W'(word));
+      vector_x_hit[word] = result_vector && (x_word == WORD_W'(word));
+      vector_y_hit[word] = result_vector && (y_word == WORD_W'(word));
+      matrix_move_hit[word] = (do_xrow || do_xcol) && (bank == (word >= LOCAL_REGS)) &&
+                              !(do_xrow && row_is_first && (word % LOCAL_REGS) / PE_LOCAL == 0) &&
+                              !(do_xcol && col_is_first && word % PE_LOCAL == 0);
+      vector_move_hit[word] = do_xcol && (bank == (word >= LOCAL_REGS)) &&
+                              !(col_is_first && word % PE_LOCAL == 0);
     end
   end
 
@@ -467,11 +462,7 @@ module kr_jac_pe
 
   always_ff @(posedge i_clk) begin
     if (execute && i_bus.op == OP_LDT) begin
-      if (IS_DIAG) begin
-        temp_r <= {matrix_now[5], matrix_now[4], matrix_now[1], matrix_now[0]};
-      end else begin
-        temp_r <= i_diag_block3;
-      end
+      temp_r <= i_temp_block;
     end else if (result_write && result_tag.space == SPACE_TEMP) begin
       temp_r[result_tag.x_index[1:0]] <= result_x;
       temp_r[result_tag.y_index[1:0]] <= result_y;

@@ -17,6 +17,9 @@ package kr_jac_pkg;
   localparam int RESULT_BEATS = MAT_N + MAT_N * MAT_N;
   localparam int ELEM_BEATS = MAT_N * MAT_N;
   localparam int STEPS_PER_SWEEP = MAT_N - 1;
+  localparam int PE_INDEX_W = $clog2(PE_SIDE);
+
+  typedef logic [PE_INDEX_W-1:0] pe_index_t;
 
   // ==========================================================================
   // Number formats
