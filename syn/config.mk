@@ -2,7 +2,8 @@
 # config.mk : OpenROAD flow design settings for one unit
 # ============================================================================
 
-# KR_UNIT, KR_SOURCES, KR_PARAMS and KR_SYN_DIR come from syn/synth.mk
+# KR_UNIT, KR_SOURCES, KR_PARAMS, KR_SYN_DIR, KR_BLOCKS and KR_BLOCK_HOME
+# come from syn/synth.mk
 export PLATFORM               = asap7
 export DESIGN_NAME            = $(KR_UNIT)
 export DESIGN_NICKNAME        = $(KR_UNIT)
@@ -29,10 +30,23 @@ KR_REGFILES                   = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_
 KR_FAKERAMS                   = fakeram7_2048x39 fakeram7_256x256 fakeram_256x128 \
                                 fakeram_256x64 fakeram7_256x32 fakeram7_128x64
 KR_MACROS                     = $(KR_REGFILES) $(KR_FAKERAMS)
-export ADDITIONAL_LEFS        = $(foreach m,$(KR_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
-export ADDITIONAL_LIBS        = $(foreach m,$(KR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+KR_RAM_LIBS                   = $(foreach m,$(KR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY        = fake.*
 export MACRO_PLACE_HALO       = 2 2
+
+# ----------------------------------------------------------------------------
+# Hardened units
+# ----------------------------------------------------------------------------
+
+# Units named in KR_BLOCKS were laid out by an earlier make pnr with
+# ABSTRACT=1. They are black boxes in synthesis, and their abstract LEF,
+# Liberty per corner and GDS are read from that run.
+KR_BLOCK_VIEWS                = $(foreach m,$(KR_BLOCKS),$(KR_BLOCK_HOME)/$(m)/results/$(PLATFORM)/$(m)/base/$(m))
+export SYNTH_BLACKBOXES       = $(KR_BLOCKS)
+export ADDITIONAL_LEFS        = $(foreach m,$(KR_MACROS),$(PLATFORM_DIR)/lef/$(m).lef) \
+                                $(addsuffix .lef,$(KR_BLOCK_VIEWS))
+export ADDITIONAL_LIBS        = $(KR_RAM_LIBS) $(addsuffix _WC.lib,$(KR_BLOCK_VIEWS))
+export ADDITIONAL_GDS         = $(foreach m,$(KR_BLOCKS),$(KR_BLOCK_HOME)/$(m)/results/$(PLATFORM)/$(m)/base/6_final.gds)
 
 # ----------------------------------------------------------------------------
 # Corners
@@ -41,7 +55,7 @@ export MACRO_PLACE_HALO       = 2 2
 export CORNER                 = WC
 export CORNERS                = WC BC
 export WC_LIB_FILES           = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES           = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES           = $(BC_NLDM_LIB_FILES) $(KR_RAM_LIBS) $(addsuffix _BC.lib,$(KR_BLOCK_VIEWS))
 
 # ----------------------------------------------------------------------------
 # Layout

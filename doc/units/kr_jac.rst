@@ -533,3 +533,24 @@ N          Matrices   Worst eigenvalue error       Worst noise-subspace angle
 20         50         2.42e-6 (2^-18.7)            2.30e-5 rad
 18         50         1.99e-6 (2^-18.9)            4.47e-5 rad
 ========== ========== ============================ =============================
+
+11 Layout
+=========
+
+``kr_jac`` is laid out hierarchically, because the whole unit is too large
+for one layout run. One PE is laid out and hardened as a macro, and the top
+is then laid out with the 16 PEs placed as instances of that macro. Both runs
+use the same flow configuration and SDC. The PE run comes first::
+
+  make pnr UNIT=kr_jac_pe FILELIST=rtl/jac/kr_jac_unit.f ABSTRACT=1
+
+With ``ABSTRACT=1`` the routed PE is also finished, and the flow writes its
+abstract LEF, a Liberty timing model for each corner and its GDS. The top
+run then reads them from the work folder of the PE run
+(``build/pnr/kr_jac_pe``)::
+
+  make pnr UNIT=kr_jac FILELIST=rtl/jac/kr_jac_unit.f MACROS=kr_jac_pe
+
+The PE is a black box in synthesis and a macro in every later step. A run
+with ``MACROS`` stops at once if an abstract view is missing, and
+``make synth`` takes the same setting. Neither layout run has been made.

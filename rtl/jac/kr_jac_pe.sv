@@ -51,11 +51,6 @@ module kr_jac_pe
     output logic                       o_busy
 );
 
-  localparam int TEMP_REGS = 4;
-  localparam int QUAD_REGS = 4;
-  localparam int BANK_REGS = 2 * LOCAL_REGS;
-  localparam int INDEX_W = $clog2(LOCAL_REGS);
-  localparam int WORD_W = INDEX_W + 1;
 
   // ==========================================================================
   // Registers
@@ -86,8 +81,6 @@ module kr_jac_pe
   // Position
   // ==========================================================================
 
-  localparam pe_index_t EDGE_INDEX = PE_INDEX_W'(PE_SIDE - 1);
-
   logic               is_diag;
   logic               is_help;
   logic [CLASS_W-1:0] my_class;
@@ -95,7 +88,7 @@ module kr_jac_pe
   logic               col_is_first;
 
   assign is_diag = (i_row == i_col);
-  assign is_help = (i_row == EDGE_INDEX) ? (i_col == i_row - 1'b1) : (i_col == i_row + 1'b1);
+  assign is_help = (i_row == PE_EDGE) ? (i_col == i_row - 1'b1) : (i_col == i_row + 1'b1);
   assign row_is_first = (i_row == '0);
   assign col_is_first = (i_col == '0);
 
@@ -164,15 +157,13 @@ module kr_jac_pe
   end
 
   // Operand read, one quad for both items
-  localparam int QUADS = 4;
-
   jfloat_t [    QUADS-1:0][QUAD_REGS-1:0] matrix_quads;
   jfloat_t [    QUADS-1:0][QUAD_REGS-1:0] vector_quads;
   jfloat_t [QUAD_REGS-1:0]                quad_now;
 
   // Element e of quad q is local word {q[1], e[1], q[0], e[0]}
-  function automatic logic [INDEX_W-1:0] quad_word(input logic [1:0] quad,
-                                                   input logic [1:0] element);
+  function automatic logic [LOCAL_INDEX_W-1:0] quad_word(input logic [1:0] quad,
+                                                         input logic [1:0] element);
     return {quad[1], element[1], quad[0], element[0]};
   endfunction
 
@@ -384,18 +375,18 @@ module kr_jac_pe
   end
 
   // Write enables decoded per word
-  logic [   WORD_W-1:0] load_word;
-  logic [   WORD_W-1:0] x_word;
-  logic [   WORD_W-1:0] y_word;
-  logic                 result_matrix;
-  logic                 result_vector;
-  logic [BANK_REGS-1:0] load_hit;
-  logic [BANK_REGS-1:0] matrix_x_hit;
-  logic [BANK_REGS-1:0] matrix_y_hit;
-  logic [BANK_REGS-1:0] vector_x_hit;
-  logic [BANK_REGS-1:0] vector_y_hit;
-  logic [BANK_REGS-1:0] matrix_move_hit;
-  logic [BANK_REGS-1:0] vector_move_hit;
+  logic [BANK_WORD_W-1:0] load_word;
+  logic [BANK_WORD_W-1:0] x_word;
+  logic [BANK_WORD_W-1:0] y_word;
+  logic                   result_matrix;
+  logic                   result_vector;
+  logic [  BANK_REGS-1:0] load_hit;
+  logic [  BANK_REGS-1:0] matrix_x_hit;
+  logic [  BANK_REGS-1:0] matrix_y_hit;
+  logic [  BANK_REGS-1:0] vector_x_hit;
+  logic [  BANK_REGS-1:0] vector_y_hit;
+  logic [  BANK_REGS-1:0] matrix_move_hit;
+  logic [  BANK_REGS-1:0] vector_move_hit;
 
   assign load_word     = {i_load_bank, i_load_index};
   assign x_word        = {result_tag.bank, result_tag.x_index};
@@ -405,11 +396,11 @@ module kr_jac_pe
 
   always_comb begin
     for (int word = 0; word < BANK_REGS; word++) begin
-      load_hit[word] = i_load_en && (load_word == WORD_W'(word));
-      matrix_x_hit[word] = result_matrix && (x_word == WORD_W'(word));
-      matrix_y_hit[word] = result_matrix && (y_word == WORD_W'(word));
-      vector_x_hit[word] = result_vector && (x_word == WORD_W'(word));
-      vector_y_hit[word] = result_vector && (y_word == WORD_W'(word));
+      load_hit[word] = i_load_en && (load_word == BANK_WORD_W'(word));
+      matrix_x_hit[word] = result_matrix && (x_word == BANK_WORD_W'(word));
+      matrix_y_hit[word] = result_matrix && (y_word == BANK_WORD_W'(word));
+      vector_x_hit[word] = result_vector && (x_word == BANK_WORD_W'(word));
+      vector_y_hit[word] = result_vector && (y_word == BANK_WORD_W'(word));
       matrix_move_hit[word] = (do_xrow || do_xcol) && (bank == (word >= LOCAL_REGS)) &&
                               !(do_xrow && row_is_first && (word % LOCAL_REGS) / PE_LOCAL == 0) &&
                               !(do_xcol && col_is_first && word % PE_LOCAL == 0);
@@ -509,9 +500,9 @@ module kr_jac_pe
   // ==========================================================================
 
   // Decoded word select
-  logic [WORD_W-1:0] read_word;
+  logic [BANK_WORD_W-1:0] read_word;
 
-  assign read_word = {i_read_bank, i_read_index[INDEX_W-1:0]};
+  assign read_word = {i_read_bank, i_read_index[LOCAL_INDEX_W-1:0]};
 
   always_comb begin
     logic matrix_select;
@@ -519,8 +510,8 @@ module kr_jac_pe
 
     o_read_value = '0;
     for (int word = 0; word < BANK_REGS; word++) begin
-      matrix_select = (read_word == WORD_W'(word)) && !i_read_index[INDEX_W];
-      vector_select = (read_word == WORD_W'(word)) && i_read_index[INDEX_W];
+      matrix_select = (read_word == BANK_WORD_W'(word)) && !i_read_index[LOCAL_INDEX_W];
+      vector_select = (read_word == BANK_WORD_W'(word)) && i_read_index[LOCAL_INDEX_W];
       o_read_value  = o_read_value | ({FLOAT_W{matrix_select}} & matrix_r[word]) |
                       ({FLOAT_W{vector_select}} & vector_r[word]);
     end

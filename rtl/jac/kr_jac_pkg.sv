@@ -21,6 +21,17 @@ package kr_jac_pkg;
 
   typedef logic [PE_INDEX_W-1:0] pe_index_t;
 
+  // PE registers. A PE is hardened as a macro, and a black box keeps every
+  // parameter of its module on its instances, which the netlist reader of
+  // the layout flow rejects, so the PE's constants are all kept here.
+  localparam pe_index_t PE_EDGE = PE_INDEX_W'(PE_SIDE - 1);
+  localparam int QUADS = 4;
+  localparam int QUAD_REGS = 4;
+  localparam int TEMP_REGS = QUAD_REGS;
+  localparam int BANK_REGS = 2 * LOCAL_REGS;
+  localparam int LOCAL_INDEX_W = $clog2(LOCAL_REGS);
+  localparam int BANK_WORD_W = LOCAL_INDEX_W + 1;
+
   // ==========================================================================
   // Number formats
   // ==========================================================================
