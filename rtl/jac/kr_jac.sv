@@ -6,26 +6,26 @@ module kr_jac
   import kr_pkg::*;
   import kr_jac_pkg::*;
 (
-    input  logic              i_clk,
-    input  logic              i_rst_n,
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
     // Microcode load
-    input  logic              i_ram_wr_valid,
-    input  cfg_ram_wr_t       i_ram_wr,
+    input  logic                       i_ram_wr_valid,
+    input  cfg_ram_wr_t                i_ram_wr,
     // Per-matrix settings, sampled with the first element
-    input  logic              i_ucode_bank,
-    input  logic        [4:0] i_iter,
-    input  logic        [3:0] i_sweeps,
+    input  logic                       i_ucode_bank,
+    input  logic        [  STEP_W-1:0] i_iter,
+    input  logic        [SWEEPS_W-1:0] i_sweeps,
     // Matrix in
-    input  logic              i_mat_valid,
-    output logic              o_mat_ready,
-    input  jac_in_t           i_mat,
+    input  logic                       i_mat_valid,
+    output logic                       o_mat_ready,
+    input  jac_in_t                    i_mat,
     // Eigenvalues and eigenvectors out
-    output logic              o_eig_valid,
-    input  logic              i_eig_ready,
-    output jac_out_t          o_eig
+    output logic                       o_eig_valid,
+    input  logic                       i_eig_ready,
+    output jac_out_t                   o_eig
 );
 
-  localparam int ELEM_W = $clog2(ELEM_BEATS);
+  localparam int IN_FLIGHT_W = 2;
   localparam int RESULT_W = $clog2(RESULT_BEATS);
   localparam int TAG_W = 16;
   localparam int OUT_DEPTH = 8;
@@ -41,10 +41,10 @@ module kr_jac
   } bank_state_e;
 
   typedef struct packed {
-    logic              ucode_bank;
-    logic [STEP_W-1:0] iter;
-    logic [3:0]        sweeps;
-    logic [TAG_W-1:0]  tag;
+    logic                ucode_bank;
+    logic [STEP_W-1:0]   iter;
+    logic [SWEEPS_W-1:0] sweeps;
+    logic [TAG_W-1:0]    tag;
   } bank_settings_t;
 
   // ==========================================================================
@@ -127,10 +127,10 @@ module kr_jac
   // Load broadcast
   // ==========================================================================
 
-  logic                 load_valid_r;
-  logic                 load_bank_q_r;
-  logic    [ELEM_W-1:0] load_index_r;
-  jfloat_t              load_value_r;
+  logic        load_valid_r;
+  logic        load_bank_q_r;
+  elem_index_t load_index_r;
+  jfloat_t     load_value_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -142,7 +142,7 @@ module kr_jac
 
   always_ff @(posedge i_clk) begin
     load_bank_q_r <= load_bank_r;
-    load_index_r  <= load_count_r;
+    load_index_r  <= elem_index_t'(load_count_r);
     load_value_r  <= jfloat_t'(i_mat.value);
   end
 
@@ -179,21 +179,21 @@ module kr_jac
   // PE array
   // ==========================================================================
 
-  jfloat_t [  PE_LOCAL-1:0]              row_first    [PE_SIDE][PE_SIDE];
-  jfloat_t [  PE_LOCAL-1:0]              row_third    [PE_SIDE][PE_SIDE];
-  jfloat_t [  PE_LOCAL-1:0]              row_last     [PE_SIDE][PE_SIDE];
-  jfloat_t [2*PE_LOCAL-1:0]              col_first    [PE_SIDE][PE_SIDE];
-  jfloat_t [2*PE_LOCAL-1:0]              col_third    [PE_SIDE][PE_SIDE];
-  jfloat_t [2*PE_LOCAL-1:0]              col_last     [PE_SIDE][PE_SIDE];
-  jfloat_t [           3:0]              block0       [PE_SIDE][PE_SIDE];
-  jfloat_t [           3:0]              block3       [PE_SIDE][PE_SIDE];
-  logic    [   ANGLE_W-1:0]              theta        [PE_SIDE][PE_SIDE];
-  logic    [   ANGLE_W-1:0]              phi          [PE_SIDE][PE_SIDE];
-  jfloat_t                               read_value   [PE_SIDE][PE_SIDE];
-  logic    [   PE_SIDE-1:0][PE_SIDE-1:0] pe_busy;
+  jfloat_t [    PE_LOCAL-1:0]              row_first    [PE_SIDE][PE_SIDE];
+  jfloat_t [    PE_LOCAL-1:0]              row_third    [PE_SIDE][PE_SIDE];
+  jfloat_t [    PE_LOCAL-1:0]              row_last     [PE_SIDE][PE_SIDE];
+  jfloat_t [  2*PE_LOCAL-1:0]              col_first    [PE_SIDE][PE_SIDE];
+  jfloat_t [  2*PE_LOCAL-1:0]              col_third    [PE_SIDE][PE_SIDE];
+  jfloat_t [  2*PE_LOCAL-1:0]              col_last     [PE_SIDE][PE_SIDE];
+  jfloat_t [   QUAD_REGS-1:0]              block0       [PE_SIDE][PE_SIDE];
+  jfloat_t [   QUAD_REGS-1:0]              block3       [PE_SIDE][PE_SIDE];
+  logic    [     ANGLE_W-1:0]              theta        [PE_SIDE][PE_SIDE];
+  logic    [     ANGLE_W-1:0]              phi          [PE_SIDE][PE_SIDE];
+  jfloat_t                                 read_value   [PE_SIDE][PE_SIDE];
+  logic    [     PE_SIDE-1:0][PE_SIDE-1:0] pe_busy;
 
-  logic                                  read_bank_r;
-  logic    [           4:0]              read_index_r;
+  logic                                    read_bank_r;
+  logic    [READ_INDEX_W-1:0]              read_index_r;
 
   for (genvar row = 0; row < PE_SIDE; row++) begin : g_row
     for (genvar col = 0; col < PE_SIDE; col++) begin : g_col
@@ -209,7 +209,7 @@ module kr_jac
       jfloat_t [  PE_LOCAL-1:0] row_from_down;
       jfloat_t [2*PE_LOCAL-1:0] col_from_left;
       jfloat_t [2*PE_LOCAL-1:0] col_from_right;
-      jfloat_t [           3:0] temp_block;
+      jfloat_t [ QUAD_REGS-1:0] temp_block;
 
       // Edge PEs take their own third or last words in place of a neighbour's
       assign row_from_up = (row == 0) ? row_third[row][col] : row_last[UP][col];
@@ -218,8 +218,8 @@ module kr_jac
       assign col_from_right = (col == PE_SIDE - 1) ? col_last[row][col] : col_first[row][RIGHT];
       assign temp_block = (row == col) ? block0[row][col] : block3[row][row];
 
-      assign load_en = load_valid_r && (load_index_r[7:6] == 2'(row)) &&
-                       (load_index_r[3:2] == 2'(col));
+      assign load_en = load_valid_r && (load_index_r.row.pe == PE_INDEX_W'(row)) &&
+                       (load_index_r.col.pe == PE_INDEX_W'(col));
 
       kr_jac_pe u_pe (
           .i_clk           (i_clk),
@@ -233,7 +233,7 @@ module kr_jac
           .i_scale_v       (scale_v),
           .i_load_en       (load_en),
           .i_load_bank     (load_bank_q_r),
-          .i_load_index    ({load_index_r[5:4], load_index_r[1:0]}),
+          .i_load_index    ({load_index_r.row.local_index, load_index_r.col.local_index}),
           .i_load_value    (load_value_r),
           .i_read_bank     (read_bank_r),
           .i_read_index    (read_index_r),
@@ -266,47 +266,49 @@ module kr_jac
   // Result unload
   // ==========================================================================
 
-  logic                       issue_read;
-  logic     [   RESULT_W-1:0] read_count_r;
-  logic                       unloading;
-  logic     [            1:0] pe_row_next;
-  logic     [            1:0] pe_col_next;
-  logic     [            4:0] read_index_next;
-  logic     [            3:0] out_row_next;
-  logic     [            3:0] out_col_next;
-  logic     [            7:0] vector_index;
+  logic                           issue_read;
+  logic        [    RESULT_W-1:0] read_count_r;
+  logic                           unloading;
+  pe_index_t                      pe_row_next;
+  pe_index_t                      pe_col_next;
+  logic        [READ_INDEX_W-1:0] read_index_next;
+  logic        [ MAT_INDEX_W-1:0] out_row_next;
+  logic        [ MAT_INDEX_W-1:0] out_col_next;
+  mat_index_t                     value_index;
+  elem_index_t                    vector_index;
 
-  logic                       read_valid_r;
-  logic     [            1:0] read_pe_row_r;
-  logic     [            1:0] read_pe_col_r;
-  jac_out_t                   read_meta_r;
+  logic                           read_valid_r;
+  pe_index_t                      read_pe_row_r;
+  pe_index_t                      read_pe_col_r;
+  jac_out_t                       read_meta_r;
 
-  logic                       fifo_valid_r;
-  jac_out_t                   fifo_data_r;
-  logic                       fifo_ready;
-  logic     [OUT_COUNT_W-1:0] fifo_count;
-  logic     [            1:0] in_flight;
+  logic                           fifo_valid_r;
+  jac_out_t                       fifo_data_r;
+  logic                           fifo_ready;
+  logic        [ OUT_COUNT_W-1:0] fifo_count;
+  logic        [ IN_FLIGHT_W-1:0] in_flight;
 
   assign unloading = (bank_state_r[unload_bank_r] == BANK_UNLOADING);
-  assign in_flight = 2'(read_valid_r) + 2'(fifo_valid_r);
+  assign in_flight = IN_FLIGHT_W'(read_valid_r) + IN_FLIGHT_W'(fifo_valid_r);
   assign issue_read   = unloading && (read_count_r != RESULT_W'(RESULT_BEATS)) &&
                         (32'(fifo_count) + 32'(in_flight) < OUT_DEPTH);
-  assign vector_index = 8'(read_count_r - RESULT_W'(MAT_N));
+  assign value_index = mat_index_t'(read_count_r[MAT_INDEX_W-1:0]);
+  assign vector_index = elem_index_t'(ELEM_W'(read_count_r - RESULT_W'(MAT_N)));
 
   // Eigenvalue j is diagonal element j, eigenvector element (r, c) is V(r, c)
   always_comb begin
     if (read_count_r < RESULT_W'(MAT_N)) begin
-      pe_row_next     = read_count_r[3:2];
-      pe_col_next     = read_count_r[3:2];
-      read_index_next = {1'b0, read_count_r[1:0], read_count_r[1:0]};
-      out_row_next    = read_count_r[3:0];
-      out_col_next    = read_count_r[3:0];
+      pe_row_next     = value_index.pe;
+      pe_col_next     = value_index.pe;
+      read_index_next = {1'b0, value_index.local_index, value_index.local_index};
+      out_row_next    = value_index;
+      out_col_next    = value_index;
     end else begin
-      pe_row_next     = vector_index[7:6];
-      pe_col_next     = vector_index[3:2];
-      read_index_next = {1'b1, vector_index[5:4], vector_index[1:0]};
-      out_row_next    = vector_index[7:4];
-      out_col_next    = vector_index[3:0];
+      pe_row_next     = vector_index.row.pe;
+      pe_col_next     = vector_index.col.pe;
+      read_index_next = {1'b1, vector_index.row.local_index, vector_index.col.local_index};
+      out_row_next    = vector_index.row;
+      out_col_next    = vector_index.col;
     end
   end
 

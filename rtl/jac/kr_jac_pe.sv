@@ -5,50 +5,50 @@
 module kr_jac_pe
   import kr_jac_pkg::*;
 (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
     // Array position, tied at the instance
-    input  pe_index_t                  i_row,
-    input  pe_index_t                  i_col,
+    input  pe_index_t                     i_row,
+    input  pe_index_t                     i_col,
     // Sequencer broadcast
-    input  jbus_t                      i_bus,
-    input  logic      [     DEC_W-1:0] i_dec_a,
-    input  logic      [     DEC_W-1:0] i_dec_v,
-    input  logic      [   ANGLE_W-1:0] i_scale_a,
-    input  logic      [   ANGLE_W-1:0] i_scale_v,
+    input  jbus_t                         i_bus,
+    input  logic      [        DEC_W-1:0] i_dec_a,
+    input  logic      [        DEC_W-1:0] i_dec_v,
+    input  logic      [      ANGLE_W-1:0] i_scale_a,
+    input  logic      [      ANGLE_W-1:0] i_scale_v,
     // Matrix load into the idle bank
-    input  logic                       i_load_en,
-    input  logic                       i_load_bank,
-    input  logic      [           3:0] i_load_index,
-    input  jfloat_t                    i_load_value,
+    input  logic                          i_load_en,
+    input  logic                          i_load_bank,
+    input  logic      [LOCAL_INDEX_W-1:0] i_load_index,
+    input  jfloat_t                       i_load_value,
     // Result read from the idle bank
-    input  logic                       i_read_bank,
-    input  logic      [           4:0] i_read_index,
-    output jfloat_t                    o_read_value,
+    input  logic                          i_read_bank,
+    input  logic      [ READ_INDEX_W-1:0] i_read_index,
+    output jfloat_t                       o_read_value,
     // Row exchange links, the third row looped back at the first position
-    output jfloat_t   [  PE_LOCAL-1:0] o_row_first,
-    output jfloat_t   [  PE_LOCAL-1:0] o_row_third,
-    output jfloat_t   [  PE_LOCAL-1:0] o_row_last,
-    input  jfloat_t   [  PE_LOCAL-1:0] i_row_from_up,
-    input  jfloat_t   [  PE_LOCAL-1:0] i_row_from_down,
+    output jfloat_t   [     PE_LOCAL-1:0] o_row_first,
+    output jfloat_t   [     PE_LOCAL-1:0] o_row_third,
+    output jfloat_t   [     PE_LOCAL-1:0] o_row_last,
+    input  jfloat_t   [     PE_LOCAL-1:0] i_row_from_up,
+    input  jfloat_t   [     PE_LOCAL-1:0] i_row_from_down,
     // Column exchange links, matrix then eigenvectors
-    output jfloat_t   [2*PE_LOCAL-1:0] o_col_first,
-    output jfloat_t   [2*PE_LOCAL-1:0] o_col_third,
-    output jfloat_t   [2*PE_LOCAL-1:0] o_col_last,
-    input  jfloat_t   [2*PE_LOCAL-1:0] i_col_from_left,
-    input  jfloat_t   [2*PE_LOCAL-1:0] i_col_from_right,
+    output jfloat_t   [   2*PE_LOCAL-1:0] o_col_first,
+    output jfloat_t   [   2*PE_LOCAL-1:0] o_col_third,
+    output jfloat_t   [   2*PE_LOCAL-1:0] o_col_last,
+    input  jfloat_t   [   2*PE_LOCAL-1:0] i_col_from_left,
+    input  jfloat_t   [   2*PE_LOCAL-1:0] i_col_from_right,
     // Temporaries, the diagonal PE's own block 0 or its block 3 offloaded
-    output jfloat_t   [           3:0] o_block0,
-    output jfloat_t   [           3:0] o_block3,
-    input  jfloat_t   [           3:0] i_temp_block,
+    output jfloat_t   [    QUAD_REGS-1:0] o_block0,
+    output jfloat_t   [    QUAD_REGS-1:0] o_block3,
+    input  jfloat_t   [    QUAD_REGS-1:0] i_temp_block,
     // Angles
-    output logic      [   ANGLE_W-1:0] o_theta,
-    output logic      [   ANGLE_W-1:0] o_phi,
-    input  logic      [   ANGLE_W-1:0] i_theta_lo,
-    input  logic      [   ANGLE_W-1:0] i_theta_hi,
-    input  logic      [   ANGLE_W-1:0] i_phi_lo,
-    input  logic      [   ANGLE_W-1:0] i_phi_hi,
-    output logic                       o_busy
+    output logic      [      ANGLE_W-1:0] o_theta,
+    output logic      [      ANGLE_W-1:0] o_phi,
+    input  logic      [      ANGLE_W-1:0] i_theta_lo,
+    input  logic      [      ANGLE_W-1:0] i_theta_hi,
+    input  logic      [      ANGLE_W-1:0] i_phi_lo,
+    input  logic      [      ANGLE_W-1:0] i_phi_hi,
+    output logic                          o_busy
 );
 
 
@@ -108,14 +108,14 @@ module kr_jac_pe
   assign execute = i_bus.valid && |(i_bus.classes & my_class);
 
   // Quad element (a, b; c, d) taken as x and y of the item on the bus
-  logic    [1:0] x_element;
-  logic    [1:0] y_element;
-  jspace_e       space;
-  logic    [3:0] quad_base;
-  logic    [3:0] x_index;
-  logic    [3:0] y_index;
+  logic    [    ELEMENT_W-1:0] x_element;
+  logic    [    ELEMENT_W-1:0] y_element;
+  jspace_e                     space;
+  logic    [LOCAL_INDEX_W-1:0] quad_base;
+  logic    [LOCAL_INDEX_W-1:0] x_index;
+  logic    [LOCAL_INDEX_W-1:0] y_index;
 
-  function automatic logic [3:0] element_offset(input logic [1:0] element);
+  function automatic logic [LOCAL_INDEX_W-1:0] element_offset(input logic [ELEMENT_W-1:0] element);
     unique case (element)
       2'd0:    return 4'd0;
       2'd1:    return 4'd1;
@@ -162,16 +162,18 @@ module kr_jac_pe
   jfloat_t [QUAD_REGS-1:0]                quad_now;
 
   // Element e of quad q is local word {q[1], e[1], q[0], e[0]}
-  function automatic logic [LOCAL_INDEX_W-1:0] quad_word(input logic [1:0] quad,
-                                                         input logic [1:0] element);
+  function automatic logic [LOCAL_INDEX_W-1:0] quad_word(input logic [QUAD_SELECT_W-1:0] quad,
+                                                         input logic [ELEMENT_W-1:0] element);
     return {quad[1], element[1], quad[0], element[0]};
   endfunction
 
   always_comb begin
     for (int quad = 0; quad < QUADS; quad++) begin
       for (int element = 0; element < QUAD_REGS; element++) begin
-        matrix_quads[quad][element] = matrix_now[quad_word(2'(quad), 2'(element))];
-        vector_quads[quad][element] = vector_now[quad_word(2'(quad), 2'(element))];
+        matrix_quads[quad][element] =
+            matrix_now[quad_word(QUAD_SELECT_W'(quad), ELEMENT_W'(element))];
+        vector_quads[quad][element] =
+            vector_now[quad_word(QUAD_SELECT_W'(quad), ELEMENT_W'(element))];
       end
     end
   end
@@ -358,16 +360,16 @@ module kr_jac_pe
   assign matrix_moved = do_xcol ? matrix_col_moved : matrix_row_moved;
 
   // Port 0 takes the load into the idle bank or the x result into the active one
-  logic    [1:0] load_to_bank;
-  jfloat_t [1:0] matrix_port;
-  jfloat_t [1:0] vector_port;
-  jfloat_t       vector_load_value;
+  logic    [BANKS-1:0] load_to_bank;
+  jfloat_t [BANKS-1:0] matrix_port;
+  jfloat_t [BANKS-1:0] vector_port;
+  jfloat_t             vector_load_value;
 
   assign vector_load_value = (is_diag && (i_load_index[3:2] == i_load_index[1:0])) ?
                              FLOAT_ONE : FLOAT_ZERO;
 
   always_comb begin
-    for (int bank_index = 0; bank_index < 2; bank_index++) begin
+    for (int bank_index = 0; bank_index < BANKS; bank_index++) begin
       load_to_bank[bank_index] = i_load_en && (i_load_bank == 1'(bank_index));
       matrix_port[bank_index]  = load_to_bank[bank_index] ? i_load_value : result_x;
       vector_port[bank_index]  = load_to_bank[bank_index] ? vector_load_value : result_x;
@@ -421,7 +423,7 @@ module kr_jac_pe
     logic take_move;
     logic keep;
 
-    for (int bank_index = 0; bank_index < 2; bank_index++) begin
+    for (int bank_index = 0; bank_index < BANKS; bank_index++) begin
       for (int index = 0; index < LOCAL_REGS; index++) begin
         word = bank_index * LOCAL_REGS + index;
 

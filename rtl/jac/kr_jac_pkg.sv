@@ -17,20 +17,43 @@ package kr_jac_pkg;
   localparam int RESULT_BEATS = MAT_N + MAT_N * MAT_N;
   localparam int ELEM_BEATS = MAT_N * MAT_N;
   localparam int STEPS_PER_SWEEP = MAT_N - 1;
+  localparam int MAT_INDEX_W = $clog2(MAT_N);
+  localparam int ELEM_W = $clog2(ELEM_BEATS);
+  localparam int SWEEPS_W = 4;
   localparam int PE_INDEX_W = $clog2(PE_SIDE);
 
   typedef logic [PE_INDEX_W-1:0] pe_index_t;
+
+  // Matrix index, row or column, split into PE and local index
+  localparam int LOCAL_W = $clog2(PE_LOCAL);
+
+  typedef struct packed {
+    pe_index_t          pe;
+    logic [LOCAL_W-1:0] local_index;
+  } mat_index_t;
+
+  // Matrix element in row-major order
+  typedef struct packed {
+    mat_index_t row;
+    mat_index_t col;
+  } elem_index_t;
 
   // PE registers. A PE is hardened as a macro, and a black box keeps every
   // parameter of its module on its instances, which the netlist reader of
   // the layout flow rejects, so the PE's constants are all kept here.
   localparam pe_index_t PE_EDGE = PE_INDEX_W'(PE_SIDE - 1);
+  localparam int BANKS = 2;
   localparam int QUADS = 4;
   localparam int QUAD_REGS = 4;
   localparam int TEMP_REGS = QUAD_REGS;
-  localparam int BANK_REGS = 2 * LOCAL_REGS;
+  localparam int BANK_REGS = BANKS * LOCAL_REGS;
+  localparam int QUAD_SELECT_W = $clog2(QUADS);
+  localparam int ELEMENT_W = $clog2(QUAD_REGS);
   localparam int LOCAL_INDEX_W = $clog2(LOCAL_REGS);
   localparam int BANK_WORD_W = LOCAL_INDEX_W + 1;
+
+  // Result read select {eigenvector, local index}
+  localparam int READ_INDEX_W = LOCAL_INDEX_W + 1;
 
   // ==========================================================================
   // Number formats
@@ -119,17 +142,20 @@ package kr_jac_pkg;
   localparam int QUAD_W = 4;
   localparam logic [QUAD_W-1:0] QUAD_TEMP = 4'd8;
 
+  // Unused low bits of a microcode word
+  localparam int INSTR_ZERO_W = 8;
+
   typedef struct packed {
-    jop_e               op;
-    logic [CLASS_W-1:0] classes;
-    logic               sync;
-    logic               iter;
-    logic [STEP_W-1:0]  repeat_count;
-    logic [QUAD_W-1:0]  quad;
-    jpattern_e          pattern;
-    jangle_e            angle;
-    jdec_e              dec;
-    logic [7:0]         zero;
+    jop_e                    op;
+    logic [CLASS_W-1:0]      classes;
+    logic                    sync;
+    logic                    iter;
+    logic [STEP_W-1:0]       repeat_count;
+    logic [QUAD_W-1:0]       quad;
+    jpattern_e               pattern;
+    jangle_e                 angle;
+    jdec_e                   dec;
+    logic [INSTR_ZERO_W-1:0] zero;
   } jinstr_t;
 
   // Instruction broadcast from the sequencer to the PEs
@@ -156,11 +182,11 @@ package kr_jac_pkg;
 
   // Write-back address carried through the CORDIC pipeline
   typedef struct packed {
-    logic       bank;
-    jspace_e    space;
-    logic [3:0] x_index;
-    logic [3:0] y_index;
-    logic       item;
+    logic                     bank;
+    jspace_e                  space;
+    logic [LOCAL_INDEX_W-1:0] x_index;
+    logic [LOCAL_INDEX_W-1:0] y_index;
+    logic                     item;
   } jtag_t;
 
   function automatic logic is_cordic_op(input jop_e op);

@@ -6,25 +6,25 @@ module kr_jac_seq
   import kr_pkg::*;
   import kr_jac_pkg::*;
 (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
     // Microcode load
-    input  logic                      i_ram_wr_valid,
-    input  cfg_ram_wr_t               i_ram_wr,
+    input  logic                       i_ram_wr_valid,
+    input  cfg_ram_wr_t                i_ram_wr,
     // Solve request
-    input  logic                      i_start,
-    input  logic                      i_bank,
-    input  logic                      i_ucode_bank,
-    input  logic        [ STEP_W-1:0] i_iter,
-    input  logic        [        3:0] i_sweeps,
-    output logic                      o_busy,
-    output logic                      o_done,
+    input  logic                       i_start,
+    input  logic                       i_bank,
+    input  logic                       i_ucode_bank,
+    input  logic        [  STEP_W-1:0] i_iter,
+    input  logic        [SWEEPS_W-1:0] i_sweeps,
+    output logic                       o_busy,
+    output logic                       o_done,
     // Broadcast to the PEs
-    output jbus_t                     o_bus,
-    output logic        [  DEC_W-1:0] o_dec_a,
-    output logic        [  DEC_W-1:0] o_dec_v,
-    output logic        [ANGLE_W-1:0] o_scale_a,
-    output logic        [ANGLE_W-1:0] o_scale_v
+    output jbus_t                      o_bus,
+    output logic        [   DEC_W-1:0] o_dec_a,
+    output logic        [   DEC_W-1:0] o_dec_v,
+    output logic        [ ANGLE_W-1:0] o_scale_a,
+    output logic        [ ANGLE_W-1:0] o_scale_v
 );
 
   localparam int RAM_ADDR_W = UCODE_ADDR_W + 1;

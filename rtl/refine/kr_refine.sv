@@ -33,21 +33,21 @@ module kr_refine
   // Frame configuration
   // ==========================================================================
 
-  frame_cfg_t             cfg;
-  logic       [      2:0] log2_naz_r;
-  logic       [      3:0] log2_nd_r;
-  logic                   dop_avg_en_r;
-  logic                   ucode_bank_r;
-  logic       [      4:0] jac_iter_r;
-  logic       [      3:0] jac_sweeps_r;
-  logic       [     15:0] order_thresh_r;
-  logic       [     15:0] music_step_r;
-  logic                   steer_bank_r;
-  logic       [CTX_W-1:0] ctx_r;
-  logic                   active_r;
-  logic                   flush_r;
-  logic                   flush;
-  logic                   unused_cfg;
+  frame_cfg_t                               cfg;
+  logic       [    $bits(cfg.log2_naz)-1:0] log2_naz_r;
+  logic       [     $bits(cfg.log2_nd)-1:0] log2_nd_r;
+  logic                                     dop_avg_en_r;
+  logic                                     ucode_bank_r;
+  logic       [    $bits(cfg.jac_iter)-1:0] jac_iter_r;
+  logic       [  $bits(cfg.jac_sweeps)-1:0] jac_sweeps_r;
+  logic       [$bits(cfg.order_thresh)-1:0] order_thresh_r;
+  logic       [  $bits(cfg.music_step)-1:0] music_step_r;
+  logic                                     steer_bank_r;
+  logic       [                  CTX_W-1:0] ctx_r;
+  logic                                     active_r;
+  logic                                     flush_r;
+  logic                                     flush;
+  logic                                     unused_cfg;
 
   assign cfg        = i_ctx_cfg[i_start_ctx];
   assign unused_cfg = ^cfg;
