@@ -305,7 +305,9 @@ Read         Content
 ============ ================================================================
 Operands     One quad of the active bank or the temporaries. The x and y
              items both come from it.
-Result       Any word of either bank, by {bank, register}, for the unload
+Result       A diagonal matrix word or any eigenvector word of either bank,
+             by {bank, register}, for the unload. Other matrix words read as
+             0.0.
 Links        First, third and last rows and columns of the active bank, and
              blocks 0 and 3 for the temporaries
 ============ ================================================================
@@ -499,7 +501,8 @@ jac_cordic       4,000 random and 10 directed CORDIC operations of all four
                  against the real-number result of the operation
 jac_pe           Load, angle solve, rotations, scale correction and both
                  exchanges in a diagonal, a plain and a helper PE, against
-                 real-number results and the exchange table
+                 real-number results and the exchange table. Matrix words
+                 off the diagonal are read from the links.
 jac_accuracy     16 random matrices back to back with random input gaps and
                  output back-pressure, the accuracy limits of section 10.2 and
                  the interval budget. A reset is applied in the middle of the

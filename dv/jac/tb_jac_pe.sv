@@ -37,6 +37,7 @@ module tb_jac_pe;
   jfloat_t [           3:0] diag_block3;
 
   jfloat_t                  read_value     [PES];
+  jfloat_t [LOCAL_REGS-1:0] link_matrix    [PES];
   logic    [   ANGLE_W-1:0] theta          [PES];
   logic    [   ANGLE_W-1:0] phi            [PES];
   logic                     busy           [PES];
@@ -55,6 +56,11 @@ module tb_jac_pe;
     jfloat_t [2*PE_LOCAL-1:0] pe_col_from_left;
     jfloat_t [2*PE_LOCAL-1:0] pe_col_from_right;
     jfloat_t [           3:0] pe_temp_block;
+
+    // Active-bank matrix words as the links show them
+    assign link_matrix[index] = {
+      row_last, row_third, col_last[1], col_third[1], block0[3], col_first[1], row_first
+    };
 
     // Edge loopbacks as kr_jac ties them
     assign pe_row_from_up = (PE_ROW[index] == 0) ? row_third : row_from_up;
@@ -201,12 +207,18 @@ module tb_jac_pe;
     return value;
   endfunction
 
-  // Register read through the result port, V registers from 16 up. The port is
-  // combinational, so the value is taken half a cycle updated the index is set.
+  // Register read, V registers from 16 up. The result port holds only the
+  // matrix diagonal and V, so other matrix words are read from the links of
+  // bank 0, the bank of every test. Both are combinational, so the value is
+  // taken half a cycle after the index is set.
   task automatic peek(input int pe, input int register, output jfloat_t value);
     read_index = 5'(register);
     @(negedge clk);
-    value = read_value[pe];
+    if (register < LOCAL_REGS && register / PE_LOCAL != register % PE_LOCAL) begin
+      value = link_matrix[pe][register];
+    end else begin
+      value = read_value[pe];
+    end
   endtask
 
   task automatic peek_real(input int pe, input int register, output real value);

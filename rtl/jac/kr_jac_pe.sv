@@ -501,18 +501,21 @@ module kr_jac_pe
   // Result read
   // ==========================================================================
 
-  // Decoded word select
+  // Decoded word select. The unload takes only the matrix diagonal and the
+  // eigenvectors, so the other matrix words are left off the port.
   logic [BANK_WORD_W-1:0] read_word;
 
   assign read_word = {i_read_bank, i_read_index[LOCAL_INDEX_W-1:0]};
 
   always_comb begin
+    logic diagonal;
     logic matrix_select;
     logic vector_select;
 
     o_read_value = '0;
     for (int word = 0; word < BANK_REGS; word++) begin
-      matrix_select = (read_word == BANK_WORD_W'(word)) && !i_read_index[LOCAL_INDEX_W];
+      diagonal = ((word % LOCAL_REGS) / PE_LOCAL) == (word % PE_LOCAL);
+      matrix_select = diagonal && (read_word == BANK_WORD_W'(word)) && !i_read_index[LOCAL_INDEX_W];
       vector_select = (read_word == BANK_WORD_W'(word)) && i_read_index[LOCAL_INDEX_W];
       o_read_value  = o_read_value | ({FLOAT_W{matrix_select}} & matrix_r[word]) |
                       ({FLOAT_W{vector_select}} & vector_r[word]);
