@@ -305,10 +305,42 @@ Read         Content
 ============ ================================================================
 Operands     One quad of the active bank or the temporaries. The x and y
              items both come from it.
-Result       Any word of either bank, by {bank, register}, for the unload
-Links        Edge rows and columns of the active bank, and block 3 for the
-             helper
+Result       A diagonal matrix word or any eigenvector word of either bank,
+             by {bank, register}, for the unload. Other matrix words read as
+             0.0.
+Links        First, third and last rows and columns of the active bank, and
+             blocks 0 and 3 for the temporaries
 ============ ================================================================
+
+6.5 PE position
+---------------
+
+Every PE is built from the same netlist, so one hardened PE can be placed at
+all 16 positions. The position reaches a PE through its ports: ``i_row`` and
+``i_col`` (type ``pe_index_t``) are tied to I and J at the instance, and the
+edge PEs have some exchange and temporary inputs tied back to their own
+outputs. The position-dependent inputs are listed below.
+
+=================== ============================================================
+Input               Connection
+=================== ============================================================
+i_row, i_col        I and J. They decode the class and, on a diagonal PE, the
+                    1.0 loaded on the eigenvector diagonal. At I = 0 (J = 0)
+                    the XROW (XCOL) write of local row (column) 0 is masked,
+                    so it keeps its value.
+i_row_from_up       Last row of PE (I-1, J), or the PE's own third row at I = 0
+i_row_from_down     First row of PE (I+1, J), or the PE's own last row at I = 3
+i_col_from_left     Last column of PE (I, J-1), or the PE's own third column at
+                    J = 0
+i_col_from_right    First column of PE (I, J+1), or the PE's own last column at
+                    J = 3
+i_temp_block        Block 0 of the PE itself on a diagonal PE, block 3 of PE
+                    (I, I) on every other PE
+=================== ============================================================
+
+With these ties every row of the exchange table of section 6.2 is the same
+inside the PE: new local 0 takes old local 2, new local 1 the up or left
+input, new local 2 the down or right input and new local 3 old local 1.
 
 7 Scale-factor correction
 =========================
@@ -469,7 +501,8 @@ jac_cordic       4,000 random and 10 directed CORDIC operations of all four
                  against the real-number result of the operation
 jac_pe           Load, angle solve, rotations, scale correction and both
                  exchanges in a diagonal, a plain and a helper PE, against
-                 real-number results and the exchange table
+                 real-number results and the exchange table. Matrix words
+                 off the diagonal are read from the links.
 jac_accuracy     16 random matrices back to back with random input gaps and
                  output back-pressure, the accuracy limits of section 10.2 and
                  the interval budget. A reset is applied in the middle of the
@@ -503,3 +536,24 @@ N          Matrices   Worst eigenvalue error       Worst noise-subspace angle
 20         50         2.42e-6 (2^-18.7)            2.30e-5 rad
 18         50         1.99e-6 (2^-18.9)            4.47e-5 rad
 ========== ========== ============================ =============================
+
+11 Layout
+=========
+
+``kr_jac`` is laid out hierarchically, because the whole unit is too large
+for one layout run. One PE is laid out and hardened as a macro, and the top
+is then laid out with the 16 PEs placed as instances of that macro. Both runs
+use the same flow configuration and SDC. The PE run comes first::
+
+  make pnr UNIT=kr_jac_pe FILELIST=rtl/jac/kr_jac_unit.f ABSTRACT=1
+
+With ``ABSTRACT=1`` the routed PE is also finished, and the flow writes its
+abstract LEF, a Liberty timing model for each corner and its GDS. The top
+run then reads them from the work folder of the PE run
+(``build/pnr/kr_jac_pe``)::
+
+  make pnr UNIT=kr_jac FILELIST=rtl/jac/kr_jac_unit.f MACROS=kr_jac_pe
+
+The PE is a black box in synthesis and a macro in every later step. A run
+with ``MACROS`` stops at once if an abstract view is missing, and
+``make synth`` takes the same setting. Neither layout run has been made.

@@ -4,59 +4,53 @@
 
 module kr_jac_pe
   import kr_jac_pkg::*;
-#(
-    parameter int ROW = 0,
-    parameter int COL = 0
-) (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
+(
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    // Array position, tied at the instance
+    input  pe_index_t                     i_row,
+    input  pe_index_t                     i_col,
     // Sequencer broadcast
-    input  jbus_t                    i_bus,
-    input  logic    [     DEC_W-1:0] i_dec_a,
-    input  logic    [     DEC_W-1:0] i_dec_v,
-    input  logic    [   ANGLE_W-1:0] i_scale_a,
-    input  logic    [   ANGLE_W-1:0] i_scale_v,
+    input  jbus_t                         i_bus,
+    input  logic      [        DEC_W-1:0] i_dec_a,
+    input  logic      [        DEC_W-1:0] i_dec_v,
+    input  logic      [      ANGLE_W-1:0] i_scale_a,
+    input  logic      [      ANGLE_W-1:0] i_scale_v,
     // Matrix load into the idle bank
-    input  logic                     i_load_en,
-    input  logic                     i_load_bank,
-    input  logic    [           3:0] i_load_index,
-    input  jfloat_t                  i_load_value,
+    input  logic                          i_load_en,
+    input  logic                          i_load_bank,
+    input  logic      [LOCAL_INDEX_W-1:0] i_load_index,
+    input  jfloat_t                       i_load_value,
     // Result read from the idle bank
-    input  logic                     i_read_bank,
-    input  logic    [           4:0] i_read_index,
-    output jfloat_t                  o_read_value,
-    // Row exchange links
-    output jfloat_t [  PE_LOCAL-1:0] o_row_first,
-    output jfloat_t [  PE_LOCAL-1:0] o_row_last,
-    input  jfloat_t [  PE_LOCAL-1:0] i_row_from_up,
-    input  jfloat_t [  PE_LOCAL-1:0] i_row_from_down,
+    input  logic                          i_read_bank,
+    input  logic      [ READ_INDEX_W-1:0] i_read_index,
+    output jfloat_t                       o_read_value,
+    // Row exchange links, the third row looped back at the first position
+    output jfloat_t   [     PE_LOCAL-1:0] o_row_first,
+    output jfloat_t   [     PE_LOCAL-1:0] o_row_third,
+    output jfloat_t   [     PE_LOCAL-1:0] o_row_last,
+    input  jfloat_t   [     PE_LOCAL-1:0] i_row_from_up,
+    input  jfloat_t   [     PE_LOCAL-1:0] i_row_from_down,
     // Column exchange links, matrix then eigenvectors
-    output jfloat_t [2*PE_LOCAL-1:0] o_col_first,
-    output jfloat_t [2*PE_LOCAL-1:0] o_col_last,
-    input  jfloat_t [2*PE_LOCAL-1:0] i_col_from_left,
-    input  jfloat_t [2*PE_LOCAL-1:0] i_col_from_right,
-    // Offloaded diagonal block
-    output jfloat_t [           3:0] o_block3,
-    input  jfloat_t [           3:0] i_diag_block3,
+    output jfloat_t   [   2*PE_LOCAL-1:0] o_col_first,
+    output jfloat_t   [   2*PE_LOCAL-1:0] o_col_third,
+    output jfloat_t   [   2*PE_LOCAL-1:0] o_col_last,
+    input  jfloat_t   [   2*PE_LOCAL-1:0] i_col_from_left,
+    input  jfloat_t   [   2*PE_LOCAL-1:0] i_col_from_right,
+    // Temporaries, the diagonal PE's own block 0 or its block 3 offloaded
+    output jfloat_t   [    QUAD_REGS-1:0] o_block0,
+    output jfloat_t   [    QUAD_REGS-1:0] o_block3,
+    input  jfloat_t   [    QUAD_REGS-1:0] i_temp_block,
     // Angles
-    output logic    [   ANGLE_W-1:0] o_theta,
-    output logic    [   ANGLE_W-1:0] o_phi,
-    input  logic    [   ANGLE_W-1:0] i_theta_lo,
-    input  logic    [   ANGLE_W-1:0] i_theta_hi,
-    input  logic    [   ANGLE_W-1:0] i_phi_lo,
-    input  logic    [   ANGLE_W-1:0] i_phi_hi,
-    output logic                     o_busy
+    output logic      [      ANGLE_W-1:0] o_theta,
+    output logic      [      ANGLE_W-1:0] o_phi,
+    input  logic      [      ANGLE_W-1:0] i_theta_lo,
+    input  logic      [      ANGLE_W-1:0] i_theta_hi,
+    input  logic      [      ANGLE_W-1:0] i_phi_lo,
+    input  logic      [      ANGLE_W-1:0] i_phi_hi,
+    output logic                          o_busy
 );
 
-  localparam bit IS_DIAG = (ROW == COL);
-  localparam bit IS_HELP = ((ROW < PE_SIDE - 1) && (COL == ROW + 1)) ||
-                           ((ROW == PE_SIDE - 1) && (COL == ROW - 1));
-  localparam int MY_CLASS = IS_DIAG ? CLASS_DIAG : (IS_HELP ? CLASS_HELP : CLASS_PLAIN);
-  localparam int TEMP_REGS = 4;
-  localparam int QUAD_REGS = 4;
-  localparam int BANK_REGS = 2 * LOCAL_REGS;
-  localparam int INDEX_W = $clog2(LOCAL_REGS);
-  localparam int WORD_W = INDEX_W + 1;
 
   // ==========================================================================
   // Registers
@@ -84,22 +78,44 @@ module kr_jac_pe
   assign vector_now = bank ? vector_r[BANK_REGS-1:LOCAL_REGS] : vector_r[LOCAL_REGS-1:0];
 
   // ==========================================================================
+  // Position
+  // ==========================================================================
+
+  logic               is_diag;
+  logic               is_help;
+  logic [CLASS_W-1:0] my_class;
+  logic               row_is_first;
+  logic               col_is_first;
+
+  assign is_diag = (i_row == i_col);
+  assign is_help = (i_row == PE_EDGE) ? (i_col == i_row - 1'b1) : (i_col == i_row + 1'b1);
+  assign row_is_first = (i_row == '0);
+  assign col_is_first = (i_col == '0);
+
+  always_comb begin
+    my_class              = '0;
+    my_class[CLASS_DIAG]  = is_diag;
+    my_class[CLASS_HELP]  = !is_diag && is_help;
+    my_class[CLASS_PLAIN] = !is_diag && !is_help;
+  end
+
+  // ==========================================================================
   // Decode
   // ==========================================================================
 
   logic execute;
 
-  assign execute = i_bus.valid && i_bus.classes[MY_CLASS];
+  assign execute = i_bus.valid && |(i_bus.classes & my_class);
 
   // Quad element (a, b; c, d) taken as x and y of the item on the bus
-  logic    [1:0] x_element;
-  logic    [1:0] y_element;
-  jspace_e       space;
-  logic    [3:0] quad_base;
-  logic    [3:0] x_index;
-  logic    [3:0] y_index;
+  logic    [    ELEMENT_W-1:0] x_element;
+  logic    [    ELEMENT_W-1:0] y_element;
+  jspace_e                     space;
+  logic    [LOCAL_INDEX_W-1:0] quad_base;
+  logic    [LOCAL_INDEX_W-1:0] x_index;
+  logic    [LOCAL_INDEX_W-1:0] y_index;
 
-  function automatic logic [3:0] element_offset(input logic [1:0] element);
+  function automatic logic [LOCAL_INDEX_W-1:0] element_offset(input logic [ELEMENT_W-1:0] element);
     unique case (element)
       2'd0:    return 4'd0;
       2'd1:    return 4'd1;
@@ -141,23 +157,23 @@ module kr_jac_pe
   end
 
   // Operand read, one quad for both items
-  localparam int QUADS = 4;
-
   jfloat_t [    QUADS-1:0][QUAD_REGS-1:0] matrix_quads;
   jfloat_t [    QUADS-1:0][QUAD_REGS-1:0] vector_quads;
   jfloat_t [QUAD_REGS-1:0]                quad_now;
 
   // Element e of quad q is local word {q[1], e[1], q[0], e[0]}
-  function automatic logic [INDEX_W-1:0] quad_word(input logic [1:0] quad,
-                                                   input logic [1:0] element);
+  function automatic logic [LOCAL_INDEX_W-1:0] quad_word(input logic [QUAD_SELECT_W-1:0] quad,
+                                                         input logic [ELEMENT_W-1:0] element);
     return {quad[1], element[1], quad[0], element[0]};
   endfunction
 
   always_comb begin
     for (int quad = 0; quad < QUADS; quad++) begin
       for (int element = 0; element < QUAD_REGS; element++) begin
-        matrix_quads[quad][element] = matrix_now[quad_word(2'(quad), 2'(element))];
-        vector_quads[quad][element] = vector_now[quad_word(2'(quad), 2'(element))];
+        matrix_quads[quad][element] =
+            matrix_now[quad_word(QUAD_SELECT_W'(quad), ELEMENT_W'(element))];
+        vector_quads[quad][element] =
+            vector_now[quad_word(QUAD_SELECT_W'(quad), ELEMENT_W'(element))];
       end
     end
   end
@@ -279,80 +295,49 @@ module kr_jac_pe
   // Exchange sources
   // ==========================================================================
 
-  // New local row or column k comes from old local k_source, or from a neighbour
-  localparam int FROM_PREV = 4;
-  localparam int FROM_NEXT = 5;
-
-  function automatic int exchange_source(input int pe_index, input int local_index);
-    if (pe_index == 0) begin
-      unique case (local_index)
-        0:       return 0;
-        1:       return 2;
-        2:       return FROM_NEXT;
-        default: return 1;
-      endcase
-    end else if (pe_index == PE_SIDE - 1) begin
-      unique case (local_index)
-        0:       return 2;
-        1:       return FROM_PREV;
-        2:       return 3;
-        default: return 1;
-      endcase
-    end else begin
-      unique case (local_index)
-        0:       return 2;
-        1:       return FROM_PREV;
-        2:       return FROM_NEXT;
-        default: return 1;
-      endcase
-    end
-  endfunction
-
+  // New local rows and columns 0 to 3 come from old local 2, the previous
+  // neighbour, the next neighbour and old local 1. At the first position
+  // local 0 keeps its value, so its exchange write is masked. The other edge
+  // cases take the PE's own words looped back at the instance.
   jfloat_t [LOCAL_REGS-1:0] matrix_row_moved;
   jfloat_t [LOCAL_REGS-1:0] matrix_col_moved;
   jfloat_t [LOCAL_REGS-1:0] vector_col_moved;
 
   always_comb begin
+    for (int col = 0; col < PE_LOCAL; col++) begin
+      matrix_row_moved[col]            = matrix_now[2*PE_LOCAL+col];
+      matrix_row_moved[PE_LOCAL+col]   = i_row_from_up[col];
+      matrix_row_moved[2*PE_LOCAL+col] = i_row_from_down[col];
+      matrix_row_moved[3*PE_LOCAL+col] = matrix_now[PE_LOCAL+col];
+    end
+
     for (int row = 0; row < PE_LOCAL; row++) begin
-      for (int col = 0; col < PE_LOCAL; col++) begin
-        int row_source;
-        int col_source;
-        row_source = exchange_source(ROW, row);
-        col_source = exchange_source(COL, col);
-
-        if (row_source == FROM_PREV) begin
-          matrix_row_moved[row*PE_LOCAL+col] = i_row_from_up[col];
-        end else if (row_source == FROM_NEXT) begin
-          matrix_row_moved[row*PE_LOCAL+col] = i_row_from_down[col];
-        end else begin
-          matrix_row_moved[row*PE_LOCAL+col] = matrix_now[row_source*PE_LOCAL+col];
-        end
-
-        if (col_source == FROM_PREV) begin
-          matrix_col_moved[row*PE_LOCAL+col] = i_col_from_left[row];
-          vector_col_moved[row*PE_LOCAL+col] = i_col_from_left[PE_LOCAL+row];
-        end else if (col_source == FROM_NEXT) begin
-          matrix_col_moved[row*PE_LOCAL+col] = i_col_from_right[row];
-          vector_col_moved[row*PE_LOCAL+col] = i_col_from_right[PE_LOCAL+row];
-        end else begin
-          matrix_col_moved[row*PE_LOCAL+col] = matrix_now[row*PE_LOCAL+col_source];
-          vector_col_moved[row*PE_LOCAL+col] = vector_now[row*PE_LOCAL+col_source];
-        end
-      end
+      matrix_col_moved[row*PE_LOCAL]   = matrix_now[row*PE_LOCAL+2];
+      matrix_col_moved[row*PE_LOCAL+1] = i_col_from_left[row];
+      matrix_col_moved[row*PE_LOCAL+2] = i_col_from_right[row];
+      matrix_col_moved[row*PE_LOCAL+3] = matrix_now[row*PE_LOCAL+1];
+      vector_col_moved[row*PE_LOCAL]   = vector_now[row*PE_LOCAL+2];
+      vector_col_moved[row*PE_LOCAL+1] = i_col_from_left[PE_LOCAL+row];
+      vector_col_moved[row*PE_LOCAL+2] = i_col_from_right[PE_LOCAL+row];
+      vector_col_moved[row*PE_LOCAL+3] = vector_now[row*PE_LOCAL+1];
     end
   end
 
   always_comb begin
     for (int index = 0; index < PE_LOCAL; index++) begin
       o_row_first[index]          = matrix_now[index];
+      o_row_third[index]          = matrix_now[2*PE_LOCAL+index];
       o_row_last[index]           = matrix_now[(PE_LOCAL-1)*PE_LOCAL+index];
       o_col_first[index]          = matrix_now[index*PE_LOCAL];
+      o_col_third[index]          = matrix_now[index*PE_LOCAL+2];
       o_col_last[index]           = matrix_now[index*PE_LOCAL+PE_LOCAL-1];
       o_col_first[PE_LOCAL+index] = vector_now[index*PE_LOCAL];
+      o_col_third[PE_LOCAL+index] = vector_now[index*PE_LOCAL+2];
       o_col_last[PE_LOCAL+index]  = vector_now[index*PE_LOCAL+PE_LOCAL-1];
     end
   end
 
+  assign o_block0 = {matrix_now[5], matrix_now[4], matrix_now[1], matrix_now[0]};
   assign o_block3 = {matrix_now[15], matrix_now[14], matrix_now[11], matrix_now[10]};
 
   // ==========================================================================
@@ -375,16 +360,16 @@ module kr_jac_pe
   assign matrix_moved = do_xcol ? matrix_col_moved : matrix_row_moved;
 
   // Port 0 takes the load into the idle bank or the x result into the active one
-  logic    [1:0] load_to_bank;
-  jfloat_t [1:0] matrix_port;
-  jfloat_t [1:0] vector_port;
-  jfloat_t       vector_load_value;
+  logic    [BANKS-1:0] load_to_bank;
+  jfloat_t [BANKS-1:0] matrix_port;
+  jfloat_t [BANKS-1:0] vector_port;
+  jfloat_t             vector_load_value;
 
-  assign vector_load_value = (IS_DIAG && (i_load_index[3:2] == i_load_index[1:0])) ?
+  assign vector_load_value = (is_diag && (i_load_index[3:2] == i_load_index[1:0])) ?
                              FLOAT_ONE : FLOAT_ZERO;
 
   always_comb begin
-    for (int bank_index = 0; bank_index < 2; bank_index++) begin
+    for (int bank_index = 0; bank_index < BANKS; bank_index++) begin
       load_to_bank[bank_index] = i_load_en && (i_load_bank == 1'(bank_index));
       matrix_port[bank_index]  = load_to_bank[bank_index] ? i_load_value : result_x;
       vector_port[bank_index]  = load_to_bank[bank_index] ? vector_load_value : result_x;
@@ -392,18 +377,18 @@ module kr_jac_pe
   end
 
   // Write enables decoded per word
-  logic [   WORD_W-1:0] load_word;
-  logic [   WORD_W-1:0] x_word;
-  logic [   WORD_W-1:0] y_word;
-  logic                 result_matrix;
-  logic                 result_vector;
-  logic [BANK_REGS-1:0] load_hit;
-  logic [BANK_REGS-1:0] matrix_x_hit;
-  logic [BANK_REGS-1:0] matrix_y_hit;
-  logic [BANK_REGS-1:0] vector_x_hit;
-  logic [BANK_REGS-1:0] vector_y_hit;
-  logic [BANK_REGS-1:0] matrix_move_hit;
-  logic [BANK_REGS-1:0] vector_move_hit;
+  logic [BANK_WORD_W-1:0] load_word;
+  logic [BANK_WORD_W-1:0] x_word;
+  logic [BANK_WORD_W-1:0] y_word;
+  logic                   result_matrix;
+  logic                   result_vector;
+  logic [  BANK_REGS-1:0] load_hit;
+  logic [  BANK_REGS-1:0] matrix_x_hit;
+  logic [  BANK_REGS-1:0] matrix_y_hit;
+  logic [  BANK_REGS-1:0] vector_x_hit;
+  logic [  BANK_REGS-1:0] vector_y_hit;
+  logic [  BANK_REGS-1:0] matrix_move_hit;
+  logic [  BANK_REGS-1:0] vector_move_hit;
 
   assign load_word     = {i_load_bank, i_load_index};
   assign x_word        = {result_tag.bank, result_tag.x_index};
@@ -413,13 +398,16 @@ module kr_jac_pe
 
   always_comb begin
     for (int word = 0; word < BANK_REGS; word++) begin
-      load_hit[word]        = i_load_en && (load_word == WORD_W'(word));
-      matrix_x_hit[word]    = result_matrix && (x_word == WORD_W'(word));
-      matrix_y_hit[word]    = result_matrix && (y_word == WORD_W'(word));
-      vector_x_hit[word]    = result_vector && (x_word == WORD_W'(word));
-      vector_y_hit[word]    = result_vector && (y_word == WORD_W'(word));
-      matrix_move_hit[word] = (do_xrow || do_xcol) && (bank == (word >= LOCAL_REGS));
-      vector_move_hit[word] = do_xcol && (bank == (word >= LOCAL_REGS));
+      load_hit[word] = i_load_en && (load_word == BANK_WORD_W'(word));
+      matrix_x_hit[word] = result_matrix && (x_word == BANK_WORD_W'(word));
+      matrix_y_hit[word] = result_matrix && (y_word == BANK_WORD_W'(word));
+      vector_x_hit[word] = result_vector && (x_word == BANK_WORD_W'(word));
+      vector_y_hit[word] = result_vector && (y_word == BANK_WORD_W'(word));
+      matrix_move_hit[word] = (do_xrow || do_xcol) && (bank == (word >= LOCAL_REGS)) &&
+                              !(do_xrow && row_is_first && (word % LOCAL_REGS) / PE_LOCAL == 0) &&
+                              !(do_xcol && col_is_first && word % PE_LOCAL == 0);
+      vector_move_hit[word] = do_xcol && (bank == (word >= LOCAL_REGS)) &&
+                              !(col_is_first && word % PE_LOCAL == 0);
     end
   end
 
@@ -435,7 +423,7 @@ module kr_jac_pe
     logic take_move;
     logic keep;
 
-    for (int bank_index = 0; bank_index < 2; bank_index++) begin
+    for (int bank_index = 0; bank_index < BANKS; bank_index++) begin
       for (int index = 0; index < LOCAL_REGS; index++) begin
         word = bank_index * LOCAL_REGS + index;
 
@@ -467,11 +455,7 @@ module kr_jac_pe
 
   always_ff @(posedge i_clk) begin
     if (execute && i_bus.op == OP_LDT) begin
-      if (IS_DIAG) begin
-        temp_r <= {matrix_now[5], matrix_now[4], matrix_now[1], matrix_now[0]};
-      end else begin
-        temp_r <= i_diag_block3;
-      end
+      temp_r <= i_temp_block;
     end else if (result_write && result_tag.space == SPACE_TEMP) begin
       temp_r[result_tag.x_index[1:0]] <= result_x;
       temp_r[result_tag.y_index[1:0]] <= result_y;
@@ -517,19 +501,22 @@ module kr_jac_pe
   // Result read
   // ==========================================================================
 
-  // Decoded word select
-  logic [WORD_W-1:0] read_word;
+  // Decoded word select. The unload takes only the matrix diagonal and the
+  // eigenvectors, so the other matrix words are left off the port.
+  logic [BANK_WORD_W-1:0] read_word;
 
-  assign read_word = {i_read_bank, i_read_index[INDEX_W-1:0]};
+  assign read_word = {i_read_bank, i_read_index[LOCAL_INDEX_W-1:0]};
 
   always_comb begin
+    logic diagonal;
     logic matrix_select;
     logic vector_select;
 
     o_read_value = '0;
     for (int word = 0; word < BANK_REGS; word++) begin
-      matrix_select = (read_word == WORD_W'(word)) && !i_read_index[INDEX_W];
-      vector_select = (read_word == WORD_W'(word)) && i_read_index[INDEX_W];
+      diagonal = ((word % LOCAL_REGS) / PE_LOCAL) == (word % PE_LOCAL);
+      matrix_select = diagonal && (read_word == BANK_WORD_W'(word)) && !i_read_index[LOCAL_INDEX_W];
+      vector_select = (read_word == BANK_WORD_W'(word)) && i_read_index[LOCAL_INDEX_W];
       o_read_value  = o_read_value | ({FLOAT_W{matrix_select}} & matrix_r[word]) |
                       ({FLOAT_W{vector_select}} & vector_r[word]);
     end
