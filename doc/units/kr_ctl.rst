@@ -77,6 +77,41 @@ discard. The discard counter loads the increment instead of zero on a clear.
 At a frame start the copy takes the shadow bank and COMMIT_PENDING as they
 were before the edge, and an APB write in that edge lands after it.
 
+Each of these outcomes is checked by a concurrent assertion in the module that
+holds the register, and each collision has a cover property that shows it was
+reached. They are listed below. The RAM_DATA row and the ENABLE row are
+checked in ``kr_ctl`` and ``kr_ctl_ring``, the others in ``kr_ctl_regs``.
+
+=============================== ============================ ===========================
+Collision                       Assertions                   Cover property
+=============================== ============================ ===========================
+IRQ_STATUS set and W1C clear    a_irq_set_wins               c_ctl_irq_set_clear
+ERR_STATUS capture and VALID    a_err_capture_fetch,         c_ctl_err_clear_capture
+clear                           a_err_capture_status,
+                                a_err_capture_discard,
+                                a_err_held
+Errors of two or three classes  The three capture            c_ctl_err_two_classes
+                                assertions, a_err_irq
+DISCARD_COUNT write and a       a_discard_clear_count        c_ctl_discard_clear_count
+discard
+DISCARD_COUNT read and a        a_discard_read_before_step   c_ctl_discard_read_count
+discard in its setup cycle
+RING_TAIL write and a RING_HEAD a_tail_checked_at_setup      c_ctl_tail_step_in_setup
+step in the setup edge
+RING_TAIL write and a RING_HEAD a_tail_and_head_step         c_ctl_tail_step_in_access
+step in the access edge
+ENABLE clear and a fetch start  a_fetch_start_enabled,       c_ctl_enable_clear_at_fetch
+                                a_fetch_ends_in_context
+Shadow write and a frame start  a_start_takes_old_bank       c_ctl_shadow_write_at_start
+SHADOW_COMMIT write and a frame a_commit_at_start,           c_ctl_commit_at_start
+start                           a_start_copy
+RAM_DATA store and the arm      a_store_before_arm_latch,    c_ctl_ram_store_at_arm
+                                a_arm_latches_banks
+=============================== ============================ ===========================
+
+A read returns the value of the setup cycle, so a DISCARD_COUNT read whose
+setup cycle holds a discard returns the count before that discard.
+
 3 Descriptor ring
 =================
 
@@ -329,9 +364,13 @@ ctl_regs        Reset values, the refused writes of the interface             Pa
                 state and address step, bank latches with a write in the
                 arm cycle, SHADOW_COMMIT write of 0, shadow commit with a
                 shadow write and a commit in the frame-start cycle, IRQ set
-                against W1C clear, DISCARD_COUNT clear against count,
-                read-only CODE and CLASS, accesses in the first cycle after
-                reset.
+                against W1C clear, DISCARD_COUNT clear and read against a
+                count, VALID clear against a capture, read-only CODE and
+                CLASS, accesses in the first cycle after reset, ENABLE
+                cleared in the edge of a fetch start, RING_TAIL writes with
+                a RING_HEAD step in the edge that ends their setup phase
+                (refused, because the step is not seen) and their access
+                phase (taken with the step).
 ctl_ring        22 frames: normal frames, CFG_ERROR frames for eight field    Pass
                 faults retiring in ring order behind an older frame, record
                 limit, 300 records across a 4 KB page, list overflow, input

@@ -1192,8 +1192,35 @@ module tb_ctl;
     discard_chirp = 1'b0;
   endtask
 
+  // Read whose setup phase is a discarded chirp
+  task automatic read_at_discard(input logic [15:0] addr, output logic [31:0] data);
+    psel          = 1'b1;
+    pwrite        = 1'b0;
+    paddr         = addr;
+    discard_chirp = 1'b1;
+    @(negedge i_clk);
+    discard_chirp = 1'b0;
+    penable       = 1'b1;
+    #1;
+    data = prdata;
+    @(negedge i_clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  // Waits for the cycle before a RING_HEAD step
+  task automatic wait_retire(input int limit);
+    int waited = 0;
+    while (!dut.u_sched.retire_now && waited < limit) begin
+      @(negedge i_clk);
+      waited++;
+    end
+    if (!dut.u_sched.retire_now) fail("no frame retired");
+  endtask
+
   task automatic run_regs();
     logic [31:0] data;
+    logic [31:0] count;
     logic [CTX_W-1:0] ctx;
     bit err;
     int waits;
@@ -1365,6 +1392,20 @@ module tb_ctl;
     wr(R_IRQ_ENABLE, 32'h0);
     expect_reg(R_IRQ_ENABLE, 32'h0);
 
+    // VALID clear in the edge of a new capture leaves VALID set
+    discard_chirp = 1'b1;
+    @(negedge i_clk);
+    discard_chirp = 1'b0;
+    expect_reg(R_ERR_STATUS, 32'h8000_0200, 32'h8000_03FF);
+    write_at_discard(R_ERR_STATUS, 32'h8000_0000);
+    expect_reg(R_ERR_STATUS, 32'h8000_0200, 32'h8000_03FF);
+
+    // A read whose setup phase meets a discard returns the count before it
+    rd(R_DISCARD_COUNT, data);
+    read_at_discard(R_DISCARD_COUNT, count);
+    if (count != data) fail($sformatf("DISCARD_COUNT read %0d, expected %0d", count, data));
+    expect_reg(R_DISCARD_COUNT, data + 32'd1);
+
     // Access phase in the first cycle after reset
     psel    = 1'b1;
     penable = 1'b0;
@@ -1410,6 +1451,35 @@ module tb_ctl;
     expect_reg(R_RING_HEAD, 32'd0);
     expect_reg(R_RING_SIZE, 32'd2);
     expect_reg(R_RING_BASE_HI, {24'd0, RING_PAGE[27:20]});
+
+    // Races with the fetch start and the RING_HEAD step, frames run by the
+    // unit models
+    do_reset();
+    setup_ring(2);
+    for (int k = 0; k < 3; k++) put_descriptor(k, 3 + k);
+    wr(R_CTRL, 32'h1);
+    wr(R_RING_TAIL, 32'd3);
+
+    // ENABLE cleared in the edge that starts the second fetch
+    while (!dut.u_ring.desc_valid_r) @(negedge i_clk);
+    wr(R_CTRL, 32'h0);
+    if (!dut.u_ring.o_fetch_busy) fail("fetch not started in the edge that cleared ENABLE");
+
+    // Tail 5 is legal only against the head after the first retire, so the
+    // write whose setup phase ends in that step is refused
+    wait_retire(20000);
+    @(negedge i_clk);
+    wr(R_RING_TAIL, 32'd5, 1);
+    expect_reg(R_RING_HEAD, 32'd1);
+    expect_reg(R_RING_TAIL, 32'd3);
+
+    // The same write whose access phase ends in the second retire is taken
+    wait_retire(20000);
+    wr(R_RING_TAIL, 32'd5);
+    expect_reg(R_RING_HEAD, 32'd2);
+    expect_reg(R_RING_TAIL, 32'd5);
+    expect_reg(R_FRAME_COUNT, 32'd2);
+    expect_reg(R_STATUS, 32'h0, 32'hF2);
   endtask
 
 `endif

@@ -530,6 +530,67 @@ module kr_ctl
   ));
   a_arm_ctx_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_arm_valid |-> ctx_busy[o_arm_ctx]);
+
+  // ==========================================================================
+  // Simultaneous events
+  // ==========================================================================
+
+  logic                     ram_store;
+  logic                     arm_valid_q;
+  logic                     arm_first;
+  logic                     arm_first_q;
+  logic [NCFG_RAM-1:0]      arm_bank;
+  logic [NCFG_RAM-1:0]      arm_bank_q;
+  logic [NCFG_RAM-1:0][1:0] latched_q;
+  logic                     arm_banks_latched;
+  logic                     store_meets_arm;
+  logic                     store_latched;
+  logic                     store_latched_before;
+
+  always_ff @(posedge i_clk) begin
+    arm_valid_q <= o_arm_valid;
+    arm_first_q <= arm_first;
+    arm_bank_q  <= arm_bank;
+    latched_q   <= bank_latched;
+  end
+
+  // The first access cycle of a RAM_DATA write is the only one with PREADY low
+  assign ram_store = i_rst_n && i_apb_psel && i_apb_penable && i_apb_pwrite && !o_apb_pready;
+  assign arm_first = o_arm_valid && !arm_valid_q;
+  assign arm_bank[RAM_RWIN] = ctx_desc[o_arm_ctx].rwin_bank;
+  assign arm_bank[RAM_DWIN] = ctx_desc[o_arm_ctx].dwin_bank;
+  assign arm_bank[RAM_CAL] = ctx_desc[o_arm_ctx].cal_bank;
+  assign arm_bank[RAM_STEER] = ctx_desc[o_arm_ctx].steer_bank;
+  assign arm_bank[RAM_UCODE] = ctx_desc[o_arm_ctx].ucode_bank;
+
+  always_comb begin
+    arm_banks_latched = 1'b1;
+    for (int r = 0; r < NCFG_RAM; r++) begin
+      if (!bank_latched[r][arm_bank_q[r]]) arm_banks_latched = 1'b0;
+    end
+  end
+
+  assign store_latched = (int'(o_ram_wr.ram) < NCFG_RAM) &&
+                         bank_latched[o_ram_wr.ram][o_ram_wr.bank];
+  assign store_latched_before = (int'(o_ram_wr.ram) < NCFG_RAM) &&
+                                latched_q[o_ram_wr.ram][o_ram_wr.bank];
+  assign store_meets_arm = ram_store && arm_first && (int'(o_ram_wr.ram) < NCFG_RAM) &&
+                           (o_ram_wr.bank == arm_bank[o_ram_wr.ram]);
+
+  // CTRL write clearing ENABLE against the start of a descriptor fetch
+  a_fetch_ends_in_context :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      fetch_busy
+  ) && !fetch_busy |-> (ctx_busy != '0) || ring_halted);
+
+  // RAM_DATA store against the arm of a frame that latches its bank
+  a_store_before_arm_latch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   store_meets_arm |-> !store_latched || store_latched_before);
+  a_arm_latches_banks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) arm_first_q |-> arm_banks_latched);
+  c_ctl_ram_store_at_arm :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) store_meets_arm);
 `endif
 
 endmodule

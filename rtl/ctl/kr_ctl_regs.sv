@@ -628,6 +628,145 @@ module kr_ctl_regs
   a_start_ctx_not_started :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_frame_start |-> !i_ctx_started[i_frame_start_ctx]);
+
+  // ==========================================================================
+  // Simultaneous events
+  // ==========================================================================
+
+  logic [2:0] irq_collide;
+  logic [2:0] err_events;
+  logic       err_event;
+  logic       err_clear_write;
+  logic       err_taken;
+  logic       discard_write;
+  logic       discard_read_setup;
+  logic       tail_write_setup;
+  logic       tail_write_done;
+  logic       tail_refused_setup;
+  logic       commit_request;
+  logic       shadow_addr;
+
+  assign irq_collide = irq_set & irq_clear;
+  assign err_events = {i_discard_chirp, i_status_err, i_fetch_err};
+  assign err_event = err_events != '0;
+  assign err_clear_write = write_done && (i_apb_paddr == ADDR_ERR_STATUS) &&
+                           i_apb_pwdata[ERR_VALID_BIT];
+  assign err_taken = !err_valid_r || err_clear_write;
+  assign discard_write = write_done && (i_apb_paddr == ADDR_DISCARD_COUNT);
+  assign discard_read_setup = setup && !i_apb_pwrite && (i_apb_paddr == ADDR_DISCARD_COUNT);
+  assign tail_write_setup = setup && i_apb_pwrite && (i_apb_paddr == ADDR_RING_TAIL);
+  assign tail_write_done = write_done && (i_apb_paddr == ADDR_RING_TAIL);
+  assign commit_request = write_done && (i_apb_paddr == ADDR_SHADOW_COMMIT) && i_apb_pwdata[0];
+  assign shadow_addr = (i_apb_paddr >= ADDR_DC_SHIFT) && (i_apb_paddr <= ADDR_JAC_CTRL);
+
+  // Ring rule of RING_TAIL with the setup-phase head and tail
+  assign tail_refused_setup = (i_apb_pstrb != '1) || index_outside ||
+                              (((written_index - head_r) & index_mask) > ring_entries) ||
+                              (ring_locked &&
+                               (((written_index - head_r) & index_mask) <
+                                ((tail_r - head_r) & index_mask)));
+
+  // IRQ_STATUS set against W1C clear
+  a_irq_set_wins :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   irq_collide != '0 |=> (irq_status_r & $past(
+      irq_collide
+  )) == $past(
+      irq_collide
+  ));
+  c_ctl_irq_set_clear :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) irq_collide != '0);
+
+  // ERR_STATUS capture, lowest class first, also against a VALID clear
+  a_err_capture_fetch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   err_taken && i_fetch_err |=> err_valid_r && (err_class_r == CLASS_FETCH) &&
+                   (err_code_r == $past(
+      i_fetch_err_code
+  )) && (err_addr_r == $past(
+      i_fetch_err_addr
+  )) && (err_index_r == $past(
+      i_fetch_err_index
+  )) && (err_frame_id_r == '0) && !err_known_r);
+  a_err_capture_status :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   err_taken && (err_events == 3'b010 || err_events == 3'b110) |=> err_valid_r &&
+                   (err_class_r == CLASS_STATUS) && (err_code_r == $past(
+      i_status_err_code
+  )) && (err_addr_r == $past(
+      i_status_err_addr
+  )) && (err_index_r == $past(
+      i_status_err_index
+  )) && (err_frame_id_r == $past(
+      i_status_err_frame_id
+  )) && err_known_r);
+  a_err_capture_discard :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   err_taken && (err_events == 3'b100) |=> err_valid_r &&
+                   (err_class_r == CLASS_DISCARD) && (err_code_r == '0) && (err_addr_r == '0) &&
+                   (err_index_r == '0) && (err_frame_id_r == '0) && !err_known_r);
+  a_err_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   err_valid_r && !err_clear_write |=> err_valid_r && $stable(
+      {err_code_r, err_class_r, err_addr_r, err_index_r, err_frame_id_r, err_known_r}
+  ));
+  a_err_irq :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) err_event |=> irq_status_r[IRQ_ERROR]);
+  c_ctl_err_clear_capture :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+                  err_valid_r && err_clear_write && err_event);
+  c_ctl_err_two_classes :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) $countones(err_events) >= 2);
+
+  // DISCARD_COUNT step against a clear and against a read
+  a_discard_clear_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   discard_write && i_discard_chirp |=> discard_count == 32'd1);
+  a_discard_read_before_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) discard_read_setup |=> prdata_r == $past(
+      discard_count
+  ));
+  c_ctl_discard_clear_count :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) discard_write && i_discard_chirp);
+  c_ctl_discard_read_count :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) discard_read_setup && i_discard_chirp);
+
+  // RING_TAIL write against a RING_HEAD step
+  a_tail_checked_at_setup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tail_write_setup |=> slverr_r == $past(
+      tail_refused_setup
+  ));
+  a_tail_and_head_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   tail_write_done && i_retire |=> (tail_r == $past(
+      written_index
+  )) && (head_r == (($past(
+      head_r
+  ) + 1'b1) & index_mask)));
+  c_ctl_tail_step_in_setup :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) tail_write_setup && i_retire);
+  c_ctl_tail_step_in_access :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) tail_write_done && i_retire);
+
+  // Shadow write and SHADOW_COMMIT against a frame start
+  a_start_takes_old_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_frame_start |=> ctx_tuning_r[$past(
+      i_frame_start_ctx
+  )] == $past(
+      commit_pending_r ? shadow_r : active_r
+  ));
+  a_start_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_frame_start |=> active_r == $past(
+      commit_pending_r ? shadow_r : active_r
+  ));
+  a_commit_at_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_frame_start && commit_request |=> commit_pending_r);
+  c_ctl_shadow_write_at_start :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+                  i_frame_start && write_done && shadow_addr);
+  c_ctl_commit_at_start :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_frame_start && commit_request);
 `endif
 
 endmodule

@@ -285,6 +285,18 @@ module kr_ctl_ring
                    i_ring_restart |-> state_r == FETCH_IDLE && !desc_valid_r && !fetch_err_r);
   a_fetch_not_at_tail :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rreq_valid |-> i_ctx_free);
+
+  // A fetch is decided with ENABLE set, even when ENABLE clears in that edge
+  a_fetch_start_enabled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (state_r == FETCH_REQ) && $past(
+      state_r == FETCH_IDLE
+  ) |-> $past(
+      i_enable
+  ) && o_fetch_busy);
+  c_ctl_enable_clear_at_fetch :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) (state_r == FETCH_REQ) && $past(
+      state_r == FETCH_IDLE
+  ) && !i_enable);
 `endif
 
 endmodule
