@@ -20,6 +20,7 @@ kr_ctl_pcw          Point-cloud writer and per-frame record counters
 kr_axi_mgr          Address arbitration, write buffers, write and response paths
 kr_axi_rob          Read ID pool and reorder buffer
 kr_ctl_counter      32-bit counter split into two 16-bit halves
+kr_ctl_pkg          Widths of the unit, tuning bank and descriptor word layouts
 =================== ===========================================================
 
 Everything seen at the ports follows Karratha-RSP Interface, sections 2.3 to 6.

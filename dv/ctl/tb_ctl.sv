@@ -1368,6 +1368,25 @@ module tb_ctl;
     expect_reg(R_STATUS, 32'h100, 32'h100);
     if (ctx_cfg[0].dc_shift != 4'd5) fail("first frame changed its captured bank");
 
+    // Third frame takes the pending commit and not the shadow write of its
+    // start cycle. The fourth frame starts with no commit pending, so a commit
+    // written in its start cycle is left for the next start.
+    put_descriptor(2, 2);
+    put_descriptor(3, 3);
+    wr(R_RING_TAIL, 32'd4);
+    wr(R_CTRL, 32'h1);
+    wr(R_DC_SHIFT, 32'd11);
+    while (!arm_valid) cycles(1);
+    write_at_frame_start(R_DC_SHIFT, 32'd12, ctx);
+    if (ctx_cfg[ctx].dc_shift != 4'd11) fail("third frame did not take the pending bank");
+    expect_reg(R_STATUS, 32'h0, 32'h100);
+    while (!arm_valid) cycles(1);
+    write_at_frame_start(R_SHADOW_COMMIT, 32'h1, ctx);
+    if (ctx_cfg[ctx].dc_shift != 4'd11) fail("fourth frame took a commit of its start cycle");
+    expect_reg(R_STATUS, 32'h100, 32'h100);
+    expect_reg(R_DC_SHIFT, 32'd12);
+    wr(R_CTRL, 32'h0);
+
     // Interrupt set wins over its W1C clear; discard counter clear and count meet
     discard_chirp = 1'b1;
     @(negedge i_clk);

@@ -35,6 +35,7 @@ prep -top kr_axi_mgr_formal
 
 [files]
 rtl/pkg/kr_pkg.sv rtl/pkg/kr_pkg.sv
+rtl/ctl/kr_ctl_pkg.sv rtl/ctl/kr_ctl_pkg.sv
 rtl/common/kr_ram_1r1w.sv rtl/common/kr_ram_1r1w.sv
 rtl/common/kr_fifo.sv rtl/common/kr_fifo.sv
 rtl/common/kr_skid.sv rtl/common/kr_skid.sv

@@ -1,4 +1,5 @@
 rtl/pkg/kr_pkg.sv
+rtl/ctl/kr_ctl_pkg.sv
 rtl/common/kr_ram_1r1w.sv
 rtl/common/kr_fifo.sv
 rtl/ctl/kr_axi_rob.sv

@@ -55,6 +55,7 @@ prep -top kr_axi_rob_formal
 
 [files]
 rtl/pkg/kr_pkg.sv rtl/pkg/kr_pkg.sv
+rtl/ctl/kr_ctl_pkg.sv rtl/ctl/kr_ctl_pkg.sv
 rtl/common/kr_ram_1r1w.sv rtl/common/kr_ram_1r1w.sv
 rtl/common/kr_fifo.sv rtl/common/kr_fifo.sv
 rtl/ctl/kr_axi_rob.sv rtl/ctl/kr_axi_rob.sv

@@ -17,6 +17,7 @@ prep -top kr_ctl_sched_formal
 
 [files]
 rtl/pkg/kr_pkg.sv rtl/pkg/kr_pkg.sv
+rtl/ctl/kr_ctl_pkg.sv rtl/ctl/kr_ctl_pkg.sv
 rtl/ctl/kr_ctl_counter.sv rtl/ctl/kr_ctl_counter.sv
 rtl/ctl/kr_ctl_sched.sv rtl/ctl/kr_ctl_sched.sv
 formal/ctl/kr_ctl_sched_props.sv formal/ctl/kr_ctl_sched_props.sv

@@ -1,3 +1,4 @@
+rtl/ctl/kr_ctl_pkg.sv
 rtl/ctl/kr_ctl_counter.sv
 rtl/ctl/kr_axi_rob.sv
 rtl/ctl/kr_axi_mgr.sv

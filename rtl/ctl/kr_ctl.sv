@@ -3,7 +3,7 @@
 // ============================================================================
 
 module kr_ctl
-  import kr_pkg::*;
+  import kr_pkg::*, kr_ctl_pkg::*;
 (
     input  logic                           i_clk,
     input  logic                           i_rst_n,
@@ -70,20 +70,20 @@ module kr_ctl
     input  logic                           i_acq_end_valid,
     input  logic        [       CTX_W-1:0] i_acq_end_ctx,
     input  input_err_e                     i_acq_end_err,
-    input  logic        [            12:0] i_acq_end_chirp,
-    input  logic        [            31:0] i_acq_end_sat_count,
-    input  logic        [            31:0] i_acq_end_blank_count,
+    input  logic        [     CHIRP_W-1:0] i_acq_end_chirp,
+    input  logic        [     COUNT_W-1:0] i_acq_end_sat_count,
+    input  logic        [     COUNT_W-1:0] i_acq_end_blank_count,
     input  logic                           i_discard_chirp,
     input  logic                           i_acq_done_valid,
     input  logic        [       CTX_W-1:0] i_acq_done_ctx,
-    input  logic        [            15:0] i_acq_done_ecc_corr,
-    input  logic        [            15:0] i_acq_done_ecc_uncorr,
+    input  logic        [ ECC_COUNT_W-1:0] i_acq_done_ecc_corr,
+    input  logic        [ ECC_COUNT_W-1:0] i_acq_done_ecc_uncorr,
     // Processing
     output logic                           o_proc_start,
     output logic        [       CTX_W-1:0] o_proc_ctx,
     output logic                           o_proc_abort,
     input  logic                           i_proc_idle,
-    input  logic        [            31:0] i_det_total,
+    input  logic        [     COUNT_W-1:0] i_det_total,
     input  logic                           i_det_overflow,
     input  logic                           i_det_eof,
     // Point records
@@ -123,7 +123,7 @@ module kr_ctl
     output mem_rdata_t                     o_snap_rdata
 );
 
-  localparam int INDEX_W = 13;
+  localparam int INDEX_W = RING_INDEX_W;
   localparam int CLIENT_W = 2;
   localparam int NUM_RD = 3;
   localparam int NUM_WR = 4;
@@ -143,71 +143,71 @@ module kr_ctl
   // Internal nets
   // ==========================================================================
 
-  logic                             enable;
-  logic                             stop;
-  logic       [    PAGE_W-1:0]      ring_page;
-  logic       [           3:0]      log2_entries;
-  logic       [   INDEX_W-1:0]      ring_tail;
-  logic       [   INDEX_W-1:0]      ring_head;
-  logic                             ring_restart;
-  logic                             ring_halted;
-  logic                             fetch_busy;
-  logic                             axi_idle;
-  logic                             acquiring;
-  logic                             processing;
-  logic       [      NCTX-1:0]      ctx_busy;
-  logic       [      NCTX-1:0]      ctx_started;
-  logic       [      NCTX-1:0]      mem_ctx_busy;
-  frame_cfg_t [      NCTX-1:0]      ctx_tuning;
-  frame_cfg_t [      NCTX-1:0]      ctx_desc;
-  logic       [  NCFG_RAM-1:0][1:0] bank_latched;
-  logic                             retire;
-  logic                             retire_overflow;
-  logic                             retire_error;
-  logic                             fetch_err;
-  logic       [           7:0]      fetch_err_code;
-  logic       [AXI_ADDR_W-1:0]      fetch_err_addr;
-  logic       [   INDEX_W-1:0]      fetch_err_index;
-  logic                             status_err;
-  logic       [           7:0]      status_err_code;
-  logic       [AXI_ADDR_W-1:0]      status_err_addr;
-  logic       [   INDEX_W-1:0]      status_err_index;
-  logic       [          15:0]      status_err_frame_id;
-  logic                             ctx_free;
-  logic       [     CTX_W-1:0]      ctx_next;
-  logic                             desc_valid;
-  logic                             desc_ok;
-  logic       [   INDEX_W-1:0]      desc_index;
-  frame_cfg_t                       desc_cfg;
-  logic                             pcw_done;
-  logic       [          31:0]      pcw_records;
-  logic       [          31:0]      pcw_dropped;
-  logic       [          31:0]      pcw_refined;
+  logic                                       enable;
+  logic                                       stop;
+  logic       [        PAGE_W-1:0]            ring_page;
+  logic       [LOG2_ENTRIES_W-1:0]            log2_entries;
+  logic       [       INDEX_W-1:0]            ring_tail;
+  logic       [       INDEX_W-1:0]            ring_head;
+  logic                                       ring_restart;
+  logic                                       ring_halted;
+  logic                                       fetch_busy;
+  logic                                       axi_idle;
+  logic                                       acquiring;
+  logic                                       processing;
+  logic       [          NCTX-1:0]            ctx_busy;
+  logic       [          NCTX-1:0]            ctx_started;
+  logic       [          NCTX-1:0]            mem_ctx_busy;
+  frame_cfg_t [          NCTX-1:0]            ctx_tuning;
+  frame_cfg_t [          NCTX-1:0]            ctx_desc;
+  logic       [      NCFG_RAM-1:0][NBANK-1:0] bank_latched;
+  logic                                       retire;
+  logic                                       retire_overflow;
+  logic                                       retire_error;
+  logic                                       fetch_err;
+  logic       [      STATUS_W-1:0]            fetch_err_code;
+  logic       [    AXI_ADDR_W-1:0]            fetch_err_addr;
+  logic       [       INDEX_W-1:0]            fetch_err_index;
+  logic                                       status_err;
+  logic       [      STATUS_W-1:0]            status_err_code;
+  logic       [    AXI_ADDR_W-1:0]            status_err_addr;
+  logic       [       INDEX_W-1:0]            status_err_index;
+  logic       [    FRAME_ID_W-1:0]            status_err_frame_id;
+  logic                                       ctx_free;
+  logic       [         CTX_W-1:0]            ctx_next;
+  logic                                       desc_valid;
+  logic                                       desc_ok;
+  logic       [       INDEX_W-1:0]            desc_index;
+  frame_cfg_t                                 desc_cfg;
+  logic                                       pcw_done;
+  logic       [       COUNT_W-1:0]            pcw_records;
+  logic       [       COUNT_W-1:0]            pcw_dropped;
+  logic       [       COUNT_W-1:0]            pcw_refined;
 
-  logic       [    NUM_RD-1:0]      rreq_valid;
-  logic       [    NUM_RD-1:0]      rreq_ready;
-  mem_req_t   [    NUM_RD-1:0]      rreq;
-  logic       [    NUM_RD-1:0]      rdata_valid;
-  logic       [    NUM_RD-1:0]      rdata_ready;
-  mem_rdata_t [    NUM_RD-1:0]      rdata;
-  logic       [    NUM_WR-1:0]      wreq_valid;
-  logic       [    NUM_WR-1:0]      wreq_ready;
-  mem_req_t   [    NUM_WR-1:0]      wreq;
-  logic       [    NUM_WR-1:0]      wdata_valid;
-  logic       [    NUM_WR-1:0]      wdata_ready;
-  mem_wdata_t [    NUM_WR-1:0]      wdata;
-  logic       [    NUM_WR-1:0]      bresp_valid;
-  mem_bresp_t [    NUM_WR-1:0]      bresp;
-  logic                             rd_err_valid;
-  logic       [  CLIENT_W-1:0]      rd_err_client;
-  logic       [     CTX_W-1:0]      rd_err_ctx;
-  logic       [           1:0]      rd_err_resp;
-  logic       [AXI_ADDR_W-1:0]      rd_err_addr;
-  logic                             wr_err_valid;
-  logic       [  CLIENT_W-1:0]      wr_err_client;
-  logic       [     CTX_W-1:0]      wr_err_ctx;
-  logic       [           1:0]      wr_err_resp;
-  logic       [AXI_ADDR_W-1:0]      wr_err_addr;
+  logic       [        NUM_RD-1:0]            rreq_valid;
+  logic       [        NUM_RD-1:0]            rreq_ready;
+  mem_req_t   [        NUM_RD-1:0]            rreq;
+  logic       [        NUM_RD-1:0]            rdata_valid;
+  logic       [        NUM_RD-1:0]            rdata_ready;
+  mem_rdata_t [        NUM_RD-1:0]            rdata;
+  logic       [        NUM_WR-1:0]            wreq_valid;
+  logic       [        NUM_WR-1:0]            wreq_ready;
+  mem_req_t   [        NUM_WR-1:0]            wreq;
+  logic       [        NUM_WR-1:0]            wdata_valid;
+  logic       [        NUM_WR-1:0]            wdata_ready;
+  mem_wdata_t [        NUM_WR-1:0]            wdata;
+  logic       [        NUM_WR-1:0]            bresp_valid;
+  mem_bresp_t [        NUM_WR-1:0]            bresp;
+  logic                                       rd_err_valid;
+  logic       [      CLIENT_W-1:0]            rd_err_client;
+  logic       [         CTX_W-1:0]            rd_err_ctx;
+  logic       [               1:0]            rd_err_resp;
+  logic       [    AXI_ADDR_W-1:0]            rd_err_addr;
+  logic                                       wr_err_valid;
+  logic       [      CLIENT_W-1:0]            wr_err_client;
+  logic       [         CTX_W-1:0]            wr_err_ctx;
+  logic       [               1:0]            wr_err_resp;
+  logic       [    AXI_ADDR_W-1:0]            wr_err_addr;
 
   // ==========================================================================
   // Context configuration
@@ -535,17 +535,17 @@ module kr_ctl
   // Simultaneous events
   // ==========================================================================
 
-  logic                     ram_store;
-  logic                     arm_valid_q;
-  logic                     arm_first;
-  logic                     arm_first_q;
-  logic [NCFG_RAM-1:0]      arm_bank;
-  logic [NCFG_RAM-1:0]      arm_bank_q;
-  logic [NCFG_RAM-1:0][1:0] latched_q;
-  logic                     arm_banks_latched;
-  logic                     store_meets_arm;
-  logic                     store_latched;
-  logic                     store_latched_before;
+  logic                           ram_store;
+  logic                           arm_valid_q;
+  logic                           arm_first;
+  logic                           arm_first_q;
+  logic [NCFG_RAM-1:0]            arm_bank;
+  logic [NCFG_RAM-1:0]            arm_bank_q;
+  logic [NCFG_RAM-1:0][NBANK-1:0] latched_q;
+  logic                           arm_banks_latched;
+  logic                           store_meets_arm;
+  logic                           store_latched;
+  logic                           store_latched_before;
 
   always_ff @(posedge i_clk) begin
     arm_valid_q <= o_arm_valid;
@@ -578,10 +578,13 @@ module kr_ctl
                            (o_ram_wr.bank == arm_bank[o_ram_wr.ram]);
 
   // CTRL write clearing ENABLE against the start of a descriptor fetch
+  // A fetch ends by taking a context that was free or by halting the ring
   a_fetch_ends_in_context :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
       fetch_busy
-  ) && !fetch_busy |-> (ctx_busy != '0) || ring_halted);
+  ) && !fetch_busy |-> ((ctx_busy & ~$past(
+      ctx_busy
+  )) != '0) || ring_halted);
 
   // RAM_DATA store against the arm of a frame that latches its bank
   a_store_before_arm_latch :

@@ -3,33 +3,33 @@
 // ============================================================================
 
 module kr_ctl_pcw
-  import kr_pkg::*;
+  import kr_pkg::*, kr_ctl_pkg::*;
 (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
     // Frame
-    input  logic                    i_proc_start,
-    input  logic       [ CTX_W-1:0] i_proc_ctx,
-    input  logic       [PAGE_W-1:0] i_pc_page,
-    input  logic       [ DET_W-1:0] i_record_limit,
-    input  logic                    i_abort,
+    input  logic                     i_proc_start,
+    input  logic       [  CTX_W-1:0] i_proc_ctx,
+    input  logic       [ PAGE_W-1:0] i_pc_page,
+    input  logic       [  DET_W-1:0] i_record_limit,
+    input  logic                     i_abort,
     // Records
-    input  logic                    i_pc_valid,
-    output logic                    o_pc_ready,
-    input  pc_item_t                i_pc,
+    input  logic                     i_pc_valid,
+    output logic                     o_pc_ready,
+    input  pc_item_t                 i_pc,
     // Write client
-    output logic                    o_wreq_valid,
-    input  logic                    i_wreq_ready,
-    output mem_req_t                o_wreq,
-    output logic                    o_wdata_valid,
-    input  logic                    i_wdata_ready,
-    output mem_wdata_t              o_wdata,
-    input  logic                    i_bresp_valid,
+    output logic                     o_wreq_valid,
+    input  logic                     i_wreq_ready,
+    output mem_req_t                 o_wreq,
+    output logic                     o_wdata_valid,
+    input  logic                     i_wdata_ready,
+    output mem_wdata_t               o_wdata,
+    input  logic                     i_bresp_valid,
     // Frame closed
-    output logic                    o_done,
-    output logic       [      31:0] o_records,
-    output logic       [      31:0] o_dropped,
-    output logic       [      31:0] o_refined
+    output logic                     o_done,
+    output logic       [COUNT_W-1:0] o_records,
+    output logic       [COUNT_W-1:0] o_dropped,
+    output logic       [COUNT_W-1:0] o_refined
 );
 
   localparam int REC_W = $bits(pc_rec_t);
@@ -195,7 +195,7 @@ module kr_ctl_pcw
   assign o_wdata_valid = beat_valid_r;
   assign o_wdata       = beat_r;
   assign o_done        = done_r;
-  assign o_records     = 32'(count_r);
+  assign o_records     = COUNT_W'(count_r);
 
   // ==========================================================================
   // Counters

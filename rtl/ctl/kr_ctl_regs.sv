@@ -3,66 +3,66 @@
 // ============================================================================
 
 module kr_ctl_regs
-  import kr_pkg::*;
+  import kr_pkg::*, kr_ctl_pkg::*;
 #(
-    localparam int INDEX_W = 13
+    localparam int INDEX_W = RING_INDEX_W
 ) (
-    input  logic                                i_clk,
-    input  logic                                i_rst_n,
+    input  logic                                        i_clk,
+    input  logic                                        i_rst_n,
     // APB4 subordinate
-    input  logic                                i_apb_psel,
-    input  logic                                i_apb_penable,
-    input  logic                                i_apb_pwrite,
-    input  logic        [  APB_ADDR_W-1:0]      i_apb_paddr,
-    input  logic        [  APB_DATA_W-1:0]      i_apb_pwdata,
-    input  logic        [APB_DATA_W/8-1:0]      i_apb_pstrb,
-    output logic        [  APB_DATA_W-1:0]      o_apb_prdata,
-    output logic                                o_apb_pready,
-    output logic                                o_apb_pslverr,
+    input  logic                                        i_apb_psel,
+    input  logic                                        i_apb_penable,
+    input  logic                                        i_apb_pwrite,
+    input  logic        [    APB_ADDR_W-1:0]            i_apb_paddr,
+    input  logic        [    APB_DATA_W-1:0]            i_apb_pwdata,
+    input  logic        [  APB_DATA_W/8-1:0]            i_apb_pstrb,
+    output logic        [    APB_DATA_W-1:0]            o_apb_prdata,
+    output logic                                        o_apb_pready,
+    output logic                                        o_apb_pslverr,
     // Control
-    output logic                                o_enable,
-    output logic                                o_stop,
-    output logic        [      PAGE_W-1:0]      o_ring_page,
-    output logic        [             3:0]      o_log2_entries,
-    output logic        [     INDEX_W-1:0]      o_ring_tail,
-    output logic        [     INDEX_W-1:0]      o_ring_head,
-    output logic                                o_ring_restart,
-    output logic                                o_ring_halted,
-    input  logic                                i_ring_halt,
-    input  logic                                i_fetch_busy,
+    output logic                                        o_enable,
+    output logic                                        o_stop,
+    output logic        [        PAGE_W-1:0]            o_ring_page,
+    output logic        [LOG2_ENTRIES_W-1:0]            o_log2_entries,
+    output logic        [       INDEX_W-1:0]            o_ring_tail,
+    output logic        [       INDEX_W-1:0]            o_ring_head,
+    output logic                                        o_ring_restart,
+    output logic                                        o_ring_halted,
+    input  logic                                        i_ring_halt,
+    input  logic                                        i_fetch_busy,
     // Status
-    input  logic                                i_axi_idle,
-    input  logic                                i_acquiring,
-    input  logic                                i_processing,
-    input  logic        [        NCTX-1:0]      i_ctx_busy,
+    input  logic                                        i_axi_idle,
+    input  logic                                        i_acquiring,
+    input  logic                                        i_processing,
+    input  logic        [          NCTX-1:0]            i_ctx_busy,
     // Tuning banks
-    input  logic                                i_frame_start,
-    input  logic        [       CTX_W-1:0]      i_frame_start_ctx,
-    input  logic        [        NCTX-1:0]      i_ctx_started,
-    output frame_cfg_t  [        NCTX-1:0]      o_ctx_tuning,
+    input  logic                                        i_frame_start,
+    input  logic        [         CTX_W-1:0]            i_frame_start_ctx,
+    input  logic        [          NCTX-1:0]            i_ctx_started,
+    output frame_cfg_t  [          NCTX-1:0]            o_ctx_tuning,
     // Configuration RAM loads
-    input  logic        [    NCFG_RAM-1:0][1:0] i_bank_latched,
-    output logic                                o_ram_wr_valid,
-    output cfg_ram_wr_t                         o_ram_wr,
+    input  logic        [      NCFG_RAM-1:0][NBANK-1:0] i_bank_latched,
+    output logic                                        o_ram_wr_valid,
+    output cfg_ram_wr_t                                 o_ram_wr,
     // Frame retire
-    input  logic                                i_retire,
-    input  logic                                i_retire_overflow,
-    input  logic                                i_retire_error,
+    input  logic                                        i_retire,
+    input  logic                                        i_retire_overflow,
+    input  logic                                        i_retire_error,
     // Error capture
-    input  logic                                i_fetch_err,
-    input  logic        [             7:0]      i_fetch_err_code,
-    input  logic        [  AXI_ADDR_W-1:0]      i_fetch_err_addr,
-    input  logic        [     INDEX_W-1:0]      i_fetch_err_index,
-    input  logic                                i_status_err,
-    input  logic        [             7:0]      i_status_err_code,
-    input  logic        [  AXI_ADDR_W-1:0]      i_status_err_addr,
-    input  logic        [     INDEX_W-1:0]      i_status_err_index,
-    input  logic        [            15:0]      i_status_err_frame_id,
-    input  logic                                i_discard_chirp,
+    input  logic                                        i_fetch_err,
+    input  logic        [      STATUS_W-1:0]            i_fetch_err_code,
+    input  logic        [    AXI_ADDR_W-1:0]            i_fetch_err_addr,
+    input  logic        [       INDEX_W-1:0]            i_fetch_err_index,
+    input  logic                                        i_status_err,
+    input  logic        [      STATUS_W-1:0]            i_status_err_code,
+    input  logic        [    AXI_ADDR_W-1:0]            i_status_err_addr,
+    input  logic        [       INDEX_W-1:0]            i_status_err_index,
+    input  logic        [    FRAME_ID_W-1:0]            i_status_err_frame_id,
+    input  logic                                        i_discard_chirp,
     // Interrupts
-    output logic                                o_irq_done,
-    output logic                                o_irq_overflow,
-    output logic                                o_irq_error
+    output logic                                        o_irq_done,
+    output logic                                        o_irq_overflow,
+    output logic                                        o_irq_error
 );
 
   // ==========================================================================
@@ -102,19 +102,41 @@ module kr_ctl_regs
   localparam logic [APB_ADDR_W-1:0] ADDR_RAM_CTRL = 16'h100;
   localparam logic [APB_ADDR_W-1:0] ADDR_RAM_DATA = 16'h104;
 
-  localparam logic [31:0] ID_VALUE = 32'h4B52_5350;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
-  localparam int LOG2_ENTRIES_MIN = 1;
-  localparam int LOG2_ENTRIES_MAX = 12;
+  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4B52_5350;
+  localparam logic [APB_DATA_W-1:0] VERSION_VALUE = 32'h0001_0000;
   localparam int JAC_ITER_MIN = 4;
   localparam int JAC_ITER_MAX = 27;
   localparam int IRQ_DONE = 0;
   localparam int IRQ_OVERFLOW = 1;
   localparam int IRQ_ERROR = 2;
+  localparam int NUM_IRQ = 3;
+  localparam int ERR_CLASS_W = 2;
+  localparam int NUM_ERR_CLASS = 3;
+  localparam logic [ERR_CLASS_W-1:0] CLASS_FETCH = 2'd0;
+  localparam logic [ERR_CLASS_W-1:0] CLASS_STATUS = 2'd1;
+  localparam logic [ERR_CLASS_W-1:0] CLASS_DISCARD = 2'd2;
+  localparam int RAM_SEL_W = $bits(cfg_ram_e);
+  localparam int PAGE_LSB = AXI_ADDR_W - PAGE_W;
+  localparam int PAGE_LO_W = APB_DATA_W - PAGE_LSB;
+  localparam int PAGE_HI_W = PAGE_W - PAGE_LO_W;
+  localparam int ERR_ADDR_HI_W = AXI_ADDR_W - APB_DATA_W;
+
+  // Field positions of the register map
+  localparam int CTRL_ENABLE = 0;
+  localparam int CTRL_STOP = 1;
+  localparam int STATUS_AXI_IDLE = 0;
+  localparam int STATUS_RING_HALTED = 1;
+  localparam int STATUS_ACQUIRING = 2;
+  localparam int STATUS_PROCESSING = 3;
+  localparam int STATUS_CONTEXTS_LSB = 4;
+  localparam int STATUS_COMMIT_PENDING = 8;
+  localparam int COMMIT_BIT = 0;
+  localparam int JAC_SWEEPS_LSB = 8;
+  localparam int ERR_CLASS_LSB = 8;
   localparam int ERR_VALID_BIT = 31;
-  localparam logic [1:0] CLASS_FETCH = 2'd0;
-  localparam logic [1:0] CLASS_STATUS = 2'd1;
-  localparam logic [1:0] CLASS_DISCARD = 2'd2;
+  localparam int ERR_KNOWN_BIT = 31;
+  localparam int RAM_BANK_BIT = 3;
+  localparam int RAM_ADDR_LSB = 16;
 
   localparam int RWIN_WORDS = 2048;
   localparam int DWIN_WORDS = 512;
@@ -122,35 +144,19 @@ module kr_ctl_regs
   localparam int STEER_WORDS = 8192;
   localparam int UCODE_WORDS = 512;
 
-  // Tuning bank, one copy each for shadow, active and every context
-  typedef struct packed {
-    logic [3:0]  dc_shift;
-    logic [15:0] frame_gap;
-    logic [23:0] chirp_timeout;
-    logic [15:0] intf_thresh;
-    logic [7:0]  intf_taper;
-    logic [15:0] cfar_scale_d;
-    logic [15:0] cfar_scale_r;
-    logic [15:0] refine_thresh;
-    logic [15:0] order_thresh;
-    logic [15:0] music_step;
-    logic [4:0]  jac_iter;
-    logic [3:0]  jac_sweeps;
-  } tuning_t;
-
   localparam tuning_t TUNING_RESET = '{
-      dc_shift: 4'd8,
-      frame_gap: 16'd256,
-      chirp_timeout: 24'd65536,
-      intf_thresh: 16'd0,
-      intf_taper: 8'd0,
-      cfar_scale_d: 16'h3000,
-      cfar_scale_r: 16'h3000,
-      refine_thresh: 16'd0,
-      order_thresh: 16'd0,
-      music_step: 16'd0,
-      jac_iter: 5'd22,
-      jac_sweeps: 4'd6
+      dc_shift: DC_SHIFT_W'(8),
+      frame_gap: FRAME_GAP_W'(256),
+      chirp_timeout: CHIRP_TIMEOUT_W'(65536),
+      intf_thresh: '0,
+      intf_taper: '0,
+      cfar_scale_d: CFAR_SCALE_W'('h3000),
+      cfar_scale_r: CFAR_SCALE_W'('h3000),
+      refine_thresh: '0,
+      order_thresh: '0,
+      music_step: '0,
+      jac_iter: JAC_ITER_W'(22),
+      jac_sweeps: JAC_SWEEPS_W'(6)
   };
 
   // ==========================================================================
@@ -160,28 +166,28 @@ module kr_ctl_regs
   logic                         enable_r;
   logic                         stop_r;
   logic    [        PAGE_W-1:0] ring_page_r;
-  logic    [               3:0] log2_entries_r;
+  logic    [LOG2_ENTRIES_W-1:0] log2_entries_r;
   logic    [       INDEX_W-1:0] tail_r;
   logic    [       INDEX_W-1:0] head_r;
   logic                         halted_r;
-  logic    [               2:0] irq_status_r;
-  logic    [               2:0] irq_enable_r;
+  logic    [       NUM_IRQ-1:0] irq_status_r;
+  logic    [       NUM_IRQ-1:0] irq_enable_r;
   logic                         commit_pending_r;
   tuning_t                      shadow_r;
   tuning_t                      active_r;
   tuning_t                      ctx_tuning_r     [NCTX];
   logic                         err_valid_r;
-  logic    [               7:0] err_code_r;
-  logic    [               1:0] err_class_r;
+  logic    [      STATUS_W-1:0] err_code_r;
+  logic    [   ERR_CLASS_W-1:0] err_class_r;
   logic    [    AXI_ADDR_W-1:0] err_addr_r;
   logic    [       INDEX_W-1:0] err_index_r;
-  logic    [              15:0] err_frame_id_r;
+  logic    [    FRAME_ID_W-1:0] err_frame_id_r;
   logic                         err_known_r;
-  logic    [               2:0] ram_sel_r;
+  logic    [     RAM_SEL_W-1:0] ram_sel_r;
   logic                         ram_bank_r;
   logic    [CFG_RAM_ADDR_W-1:0] ram_addr_r;
-  logic    [              31:0] discard_count;
-  logic    [              31:0] frame_count;
+  logic    [       COUNT_W-1:0] discard_count;
+  logic    [       COUNT_W-1:0] frame_count;
   logic                         discard_clear;
 
   // ==========================================================================
@@ -198,10 +204,10 @@ module kr_ctl_regs
   logic    [       INDEX_W-1:0] tail_occupancy;
   logic    [       INDEX_W-1:0] head_occupancy;
   logic                         ring_locked;
-  logic    [              31:0] read_data;
+  logic    [    APB_DATA_W-1:0] read_data;
   logic                         read_known;
   logic                         write_refused;
-  logic    [              31:0] prdata_r;
+  logic    [    APB_DATA_W-1:0] prdata_r;
   logic                         slverr_r;
   logic                         ram_data_wr_r;
   logic                         ram_wait_r;
@@ -209,7 +215,7 @@ module kr_ctl_regs
 
   assign setup          = i_apb_psel && !i_apb_penable;
   assign access         = i_apb_psel && i_apb_penable;
-  assign index_mask     = INDEX_W'((14'd2 << log2_entries_r) - 14'd1);
+  assign index_mask     = INDEX_W'(((INDEX_W + 1)'(2) << log2_entries_r) - 1'b1);
   assign ring_entries   = INDEX_W'(1) << log2_entries_r;
   assign written_index  = i_apb_pwdata[INDEX_W-1:0];
   assign index_outside  = (written_index & ~index_mask) != '0;
@@ -230,55 +236,58 @@ module kr_ctl_regs
     case (i_apb_paddr)
       ADDR_ID:             read_data = ID_VALUE;
       ADDR_VERSION:        read_data = VERSION_VALUE;
-      ADDR_CTRL:           read_data[1:0] = {stop_r, enable_r};
-      ADDR_STATUS: begin
-        read_data[0]   = i_axi_idle;
-        read_data[1]   = halted_r;
-        read_data[2]   = i_acquiring;
-        read_data[3]   = i_processing;
-        read_data[7:4] = i_ctx_busy;
-        read_data[8]   = commit_pending_r;
+      ADDR_CTRL: begin
+        read_data[CTRL_ENABLE] = enable_r;
+        read_data[CTRL_STOP]   = stop_r;
       end
-      ADDR_RING_BASE_LO:   read_data[31:12] = ring_page_r[19:0];
-      ADDR_RING_BASE_HI:   read_data[7:0] = ring_page_r[27:20];
-      ADDR_RING_SIZE:      read_data[3:0] = log2_entries_r;
+      ADDR_STATUS: begin
+        read_data[STATUS_AXI_IDLE]           = i_axi_idle;
+        read_data[STATUS_RING_HALTED]        = halted_r;
+        read_data[STATUS_ACQUIRING]          = i_acquiring;
+        read_data[STATUS_PROCESSING]         = i_processing;
+        read_data[STATUS_CONTEXTS_LSB+:NCTX] = i_ctx_busy;
+        read_data[STATUS_COMMIT_PENDING]     = commit_pending_r;
+      end
+      ADDR_RING_BASE_LO:   read_data[PAGE_LSB+:PAGE_LO_W] = ring_page_r[PAGE_LO_W-1:0];
+      ADDR_RING_BASE_HI:   read_data[PAGE_HI_W-1:0] = ring_page_r[PAGE_W-1:PAGE_LO_W];
+      ADDR_RING_SIZE:      read_data[LOG2_ENTRIES_W-1:0] = log2_entries_r;
       ADDR_RING_TAIL:      read_data[INDEX_W-1:0] = tail_r;
       ADDR_RING_HEAD:      read_data[INDEX_W-1:0] = head_r;
-      ADDR_IRQ_STATUS:     read_data[2:0] = irq_status_r;
-      ADDR_IRQ_ENABLE:     read_data[2:0] = irq_enable_r;
-      ADDR_SHADOW_COMMIT:  read_data[0] = commit_pending_r;
-      ADDR_DC_SHIFT:       read_data[3:0] = shadow_r.dc_shift;
-      ADDR_FRAME_GAP:      read_data[15:0] = shadow_r.frame_gap;
-      ADDR_CHIRP_TIMEOUT:  read_data[23:0] = shadow_r.chirp_timeout;
-      ADDR_INTF_THRESH:    read_data[15:0] = shadow_r.intf_thresh;
-      ADDR_INTF_TAPER:     read_data[7:0] = shadow_r.intf_taper;
-      ADDR_CFAR_SCALE_D:   read_data[15:0] = shadow_r.cfar_scale_d;
-      ADDR_CFAR_SCALE_R:   read_data[15:0] = shadow_r.cfar_scale_r;
-      ADDR_REFINE_THRESH:  read_data[15:0] = shadow_r.refine_thresh;
-      ADDR_ORDER_THRESH:   read_data[15:0] = shadow_r.order_thresh;
-      ADDR_MUSIC_STEP:     read_data[15:0] = shadow_r.music_step;
+      ADDR_IRQ_STATUS:     read_data[NUM_IRQ-1:0] = irq_status_r;
+      ADDR_IRQ_ENABLE:     read_data[NUM_IRQ-1:0] = irq_enable_r;
+      ADDR_SHADOW_COMMIT:  read_data[COMMIT_BIT] = commit_pending_r;
+      ADDR_DC_SHIFT:       read_data[DC_SHIFT_W-1:0] = shadow_r.dc_shift;
+      ADDR_FRAME_GAP:      read_data[FRAME_GAP_W-1:0] = shadow_r.frame_gap;
+      ADDR_CHIRP_TIMEOUT:  read_data[CHIRP_TIMEOUT_W-1:0] = shadow_r.chirp_timeout;
+      ADDR_INTF_THRESH:    read_data[INTF_THRESH_W-1:0] = shadow_r.intf_thresh;
+      ADDR_INTF_TAPER:     read_data[INTF_TAPER_W-1:0] = shadow_r.intf_taper;
+      ADDR_CFAR_SCALE_D:   read_data[CFAR_SCALE_W-1:0] = shadow_r.cfar_scale_d;
+      ADDR_CFAR_SCALE_R:   read_data[CFAR_SCALE_W-1:0] = shadow_r.cfar_scale_r;
+      ADDR_REFINE_THRESH:  read_data[REFINE_THRESH_W-1:0] = shadow_r.refine_thresh;
+      ADDR_ORDER_THRESH:   read_data[ORDER_THRESH_W-1:0] = shadow_r.order_thresh;
+      ADDR_MUSIC_STEP:     read_data[MUSIC_STEP_W-1:0] = shadow_r.music_step;
       ADDR_JAC_CTRL: begin
-        read_data[4:0]  = shadow_r.jac_iter;
-        read_data[11:8] = shadow_r.jac_sweeps;
+        read_data[JAC_ITER_W-1:0]               = shadow_r.jac_iter;
+        read_data[JAC_SWEEPS_LSB+:JAC_SWEEPS_W] = shadow_r.jac_sweeps;
       end
       ADDR_ERR_STATUS: begin
-        read_data[7:0]           = err_code_r;
-        read_data[9:8]           = err_class_r;
-        read_data[ERR_VALID_BIT] = err_valid_r;
+        read_data[STATUS_W-1:0]               = err_code_r;
+        read_data[ERR_CLASS_LSB+:ERR_CLASS_W] = err_class_r;
+        read_data[ERR_VALID_BIT]              = err_valid_r;
       end
-      ADDR_ERR_ADDR_LO:    read_data = err_addr_r[31:0];
-      ADDR_ERR_ADDR_HI:    read_data[7:0] = err_addr_r[39:32];
+      ADDR_ERR_ADDR_LO:    read_data = err_addr_r[APB_DATA_W-1:0];
+      ADDR_ERR_ADDR_HI:    read_data[ERR_ADDR_HI_W-1:0] = err_addr_r[AXI_ADDR_W-1:APB_DATA_W];
       ADDR_ERR_RING_INDEX: read_data[INDEX_W-1:0] = err_index_r;
       ADDR_ERR_FRAME_ID: begin
-        read_data[15:0] = err_frame_id_r;
-        read_data[31]   = err_known_r;
+        read_data[FRAME_ID_W-1:0] = err_frame_id_r;
+        read_data[ERR_KNOWN_BIT]  = err_known_r;
       end
       ADDR_DISCARD_COUNT:  read_data = discard_count;
       ADDR_FRAME_COUNT:    read_data = frame_count;
       ADDR_RAM_CTRL: begin
-        read_data[2:0]   = ram_sel_r;
-        read_data[3]     = ram_bank_r;
-        read_data[29:16] = ram_addr_r;
+        read_data[RAM_SEL_W-1:0]                = ram_sel_r;
+        read_data[RAM_BANK_BIT]                 = ram_bank_r;
+        read_data[RAM_ADDR_LSB+:CFG_RAM_ADDR_W] = ram_addr_r;
       end
       ADDR_RAM_DATA:       read_data = '0;
       default:             read_known = 1'b0;
@@ -293,13 +302,15 @@ module kr_ctl_regs
         if (ring_locked) write_refused = 1'b1;
       end
       ADDR_RING_SIZE: begin
-        if (ring_locked || (i_apb_pwdata[3:0] < 4'(LOG2_ENTRIES_MIN)) ||
-            (i_apb_pwdata[3:0] > 4'(LOG2_ENTRIES_MAX))) begin
+        if (ring_locked ||
+            (i_apb_pwdata[LOG2_ENTRIES_W-1:0] < LOG2_ENTRIES_W'(LOG2_ENTRIES_MIN)) ||
+            (i_apb_pwdata[LOG2_ENTRIES_W-1:0] > LOG2_ENTRIES_W'(LOG2_ENTRIES_MAX))) begin
           write_refused = 1'b1;
         end
       end
       ADDR_JAC_CTRL: begin
-        if ((i_apb_pwdata[4:0] < 5'(JAC_ITER_MIN)) || (i_apb_pwdata[4:0] > 5'(JAC_ITER_MAX))) begin
+        if ((i_apb_pwdata[JAC_ITER_W-1:0] < JAC_ITER_W'(JAC_ITER_MIN)) ||
+            (i_apb_pwdata[JAC_ITER_W-1:0] > JAC_ITER_W'(JAC_ITER_MAX))) begin
           write_refused = 1'b1;
         end
       end
@@ -336,8 +347,8 @@ module kr_ctl_regs
   logic                    ram_refused;
   logic [CFG_RAM_ADDR_W:0] ram_words;
   logic                    write_done;
-  logic [             2:0] irq_set;
-  logic [             2:0] irq_clear;
+  logic [     NUM_IRQ-1:0] irq_set;
+  logic [     NUM_IRQ-1:0] irq_clear;
 
   always_comb begin
     case (ram_sel_r)
@@ -352,7 +363,7 @@ module kr_ctl_regs
 
   assign ram_first = access && i_apb_pwrite && ram_data_wr_r && !ram_wait_r;
   assign ram_refused    = slverr_r || ({1'b0, ram_addr_r} >= ram_words) ||
-                          ((ram_sel_r < 3'(NCFG_RAM)) && i_bank_latched[ram_sel_r][ram_bank_r]);
+                          ((ram_sel_r < RAM_SEL_W'(NCFG_RAM)) && i_bank_latched[ram_sel_r][ram_bank_r]);
   assign o_apb_pready = i_rst_n && !ram_first;
   assign o_apb_prdata = prdata_r;
   assign o_apb_pslverr = ram_data_wr_r ? ram_err_r : slverr_r;
@@ -388,7 +399,7 @@ module kr_ctl_regs
       enable_r       <= 1'b0;
       stop_r         <= 1'b0;
       ring_page_r    <= '0;
-      log2_entries_r <= 4'(LOG2_ENTRIES_MIN);
+      log2_entries_r <= LOG2_ENTRIES_W'(LOG2_ENTRIES_MIN);
       tail_r         <= '0;
       head_r         <= '0;
       halted_r       <= 1'b0;
@@ -404,13 +415,13 @@ module kr_ctl_regs
       if (write_done) begin
         case (i_apb_paddr)
           ADDR_CTRL: begin
-            enable_r <= i_apb_pwdata[0];
-            stop_r   <= i_apb_pwdata[1];
+            enable_r <= i_apb_pwdata[CTRL_ENABLE];
+            stop_r   <= i_apb_pwdata[CTRL_STOP];
           end
-          ADDR_RING_BASE_LO: ring_page_r[19:0] <= i_apb_pwdata[31:12];
-          ADDR_RING_BASE_HI: ring_page_r[27:20] <= i_apb_pwdata[7:0];
+          ADDR_RING_BASE_LO: ring_page_r[PAGE_LO_W-1:0] <= i_apb_pwdata[PAGE_LSB+:PAGE_LO_W];
+          ADDR_RING_BASE_HI: ring_page_r[PAGE_W-1:PAGE_LO_W] <= i_apb_pwdata[PAGE_HI_W-1:0];
           ADDR_RING_SIZE: begin
-            log2_entries_r <= i_apb_pwdata[3:0];
+            log2_entries_r <= i_apb_pwdata[LOG2_ENTRIES_W-1:0];
             head_r         <= '0;
             tail_r         <= '0;
             halted_r       <= 1'b0;
@@ -420,11 +431,11 @@ module kr_ctl_regs
             head_r   <= written_index;
             halted_r <= 1'b0;
           end
-          ADDR_IRQ_ENABLE:   irq_enable_r <= i_apb_pwdata[2:0];
+          ADDR_IRQ_ENABLE:   irq_enable_r <= i_apb_pwdata[NUM_IRQ-1:0];
           ADDR_RAM_CTRL: begin
-            ram_sel_r  <= i_apb_pwdata[2:0];
-            ram_bank_r <= i_apb_pwdata[3];
-            ram_addr_r <= i_apb_pwdata[29:16];
+            ram_sel_r  <= i_apb_pwdata[RAM_SEL_W-1:0];
+            ram_bank_r <= i_apb_pwdata[RAM_BANK_BIT];
+            ram_addr_r <= i_apb_pwdata[RAM_ADDR_LSB+:CFG_RAM_ADDR_W];
           end
           default:           ;
         endcase
@@ -448,7 +459,7 @@ module kr_ctl_regs
 
   logic commit_write;
 
-  assign commit_write = write_done && (i_apb_paddr == ADDR_SHADOW_COMMIT) && i_apb_pwdata[0];
+  assign commit_write = write_done && (i_apb_paddr == ADDR_SHADOW_COMMIT) && i_apb_pwdata[COMMIT_BIT];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -472,19 +483,19 @@ module kr_ctl_regs
       // Shadow writes land after the copy
       if (write_done) begin
         case (i_apb_paddr)
-          ADDR_DC_SHIFT:      shadow_r.dc_shift <= i_apb_pwdata[3:0];
-          ADDR_FRAME_GAP:     shadow_r.frame_gap <= i_apb_pwdata[15:0];
-          ADDR_CHIRP_TIMEOUT: shadow_r.chirp_timeout <= i_apb_pwdata[23:0];
-          ADDR_INTF_THRESH:   shadow_r.intf_thresh <= i_apb_pwdata[15:0];
-          ADDR_INTF_TAPER:    shadow_r.intf_taper <= i_apb_pwdata[7:0];
-          ADDR_CFAR_SCALE_D:  shadow_r.cfar_scale_d <= i_apb_pwdata[15:0];
-          ADDR_CFAR_SCALE_R:  shadow_r.cfar_scale_r <= i_apb_pwdata[15:0];
-          ADDR_REFINE_THRESH: shadow_r.refine_thresh <= i_apb_pwdata[15:0];
-          ADDR_ORDER_THRESH:  shadow_r.order_thresh <= i_apb_pwdata[15:0];
-          ADDR_MUSIC_STEP:    shadow_r.music_step <= i_apb_pwdata[15:0];
+          ADDR_DC_SHIFT:      shadow_r.dc_shift <= i_apb_pwdata[DC_SHIFT_W-1:0];
+          ADDR_FRAME_GAP:     shadow_r.frame_gap <= i_apb_pwdata[FRAME_GAP_W-1:0];
+          ADDR_CHIRP_TIMEOUT: shadow_r.chirp_timeout <= i_apb_pwdata[CHIRP_TIMEOUT_W-1:0];
+          ADDR_INTF_THRESH:   shadow_r.intf_thresh <= i_apb_pwdata[INTF_THRESH_W-1:0];
+          ADDR_INTF_TAPER:    shadow_r.intf_taper <= i_apb_pwdata[INTF_TAPER_W-1:0];
+          ADDR_CFAR_SCALE_D:  shadow_r.cfar_scale_d <= i_apb_pwdata[CFAR_SCALE_W-1:0];
+          ADDR_CFAR_SCALE_R:  shadow_r.cfar_scale_r <= i_apb_pwdata[CFAR_SCALE_W-1:0];
+          ADDR_REFINE_THRESH: shadow_r.refine_thresh <= i_apb_pwdata[REFINE_THRESH_W-1:0];
+          ADDR_ORDER_THRESH:  shadow_r.order_thresh <= i_apb_pwdata[ORDER_THRESH_W-1:0];
+          ADDR_MUSIC_STEP:    shadow_r.music_step <= i_apb_pwdata[MUSIC_STEP_W-1:0];
           ADDR_JAC_CTRL: begin
-            shadow_r.jac_iter   <= i_apb_pwdata[4:0];
-            shadow_r.jac_sweeps <= i_apb_pwdata[11:8];
+            shadow_r.jac_iter   <= i_apb_pwdata[JAC_ITER_W-1:0];
+            shadow_r.jac_sweeps <= i_apb_pwdata[JAC_SWEEPS_LSB+:JAC_SWEEPS_W];
           end
           default:            ;
         endcase
@@ -521,7 +532,8 @@ module kr_ctl_regs
   assign irq_set[IRQ_OVERFLOW] = i_retire && i_retire_overflow;
   assign irq_set[IRQ_ERROR]    = (i_retire && i_retire_error) || i_fetch_err || i_status_err ||
                                  i_discard_chirp;
-  assign irq_clear = (write_done && (i_apb_paddr == ADDR_IRQ_STATUS)) ? i_apb_pwdata[2:0] : '0;
+  assign irq_clear = (write_done && (i_apb_paddr == ADDR_IRQ_STATUS)) ?
+                     i_apb_pwdata[NUM_IRQ-1:0] : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -633,18 +645,18 @@ module kr_ctl_regs
   // Simultaneous events
   // ==========================================================================
 
-  logic [2:0] irq_collide;
-  logic [2:0] err_events;
-  logic       err_event;
-  logic       err_clear_write;
-  logic       err_taken;
-  logic       discard_write;
-  logic       discard_read_setup;
-  logic       tail_write_setup;
-  logic       tail_write_done;
-  logic       tail_refused_setup;
-  logic       commit_request;
-  logic       shadow_addr;
+  logic [      NUM_IRQ-1:0] irq_collide;
+  logic [NUM_ERR_CLASS-1:0] err_events;
+  logic                     err_event;
+  logic                     err_clear_write;
+  logic                     err_taken;
+  logic                     discard_write;
+  logic                     discard_read_setup;
+  logic                     tail_write_setup;
+  logic                     tail_write_done;
+  logic                     tail_refused_setup;
+  logic                     commit_request;
+  logic                     shadow_addr;
 
   assign irq_collide = irq_set & irq_clear;
   assign err_events = {i_discard_chirp, i_status_err, i_fetch_err};
@@ -656,7 +668,8 @@ module kr_ctl_regs
   assign discard_read_setup = setup && !i_apb_pwrite && (i_apb_paddr == ADDR_DISCARD_COUNT);
   assign tail_write_setup = setup && i_apb_pwrite && (i_apb_paddr == ADDR_RING_TAIL);
   assign tail_write_done = write_done && (i_apb_paddr == ADDR_RING_TAIL);
-  assign commit_request = write_done && (i_apb_paddr == ADDR_SHADOW_COMMIT) && i_apb_pwdata[0];
+  assign commit_request = write_done && (i_apb_paddr == ADDR_SHADOW_COMMIT) &&
+                          i_apb_pwdata[COMMIT_BIT];
   assign shadow_addr = (i_apb_paddr >= ADDR_DC_SHIFT) && (i_apb_paddr <= ADDR_JAC_CTRL);
 
   // Ring rule of RING_TAIL with the setup-phase head and tail
@@ -721,7 +734,7 @@ module kr_ctl_regs
   // DISCARD_COUNT step against a clear and against a read
   a_discard_clear_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   discard_write && i_discard_chirp |=> discard_count == 32'd1);
+                   discard_write && i_discard_chirp |=> discard_count == COUNT_W'(1));
   a_discard_read_before_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) discard_read_setup |=> prdata_r == $past(
       discard_count

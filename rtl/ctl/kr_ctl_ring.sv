@@ -3,47 +3,49 @@
 // ============================================================================
 
 module kr_ctl_ring
-  import kr_pkg::*;
+  import kr_pkg::*, kr_ctl_pkg::*;
 #(
-    localparam int INDEX_W = 13
+    localparam int INDEX_W = RING_INDEX_W
 ) (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
     // Ring registers
-    input  logic                        i_enable,
-    input  logic       [    PAGE_W-1:0] i_ring_page,
-    input  logic       [           3:0] i_log2_entries,
-    input  logic       [   INDEX_W-1:0] i_ring_tail,
-    input  logic       [   INDEX_W-1:0] i_ring_head,
-    input  logic                        i_ring_restart,
-    input  logic                        i_ring_halted,
-    output logic                        o_fetch_busy,
+    input  logic                            i_enable,
+    input  logic       [        PAGE_W-1:0] i_ring_page,
+    input  logic       [LOG2_ENTRIES_W-1:0] i_log2_entries,
+    input  logic       [       INDEX_W-1:0] i_ring_tail,
+    input  logic       [       INDEX_W-1:0] i_ring_head,
+    input  logic                            i_ring_restart,
+    input  logic                            i_ring_halted,
+    output logic                            o_fetch_busy,
     // Context for the next descriptor
-    input  logic                        i_ctx_free,
-    input  logic       [     CTX_W-1:0] i_ctx_next,
+    input  logic                            i_ctx_free,
+    input  logic       [         CTX_W-1:0] i_ctx_next,
     // Read client
-    output logic                        o_rreq_valid,
-    input  logic                        i_rreq_ready,
-    output mem_req_t                    o_rreq,
-    input  logic                        i_rdata_valid,
-    output logic                        o_rdata_ready,
-    input  mem_rdata_t                  i_rdata,
-    input  logic                        i_rd_err_valid,
-    input  logic       [           1:0] i_rd_err_resp,
+    output logic                            o_rreq_valid,
+    input  logic                            i_rreq_ready,
+    output mem_req_t                        o_rreq,
+    input  logic                            i_rdata_valid,
+    output logic                            o_rdata_ready,
+    input  mem_rdata_t                      i_rdata,
+    input  logic                            i_rd_err_valid,
+    input  logic       [               1:0] i_rd_err_resp,
     // Checked descriptor
-    output logic                        o_desc_valid,
-    output logic                        o_desc_ok,
-    output logic       [   INDEX_W-1:0] o_desc_index,
-    output frame_cfg_t                  o_desc_cfg,
+    output logic                            o_desc_valid,
+    output logic                            o_desc_ok,
+    output logic       [       INDEX_W-1:0] o_desc_index,
+    output frame_cfg_t                      o_desc_cfg,
     // Fetch error
-    output logic                        o_fetch_err,
-    output logic       [           7:0] o_fetch_err_code,
-    output logic       [AXI_ADDR_W-1:0] o_fetch_err_addr,
-    output logic       [   INDEX_W-1:0] o_fetch_err_index
+    output logic                            o_fetch_err,
+    output logic       [      STATUS_W-1:0] o_fetch_err_code,
+    output logic       [    AXI_ADDR_W-1:0] o_fetch_err_addr,
+    output logic       [       INDEX_W-1:0] o_fetch_err_index
 );
 
   localparam int DESC_WORDS = 16;
-  localparam int BEAT_WORDS = AXI_DATA_W / 32;
+  localparam int DESC_WORD_W = 32;
+  localparam int BEAT_WORDS = AXI_DATA_W / DESC_WORD_W;
+  localparam int SPAN_W = 6;
   localparam int DESC_BYTES_LOG2 = 6;
   localparam logic [BURST_LEN_W-1:0] DESC_LEN = BURST_LEN_W'(1);
 
@@ -58,22 +60,22 @@ module kr_ctl_ring
   // Fetch sequence
   // ==========================================================================
 
-  fetch_state_e                  state_r;
-  logic         [   INDEX_W-1:0] fetch_r;
-  logic                          restart_r;
-  logic                          desc_valid_r;
-  logic                          fetch_err_r;
-  logic         [   INDEX_W-1:0] index_mask;
-  logic         [   INDEX_W-2:0] slot;
-  logic         [AXI_ADDR_W-1:0] addr_r;
-  logic         [     CTX_W-1:0] ctx_r;
-  logic                          beat_r;
-  logic                          err_r;
-  logic         [           1:0] err_resp_r;
-  logic                          err_seen_r;
-  logic         [          31:0] word_r       [DESC_WORDS];
+  fetch_state_e                   state_r;
+  logic         [    INDEX_W-1:0] fetch_r;
+  logic                           restart_r;
+  logic                           desc_valid_r;
+  logic                           fetch_err_r;
+  logic         [    INDEX_W-1:0] index_mask;
+  logic         [    INDEX_W-2:0] slot;
+  logic         [ AXI_ADDR_W-1:0] addr_r;
+  logic         [      CTX_W-1:0] ctx_r;
+  logic                           beat_r;
+  logic                           err_r;
+  logic         [            1:0] err_resp_r;
+  logic                           err_seen_r;
+  logic         [DESC_WORD_W-1:0] word_r       [DESC_WORDS];
 
-  assign index_mask = INDEX_W'((14'd1 << i_log2_entries) - 14'd1);
+  assign index_mask = INDEX_W'(((INDEX_W + 1)'(1) << i_log2_entries) - 1'b1);
   assign slot       = (INDEX_W - 1)'(fetch_r & index_mask);
 
   always_ff @(posedge i_clk) begin
@@ -117,7 +119,7 @@ module kr_ctl_ring
         end
         FETCH_CHECK: begin
           state_r <= FETCH_IDLE;
-          if (!err_r) fetch_r <= (fetch_r + 1'b1) & INDEX_W'((14'd2 << i_log2_entries) - 14'd1);
+          if (!err_r) fetch_r <= (fetch_r + 1'b1) & {index_mask[INDEX_W-2:0], 1'b1};
         end
         default: state_r <= FETCH_IDLE;
       endcase
@@ -139,7 +141,7 @@ module kr_ctl_ring
   always_ff @(posedge i_clk) begin
     if (state_r == FETCH_DATA && i_rdata_valid) begin
       for (int w = 0; w < BEAT_WORDS; w++) begin
-        word_r[int'(beat_r)*BEAT_WORDS+w] <= i_rdata.data[32*w+:32];
+        word_r[int'(beat_r)*BEAT_WORDS+w] <= i_rdata.data[DESC_WORD_W*w+:DESC_WORD_W];
       end
     end
   end
@@ -154,39 +156,49 @@ module kr_ctl_ring
   // Field checks
   // ==========================================================================
 
-  frame_cfg_t       cfg;
-  logic             fields_ok;
-  logic             reserved_ok;
-  logic       [5:0] doppler_span;
-  logic             window_ok;
+  frame_cfg_t               cfg;
+  logic                     fields_ok;
+  logic                     reserved_ok;
+  logic        [SPAN_W-1:0] doppler_span;
+  logic                     window_ok;
+
+  desc_word0_t              word0;
+  desc_word1_t              word1;
+  desc_word2_t              word2;
+  desc_word3_t              word3;
+
+  assign word0 = word_r[0][$bits(desc_word0_t)-1:0];
+  assign word1 = word_r[1][$bits(desc_word1_t)-1:0];
+  assign word2 = word_r[2][$bits(desc_word2_t)-1:0];
+  assign word3 = word_r[3][$bits(desc_word3_t)-1:0];
 
   always_comb begin
     cfg              = '0;
-    cfg.frame_id     = word_r[0][15:0];
-    cfg.log2_nr      = word_r[0][19:16];
-    cfg.log2_nd      = word_r[0][23:20];
-    cfg.num_tx       = word_r[0][27:24];
-    cfg.pmap_en      = word_r[0][28];
-    cfg.refine_en    = word_r[0][29];
-    cfg.dop_avg_en   = word_r[0][30];
-    cfg.cfar_type_d  = cfar_type_e'(word_r[1][1:0]);
-    cfg.cfar_type_r  = cfar_type_e'(word_r[1][3:2]);
-    cfg.train_d      = word_r[1][8:4];
-    cfg.guard_d      = word_r[1][12:9];
-    cfg.train_r      = word_r[1][16:13];
-    cfg.guard_r      = word_r[1][19:17];
-    cfg.rank_d       = word_r[1][25:20];
-    cfg.rank_r       = word_r[1][30:26];
-    cfg.det_limit    = word_r[2][10:0];
-    cfg.refine_limit = word_r[2][21:11];
-    cfg.record_limit = word_r[3][10:0];
-    cfg.log2_naz     = word_r[3][13:11];
-    cfg.log2_nel     = word_r[3][16:14];
-    cfg.rwin_bank    = word_r[3][17];
-    cfg.dwin_bank    = word_r[3][18];
-    cfg.cal_bank     = word_r[3][19];
-    cfg.steer_bank   = word_r[3][20];
-    cfg.ucode_bank   = word_r[3][21];
+    cfg.frame_id     = word0.frame_id;
+    cfg.log2_nr      = word0.log2_nr;
+    cfg.log2_nd      = word0.log2_nd;
+    cfg.num_tx       = word0.num_tx;
+    cfg.pmap_en      = word0.pmap_en;
+    cfg.refine_en    = word0.refine_en;
+    cfg.dop_avg_en   = word0.dop_avg_en;
+    cfg.cfar_type_d  = word1.cfar_type_d;
+    cfg.cfar_type_r  = word1.cfar_type_r;
+    cfg.train_d      = word1.train_d;
+    cfg.guard_d      = word1.guard_d;
+    cfg.train_r      = word1.train_r;
+    cfg.guard_r      = word1.guard_r;
+    cfg.rank_d       = word1.rank_d;
+    cfg.rank_r       = word1.rank_r;
+    cfg.det_limit    = word2.det_limit;
+    cfg.refine_limit = word2.refine_limit;
+    cfg.record_limit = word3.record_limit;
+    cfg.log2_naz     = word3.log2_naz;
+    cfg.log2_nel     = word3.log2_nel;
+    cfg.rwin_bank    = word3.rwin_bank;
+    cfg.dwin_bank    = word3.dwin_bank;
+    cfg.cal_bank     = word3.cal_bank;
+    cfg.steer_bank   = word3.steer_bank;
+    cfg.ucode_bank   = word3.ucode_bank;
     cfg.cube_page    = word_r[4][PAGE_W-1:0];
     cfg.rexp_page    = word_r[5][PAGE_W-1:0];
     cfg.dexp_page    = word_r[6][PAGE_W-1:0];

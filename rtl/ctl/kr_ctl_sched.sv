@@ -3,91 +3,96 @@
 // ============================================================================
 
 module kr_ctl_sched
-  import kr_pkg::*;
+  import kr_pkg::*, kr_ctl_pkg::*;
 #(
-    localparam int INDEX_W  = 13,
+    localparam int INDEX_W  = RING_INDEX_W,
     localparam int CLIENT_W = 2
 ) (
-    input  logic                             i_clk,
-    input  logic                             i_rst_n,
+    input  logic                                    i_clk,
+    input  logic                                    i_rst_n,
     // Checked descriptors
-    input  logic                             i_desc_valid,
-    input  logic                             i_desc_ok,
-    input  logic       [   INDEX_W-1:0]      i_desc_index,
-    input  frame_cfg_t                       i_desc_cfg,
-    output logic                             o_ctx_free,
-    output logic       [     CTX_W-1:0]      o_ctx_next,
+    input  logic                                    i_desc_valid,
+    input  logic                                    i_desc_ok,
+    input  logic       [    INDEX_W-1:0]            i_desc_index,
+    input  frame_cfg_t                              i_desc_cfg,
+    output logic                                    o_ctx_free,
+    output logic       [      CTX_W-1:0]            o_ctx_next,
     // Context table
-    output frame_cfg_t [      NCTX-1:0]      o_ctx_desc,
-    output logic       [      NCTX-1:0]      o_ctx_busy,
-    output logic       [      NCTX-1:0]      o_ctx_started,
-    output logic                             o_acquiring,
-    output logic                             o_processing,
-    output logic       [  NCFG_RAM-1:0][1:0] o_bank_latched,
+    output frame_cfg_t [       NCTX-1:0]            o_ctx_desc,
+    output logic       [       NCTX-1:0]            o_ctx_busy,
+    output logic       [       NCTX-1:0]            o_ctx_started,
+    output logic                                    o_acquiring,
+    output logic                                    o_processing,
+    output logic       [   NCFG_RAM-1:0][NBANK-1:0] o_bank_latched,
     // Acquisition
-    output logic                             o_arm_valid,
-    output logic       [     CTX_W-1:0]      o_arm_ctx,
-    input  logic                             i_frame_start,
-    input  logic       [     CTX_W-1:0]      i_frame_start_ctx,
-    output logic                             o_acq_abort,
-    output logic       [     CTX_W-1:0]      o_acq_abort_ctx,
-    input  logic                             i_acq_end_valid,
-    input  logic       [     CTX_W-1:0]      i_acq_end_ctx,
-    input  input_err_e                       i_acq_end_err,
-    input  logic       [          12:0]      i_acq_end_chirp,
-    input  logic       [          31:0]      i_acq_end_sat_count,
-    input  logic       [          31:0]      i_acq_end_blank_count,
-    input  logic                             i_acq_done_valid,
-    input  logic       [     CTX_W-1:0]      i_acq_done_ctx,
-    input  logic       [          15:0]      i_acq_done_ecc_corr,
-    input  logic       [          15:0]      i_acq_done_ecc_uncorr,
+    output logic                                    o_arm_valid,
+    output logic       [      CTX_W-1:0]            o_arm_ctx,
+    input  logic                                    i_frame_start,
+    input  logic       [      CTX_W-1:0]            i_frame_start_ctx,
+    output logic                                    o_acq_abort,
+    output logic       [      CTX_W-1:0]            o_acq_abort_ctx,
+    input  logic                                    i_acq_end_valid,
+    input  logic       [      CTX_W-1:0]            i_acq_end_ctx,
+    input  input_err_e                              i_acq_end_err,
+    input  logic       [    CHIRP_W-1:0]            i_acq_end_chirp,
+    input  logic       [    COUNT_W-1:0]            i_acq_end_sat_count,
+    input  logic       [    COUNT_W-1:0]            i_acq_end_blank_count,
+    input  logic                                    i_acq_done_valid,
+    input  logic       [      CTX_W-1:0]            i_acq_done_ctx,
+    input  logic       [ECC_COUNT_W-1:0]            i_acq_done_ecc_corr,
+    input  logic       [ECC_COUNT_W-1:0]            i_acq_done_ecc_uncorr,
     // Processing
-    output logic                             o_proc_start,
-    output logic       [     CTX_W-1:0]      o_proc_ctx,
-    output logic                             o_proc_abort,
-    input  logic                             i_proc_idle,
-    input  logic       [          31:0]      i_det_total,
-    input  logic                             i_det_overflow,
-    input  logic                             i_det_eof,
-    input  logic                             i_pcw_done,
-    input  logic       [          31:0]      i_pcw_records,
-    input  logic       [          31:0]      i_pcw_dropped,
-    input  logic       [          31:0]      i_pcw_refined,
+    output logic                                    o_proc_start,
+    output logic       [      CTX_W-1:0]            o_proc_ctx,
+    output logic                                    o_proc_abort,
+    input  logic                                    i_proc_idle,
+    input  logic       [    COUNT_W-1:0]            i_det_total,
+    input  logic                                    i_det_overflow,
+    input  logic                                    i_det_eof,
+    input  logic                                    i_pcw_done,
+    input  logic       [    COUNT_W-1:0]            i_pcw_records,
+    input  logic       [    COUNT_W-1:0]            i_pcw_dropped,
+    input  logic       [    COUNT_W-1:0]            i_pcw_refined,
     // Memory errors and transactions in flight
-    input  logic       [      NCTX-1:0]      i_mem_ctx_busy,
-    input  logic                             i_rd_err_valid,
-    input  logic       [  CLIENT_W-1:0]      i_rd_err_client,
-    input  logic       [     CTX_W-1:0]      i_rd_err_ctx,
-    input  logic       [           1:0]      i_rd_err_resp,
-    input  logic       [AXI_ADDR_W-1:0]      i_rd_err_addr,
-    input  logic                             i_wr_err_valid,
-    input  logic       [  CLIENT_W-1:0]      i_wr_err_client,
-    input  logic       [     CTX_W-1:0]      i_wr_err_ctx,
-    input  logic       [           1:0]      i_wr_err_resp,
-    input  logic       [AXI_ADDR_W-1:0]      i_wr_err_addr,
+    input  logic       [       NCTX-1:0]            i_mem_ctx_busy,
+    input  logic                                    i_rd_err_valid,
+    input  logic       [   CLIENT_W-1:0]            i_rd_err_client,
+    input  logic       [      CTX_W-1:0]            i_rd_err_ctx,
+    input  logic       [            1:0]            i_rd_err_resp,
+    input  logic       [ AXI_ADDR_W-1:0]            i_rd_err_addr,
+    input  logic                                    i_wr_err_valid,
+    input  logic       [   CLIENT_W-1:0]            i_wr_err_client,
+    input  logic       [      CTX_W-1:0]            i_wr_err_ctx,
+    input  logic       [            1:0]            i_wr_err_resp,
+    input  logic       [ AXI_ADDR_W-1:0]            i_wr_err_addr,
     // Status record client
-    output logic                             o_wreq_valid,
-    input  logic                             i_wreq_ready,
-    output mem_req_t                         o_wreq,
-    output logic                             o_wdata_valid,
-    input  logic                             i_wdata_ready,
-    output mem_wdata_t                       o_wdata,
-    input  logic                             i_bresp_valid,
+    output logic                                    o_wreq_valid,
+    input  logic                                    i_wreq_ready,
+    output mem_req_t                                o_wreq,
+    output logic                                    o_wdata_valid,
+    input  logic                                    i_wdata_ready,
+    output mem_wdata_t                              o_wdata,
+    input  logic                                    i_bresp_valid,
     // Retire
-    output logic                             o_retire,
-    output logic                             o_retire_overflow,
-    output logic                             o_retire_error,
-    output logic                             o_status_err,
-    output logic       [           7:0]      o_status_err_code,
-    output logic       [AXI_ADDR_W-1:0]      o_status_err_addr,
-    output logic       [   INDEX_W-1:0]      o_status_err_index,
-    output logic       [          15:0]      o_status_err_frame_id
+    output logic                                    o_retire,
+    output logic                                    o_retire_overflow,
+    output logic                                    o_retire_error,
+    output logic                                    o_status_err,
+    output logic       [   STATUS_W-1:0]            o_status_err_code,
+    output logic       [ AXI_ADDR_W-1:0]            o_status_err_addr,
+    output logic       [    INDEX_W-1:0]            o_status_err_index,
+    output logic       [ FRAME_ID_W-1:0]            o_status_err_frame_id
 );
 
   localparam logic [CLIENT_W-1:0] RD_CLIENT_DESC = 2'd0;
   localparam logic [CLIENT_W-1:0] WR_CLIENT_STATUS = 2'd3;
   localparam int STATUS_BEATS = 2;
-  localparam int COUNT_W = $clog2(NCTX + 1);
+  localparam int BEAT_WORDS = AXI_DATA_W / RECORD_WORD_W;
+  localparam int STATUS_BEATS_W = $clog2(STATUS_BEATS + 1);
+  localparam int CTX_COUNT_W = $clog2(NCTX + 1);
+  localparam int STATUS_LSB = FRAME_ID_W;
+  localparam int LIST_OVERFLOW_BIT = STATUS_LSB + STATUS_W;
+  localparam int RECORD_OVERFLOW_BIT = LIST_OVERFLOW_BIT + 1;
 
   typedef enum logic [3:0] {
     CTX_FREE,
@@ -103,49 +108,49 @@ module kr_ctl_sched
 
   // Per-context record of one frame
   typedef struct packed {
-    logic [7:0]            status;
-    logic [AXI_ADDR_W-1:0] err_addr;
-    logic [12:0]           err_chirp;
-    logic [31:0]           saturated;
-    logic [31:0]           blanked;
-    logic [15:0]           ecc_corr;
-    logic [15:0]           ecc_uncorr;
-    logic [31:0]           detections;
-    logic                  list_overflow;
-    logic [31:0]           records;
-    logic [31:0]           dropped;
-    logic [31:0]           refined;
+    logic [STATUS_W-1:0]    status;
+    logic [AXI_ADDR_W-1:0]  err_addr;
+    logic [CHIRP_W-1:0]     err_chirp;
+    logic [COUNT_W-1:0]     saturated;
+    logic [COUNT_W-1:0]     blanked;
+    logic [ECC_COUNT_W-1:0] ecc_corr;
+    logic [ECC_COUNT_W-1:0] ecc_uncorr;
+    logic [COUNT_W-1:0]     detections;
+    logic                   list_overflow;
+    logic [COUNT_W-1:0]     records;
+    logic [COUNT_W-1:0]     dropped;
+    logic [COUNT_W-1:0]     refined;
   } frame_rec_t;
 
   // ==========================================================================
   // Context table
   // ==========================================================================
 
-  ctx_state_e                        state_r         [NCTX];
-  frame_cfg_t                        cfg_r           [NCTX];
-  logic       [   INDEX_W-1:0]       index_r         [NCTX];
-  frame_rec_t                        rec_r           [NCTX];
-  logic       [      NCTX-1:0]       started_r;
-  logic       [      NCTX-1:0]       pcw_done_r;
-  logic       [     CTX_W-1:0]       alloc_r;
-  logic       [     CTX_W-1:0]       retire_r;
-  logic       [   COUNT_W-1:0]       count_r;
-  logic       [     CTX_W-1:0]       proc_ctx_r;
-  logic                              proc_start_r;
-  logic                              proc_abort_r;
-  logic                              acq_abort_r;
-  logic       [     CTX_W-1:0]       acq_abort_ctx_r;
-  logic       [      NCTX-1:0][31:0] proc_cycles;
+  ctx_state_e                                state_r         [NCTX];
+  frame_cfg_t                                cfg_r           [NCTX];
+  logic       [    INDEX_W-1:0]              index_r         [NCTX];
+  frame_rec_t                                rec_r           [NCTX];
+  logic       [       NCTX-1:0]              started_r;
+  logic       [       NCTX-1:0]              pcw_done_r;
+  logic       [      CTX_W-1:0]              alloc_r;
+  logic       [      CTX_W-1:0]              retire_r;
+  logic       [CTX_COUNT_W-1:0]              count_r;
+  logic       [      CTX_W-1:0]              proc_ctx_r;
+  logic                                      proc_start_r;
+  logic                                      proc_abort_r;
+  logic                                      acq_abort_r;
+  logic       [      CTX_W-1:0]              acq_abort_ctx_r;
+  logic       [       NCTX-1:0][COUNT_W-1:0] proc_cycles;
 
   // ==========================================================================
   // Memory errors
   // ==========================================================================
 
-  logic       [      NCTX-1:0]       new_err;
-  logic       [           7:0]       new_code        [NCTX];
-  logic       [AXI_ADDR_W-1:0]       new_addr        [NCTX];
-  logic                              rd_frame_err;
-  logic                              wr_frame_err;
+  logic       [       NCTX-1:0]              new_err;
+  logic       [   STATUS_W-1:0]              new_code        [NCTX];
+  logic       [ AXI_ADDR_W-1:0]              new_addr        [NCTX];
+  logic                                      rd_frame_err;
+  logic                                      wr_frame_err;
 
   assign rd_frame_err = i_rd_err_valid && (i_rd_err_client != RD_CLIENT_DESC);
   assign wr_frame_err = i_wr_err_valid && (i_wr_err_client != WR_CLIENT_STATUS);
@@ -224,50 +229,50 @@ module kr_ctl_sched
   // Status record write
   // ==========================================================================
 
-  logic                    status_busy_r;
-  logic                    status_req_r;
-  logic       [       1:0] status_beats_r;
-  logic                    status_beat_r;
-  logic                    retire_now;
-  frame_rec_t              head_rec;
-  logic       [      15:0] head_frame_id;
-  logic       [PAGE_W-1:0] head_status_page;
-  logic       [ DET_W-1:0] head_det_limit;
-  logic       [      31:0] word             [16];
-  logic       [      31:0] listed;
+  logic                            status_busy_r;
+  logic                            status_req_r;
+  logic       [STATUS_BEATS_W-1:0] status_beats_r;
+  logic                            status_beat_r;
+  logic                            retire_now;
+  frame_rec_t                      head_rec;
+  logic       [    FRAME_ID_W-1:0] head_frame_id;
+  logic       [        PAGE_W-1:0] head_status_page;
+  logic       [         DET_W-1:0] head_det_limit;
+  logic       [ RECORD_WORD_W-1:0] word             [RECORD_WORDS];
+  logic       [       COUNT_W-1:0] listed;
 
   assign head_rec         = rec_r[retire_r];
   assign head_frame_id    = cfg_r[retire_r].frame_id;
   assign head_status_page = cfg_r[retire_r].status_page;
   assign head_det_limit   = cfg_r[retire_r].det_limit;
   assign retire_now       = i_bresp_valid;
-  assign listed           = head_rec.list_overflow ? 32'(head_det_limit) : head_rec.detections;
+  assign listed           = head_rec.list_overflow ? COUNT_W'(head_det_limit) : head_rec.detections;
 
   always_comb begin
-    for (int w = 0; w < 16; w++) word[w] = '0;
-    word[0][15:0]  = head_frame_id;
-    word[0][23:16] = head_rec.status;
-    word[0][24]    = head_rec.list_overflow;
-    word[0][25]    = (head_rec.dropped != '0);
-    word[1]        = head_rec.records;
-    word[2]        = head_rec.detections;
-    word[3]        = listed;
-    word[4]        = head_rec.refined;
-    word[5]        = head_rec.dropped;
-    word[6]        = head_rec.saturated;
-    word[7]        = head_rec.blanked;
-    word[8]        = 32'(head_rec.ecc_corr);
-    word[9]        = 32'(head_rec.ecc_uncorr);
-    word[10]       = head_rec.err_addr[31:0];
-    word[11][7:0]  = head_rec.err_addr[39:32];
-    word[12][12:0] = head_rec.err_chirp;
-    word[13]       = proc_cycles[retire_r];
+    for (int w = 0; w < RECORD_WORDS; w++) word[w] = '0;
+    word[0][FRAME_ID_W-1:0]       = head_frame_id;
+    word[0][STATUS_LSB+:STATUS_W] = head_rec.status;
+    word[0][LIST_OVERFLOW_BIT]    = head_rec.list_overflow;
+    word[0][RECORD_OVERFLOW_BIT]  = (head_rec.dropped != '0);
+    word[1]                       = head_rec.records;
+    word[2]                       = head_rec.detections;
+    word[3]                       = listed;
+    word[4]                       = head_rec.refined;
+    word[5]                       = head_rec.dropped;
+    word[6]                       = head_rec.saturated;
+    word[7]                       = head_rec.blanked;
+    word[8]                       = RECORD_WORD_W'(head_rec.ecc_corr);
+    word[9]                       = RECORD_WORD_W'(head_rec.ecc_uncorr);
+    word[10]                      = head_rec.err_addr[RECORD_WORD_W-1:0];
+    word[11]                      = RECORD_WORD_W'(head_rec.err_addr[AXI_ADDR_W-1:RECORD_WORD_W]);
+    word[12]                      = RECORD_WORD_W'(head_rec.err_chirp);
+    word[13]                      = proc_cycles[retire_r];
   end
 
   always_comb begin
     o_wdata.data = '0;
-    for (int w = 0; w < 8; w++) begin
-      o_wdata.data[32*w+:32] = word[8*int'(status_beat_r)+w];
+    for (int w = 0; w < BEAT_WORDS; w++) begin
+      o_wdata.data[RECORD_WORD_W*w+:RECORD_WORD_W] = word[BEAT_WORDS*int'(status_beat_r)+w];
     end
     o_wdata.strb = '1;
     o_wdata.last = status_beat_r;
@@ -275,7 +280,7 @@ module kr_ctl_sched
 
   assign o_wdata_valid = status_beats_r != '0;
   assign o_wreq_valid  = status_req_r;
-  assign o_wreq.addr   = {head_status_page, 12'h000};
+  assign o_wreq.addr   = {head_status_page, (AXI_ADDR_W - PAGE_W)'(0)};
   assign o_wreq.len    = BURST_LEN_W'(STATUS_BEATS - 1);
   assign o_wreq.ctx    = retire_r;
 
@@ -289,7 +294,7 @@ module kr_ctl_sched
       if (!status_busy_r && (state_r[retire_r] == CTX_DONE)) begin
         status_busy_r  <= 1'b1;
         status_req_r   <= 1'b1;
-        status_beats_r <= 2'(STATUS_BEATS);
+        status_beats_r <= STATUS_BEATS_W'(STATUS_BEATS);
         status_beat_r  <= 1'b0;
       end
       if (status_req_r && i_wreq_ready) status_req_r <= 1'b0;
@@ -327,7 +332,7 @@ module kr_ctl_sched
       proc_start_r <= 1'b0;
       proc_abort_r <= 1'b0;
       acq_abort_r <= 1'b0;
-      count_r <= count_r + COUNT_W'(i_desc_valid) - COUNT_W'(retire_now);
+      count_r <= count_r + CTX_COUNT_W'(i_desc_valid) - CTX_COUNT_W'(retire_now);
 
       // New descriptor
       if (i_desc_valid) begin
@@ -443,15 +448,15 @@ module kr_ctl_sched
   // Outputs
   // ==========================================================================
 
-  logic                       retire_r_pulse;
-  logic                       retire_overflow_r;
-  logic                       retire_error_r;
-  logic                       status_err_r;
-  logic [           7:0]      status_err_code_r;
-  logic [AXI_ADDR_W-1:0]      status_err_addr_r;
-  logic [   INDEX_W-1:0]      status_err_index_r;
-  logic [          15:0]      status_err_frame_id_r;
-  logic [  NCFG_RAM-1:0][1:0] latched_r;
+  logic                             retire_r_pulse;
+  logic                             retire_overflow_r;
+  logic                             retire_error_r;
+  logic                             status_err_r;
+  logic [  STATUS_W-1:0]            status_err_code_r;
+  logic [AXI_ADDR_W-1:0]            status_err_addr_r;
+  logic [   INDEX_W-1:0]            status_err_index_r;
+  logic [FRAME_ID_W-1:0]            status_err_frame_id_r;
+  logic [  NCFG_RAM-1:0][NBANK-1:0] latched_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -498,7 +503,7 @@ module kr_ctl_sched
   assign o_status_err_frame_id = status_err_frame_id_r;
   assign o_bank_latched        = latched_r;
 
-  assign o_ctx_free            = (count_r < COUNT_W'(NCTX));
+  assign o_ctx_free            = (count_r < CTX_COUNT_W'(NCTX));
   assign o_ctx_next            = alloc_r;
   assign o_proc_start          = proc_start_r;
   assign o_proc_ctx            = proc_ctx_r;
@@ -529,22 +534,22 @@ module kr_ctl_sched
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  logic [2:0] armed_count;
-  logic [2:0] processing_count;
+  logic [CTX_COUNT_W-1:0] armed_count;
+  logic [CTX_COUNT_W-1:0] processing_count;
 
   always_comb begin
     armed_count      = '0;
     processing_count = '0;
     for (int x = 0; x < NCTX; x++) begin
-      armed_count      = armed_count + 3'(state_r[x] == CTX_ARMED);
-      processing_count = processing_count + 3'(state_r[x] == CTX_PROCESSING);
+      armed_count      = armed_count + CTX_COUNT_W'(state_r[x] == CTX_ARMED);
+      processing_count = processing_count + CTX_COUNT_W'(state_r[x] == CTX_PROCESSING);
     end
   end
 
   a_one_armed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) armed_count <= 3'd1);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) armed_count <= CTX_COUNT_W'(1));
   a_one_processing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) processing_count <= 3'd1);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) processing_count <= CTX_COUNT_W'(1));
   a_start_of_armed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_frame_start |-> o_arm_valid && i_frame_start_ctx == o_arm_ctx);
