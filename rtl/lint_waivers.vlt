@@ -14,3 +14,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/cfar/kr_cfar.sv" -match "*'cfg'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cfar/kr_cfar_align.sv" -match "*'shifted'*"
 // Proof harness registers start from a declared value, which the solver takes as the first state
 lint_off -rule PROCASSINIT -file "*formal/*"
+// The flop limit of the RAM wrapper only steers the synthesis mapping
+lint_off -rule UNUSEDPARAM -file "*rtl/common/kr_ram_1r1w.sv" -match "*FLOP_MAX_BITS*"

@@ -309,8 +309,13 @@ when the client holds all of its beats beyond those of its earlier bursts.
 ---------------------
 
 A read takes the lowest free ID, so its reorder space is reserved before the
-address is issued and RREADY stays high. Beats are stored by ID and delivered
-to each client in its request order, one beat per cycle over all clients. An ID
+address is issued and RREADY stays high. The client, context and address of
+each ID are written to a register file at the grant and read back one cycle
+after each beat for the error report. The context is also kept in flops,
+because the release count reads it in the same cycle as the error report. Beats are stored by ID and delivered
+to each client in its request order, one beat per cycle over all clients,
+through an eight-beat output buffer per client. The reorder RAM, the output
+buffers and the write data buffers are register files. An ID
 is freed when its last beat is delivered. Write data follows the order of the
 write addresses, and the first beat of a burst is sent no earlier than the
 cycle after its address handshake. Write responses return to the clients

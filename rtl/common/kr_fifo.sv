@@ -3,9 +3,10 @@
 // ============================================================================
 
 module kr_fifo #(
-    parameter int DEPTH   = 64,
-    parameter int WIDTH   = 32,
-    parameter int COUNT_W = $clog2(DEPTH + 1)
+    parameter int DEPTH         = 64,
+    parameter int WIDTH         = 32,
+    parameter int COUNT_W       = $clog2(DEPTH + 1),
+    parameter int FLOP_MAX_BITS = 4096
 ) (
     input  logic               i_clk,
     input  logic               i_rst_n,
@@ -35,8 +36,9 @@ module kr_fifo #(
   assign push    = i_valid && o_ready;
 
   kr_ram_1r1w #(
-      .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .DEPTH        (DEPTH),
+      .WIDTH        (WIDTH),
+      .FLOP_MAX_BITS(FLOP_MAX_BITS)
   ) u_ram (
       .i_clk    (i_clk),
       .i_wr_en  (push),
@@ -59,7 +61,7 @@ module kr_fifo #(
   logic             spare_valid_r;
   logic [WIDTH-1:0] spare_data_r;
   logic             out_pop;
-  logic [1:0]       held_nxt;
+  logic [      1:0] held_nxt;
 
   assign out_pop  = out_valid_r && i_ready;
   assign held_nxt = 2'(out_valid_r) + 2'(spare_valid_r) + 2'(fetch_r) - 2'(out_pop);
@@ -103,7 +105,7 @@ module kr_fifo #(
   end
 
   assign o_valid = out_valid_r;
-  assign o_data  = out_data_r;
+  assign o_data = out_data_r;
   assign o_count = ram_count_r + COUNT_W'(fetch_r) + COUNT_W'(out_valid_r) +
                    COUNT_W'(spare_valid_r);
 
@@ -114,8 +116,7 @@ module kr_fifo #(
   a_hold_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !i_ready |=> o_valid);
   a_hold_data :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_valid && !i_ready |=> $stable(o_data));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !i_ready |=> $stable(o_data));
 `endif
 
 endmodule

@@ -93,6 +93,7 @@ module kr_axi_mgr
   localparam int WBEAT_W = AXI_DATA_W + AXI_STRB_W;
   localparam int CTX_COUNT_W = 7;
   localparam int REQ_W = $bits(mem_req_t);
+  localparam int ID_INFO_W = CLIENT_W + CTX_W + AXI_ADDR_W;
   localparam logic [2:0] AXSIZE_32B = 3'b101;
   localparam logic [1:0] AXBURST_INCR = 2'b01;
   localparam logic [3:0] AXCACHE_MODIFIABLE = 4'b0011;
@@ -136,8 +137,6 @@ module kr_axi_mgr
   logic [ AXI_ADDR_W-1:0]             araddr_r;
   logic [BURST_LEN_W-1:0]             arlen_r;
   logic [      CTX_W-1:0]             id_ctx_r       [NUM_IDS];
-  logic [ AXI_ADDR_W-1:0]             id_addr_r      [NUM_IDS];
-  logic [   CLIENT_W-1:0]             id_client_r    [NUM_IDS];
 
   assign ar_free = !arvalid_r || i_axi_arready;
 
@@ -184,12 +183,10 @@ module kr_axi_mgr
 
   always_ff @(posedge i_clk) begin
     if (rd_grant) begin
-      arid_r               <= AXI_ID_W'(free_id);
-      araddr_r             <= i_rreq[rd_pick].addr;
-      arlen_r              <= i_rreq[rd_pick].len;
-      id_ctx_r[free_id]    <= i_rreq[rd_pick].ctx;
-      id_addr_r[free_id]   <= i_rreq[rd_pick].addr;
-      id_client_r[free_id] <= rd_pick;
+      arid_r            <= AXI_ID_W'(free_id);
+      araddr_r          <= i_rreq[rd_pick].addr;
+      arlen_r           <= i_rreq[rd_pick].len;
+      id_ctx_r[free_id] <= i_rreq[rd_pick].ctx;
     end
   end
 
@@ -224,15 +221,29 @@ module kr_axi_mgr
   end
 
   always_ff @(posedge i_clk) begin
-    rbeat_id_r      <= i_axi_rid[RD_ID_W-1:0];
-    rbeat_data_r    <= i_axi_rdata;
-    rbeat_resp_r    <= i_axi_rresp;
-    rbeat_last_r    <= i_axi_rlast;
-    rd_err_client_r <= id_client_r[rbeat_id_r];
-    rd_err_ctx_r    <= id_ctx_r[rbeat_id_r];
-    rd_err_resp_r   <= rbeat_resp_r;
-    rd_err_addr_r   <= id_addr_r[rbeat_id_r];
+    rbeat_id_r    <= i_axi_rid[RD_ID_W-1:0];
+    rbeat_data_r  <= i_axi_rdata;
+    rbeat_resp_r  <= i_axi_rresp;
+    rbeat_last_r  <= i_axi_rlast;
+    rd_err_resp_r <= rbeat_resp_r;
   end
+
+  // Client, context and address of every read ID, read back for an error
+  // report one cycle after its beat. The context alone is also kept in flops
+  // for the release count, which reads it in the same cycle.
+  kr_ram_1r1w #(
+      .DEPTH        (NUM_IDS),
+      .WIDTH        (ID_INFO_W),
+      .FLOP_MAX_BITS(0)
+  ) u_id_info (
+      .i_clk    (i_clk),
+      .i_wr_en  (rd_grant),
+      .i_wr_addr(free_id),
+      .i_wr_data({rd_pick, i_rreq[rd_pick].ctx, i_rreq[rd_pick].addr}),
+      .i_rd_en  (1'b1),
+      .i_rd_addr(rbeat_id_r),
+      .o_rd_data({rd_err_client_r, rd_err_ctx_r, rd_err_addr_r})
+  );
 
   assign o_rd_err_valid  = rd_err_valid_r;
   assign o_rd_err_client = rd_err_client_r;

@@ -313,9 +313,11 @@ module kr_axi_rob
 
     assign out_beat = {inflight_last_r, ram_rd_data};
 
+    // Each client's buffer is a register file rather than 2 kbit of flops
     kr_fifo #(
-        .DEPTH(OUT_DEPTH),
-        .WIDTH(OUT_W)
+        .DEPTH        (OUT_DEPTH),
+        .WIDTH        (OUT_W),
+        .FLOP_MAX_BITS(0)
     ) u_out (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
