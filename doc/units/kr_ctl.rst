@@ -400,14 +400,17 @@ synthesis and before placement, with only data pins timed.
 ==================== ===================================================
 Figure               Result
 ==================== ===================================================
-Cells                105,029, of them 48 register-file macros
-Flip-flops           20,049
-Area                 23,093 um^2, of it 8,478 um^2 in macros
-Setup WNS, WC corner +407.5 ps (reorder buffer delivery)
-Setup WNS, BC corner +961.1 ps
+Cells                64,597, of them 67 register-file macros
+Flip-flops           11,726
+Area                 19,298 um^2, of it 10,419 um^2 in macros
+Setup WNS, WC corner +200.2 ps (reorder buffer output count to ID release)
+Setup WNS, BC corner +946.1 ps
 Hold WNS, BC corner  -5.2 ps (input port to write-buffer macro)
 ==================== ===================================================
 
 The hold figure is a pre-placement estimate on an input path. Placement and
-layout were not run.
-
+layout were not run. The unit is above the about 60,000 cells of one layout
+run on the build machine. ``kr_axi_mgr`` with its reorder buffer, write data
+FIFOs and all register files had 35,947 cells in a hierarchical run
+(``SYNTH_HIERARCHICAL=1``), and the rest of the unit 32,944, so it can be
+laid out as two pieces split at the manager's port.

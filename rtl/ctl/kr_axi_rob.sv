@@ -247,9 +247,10 @@ module kr_axi_rob
         beat_r[c]     <= '0;
       end
     end else begin
-      // Beat arrival
-      if (i_beat_valid) begin
-        arrived_r[i_beat_id] <= arrived_r[i_beat_id] + 1'b1;
+      // Beat arrival. Each ID steps its own count on a decoded enable, which
+      // keeps the 32-way count read off the path from the beat ID.
+      for (int id = 0; id < NUM_IDS; id++) begin
+        if (i_beat_valid && (i_beat_id == ID_W'(id))) arrived_r[id] <= arrived_r[id] + 1'b1;
       end
 
       // Allocation
