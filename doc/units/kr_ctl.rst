@@ -367,16 +367,16 @@ ctl_regs        Reset values, the refused writes of the interface             Pa
                 more, head writes that overfill, a tail moved back with
                 contexts busy and ring writes while a fetch started before
                 ENABLE cleared is outstanding, RAM loads with their wait
-                state and address step, bank latches with a write in the
-                arm cycle, SHADOW_COMMIT write of 0, shadow commit with a
-                shadow write and a commit in the frame-start cycle, IRQ set
-                against W1C clear, DISCARD_COUNT clear and read against a
-                count, VALID clear against a capture, read-only CODE and
-                CLASS, accesses in the first cycle after reset, ENABLE
-                cleared in the edge of a fetch start, RING_TAIL writes with
-                a RING_HEAD step in the edge that ends their setup phase
-                (refused, because the step is not seen) and their access
-                phase (taken with the step).
+                state and address step, bank latches with a write in the arm
+                cycle, SHADOW_COMMIT write of 0, shadow commit with a shadow
+                write and a commit in the frame-start cycle, with and without
+                a commit pending, IRQ set against W1C clear, DISCARD_COUNT
+                clear and read against a count, VALID clear against a
+                capture, read-only CODE and CLASS, accesses in the first
+                cycle after reset, ENABLE cleared in the edge of a fetch
+                start, RING_TAIL writes with a RING_HEAD step in the edge
+                that ends their setup phase (refused, because the step is not
+                seen) and their access phase (taken with the step).
 ctl_ring        22 frames: normal frames, CFG_ERROR frames for eight field    Pass
                 faults retiring in ring order behind an older frame, record
                 limit, 300 records across a 4 KB page, list overflow, input
@@ -411,6 +411,6 @@ Hold WNS, BC corner  -5.2 ps (input port to write-buffer macro)
 The hold figure is a pre-placement estimate on an input path. Placement and
 layout were not run. The unit is above the about 60,000 cells of one layout
 run on the build machine. ``kr_axi_mgr`` with its reorder buffer, write data
-FIFOs and all register files had 35,947 cells in a hierarchical run
-(``SYNTH_HIERARCHICAL=1``), and the rest of the unit 32,944, so it can be
+FIFOs and all register files had 35,761 cells in a hierarchical run
+(``SYNTH_HIERARCHICAL=1``), and the rest of the unit 30,880, so it can be
 laid out as two pieces split at the manager's port.
