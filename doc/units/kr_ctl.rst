@@ -20,6 +20,7 @@ kr_ctl_pcw          Point-cloud writer and per-frame record counters
 kr_axi_mgr          Address arbitration, write buffers, write and response paths
 kr_axi_rob          Read ID pool and reorder buffer
 kr_ctl_counter      32-bit counter split into two 16-bit halves
+kr_ctl_pkg          Widths of the unit, tuning bank and descriptor word layouts
 =================== ===========================================================
 
 Everything seen at the ports follows Karratha-RSP Interface, sections 2.3 to 6.
@@ -76,6 +77,41 @@ capture selects the first of the fetch error, the status write error and the
 discard. The discard counter loads the increment instead of zero on a clear.
 At a frame start the copy takes the shadow bank and COMMIT_PENDING as they
 were before the edge, and an APB write in that edge lands after it.
+
+Each of these outcomes is checked by a concurrent assertion in the module that
+holds the register, and each collision has a cover property that shows it was
+reached. They are listed below. The RAM_DATA row and the ENABLE row are
+checked in ``kr_ctl`` and ``kr_ctl_ring``, the others in ``kr_ctl_regs``.
+
+=============================== ============================ ===========================
+Collision                       Assertions                   Cover property
+=============================== ============================ ===========================
+IRQ_STATUS set and W1C clear    a_irq_set_wins               c_ctl_irq_set_clear
+ERR_STATUS capture and VALID    a_err_capture_fetch,         c_ctl_err_clear_capture
+clear                           a_err_capture_status,
+                                a_err_capture_discard,
+                                a_err_held
+Errors of two or three classes  The three capture            c_ctl_err_two_classes
+                                assertions, a_err_irq
+DISCARD_COUNT write and a       a_discard_clear_count        c_ctl_discard_clear_count
+discard
+DISCARD_COUNT read and a        a_discard_read_before_step   c_ctl_discard_read_count
+discard in its setup cycle
+RING_TAIL write and a RING_HEAD a_tail_checked_at_setup      c_ctl_tail_step_in_setup
+step in the setup edge
+RING_TAIL write and a RING_HEAD a_tail_and_head_step         c_ctl_tail_step_in_access
+step in the access edge
+ENABLE clear and a fetch start  a_fetch_start_enabled,       c_ctl_enable_clear_at_fetch
+                                a_fetch_ends_in_context
+Shadow write and a frame start  a_start_takes_old_bank       c_ctl_shadow_write_at_start
+SHADOW_COMMIT write and a frame a_commit_at_start,           c_ctl_commit_at_start
+start                           a_start_copy
+RAM_DATA store and the arm      a_store_before_arm_latch,    c_ctl_ram_store_at_arm
+                                a_arm_latches_banks
+=============================== ============================ ===========================
+
+A read returns the value of the setup cycle, so a DISCARD_COUNT read whose
+setup cycle holds a discard returns the count before that discard.
 
 3 Descriptor ring
 =================
@@ -273,8 +309,13 @@ when the client holds all of its beats beyond those of its earlier bursts.
 ---------------------
 
 A read takes the lowest free ID, so its reorder space is reserved before the
-address is issued and RREADY stays high. Beats are stored by ID and delivered
-to each client in its request order, one beat per cycle over all clients. An ID
+address is issued and RREADY stays high. The client, context and address of
+each ID are written to a register file at the grant and read back one cycle
+after each beat for the error report. The context is also kept in flops,
+because the release count reads it in the same cycle as the error report. Beats are stored by ID and delivered
+to each client in its request order, one beat per cycle over all clients,
+through an eight-beat output buffer per client. The reorder RAM, the output
+buffers and the write data buffers are register files. An ID
 is freed when its last beat is delivered. Write data follows the order of the
 write addresses, and the first beat of a burst is sent no earlier than the
 cycle after its address handshake. Write responses return to the clients
@@ -326,12 +367,16 @@ ctl_regs        Reset values, the refused writes of the interface             Pa
                 more, head writes that overfill, a tail moved back with
                 contexts busy and ring writes while a fetch started before
                 ENABLE cleared is outstanding, RAM loads with their wait
-                state and address step, bank latches with a write in the
-                arm cycle, SHADOW_COMMIT write of 0, shadow commit with a
-                shadow write and a commit in the frame-start cycle, IRQ set
-                against W1C clear, DISCARD_COUNT clear against count,
-                read-only CODE and CLASS, accesses in the first cycle after
-                reset.
+                state and address step, bank latches with a write in the arm
+                cycle, SHADOW_COMMIT write of 0, shadow commit with a shadow
+                write and a commit in the frame-start cycle, with and without
+                a commit pending, IRQ set against W1C clear, DISCARD_COUNT
+                clear and read against a count, VALID clear against a
+                capture, read-only CODE and CLASS, accesses in the first
+                cycle after reset, ENABLE cleared in the edge of a fetch
+                start, RING_TAIL writes with a RING_HEAD step in the edge
+                that ends their setup phase (refused, because the step is not
+                seen) and their access phase (taken with the step).
 ctl_ring        22 frames: normal frames, CFG_ERROR frames for eight field    Pass
                 faults retiring in ring order behind an older frame, record
                 limit, 300 records across a 4 KB page, list overflow, input
@@ -355,14 +400,17 @@ synthesis and before placement, with only data pins timed.
 ==================== ===================================================
 Figure               Result
 ==================== ===================================================
-Cells                105,029, of them 48 register-file macros
-Flip-flops           20,049
-Area                 23,093 um^2, of it 8,478 um^2 in macros
-Setup WNS, WC corner +407.5 ps (reorder buffer delivery)
-Setup WNS, BC corner +961.1 ps
+Cells                64,597, of them 67 register-file macros
+Flip-flops           11,726
+Area                 19,298 um^2, of it 10,419 um^2 in macros
+Setup WNS, WC corner +200.2 ps (reorder buffer output count to ID release)
+Setup WNS, BC corner +946.1 ps
 Hold WNS, BC corner  -5.2 ps (input port to write-buffer macro)
 ==================== ===================================================
 
 The hold figure is a pre-placement estimate on an input path. Placement and
-layout were not run.
-
+layout were not run. The unit is above the about 60,000 cells of one layout
+run on the build machine. ``kr_axi_mgr`` with its reorder buffer, write data
+FIFOs and all register files had 35,761 cells in a hierarchical run
+(``SYNTH_HIERARCHICAL=1``), and the rest of the unit 30,880, so it can be
+laid out as two pieces split at the manager's port.

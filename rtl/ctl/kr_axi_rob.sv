@@ -247,9 +247,10 @@ module kr_axi_rob
         beat_r[c]     <= '0;
       end
     end else begin
-      // Beat arrival
-      if (i_beat_valid) begin
-        arrived_r[i_beat_id] <= arrived_r[i_beat_id] + 1'b1;
+      // Beat arrival. Each ID steps its own count on a decoded enable, which
+      // keeps the 32-way count read off the path from the beat ID.
+      for (int id = 0; id < NUM_IDS; id++) begin
+        if (i_beat_valid && (i_beat_id == ID_W'(id))) arrived_r[id] <= arrived_r[id] + 1'b1;
       end
 
       // Allocation
@@ -313,9 +314,11 @@ module kr_axi_rob
 
     assign out_beat = {inflight_last_r, ram_rd_data};
 
+    // Each client's buffer is a register file rather than 2 kbit of flops
     kr_fifo #(
-        .DEPTH(OUT_DEPTH),
-        .WIDTH(OUT_W)
+        .DEPTH        (OUT_DEPTH),
+        .WIDTH        (OUT_W),
+        .FLOP_MAX_BITS(0)
     ) u_out (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
