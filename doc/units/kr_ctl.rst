@@ -253,7 +253,8 @@ DETECTIONS        i_det_total in the i_det_eof cycle
 LISTED            DET_LIMIT when LIST_OVERFLOW is set, otherwise DETECTIONS
 RECORDS           Records accepted below RECORD_LIMIT
 DROPPED           Records past RECORD_LIMIT
-REFINED           First records (SRC_INDEX 0) of refined detections, dropped or not
+REFINED           First records (SRC_INDEX 0) of refined or fallback detections,
+                  dropped or not
 RECORD_OVERFLOW   DROPPED is not zero
 SATURATED,BLANKED From acq_end
 ECC_*             From acq_done
