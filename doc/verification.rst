@@ -415,7 +415,8 @@ and write no coverage data.
 ----------------
 
 The cover points of the test plan are given below. Each is a named cover
-property in a module bound into the testbench, and ``dv/coverage/report.py``
+property in a module bound into the testbench, or in ``kr_ctl`` for the
+register events that meet in one edge, and ``dv/coverage/report.py``
 reads its hit count from the merged database. A point never hit fails the
 coverage check unless ``dv/known_issues.txt`` lists it as ``cover: NAME |
 test that should hit it``. The last column names the test meant to hit it,
@@ -449,6 +450,17 @@ c_ingress_fifo_full          tb_kr_ingress TREADY low while TVALID is high      
 c_ingress_output_stall       tb_kr_ingress Sample held by a low ready                                ingress_backpressure
 c_ingress_abort              tb_kr_ingress Acquisition aborted                                       ingress_abort
 c_ingress_discard            tb_kr_ingress Chirp discarded with no frame armed                       ingress_errors
+c_ctl_irq_set_clear          tb_ctl        IRQ_STATUS set and W1C clear in one edge                  ctl_regs
+c_ctl_err_clear_capture      tb_ctl        ERR_STATUS capture in the edge of a VALID clear           ctl_regs
+c_ctl_err_two_classes        tb_kr_rsp     Errors of two classes in one edge                         top_err_clear
+c_ctl_discard_clear_count    tb_ctl        DISCARD_COUNT write and a discard in one edge             ctl_regs
+c_ctl_discard_read_count     tb_ctl        DISCARD_COUNT read, discard in its setup cycle            ctl_regs
+c_ctl_tail_step_in_setup     tb_ctl        RING_TAIL write, RING_HEAD step ending its setup          ctl_regs
+c_ctl_tail_step_in_access    tb_ctl        RING_TAIL write, RING_HEAD step ending its access         ctl_regs
+c_ctl_enable_clear_at_fetch  tb_ctl        ENABLE cleared in the edge of a fetch start               ctl_regs
+c_ctl_shadow_write_at_start  tb_ctl        Shadow write in a frame-start edge                        ctl_regs
+c_ctl_commit_at_start        tb_ctl        SHADOW_COMMIT write in a frame-start edge                 ctl_regs
+c_ctl_ram_store_at_arm       tb_ctl        RAM_DATA store in the arm cycle of a latching frame       ctl_regs
 ============================ ============= ========================================================= =======================
 
 7.4 Run time
