@@ -255,9 +255,10 @@ RAM   Name     Words     Word format
 4     UCODE    512       Solver microcode word, see the solver section
 ===== ======== ========= ==========================================================
 
-A descriptor names one bank of each RAM. A bank is latched from the cycle its
-frame is armed until that frame retires, and RAM_DATA writes to a latched bank
-are refused (section 3.6). Software must therefore finish loading a bank before
+A descriptor names one bank of each RAM. A bank is latched from the cycle
+after its frame is armed until the cycle after that frame retires, and
+RAM_DATA writes to a latched bank are refused (section 3.6). A write whose
+access phase starts in the cycle the frame is armed is still stored. Software must therefore finish loading a bank before
 it advances RING_TAIL over a descriptor that uses it. The window coefficients
 are indexed by sample number, so a frame uses words 0 to Nr-1 of RWIN and 0 to
 Nd-1 of DWIN.
