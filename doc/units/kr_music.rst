@@ -165,6 +165,16 @@ cycle, and then the units run k = 0 to 15 and e = 0 to 15, one multiply per
 unit per cycle, with v(e, k) read from the eigenvector RAM and broadcast to
 all four.
 
+Each unit registers its two operands before the multiply. Both products of a
+unit, v(e, k) b(e) and d(k)^2, are taken in two stages: the first forms the
+products of the whole first operand with the signed upper nine bits and with
+the unsigned lower nine bits of the second, and the second stage adds them.
+No stage holds more than one multiply of 18 by 10 bits or one add of up to
+28 bits.
+The sum over the noise vectors is kept with a sticky carry flag instead of
+saturating at every step, which gives the same P(g) because every term is
+positive or zero.
+
 6 Minima and records
 ====================
 
@@ -214,7 +224,7 @@ Phase                            Cycles
 ================================ ============================================
 Result load                      272, at one beat per cycle
 Ranking and order                about 25
-Projection                       16 x (64 + 256 + 8) = 5,248
+Projection                       16 x (64 + 256) = 5,120, plus about 15
 Minimum search                   about 70
 Interpolation and records        about 25 per source
 ================================ ============================================

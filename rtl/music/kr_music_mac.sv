@@ -25,8 +25,15 @@ module kr_music_mac #(
 
   localparam int PROD_W = 2 * SMP_W;
   localparam int DOT_SHIFT = 12;
+  localparam int TERM_W = PROD_W - DOT_SHIFT;
   localparam int D_SHIFT = 6;
   localparam int SQ_SHIFT = 8;
+  localparam int ADD_W = PROD_W - SQ_SHIFT;
+  localparam int SPLIT = SMP_W / 2;
+  localparam int HIGH_W = PROD_W - SPLIT;
+  localparam int LOW_W = SMP_W + SPLIT;
+  localparam int DOT_STAGES = 4;
+  localparam int LAST = DOT_STAGES - 1;
 
   typedef struct packed {
     logic first_elem;
@@ -36,40 +43,64 @@ module kr_music_mac #(
     logic noise;
   } flags_t;
 
-  logic                          valid_r        [2];
-  flags_t                        flags_r        [2];
+  logic                          valid_r        [DOT_STAGES];
+  flags_t                        flags_r        [DOT_STAGES];
 
-  logic signed [     PROD_W-1:0] prod_r;
+  logic signed [      SMP_W-1:0] vec_r;
+  logic signed [      SMP_W-1:0] steer_r;
+  logic signed [SMP_W-SPLIT-1:0] steer_high;
+  logic signed [        SPLIT:0] steer_low;
+  logic signed [     HIGH_W-1:0] prod_high;
+  logic signed [      LOW_W-1:0] prod_low;
+  logic signed [     HIGH_W-1:0] prod_high_r;
+  logic signed [      LOW_W-1:0] prod_low_r;
+  logic signed [     HIGH_W-1:0] prod_upper;
+  logic signed [     PROD_W-1:0] prod_full;
+  logic signed [     TERM_W-1:0] term_r;
+  logic signed [      DOT_W-1:0] dot_sum;
   logic signed [      DOT_W-1:0] dot_r;
   logic signed [      SMP_W-1:0] dist_r;
-  logic        [     PROD_W-1:0] square_r;
+  logic signed [SMP_W-SPLIT-1:0] dist_high;
+  logic signed [        SPLIT:0] dist_low;
+  logic signed [     HIGH_W-1:0] square_high;
+  logic signed [      LOW_W-1:0] square_low;
+  logic signed [     HIGH_W-1:0] square_high_r;
+  logic signed [      LOW_W-1:0] square_low_r;
+  logic signed [     HIGH_W-1:0] square_upper;
+  logic signed [     PROD_W-1:0] square_full;
+  logic signed [      ADD_W-1:0] square_r;
   logic        [        P_W-1:0] power_r;
+  logic                          power_over_r;
   logic        [          P_W:0] power_sum;
   logic signed [        DOT_W:0] dist_biased;
   logic signed [DOT_W-D_SHIFT:0] dist_full;
   logic                          dist_valid_r;
+  logic                          part_valid_r;
   logic                          square_valid_r;
-  logic                          square_first_r;
-  logic                          square_last_r;
-  logic                          square_noise_r;
   logic                          dist_first_r;
   logic                          dist_last_r;
   logic                          dist_noise_r;
+  logic                          part_first_r;
+  logic                          part_last_r;
+  logic                          square_first_r;
+  logic                          square_last_r;
 
-  assign o_busy = valid_r[0] || valid_r[1] || dist_valid_r || square_valid_r || o_valid;
+  assign o_busy = valid_r[0] || valid_r[1] || valid_r[2] || valid_r[3] || dist_valid_r ||
+                  part_valid_r || square_valid_r || o_valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      valid_r[0]     <= 1'b0;
-      valid_r[1]     <= 1'b0;
+      for (int s = 0; s < DOT_STAGES; s++) valid_r[s] <= 1'b0;
       dist_valid_r   <= 1'b0;
+      part_valid_r   <= 1'b0;
       square_valid_r <= 1'b0;
       o_valid        <= 1'b0;
     end else begin
-      valid_r[0]     <= i_valid;
-      valid_r[1]     <= valid_r[0];
-      dist_valid_r   <= valid_r[1] && flags_r[1].last_elem;
-      square_valid_r <= dist_valid_r;
+      valid_r[0] <= i_valid;
+      for (int s = 1; s < DOT_STAGES; s++) valid_r[s] <= valid_r[s-1];
+      dist_valid_r   <= valid_r[LAST] && flags_r[LAST].last_elem;
+      part_valid_r   <= dist_valid_r;
+      square_valid_r <= part_valid_r;
       o_valid        <= square_valid_r && square_last_r;
     end
   end
@@ -78,13 +109,37 @@ module kr_music_mac #(
   // Dot product over the elements
   // ==========================================================================
 
+  // Operands are registered first, because the steering operand comes
+  // through a 16-way select and the vector operand from a RAM macro.
   always_ff @(posedge i_clk) begin
     flags_r[0] <= '{i_first_elem, i_last_elem, i_first_vec, i_last_vec, i_noise};
-    flags_r[1] <= flags_r[0];
-    prod_r     <= i_vec * i_steer;
-    if (valid_r[0]) begin
-      dot_r <= (flags_r[0].first_elem ? '0 : dot_r) + DOT_W'(prod_r >>> DOT_SHIFT);
-    end
+    for (int s = 1; s < DOT_STAGES; s++) flags_r[s] <= flags_r[s-1];
+    vec_r   <= i_vec;
+    steer_r <= i_steer;
+  end
+
+  // Each product is split on its second operand, so one stage holds the
+  // two half-width multiplies and the next one add of HIGH_W bits.
+  assign steer_high = steer_r[SMP_W-1:SPLIT];
+  assign steer_low  = {1'b0, steer_r[SPLIT-1:0]};
+  assign prod_high  = vec_r * steer_high;
+  assign prod_low   = LOW_W'(vec_r * steer_low);
+  assign prod_upper = prod_high_r + HIGH_W'(prod_low_r >>> SPLIT);
+  assign prod_full  = {prod_upper, prod_low_r[SPLIT-1:0]};
+
+  always_ff @(posedge i_clk) begin
+    prod_high_r <= prod_high;
+    prod_low_r  <= prod_low;
+    term_r      <= TERM_W'(prod_full >>> DOT_SHIFT);
+  end
+
+  // The first term loads the sum after the add instead of clearing the
+  // feedback, which keeps the select off the carry chain. The sum is
+  // read only in the cycle after the last term, so it runs free otherwise.
+  assign dot_sum = dot_r + DOT_W'(term_r);
+
+  always_ff @(posedge i_clk) begin
+    dot_r <= flags_r[2].first_elem ? DOT_W'(term_r) : dot_sum;
   end
 
   // ==========================================================================
@@ -99,7 +154,7 @@ module kr_music_mac #(
   assign dist_full = (DOT_W - D_SHIFT + 1)'(dist_biased >>> D_SHIFT);
 
   always_ff @(posedge i_clk) begin
-    if (valid_r[1] && flags_r[1].last_elem) begin
+    if (valid_r[LAST] && flags_r[LAST].last_elem) begin
       // Saturate when the bits above the sample width are not all sign copies
       if (dist_full[DOT_W-D_SHIFT:SMP_W-1] != '0 && dist_full[DOT_W-D_SHIFT:SMP_W-1] != '1) begin
         dist_r <= dist_full[DOT_W-D_SHIFT] ? {1'b1, {(SMP_W - 1) {1'b0}}} :
@@ -107,39 +162,58 @@ module kr_music_mac #(
       end else begin
         dist_r <= dist_full[SMP_W-1:0];
       end
-      dist_first_r <= flags_r[1].first_vec;
-      dist_last_r  <= flags_r[1].last_vec;
-      dist_noise_r <= flags_r[1].noise;
+      dist_first_r <= flags_r[LAST].first_vec;
+      dist_last_r  <= flags_r[LAST].last_vec;
+      dist_noise_r <= flags_r[LAST].noise;
     end
   end
 
+  // Signal vectors square to zero here, so the sum below needs no select
+  assign dist_high   = dist_r[SMP_W-1:SPLIT];
+  assign dist_low    = {1'b0, dist_r[SPLIT-1:0]};
+  assign square_high = dist_r * dist_high;
+  assign square_low  = LOW_W'(dist_r * dist_low);
+  assign square_upper = square_high_r + HIGH_W'(square_low_r >>> SPLIT);
+  assign square_full = {square_upper, square_low_r[SPLIT-1:0]};
+
   always_ff @(posedge i_clk) begin
-    square_r       <= PROD_W'(dist_r * dist_r);
-    square_first_r <= dist_first_r;
-    square_last_r  <= dist_last_r;
-    square_noise_r <= dist_noise_r;
+    square_high_r <= dist_noise_r ? square_high : '0;
+    square_low_r  <= dist_noise_r ? square_low : '0;
+    square_r      <= ADD_W'(square_full >>> SQ_SHIFT);
+  end
+
+  always_ff @(posedge i_clk) begin
+    part_first_r   <= dist_first_r;
+    part_last_r    <= dist_last_r;
+    square_first_r <= part_first_r;
+    square_last_r  <= part_last_r;
   end
 
   // ==========================================================================
   // Sum over the noise vectors, saturating
   // ==========================================================================
 
-  assign power_sum = (square_first_r ? (P_W + 1)'(0) : {1'b0, power_r}) +
-                     (square_noise_r ? (P_W + 1)'(square_r >> SQ_SHIFT) : (P_W + 1)'(0));
+  // Terms are never negative, so a sticky carry flag gives the same result
+  // as saturating every step, without a select behind the add.
+  assign power_sum = {1'b0, power_r} + (P_W + 1)'(square_r);
 
   always_ff @(posedge i_clk) begin
     if (square_valid_r) begin
-      power_r <= power_sum[P_W] ? '1 : power_sum[P_W-1:0];
+      power_r      <= square_first_r ? P_W'(square_r) : power_sum[P_W-1:0];
+      power_over_r <= !square_first_r && (power_over_r || power_sum[P_W]);
     end
   end
 
-  assign o_power = power_r;
+  assign o_power = power_over_r ? '1 : power_r;
 
   // Assertions
 `ifndef SYNTHESIS
   a_whole_vectors :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
                    i_valid && i_first_elem && valid_r[0] |-> flags_r[0].last_elem);
+  a_square_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+                   square_valid_r |-> !square_r[ADD_W-1]);
 `endif
 
 endmodule
