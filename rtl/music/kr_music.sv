@@ -5,42 +5,63 @@
 module kr_music
   import kr_pkg::*;
   import kr_refine_pkg::*;
-(
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  logic                     i_flush,
-    input  logic         [CTX_W-1:0] i_ctx,
-    input  logic         [      2:0] i_log2_naz,
-    input  logic         [      3:0] i_log2_nd,
-    input  logic         [     15:0] i_order_thresh,
-    input  logic         [     15:0] i_music_step,
-    input  logic                     i_steer_bank,
+#(
+    localparam int LOG2_NAZ_W = $clog2($clog2(AZ_MAX) + 1),
+    localparam int LOG2_ND_W  = $clog2(LOG2_ND_MAX + 1),
+    localparam int FIELD_W    = APB_DATA_W / 2
+) (
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic                          i_flush,
+    input  logic         [     CTX_W-1:0] i_ctx,
+    input  logic         [LOG2_NAZ_W-1:0] i_log2_naz,
+    input  logic         [ LOG2_ND_W-1:0] i_log2_nd,
+    input  logic         [   FIELD_W-1:0] i_order_thresh,
+    input  logic         [   FIELD_W-1:0] i_music_step,
+    input  logic                          i_steer_bank,
     // Steering table load
-    input  logic                     i_ram_wr_valid,
-    input  cfg_ram_wr_t              i_ram_wr,
-    output logic                     o_idle,
+    input  logic                          i_ram_wr_valid,
+    input  cfg_ram_wr_t                   i_ram_wr,
+    output logic                          o_idle,
     // Solver result
-    input  logic                     i_eig_valid,
-    output logic                     o_eig_ready,
-    input  jac_out_t                 i_eig,
+    input  logic                          i_eig_valid,
+    output logic                          o_eig_ready,
+    input  jac_out_t                      i_eig,
     // Request metadata
-    input  logic                     i_meta_valid,
-    output logic                     o_meta_ready,
-    input  refine_meta_t             i_meta,
+    input  logic                          i_meta_valid,
+    output logic                          o_meta_ready,
+    input  refine_meta_t                  i_meta,
     // Records
-    output logic                     o_rec_valid,
-    input  logic                     i_rec_ready,
-    output pc_item_t                 o_rec
+    output logic                          o_rec_valid,
+    input  logic                          i_rec_ready,
+    output pc_item_t                      o_rec
 );
 
   localparam int NVEC = 16;
-  localparam int KEY_W = 16;
-  localparam int RANK_W = 4;
+  localparam int KEY_FRAC_W = 8;
+  localparam int KEY_W = JFLOAT_EXP_W + KEY_FRAC_W;
+  localparam int RANK_W = $clog2(NVEC);
   localparam int SMP_W = 18;
   localparam int P_W = 27;
   localparam int NMAC = 4;
-  localparam int VEC_ADDR_W = 8;
-  localparam int STEER_ADDR_W = 1 + STEER_POINT_W + 4;
+  localparam int VEC_ADDR_W = $clog2(NVEC * NVEC);
+  localparam int BEATS = NVEC + NVEC * NVEC;
+  localparam int BEAT_W = $clog2(BEATS);
+  localparam int CONV_W = JFLOAT_MANT_W + 2;
+  localparam int CONV_SHIFT_W = $clog2(CONV_W);
+  localparam int SRC_W = $clog2(MAX_SRC + 1);
+  localparam int STEP_W = 4;
+  localparam int AZ_W = $bits(i_meta.az_fft);
+  localparam int POINT_FRAC_W = AZ_W - STEER_POINT_W;
+  localparam int ELEM_W = $clog2(STEER_ELEMS);
+  localparam int SLOT_W = $clog2(NMAC * STEER_ELEMS);
+  localparam int COUNT_W = $clog2(NVEC * STEER_ELEMS);
+  localparam int GROUP_W = $clog2(GRID_POINTS / NMAC);
+  localparam int MAC_SEL_W = $clog2(NMAC);
+  localparam int HOLD_W = $clog2(NMAC + 1);
+  localparam int NUM_SRC_W = $bits(o_rec.rec.num_src);
+  localparam int LOG2_NAZ_L16 = 5;
+  localparam int STEER_ADDR_W = 1 + STEER_POINT_W + ELEM_W;
   localparam int STEER_WORDS = STEER_POINTS * STEER_ELEMS;
   localparam int STEER_GROUP_W = 3;
   localparam int STEER_GROUPS = 1 << STEER_GROUP_W;
@@ -68,19 +89,19 @@ module kr_music
 
   state_e state_r;
   logic l16;
-  logic [3:0] step;
+  logic [STEP_W-1:0] step;
 
   logic unused_inputs;
 
-  assign l16  = (i_log2_naz >= 3'd5);
-  assign step = (i_music_step[3:0] == 4'd0) ? 4'd1 : i_music_step[3:0];
+  assign l16  = (i_log2_naz >= LOG2_NAZ_W'(LOG2_NAZ_L16));
+  assign step = (i_music_step[STEP_W-1:0] == '0) ? STEP_W'(1) : i_music_step[STEP_W-1:0];
 
   // ==========================================================================
   // Result load
   // ==========================================================================
 
   logic                    load_beat;
-  logic [             8:0] beat_count_r;
+  logic [      BEAT_W-1:0] beat_count_r;
   logic [       KEY_W-1:0] key_r        [NVEC];
   logic [JFLOAT_EXP_W-1:0] eig_exp;
 
@@ -94,7 +115,7 @@ module kr_music
       if (i_eig.value[JFLOAT_W-1] || eig_exp == '0) begin
         key_r[i_eig.col] <= '0;
       end else begin
-        key_r[i_eig.col] <= {eig_exp, i_eig.value[JFLOAT_MANT_W-1-:8]};
+        key_r[i_eig.col] <= {eig_exp, i_eig.value[JFLOAT_MANT_W-1-:KEY_FRAC_W]};
       end
     end
   end
@@ -103,17 +124,17 @@ module kr_music
   // Eigenvector conversion to Q1.17
   // ==========================================================================
 
-  logic                         conv_valid_r [4];
-  logic        [VEC_ADDR_W-1:0] conv_addr_r  [4];
-  logic                         conv_sign_r  [3];
-  logic                         conv_sat_r   [2];
-  logic                         conv_zero_r  [2];
-  logic        [           4:0] conv_shift_r;
-  logic        [          23:0] conv_mant_r;
-  logic        [          23:0] conv_q_r;
-  logic        [     SMP_W-1:0] conv_mag_r;
-  logic        [          24:0] conv_round;
-  logic signed [     SMP_W-1:0] conv_value_r;
+  logic                           conv_valid_r [4];
+  logic        [  VEC_ADDR_W-1:0] conv_addr_r  [4];
+  logic                           conv_sign_r  [3];
+  logic                           conv_sat_r   [2];
+  logic                           conv_zero_r  [2];
+  logic        [CONV_SHIFT_W-1:0] conv_shift_r;
+  logic        [      CONV_W-1:0] conv_mant_r;
+  logic        [      CONV_W-1:0] conv_q_r;
+  logic        [       SMP_W-1:0] conv_mag_r;
+  logic        [        CONV_W:0] conv_round;
+  logic signed [       SMP_W-1:0] conv_value_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -124,15 +145,15 @@ module kr_music
     end
   end
 
-  assign conv_round    = {1'b0, conv_q_r} + 25'd1;
-  assign unused_inputs = ^{i_music_step[15:4], i_eig.tag, conv_round[0]};
+  assign conv_round    = {1'b0, conv_q_r} + (CONV_W + 1)'(1);
+  assign unused_inputs = ^{i_music_step[FIELD_W-1:STEP_W], i_eig.tag, conv_round[0]};
 
   always_ff @(posedge i_clk) begin
     conv_addr_r[0] <= {i_eig.col, i_eig.row};
     conv_sign_r[0] <= i_eig.value[JFLOAT_W-1];
     conv_sat_r[0]  <= (eig_exp >= JFLOAT_EXP_W'(EXP_ONE));
     conv_zero_r[0] <= (eig_exp <= JFLOAT_EXP_W'(EXP_TINY));
-    conv_shift_r   <= 5'(JFLOAT_EXP_W'(FIX_SHIFT_BASE) - eig_exp);
+    conv_shift_r   <= CONV_SHIFT_W'(JFLOAT_EXP_W'(FIX_SHIFT_BASE) - eig_exp);
     conv_mant_r    <= {1'b1, i_eig.value[JFLOAT_MANT_W-1:0], 1'b0};
     for (int k = 1; k < 4; k++) conv_addr_r[k] <= conv_addr_r[k-1];
     for (int k = 1; k < 3; k++) conv_sign_r[k] <= conv_sign_r[k-1];
@@ -145,10 +166,10 @@ module kr_music
       conv_mag_r <= SMP_MAX;
     end else if (conv_zero_r[1]) begin
       conv_mag_r <= '0;
-    end else if (conv_round[24:SMP_W] != '0) begin
+    end else if (conv_round[CONV_W:SMP_W] != '0) begin
       conv_mag_r <= SMP_MAX;
     end else begin
-      conv_mag_r <= SMP_W'(conv_round[24:1]);
+      conv_mag_r <= SMP_W'(conv_round[CONV_W:1]);
     end
 
     conv_value_r <= conv_sign_r[2] ? -$signed(conv_mag_r) : $signed(conv_mag_r);
@@ -173,11 +194,11 @@ module kr_music
   logic        [        KEY_W-1:0] ref_key_r;
   logic        [        KEY_W-1:0] top_key_r     [MAX_SRC];
   logic signed [          KEY_W:0] key_diff_r    [MAX_SRC];
-  logic        [              1:0] kmax_r;
+  logic        [        SRC_W-1:0] kmax_r;
   logic        [         NVEC-1:0] noise_r;
   logic        [STEER_POINT_W-1:0] centre_r;
   logic        [STEER_POINT_W-1:0] point_start_r;
-  logic signed [             16:0] az_biased;
+  logic signed [           AZ_W:0] az_biased;
 
   assign rank_index = rank_count_r[RANK_W-1:0];
 
@@ -209,7 +230,8 @@ module kr_music
   end
 
   // Grid centre from the FFT azimuth
-  assign az_biased = 17'(i_meta.az_fft) + 17'sd63 + 17'(i_meta.az_fft[7]);
+  assign az_biased = (AZ_W + 1)'(i_meta.az_fft) + (AZ_W + 1)'((1 << (POINT_FRAC_W - 1)) - 1) +
+                     (AZ_W + 1)'(i_meta.az_fft[POINT_FRAC_W]);
 
   always_ff @(posedge i_clk) begin
     case (state_r)
@@ -217,13 +239,13 @@ module kr_music
         for (int r = 0; r < MAX_SRC; r++) begin
           key_diff_r[r] <= $signed({1'b0, top_key_r[r]}) - $signed({1'b0, ref_key_r});
         end
-        centre_r <= STEER_POINT_W'(az_biased >>> 7);
+        centre_r <= STEER_POINT_W'(az_biased >>> POINT_FRAC_W);
       end
       MU_ORDER2: begin
-        kmax_r <= 2'd1;
-        if (key_diff_r[1] > $signed({1'b0, i_order_thresh})) kmax_r <= 2'd2;
-        if (key_diff_r[2] > $signed({1'b0, i_order_thresh})) kmax_r <= 2'd3;
-        point_start_r <= centre_r - STEER_POINT_W'({step, 5'd0});
+        kmax_r <= SRC_W'(1);
+        if (key_diff_r[1] > $signed({1'b0, i_order_thresh})) kmax_r <= SRC_W'(2);
+        if (key_diff_r[2] > $signed({1'b0, i_order_thresh})) kmax_r <= SRC_W'(3);
+        point_start_r <= centre_r - (STEER_POINT_W'(step) << (GRID_W - 1));
       end
       MU_ORDER3: begin
         for (int k = 0; k < NVEC; k++) noise_r[k] <= (rank_r[k] >= RANK_W'(kmax_r));
@@ -341,14 +363,14 @@ module kr_music
   // Steering load and projection
   // ==========================================================================
 
-  logic        [              7:0] count_r;
-  logic        [              3:0] group_r;
+  logic        [      COUNT_W-1:0] count_r;
+  logic        [      GROUP_W-1:0] group_r;
   logic        [STEER_POINT_W-1:0] point_r;
   logic signed [        SMP_W-1:0] steer_r            [NMAC] [STEER_ELEMS];
   logic                            steer_valid_r;
-  logic        [              5:0] steer_slot_r;
+  logic        [       SLOT_W-1:0] steer_slot_r;
   logic                            proj_valid_r;
-  logic        [              7:0] proj_slot_r;
+  logic        [      COUNT_W-1:0] proj_slot_r;
   logic        [         NMAC-1:0] mac_valid;
   logic        [          P_W-1:0] mac_power          [NMAC];
   logic        [         NMAC-1:0] mac_busy;
@@ -357,7 +379,7 @@ module kr_music
   // registers, because the read address reaches every macro of the table.
   // The last element is still in place before the projection reads it.
   logic                            steer_issue_r;
-  logic        [              5:0] steer_issue_slot_r;
+  logic        [       SLOT_W-1:0] steer_issue_slot_r;
 
   assign vec_rd_en   = (state_r == MU_PROJ);
   assign vec_rd_addr = count_r;
@@ -379,14 +401,16 @@ module kr_music
   // The enable keeps synthesis from merging the address with the slot
   // registers, which would load the projection select with the macro pins.
   always_ff @(posedge i_clk) begin
-    if (state_r == MU_STEER) steer_rd_addr <= {i_steer_bank, point_r, count_r[3:0]};
+    if (state_r == MU_STEER) steer_rd_addr <= {i_steer_bank, point_r, count_r[ELEM_W-1:0]};
   end
 
   always_ff @(posedge i_clk) begin
-    steer_issue_slot_r <= count_r[5:0];
+    steer_issue_slot_r <= count_r[SLOT_W-1:0];
     steer_slot_r       <= steer_issue_slot_r;
     proj_slot_r        <= count_r;
-    if (steer_valid_r) steer_r[steer_slot_r[5:4]][steer_slot_r[3:0]] <= $signed(steer_rd_data);
+    if (steer_valid_r) begin
+      steer_r[steer_slot_r[SLOT_W-1:ELEM_W]][steer_slot_r[ELEM_W-1:0]] <= $signed(steer_rd_data);
+    end
   end
 
   for (genvar u = 0; u < NMAC; u++) begin : g_mac
@@ -399,12 +423,12 @@ module kr_music
         .i_flush     (i_flush),
         .i_valid     (proj_valid_r),
         .i_vec       ($signed(vec_rd_data)),
-        .i_steer     (steer_r[u][proj_slot_r[3:0]]),
-        .i_first_elem(proj_slot_r[3:0] == 4'd0),
-        .i_last_elem (proj_slot_r[3:0] == 4'd15),
-        .i_first_vec (proj_slot_r[7:4] == 4'd0),
-        .i_last_vec  (proj_slot_r[7:4] == 4'd15),
-        .i_noise     (noise_r[proj_slot_r[7:4]]),
+        .i_steer     (steer_r[u][proj_slot_r[ELEM_W-1:0]]),
+        .i_first_elem(proj_slot_r[ELEM_W-1:0] == '0),
+        .i_last_elem (proj_slot_r[ELEM_W-1:0] == '1),
+        .i_first_vec (proj_slot_r[COUNT_W-1:ELEM_W] == '0),
+        .i_last_vec  (proj_slot_r[COUNT_W-1:ELEM_W] == '1),
+        .i_noise     (noise_r[proj_slot_r[COUNT_W-1:ELEM_W]]),
         .o_valid     (mac_valid[u]),
         .o_power     (mac_power[u]),
         .o_busy      (mac_busy[u])
@@ -415,23 +439,23 @@ module kr_music
   // Spectrum write, four points per group
   // ==========================================================================
 
-  logic [P_W-1:0] hold_r         [NMAC];
-  logic [    2:0] hold_count_r;
-  logic [    3:0] result_group_r;
+  logic [    P_W-1:0] hold_r         [NMAC];
+  logic [ HOLD_W-1:0] hold_count_r;
+  logic [GROUP_W-1:0] result_group_r;
 
   assign spec_wr_en   = (hold_count_r != '0);
-  assign spec_wr_addr = {result_group_r, 2'(NMAC - hold_count_r)};
-  assign spec_wr_data = hold_r[2'(NMAC-hold_count_r)];
+  assign spec_wr_addr = {result_group_r, MAC_SEL_W'(NMAC - hold_count_r)};
+  assign spec_wr_data = hold_r[MAC_SEL_W'(NMAC-hold_count_r)];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       hold_count_r   <= '0;
       result_group_r <= '0;
     end else if (mac_valid[0]) begin
-      hold_count_r <= 3'(NMAC);
+      hold_count_r <= HOLD_W'(NMAC);
     end else if (hold_count_r != '0) begin
-      hold_count_r <= hold_count_r - 3'd1;
-      if (hold_count_r == 3'd1) result_group_r <= result_group_r + 4'd1;
+      hold_count_r <= hold_count_r - HOLD_W'(1);
+      if (hold_count_r == HOLD_W'(1)) result_group_r <= result_group_r + GROUP_W'(1);
     end
   end
 
@@ -450,7 +474,7 @@ module kr_music
   logic scan_valid_r;
 
   assign spec_rd_en   = (state_r == MU_SCAN);
-  assign spec_rd_addr = count_r[5:0];
+  assign spec_rd_addr = count_r[GRID_W-1:0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) scan_valid_r <= 1'b0;
@@ -458,7 +482,8 @@ module kr_music
   end
 
   kr_music_peak #(
-      .P_W(P_W)
+      .P_W   (P_W),
+      .STEP_W(STEP_W)
   ) u_peak (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -479,7 +504,7 @@ module kr_music
   );
 
   assign o_meta_ready = o_rec_valid && i_rec_ready &&
-                        (4'(o_rec.rec.src_index) + 4'd1 == o_rec.rec.num_src);
+                        (NUM_SRC_W'(o_rec.rec.src_index) + NUM_SRC_W'(1) == o_rec.rec.num_src);
 
   // ==========================================================================
   // Sequencing
@@ -503,7 +528,7 @@ module kr_music
       case (state_r)
         MU_LOAD: begin
           if (load_beat) begin
-            beat_count_r <= beat_count_r + 9'd1;
+            beat_count_r <= beat_count_r + BEAT_W'(1);
             if (i_eig.last) begin
               beat_count_r <= '0;
               rank_count_r <= '0;
@@ -529,32 +554,32 @@ module kr_music
           point_r <= point_start_r;
         end
         MU_STEER: begin
-          count_r <= count_r + 8'd1;
+          count_r <= count_r + COUNT_W'(1);
           if (count_r[3:0] == 4'd15) point_r <= point_r + STEER_POINT_W'(step);
-          if (count_r[5:0] == 6'd63) begin
+          if (count_r[SLOT_W-1:0] == '1) begin
             count_r <= '0;
             state_r <= MU_PROJ;
           end
         end
         MU_PROJ: begin
-          count_r <= count_r + 8'd1;
-          if (count_r == 8'd255) begin
+          count_r <= count_r + COUNT_W'(1);
+          if (count_r == '1) begin
             count_r <= '0;
-            group_r <= group_r + 4'd1;
-            state_r <= (group_r == 4'd15) ? MU_DRAIN : MU_STEER;
+            group_r <= group_r + GROUP_W'(1);
+            state_r <= (group_r == '1) ? MU_DRAIN : MU_STEER;
           end
         end
         MU_DRAIN: begin
-          count_r <= count_r + 8'd1;
-          if (count_r >= 8'(DRAIN_CYCLES) && mac_busy == '0 && hold_count_r == '0) begin
+          count_r <= count_r + COUNT_W'(1);
+          if (count_r >= COUNT_W'(DRAIN_CYCLES) && mac_busy == '0 && hold_count_r == '0) begin
             count_r    <= '0;
             state_r    <= MU_SCAN;
             peak_start <= 1'b1;
           end
         end
         MU_SCAN: begin
-          count_r <= count_r + 8'd1;
-          if (count_r[5:0] == 6'd63) state_r <= MU_PEAK;
+          count_r <= count_r + COUNT_W'(1);
+          if (count_r[GRID_W-1:0] == '1) state_r <= MU_PEAK;
         end
         MU_PEAK: begin
           if (peak_done) state_r <= MU_LOAD;
@@ -572,14 +597,14 @@ module kr_music
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(steer_wr_en_r));
   a_steer_before_proj :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-                   steer_valid_r && (state_r == MU_PROJ) |-> count_r <= 8'd1);
+                   steer_valid_r && (state_r == MU_PROJ) |-> count_r <= COUNT_W'(1));
   a_meta_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
                    state_r == MU_ORDER1 |-> i_meta_valid);
   a_load_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-                   load_beat |-> i_eig.is_vec == (beat_count_r >= 9'd16) &&
-                   i_eig.last == (beat_count_r == 9'd271));
+                   load_beat |-> i_eig.is_vec == (beat_count_r >= BEAT_W'(NVEC)) &&
+                   i_eig.last == (beat_count_r == BEAT_W'(BEATS - 1)));
   a_rec_with_meta :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) o_rec_valid |-> i_meta_valid);
   a_spectrum_order :

@@ -6,19 +6,22 @@ module kr_music_peak
   import kr_pkg::*;
   import kr_refine_pkg::*;
 #(
-    parameter int P_W = 27
+    parameter  int P_W       = 27,
+    parameter  int STEP_W    = 4,
+    localparam int SRC_W     = $clog2(MAX_SRC + 1),
+    localparam int LOG2_ND_W = $clog2(LOG2_ND_MAX + 1)
 ) (
     input  logic                             i_clk,
     input  logic                             i_rst_n,
     input  logic                             i_flush,
     // Result settings, sampled on i_start
     input  logic                             i_start,
-    input  logic         [              1:0] i_kmax,
+    input  logic         [        SRC_W-1:0] i_kmax,
     input  logic         [STEER_POINT_W-1:0] i_point_start,
-    input  logic         [              3:0] i_step,
+    input  logic         [       STEP_W-1:0] i_step,
     input  refine_meta_t                     i_meta,
     input  logic         [        CTX_W-1:0] i_ctx,
-    input  logic         [              3:0] i_log2_nd,
+    input  logic         [    LOG2_ND_W-1:0] i_log2_nd,
     // Spectrum, grid points 0 to 63 in order
     input  logic                             i_power_valid,
     input  logic         [          P_W-1:0] i_power,
@@ -35,6 +38,14 @@ module kr_music_peak
   localparam int QUO_W = 16;
   localparam int DIV_STEPS = 15;
   localparam int OFF_W = QUO_W + 5;
+  localparam int NORM_SHIFT_W = $clog2(P_W - NORM_W + 1);
+  localparam int DIV_COUNT_W = $clog2(DIV_STEPS);
+  localparam int ROUND_SHIFT = 8;
+  localparam int FIELD_W = $bits(o_rec.rec.azimuth);
+  localparam int POINT_FRAC_W = FIELD_W - STEER_POINT_W;
+  localparam int DOP_SIZE_W = LOG2_ND_MAX + 1;
+  localparam int NUM_SRC_W = $bits(o_rec.rec.num_src);
+  localparam int DET_INDEX_W = $bits(o_rec.rec.det_index);
 
   typedef enum logic [3:0] {
     PK_IDLE   = 4'd0,
@@ -61,12 +72,12 @@ module kr_music_peak
   } minimum_t;
 
   state_e                           state_r;
-  logic         [              1:0] kmax_r;
+  logic         [        SRC_W-1:0] kmax_r;
   logic         [STEER_POINT_W-1:0] point_start_r;
-  logic         [              3:0] step_r;
+  logic         [       STEP_W-1:0] step_r;
   refine_meta_t                     meta_r;
   logic         [        CTX_W-1:0] ctx_r;
-  logic         [              3:0] log2_nd_r;
+  logic         [    LOG2_ND_W-1:0] log2_nd_r;
 
   // ==========================================================================
   // Settings
@@ -96,7 +107,7 @@ module kr_music_peak
   minimum_t               candidate;
   logic                   candidate_ok;
   logic     [MAX_SRC-1:0] ahead;
-  logic     [        1:0] insert_pos;
+  logic     [  SRC_W-1:0] insert_pos;
 
   assign candidate.power = win_mid_r;
   assign candidate.power_lo = win_lo_r;
@@ -112,7 +123,7 @@ module kr_music_peak
     for (int k = 0; k < MAX_SRC; k++) begin
       ahead[k] = list_valid_r[k] && (list_r[k].power <= candidate.power);
     end
-    insert_pos = 2'(ahead[0]) + 2'(ahead[1]) + 2'(ahead[2]);
+    insert_pos = SRC_W'(ahead[0]) + SRC_W'(ahead[1]) + SRC_W'(ahead[2]);
   end
 
   always_ff @(posedge i_clk) begin
@@ -121,11 +132,11 @@ module kr_music_peak
       win_mid_r <= i_power;
     end
     if (candidate_ok) begin
-      if (insert_pos == 2'd0) list_r[0] <= candidate;
+      if (insert_pos == '0) list_r[0] <= candidate;
       for (int k = 1; k < MAX_SRC; k++) begin
-        if (2'(k) == insert_pos) begin
+        if (SRC_W'(k) == insert_pos) begin
           list_r[k] <= candidate;
-        end else if (2'(k) > insert_pos) begin
+        end else if (SRC_W'(k) > insert_pos) begin
           list_r[k] <= list_r[k-1];
         end
       end
@@ -136,44 +147,44 @@ module kr_music_peak
   // Interpolation
   // ==========================================================================
 
-  logic        [              1:0] source_r;
-  logic        [              1:0] num_src_r;
-  minimum_t                        current;
-  logic        [          P_W-1:0] max_r;
-  logic        [              2:0] norm_shift_r;
-  logic        [              2:0] norm_shift;
-  logic        [       NORM_W-1:0] norm_lo_r;
-  logic        [       NORM_W-1:0] norm_mid_r;
-  logic        [       NORM_W-1:0] norm_hi_r;
-  logic signed [        NUM_W-1:0] num_r;
-  logic        [        NUM_W-1:0] sum_r;
-  logic        [        DEN_W-1:0] den_r;
-  logic        [        DEN_W-1:0] rem_r;
-  logic        [        QUO_W-1:0] quo_r;
-  logic                            negative_r;
-  logic        [              3:0] div_count_r;
-  logic        [        DEN_W-1:0] rem_shift;
-  logic        [          DEN_W:0] rem_diff;
-  logic signed [        QUO_W-1:0] delta_r;
-  logic        [STEER_POINT_W-1:0] point_offset_r;
-  logic signed [        OFF_W-1:0] offset_r;
-  logic signed [        OFF_W-1:0] offset_biased;
-  logic signed [        OFF_W-9:0] offset_round_r;
-  logic        [STEER_POINT_W-1:0] point_r;
-  logic        [             15:0] azimuth_r;
+  logic        [            SRC_W-1:0] source_r;
+  logic        [            SRC_W-1:0] num_src_r;
+  minimum_t                            current;
+  logic        [              P_W-1:0] max_r;
+  logic        [     NORM_SHIFT_W-1:0] norm_shift_r;
+  logic        [     NORM_SHIFT_W-1:0] norm_shift;
+  logic        [           NORM_W-1:0] norm_lo_r;
+  logic        [           NORM_W-1:0] norm_mid_r;
+  logic        [           NORM_W-1:0] norm_hi_r;
+  logic signed [            NUM_W-1:0] num_r;
+  logic        [            NUM_W-1:0] sum_r;
+  logic        [            DEN_W-1:0] den_r;
+  logic        [            DEN_W-1:0] rem_r;
+  logic        [            QUO_W-1:0] quo_r;
+  logic                                negative_r;
+  logic        [      DIV_COUNT_W-1:0] div_count_r;
+  logic        [            DEN_W-1:0] rem_shift;
+  logic        [              DEN_W:0] rem_diff;
+  logic signed [            QUO_W-1:0] delta_r;
+  logic        [    STEER_POINT_W-1:0] point_offset_r;
+  logic signed [            OFF_W-1:0] offset_r;
+  logic signed [            OFF_W-1:0] offset_biased;
+  logic signed [OFF_W-ROUND_SHIFT-1:0] offset_round_r;
+  logic        [    STEER_POINT_W-1:0] point_r;
+  logic        [          FIELD_W-1:0] azimuth_r;
 
   assign current = list_r[source_r];
 
   always_comb begin
     norm_shift = '0;
     for (int k = NORM_W; k < P_W; k++) begin
-      if (max_r[k]) norm_shift = 3'(k - NORM_W + 1);
+      if (max_r[k]) norm_shift = NORM_SHIFT_W'(k - NORM_W + 1);
     end
   end
 
-  assign rem_shift     = {rem_r[DEN_W-2:0], 1'b0};
-  assign rem_diff      = {1'b0, rem_shift} - {1'b0, den_r};
-  assign offset_biased = offset_r + OFF_W'(127) + OFF_W'(offset_r[8]);
+  assign rem_shift = {rem_r[DEN_W-2:0], 1'b0};
+  assign rem_diff = {1'b0, rem_shift} - {1'b0, den_r};
+  assign offset_biased = offset_r + OFF_W'((1 << (ROUND_SHIFT - 1)) - 1) + OFF_W'(offset_r[ROUND_SHIFT]);
 
   always_ff @(posedge i_clk) begin
     case (state_r)
@@ -203,7 +214,7 @@ module kr_music_peak
           rem_r <= rem_shift;
           quo_r <= {quo_r[QUO_W-2:0], 1'b0};
         end
-        div_count_r <= div_count_r + 4'd1;
+        div_count_r <= div_count_r + DIV_COUNT_W'(1);
       end
       PK_DELTA: begin
         delta_r        <= negative_r ? -$signed(quo_r) : $signed(quo_r);
@@ -213,8 +224,8 @@ module kr_music_peak
         offset_r <= delta_r * $signed({1'b0, step_r});
         point_r  <= point_start_r + point_offset_r;
       end
-      PK_ROUND: offset_round_r <= (OFF_W - 8)'(offset_biased >>> 8);
-      PK_AZ: azimuth_r <= {point_r, 7'd0} + 16'(offset_round_r);
+      PK_ROUND: offset_round_r <= (OFF_W - ROUND_SHIFT)'(offset_biased >>> ROUND_SHIFT);
+      PK_AZ: azimuth_r <= {point_r, POINT_FRAC_W'(0)} + FIELD_W'(offset_round_r);
       default: ;
     endcase
   end
@@ -223,9 +234,9 @@ module kr_music_peak
   // Control
   // ==========================================================================
 
-  logic [1:0] found;
+  logic [SRC_W-1:0] found;
 
-  assign found = 2'(list_valid_r[0]) + 2'(list_valid_r[1]) + 2'(list_valid_r[2]);
+  assign found = SRC_W'(list_valid_r[0]) + SRC_W'(list_valid_r[1]) + SRC_W'(list_valid_r[2]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -261,7 +272,7 @@ module kr_music_peak
         PK_DIFF:  state_r <= PK_DEN;
         PK_DEN:   state_r <= PK_DIV;
         PK_DIV: begin
-          if (div_count_r == 4'(DIV_STEPS - 1)) state_r <= PK_DELTA;
+          if (div_count_r == DIV_COUNT_W'(DIV_STEPS - 1)) state_r <= PK_DELTA;
         end
         PK_DELTA: state_r <= PK_SCALE;
         PK_SCALE: state_r <= PK_ROUND;
@@ -269,11 +280,11 @@ module kr_music_peak
         PK_AZ:    state_r <= PK_OUT;
         PK_OUT: begin
           if (i_rec_ready) begin
-            if (num_src_r == '0 || source_r + 2'd1 == num_src_r) begin
+            if (num_src_r == '0 || source_r + SRC_W'(1) == num_src_r) begin
               state_r <= PK_IDLE;
               o_done  <= 1'b1;
             end else begin
-              source_r <= source_r + 2'd1;
+              source_r <= source_r + SRC_W'(1);
               state_r  <= PK_MAX;
             end
           end
@@ -287,30 +298,30 @@ module kr_music_peak
   // Record
   // ==========================================================================
 
-  logic [15:0] doppler;
-  logic [ 9:0] dop_size;
-  logic        fallback;
-  logic        unused_seq;
+  logic [   FIELD_W-1:0] doppler;
+  logic [DOP_SIZE_W-1:0] dop_size;
+  logic                  fallback;
+  logic                  unused_seq;
 
-  assign dop_size = 10'd1 << log2_nd_r;
+  assign dop_size = DOP_SIZE_W'(1) << log2_nd_r;
   assign doppler  = ({1'b0, meta_r.dbin} >= (dop_size >> 1)) ?
-                    16'({1'b0, meta_r.dbin}) - 16'(dop_size) : 16'(meta_r.dbin);
+                    FIELD_W'({1'b0, meta_r.dbin}) - FIELD_W'(dop_size) : FIELD_W'(meta_r.dbin);
   assign fallback = (num_src_r == '0);
   assign unused_seq = ^meta_r.seq;
 
   always_comb begin
     o_rec                               = '0;
     o_rec.ctx                           = ctx_r;
-    o_rec.rec.range                     = 16'(meta_r.rbin);
+    o_rec.rec.range                     = FIELD_W'(meta_r.rbin);
     o_rec.rec.doppler                   = doppler;
     o_rec.rec.azimuth                   = fallback ? meta_r.az_fft : azimuth_r;
     o_rec.rec.elevation                 = meta_r.el_fft;
     o_rec.rec.snr                       = meta_r.snr;
     o_rec.rec.flags[PC_FLAG_REFINE_REQ] = 1'b1;
     o_rec.rec.flags[PC_FLAG_REFINED]    = !fallback;
-    o_rec.rec.det_index                 = meta_r.index[9:0];
+    o_rec.rec.det_index                 = meta_r.index[DET_INDEX_W-1:0];
     o_rec.rec.src_index                 = source_r;
-    o_rec.rec.num_src                   = fallback ? 4'd1 : 4'(num_src_r);
+    o_rec.rec.num_src                   = fallback ? NUM_SRC_W'(1) : NUM_SRC_W'(num_src_r);
   end
 
   assign o_rec_valid = (state_r == PK_OUT) && i_rst_n && !i_flush;

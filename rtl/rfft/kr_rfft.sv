@@ -25,23 +25,26 @@ module kr_rfft
   localparam int OUT_DEPTH = 16;
   localparam int COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int FLIGHT_W = COUNT_W + 1;
+  localparam int LOG2_NR_W = $clog2(LOG2_NR_MAX + 1);
+  localparam int TX_W = $clog2(NTX_MAX);
+  localparam int CHIRP_W = $clog2(ND_MAX);
 
   // ==========================================================================
   // Lanes
   // ==========================================================================
 
-  logic [ NPORT-1:0] lane_pending;
-  logic [       3:0] lane_log2_nr [NPORT];
-  logic [       3:0] lane_tx      [NPORT];
-  logic [       8:0] lane_chirp   [NPORT];
-  logic [ NPORT-1:0] lane_eof;
-  logic [ NPORT-1:0] lane_wr_busy;
-  logic [ CTX_W-1:0] lane_ctx     [NPORT];
-  logic [LANE_W-1:0] lane_rd_data [NPORT];
-  logic              read_done;
-  logic [  ADDR_W:0] read_count_r;
-  logic [ADDR_W-1:0] read_addr_r;
-  logic              issue;
+  logic [    NPORT-1:0] lane_pending;
+  logic [LOG2_NR_W-1:0] lane_log2_nr [NPORT];
+  logic [     TX_W-1:0] lane_tx      [NPORT];
+  logic [  CHIRP_W-1:0] lane_chirp   [NPORT];
+  logic [    NPORT-1:0] lane_eof;
+  logic [    NPORT-1:0] lane_wr_busy;
+  logic [    CTX_W-1:0] lane_ctx     [NPORT];
+  logic [   LANE_W-1:0] lane_rd_data [NPORT];
+  logic                 read_done;
+  logic [     ADDR_W:0] read_count_r;
+  logic [   ADDR_W-1:0] read_addr_r;
+  logic                 issue;
 
   for (genvar port = 0; port < NPORT; port++) begin : g_lane
     kr_rfft_lane #(
@@ -100,7 +103,7 @@ module kr_rfft
     end
   end
 
-  assign next_addr = read_mode_r ? (next_reversed >> (4'(ADDR_W) - lane_log2_nr[0])) : next_bin;
+  assign next_addr = read_mode_r ? (next_reversed >> (LOG2_NR_W'(ADDR_W) - lane_log2_nr[0])) : next_bin;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -125,14 +128,14 @@ module kr_rfft
   // Read data and tags
   // ==========================================================================
 
-  logic                    fetch_valid_r;
-  logic       [ADDR_W-1:0] fetch_bin_r;
-  logic                    fetch_eop_r;
-  logic                    fetch_eof_r;
-  logic       [       3:0] fetch_tx_r;
-  logic       [       8:0] fetch_chirp_r;
-  logic       [ CTX_W-1:0] fetch_ctx_r;
-  rbin_word_t              pack_word;
+  logic                     fetch_valid_r;
+  logic       [ ADDR_W-1:0] fetch_bin_r;
+  logic                     fetch_eop_r;
+  logic                     fetch_eof_r;
+  logic       [   TX_W-1:0] fetch_tx_r;
+  logic       [CHIRP_W-1:0] fetch_chirp_r;
+  logic       [  CTX_W-1:0] fetch_ctx_r;
+  rbin_word_t               pack_word;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -205,7 +208,7 @@ module kr_rfft
     end
   end
 
-  assign read_addr = read_mode_r ? (read_reversed >> (4'(ADDR_W) - lane_log2_nr[0])) : read_bin;
+  assign read_addr = read_mode_r ? (read_reversed >> (LOG2_NR_W'(ADDR_W) - lane_log2_nr[0])) : read_bin;
 
   a_read_addr :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> read_addr_r == read_addr);

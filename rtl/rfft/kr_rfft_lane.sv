@@ -5,8 +5,11 @@
 module kr_rfft_lane
   import kr_pkg::*;
 #(
-    parameter int NR_MAX = kr_pkg::NR_MAX,
-    parameter int ADDR_W = $clog2(NR_MAX)
+    parameter  int NR_MAX    = kr_pkg::NR_MAX,
+    parameter  int ADDR_W    = $clog2(NR_MAX),
+    localparam int LOG2_NR_W = $clog2(LOG2_NR_MAX + 1),
+    localparam int TX_W      = $clog2(NTX_MAX),
+    localparam int CHIRP_W   = $clog2(ND_MAX)
 ) (
     input  logic                             i_clk,
     input  logic                             i_rst_n,
@@ -17,9 +20,9 @@ module kr_rfft_lane
     input  lane_smp_t                        i_smp,
     // Complete chirp and its tags
     output logic                             o_pending,
-    output logic       [                3:0] o_tag_log2_nr,
-    output logic       [                3:0] o_tag_tx,
-    output logic       [                8:0] o_tag_chirp,
+    output logic       [      LOG2_NR_W-1:0] o_tag_log2_nr,
+    output logic       [           TX_W-1:0] o_tag_tx,
+    output logic       [        CHIRP_W-1:0] o_tag_chirp,
     output logic                             o_tag_eof,
     output logic       [          CTX_W-1:0] o_tag_ctx,
     // Reader
@@ -36,8 +39,10 @@ module kr_rfft_lane
   localparam int LOG2_LANE_CH = $clog2(LANE_CH);
   localparam int LOG2_NR_LIMIT = $clog2(NR_MAX);
   localparam int FLUSH_W = LOG2_NR_LIMIT + LOG2_LANE_CH + 1;
-  localparam int TAG_W = 4 + 9 + 1 + CTX_W;
+  localparam int FLUSH_SHIFT_W = LOG2_NR_W + 1;
+  localparam int TAG_W = TX_W + CHIRP_W + 1 + CTX_W;
   localparam int TAG_DEPTH = 4;
+  localparam int TAG_COUNT_W = $clog2(TAG_DEPTH + 1);
 
   // ==========================================================================
   // Input register
@@ -66,17 +71,17 @@ module kr_rfft_lane
   // Frame size and flush
   // ==========================================================================
 
-  logic               in_frame_r;
-  logic               flushing_r;
-  logic [        3:0] log2_nr_r;
-  logic [FLUSH_W-1:0] flush_left_r;
-  logic [        3:0] head_log2_nr;
-  logic [        3:0] smp_log2_nr;
-  logic [        3:0] core_log2_n;
-  logic               core_in_ready;
-  logic               tags_ready;
-  logic               take;
-  logic               flush_step;
+  logic                 in_frame_r;
+  logic                 flushing_r;
+  logic [LOG2_NR_W-1:0] log2_nr_r;
+  logic [  FLUSH_W-1:0] flush_left_r;
+  logic [LOG2_NR_W-1:0] head_log2_nr;
+  logic [LOG2_NR_W-1:0] smp_log2_nr;
+  logic [LOG2_NR_W-1:0] core_log2_n;
+  logic                 core_in_ready;
+  logic                 tags_ready;
+  logic                 take;
+  logic                 flush_step;
 
   assign head_log2_nr = i_ctx_cfg[smp.ctx].log2_nr;
   assign smp_log2_nr  = in_frame_r ? log2_nr_r : head_log2_nr;
@@ -89,15 +94,15 @@ module kr_rfft_lane
     if (!i_rst_n) begin
       in_frame_r   <= 1'b0;
       flushing_r   <= 1'b0;
-      log2_nr_r    <= 4'(LOG2_NR_MIN);
+      log2_nr_r    <= LOG2_NR_W'(LOG2_NR_MIN);
       flush_left_r <= '0;
     end else begin
       if (take) begin
         log2_nr_r  <= smp_log2_nr;
         in_frame_r <= !smp.eof;
         if (smp.eof) begin
-          flushing_r   <= 1'b1;
-          flush_left_r <= FLUSH_W'((32'd1 << (5'(smp_log2_nr) + 5'(LOG2_LANE_CH))) - 32'd1);
+          flushing_r <= 1'b1;
+          flush_left_r <= FLUSH_W'((32'd1 << (FLUSH_SHIFT_W'(smp_log2_nr) + FLUSH_SHIFT_W'(LOG2_LANE_CH))) - 32'd1);
         end
       end
       if (flush_step) begin
@@ -150,21 +155,21 @@ module kr_rfft_lane
 
   // The size is needed from the chirp's first output, which leaves the core
   // before the chirp's last sample has entered, so it has its own FIFO.
-  logic             size_ready;
-  logic             size_valid;
-  logic [      3:0] size_head;
-  logic             tag_ready;
-  logic             tag_valid;
-  logic [TAG_W-1:0] tag_head;
-  logic             chirp_done;
-  logic [      2:0] size_count;
-  logic [      2:0] tag_count;
+  logic                   size_ready;
+  logic                   size_valid;
+  logic [  LOG2_NR_W-1:0] size_head;
+  logic                   tag_ready;
+  logic                   tag_valid;
+  logic [      TAG_W-1:0] tag_head;
+  logic                   chirp_done;
+  logic [TAG_COUNT_W-1:0] size_count;
+  logic [TAG_COUNT_W-1:0] tag_count;
 
   assign tags_ready = size_ready && tag_ready;
 
   kr_fifo #(
       .DEPTH(TAG_DEPTH),
-      .WIDTH(4)
+      .WIDTH(LOG2_NR_W)
   ) u_size_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -196,19 +201,19 @@ module kr_rfft_lane
   // Writer
   // ==========================================================================
 
-  logic [ SMP_W-1:0] gather_r          [LANE_CH-1];
-  logic [ADDR_W-1:0] word_r;
-  logic              write_mode_r;
-  logic              pending_r;
-  logic [ TAG_W-1:0] pending_tag_r;
-  logic [       3:0] pending_log2_nr_r;
-  logic              real_out;
-  logic              last_channel;
-  logic              write_ok;
-  logic              write_en;
-  logic [ADDR_W-1:0] write_addr;
-  logic [WORD_W-1:0] write_word;
-  logic [ADDR_W-1:0] last_word;
+  logic [    SMP_W-1:0] gather_r          [LANE_CH-1];
+  logic [   ADDR_W-1:0] word_r;
+  logic                 write_mode_r;
+  logic                 pending_r;
+  logic [    TAG_W-1:0] pending_tag_r;
+  logic [LOG2_NR_W-1:0] pending_log2_nr_r;
+  logic                 real_out;
+  logic                 last_channel;
+  logic                 write_ok;
+  logic                 write_en;
+  logic [   ADDR_W-1:0] write_addr;
+  logic [   WORD_W-1:0] write_word;
+  logic [   ADDR_W-1:0] last_word;
 
   assign real_out = core_out_valid && !core_out_flush;
   assign last_channel = core_out_ch == LOG2_LANE_CH'(LANE_CH - 1);

@@ -5,7 +5,9 @@
 module kr_rfft_pack
   import kr_pkg::*;
 #(
-    parameter int BIN_W = 11
+    parameter  int BIN_W   = $clog2(NR_MAX),
+    localparam int TX_W    = $clog2(NTX_MAX),
+    localparam int CHIRP_W = $clog2(ND_MAX)
 ) (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
@@ -13,8 +15,8 @@ module kr_rfft_pack
     input  logic                         i_valid,
     input  logic       [NRX*2*FFT_W-1:0] i_data,
     input  logic       [      BIN_W-1:0] i_bin,
-    input  logic       [            3:0] i_tx,
-    input  logic       [            8:0] i_chirp,
+    input  logic       [       TX_W-1:0] i_tx,
+    input  logic       [    CHIRP_W-1:0] i_chirp,
     input  logic                         i_eop,
     input  logic                         i_eof,
     input  logic       [      CTX_W-1:0] i_ctx,
@@ -28,6 +30,8 @@ module kr_rfft_pack
   localparam int SHIFT_W = 4;
   localparam int SUM_W = FFT_W + 1;
   localparam int NVAL = 2 * 2 * NRX;
+  localparam int INDEX_W = $clog2(FFT_W);
+  localparam int WORD_BIN_W = $clog2(NR_MAX);
 
   // Value v of a pair: index 4x + 2 x bin + part, part 0 for I and 1 for Q
   function automatic logic signed [FFT_W-1:0] pick(
@@ -54,15 +58,15 @@ module kr_rfft_pack
   // Magnitude bits per RX
   // ==========================================================================
 
-  logic                    mag_valid_r;
-  logic signed [FFT_W-1:0] mag_value_r [NVAL];
-  logic        [MAG_W-1:0] mag_r       [ NRX];
-  logic        [BIN_W-1:0] mag_bin_r;
-  logic        [      3:0] mag_tx_r;
-  logic        [      8:0] mag_chirp_r;
-  logic                    mag_eop_r;
-  logic                    mag_eof_r;
-  logic        [CTX_W-1:0] mag_ctx_r;
+  logic                      mag_valid_r;
+  logic signed [  FFT_W-1:0] mag_value_r [NVAL];
+  logic        [  MAG_W-1:0] mag_r       [ NRX];
+  logic        [  BIN_W-1:0] mag_bin_r;
+  logic        [   TX_W-1:0] mag_tx_r;
+  logic        [CHIRP_W-1:0] mag_chirp_r;
+  logic                      mag_eop_r;
+  logic                      mag_eof_r;
+  logic        [  CTX_W-1:0] mag_ctx_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -103,8 +107,8 @@ module kr_rfft_pack
   logic signed [  FFT_W-1:0] exp_value_r [NVAL];
   logic        [SHIFT_W-1:0] exp_r       [ NRX];
   logic        [  BIN_W-1:0] exp_bin_r;
-  logic        [        3:0] exp_tx_r;
-  logic        [        8:0] exp_chirp_r;
+  logic        [   TX_W-1:0] exp_tx_r;
+  logic        [CHIRP_W-1:0] exp_chirp_r;
   logic                      exp_eop_r;
   logic                      exp_eof_r;
   logic        [  CTX_W-1:0] exp_ctx_r;
@@ -149,8 +153,8 @@ module kr_rfft_pack
   logic signed [  SUM_W-1:0] sum_r       [NVAL];
   logic        [SHIFT_W-1:0] sum_exp_r   [ NRX];
   logic        [  BIN_W-1:0] sum_bin_r;
-  logic        [        3:0] sum_tx_r;
-  logic        [        8:0] sum_chirp_r;
+  logic        [   TX_W-1:0] sum_tx_r;
+  logic        [CHIRP_W-1:0] sum_chirp_r;
   logic                      sum_eop_r;
   logic                      sum_eof_r;
   logic        [  CTX_W-1:0] sum_ctx_r;
@@ -175,7 +179,7 @@ module kr_rfft_pack
           kept_lsb = 1'b0;
         end else begin
           mask    = ~({SUM_W{1'b1}} << (shift - SHIFT_W'(1)));
-          kept_lsb = exp_value_r[index][5'(shift)];
+          kept_lsb = exp_value_r[index][INDEX_W'(shift)];
         end
         sum_r[index] <= SUM_W'(exp_value_r[index]) + mask + SUM_W'(kept_lsb);
       end
@@ -219,11 +223,11 @@ module kr_rfft_pack
         shrink(sum_r[4*rx+3], sum_exp_r[rx]), shrink(sum_r[4*rx+2], sum_exp_r[rx])
       };
     end
-    even_word.bin   = 11'({sum_bin_r[BIN_W-1:1], 1'b0});
+    even_word.bin   = WORD_BIN_W'({sum_bin_r[BIN_W-1:1], 1'b0});
     even_word.tx    = sum_tx_r;
     even_word.chirp = sum_chirp_r;
     even_word.ctx   = sum_ctx_r;
-    odd_word.bin    = 11'(sum_bin_r);
+    odd_word.bin    = WORD_BIN_W'(sum_bin_r);
     odd_word.tx     = sum_tx_r;
     odd_word.chirp  = sum_chirp_r;
     odd_word.eop    = sum_eop_r;
