@@ -66,8 +66,8 @@ e of table point n, an 18-bit two's complement value with 2^16 standing for
 The RAM is built as eight groups of 2,048 words, selected by the bank and
 bits 8:7 of the point. A load is registered in its group before the write, so
 it reaches the RAM one cycle after the load bus transfer. Every group has its
-own copy of the registered address and data to keep the fanout of each net
-within one group.
+own copy of the registered load address and data, and of the registered read
+address and enable, to keep the fanout of each net within one group.
 
 Point n (0 to 511) stands for the spatial frequency f = n / 512 cycle per
 element for n < 256 and (n - 512) / 512 otherwise, so a record AZIMUTH a

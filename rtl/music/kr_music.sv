@@ -261,7 +261,7 @@ module kr_music
   logic                    steer_load;
   logic [STEER_ADDR_W-1:0] steer_load_addr;
   logic                    steer_rd_en;
-  logic [STEER_ADDR_W-1:0] steer_rd_addr;
+  logic [STEER_ADDR_W-1:0] steer_next_addr;
   logic [       SMP_W-1:0] steer_rd_data;
   logic                    vec_rd_en;
   logic [  VEC_ADDR_W-1:0] vec_rd_addr;
@@ -279,19 +279,22 @@ module kr_music
   assign steer_load_addr = {i_ram_wr.bank, i_ram_wr.addr[STEER_ADDR_W-2:0]};
   assign unused_ram_wr = ^i_ram_wr.data[APB_DATA_W-1:SMP_W];
 
-  // Each group registers its own copy of the load, so no port or flop drives
-  // the pins of more than one group. The copies load under different enables
-  // and are never merged in synthesis.
+  // Each group registers its own copy of the load and of the read address,
+  // so no port or flop drives the pins of more than one group. The copies
+  // load under different enables and are never merged in synthesis.
   logic [STEER_GROUP_W-1:0] steer_load_group;
-  logic [STEER_GROUP_W-1:0] steer_rd_group;
+  logic [STEER_GROUP_W-1:0] steer_next_group;
+  logic [STEER_GROUP_W-1:0] steer_issue_group_r;
   logic [STEER_GROUP_W-1:0] steer_rd_group_r;
   logic [ STEER_GROUPS-1:0] steer_wr_en_r;
-  logic [STEER_LOCAL_W-1:0] steer_wr_addr_r  [STEER_GROUPS];
-  logic [        SMP_W-1:0] steer_wr_data_r  [STEER_GROUPS];
-  logic [        SMP_W-1:0] steer_group_data [STEER_GROUPS];
+  logic [STEER_LOCAL_W-1:0] steer_wr_addr_r     [STEER_GROUPS];
+  logic [        SMP_W-1:0] steer_wr_data_r     [STEER_GROUPS];
+  logic [ STEER_GROUPS-1:0] steer_rd_hit_r;
+  logic [STEER_LOCAL_W-1:0] steer_rd_addr_r     [STEER_GROUPS];
+  logic [        SMP_W-1:0] steer_group_data    [STEER_GROUPS];
 
   assign steer_load_group = steer_load_addr[STEER_ADDR_W-1-:STEER_GROUP_W];
-  assign steer_rd_group   = steer_rd_addr[STEER_ADDR_W-1-:STEER_GROUP_W];
+  assign steer_next_group = steer_next_addr[STEER_ADDR_W-1-:STEER_GROUP_W];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -313,7 +316,27 @@ module kr_music
   end
 
   always_ff @(posedge i_clk) begin
-    if (steer_rd_en) steer_rd_group_r <= steer_rd_group;
+    if (!i_rst_n || i_flush) begin
+      steer_rd_hit_r <= '0;
+    end else begin
+      for (int group = 0; group < STEER_GROUPS; group++) begin
+        steer_rd_hit_r[group] <= (state_r == MU_STEER) &&
+                                 (steer_next_group == STEER_GROUP_W'(group));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == MU_STEER) steer_issue_group_r <= steer_next_group;
+    for (int group = 0; group < STEER_GROUPS; group++) begin
+      if ((state_r == MU_STEER) && (steer_next_group == STEER_GROUP_W'(group))) begin
+        steer_rd_addr_r[group] <= steer_next_addr[STEER_LOCAL_W-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (steer_rd_en) steer_rd_group_r <= steer_issue_group_r;
   end
 
   for (genvar group = 0; group < STEER_GROUPS; group++) begin : g_steer
@@ -325,8 +348,8 @@ module kr_music
         .i_wr_en  (steer_wr_en_r[group]),
         .i_wr_addr(steer_wr_addr_r[group]),
         .i_wr_data(steer_wr_data_r[group]),
-        .i_rd_en  (steer_rd_en && (steer_rd_group == STEER_GROUP_W'(group))),
-        .i_rd_addr(steer_rd_addr[STEER_LOCAL_W-1:0]),
+        .i_rd_en  (steer_rd_hit_r[group]),
+        .i_rd_addr(steer_rd_addr_r[group]),
         .o_rd_data(steer_group_data[group])
     );
   end
@@ -398,11 +421,7 @@ module kr_music
 
   assign steer_rd_en = steer_issue_r;
 
-  // The enable keeps synthesis from merging the address with the slot
-  // registers, which would load the projection select with the macro pins.
-  always_ff @(posedge i_clk) begin
-    if (state_r == MU_STEER) steer_rd_addr <= {i_steer_bank, point_r, count_r[ELEM_W-1:0]};
-  end
+  assign steer_next_addr = {i_steer_bank, point_r, count_r[ELEM_W-1:0]};
 
   always_ff @(posedge i_clk) begin
     steer_issue_slot_r <= count_r[SLOT_W-1:0];
@@ -595,6 +614,11 @@ module kr_music
 `ifndef SYNTHESIS
   a_steer_one_group :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(steer_wr_en_r));
+  a_steer_one_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(steer_rd_hit_r));
+  a_steer_read_hit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+                   steer_rd_en == (steer_rd_hit_r != '0));
   a_steer_before_proj :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
                    steer_valid_r && (state_r == MU_PROJ) |-> count_r <= COUNT_W'(1));
