@@ -169,9 +169,9 @@ Each unit registers its two operands before the multiply. Both products of a
 unit, v(e, k) b(e) and d(k)^2, are taken in two stages: the first forms the
 products of the whole first operand with the signed upper nine bits and with
 the unsigned lower nine bits of the second, and the second stage adds them.
-No stage holds more than one multiply of 18 by 10 bits or one add of up to
-28 bits.
-The sum over the noise vectors is kept with a sticky carry flag instead of
+The first stage holds the two multiplies side by side, which together form
+the partial products of one 18x18 multiply without its final add, and no
+stage holds more than one add of up to 28 bits. The sum over the noise vectors is kept with a sticky carry flag instead of
 saturating at every step, which gives the same P(g) because every term is
 positive or zero.
 
