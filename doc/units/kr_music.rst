@@ -66,8 +66,8 @@ e of table point n, an 18-bit two's complement value with 2^16 standing for
 The RAM is built as eight groups of 2,048 words, selected by the bank and
 bits 8:7 of the point. A load is registered in its group before the write, so
 it reaches the RAM one cycle after the load bus transfer. Every group has its
-own copy of the registered address and data to keep the fanout of each net
-within one group.
+own copy of the registered load address and data, and of the registered read
+address and enable, to keep the fanout of each net within one group.
 
 Point n (0 to 511) stands for the spatial frequency f = n / 512 cycle per
 element for n < 256 and (n - 512) / 512 otherwise, so a record AZIMUTH a
@@ -165,6 +165,16 @@ cycle, and then the units run k = 0 to 15 and e = 0 to 15, one multiply per
 unit per cycle, with v(e, k) read from the eigenvector RAM and broadcast to
 all four.
 
+Each unit registers its two operands before the multiply. Both products of a
+unit, v(e, k) b(e) and d(k)^2, are taken in two stages: the first forms the
+products of the whole first operand with the signed upper nine bits and with
+the unsigned lower nine bits of the second, and the second stage adds them.
+The first stage holds the two multiplies side by side, which together form
+the partial products of one 18x18 multiply without its final add, and no
+stage holds more than one add of up to 28 bits. The sum over the noise vectors is kept with a sticky carry flag instead of
+saturating at every step, which gives the same P(g) because every term is
+positive or zero.
+
 6 Minima and records
 ====================
 
@@ -214,7 +224,7 @@ Phase                            Cycles
 ================================ ============================================
 Result load                      272, at one beat per cycle
 Ranking and order                about 25
-Projection                       16 x (64 + 256 + 8) = 5,248
+Projection                       16 x (64 + 256) = 5,120, plus about 15
 Minimum search                   about 70
 Interpolation and records        about 25 per source
 ================================ ============================================
