@@ -241,9 +241,9 @@ kr_cfar    57,236  72     34,026     26,264           433.1    0      1193.8   1
 kr_snap    47,800  60     22,545     16,139           124.4    0      812.6    -4.6
 kr_afft    143,128 96     45,199     26,966           94.4     0      1024.3   22.3
 kr_cov     98,827  0      13,646     0                187.9    0      925.0    36.7
-kr_jac     344,457 8      51,419     2,247            694.6    0      1262.4   12.4
-kr_music   51,507  130    42,962     36,516           40.7     0      892.5    1.1
-kr_ctl     106,669 48     \-         \-               73.4     0      \-       \-
+kr_jac     332,604 8      50,165     2,247            703.3    0      1283.0   12.4
+kr_music   52,919  130    43,195     36,517           484.1    0      1023.0   1.1
+kr_ctl     64,597  67     19,298     10,419           200.2    0      946.1    -5.2
 ========== ======= ====== ========== ================ ======== ====== ======== ====
 
 ========== =========================================================================================
