@@ -27,6 +27,17 @@ package kr_pkg;
   localparam int AZ_MAX        = 128;
   localparam int EL_MAX        = 16;
 
+  // Index and configuration field widths
+  localparam int LOG2_SIZE_W   = $clog2(LOG2_NR_MAX + 1);
+  localparam int TX_W          = $clog2(NTX_MAX);
+  localparam int RX_W          = $clog2(NRX);
+  localparam int RBIN_W        = LOG2_NR_MAX;
+  localparam int DBIN_W        = LOG2_ND_MAX;
+  localparam int AZ_W          = $clog2(AZ_MAX);
+  localparam int EL_W          = $clog2(EL_MAX);
+  localparam int LOG2_GRID_W   = $clog2(AZ_W + 1);
+  localparam int STAT_W        = 32;
+
   // ==========================================================================
   // Number formats
   // ==========================================================================
@@ -131,6 +142,17 @@ package kr_pkg;
 
   localparam int NCFG_RAM      = 5;
   localparam int CFG_RAM_ADDR_W = 14;
+
+  // CFAR window and scale field widths
+  localparam int CFAR_TRAIN_D_W = 5;
+  localparam int CFAR_GUARD_D_W = 4;
+  localparam int CFAR_RANK_D_W  = 6;
+  localparam int CFAR_TRAIN_R_W = 4;
+  localparam int CFAR_GUARD_R_W = 3;
+  localparam int CFAR_RANK_R_W  = 5;
+  localparam int CFAR_SCALE_W   = 16;
+  localparam int CFAR_SPAN_W    = CFAR_TRAIN_D_W + 1;
+  localparam int CFAR_EXTENT_W  = CFAR_TRAIN_R_W + 1;
 
   // ==========================================================================
   // Frame configuration

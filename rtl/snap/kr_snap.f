@@ -1,3 +1,4 @@
+rtl/snap/kr_snap_pkg.sv
 rtl/snap/kr_cmul.sv
 rtl/snap/kr_cordic_stage.sv
 rtl/snap/kr_snap_chan.sv

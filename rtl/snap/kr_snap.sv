@@ -4,54 +4,54 @@
 
 module kr_snap
   import kr_pkg::*;
+  import kr_snap_pkg::*;
 (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
-    input  frame_cfg_t  [ NCTX-1:0] i_ctx_cfg,
-    input  logic                    i_start,
-    input  logic        [CTX_W-1:0] i_start_ctx,
-    input  logic                    i_abort,
-    output logic                    o_idle,
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  frame_cfg_t  [    NCTX-1:0] i_ctx_cfg,
+    input  logic                       i_start,
+    input  logic        [   CTX_W-1:0] i_start_ctx,
+    input  logic                       i_abort,
+    output logic                       o_idle,
     // Calibration and grid map load
-    input  logic                    i_ram_wr_valid,
-    input  cfg_ram_wr_t             i_ram_wr,
+    input  logic                       i_ram_wr_valid,
+    input  cfg_ram_wr_t                i_ram_wr,
     // Detections from kr_cfar
-    input  logic                    i_det_valid,
-    output logic                    o_det_ready,
-    input  det_t                    i_det,
-    input  logic        [     11:0] i_commit_rbins,
+    input  logic                       i_det_valid,
+    output logic                       o_det_ready,
+    input  det_t                       i_det,
+    input  logic        [COMMIT_W-1:0] i_commit_rbins,
     // Read client
-    output logic                    o_rreq_valid,
-    input  logic                    i_rreq_ready,
-    output mem_req_t                o_rreq,
-    input  logic                    i_rdata_valid,
-    output logic                    o_rdata_ready,
-    input  mem_rdata_t              i_rdata,
+    output logic                       o_rreq_valid,
+    input  logic                       i_rreq_ready,
+    output mem_req_t                   o_rreq,
+    input  logic                       i_rdata_valid,
+    output logic                       o_rdata_ready,
+    input  mem_rdata_t                 i_rdata,
     // Virtual-grid snapshot to kr_afft
-    output logic                    o_grid_valid,
-    input  logic                    i_grid_ready,
-    output grid_smp_t               o_grid
+    output logic                       o_grid_valid,
+    input  logic                       i_grid_ready,
+    output grid_smp_t                  o_grid
 );
 
   localparam int CAL_WORDS = 2 * NVCH;
-  localparam int CAL_ADDR_W = 9;
 
   // ==========================================================================
   // Frame configuration
   // ==========================================================================
 
-  frame_cfg_t              cfg;
-  logic       [       3:0] log2_nd_r;
-  logic       [       3:0] num_tx_r;
-  logic                    dop_avg_en_r;
-  logic       [       2:0] log2_naz_r;
-  logic       [       2:0] log2_nel_r;
-  logic                    cal_bank_r;
-  logic       [PAGE_W-1:0] cube_page_r;
-  logic       [PAGE_W-1:0] dexp_page_r;
-  logic                    active_r;
-  logic                    eof_sent;
-  logic                    unused_cfg;
+  frame_cfg_t                   cfg;
+  logic       [LOG2_SIZE_W-1:0] log2_nd_r;
+  logic       [       TX_W-1:0] num_tx_r;
+  logic                         dop_avg_en_r;
+  logic       [LOG2_GRID_W-1:0] log2_naz_r;
+  logic       [LOG2_GRID_W-1:0] log2_nel_r;
+  logic                         cal_bank_r;
+  logic       [     PAGE_W-1:0] cube_page_r;
+  logic       [     PAGE_W-1:0] dexp_page_r;
+  logic                         active_r;
+  logic                         eof_sent;
+  logic                         unused_cfg;
 
   assign cfg = i_ctx_cfg[i_start_ctx];
   assign unused_cfg = ^cfg;
@@ -89,8 +89,8 @@ module kr_snap
   logic [CAL_ADDR_W-1:0] cal_wr_addr;
   logic                  cal_rd_en;
   logic [CAL_ADDR_W-1:0] cal_rd_addr;
-  logic [          31:0] cal_coef;
-  logic [          15:0] cal_map;
+  logic [CAL_COEF_W-1:0] cal_coef;
+  logic [ CAL_MAP_W-1:0] cal_map;
 
   assign cal_wr = i_ram_wr_valid && (i_ram_wr.ram == RAM_CAL) &&
       (i_ram_wr.addr < CFG_RAM_ADDR_W'(CAL_WORDS));
@@ -98,7 +98,7 @@ module kr_snap
 
   kr_ram_1r1w #(
       .DEPTH(2 ** CAL_ADDR_W),
-      .WIDTH(32)
+      .WIDTH(CAL_COEF_W)
   ) u_coef_ram (
       .i_clk    (i_clk),
       .i_wr_en  (cal_wr && !i_ram_wr.addr[0]),
@@ -111,12 +111,12 @@ module kr_snap
 
   kr_ram_1r1w #(
       .DEPTH(2 ** CAL_ADDR_W),
-      .WIDTH(16)
+      .WIDTH(CAL_MAP_W)
   ) u_map_ram (
       .i_clk    (i_clk),
       .i_wr_en  (cal_wr && i_ram_wr.addr[0]),
       .i_wr_addr(cal_wr_addr),
-      .i_wr_data(i_ram_wr.data[15:0]),
+      .i_wr_data(i_ram_wr.data[CAL_MAP_W-1:0]),
       .i_rd_en  (cal_rd_en),
       .i_rd_addr(cal_rd_addr),
       .o_rd_data(cal_map)
@@ -128,7 +128,7 @@ module kr_snap
 
   logic                        draining;
   logic                        outstanding;
-  logic        [          1:0] bank_free;
+  logic        [    BANKS-1:0] bank_free;
   logic                        start;
   logic                        start_bank;
   det_t                        start_det;
@@ -138,12 +138,12 @@ module kr_snap
   logic                        tok_skip;
   logic                        tok_bank;
   logic        [DOP_ROW_W-1:0] tok_row;
-  logic signed [          9:0] tok_doppler;
-  logic        [          3:0] tok_tx;
-  logic        [          3:0] tok_rx;
+  logic signed [DOPPLER_W-1:0] tok_doppler;
+  logic        [     TX_W-1:0] tok_tx;
+  logic        [     RX_W-1:0] tok_rx;
   logic signed [ SAMPLE_W-1:0] tok_re;
   logic signed [ SAMPLE_W-1:0] tok_im;
-  logic        [          4:0] tok_shift;
+  logic        [  SHIFT_W-1:0] tok_shift;
 
   kr_snap_gather u_gather (
       .i_clk         (i_clk),
@@ -194,14 +194,12 @@ module kr_snap
   logic                        chan_skip;
   logic                        chan_bank;
   logic        [DOP_ROW_W-1:0] chan_row;
-  logic        [          3:0] chan_el;
-  logic        [          6:0] chan_az;
-  logic signed [         18:0] chan_re;
-  logic signed [         18:0] chan_im;
+  logic        [     EL_W-1:0] chan_el;
+  logic        [     AZ_W-1:0] chan_az;
+  logic signed [   CHAN_W-1:0] chan_re;
+  logic signed [   CHAN_W-1:0] chan_im;
 
-  kr_snap_chan #(
-      .CAL_ADDR_W(CAL_ADDR_W)
-  ) u_chan (
+  kr_snap_chan u_chan (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_flush      (i_abort),

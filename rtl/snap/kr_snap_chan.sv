@@ -4,52 +4,50 @@
 
 module kr_snap_chan
   import kr_pkg::*;
-#(
-    parameter int CAL_ADDR_W = 9
-) (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
-    input  logic                         i_flush,
+  import kr_snap_pkg::*;
+(
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic                          i_flush,
     // Frame configuration
-    input  logic        [           3:0] i_num_tx,
-    input  logic        [           3:0] i_log2_nd,
-    input  logic        [           2:0] i_log2_naz,
-    input  logic        [           2:0] i_log2_nel,
-    input  logic                         i_cal_bank,
+    input  logic        [       TX_W-1:0] i_num_tx,
+    input  logic        [LOG2_SIZE_W-1:0] i_log2_nd,
+    input  logic        [LOG2_GRID_W-1:0] i_log2_naz,
+    input  logic        [LOG2_GRID_W-1:0] i_log2_nel,
+    input  logic                          i_cal_bank,
     // Channel tokens from the gather
-    input  logic                         i_valid,
-    input  logic                         i_last,
-    input  logic                         i_skip,
-    input  logic                         i_bank,
-    input  logic        [ DOP_ROW_W-1:0] i_row,
-    input  logic signed [           9:0] i_doppler,
-    input  logic        [           3:0] i_tx,
-    input  logic        [           3:0] i_rx,
-    input  logic signed [  SAMPLE_W-1:0] i_re,
-    input  logic signed [  SAMPLE_W-1:0] i_im,
-    input  logic        [           4:0] i_shift,
+    input  logic                          i_valid,
+    input  logic                          i_last,
+    input  logic                          i_skip,
+    input  logic                          i_bank,
+    input  logic        [  DOP_ROW_W-1:0] i_row,
+    input  logic signed [  DOPPLER_W-1:0] i_doppler,
+    input  logic        [       TX_W-1:0] i_tx,
+    input  logic        [       RX_W-1:0] i_rx,
+    input  logic signed [   SAMPLE_W-1:0] i_re,
+    input  logic signed [   SAMPLE_W-1:0] i_im,
+    input  logic        [    SHIFT_W-1:0] i_shift,
     // Calibration RAM read
-    output logic                         o_cal_rd_en,
-    output logic        [CAL_ADDR_W-1:0] o_cal_rd_addr,
-    input  logic        [          31:0] i_cal_coef,
-    input  logic        [          15:0] i_cal_map,
+    output logic                          o_cal_rd_en,
+    output logic        [ CAL_ADDR_W-1:0] o_cal_rd_addr,
+    input  logic        [ CAL_COEF_W-1:0] i_cal_coef,
+    input  logic        [  CAL_MAP_W-1:0] i_cal_map,
     // Weighted contribution to the grid
-    output logic                         o_valid,
-    output logic                         o_last,
-    output logic                         o_skip,
-    output logic                         o_bank,
-    output logic        [ DOP_ROW_W-1:0] o_row,
-    output logic        [           3:0] o_el,
-    output logic        [           6:0] o_az,
-    output logic signed [          18:0] o_re,
-    output logic signed [          18:0] o_im
+    output logic                          o_valid,
+    output logic                          o_last,
+    output logic                          o_skip,
+    output logic                          o_bank,
+    output logic        [  DOP_ROW_W-1:0] o_row,
+    output logic        [       EL_W-1:0] o_el,
+    output logic        [       AZ_W-1:0] o_az,
+    output logic signed [     CHAN_W-1:0] o_re,
+    output logic signed [     CHAN_W-1:0] o_im
 );
 
   localparam int ALIGN_W = 18;
   localparam int CORDIC_W = 22;
   localparam int CORDIC_STEPS = 16;
   localparam int ROT_W = 18;
-  localparam int CAL_W = 16;
   localparam int PHASE_W = 16;
   localparam int PROD_W = 27;
 
@@ -89,7 +87,7 @@ module kr_snap_chan
     logic                 skip;
     logic                 bank;
     logic [DOP_ROW_W-1:0] row;
-    logic [7:0]           chan;
+    logic [TX_W+RX_W-1:0] chan;
   } token_t;
 
   logic   [ST_LAST:0] valid_r;
@@ -115,7 +113,7 @@ module kr_snap_chan
   // ==========================================================================
 
   // Floor part and convergent increment of a right shift by 0 to 31
-  function automatic logic round_bit(input logic [63:0] value, input logic [4:0] shift);
+  function automatic logic round_bit(input logic [63:0] value, input logic [SHIFT_W-1:0] shift);
     logic [63:0] below_half;
     logic [ 5:0] position;
     if (shift == 5'd0) return 1'b0;
@@ -124,7 +122,7 @@ module kr_snap_chan
     return value[position] && ((below_half != '0) || value[position+6'd1]);
   endfunction
 
-  function automatic logic [16:0] recip(input logic [3:0] num_tx);
+  function automatic logic [16:0] recip(input logic [TX_W-1:0] num_tx);
     case (num_tx)
       4'd1: return 17'd65536;
       4'd2: return 17'd32768;
@@ -145,16 +143,16 @@ module kr_snap_chan
   // Alignment and Doppler phase
   // ==========================================================================
 
-  logic signed [       63:0] scaled_re;
-  logic signed [       63:0] scaled_im;
-  logic signed [ALIGN_W-1:0] align_floor_re_r;
-  logic signed [ALIGN_W-1:0] align_floor_im_r;
-  logic                      align_up_re_r;
-  logic                      align_up_im_r;
-  logic        [       20:0] slot_frac;
-  logic                      unused_frac;
-  logic        [PHASE_W-1:0] frac_r;
-  logic signed [        9:0] doppler_r;
+  logic signed [         63:0] scaled_re;
+  logic signed [         63:0] scaled_im;
+  logic signed [  ALIGN_W-1:0] align_floor_re_r;
+  logic signed [  ALIGN_W-1:0] align_floor_im_r;
+  logic                        align_up_re_r;
+  logic                        align_up_im_r;
+  logic        [         20:0] slot_frac;
+  logic                        unused_frac;
+  logic        [  PHASE_W-1:0] frac_r;
+  logic signed [DOPPLER_W-1:0] doppler_r;
 
   assign scaled_re   = 64'(i_re) <<< 2;
   assign scaled_im   = 64'(i_im) <<< 2;
@@ -262,11 +260,11 @@ module kr_snap_chan
   logic signed [ROT_W:0] cal_im;
   logic signed [ROT_W-1:0] cal_out_re;
   logic signed [ROT_W-1:0] cal_out_im;
-  logic [15:0] map_r[ST_ROUND+1:ST_CAL];
+  logic [CAL_MAP_W-1:0] map_r[ST_ROUND+1:ST_CAL];
 
   kr_cmul #(
       .A_W  (ROT_W),
-      .B_W  (CAL_W),
+      .B_W  (CAL_PART_W),
       .SHIFT(15),
       .OUT_W(ROT_W)
   ) u_cal_mul (
@@ -274,8 +272,8 @@ module kr_snap_chan
       .i_en  (1'b1),
       .i_a_re(rot_re_r),
       .i_a_im(rot_im_r),
-      .i_b_re(i_cal_coef[15:0]),
-      .i_b_im(i_cal_coef[31:16]),
+      .i_b_re(i_cal_coef[CAL_PART_W-1:0]),
+      .i_b_im(i_cal_coef[CAL_COEF_W-1:CAL_PART_W]),
       .o_re  (cal_out_re),
       .o_im  (cal_out_im)
   );
@@ -296,24 +294,24 @@ module kr_snap_chan
 
   localparam int NEIGHBOUR_AZ_W = $clog2(REF_ELEM_MAX);
 
-  logic [15:0] map_word;
-  logic        unused_map;
-  logic        place_ok;
-  logic        neighbour_ok;
+  logic [CAL_MAP_W-1:0] map_word;
+  logic                 unused_map;
+  logic                 place_ok;
+  logic                 neighbour_ok;
 
   assign map_word = map_r[ST_CAL];
-  assign unused_map = |{map_word[14:12], map_word[7]};
-  assign place_ok = map_word[15] && ((map_word[6:0] >> i_log2_naz) == '0) &&
-      ((map_word[11:8] >> i_log2_nel) == '0);
+  assign unused_map = |{map_word[MAP_VALID-1:MAP_EL_LSB+EL_W], map_word[MAP_EL_LSB-1:MAP_AZ_LSB+AZ_W]};
+  assign place_ok = map_word[MAP_VALID] && ((map_word[MAP_AZ_LSB+:AZ_W] >> i_log2_naz) == '0) &&
+      ((map_word[MAP_EL_LSB+:EL_W] >> i_log2_nel) == '0);
   assign neighbour_ok = (token_r[ST_CAL].row == DOP_ROW_W'(DOP_ROW_CENTRE)) ||
-      (map_word[6:NEIGHBOUR_AZ_W] == '0);
+      (map_word[MAP_AZ_LSB+AZ_W-1:NEIGHBOUR_AZ_W] == '0);
 
   always_ff @(posedge i_clk) begin
     o_re   <= cal_re;
     o_im   <= cal_im;
     o_skip <= token_r[ST_CAL].skip || !place_ok || !neighbour_ok;
-    o_el   <= map_word[11:8];
-    o_az   <= map_word[6:0];
+    o_el   <= map_word[MAP_EL_LSB+:EL_W];
+    o_az   <= map_word[MAP_AZ_LSB+:AZ_W];
   end
 
   assign o_valid = valid_r[ST_LAST];

@@ -4,49 +4,50 @@
 
 module kr_snap_gather
   import kr_pkg::*;
+  import kr_snap_pkg::*;
 (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
-    input  logic                        i_active,
-    input  logic                        i_abort,
-    output logic                        o_draining,
-    output logic                        o_outstanding,
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic                          i_active,
+    input  logic                          i_abort,
+    output logic                          o_draining,
+    output logic                          o_outstanding,
     // Frame configuration
-    input  logic        [          3:0] i_log2_nd,
-    input  logic        [          3:0] i_num_tx,
-    input  logic                        i_dop_avg_en,
-    input  logic        [   PAGE_W-1:0] i_cube_page,
-    input  logic        [   PAGE_W-1:0] i_dexp_page,
+    input  logic        [LOG2_SIZE_W-1:0] i_log2_nd,
+    input  logic        [       TX_W-1:0] i_num_tx,
+    input  logic                          i_dop_avg_en,
+    input  logic        [     PAGE_W-1:0] i_cube_page,
+    input  logic        [     PAGE_W-1:0] i_dexp_page,
     // Detections
-    input  logic                        i_det_valid,
-    output logic                        o_det_ready,
-    input  det_t                        i_det,
-    input  logic        [         11:0] i_commit_rbins,
+    input  logic                          i_det_valid,
+    output logic                          o_det_ready,
+    input  det_t                          i_det,
+    input  logic        [   COMMIT_W-1:0] i_commit_rbins,
     // Read client
-    output logic                        o_rreq_valid,
-    input  logic                        i_rreq_ready,
-    output mem_req_t                    o_rreq,
-    input  logic                        i_rdata_valid,
-    output logic                        o_rdata_ready,
-    input  mem_rdata_t                  i_rdata,
+    output logic                          o_rreq_valid,
+    input  logic                          i_rreq_ready,
+    output mem_req_t                      o_rreq,
+    input  logic                          i_rdata_valid,
+    output logic                          o_rdata_ready,
+    input  mem_rdata_t                    i_rdata,
     // Grid banks
-    input  logic        [          1:0] i_bank_free,
-    output logic                        o_start,
-    output logic                        o_start_bank,
-    output det_t                        o_start_det,
-    output logic        [    EXP_W-1:0] o_start_xmax,
+    input  logic        [      BANKS-1:0] i_bank_free,
+    output logic                          o_start,
+    output logic                          o_start_bank,
+    output det_t                          o_start_det,
+    output logic        [      EXP_W-1:0] o_start_xmax,
     // Channel tokens
-    output logic                        o_tok_valid,
-    output logic                        o_tok_last,
-    output logic                        o_tok_skip,
-    output logic                        o_tok_bank,
-    output logic        [DOP_ROW_W-1:0] o_tok_row,
-    output logic signed [          9:0] o_tok_doppler,
-    output logic        [          3:0] o_tok_tx,
-    output logic        [          3:0] o_tok_rx,
-    output logic signed [ SAMPLE_W-1:0] o_tok_re,
-    output logic signed [ SAMPLE_W-1:0] o_tok_im,
-    output logic        [          4:0] o_tok_shift
+    output logic                          o_tok_valid,
+    output logic                          o_tok_last,
+    output logic                          o_tok_skip,
+    output logic                          o_tok_bank,
+    output logic        [  DOP_ROW_W-1:0] o_tok_row,
+    output logic signed [  DOPPLER_W-1:0] o_tok_doppler,
+    output logic        [       TX_W-1:0] o_tok_tx,
+    output logic        [       RX_W-1:0] o_tok_rx,
+    output logic signed [   SAMPLE_W-1:0] o_tok_re,
+    output logic signed [   SAMPLE_W-1:0] o_tok_im,
+    output logic        [    SHIFT_W-1:0] o_tok_shift
 );
 
   localparam int OUTSTANDING_W = 7;
@@ -84,18 +85,19 @@ module kr_snap_gather
   assign exp_beats     = (i_num_tx + 4'd1) >> 1;
 
   // Doppler bin of gather bin index, modulo Nd
-  function automatic logic [8:0] bin_of(input logic [8:0] center, input logic [1:0] index,
-                                        input logic avg, input logic [3:0] log2_nd);
-    logic [9:0] sum;
-    sum = 10'(center) + 10'(index) - 10'(avg);
-    return 9'(sum & ((10'd1 << log2_nd) - 10'd1));
+  function automatic dbin_t bin_of(input dbin_t center, input logic [1:0] index, input logic avg,
+                                   input log2_size_t log2_nd);
+    doppler_t sum;
+    sum = DOPPLER_W'(center) + DOPPLER_W'(index) - DOPPLER_W'(avg);
+    return DBIN_W'(sum & ((DOPPLER_W'(1) << log2_nd) - DOPPLER_W'(1)));
   endfunction
 
-  function automatic logic signed [9:0] signed_bin(input logic [8:0] bin,
-                                                   input logic [3:0] log2_nd);
-    logic [9:0] size;
-    size = 10'd1 << log2_nd;
-    return (10'(bin) >= (size >> 1)) ? $signed(10'(bin) - size) : $signed(10'(bin));
+  function automatic doppler_t signed_bin(input dbin_t bin, input log2_size_t log2_nd);
+    doppler_t size;
+    doppler_t wide;
+    size = DOPPLER_W'(1) << log2_nd;
+    wide = DOPPLER_W'(bin);
+    return (wide >= (size >> 1)) ? $signed(wide - size) : $signed(wide);
   endfunction
 
   // Accumulator row of gather bin index
@@ -141,10 +143,10 @@ module kr_snap_gather
   req_state_e                     req_state_r;
   logic                           req_cube_r;
   logic       [              1:0] req_index_r;
-  logic       [              3:0] req_tx_r;
-  logic       [             10:0] req_rbin_r;
-  logic       [              8:0] req_dbin_r;
-  logic       [              8:0] req_bin_r;
+  logic       [         TX_W-1:0] req_tx_r;
+  logic       [       RBIN_W-1:0] req_rbin_r;
+  logic       [       DBIN_W-1:0] req_dbin_r;
+  logic       [       DBIN_W-1:0] req_bin_r;
   logic       [             14:0] req_block_r;
   logic       [             29:0] req_offset_r;
   logic       [        CTX_W-1:0] req_ctx_r;
@@ -162,12 +164,12 @@ module kr_snap_gather
   logic                           unused_err;
 
   assign det_take = i_active && !draining_r && (req_state_r == REQ_IDLE) && i_det_valid &&
-      (queue_count_r != 2'd2) && (i_det.eof || (i_commit_rbins > 12'(i_det.rbin)));
+      (queue_count_r != 2'd2) && (i_det.eof || (i_commit_rbins > COMMIT_W'(i_det.rbin)));
   assign o_det_ready = det_take;
   assign queue_push = det_take;
   assign req_fire = o_rreq_valid && i_rreq_ready;
   assign req_last = req_cube_r && (req_index_r == bin_count - 2'd1) &&
-      (req_tx_r == i_num_tx - 4'd1);
+      (req_tx_r == i_num_tx - TX_W'(1));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -229,11 +231,11 @@ module kr_snap_gather
             end else begin
               req_index_r <= req_index_r + 2'd1;
             end
-          end else if (req_tx_r == i_num_tx - 4'd1) begin
+          end else if (req_tx_r == i_num_tx - TX_W'(1)) begin
             req_tx_r    <= '0;
             req_index_r <= req_index_r + 2'd1;
           end else begin
-            req_tx_r <= req_tx_r + 4'd1;
+            req_tx_r <= req_tx_r + TX_W'(1);
           end
         end
       end
@@ -277,7 +279,7 @@ module kr_snap_gather
   data_state_e                  data_state_r;
   logic                         bank_r;
   logic        [           1:0] data_index_r;
-  logic        [           3:0] data_tx_r;
+  logic        [      TX_W-1:0] data_tx_r;
   logic                         data_half_r;
   logic        [     EXP_W-1:0] xmax_r;
   logic                         exp_wr_en;
@@ -335,10 +337,10 @@ module kr_snap_gather
   logic                         beat_valid_r;
   logic        [AXI_DATA_W-1:0] beat_r;
   logic        [           2:0] beat_chan_r;
-  logic        [           3:0] beat_tx_r;
+  logic        [      TX_W-1:0] beat_tx_r;
   logic                         beat_half_r;
   logic                         beat_last_r;
-  logic signed [           9:0] beat_doppler_r;
+  logic signed [ DOPPLER_W-1:0] beat_doppler_r;
   logic        [ DOP_ROW_W-1:0] beat_row_r;
   logic                         beat_end;
   logic                         beat_final;
@@ -346,7 +348,7 @@ module kr_snap_gather
   logic        [           4:0] exp_byte;
 
   assign beat_end = beat_valid_r && (beat_chan_r == 3'(BEAT_CH - 1));
-  assign beat_final = data_half_r && (data_tx_r == i_num_tx - 4'd1) &&
+  assign beat_final = data_half_r && (data_tx_r == i_num_tx - TX_W'(1)) &&
       (data_index_r == bin_count - 2'd1);
   assign beat_take = (data_state_r == DATA_CUBE) && !cube_done && (!beat_valid_r || beat_end);
   assign exp_rd_en = beat_take && i_rdata_valid;
@@ -422,7 +424,7 @@ module kr_snap_gather
             data_tx_r    <= '0;
             data_index_r <= (data_index_r == bin_count - 2'd1) ? 2'd0 : data_index_r + 2'd1;
           end else begin
-            data_tx_r <= data_tx_r + 4'd1;
+            data_tx_r <= data_tx_r + TX_W'(1);
           end
         end
       end
@@ -430,11 +432,11 @@ module kr_snap_gather
         if (beat_take && i_rdata_valid) begin
           data_half_r <= !data_half_r;
           if (data_half_r) begin
-            if (data_tx_r == i_num_tx - 4'd1) begin
+            if (data_tx_r == i_num_tx - TX_W'(1)) begin
               data_tx_r    <= '0;
               data_index_r <= data_index_r + 2'd1;
             end else begin
-              data_tx_r <= data_tx_r + 4'd1;
+              data_tx_r <= data_tx_r + TX_W'(1);
             end
           end
         end

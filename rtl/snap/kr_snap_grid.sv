@@ -4,34 +4,35 @@
 
 module kr_snap_grid
   import kr_pkg::*;
+  import kr_snap_pkg::*;
 (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
-    input  logic                        i_abort,
-    output logic                        o_clearing,
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic                          i_abort,
+    output logic                          o_clearing,
     // Frame configuration
-    input  logic        [          2:0] i_log2_naz,
-    input  logic        [          2:0] i_log2_nel,
+    input  logic        [LOG2_GRID_W-1:0] i_log2_naz,
+    input  logic        [LOG2_GRID_W-1:0] i_log2_nel,
     // Detection start from the gather
-    output logic        [          1:0] o_bank_free,
-    input  logic                        i_start,
-    input  logic                        i_start_bank,
-    input  det_t                        i_start_det,
-    input  logic        [    EXP_W-1:0] i_start_xmax,
+    output logic        [      BANKS-1:0] o_bank_free,
+    input  logic                          i_start,
+    input  logic                          i_start_bank,
+    input  det_t                          i_start_det,
+    input  logic        [      EXP_W-1:0] i_start_xmax,
     // Contributions from the channel pipeline
-    input  logic                        i_valid,
-    input  logic                        i_last,
-    input  logic                        i_skip,
-    input  logic                        i_bank,
-    input  logic        [DOP_ROW_W-1:0] i_row,
-    input  logic        [          3:0] i_el,
-    input  logic        [          6:0] i_az,
-    input  logic signed [         18:0] i_re,
-    input  logic signed [         18:0] i_im,
+    input  logic                          i_valid,
+    input  logic                          i_last,
+    input  logic                          i_skip,
+    input  logic                          i_bank,
+    input  logic        [  DOP_ROW_W-1:0] i_row,
+    input  logic        [       EL_W-1:0] i_el,
+    input  logic        [       AZ_W-1:0] i_az,
+    input  logic signed [     CHAN_W-1:0] i_re,
+    input  logic signed [     CHAN_W-1:0] i_im,
     // Grid stream
-    output logic                        o_grid_valid,
-    input  logic                        i_grid_ready,
-    output grid_smp_t                   o_grid
+    output logic                          o_grid_valid,
+    input  logic                          i_grid_ready,
+    output grid_smp_t                     o_grid
 );
 
   localparam int CELL_W = 27;
@@ -48,8 +49,8 @@ module kr_snap_grid
   // Bank state
   // ==========================================================================
 
-  logic [             1:0] busy_r;
-  logic [             1:0] full_r;
+  logic [       BANKS-1:0] busy_r;
+  logic [       BANKS-1:0] full_r;
   det_t                    det_r        [2];
   logic [       EXP_W-1:0] xmax_r       [2];
   logic [      EL_MAX-1:0] rows_r       [2];
@@ -109,7 +110,7 @@ module kr_snap_grid
   end
 
   assign o_clearing  = clearing_r;
-  assign o_bank_free = clearing_r ? 2'b00 : ~busy_r;
+  assign o_bank_free = clearing_r ? '0 : ~busy_r;
 
   // Clear after reset and abort, so no cell relies on RAM contents
   always_ff @(posedge i_clk) begin
@@ -132,8 +133,8 @@ module kr_snap_grid
   logic                          read_bank_r;
   logic        [  DOP_ROW_W-1:0] read_row_r;
   logic        [CELL_ADDR_W-1:0] read_addr_r;
-  logic signed [           18:0] read_re_r;
-  logic signed [           18:0] read_im_r;
+  logic signed [     CHAN_W-1:0] read_re_r;
+  logic signed [     CHAN_W-1:0] read_im_r;
   logic        [   2*CELL_W-1:0] read_cell_r;
   logic                          acc_valid_r;
   logic                          acc_last_r;
@@ -141,8 +142,8 @@ module kr_snap_grid
   logic                          acc_bank_r;
   logic        [  DOP_ROW_W-1:0] acc_row_r;
   logic        [CELL_ADDR_W-1:0] acc_addr_r;
-  logic signed [           18:0] acc_re_r;
-  logic signed [           18:0] acc_im_r;
+  logic signed [     CHAN_W-1:0] acc_re_r;
+  logic signed [     CHAN_W-1:0] acc_im_r;
   logic                          prev_valid_r;
   logic                          prev_bank_r;
   logic        [  DOP_ROW_W-1:0] prev_row_r;
@@ -285,8 +286,8 @@ module kr_snap_grid
 
   logic                           stream_r;
   logic                           stream_bank_r;
-  logic        [             3:0] row_r;
-  logic        [             6:0] col_r;
+  logic        [        EL_W-1:0] row_r;
+  logic        [        AZ_W-1:0] col_r;
   logic        [             3:0] shift_r;
   logic                           issue;
   logic                           issue_read;
@@ -317,9 +318,9 @@ module kr_snap_grid
   assign issue_read = issue && !stream_det.eof && rows_r[stream_bank_r][row_r];
   assign issue_neighbour = issue_read && (col_r[6:NEIGHBOUR_AZ_W] == '0);
   assign issue_row_end = stream_det.eof || !rows_r[stream_bank_r][row_r] ||
-      (col_r == 7'((8'd1 << i_log2_naz) - 8'd1));
+      (col_r == AZ_W'(((AZ_W + 1)'(1) << i_log2_naz) - (AZ_W + 1)'(1)));
   assign issue_end = stream_det.eof ||
-      (issue_row_end && (row_r == 4'((5'd1 << i_log2_nel) - 5'd1)));
+      (issue_row_end && (row_r == EL_W'(((EL_W + 1)'(1) << i_log2_nel) - (EL_W + 1)'(1))));
 
   // Bank handover and row walk
   always_ff @(posedge i_clk) begin
@@ -350,10 +351,10 @@ module kr_snap_grid
           4'(bits_r[stream_bank_r] - 5'(OUT_BITS)) : 4'd0;
     end else if (issue) begin
       if (issue_row_end) begin
-        row_r <= row_r + 4'd1;
+        row_r <= row_r + EL_W'(1);
         col_r <= '0;
       end else begin
-        col_r <= col_r + 7'd1;
+        col_r <= col_r + AZ_W'(1);
       end
     end
   end
@@ -417,8 +418,8 @@ module kr_snap_grid
 
   always_ff @(posedge i_clk) begin
     pipe1_r           <= '0;
-    pipe1_r.az        <= issue_read ? col_r : 7'd0;
-    pipe1_r.el        <= stream_det.eof ? 4'd0 : row_r;
+    pipe1_r.az        <= issue_read ? col_r : '0;
+    pipe1_r.el        <= stream_det.eof ? '0 : row_r;
     pipe1_r.zero_row  <= !issue_read;
     pipe1_r.eor       <= issue_row_end;
     pipe1_r.eod       <= issue_end;
