@@ -7,24 +7,24 @@ module kr_cfar
 #(
     parameter int ND_MAX = kr_pkg::ND_MAX
 ) (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
-    input  frame_cfg_t  [ NCTX-1:0] i_ctx_cfg,
-    input  logic                    i_start,
-    input  logic        [CTX_W-1:0] i_start_ctx,
-    input  logic                    i_abort,
-    output logic                    o_idle,
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  frame_cfg_t  [  NCTX-1:0] i_ctx_cfg,
+    input  logic                     i_start,
+    input  logic        [ CTX_W-1:0] i_start_ctx,
+    input  logic                     i_abort,
+    output logic                     o_idle,
     // Power rows from kr_dfft
-    input  logic                    i_pw_valid,
-    output logic                    o_pw_ready,
-    input  power_word_t             i_pw,
+    input  logic                     i_pw_valid,
+    output logic                     o_pw_ready,
+    input  power_word_t              i_pw,
     // Detections in range order, closed by an eof entry
-    output logic                    o_det_valid,
-    input  logic                    i_det_ready,
-    output det_t                    o_det,
+    output logic                     o_det_valid,
+    input  logic                     i_det_ready,
+    output det_t                     o_det,
     // Per-frame counts, valid with the eof entry
-    output logic        [     31:0] o_det_total,
-    output logic                    o_det_overflow
+    output logic        [STAT_W-1:0] o_det_total,
+    output logic                     o_det_overflow
 );
 
   // ==========================================================================
@@ -86,27 +86,27 @@ module kr_cfar
   // Frame configuration
   // ==========================================================================
 
-  frame_cfg_t             cfg;
-  state_e                 state_r;
-  logic       [  ROW_W:0] nr_r;
-  logic       [  COL_W:0] nd_r;
-  logic       [COL_W-1:0] col_mask_r;
-  cfar_type_e             type_d_r;
-  cfar_type_e             type_r_r;
-  logic       [      4:0] train_d_r;
-  logic       [      3:0] guard_d_r;
-  logic       [      3:0] train_r_r;
-  logic       [      2:0] guard_r_r;
-  logic       [      5:0] rank_d_r;
-  logic       [      4:0] rank_r_r;
-  logic       [     15:0] scale_d_r;
-  logic       [     15:0] scale_r_r;
-  logic       [DET_W-1:0] limit_r;
-  logic       [CTX_W-1:0] ctx_r;
-  logic       [      5:0] span_r;
-  logic       [      4:0] extent_r;
-  logic                   list_finished;
-  logic                   done_r;
+  frame_cfg_t                      cfg;
+  state_e                          state_r;
+  logic       [           ROW_W:0] nr_r;
+  logic       [           COL_W:0] nd_r;
+  logic       [         COL_W-1:0] col_mask_r;
+  cfar_type_e                      type_d_r;
+  cfar_type_e                      type_r_r;
+  logic       [CFAR_TRAIN_D_W-1:0] train_d_r;
+  logic       [CFAR_GUARD_D_W-1:0] guard_d_r;
+  logic       [CFAR_TRAIN_R_W-1:0] train_r_r;
+  logic       [CFAR_GUARD_R_W-1:0] guard_r_r;
+  logic       [ CFAR_RANK_D_W-1:0] rank_d_r;
+  logic       [ CFAR_RANK_R_W-1:0] rank_r_r;
+  logic       [  CFAR_SCALE_W-1:0] scale_d_r;
+  logic       [  CFAR_SCALE_W-1:0] scale_r_r;
+  logic       [         DET_W-1:0] limit_r;
+  logic       [         CTX_W-1:0] ctx_r;
+  logic       [   CFAR_SPAN_W-1:0] span_r;
+  logic       [ CFAR_EXTENT_W-1:0] extent_r;
+  logic                            list_finished;
+  logic                            done_r;
 
   assign cfg = i_ctx_cfg[i_start_ctx];
 
@@ -134,9 +134,9 @@ module kr_cfar
       col_mask_r <= '0;
       type_d_r   <= CFAR_CA;
       type_r_r   <= CFAR_CA;
-      train_d_r  <= 5'd1;
+      train_d_r  <= CFAR_TRAIN_D_W'(1);
       guard_d_r  <= '0;
-      train_r_r  <= 4'd1;
+      train_r_r  <= CFAR_TRAIN_R_W'(1);
       guard_r_r  <= '0;
       rank_d_r   <= '0;
       rank_r_r   <= '0;
@@ -144,8 +144,8 @@ module kr_cfar
       scale_r_r  <= '0;
       limit_r    <= '0;
       ctx_r      <= '0;
-      span_r     <= 6'd1;
-      extent_r   <= 5'd1;
+      span_r     <= CFAR_SPAN_W'(1);
+      extent_r   <= CFAR_EXTENT_W'(1);
     end else if (i_start && state_r == ST_IDLE) begin
       nr_r       <= (ROW_W + 1)'(1) << cfg.log2_nr;
       nd_r       <= (COL_W + 1)'(1) << cfg.log2_nd;
@@ -157,14 +157,14 @@ module kr_cfar
       train_r_r  <= cfg.train_r;
       guard_r_r  <= cfg.guard_r;
       if (cfg.rank_d < {cfg.train_d, 1'b0}) rank_d_r <= cfg.rank_d;
-      else rank_d_r <= {cfg.train_d, 1'b0} - 6'd1;
+      else rank_d_r <= {cfg.train_d, 1'b0} - CFAR_RANK_D_W'(1);
       rank_r_r  <= cfg.rank_r;
       scale_d_r <= cfg.cfar_scale_d;
       scale_r_r <= cfg.cfar_scale_r;
       limit_r   <= cfg.det_limit;
       ctx_r     <= i_start_ctx;
-      span_r    <= 6'(cfg.train_d) + 6'(cfg.guard_d);
-      extent_r  <= 5'(cfg.train_r) + 5'(cfg.guard_r);
+      span_r    <= CFAR_SPAN_W'(cfg.train_d) + CFAR_SPAN_W'(cfg.guard_d);
+      extent_r  <= CFAR_EXTENT_W'(cfg.train_r) + CFAR_EXTENT_W'(cfg.guard_r);
     end
   end
 
@@ -371,7 +371,8 @@ module kr_cfar
       .ROW_W    (ROW_W),
       .ALIGN_W  (ALIGN_W),
       .SUM_W    (SUM_W),
-      .COUNT_W  (COUNT_W)
+      .COUNT_W  (COUNT_W),
+      .GROUPS   (GROUPS)
   ) u_range (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -403,19 +404,19 @@ module kr_cfar
   // Both tests share one threshold pipeline. Every sweep starts on a step
   // boundary, so Doppler inputs always arrive in phase 2 of a step and range
   // inputs in phase 1.
-  logic                         dop_to_thresh;
-  logic                         range_to_thresh;
-  cfar_type_e                   thresh_type;
-  logic       [           15:0] thresh_scale;
-  logic       [      SUM_W-1:0] thresh_sum_lag;
-  logic       [    COUNT_W-1:0] thresh_count_lag;
-  logic       [      SUM_W-1:0] thresh_sum_lead;
-  logic       [    COUNT_W-1:0] thresh_count_lead;
-  logic       [    ALIGN_W-1:0] thresh_ordered;
-  logic       [    ALIGN_W-1:0] thresh_cut;
-  logic       [POWER_EXP_W-1:0] thresh_exp;
-  logic                         thresh_pass;
-  logic       [    POWER_W-1:0] thresh_noise;
+  logic                          dop_to_thresh;
+  logic                          range_to_thresh;
+  cfar_type_e                    thresh_type;
+  logic       [CFAR_SCALE_W-1:0] thresh_scale;
+  logic       [       SUM_W-1:0] thresh_sum_lag;
+  logic       [     COUNT_W-1:0] thresh_count_lag;
+  logic       [       SUM_W-1:0] thresh_sum_lead;
+  logic       [     COUNT_W-1:0] thresh_count_lead;
+  logic       [     ALIGN_W-1:0] thresh_ordered;
+  logic       [     ALIGN_W-1:0] thresh_cut;
+  logic       [ POWER_EXP_W-1:0] thresh_exp;
+  logic                          thresh_pass;
+  logic       [     POWER_W-1:0] thresh_noise;
 
   assign dop_to_thresh   = cell_line_r[DOPPLER_LATENCY-1].valid;
   assign range_to_thresh = range_line_r[RANGE_LATENCY-1].valid;
@@ -581,7 +582,7 @@ module kr_cfar
       .i_power    (push_power_r),
       .i_noise    (push_noise_r),
       .i_rbin     (11'(push_row_r)),
-      .i_dbin     (9'(push_col_r)),
+      .i_dbin     (DBIN_W'(push_col_r)),
       .i_done     (done_r && state_r == ST_SWEEP),
       .o_det_valid(list_valid),
       .i_det_ready(i_det_ready),

@@ -10,24 +10,24 @@ module kr_cfar_doppler
     parameter int ALIGN_W   = 23,
     parameter int SUM_W     = 27
 ) (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
     // Static for the frame
-    input  logic [            4:0] i_train,
-    input  logic [            3:0] i_guard,
-    input  logic [            5:0] i_rank,
+    input  logic [CFAR_TRAIN_D_W-1:0] i_train,
+    input  logic [CFAR_GUARD_D_W-1:0] i_guard,
+    input  logic [ CFAR_RANK_D_W-1:0] i_rank,
     // Row word entering the window, at most one every second cycle
-    input  logic                   i_valid,
-    input  logic                   i_first,
-    input  logic                   i_cut_step,
-    input  logic [    POWER_W-1:0] i_word,
-    input  logic [POWER_EXP_W-1:0] i_exp,
+    input  logic                      i_valid,
+    input  logic                      i_first,
+    input  logic                      i_cut_step,
+    input  logic [       POWER_W-1:0] i_word,
+    input  logic [   POWER_EXP_W-1:0] i_exp,
     // Test inputs of the completed cell, five cycles after entry
-    output logic [      SUM_W-1:0] o_sum_lag,
-    output logic [      SUM_W-1:0] o_sum_lead,
-    output logic [    ALIGN_W-1:0] o_ordered,
-    output logic [    ALIGN_W-1:0] o_cut,
-    output logic [POWER_EXP_W-1:0] o_exp
+    output logic [         SUM_W-1:0] o_sum_lag,
+    output logic [         SUM_W-1:0] o_sum_lead,
+    output logic [       ALIGN_W-1:0] o_ordered,
+    output logic [       ALIGN_W-1:0] o_cut,
+    output logic [   POWER_EXP_W-1:0] o_exp
 );
 
   localparam int SLOTS = 2 * TRAIN_MAX;
@@ -171,11 +171,11 @@ module kr_cfar_doppler
         guard_valid_r <= {
           first_r ? {(GUARD_LEN - 1) {1'b0}} : guard_valid_r[GUARD_LEN-2:0], old_present
         };
-        lead_slot_r <= (lead_slot == SIDE_W'(i_train - 5'd1)) ? '0 : lead_slot + SIDE_W'(1);
+        lead_slot_r <= (lead_slot == SIDE_W'(i_train - CFAR_TRAIN_D_W'(1))) ? '0 : lead_slot + SIDE_W'(1);
         if (first_r) lag_slot_r <= '0;
       end else if (event_valid) begin
         present_r[event_slot] <= 1'b1;
-        lag_slot_r <= (lag_slot_r == SIDE_W'(i_train - 5'd1)) ? '0 : lag_slot_r + SIDE_W'(1);
+        lag_slot_r <= (lag_slot_r == SIDE_W'(i_train - CFAR_TRAIN_D_W'(1))) ? '0 : lag_slot_r + SIDE_W'(1);
       end
     end
   end
@@ -292,7 +292,7 @@ module kr_cfar_doppler
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |=> !i_valid);
   a_span_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_valid |-> i_train >= 5'd1 && i_train <= 5'(TRAIN_MAX)
+                   i_valid |-> i_train >= CFAR_TRAIN_D_W'(1) && i_train <= CFAR_TRAIN_D_W'(TRAIN_MAX)
                                && i_guard <= 4'(GUARD_MAX));
   a_rank_in_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> i_rank < {i_train, 1'b0});

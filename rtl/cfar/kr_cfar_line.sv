@@ -14,41 +14,41 @@ module kr_cfar_line
     localparam int COL_W      = $clog2(ND_MAX),
     localparam int ROW_W      = $clog2(NR_MAX)
 ) (
-    input  logic                                       i_clk,
-    input  logic                                       i_rst_n,
-    input  logic                                       i_start,
-    input  logic                                       i_abort,
-    input  logic                                       i_sweeping,
+    input  logic                                          i_clk,
+    input  logic                                          i_rst_n,
+    input  logic                                          i_start,
+    input  logic                                          i_abort,
+    input  logic                                          i_sweeping,
     // Range window of the frame being started
-    input  logic        [            3:0]              i_start_train,
-    input  logic        [            2:0]              i_start_guard,
+    input  logic        [CFAR_TRAIN_R_W-1:0]              i_start_train,
+    input  logic        [CFAR_GUARD_R_W-1:0]              i_start_guard,
     // Frame configuration, held from the start
-    input  logic        [        ROW_W:0]              i_nr,
-    input  logic        [        COL_W:0]              i_nd,
-    input  logic        [      COL_W-1:0]              i_col_mask,
-    input  logic        [            5:0]              i_span,
-    input  logic        [            4:0]              i_extent,
+    input  logic        [           ROW_W:0]              i_nr,
+    input  logic        [           COL_W:0]              i_nd,
+    input  logic        [         COL_W-1:0]              i_col_mask,
+    input  logic        [   CFAR_SPAN_W-1:0]              i_span,
+    input  logic        [ CFAR_EXTENT_W-1:0]              i_extent,
     // Power rows from kr_dfft
-    input  logic                                       i_pw_valid,
-    output logic                                       o_pw_ready,
-    input  power_word_t                                i_pw,
+    input  logic                                          i_pw_valid,
+    output logic                                          o_pw_ready,
+    input  power_word_t                                   i_pw,
     // Bank read data and the tag of its read
-    output logic        [      BANKS-1:0][POWER_W-1:0] o_bank_data,
-    output logic                                       o_tag_gather,
-    output logic        [    GROUP_W-1:0]              o_tag_group,
-    output logic        [        COL_W:0]              o_tag_step,
-    output logic        [        ROW_W:0]              o_tag_sweep,
-    output logic                                       o_tag_real_row,
-    output logic        [     BANK_W-1:0]              o_tag_rotation,
-    output logic                                       o_tag_entry,
-    output logic                                       o_tag_first,
-    output logic        [     BANK_W-1:0]              o_tag_bank,
-    output logic        [POWER_EXP_W-1:0]              o_tag_exp,
+    output logic        [         BANKS-1:0][POWER_W-1:0] o_bank_data,
+    output logic                                          o_tag_gather,
+    output logic        [       GROUP_W-1:0]              o_tag_group,
+    output logic        [           COL_W:0]              o_tag_step,
+    output logic        [           ROW_W:0]              o_tag_sweep,
+    output logic                                          o_tag_real_row,
+    output logic        [        BANK_W-1:0]              o_tag_rotation,
+    output logic                                          o_tag_entry,
+    output logic                                          o_tag_first,
+    output logic        [        BANK_W-1:0]              o_tag_bank,
+    output logic        [   POWER_EXP_W-1:0]              o_tag_exp,
     // Cell completed by the Doppler word of the read
-    output logic                                       o_target_valid,
-    output logic                                       o_target_last,
-    output logic        [      ROW_W-1:0]              o_target_row,
-    output logic        [      COL_W-1:0]              o_target_col
+    output logic                                          o_target_valid,
+    output logic                                          o_target_last,
+    output logic        [         ROW_W-1:0]              o_target_row,
+    output logic        [         COL_W-1:0]              o_target_col
 );
 
   // ==========================================================================
@@ -163,7 +163,7 @@ module kr_cfar_line
   logic [        ROW_W:0] sweep_row_r;
   logic [     SLOT_W-1:0] sweep_slot_r;
   logic [POWER_EXP_W-1:0] sweep_exp_r;
-  logic [            5:0] lead_left_r;
+  logic [CFAR_SPAN_W-1:0] lead_left_r;
   logic [        COL_W:0] full_step_r;
   logic [      COL_W-1:0] entry_col_r;
   logic [      COL_W-1:0] gather_col_r;
@@ -215,11 +215,11 @@ module kr_cfar_line
     end else if (sweep_start) begin
       sweep_active_r <= 1'b1;
       sweep_real_r   <= next_row_r >= (ROW_W + 1)'(i_extent);
-      sweep_full_r   <= next_row_r < (ROW_W + 1)'(i_extent) || i_span == 6'd1;
+      sweep_full_r   <= next_row_r < (ROW_W + 1)'(i_extent) || i_span == CFAR_SPAN_W'(1);
       sweep_row_r    <= next_row_r;
       sweep_slot_r   <= next_slot_r;
       sweep_exp_r    <= row_exp_r[next_slot_r];
-      lead_left_r    <= {i_span[4:0], 1'b0} - 6'd2;
+      lead_left_r    <= {i_span[CFAR_SPAN_W-2:0], 1'b0} - CFAR_SPAN_W'(2);
       full_step_r    <= '0;
       entry_col_r    <= COL_W'(i_nd - (COL_W + 1)'(i_span));
       gather_col_r   <= i_col_mask;
@@ -229,8 +229,8 @@ module kr_cfar_line
       sweep_active_r <= 1'b0;
     end else if (sweep_active_r) begin
       if (!sweep_full_r && entry_step) begin
-        lead_left_r <= lead_left_r - 6'd1;
-        if (lead_left_r == 6'd1) sweep_full_r <= 1'b1;
+        lead_left_r <= lead_left_r - CFAR_SPAN_W'(1);
+        if (lead_left_r == CFAR_SPAN_W'(1)) sweep_full_r <= 1'b1;
       end
       if (entry_step) entry_col_r <= (entry_col_r + COL_W'(1)) & i_col_mask;
       if (sweep_full_r && phase_r == GROUP_W'(PHASE_LAST)) begin
@@ -309,8 +309,8 @@ module kr_cfar_line
     read_tag.real_row = sweep_real_r;
     read_tag.rotation = rotation_r;
     read_tag.entry = entry_step;
-    read_tag.first = !sweep_full_r ? lead_left_r == {i_span[4:0], 1'b0} - 6'd2 :
-        full_step_r == '0 && i_span == 6'd1;
+    read_tag.first = !sweep_full_r ? lead_left_r == {i_span[CFAR_SPAN_W-2:0], 1'b0} - CFAR_SPAN_W'(2) :
+        full_step_r == '0 && i_span == CFAR_SPAN_W'(1);
     read_tag.bank = bank_of(sweep_slot_r);
     read_tag.exp = sweep_exp_r;
     read_tag.target.valid = sweep_real_r && sweep_full_r && full_step_r >= (COL_W + 1)'(2);
@@ -435,7 +435,8 @@ module kr_cfar_line
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort) pw_stall |=> $stable(i_pw));
   a_pw_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   accept |-> 12'(i_pw.rbin) == 12'(rows_in_r) && 9'(i_pw.dbin) == 9'(col_in_r)
+                   accept |-> (RBIN_W + 1)'(i_pw.rbin) == (RBIN_W + 1)'(rows_in_r)
+                              && DBIN_W'(i_pw.dbin) == DBIN_W'(col_in_r)
                               && i_pw.eor == (col_in_r == i_col_mask)
                               && i_pw.eof == (col_in_r == i_col_mask
                                               && rows_in_r == i_nr - (ROW_W + 1)'(1)));

@@ -5,47 +5,47 @@
 module kr_cfar_list
   import kr_pkg::*;
 (
-    input  logic             i_clk,
-    input  logic             i_rst_n,
-    input  logic             i_clear,
-    input  logic [CTX_W-1:0] i_ctx,
-    input  logic [DET_W-1:0] i_limit,
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    input  logic               i_clear,
+    input  logic [  CTX_W-1:0] i_ctx,
+    input  logic [  DET_W-1:0] i_limit,
     // Detections in list order
-    input  logic             i_push,
-    input  logic [     31:0] i_power,
-    input  logic [     31:0] i_noise,
-    input  logic [     10:0] i_rbin,
-    input  logic [      8:0] i_dbin,
-    input  logic             i_done,
+    input  logic               i_push,
+    input  logic [POWER_W-1:0] i_power,
+    input  logic [POWER_W-1:0] i_noise,
+    input  logic [ RBIN_W-1:0] i_rbin,
+    input  logic [ DBIN_W-1:0] i_dbin,
+    input  logic               i_done,
     // List stream
-    output logic             o_det_valid,
-    input  logic             i_det_ready,
-    output det_t             o_det,
-    output logic [     31:0] o_total,
-    output logic             o_overflow,
-    output logic             o_finished
+    output logic               o_det_valid,
+    input  logic               i_det_ready,
+    output det_t               o_det,
+    output logic [ STAT_W-1:0] o_total,
+    output logic               o_overflow,
+    output logic               o_finished
 );
 
   localparam int ADDR_W = $clog2(DET_MAX);
-  localparam int ENTRY_W = 2 * POWER_W + 11 + 9;
+  localparam int ENTRY_W = 2 * POWER_W + RBIN_W + DBIN_W;
 
   typedef struct packed {
     logic [POWER_W-1:0] power;
     logic [POWER_W-1:0] noise;
-    logic [10:0]        rbin;
-    logic [8:0]         dbin;
+    logic [RBIN_W-1:0]  rbin;
+    logic [DBIN_W-1:0]  dbin;
   } entry_t;
 
   // ==========================================================================
   // Write side and counts
   // ==========================================================================
 
-  logic   [DET_W-1:0] listed_r;
-  logic   [     31:0] total_r;
-  logic               overflow_r;
-  logic               done_r;
-  logic               list_write;
-  entry_t             write_entry;
+  logic   [ DET_W-1:0] listed_r;
+  logic   [STAT_W-1:0] total_r;
+  logic                overflow_r;
+  logic                done_r;
+  logic                list_write;
+  entry_t              write_entry;
 
   assign list_write  = i_push && (listed_r < i_limit);
   assign write_entry = '{power: i_power, noise: i_noise, rbin: i_rbin, dbin: i_dbin};
@@ -58,7 +58,7 @@ module kr_cfar_list
       done_r     <= 1'b0;
     end else begin
       if (list_write) listed_r <= listed_r + DET_W'(1);
-      if (i_push) total_r <= total_r + 32'd1;
+      if (i_push) total_r <= total_r + STAT_W'(1);
       if (i_push && !list_write) overflow_r <= 1'b1;
       if (i_done) done_r <= 1'b1;
     end

@@ -5,47 +5,48 @@
 module kr_cfar_range
   import kr_pkg::*;
 #(
-    parameter  int ND_MAX    = 512,
+    parameter  int ND_MAX    = kr_pkg::ND_MAX,
     parameter  int TRAIN_MAX = 8,
     parameter  int GUARD_MAX = 4,
     parameter  int LANES     = 9,
-    parameter  int ROW_W     = 11,
+    parameter  int ROW_W     = $clog2(NR_MAX),
     parameter  int ALIGN_W   = 23,
     parameter  int SUM_W     = 27,
     parameter  int COUNT_W   = 6,
+    parameter  int GROUPS    = 3,
     localparam int COL_W     = $clog2(ND_MAX),
-    localparam int GROUP_W   = 2
+    localparam int GROUP_W   = $clog2(GROUPS + 1),
+    localparam int POSITIONS = GROUPS * LANES
 ) (
-    input  logic                                i_clk,
-    input  logic                                i_rst_n,
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
     // Static for the frame
-    input  logic [            3:0]              i_train,
-    input  logic [            2:0]              i_guard,
-    input  logic [            4:0]              i_rank,
-    input  logic [            4:0]              i_extent,
-    input  logic [        ROW_W:0]              i_nr,
+    input  logic [CFAR_TRAIN_R_W-1:0]              i_train,
+    input  logic [CFAR_GUARD_R_W-1:0]              i_guard,
+    input  logic [ CFAR_RANK_R_W-1:0]              i_rank,
+    input  logic [ CFAR_EXTENT_W-1:0]              i_extent,
+    input  logic [           ROW_W:0]              i_nr,
     // One group of the column, lanes in row order
-    input  logic                                i_load,
-    input  logic [    GROUP_W-1:0]              i_load_group,
-    input  logic [      LANES-1:0][POWER_W-1:0] i_lanes,
-    input  logic [        ROW_W:0]              i_sweep,
-    input  logic [      COL_W-1:0]              i_col,
-    input  logic                                i_update,
+    input  logic                                   i_load,
+    input  logic [       GROUP_W-1:0]              i_load_group,
+    input  logic [         LANES-1:0][POWER_W-1:0] i_lanes,
+    input  logic [           ROW_W:0]              i_sweep,
+    input  logic [         COL_W-1:0]              i_col,
+    input  logic                                   i_update,
     // Rows of the sweep present in the frame, from the first group on
-    output logic [    3*LANES-1:0]              o_present,
+    output logic [     POSITIONS-1:0]              o_present,
     // Test inputs, ten cycles after the first group
-    output logic [      SUM_W-1:0]              o_sum_lag,
-    output logic [    COUNT_W-1:0]              o_count_lag,
-    output logic [      SUM_W-1:0]              o_sum_lead,
-    output logic [    COUNT_W-1:0]              o_count_lead,
-    output logic [    ALIGN_W-1:0]              o_ordered,
-    output logic [    ALIGN_W-1:0]              o_cut,
-    output logic [POWER_EXP_W-1:0]              o_exp
+    output logic [         SUM_W-1:0]              o_sum_lag,
+    output logic [       COUNT_W-1:0]              o_count_lag,
+    output logic [         SUM_W-1:0]              o_sum_lead,
+    output logic [       COUNT_W-1:0]              o_count_lead,
+    output logic [       ALIGN_W-1:0]              o_ordered,
+    output logic [       ALIGN_W-1:0]              o_cut,
+    output logic [   POWER_EXP_W-1:0]              o_exp
 );
 
   // Position p of a column holds the row at offset p - CENTRE from the cell
   // under test
-  localparam int POSITIONS = 3 * LANES;
   localparam int CENTRE = POSITIONS / 2;
   localparam int POS_W = $clog2(POSITIONS + 1);
   localparam int RANK_W = $clog2(2 * TRAIN_MAX);
@@ -568,7 +569,7 @@ module kr_cfar_range
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_load |-> i_train >= 4'd1 && i_train <= 4'(TRAIN_MAX)
                               && i_guard <= 3'(GUARD_MAX)
-                              && i_extent == 5'(i_train) + 5'(i_guard));
+                              && i_extent == CFAR_EXTENT_W'(i_train) + CFAR_EXTENT_W'(i_guard));
   logic [TALLY_W-1:0] hits_r;
 
   always_ff @(posedge i_clk) begin

@@ -9,20 +9,20 @@ module kr_cfar_thresh
     parameter int SUM_W   = 27,
     parameter int COUNT_W = 6
 ) (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
-    input  logic                         i_valid,
-    input  cfar_type_e                   i_type,
-    input  logic       [           15:0] i_scale,
-    input  logic       [      SUM_W-1:0] i_sum_lag,
-    input  logic       [    COUNT_W-1:0] i_count_lag,
-    input  logic       [      SUM_W-1:0] i_sum_lead,
-    input  logic       [    COUNT_W-1:0] i_count_lead,
-    input  logic       [    ALIGN_W-1:0] i_ordered,
-    input  logic       [    ALIGN_W-1:0] i_cut,
-    input  logic       [POWER_EXP_W-1:0] i_exp,
-    output logic                         o_pass,
-    output logic       [    POWER_W-1:0] o_noise
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic                          i_valid,
+    input  cfar_type_e                    i_type,
+    input  logic       [CFAR_SCALE_W-1:0] i_scale,
+    input  logic       [       SUM_W-1:0] i_sum_lag,
+    input  logic       [     COUNT_W-1:0] i_count_lag,
+    input  logic       [       SUM_W-1:0] i_sum_lead,
+    input  logic       [     COUNT_W-1:0] i_count_lead,
+    input  logic       [     ALIGN_W-1:0] i_ordered,
+    input  logic       [     ALIGN_W-1:0] i_cut,
+    input  logic       [ POWER_EXP_W-1:0] i_exp,
+    output logic                          o_pass,
+    output logic       [     POWER_W-1:0] o_noise
 );
 
   localparam int TOTAL_W = 28;

@@ -30,22 +30,22 @@ module kr_cube_pipe
   // The first word waits while its context is captured and the context's
   // configuration is loaded a cycle later, which keeps the context select off
   // the input path. It costs two cycles per frame.
-  logic               frame_open_r;
-  logic               ctx_taken_r;
-  logic               cfg_loaded_r;
-  logic [  CTX_W-1:0] ctx_r;
-  logic [        3:0] log2_nr_r;
-  logic [        3:0] log2_nd_r;
-  logic [        3:0] num_tx_r;
-  logic               r8_r;
-  logic [ PAGE_W-1:0] cube_page_r;
-  logic [ PAGE_W-1:0] rexp_page_r;
-  logic [  BIN_W-1:0] bin_last_r;
-  logic [CHIRP_W-1:0] chirp_last_r;
-  logic               accept;
-  logic               first_word;
-  logic               pipe_empty;
-  logic               exp_pending_r;
+  logic                   frame_open_r;
+  logic                   ctx_taken_r;
+  logic                   cfg_loaded_r;
+  logic [      CTX_W-1:0] ctx_r;
+  logic [LOG2_SIZE_W-1:0] log2_nr_r;
+  logic [LOG2_SIZE_W-1:0] log2_nd_r;
+  logic [       TX_W-1:0] num_tx_r;
+  logic                   r8_r;
+  logic [     PAGE_W-1:0] cube_page_r;
+  logic [     PAGE_W-1:0] rexp_page_r;
+  logic [      BIN_W-1:0] bin_last_r;
+  logic [    CHIRP_W-1:0] chirp_last_r;
+  logic                   accept;
+  logic                   first_word;
+  logic                   pipe_empty;
+  logic                   exp_pending_r;
 
   // Words go straight into the staging FIFO, and the request FIFO keeps room
   // for the requests of the words still in the address pipeline.
@@ -88,7 +88,7 @@ module kr_cube_pipe
       log2_nr_r    <= i_ctx_cfg[ctx_r].log2_nr;
       log2_nd_r    <= i_ctx_cfg[ctx_r].log2_nd;
       num_tx_r     <= i_ctx_cfg[ctx_r].num_tx;
-      r8_r         <= (i_ctx_cfg[ctx_r].log2_nd != 4'(LOG2_ND_MAX));
+      r8_r         <= (i_ctx_cfg[ctx_r].log2_nd != LOG2_SIZE_W'(LOG2_ND_MAX));
       cube_page_r  <= i_ctx_cfg[ctx_r].cube_page;
       rexp_page_r  <= i_ctx_cfg[ctx_r].rexp_page;
       bin_last_r   <= BIN_W'((1 << i_ctx_cfg[ctx_r].log2_nr) - 1);
@@ -101,7 +101,7 @@ module kr_cube_pipe
   // ==========================================================================
 
   logic [       BIN_W-1:0] bin_r;
-  logic [             3:0] tx_r;
+  logic [        TX_W-1:0] tx_r;
   logic [     CHIRP_W-1:0] chirp_r;
   logic [BLOCK_SLOT_W-1:0] block_slot_r;
   logic [BLOCK_SLOT_W-1:0] block_slot_now;
@@ -198,7 +198,7 @@ module kr_cube_pipe
 
   logic                    a_valid_r;
   logic [       BIN_W-1:0] a_bin_r;
-  logic [             3:0] a_tx_r;
+  logic [        TX_W-1:0] a_tx_r;
   logic [     CHIRP_W-1:0] a_chirp_r;
   logic [BLOCK_SLOT_W-1:0] a_block_slot_r;
   logic                    a_eof_r;
@@ -217,7 +217,7 @@ module kr_cube_pipe
 
   logic                  b_valid_r;
   logic [     BIN_W-1:0] b_bin_r;
-  logic [           3:0] b_tx_r;
+  logic [      TX_W-1:0] b_tx_r;
   logic [   CHIRP_W-1:0] b_chirp_r;
   logic                  b_eof_r;
   logic [ROW_UNIT_W-1:0] b_row_unit_r;
@@ -229,7 +229,7 @@ module kr_cube_pipe
     b_chirp_r <= a_chirp_r;
     b_eof_r <= a_eof_r;
     b_row_unit_r <= (ROW_UNIT_W'(a_block_slot_r) << log2_nd_r) | ROW_UNIT_W'(a_chirp_r);
-    b_exp_unit_r <= (((EXP_UNIT_W'(a_tx_r) << (log2_nr_r - 4'd3)) | EXP_UNIT_W'(a_bin_r >> 3))
+    b_exp_unit_r <= (((EXP_UNIT_W'(a_tx_r) << (log2_nr_r - LOG2_SIZE_W'(3))) | EXP_UNIT_W'(a_bin_r >> 3))
                      << log2_nd_r) | EXP_UNIT_W'(a_chirp_r);
   end
 
@@ -239,7 +239,7 @@ module kr_cube_pipe
 
   logic                  c_valid_r;
   logic [     BIN_W-1:0] c_bin_r;
-  logic [           3:0] c_tx_r;
+  logic [      TX_W-1:0] c_tx_r;
   logic [   CHIRP_W-1:0] c_chirp_r;
   logic                  c_eof_r;
   logic [AXI_ADDR_W-1:0] c_row_addr_r;
@@ -318,7 +318,7 @@ module kr_cube_pipe
   // Assertions
 `ifndef SYNTHESIS
   function automatic logic [AXI_ADDR_W-1:0] row_address(
-      input logic [BIN_W-1:0] bin, input logic [3:0] tx, input logic [CHIRP_W-1:0] chirp);
+      input logic [BIN_W-1:0] bin, input logic [TX_W-1:0] tx, input logic [CHIRP_W-1:0] chirp);
     longint unsigned tile_rows;
     longint unsigned row_bins;
     row_bins  = r8_r ? 8 : 4;
@@ -328,13 +328,13 @@ module kr_cube_pipe
   endfunction
 
   function automatic logic [AXI_ADDR_W-1:0] exp_address(
-      input logic [BIN_W-1:0] bin, input logic [3:0] tx, input logic [CHIRP_W-1:0] chirp);
+      input logic [BIN_W-1:0] bin, input logic [TX_W-1:0] tx, input logic [CHIRP_W-1:0] chirp);
     longint unsigned groups;
     groups = (64'(tx) << (log2_nr_r - 3)) + (64'(bin) >> 3);
     return AXI_ADDR_W'((64'(rexp_page_r) << 12) + ((groups << log2_nd_r) + 64'(chirp)) * 64);
   endfunction
 
-  logic [        3:0] exp_tx_check_r;
+  logic [   TX_W-1:0] exp_tx_check_r;
   logic [  BIN_W-1:0] exp_bin_check_r;
   logic [CHIRP_W-1:0] exp_chirp_check_r;
 

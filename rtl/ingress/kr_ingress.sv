@@ -8,36 +8,36 @@ module kr_ingress
 #(
     parameter int NR_MAX = kr_pkg::NR_MAX
 ) (
-    input  logic                                     i_clk,
-    input  logic                                     i_rst_n,
+    input  logic                                       i_clk,
+    input  logic                                       i_rst_n,
     // AXI4-Stream sample ports
-    input  logic        [NPORT-1:0]                  i_axis_tvalid,
-    output logic        [NPORT-1:0]                  o_axis_tready,
-    input  logic        [NPORT-1:0][AXIS_DATA_W-1:0] i_axis_tdata,
-    input  logic        [NPORT-1:0][AXIS_USER_W-1:0] i_axis_tuser,
+    input  logic        [  NPORT-1:0]                  i_axis_tvalid,
+    output logic        [  NPORT-1:0]                  o_axis_tready,
+    input  logic        [  NPORT-1:0][AXIS_DATA_W-1:0] i_axis_tdata,
+    input  logic        [  NPORT-1:0][AXIS_USER_W-1:0] i_axis_tuser,
     // Frame contexts and arming
-    input  frame_cfg_t  [ NCTX-1:0]                  i_ctx_cfg,
-    input  logic                                     i_arm_valid,
-    input  logic        [CTX_W-1:0]                  i_arm_ctx,
-    output logic                                     o_frame_start,
-    output logic        [CTX_W-1:0]                  o_frame_start_ctx,
-    input  logic                                     i_acq_abort,
-    input  logic        [CTX_W-1:0]                  i_acq_abort_ctx,
+    input  frame_cfg_t  [   NCTX-1:0]                  i_ctx_cfg,
+    input  logic                                       i_arm_valid,
+    input  logic        [  CTX_W-1:0]                  i_arm_ctx,
+    output logic                                       o_frame_start,
+    output logic        [  CTX_W-1:0]                  o_frame_start_ctx,
+    input  logic                                       i_acq_abort,
+    input  logic        [  CTX_W-1:0]                  i_acq_abort_ctx,
     // End of a frame's input, normal or by an input error
-    output logic                                     o_acq_end_valid,
-    output logic        [CTX_W-1:0]                  o_acq_end_ctx,
-    output input_err_e                               o_acq_end_err,
-    output logic        [     12:0]                  o_acq_end_chirp,
-    output logic        [     31:0]                  o_acq_end_sat_count,
-    output logic        [     31:0]                  o_acq_end_blank_count,
-    output logic                                     o_discard_chirp,
+    output logic                                       o_acq_end_valid,
+    output logic        [  CTX_W-1:0]                  o_acq_end_ctx,
+    output input_err_e                                 o_acq_end_err,
+    output logic        [INDEX_W-1:0]                  o_acq_end_chirp,
+    output logic        [ STAT_W-1:0]                  o_acq_end_sat_count,
+    output logic        [ STAT_W-1:0]                  o_acq_end_blank_count,
+    output logic                                       o_discard_chirp,
     // Range window load
-    input  logic                                     i_ram_wr_valid,
-    input  cfg_ram_wr_t                              i_ram_wr,
+    input  logic                                       i_ram_wr_valid,
+    input  cfg_ram_wr_t                                i_ram_wr,
     // To kr_rfft
-    output logic        [NPORT-1:0]                  o_smp_valid,
-    input  logic        [NPORT-1:0]                  i_smp_ready,
-    output lane_smp_t   [NPORT-1:0]                  o_smp
+    output logic        [  NPORT-1:0]                  o_smp_valid,
+    input  logic        [  NPORT-1:0]                  i_smp_ready,
+    output lane_smp_t   [  NPORT-1:0]                  o_smp
 );
 
   localparam int NR_ADDR_W = $clog2(NR_MAX);
@@ -327,16 +327,16 @@ module kr_ingress
 
   // Output order per lane: channel, sample time and chirp
   for (genvar lane = 0; lane < NPORT; lane++) begin : g_order
-    logic        fire;
-    logic [ 2:0] next_ch_r;
-    logic [10:0] next_smp_r;
-    logic [ 3:0] next_tx_r;
-    logic [ 8:0] next_chirp_r;
-    logic [10:0] smp_last;
-    logic [ 3:0] tx_last;
+    logic               fire;
+    logic [   CH_W-1:0] next_ch_r;
+    logic [ RBIN_W-1:0] next_smp_r;
+    logic [   TX_W-1:0] next_tx_r;
+    logic [CHIRP_W-1:0] next_chirp_r;
+    logic [ RBIN_W-1:0] smp_last;
+    logic [   TX_W-1:0] tx_last;
 
     assign fire     = o_smp_valid[lane] && i_smp_ready[lane];
-    assign smp_last = 11'((1 << i_ctx_cfg[o_smp[lane].ctx].log2_nr) - 1);
+    assign smp_last = RBIN_W'((1 << i_ctx_cfg[o_smp[lane].ctx].log2_nr) - 1);
     assign tx_last  = i_ctx_cfg[o_smp[lane].ctx].num_tx - 1'b1;
 
     always_ff @(posedge i_clk) begin
@@ -359,7 +359,7 @@ module kr_ingress
           end else begin
             next_tx_r <= o_smp[lane].tx + 1'b1;
           end
-        end else if (o_smp[lane].ch == 3'd7) begin
+        end else if (o_smp[lane].ch == CH_W'(LANE_CH - 1)) begin
           next_smp_r <= next_smp_r + 1'b1;
         end
       end
@@ -375,7 +375,7 @@ module kr_ingress
                      fire |-> o_smp[lane].sop == ((next_smp_r == '0) && (next_ch_r == '0)));
     a_eop_place :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     fire |-> o_smp[lane].eop == ((next_smp_r == smp_last) && (next_ch_r == 3'd7)));
+                     fire |-> o_smp[lane].eop == ((next_smp_r == smp_last) && (next_ch_r == CH_W'(LANE_CH - 1))));
     a_eof_on_eop :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) fire && o_smp[lane].eof |-> o_smp[lane].eop);
   end

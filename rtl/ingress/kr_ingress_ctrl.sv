@@ -23,9 +23,9 @@ module kr_ingress_ctrl
     output logic                                       o_acq_end_valid,
     output logic       [      CTX_W-1:0]               o_acq_end_ctx,
     output input_err_e                                 o_acq_end_err,
-    output logic       [           12:0]               o_acq_end_chirp,
-    output logic       [           31:0]               o_acq_end_sat_count,
-    output logic       [           31:0]               o_acq_end_blank_count,
+    output logic       [    INDEX_W-1:0]               o_acq_end_chirp,
+    output logic       [     STAT_W-1:0]               o_acq_end_sat_count,
+    output logic       [     STAT_W-1:0]               o_acq_end_blank_count,
     output logic                                       o_discard_chirp,
     // Lane FIFO heads
     input  logic       [      NPORT-1:0]               i_head_valid,
@@ -59,30 +59,28 @@ module kr_ingress_ctrl
     CTRL_DRAIN
   } ctrl_state_e;
 
-  localparam int CHIRP_W = 9;
-  localparam int INDEX_W = 13;
 
   function automatic logic is_full_scale(input logic [SAMPLE_W-1:0] value);
     return (value == {1'b1, {(SAMPLE_W - 1) {1'b0}}}) || (value == {1'b0, {(SAMPLE_W - 1) {1'b1}}});
   endfunction
 
-  ctrl_state_e                 state_r;
-  logic        [    CTX_W-1:0] ctx_r;
+  ctrl_state_e                  state_r;
+  logic        [     CTX_W-1:0] ctx_r;
 
   // ==========================================================================
   // Frame configuration, latched one cycle after the start pulse
   // ==========================================================================
 
-  logic                        cfg_load_r;
-  logic        [    SMP_W-1:0] smp_last_r;
-  logic        [  CHIRP_W-1:0] chirp_last_r;
-  logic        [          3:0] tx_last_r;
-  logic                        bank_r;
-  logic        [          3:0] shift_r;
-  logic        [TIMEOUT_W-1:0] timeout_r;
-  logic        [ THRESH_W-1:0] thresh_r;
-  logic        [  TAPER_W-1:0] taper_r;
-  logic                        timing_r;
+  logic                         cfg_load_r;
+  logic        [     SMP_W-1:0] smp_last_r;
+  logic        [   CHIRP_W-1:0] chirp_last_r;
+  logic        [      TX_W-1:0] tx_last_r;
+  logic                         bank_r;
+  logic        [DC_SHIFT_W-1:0] shift_r;
+  logic        [ TIMEOUT_W-1:0] timeout_r;
+  logic        [  THRESH_W-1:0] thresh_r;
+  logic        [   TAPER_W-1:0] taper_r;
+  logic                         timing_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -97,7 +95,7 @@ module kr_ingress_ctrl
     end else if (cfg_load_r) begin
       smp_last_r   <= SMP_W'((1 << i_ctx_cfg[ctx_r].log2_nr) - 1);
       chirp_last_r <= CHIRP_W'((1 << i_ctx_cfg[ctx_r].log2_nd) - 1);
-      tx_last_r    <= i_ctx_cfg[ctx_r].num_tx - 4'd1;
+      tx_last_r    <= i_ctx_cfg[ctx_r].num_tx - TX_W'(1);
       bank_r       <= i_ctx_cfg[ctx_r].rwin_bank;
       shift_r      <= i_ctx_cfg[ctx_r].dc_shift;
       timeout_r    <= i_ctx_cfg[ctx_r].chirp_timeout;
@@ -118,7 +116,7 @@ module kr_ingress_ctrl
 
   logic [  SMP_W-1:0] smp_r;
   logic               group_r;
-  logic [        3:0] tx_r;
+  logic [   TX_W-1:0] tx_r;
   logic [CHIRP_W-1:0] chirp_r;
   logic [INDEX_W-1:0] index_r;
   logic               at_boundary;
@@ -177,7 +175,7 @@ module kr_ingress_ctrl
       end
 
       candidate[lane] = i_head_valid[lane] && arm_valid_r && i_head[lane].soc &&
-                        (i_head[lane].tx == 4'd0) && !i_head[lane].group &&
+                        (i_head[lane].tx == '0) && !i_head[lane].group &&
                         (i_head[lane].idle >= frame_gap_r);
       stray_soc[lane] = i_head_valid[lane] && i_head[lane].soc && !candidate[lane];
     end
@@ -364,8 +362,8 @@ module kr_ingress_ctrl
     end
   end
 
-  assign o_acq_end_sat_count   = 32'(sat_count_r);
-  assign o_acq_end_blank_count = 32'(blank_count_r);
+  assign o_acq_end_sat_count   = STAT_W'(sat_count_r);
+  assign o_acq_end_blank_count = STAT_W'(blank_count_r);
   assign o_discard_chirp       = discard_r;
 
   // ==========================================================================
@@ -384,7 +382,7 @@ module kr_ingress_ctrl
     logic                              eop;
     logic                              eof;
     logic                              group;
-    logic [3:0]                        tx;
+    logic [TX_W-1:0]                   tx;
     logic [CHIRP_W-1:0]                chirp;
     logic [SMP_W-1:0]                  smp;
   } ser_beat_t;

@@ -35,12 +35,12 @@ module kr_ingress_dc
   // Stage 1: state read
   // ==========================================================================
 
-  logic                       valid_1_r;
-  smp_tag_t                   tag_1_r;
-  logic                       fill_1_r;
-  logic        [         3:0] shift_1_r;
-  logic signed [SAMPLE_W-1:0] x_1_r     [NCOMP];
-  logic signed [    DC_W-1:0] d_1_r     [NCOMP];
+  logic                         valid_1_r;
+  smp_tag_t                     tag_1_r;
+  logic                         fill_1_r;
+  logic        [DC_SHIFT_W-1:0] shift_1_r;
+  logic signed [  SAMPLE_W-1:0] x_1_r     [NCOMP];
+  logic signed [      DC_W-1:0] d_1_r     [NCOMP];
 
   always_ff @(posedge i_clk) begin
     if (i_advance) begin
@@ -58,14 +58,14 @@ module kr_ingress_dc
   // Stage 2: estimate and difference
   // ==========================================================================
 
-  logic                       valid_2_r;
-  smp_tag_t                   tag_2_r;
-  logic                       fill_2_r;
-  logic        [         3:0] shift_2_r;
-  logic signed [SAMPLE_W-1:0] x_2_r     [NCOMP];
-  logic signed [    DC_W-1:0] d_2_r     [NCOMP];
-  logic signed [  DIFF_W-1:0] diff_2_r  [NCOMP];
-  logic signed [DC_OUT_W-1:0] e_2_r     [NCOMP];
+  logic                         valid_2_r;
+  smp_tag_t                     tag_2_r;
+  logic                         fill_2_r;
+  logic        [DC_SHIFT_W-1:0] shift_2_r;
+  logic signed [  SAMPLE_W-1:0] x_2_r     [NCOMP];
+  logic signed [      DC_W-1:0] d_2_r     [NCOMP];
+  logic signed [    DIFF_W-1:0] diff_2_r  [NCOMP];
+  logic signed [  DC_OUT_W-1:0] e_2_r     [NCOMP];
 
   always_ff @(posedge i_clk) begin
     if (i_advance) begin

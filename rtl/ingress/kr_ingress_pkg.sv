@@ -22,6 +22,9 @@ package kr_ingress_pkg;
   localparam int ROUNDED_W = PRODUCT_W - WIN_ROUND;
   localparam int SAT_INC_W = 4;
   localparam int SAT_CNT_W = 28;
+  localparam int CHIRP_W = LOG2_ND_MAX;
+  localparam int INDEX_W = $clog2(NTX_MAX * ND_MAX);
+  localparam int DC_SHIFT_W = 4;
 
   // ==========================================================================
   // Interference blanking
@@ -52,20 +55,20 @@ package kr_ingress_pkg;
     logic [IDLE_W-1:0]      idle;
     logic                   timeout_before;
     logic                   group;
-    logic [3:0]             tx;
+    logic [TX_W-1:0]        tx;
     logic                   soc;
     logic [AXIS_DATA_W-1:0] data;
   } beat_t;
 
   // Sample fields that pass through the lane pipeline unchanged
   typedef struct packed {
-    logic [2:0]       ch;
-    logic [3:0]       tx;
-    logic [8:0]       chirp;
-    logic             sop;
-    logic             eop;
-    logic             eof;
-    logic [CTX_W-1:0] ctx;
+    logic [CH_W-1:0]    ch;
+    logic [TX_W-1:0]    tx;
+    logic [CHIRP_W-1:0] chirp;
+    logic               sop;
+    logic               eop;
+    logic               eof;
+    logic [CTX_W-1:0]   ctx;
   } smp_tag_t;
 
   // Per-sample-time entry of the blanking stage
@@ -74,17 +77,17 @@ package kr_ingress_pkg;
     logic                 sop;
     logic                 eop;
     logic                 eof;
-    logic [3:0]           tx;
-    logic [8:0]           chirp;
+    logic [TX_W-1:0]      tx;
+    logic [CHIRP_W-1:0]   chirp;
     logic [CTX_W-1:0]     ctx;
     logic [LOG2_NR_MAX:0] addr;
   } slot_info_t;
 
   // Per-sample controls of DC removal
   typedef struct packed {
-    logic       fill;
-    logic       first;
-    logic [3:0] shift;
+    logic                  fill;
+    logic                  first;
+    logic [DC_SHIFT_W-1:0] shift;
   } dc_ctl_t;
 
 endpackage

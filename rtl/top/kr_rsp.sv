@@ -75,37 +75,37 @@ module kr_rsp
   // Shared control
   // ==========================================================================
 
-  frame_cfg_t  [ NCTX-1:0] ctx_cfg;
-  logic                    ram_wr_valid;
-  cfg_ram_wr_t             ram_wr;
+  frame_cfg_t  [                    NCTX-1:0] ctx_cfg;
+  logic                                       ram_wr_valid;
+  cfg_ram_wr_t                                ram_wr;
 
-  logic                    arm_valid;
-  logic        [CTX_W-1:0] arm_ctx;
-  logic                    frame_start;
-  logic        [CTX_W-1:0] frame_start_ctx;
-  logic                    acq_abort;
-  logic        [CTX_W-1:0] acq_abort_ctx;
-  logic                    acq_end_valid;
-  logic        [CTX_W-1:0] acq_end_ctx;
-  input_err_e              acq_end_err;
-  logic        [     12:0] acq_end_chirp;
-  logic        [     31:0] acq_end_sat_count;
-  logic        [     31:0] acq_end_blank_count;
-  logic                    discard_chirp;
-  logic                    acq_done_valid;
-  logic        [CTX_W-1:0] acq_done_ctx;
-  logic        [     15:0] acq_done_ecc_corr;
-  logic        [     15:0] acq_done_ecc_uncorr;
+  logic                                       arm_valid;
+  logic        [                   CTX_W-1:0] arm_ctx;
+  logic                                       frame_start;
+  logic        [                   CTX_W-1:0] frame_start_ctx;
+  logic                                       acq_abort;
+  logic        [                   CTX_W-1:0] acq_abort_ctx;
+  logic                                       acq_end_valid;
+  logic        [                   CTX_W-1:0] acq_end_ctx;
+  input_err_e                                 acq_end_err;
+  logic        [ kr_ingress_pkg::INDEX_W-1:0] acq_end_chirp;
+  logic        [                  STAT_W-1:0] acq_end_sat_count;
+  logic        [                  STAT_W-1:0] acq_end_blank_count;
+  logic                                       discard_chirp;
+  logic                                       acq_done_valid;
+  logic        [                   CTX_W-1:0] acq_done_ctx;
+  logic        [kr_cube_pkg::ECC_TOTAL_W-1:0] acq_done_ecc_corr;
+  logic        [kr_cube_pkg::ECC_TOTAL_W-1:0] acq_done_ecc_uncorr;
 
-  logic                    proc_start;
-  logic        [CTX_W-1:0] proc_ctx;
-  logic                    proc_abort;
-  logic                    dfft_idle;
-  logic                    cfar_idle;
-  logic                    snap_idle;
-  logic                    afft_idle;
-  logic                    refine_idle;
-  logic                    proc_idle;
+  logic                                       proc_start;
+  logic        [                   CTX_W-1:0] proc_ctx;
+  logic                                       proc_abort;
+  logic                                       dfft_idle;
+  logic                                       cfar_idle;
+  logic                                       snap_idle;
+  logic                                       afft_idle;
+  logic                                       refine_idle;
+  logic                                       proc_idle;
 
   assign proc_idle = dfft_idle && cfar_idle && snap_idle && afft_idle && refine_idle;
 
@@ -198,50 +198,50 @@ module kr_rsp
   // Back end
   // ==========================================================================
 
-  logic               dfft_rreq_valid;
-  logic               dfft_rreq_ready;
-  mem_req_t           dfft_rreq;
-  logic               dfft_rdata_valid;
-  logic               dfft_rdata_ready;
-  mem_rdata_t         dfft_rdata;
-  logic               dfft_wreq_valid;
-  logic               dfft_wreq_ready;
-  mem_req_t           dfft_wreq;
-  logic               dfft_wdata_valid;
-  logic               dfft_wdata_ready;
-  mem_wdata_t         dfft_wdata;
-  logic               dfft_bresp_valid;
-  mem_bresp_t         dfft_bresp;
-  logic        [11:0] commit_rbins;
+  logic                                    dfft_rreq_valid;
+  logic                                    dfft_rreq_ready;
+  mem_req_t                                dfft_rreq;
+  logic                                    dfft_rdata_valid;
+  logic                                    dfft_rdata_ready;
+  mem_rdata_t                              dfft_rdata;
+  logic                                    dfft_wreq_valid;
+  logic                                    dfft_wreq_ready;
+  mem_req_t                                dfft_wreq;
+  logic                                    dfft_wdata_valid;
+  logic                                    dfft_wdata_ready;
+  mem_wdata_t                              dfft_wdata;
+  logic                                    dfft_bresp_valid;
+  mem_bresp_t                              dfft_bresp;
+  logic        [kr_snap_pkg::COMMIT_W-1:0] commit_rbins;
 
-  logic               pw_valid;
-  logic               pw_ready;
-  power_word_t        pw;
-  logic               det_valid;
-  logic               det_ready;
-  det_t               det;
-  logic        [31:0] det_total;
-  logic               det_overflow;
+  logic                                    pw_valid;
+  logic                                    pw_ready;
+  power_word_t                             pw;
+  logic                                    det_valid;
+  logic                                    det_ready;
+  det_t                                    det;
+  logic        [               STAT_W-1:0] det_total;
+  logic                                    det_overflow;
 
-  logic               snap_rreq_valid;
-  logic               snap_rreq_ready;
-  mem_req_t           snap_rreq;
-  logic               snap_rdata_valid;
-  logic               snap_rdata_ready;
-  mem_rdata_t         snap_rdata;
-  logic               grid_valid;
-  logic               grid_ready;
-  grid_smp_t          grid;
+  logic                                    snap_rreq_valid;
+  logic                                    snap_rreq_ready;
+  mem_req_t                                snap_rreq;
+  logic                                    snap_rdata_valid;
+  logic                                    snap_rdata_ready;
+  mem_rdata_t                              snap_rdata;
+  logic                                    grid_valid;
+  logic                                    grid_ready;
+  grid_smp_t                               grid;
 
-  logic               ref_valid;
-  logic               ref_ready;
-  refine_smp_t        ref_smp;
-  logic               fft_pc_valid;
-  logic               fft_pc_ready;
-  pc_item_t           fft_pc;
-  logic               pc_valid;
-  logic               pc_ready;
-  pc_item_t           pc;
+  logic                                    ref_valid;
+  logic                                    ref_ready;
+  refine_smp_t                             ref_smp;
+  logic                                    fft_pc_valid;
+  logic                                    fft_pc_ready;
+  pc_item_t                                fft_pc;
+  logic                                    pc_valid;
+  logic                                    pc_ready;
+  pc_item_t                                pc;
 
   kr_dfft #(
       .ND_MAX(ND_MAX)
