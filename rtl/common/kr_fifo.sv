@@ -59,7 +59,7 @@ module kr_fifo #(
   logic             spare_valid_r;
   logic [WIDTH-1:0] spare_data_r;
   logic             out_pop;
-  logic [1:0]       held_nxt;
+  logic [      1:0] held_nxt;
 
   assign out_pop  = out_valid_r && i_ready;
   assign held_nxt = 2'(out_valid_r) + 2'(spare_valid_r) + 2'(fetch_r) - 2'(out_pop);
@@ -103,19 +103,32 @@ module kr_fifo #(
   end
 
   assign o_valid = out_valid_r;
-  assign o_data  = out_data_r;
+  assign o_data = out_data_r;
   assign o_count = ram_count_r + COUNT_W'(fetch_r) + COUNT_W'(out_valid_r) +
                    COUNT_W'(spare_valid_r);
 
+  // ==========================================================================
   // Assertions
+  // ==========================================================================
+
 `ifndef SYNTHESIS
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_count_r <= COUNT_W'(DEPTH));
+  a_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop_ram |-> ram_count_r != '0);
+  a_held_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   2'(out_valid_r) + 2'(spare_valid_r) + 2'(fetch_r) <= 2'd2);
+  a_count_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   32'(o_count) == 32'(ram_count_r) + 32'(fetch_r) + 32'(out_valid_r) +
+                   32'(spare_valid_r));
+  a_handshake_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_valid, i_ready}));
   a_hold_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !i_ready |=> o_valid);
   a_hold_data :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_valid && !i_ready |=> $stable(o_data));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !i_ready |=> $stable(o_data));
 `endif
 
 endmodule

@@ -16,6 +16,10 @@ module kr_ram_1r1w #(
     output logic [ WIDTH-1:0] o_rd_data
 );
 
+  if (2 ** ADDR_W < DEPTH) begin : g_addr_check
+    $error("kr_ram_1r1w: ADDR_W does not cover DEPTH");
+  end
+
 `ifdef KR_SYN_FAKERAM
 
   // ==========================================================================
@@ -140,6 +144,42 @@ module kr_ram_1r1w #(
     if (i_rd_en) o_rd_data <= mem[i_rd_addr];
   end
 
+`endif
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // The wrapper has no reset, so its checks start at the third clock edge,
+  // when the callers' reset has cleared their enables. The counter exists
+  // only in simulation and is cleared by an initial block.
+  logic [1:0] settle_r;
+  logic       settled;
+
+  initial settle_r = '0;
+
+  assign settled = (settle_r == 2'd3);
+
+  always @(posedge i_clk) begin
+    if (!settled) settle_r <= settle_r + 2'd1;
+  end
+
+  a_enables_known :
+  assert property (@(posedge i_clk) disable iff (!settled) !$isunknown({i_wr_en, i_rd_en}));
+  a_wr_addr_known :
+  assert property (@(posedge i_clk) disable iff (!settled) i_wr_en |-> !$isunknown(i_wr_addr));
+  a_rd_addr_known :
+  assert property (@(posedge i_clk) disable iff (!settled) i_rd_en |-> !$isunknown(i_rd_addr));
+
+  if (DEPTH < 2 ** ADDR_W) begin : g_range
+    a_wr_addr_range :
+    assert property (@(posedge i_clk) disable iff (!settled)
+                     i_wr_en |-> i_wr_addr < ADDR_W'(DEPTH));
+    a_rd_addr_range :
+    assert property (@(posedge i_clk) disable iff (!settled)
+                     i_rd_en |-> i_rd_addr < ADDR_W'(DEPTH));
+  end
 `endif
 
 endmodule

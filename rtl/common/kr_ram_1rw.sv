@@ -15,6 +15,10 @@ module kr_ram_1rw #(
     output logic [ WIDTH-1:0] o_rd_data
 );
 
+  if (2 ** ADDR_W < DEPTH) begin : g_addr_check
+    $error("kr_ram_1rw: ADDR_W does not cover DEPTH");
+  end
+
   // Read data is valid in the cycle after a read and holds while i_en is low.
   // After a write it is undefined.
   localparam int FLOP_MAX_BITS = 4096;
@@ -120,5 +124,35 @@ module kr_ram_1rw #(
     assign o_rd_data = bank_rd_data[rd_bank_r][WIDTH-1:0];
 
   end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // The wrapper has no reset, so its checks start at the third clock edge,
+  // when the callers' reset has cleared their enables. The counter exists
+  // only in simulation and is cleared by an initial block.
+  logic [1:0] settle_r;
+  logic       settled;
+
+  initial settle_r = '0;
+
+  assign settled = (settle_r == 2'd3);
+
+  always @(posedge i_clk) begin
+    if (!settled) settle_r <= settle_r + 2'd1;
+  end
+
+  a_enable_known :
+  assert property (@(posedge i_clk) disable iff (!settled) !$isunknown(i_en));
+  a_access_known :
+  assert property (@(posedge i_clk) disable iff (!settled) i_en |-> !$isunknown({i_wr, i_addr}));
+
+  if (DEPTH < 2 ** ADDR_W) begin : g_range
+    a_addr_range :
+    assert property (@(posedge i_clk) disable iff (!settled) i_en |-> i_addr < ADDR_W'(DEPTH));
+  end
+`endif
 
 endmodule

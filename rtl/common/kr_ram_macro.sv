@@ -15,6 +15,10 @@ module kr_ram_macro #(
     output logic [  BITS-1:0] o_rd_data
 );
 
+  if (2 ** ADDR_W < WORDS) begin : g_addr_check
+    $error("kr_ram_macro: ADDR_W does not cover WORDS");
+  end
+
   // Platform geometries
   localparam bit KNOWN = (WORDS == 2048 && BITS == 39) || (WORDS == 256 && BITS == 256) ||
                          (WORDS == 256 && BITS == 128) || (WORDS == 256 && BITS == 64) ||
@@ -105,6 +109,36 @@ module kr_ram_macro #(
       .rd_out (o_rd_data)
   );
 
+`endif
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // The wrapper has no reset, so its checks start at the third clock edge,
+  // when the callers' reset has cleared their enables. The counter exists
+  // only in simulation and is cleared by an initial block.
+  logic [1:0] settle_r;
+  logic       settled;
+
+  initial settle_r = '0;
+
+  assign settled = (settle_r == 2'd3);
+
+  always @(posedge i_clk) begin
+    if (!settled) settle_r <= settle_r + 2'd1;
+  end
+
+  a_enable_known :
+  assert property (@(posedge i_clk) disable iff (!settled) !$isunknown(i_en));
+  a_access_known :
+  assert property (@(posedge i_clk) disable iff (!settled) i_en |-> !$isunknown({i_wr, i_addr}));
+
+  if (WORDS < 2 ** ADDR_W) begin : g_range
+    a_addr_range :
+    assert property (@(posedge i_clk) disable iff (!settled) i_en |-> i_addr < ADDR_W'(WORDS));
+  end
 `endif
 
 endmodule

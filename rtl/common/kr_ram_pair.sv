@@ -213,6 +213,21 @@ module kr_ram_pair #(
   a_odd_read_follows_even :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    rd_odd |-> held_open_r && held_pair_r == rd_pair);
+  a_enables_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_wr_en, i_rd_en}));
+  a_wr_addr_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_en |-> !$isunknown(i_wr_addr));
+  a_rd_addr_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_en |-> !$isunknown(i_rd_addr));
+
+  if (DEPTH < 2 ** ADDR_W) begin : g_range
+    a_wr_addr_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     i_wr_en |-> i_wr_addr < ADDR_W'(DEPTH));
+    a_rd_addr_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     i_rd_en |-> i_rd_addr < ADDR_W'(DEPTH));
+  end
 `endif
 
 endmodule

@@ -50,8 +50,7 @@ module kr_skid #(
   a_hold_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !i_ready |=> o_valid);
   a_hold_data :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_valid && !i_ready |=> $stable(o_data));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !i_ready |=> $stable(o_data));
 `endif
 
 endmodule
