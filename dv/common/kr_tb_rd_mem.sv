@@ -41,13 +41,18 @@ module kr_tb_rd_mem
   // ==========================================================================
 
   logic     gap = 1'b0;
-  mem_req_t pending    [$];
-  int       due        [$];
+  logic     held = 1'b0;
+  mem_req_t pending     [$];
+  int       due         [$];
   int       beat = 0;
 
   always @(posedge i_clk) o_rreq_ready <= i_rst_n && ($urandom_range(99) >= i_stall_pct);
 
   always @(posedge i_clk) gap <= ($urandom_range(99) < i_stall_pct / 2);
+
+  // A gap only delays a beat not yet offered, because a refused beat must
+  // stay valid and unchanged until it is taken
+  always @(posedge i_clk) held <= i_rst_n && o_rdata_valid && !i_rdata_ready;
 
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -80,7 +85,7 @@ module kr_tb_rd_mem
   always_comb begin
     o_rdata_valid = 1'b0;
     o_rdata       = '0;
-    if (i_rst_n && pending.size() != 0 && due[0] <= i_cycle && !gap) begin
+    if (i_rst_n && pending.size() != 0 && due[0] <= i_cycle && (!gap || held)) begin
       o_rdata_valid = 1'b1;
       if (memory.exists(longint'(pending[0].addr >> 5) + beat)) begin
         o_rdata.data = memory[longint'(pending[0].addr>>5)+beat];
