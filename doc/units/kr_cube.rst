@@ -234,6 +234,9 @@ them.
   an ECC event of that context is still on its way to the counts.
 * The encoder register never pushes into a full staging FIFO, and every request
   in the request FIFO has its data staged.
+* A range-bin word offered by ``kr_rfft``, a write request and a write beat
+  each stay valid and unchanged until accepted, and the head of the staging
+  FIFO stays valid and unchanged until it is popped.
 
 9 Verification
 ==============

@@ -310,6 +310,8 @@ The unit carries the following concurrent assertions.
 * Every beat taken from a FIFO is serialised into four samples, and no step
   loads a busy serialiser.
 * The FIFO holds its output stable under back-pressure and never overflows.
+* A sample offered to the blanking stage stays valid and unchanged until the
+  stage accepts it.
 * ``o_acq_end_valid`` pulses once per ``o_frame_start``, in that order.
 * The delay line is written in channel order and never overflows, a sample
   time is released only when it has entered, and the run-start queue never

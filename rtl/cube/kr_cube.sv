@@ -176,6 +176,8 @@ module kr_cube
 
   // Assertions
 `ifndef SYNTHESIS
+  logic       word_held_r;
+  rbin_word_t word_prev_r;
   logic       wreq_held_r;
   mem_req_t   wreq_prev_r;
   logic       wdata_held_r;
@@ -183,12 +185,15 @@ module kr_cube
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      word_held_r  <= 1'b0;
       wreq_held_r  <= 1'b0;
       wdata_held_r <= 1'b0;
     end else begin
+      word_held_r  <= i_word_valid && !o_word_ready;
       wreq_held_r  <= o_wreq_valid && !i_wreq_ready;
       wdata_held_r <= o_wdata_valid && !i_wdata_ready;
     end
+    word_prev_r  <= i_word;
     wreq_prev_r  <= o_wreq;
     wdata_prev_r <= o_wdata;
   end
@@ -199,6 +204,9 @@ module kr_cube
   assert property (@(posedge i_clk) !i_rst_n || (beats_owed_r <= OWED_W'(2 * STAGE_DEPTH + 8)));
   a_request_data_staged :
   assert property (@(posedge i_clk) !i_rst_n || !o_wreq_valid || (stage_count != '0));
+  a_word_hold :
+  assert property (@(posedge i_clk) !i_rst_n || !word_held_r ||
+                   (i_word_valid && (i_word == word_prev_r)));
   a_wreq_hold :
   assert property (@(posedge i_clk) !i_rst_n || !wreq_held_r ||
                    (o_wreq_valid && (o_wreq == wreq_prev_r)));

@@ -210,6 +210,10 @@ module kr_cube_stage
   assert property (@(posedge i_clk) !i_rst_n || !i_push || o_ready);
   a_pop_valid :
   assert property (@(posedge i_clk) !i_rst_n || !i_pop || d2_valid_r);
+  a_head_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !i_pop |=> o_valid && $stable(
+      o_entry
+  ));
   a_held_bound :
   assert property (@(posedge i_clk) !i_rst_n || (o_count <= STAGE_COUNT_W'(STAGE_DEPTH + 2)));
   a_flags_exclusive :

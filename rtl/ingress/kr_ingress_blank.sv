@@ -565,6 +565,11 @@ module kr_ingress_blank
 
   assign release_ok_now = (ahead_count_r > AHEAD_W'(i_taper)) || (pending_r != '0);
 
+  a_input_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_valid && !o_ready |=> i_valid && $stable(
+      {i_re, i_im, i_tag, i_addr, i_over}
+  ));
   a_write_in_channel_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    write |-> i_tag.ch == wr_ptr_r[CH_W-1:0]);

@@ -276,6 +276,16 @@ module kr_snap
   a_det_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_det_valid && !o_det_ready && !i_abort |=> i_det_valid);
+  a_det_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_det_valid && !o_det_ready && !i_abort |=> $stable(
+      i_det
+  ));
+  a_rdata_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_rdata_valid && !o_rdata_ready |=> i_rdata_valid && $stable(
+      i_rdata
+  ));
   a_no_det_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_det_ready |-> active_r);
   a_no_grid_while_clearing :

@@ -490,9 +490,11 @@ module kr_snap_grid
 `ifndef SYNTHESIS
   a_fifo_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pipe2_valid_r |-> fifo_ready);
+  // An abort clears the output FIFO in step with kr_afft, so a refused sample
+  // is dropped then rather than held
   a_grid_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_grid_valid && !i_grid_ready |=> o_grid_valid && $stable(
+                   o_grid_valid && !i_grid_ready && !i_abort |=> o_grid_valid && $stable(
       o_grid
   ));
   a_start_free :

@@ -473,4 +473,28 @@ module kr_rsp
       .o_snap_rdata         (snap_rdata)
   );
 
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // Flops take their reset at the first edge in reset, so the ports are
+  // checked from the second consecutive edge. The edge counter exists only in
+  // simulation and is cleared by an initial block, because the block's own
+  // registers are random until the first reset edge.
+  logic [1:0] reset_edges_r;
+
+  initial reset_edges_r = '0;
+
+  always @(posedge i_clk) begin
+    if (i_rst_n) reset_edges_r <= '0;
+    else if (reset_edges_r != 2'd2) reset_edges_r <= reset_edges_r + 2'd1;
+  end
+
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n && reset_edges_r == 2'd2 |->
+                   !o_s0_axis_tready && !o_s1_axis_tready && !o_apb_pready &&
+                   !o_axi_awvalid && !o_axi_wvalid && !o_axi_arvalid);
+`endif
+
 endmodule
