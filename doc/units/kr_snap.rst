@@ -289,7 +289,8 @@ outstanding and no request is presented. The clear does not hold it low.
 
 The testbench (dv/snap) drives detections, a commit count that rises by one
 range bin every 25 cycles and an in-order read model with random latency of 6
-to 60 cycles, random request stalls and gaps between beats. It applies random
+to 60 cycles, random request stalls and random gaps before a beat is first
+offered. A beat once offered stays until it is taken. It applies random
 back-pressure on the grid stream and compares every item with the reference
 model (kr_model.snap). Address errors are caught by the read model, which
 holds only the beats the detections need. The testbench also checks that the
