@@ -116,7 +116,7 @@ module kr_snap_chan
   function automatic logic round_bit(input logic [63:0] value, input logic [SHIFT_W-1:0] shift);
     logic [63:0] below_half;
     logic [ 5:0] position;
-    if (shift == 5'd0) return 1'b0;
+    if (shift == '0) return 1'b0;
     position   = 6'(shift) - 6'd1;
     below_half = value & ((64'd1 << position) - 64'd1);
     return value[position] && ((below_half != '0) || value[position+6'd1]);

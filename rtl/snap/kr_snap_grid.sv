@@ -54,7 +54,7 @@ module kr_snap_grid
   det_t                    det_r        [2];
   logic [       EXP_W-1:0] xmax_r       [2];
   logic [      EL_MAX-1:0] rows_r       [2];
-  logic [             4:0] bits_r       [2];
+  logic [ CELL_BITS_W-1:0] bits_r       [2];
   logic                    clearing_r;
   logic [ CELL_ADDR_W-1:0] clear_addr_r;
 
@@ -235,24 +235,24 @@ module kr_snap_grid
   assign acc_write = acc_valid_r && !acc_skip_r;
 
   // Bit count of the written values
-  function automatic logic [4:0] bits_needed(input logic signed [CELL_W-1:0] value);
+  function automatic logic [CELL_BITS_W-1:0] bits_needed(input logic signed [CELL_W-1:0] value);
     logic [CELL_W-1:0] magnitude;
-    logic [4:0] count;
+    logic [CELL_BITS_W-1:0] count;
     magnitude = value[CELL_W-1] ? ~value : value;
-    count = 5'd1;
+    count = CELL_BITS_W'(1);
     for (int bit_index = 0; bit_index < CELL_W - 1; bit_index++) begin
-      if (magnitude[bit_index]) count = 5'(bit_index + 2);
+      if (magnitude[bit_index]) count = CELL_BITS_W'(bit_index + 2);
     end
     return count;
   endfunction
 
-  logic                     stat_valid_r;
-  logic                     stat_last_r;
-  logic                     stat_write_r;
-  logic                     stat_bank_r;
-  logic signed [CELL_W-1:0] stat_re_r;
-  logic signed [CELL_W-1:0] stat_im_r;
-  logic        [       4:0] stat_bits;
+  logic                          stat_valid_r;
+  logic                          stat_last_r;
+  logic                          stat_write_r;
+  logic                          stat_bank_r;
+  logic signed [     CELL_W-1:0] stat_re_r;
+  logic signed [     CELL_W-1:0] stat_im_r;
+  logic        [CELL_BITS_W-1:0] stat_bits;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
@@ -288,7 +288,7 @@ module kr_snap_grid
   logic                           stream_bank_r;
   logic        [        EL_W-1:0] row_r;
   logic        [        AZ_W-1:0] col_r;
-  logic        [             3:0] shift_r;
+  logic        [ OUT_SHIFT_W-1:0] shift_r;
   logic                           issue;
   logic                           issue_read;
   logic                           issue_neighbour;
@@ -303,7 +303,7 @@ module kr_snap_grid
   logic                           pipe1_read_r;
   logic                           pipe1_neighbour_r;
   logic                           pipe1_bank_r;
-  logic        [             3:0] pipe1_shift_r;
+  logic        [ OUT_SHIFT_W-1:0] pipe1_shift_r;
   logic signed [      CELL_W-1:0] floor_re_r        [DOP_ROWS_AVG];
   logic signed [      CELL_W-1:0] floor_im_r        [DOP_ROWS_AVG];
   logic                           up_re_r           [DOP_ROWS_AVG];
@@ -347,8 +347,8 @@ module kr_snap_grid
     if (!stream_r) begin
       row_r <= '0;
       col_r <= '0;
-      shift_r <= (bits_r[stream_bank_r] > 5'(OUT_BITS)) ?
-          4'(bits_r[stream_bank_r] - 5'(OUT_BITS)) : 4'd0;
+      shift_r <= (bits_r[stream_bank_r] > CELL_BITS_W'(OUT_BITS)) ?
+          OUT_SHIFT_W'(bits_r[stream_bank_r] - CELL_BITS_W'(OUT_BITS)) : '0;
     end else if (issue) begin
       if (issue_row_end) begin
         row_r <= row_r + EL_W'(1);
@@ -431,10 +431,11 @@ module kr_snap_grid
     pipe1_shift_r     <= shift_r;
   end
 
-  function automatic logic round_bit(input logic [CELL_W-1:0] value, input logic [3:0] shift);
+  function automatic logic round_bit(input logic [CELL_W-1:0] value,
+                                     input logic [OUT_SHIFT_W-1:0] shift);
     logic [CELL_W-1:0] below_half;
     logic [4:0] position;
-    if (shift == 4'd0) return 1'b0;
+    if (shift == '0) return 1'b0;
     position   = 5'(shift) - 5'd1;
     below_half = value & ((CELL_W'(1) << position) - CELL_W'(1));
     return value[position] && ((below_half != '0) || value[position+5'd1]);

@@ -20,6 +20,10 @@ package kr_snap_pkg;
   localparam int CAL_COEF_W = 2 * CAL_PART_W;
   localparam int CAL_MAP_W = 16;
 
+  // Grid bit counts and output shift
+  localparam int CELL_BITS_W = 5;
+  localparam int OUT_SHIFT_W = 4;
+
   // ==========================================================================
   // Grid map word fields
   // ==========================================================================
