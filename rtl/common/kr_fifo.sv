@@ -109,10 +109,24 @@ module kr_fifo #(
   assign o_count = ram_count_r + COUNT_W'(fetch_r) + COUNT_W'(out_valid_r) +
                    COUNT_W'(spare_valid_r);
 
+  // ==========================================================================
   // Assertions
+  // ==========================================================================
+
 `ifndef SYNTHESIS
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_count_r <= COUNT_W'(DEPTH));
+  a_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop_ram |-> ram_count_r != '0);
+  a_held_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   2'(out_valid_r) + 2'(spare_valid_r) + 2'(fetch_r) <= 2'd2);
+  a_count_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   32'(o_count) == 32'(ram_count_r) + 32'(fetch_r) + 32'(out_valid_r) +
+                   32'(spare_valid_r));
+  a_handshake_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_valid, i_ready}));
   a_hold_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !i_ready |=> o_valid);
   a_hold_data :

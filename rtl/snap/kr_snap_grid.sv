@@ -4,34 +4,35 @@
 
 module kr_snap_grid
   import kr_pkg::*;
+  import kr_snap_pkg::*;
 (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
-    input  logic                        i_abort,
-    output logic                        o_clearing,
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic                          i_abort,
+    output logic                          o_clearing,
     // Frame configuration
-    input  logic        [          2:0] i_log2_naz,
-    input  logic        [          2:0] i_log2_nel,
+    input  logic        [LOG2_GRID_W-1:0] i_log2_naz,
+    input  logic        [LOG2_GRID_W-1:0] i_log2_nel,
     // Detection start from the gather
-    output logic        [          1:0] o_bank_free,
-    input  logic                        i_start,
-    input  logic                        i_start_bank,
-    input  det_t                        i_start_det,
-    input  logic        [    EXP_W-1:0] i_start_xmax,
+    output logic        [      BANKS-1:0] o_bank_free,
+    input  logic                          i_start,
+    input  logic                          i_start_bank,
+    input  det_t                          i_start_det,
+    input  logic        [      EXP_W-1:0] i_start_xmax,
     // Contributions from the channel pipeline
-    input  logic                        i_valid,
-    input  logic                        i_last,
-    input  logic                        i_skip,
-    input  logic                        i_bank,
-    input  logic        [DOP_ROW_W-1:0] i_row,
-    input  logic        [          3:0] i_el,
-    input  logic        [          6:0] i_az,
-    input  logic signed [         18:0] i_re,
-    input  logic signed [         18:0] i_im,
+    input  logic                          i_valid,
+    input  logic                          i_last,
+    input  logic                          i_skip,
+    input  logic                          i_bank,
+    input  logic        [  DOP_ROW_W-1:0] i_row,
+    input  logic        [       EL_W-1:0] i_el,
+    input  logic        [       AZ_W-1:0] i_az,
+    input  logic signed [     CHAN_W-1:0] i_re,
+    input  logic signed [     CHAN_W-1:0] i_im,
     // Grid stream
-    output logic                        o_grid_valid,
-    input  logic                        i_grid_ready,
-    output grid_smp_t                   o_grid
+    output logic                          o_grid_valid,
+    input  logic                          i_grid_ready,
+    output grid_smp_t                     o_grid
 );
 
   localparam int CELL_W = 27;
@@ -48,12 +49,12 @@ module kr_snap_grid
   // Bank state
   // ==========================================================================
 
-  logic [             1:0] busy_r;
-  logic [             1:0] full_r;
+  logic [       BANKS-1:0] busy_r;
+  logic [       BANKS-1:0] full_r;
   det_t                    det_r        [2];
   logic [       EXP_W-1:0] xmax_r       [2];
   logic [      EL_MAX-1:0] rows_r       [2];
-  logic [             4:0] bits_r       [2];
+  logic [ CELL_BITS_W-1:0] bits_r       [2];
   logic                    clearing_r;
   logic [ CELL_ADDR_W-1:0] clear_addr_r;
 
@@ -109,7 +110,7 @@ module kr_snap_grid
   end
 
   assign o_clearing  = clearing_r;
-  assign o_bank_free = clearing_r ? 2'b00 : ~busy_r;
+  assign o_bank_free = clearing_r ? '0 : ~busy_r;
 
   // Clear after reset and abort, so no cell relies on RAM contents
   always_ff @(posedge i_clk) begin
@@ -132,8 +133,8 @@ module kr_snap_grid
   logic                          read_bank_r;
   logic        [  DOP_ROW_W-1:0] read_row_r;
   logic        [CELL_ADDR_W-1:0] read_addr_r;
-  logic signed [           18:0] read_re_r;
-  logic signed [           18:0] read_im_r;
+  logic signed [     CHAN_W-1:0] read_re_r;
+  logic signed [     CHAN_W-1:0] read_im_r;
   logic        [   2*CELL_W-1:0] read_cell_r;
   logic                          acc_valid_r;
   logic                          acc_last_r;
@@ -141,8 +142,8 @@ module kr_snap_grid
   logic                          acc_bank_r;
   logic        [  DOP_ROW_W-1:0] acc_row_r;
   logic        [CELL_ADDR_W-1:0] acc_addr_r;
-  logic signed [           18:0] acc_re_r;
-  logic signed [           18:0] acc_im_r;
+  logic signed [     CHAN_W-1:0] acc_re_r;
+  logic signed [     CHAN_W-1:0] acc_im_r;
   logic                          prev_valid_r;
   logic                          prev_bank_r;
   logic        [  DOP_ROW_W-1:0] prev_row_r;
@@ -234,24 +235,24 @@ module kr_snap_grid
   assign acc_write = acc_valid_r && !acc_skip_r;
 
   // Bit count of the written values
-  function automatic logic [4:0] bits_needed(input logic signed [CELL_W-1:0] value);
+  function automatic logic [CELL_BITS_W-1:0] bits_needed(input logic signed [CELL_W-1:0] value);
     logic [CELL_W-1:0] magnitude;
-    logic [4:0] count;
+    logic [CELL_BITS_W-1:0] count;
     magnitude = value[CELL_W-1] ? ~value : value;
-    count = 5'd1;
+    count = CELL_BITS_W'(1);
     for (int bit_index = 0; bit_index < CELL_W - 1; bit_index++) begin
-      if (magnitude[bit_index]) count = 5'(bit_index + 2);
+      if (magnitude[bit_index]) count = CELL_BITS_W'(bit_index + 2);
     end
     return count;
   endfunction
 
-  logic                     stat_valid_r;
-  logic                     stat_last_r;
-  logic                     stat_write_r;
-  logic                     stat_bank_r;
-  logic signed [CELL_W-1:0] stat_re_r;
-  logic signed [CELL_W-1:0] stat_im_r;
-  logic        [       4:0] stat_bits;
+  logic                          stat_valid_r;
+  logic                          stat_last_r;
+  logic                          stat_write_r;
+  logic                          stat_bank_r;
+  logic signed [     CELL_W-1:0] stat_re_r;
+  logic signed [     CELL_W-1:0] stat_im_r;
+  logic        [CELL_BITS_W-1:0] stat_bits;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
@@ -285,9 +286,9 @@ module kr_snap_grid
 
   logic                           stream_r;
   logic                           stream_bank_r;
-  logic        [             3:0] row_r;
-  logic        [             6:0] col_r;
-  logic        [             3:0] shift_r;
+  logic        [        EL_W-1:0] row_r;
+  logic        [        AZ_W-1:0] col_r;
+  logic        [ OUT_SHIFT_W-1:0] shift_r;
   logic                           issue;
   logic                           issue_read;
   logic                           issue_neighbour;
@@ -302,7 +303,7 @@ module kr_snap_grid
   logic                           pipe1_read_r;
   logic                           pipe1_neighbour_r;
   logic                           pipe1_bank_r;
-  logic        [             3:0] pipe1_shift_r;
+  logic        [ OUT_SHIFT_W-1:0] pipe1_shift_r;
   logic signed [      CELL_W-1:0] floor_re_r        [DOP_ROWS_AVG];
   logic signed [      CELL_W-1:0] floor_im_r        [DOP_ROWS_AVG];
   logic                           up_re_r           [DOP_ROWS_AVG];
@@ -317,9 +318,9 @@ module kr_snap_grid
   assign issue_read = issue && !stream_det.eof && rows_r[stream_bank_r][row_r];
   assign issue_neighbour = issue_read && (col_r[6:NEIGHBOUR_AZ_W] == '0);
   assign issue_row_end = stream_det.eof || !rows_r[stream_bank_r][row_r] ||
-      (col_r == 7'((8'd1 << i_log2_naz) - 8'd1));
+      (col_r == AZ_W'(((AZ_W + 1)'(1) << i_log2_naz) - (AZ_W + 1)'(1)));
   assign issue_end = stream_det.eof ||
-      (issue_row_end && (row_r == 4'((5'd1 << i_log2_nel) - 5'd1)));
+      (issue_row_end && (row_r == EL_W'(((EL_W + 1)'(1) << i_log2_nel) - (EL_W + 1)'(1))));
 
   // Bank handover and row walk
   always_ff @(posedge i_clk) begin
@@ -346,14 +347,14 @@ module kr_snap_grid
     if (!stream_r) begin
       row_r <= '0;
       col_r <= '0;
-      shift_r <= (bits_r[stream_bank_r] > 5'(OUT_BITS)) ?
-          4'(bits_r[stream_bank_r] - 5'(OUT_BITS)) : 4'd0;
+      shift_r <= (bits_r[stream_bank_r] > CELL_BITS_W'(OUT_BITS)) ?
+          OUT_SHIFT_W'(bits_r[stream_bank_r] - CELL_BITS_W'(OUT_BITS)) : '0;
     end else if (issue) begin
       if (issue_row_end) begin
-        row_r <= row_r + 4'd1;
+        row_r <= row_r + EL_W'(1);
         col_r <= '0;
       end else begin
-        col_r <= col_r + 7'd1;
+        col_r <= col_r + AZ_W'(1);
       end
     end
   end
@@ -417,8 +418,8 @@ module kr_snap_grid
 
   always_ff @(posedge i_clk) begin
     pipe1_r           <= '0;
-    pipe1_r.az        <= issue_read ? col_r : 7'd0;
-    pipe1_r.el        <= stream_det.eof ? 4'd0 : row_r;
+    pipe1_r.az        <= issue_read ? col_r : '0;
+    pipe1_r.el        <= stream_det.eof ? '0 : row_r;
     pipe1_r.zero_row  <= !issue_read;
     pipe1_r.eor       <= issue_row_end;
     pipe1_r.eod       <= issue_end;
@@ -430,10 +431,11 @@ module kr_snap_grid
     pipe1_shift_r     <= shift_r;
   end
 
-  function automatic logic round_bit(input logic [CELL_W-1:0] value, input logic [3:0] shift);
+  function automatic logic round_bit(input logic [CELL_W-1:0] value,
+                                     input logic [OUT_SHIFT_W-1:0] shift);
     logic [CELL_W-1:0] below_half;
     logic [4:0] position;
-    if (shift == 4'd0) return 1'b0;
+    if (shift == '0) return 1'b0;
     position   = 5'(shift) - 5'd1;
     below_half = value & ((CELL_W'(1) << position) - CELL_W'(1));
     return value[position] && ((below_half != '0) || value[position+5'd1]);
@@ -489,9 +491,11 @@ module kr_snap_grid
 `ifndef SYNTHESIS
   a_fifo_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pipe2_valid_r |-> fifo_ready);
+  // An abort clears the output FIFO in step with kr_afft, so a refused sample
+  // is dropped then rather than held
   a_grid_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_grid_valid && !i_grid_ready |=> o_grid_valid && $stable(
+                   o_grid_valid && !i_grid_ready && !i_abort |=> o_grid_valid && $stable(
       o_grid
   ));
   a_start_free :
