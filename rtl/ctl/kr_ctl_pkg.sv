@@ -39,7 +39,6 @@ package kr_ctl_pkg;
   localparam int CHIRP_TIMEOUT_W = 24;
   localparam int INTF_THRESH_W = 16;
   localparam int INTF_TAPER_W = 8;
-  localparam int CFAR_SCALE_W = 16;
   localparam int REFINE_THRESH_W = 16;
   localparam int ORDER_THRESH_W = 16;
   localparam int MUSIC_STEP_W = 16;

@@ -51,8 +51,8 @@ module kr_music
   localparam int CONV_SHIFT_W = $clog2(CONV_W);
   localparam int SRC_W = $clog2(MAX_SRC + 1);
   localparam int STEP_W = 4;
-  localparam int AZ_W = $bits(i_meta.az_fft);
-  localparam int POINT_FRAC_W = AZ_W - STEER_POINT_W;
+  localparam int AZ_FREQ_W = $bits(i_meta.az_fft);
+  localparam int POINT_FRAC_W = AZ_FREQ_W - STEER_POINT_W;
   localparam int ELEM_W = $clog2(STEER_ELEMS);
   localparam int SLOT_W = $clog2(NMAC * STEER_ELEMS);
   localparam int COUNT_W = $clog2(NVEC * STEER_ELEMS);
@@ -198,7 +198,7 @@ module kr_music
   logic        [         NVEC-1:0] noise_r;
   logic        [STEER_POINT_W-1:0] centre_r;
   logic        [STEER_POINT_W-1:0] point_start_r;
-  logic signed [           AZ_W:0] az_biased;
+  logic signed [      AZ_FREQ_W:0] az_biased;
 
   assign rank_index = rank_count_r[RANK_W-1:0];
 
@@ -230,8 +230,8 @@ module kr_music
   end
 
   // Grid centre from the FFT azimuth
-  assign az_biased = (AZ_W + 1)'(i_meta.az_fft) + (AZ_W + 1)'((1 << (POINT_FRAC_W - 1)) - 1) +
-                     (AZ_W + 1)'(i_meta.az_fft[POINT_FRAC_W]);
+  assign az_biased = (AZ_FREQ_W + 1)'(i_meta.az_fft) + (AZ_FREQ_W + 1)'((1 << (POINT_FRAC_W - 1)) - 1) +
+                     (AZ_FREQ_W + 1)'(i_meta.az_fft[POINT_FRAC_W]);
 
   always_ff @(posedge i_clk) begin
     case (state_r)

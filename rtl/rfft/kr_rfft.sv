@@ -26,7 +26,6 @@ module kr_rfft
   localparam int COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int FLIGHT_W = COUNT_W + 1;
   localparam int LOG2_NR_W = $clog2(LOG2_NR_MAX + 1);
-  localparam int TX_W = $clog2(NTX_MAX);
   localparam int CHIRP_W = $clog2(ND_MAX);
 
   // ==========================================================================

@@ -8,7 +8,6 @@ module kr_rfft_lane
     parameter  int NR_MAX    = kr_pkg::NR_MAX,
     parameter  int ADDR_W    = $clog2(NR_MAX),
     localparam int LOG2_NR_W = $clog2(LOG2_NR_MAX + 1),
-    localparam int TX_W      = $clog2(NTX_MAX),
     localparam int CHIRP_W   = $clog2(ND_MAX)
 ) (
     input  logic                             i_clk,

@@ -6,7 +6,6 @@ module kr_rfft_pack
   import kr_pkg::*;
 #(
     parameter  int BIN_W   = $clog2(NR_MAX),
-    localparam int TX_W    = $clog2(NTX_MAX),
     localparam int CHIRP_W = $clog2(ND_MAX)
 ) (
     input  logic                         i_clk,
