@@ -19,7 +19,6 @@ package kr_ctl_pkg;
   // Frame records
   // ==========================================================================
 
-  localparam int FRAME_ID_W = 16;
   localparam int STATUS_W = $bits(status_e);
   localparam int COUNT_W = 32;
   localparam int ECC_COUNT_W = 16;
@@ -33,17 +32,6 @@ package kr_ctl_pkg;
   // ==========================================================================
   // Tuning bank
   // ==========================================================================
-
-  localparam int DC_SHIFT_W = 4;
-  localparam int FRAME_GAP_W = 16;
-  localparam int CHIRP_TIMEOUT_W = 24;
-  localparam int INTF_THRESH_W = 16;
-  localparam int INTF_TAPER_W = 8;
-  localparam int REFINE_THRESH_W = 16;
-  localparam int ORDER_THRESH_W = 16;
-  localparam int MUSIC_STEP_W = 16;
-  localparam int JAC_ITER_W = 5;
-  localparam int JAC_SWEEPS_W = 4;
 
   // Tuning bank, one copy each for shadow, active and every context
   typedef struct packed {

@@ -24,7 +24,6 @@ package kr_ingress_pkg;
   localparam int SAT_CNT_W = 28;
   localparam int CHIRP_W = LOG2_ND_MAX;
   localparam int INDEX_W = $clog2(NTX_MAX * ND_MAX);
-  localparam int DC_SHIFT_W = 4;
 
   // ==========================================================================
   // Interference blanking

@@ -8,35 +8,38 @@ package kr_pkg;
   // Sizes
   // ==========================================================================
 
-  localparam int NR_MAX        = 2048;
-  localparam int ND_MAX        = 512;
-  localparam int LOG2_NR_MIN   = 7;
-  localparam int LOG2_NR_MAX   = 11;
-  localparam int LOG2_ND_MIN   = 5;
-  localparam int LOG2_ND_MAX   = 9;
-  localparam int NRX           = 16;
-  localparam int NTX_MAX       = 12;
-  localparam int NVCH          = 192;
-  localparam int NPORT         = 2;
-  localparam int LANE_CH       = 8;
-  localparam int GROUP_CH      = 4;
-  localparam int NCTX          = 4;
-  localparam int CTX_W         = 2;
-  localparam int DET_MAX       = 1024;
-  localparam int DET_W         = 11;
-  localparam int AZ_MAX        = 128;
-  localparam int EL_MAX        = 16;
+  localparam int NR_MAX      = 2048;
+  localparam int ND_MAX      = 512;
+  localparam int LOG2_NR_MIN = 7;
+  localparam int LOG2_NR_MAX = 11;
+  localparam int LOG2_ND_MIN = 5;
+  localparam int LOG2_ND_MAX = 9;
+  localparam int NRX         = 16;
+  localparam int NTX_MAX     = 12;
+  localparam int NVCH        = 192;
+  localparam int NPORT       = 2;
+  localparam int LANE_CH     = 8;
+  localparam int GROUP_CH    = 4;
+  localparam int NCTX        = 4;
+  localparam int CTX_W       = 2;
+  localparam int DET_MAX     = 1024;
+  localparam int DET_W       = 11;
+  localparam int AZ_MAX      = 128;
+  localparam int EL_MAX      = 16;
 
   // Index and configuration field widths
-  localparam int LOG2_SIZE_W   = $clog2(LOG2_NR_MAX + 1);
-  localparam int TX_W          = $clog2(NTX_MAX);
-  localparam int RX_W          = $clog2(NRX);
-  localparam int RBIN_W        = LOG2_NR_MAX;
-  localparam int DBIN_W        = LOG2_ND_MAX;
-  localparam int AZ_W          = $clog2(AZ_MAX);
-  localparam int EL_W          = $clog2(EL_MAX);
-  localparam int LOG2_GRID_W   = $clog2(AZ_W + 1);
-  localparam int STAT_W        = 32;
+  localparam int LOG2_SIZE_W     = $clog2(LOG2_NR_MAX + 1);
+  localparam int TX_W            = $clog2(NTX_MAX);
+  localparam int RX_W            = $clog2(NRX);
+  localparam int RBIN_W          = LOG2_NR_MAX;
+  localparam int DBIN_W          = LOG2_ND_MAX;
+  localparam int AZ_W            = $clog2(AZ_MAX);
+  localparam int EL_W            = $clog2(EL_MAX);
+  localparam int LOG2_GRID_W     = $clog2(AZ_W + 1);
+  localparam int STAT_W          = 32;
+  localparam int LANE_CH_INDEX_W = $clog2(LANE_CH);
+  localparam int MATRIX_INDEX_W  = 4;
+  localparam int MATRIX_TAG_W    = 16;
 
   // ==========================================================================
   // Number formats
@@ -62,27 +65,27 @@ package kr_pkg;
   // AXI4 manager and APB
   // ==========================================================================
 
-  localparam int AXI_ADDR_W    = 40;
-  localparam int AXI_DATA_W    = 256;
-  localparam int AXI_STRB_W    = AXI_DATA_W / 8;
-  localparam int AXI_ID_W      = 5;
-  localparam int AXI_LEN_W     = 8;
-  localparam int AXI_RD_MAX    = 32;
-  localparam int AXI_WR_MAX    = 16;
-  localparam int BURST_MAX     = 16;
-  localparam int BURST_LEN_W   = 4;
-  localparam int PAGE_W        = AXI_ADDR_W - 12;
+  localparam int AXI_ADDR_W  = 40;
+  localparam int AXI_DATA_W  = 256;
+  localparam int AXI_STRB_W  = AXI_DATA_W / 8;
+  localparam int AXI_ID_W    = 5;
+  localparam int AXI_LEN_W   = 8;
+  localparam int AXI_RD_MAX  = 32;
+  localparam int AXI_WR_MAX  = 16;
+  localparam int BURST_MAX   = 16;
+  localparam int BURST_LEN_W = 4;
+  localparam int PAGE_W      = AXI_ADDR_W - 12;
 
-  localparam int APB_ADDR_W    = 16;
-  localparam int APB_DATA_W    = 32;
+  localparam int APB_ADDR_W = 16;
+  localparam int APB_DATA_W = 32;
 
-  localparam int AXIS_DATA_W   = 128;
-  localparam int AXIS_USER_W   = 8;
+  localparam int AXIS_DATA_W = 128;
+  localparam int AXIS_USER_W = 8;
 
   // AXIS TUSER fields
-  localparam int TUSER_SOC     = 0;
-  localparam int TUSER_TX_LSB  = 1;
-  localparam int TUSER_GROUP   = 5;
+  localparam int TUSER_SOC    = 0;
+  localparam int TUSER_TX_LSB = 1;
+  localparam int TUSER_GROUP  = 5;
 
   // AXI response codes
   typedef enum logic [1:0] {
@@ -140,7 +143,7 @@ package kr_pkg;
     RAM_UCODE = 3'd4
   } cfg_ram_e;
 
-  localparam int NCFG_RAM      = 5;
+  localparam int NCFG_RAM       = 5;
   localparam int CFG_RAM_ADDR_W = 14;
 
   // CFAR window and scale field widths
@@ -154,61 +157,75 @@ package kr_pkg;
   localparam int CFAR_SPAN_W    = CFAR_TRAIN_D_W + 1;
   localparam int CFAR_EXTENT_W  = CFAR_TRAIN_R_W + 1;
 
+  // Descriptor and tuning field widths
+  localparam int FRAME_ID_W      = 16;
+  localparam int NUM_TX_W        = $clog2(NTX_MAX + 1);
+  localparam int DC_SHIFT_W      = 4;
+  localparam int FRAME_GAP_W     = 16;
+  localparam int CHIRP_TIMEOUT_W = 24;
+  localparam int INTF_THRESH_W   = 16;
+  localparam int INTF_TAPER_W    = 8;
+  localparam int REFINE_THRESH_W = 16;
+  localparam int ORDER_THRESH_W  = 16;
+  localparam int MUSIC_STEP_W    = 16;
+  localparam int JAC_ITER_W      = 5;
+  localparam int JAC_SWEEPS_W    = 4;
+
   // ==========================================================================
   // Frame configuration
   // ==========================================================================
 
   // Descriptor fields plus the active tuning bank, captured at frame start
   typedef struct packed {
-    logic [15:0]           frame_id;
-    logic [3:0]            log2_nr;
-    logic [3:0]            log2_nd;
-    logic [3:0]            num_tx;
-    logic                  pmap_en;
-    logic                  refine_en;
-    logic                  dop_avg_en;
+    logic [FRAME_ID_W-1:0]      frame_id;
+    logic [LOG2_SIZE_W-1:0]     log2_nr;
+    logic [LOG2_SIZE_W-1:0]     log2_nd;
+    logic [NUM_TX_W-1:0]        num_tx;
+    logic                       pmap_en;
+    logic                       refine_en;
+    logic                       dop_avg_en;
     // CFAR
-    cfar_type_e            cfar_type_d;
-    cfar_type_e            cfar_type_r;
-    logic [4:0]            train_d;
-    logic [3:0]            guard_d;
-    logic [3:0]            train_r;
-    logic [2:0]            guard_r;
-    logic [5:0]            rank_d;
-    logic [4:0]            rank_r;
-    logic [15:0]           cfar_scale_d;
-    logic [15:0]           cfar_scale_r;
+    cfar_type_e                 cfar_type_d;
+    cfar_type_e                 cfar_type_r;
+    logic [CFAR_TRAIN_D_W-1:0]  train_d;
+    logic [CFAR_GUARD_D_W-1:0]  guard_d;
+    logic [CFAR_TRAIN_R_W-1:0]  train_r;
+    logic [CFAR_GUARD_R_W-1:0]  guard_r;
+    logic [CFAR_RANK_D_W-1:0]   rank_d;
+    logic [CFAR_RANK_R_W-1:0]   rank_r;
+    logic [CFAR_SCALE_W-1:0]    cfar_scale_d;
+    logic [CFAR_SCALE_W-1:0]    cfar_scale_r;
     // Limits
-    logic [DET_W-1:0]      det_limit;
-    logic [DET_W-1:0]      refine_limit;
-    logic [DET_W-1:0]      record_limit;
+    logic [DET_W-1:0]           det_limit;
+    logic [DET_W-1:0]           refine_limit;
+    logic [DET_W-1:0]           record_limit;
     // Angle
-    logic [2:0]            log2_naz;
-    logic [2:0]            log2_nel;
-    logic [15:0]           refine_thresh;
+    logic [LOG2_GRID_W-1:0]     log2_naz;
+    logic [LOG2_GRID_W-1:0]     log2_nel;
+    logic [REFINE_THRESH_W-1:0] refine_thresh;
     // Configuration RAM banks
-    logic                  rwin_bank;
-    logic                  dwin_bank;
-    logic                  cal_bank;
-    logic                  steer_bank;
-    logic                  ucode_bank;
+    logic                       rwin_bank;
+    logic                       dwin_bank;
+    logic                       cal_bank;
+    logic                       steer_bank;
+    logic                       ucode_bank;
     // Region bases, 4 KB pages
-    logic [PAGE_W-1:0]     cube_page;
-    logic [PAGE_W-1:0]     rexp_page;
-    logic [PAGE_W-1:0]     dexp_page;
-    logic [PAGE_W-1:0]     pmap_page;
-    logic [PAGE_W-1:0]     pc_page;
-    logic [PAGE_W-1:0]     status_page;
+    logic [PAGE_W-1:0]          cube_page;
+    logic [PAGE_W-1:0]          rexp_page;
+    logic [PAGE_W-1:0]          dexp_page;
+    logic [PAGE_W-1:0]          pmap_page;
+    logic [PAGE_W-1:0]          pc_page;
+    logic [PAGE_W-1:0]          status_page;
     // Tuning bank
-    logic [3:0]            dc_shift;
-    logic [15:0]           frame_gap;
-    logic [23:0]           chirp_timeout;
-    logic [15:0]           intf_thresh;
-    logic [7:0]            intf_taper;
-    logic [15:0]           order_thresh;
-    logic [15:0]           music_step;
-    logic [4:0]            jac_iter;
-    logic [3:0]            jac_sweeps;
+    logic [DC_SHIFT_W-1:0]      dc_shift;
+    logic [FRAME_GAP_W-1:0]     frame_gap;
+    logic [CHIRP_TIMEOUT_W-1:0] chirp_timeout;
+    logic [INTF_THRESH_W-1:0]   intf_thresh;
+    logic [INTF_TAPER_W-1:0]    intf_taper;
+    logic [ORDER_THRESH_W-1:0]  order_thresh;
+    logic [MUSIC_STEP_W-1:0]    music_step;
+    logic [JAC_ITER_W-1:0]      jac_iter;
+    logic [JAC_SWEEPS_W-1:0]    jac_sweeps;
   } frame_cfg_t;
 
   // ==========================================================================
@@ -219,9 +236,9 @@ package kr_pkg;
   typedef struct packed {
     logic signed [RFFT_IN_W-1:0] re;
     logic signed [RFFT_IN_W-1:0] im;
-    logic [2:0]                  ch;
-    logic [3:0]                  tx;
-    logic [8:0]                  chirp;
+    logic [LANE_CH_INDEX_W-1:0]  ch;
+    logic [TX_W-1:0]             tx;
+    logic [DBIN_W-1:0]           chirp;
     logic                        sop;
     logic                        eop;
     logic                        eof;
@@ -232,12 +249,12 @@ package kr_pkg;
   typedef struct packed {
     logic [NRX-1:0][EXP_W-1:0]   rexp;
     logic [NRX-1:0][2*PACK_W-1:0] iq;
-    logic [10:0]                 bin;
-    logic [3:0]                  tx;
-    logic [8:0]                  chirp;
-    logic                        eop;
-    logic                        eof;
-    logic [CTX_W-1:0]            ctx;
+    logic [RBIN_W-1:0] bin;
+    logic [TX_W-1:0]   tx;
+    logic [DBIN_W-1:0] chirp;
+    logic              eop;
+    logic              eof;
+    logic [CTX_W-1:0]  ctx;
   } rbin_word_t;
 
   // ==========================================================================
@@ -246,38 +263,38 @@ package kr_pkg;
 
   // kr_dfft to kr_cfar: one power word, range-major, Doppler-minor
   typedef struct packed {
-    logic [POWER_W-1:0]          power;
-    logic [10:0]                 rbin;
-    logic [8:0]                  dbin;
-    logic                        eor;
-    logic                        eof;
-    logic [CTX_W-1:0]            ctx;
+    logic [POWER_W-1:0] power;
+    logic [RBIN_W-1:0]  rbin;
+    logic [DBIN_W-1:0]  dbin;
+    logic               eor;
+    logic               eof;
+    logic [CTX_W-1:0]   ctx;
   } power_word_t;
 
   // kr_cfar to kr_snap: one detection; eof marks the list end
   typedef struct packed {
-    logic [POWER_W-1:0]          power;
-    logic [POWER_W-1:0]          noise;
-    logic [10:0]                 rbin;
-    logic [8:0]                  dbin;
-    logic [DET_W-1:0]            index;
-    logic                        eof;
-    logic [CTX_W-1:0]            ctx;
+    logic [POWER_W-1:0] power;
+    logic [POWER_W-1:0] noise;
+    logic [RBIN_W-1:0]  rbin;
+    logic [DBIN_W-1:0]  dbin;
+    logic [DET_W-1:0]   index;
+    logic               eof;
+    logic [CTX_W-1:0]   ctx;
   } det_t;
 
   // Point-cloud record, 16 bytes, as written to memory
   typedef struct packed {
-    logic [15:0]                 reserved3;
-    logic [3:0]                  num_src;
-    logic [1:0]                  src_index;
-    logic [9:0]                  det_index;
-    logic [7:0]                  reserved2;
-    logic [7:0]                  flags;
-    logic signed [15:0]          snr;
-    logic signed [15:0]          elevation;
-    logic signed [15:0]          azimuth;
-    logic signed [15:0]          doppler;
-    logic [15:0]                 range;
+    logic [15:0]        reserved3;
+    logic [3:0]         num_src;
+    logic [1:0]         src_index;
+    logic [9:0]         det_index;
+    logic [7:0]         reserved2;
+    logic [7:0]         flags;
+    logic signed [15:0] snr;
+    logic signed [15:0] elevation;
+    logic signed [15:0] azimuth;
+    logic signed [15:0] doppler;
+    logic [15:0]        range;
   } pc_rec_t;
 
   localparam int PC_FLAG_REFINED     = 0;
@@ -286,9 +303,9 @@ package kr_pkg;
 
   // Record stream into the point-cloud writer; eof alone closes the frame
   typedef struct packed {
-    pc_rec_t                     rec;
-    logic                        eof;
-    logic [CTX_W-1:0]            ctx;
+    pc_rec_t          rec;
+    logic             eof;
+    logic [CTX_W-1:0] ctx;
   } pc_item_t;
 
   // ==========================================================================
@@ -297,26 +314,26 @@ package kr_pkg;
 
   // Burst request; beats = len + 1, at most 16, never across 4 KB
   typedef struct packed {
-    logic [AXI_ADDR_W-1:0]       addr;
-    logic [BURST_LEN_W-1:0]      len;
-    logic [CTX_W-1:0]            ctx;
+    logic [AXI_ADDR_W-1:0]  addr;
+    logic [BURST_LEN_W-1:0] len;
+    logic [CTX_W-1:0]       ctx;
   } mem_req_t;
 
   typedef struct packed {
-    logic [AXI_DATA_W-1:0]       data;
-    logic                        last;
-    logic                        err;
+    logic [AXI_DATA_W-1:0] data;
+    logic                  last;
+    logic                  err;
   } mem_rdata_t;
 
   typedef struct packed {
-    logic [AXI_DATA_W-1:0]       data;
-    logic [AXI_STRB_W-1:0]       strb;
-    logic                        last;
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+    logic                  last;
   } mem_wdata_t;
 
   typedef struct packed {
-    logic                        err;
-    logic [CTX_W-1:0]            ctx;
+    logic             err;
+    logic [CTX_W-1:0] ctx;
   } mem_bresp_t;
 
   // ==========================================================================
@@ -331,66 +348,73 @@ package kr_pkg;
   localparam int DOP_ROWS_AVG   = 3;
 
   // Uniform elements of a refinement row
-  localparam int REF_ELEM_MAX   = 32;
+  localparam int REF_ELEM_MAX = 32;
+  localparam int REF_ELEM_W   = $clog2(REF_ELEM_MAX);
+
+  // Angle-path sample, exponent and spatial frequency formats
+  localparam int ANGLE_SMP_W = 18;
+  localparam int ANGLE_EXP_W = 6;
+  localparam int SPATIAL_W   = 16;
+  localparam int SNR_W       = 16;
 
   // kr_snap to kr_afft: one virtual-grid sample; fields owned by kr_snap.
   // lo and hi are bins n-1 and n+1, zero outside az < REF_ELEM_MAX.
   typedef struct packed {
-    logic signed [17:0]          re;
-    logic signed [17:0]          im;
-    logic signed [17:0]          lo_re;
-    logic signed [17:0]          lo_im;
-    logic signed [17:0]          hi_re;
-    logic signed [17:0]          hi_im;
-    logic [6:0]                  az;
-    logic [3:0]                  el;
-    logic                        zero_row;
-    logic                        eor;
-    logic                        eod;
-    logic [5:0]                  exp;
-    det_t                        det;
+    logic signed [ANGLE_SMP_W-1:0] re;
+    logic signed [ANGLE_SMP_W-1:0] im;
+    logic signed [ANGLE_SMP_W-1:0] lo_re;
+    logic signed [ANGLE_SMP_W-1:0] lo_im;
+    logic signed [ANGLE_SMP_W-1:0] hi_re;
+    logic signed [ANGLE_SMP_W-1:0] hi_im;
+    logic [AZ_W-1:0]               az;
+    logic [EL_W-1:0]               el;
+    logic                          zero_row;
+    logic                          eor;
+    logic                          eod;
+    logic [ANGLE_EXP_W-1:0]        exp;
+    det_t                          det;
   } grid_smp_t;
 
   // kr_afft to the refinement path: one uniform azimuth element of the
   // detection's peak row per beat, Doppler bins n, n-1, n+1 in that order
   typedef struct packed {
-    logic signed [17:0]          re;
-    logic signed [17:0]          im;
-    logic [4:0]                  elem;
-    logic [DOP_ROW_W-1:0]        dop;
-    logic [5:0]                  exp;
-    logic                        last;
-    logic signed [15:0]          az_fft;
-    logic signed [15:0]          el_fft;
-    logic signed [15:0]          snr;
-    det_t                        det;
+    logic signed [ANGLE_SMP_W-1:0] re;
+    logic signed [ANGLE_SMP_W-1:0] im;
+    logic [REF_ELEM_W-1:0]         elem;
+    logic [DOP_ROW_W-1:0]          dop;
+    logic [ANGLE_EXP_W-1:0]        exp;
+    logic                          last;
+    logic signed [SPATIAL_W-1:0]   az_fft;
+    logic signed [SPATIAL_W-1:0]   el_fft;
+    logic signed [SNR_W-1:0]       snr;
+    det_t                          det;
   } refine_smp_t;
 
   // Matrix element into kr_jac, row-major, one element per beat
   typedef struct packed {
-    logic [JFLOAT_W-1:0]         value;
-    logic [3:0]                  row;
-    logic [3:0]                  col;
-    logic                        last;
-    logic [15:0]                 tag;
+    logic [JFLOAT_W-1:0]       value;
+    logic [MATRIX_INDEX_W-1:0] row;
+    logic [MATRIX_INDEX_W-1:0] col;
+    logic                      last;
+    logic [MATRIX_TAG_W-1:0]   tag;
   } jac_in_t;
 
   // Result out of kr_jac: 16 eigenvalues, then the eigenvector matrix row-major
   typedef struct packed {
-    logic [JFLOAT_W-1:0]         value;
-    logic                        is_vec;
-    logic [3:0]                  row;
-    logic [3:0]                  col;
-    logic                        last;
-    logic [15:0]                 tag;
+    logic [JFLOAT_W-1:0]       value;
+    logic                      is_vec;
+    logic [MATRIX_INDEX_W-1:0] row;
+    logic [MATRIX_INDEX_W-1:0] col;
+    logic                      last;
+    logic [MATRIX_TAG_W-1:0]   tag;
   } jac_out_t;
 
   // Configuration RAM load bus from the register file
   typedef struct packed {
-    cfg_ram_e                    ram;
-    logic                        bank;
-    logic [CFG_RAM_ADDR_W-1:0]   addr;
-    logic [APB_DATA_W-1:0]       data;
+    cfg_ram_e                  ram;
+    logic                      bank;
+    logic [CFG_RAM_ADDR_W-1:0] addr;
+    logic [APB_DATA_W-1:0]     data;
   } cfg_ram_wr_t;
 
   // ==========================================================================
@@ -400,7 +424,7 @@ package kr_pkg;
   // Round half to even, shifting right by a constant
   function automatic logic signed [63:0] round_conv(input logic signed [63:0] value,
                                                     input int shift);
-    logic signed [63:0] bias;
+    logic signed [63:0]          bias;
     if (shift == 0) return value;
     bias = (64'sd1 <<< (shift - 1)) - 64'sd1 + ((value >>> shift) & 64'sd1);
     return (value + bias) >>> shift;
@@ -418,7 +442,7 @@ package kr_pkg;
   // Hsiao columns: weight-3 values in ascending order, then weight-5 values
   function automatic secded_columns_t secded_columns();
     int count;
-    secded_columns_t columns;
+    secded_columns_t             columns;
     columns = '0;
     count   = 0;
     for (int weight = 3; weight <= 5; weight += 2) begin
