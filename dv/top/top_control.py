@@ -150,6 +150,25 @@ def failed_status(case, scene):
     return model
 
 
+def failing(seed, index):
+    """Small frame whose descriptor fails its checks, so it retires with
+    CFG_ERROR and needs no input."""
+    scene = tiny(seed, index, train_d=2, rank_d=10)
+    if not layout.check_descriptor(layout.pack_descriptor(scene.desc)):
+        raise SystemExit("FAIL descriptor %d passes the model's checks" % index)
+    return scene
+
+
+def cycle_marks(output):
+    """Cycles of the "CYCLE label cycle" lines, by label."""
+    marks = {}
+    for line in output.splitlines():
+        words = line.split()
+        if len(words) == 3 and words[0] == "CYCLE":
+            marks[words[1]] = int(words[2])
+    return marks
+
+
 # ============================================================================
 # Tests
 # ============================================================================
@@ -719,6 +738,104 @@ def test_ring_race(test):
     return [(case, check)]
 
 
+# Shifts of a timed RING_TAIL write from the retire edge. The RING_HEAD step
+# meets the edge that ends the write's access phase at 0 and the edge that
+# ends its setup phase at 1.
+TAIL_SHIFTS = (-2, -1, 0, 1, 2, 3)
+
+
+def test_ring_sweep(test):
+    """RING_TAIL writes swept over the RING_HEAD step of a retire, one that
+    is legal only against the stepped head and one that is legal against
+    both."""
+    case = Case(test, "tail_sweep")
+    log2_entries = 4
+    entries = 1 << log2_entries
+    points = [(shift, kind) for shift in TAIL_SHIFTS for kind in ("overfill", "advance")]
+    scenes = [failing(280 + k, k) for k in range(len(points) + 1)]
+    case.add("LATENCY 64 400")
+    case.ring([], log2_entries)
+    slot_file(case, scenes, log2_entries, 0)
+    results = [case.expect(s) for s in scenes]
+    case.watch_status()
+    status = [bases(s)["status"] for s in scenes]
+
+    # The descriptor fetch is started and fetching turned off again, so the
+    # timed tail write fetches nothing and the ring counts as stopped once
+    # the frame retires
+    def fetch(index):
+        case.write(tt.REG_RING_TAIL, index + 1)
+        case.write(tt.REG_CTRL, tt.CTRL_ENABLE)
+        case.wait(100)
+        case.write(tt.REG_CTRL, 0)
+
+    def retired(index):
+        case.add("FRAMES %d %d" % (index + 1, tt.FRAME_LIMIT))
+        case.read(tt.REG_RING_HEAD, index + 1, INDEX_MASK)
+        case.read(tt.REG_FRAME_COUNT, index + 1)
+        case.write(tt.REG_IRQ_STATUS, 0x7)
+
+    # Frame 0 measures the response-to-retire latency
+    fetch(0)
+    retired(0)
+
+    for index, (shift, kind) in enumerate(points, 1):
+        fetch(index)
+
+        # Overfill: N + 1 entries against the old head and N against the new
+        # one, so it is refused unless the step came before the setup phase
+        if kind == "overfill":
+            value = (index + entries + 1) % (2 * entries)
+            refused = shift <= 1
+        else:
+            value = index + 2
+            refused = False
+        timed_on_response(case, tt.REG_RING_TAIL, value, status[index], BIT_DONE, shift,
+                          refused)
+        retired(index)
+        case.read(tt.REG_RING_TAIL, index + 1 if refused else value, INDEX_MASK)
+        case.write(tt.REG_RING_TAIL, index + 1)
+
+    count = len(scenes)
+    case.wait(200)
+    case.read(tt.REG_STATUS, tt.STATUS_AXI_IDLE, 0xFF)
+    case.read(tt.REG_FRAME_COUNT, count)
+    case.read(tt.REG_RING_HEAD, count, INDEX_MASK)
+    case.read(tt.REG_RING_TAIL, count, INDEX_MASK)
+    case.read(tt.REG_IRQ_STATUS, 0, 0x7)
+    case.add("IRQ 0")
+    case.read(tt.REG_DISCARD_COUNT, 0)
+    case.compare_all()
+    case.finish()
+    if any(r.status["status"] != layout.STATUS_CODES["CFG_ERROR"] for r in results):
+        raise SystemExit("FAIL the model does not give CFG_ERROR for every frame")
+
+    def check(output):
+        fails = tt.status_order(case, output)
+        responses = [event_cycles(output, "bresp", "%010x" % a) for a in status]
+        sets = event_cycles(output, "irq_set", BIT_DONE)
+        writes = timed_writes(output)
+        if any(len(r) != 1 for r in responses) or len(writes) != len(points) or not sets:
+            return fails + ["missing response, DONE or timed-write events"]
+        latency = sets[0] - responses[0][0]
+        print("response to DONE latency %d edges" % latency)
+        print("write     shift  retire   setup end  access end  outcome")
+        for (shift, kind), (_, target, done), response in zip(points, writes, responses[1:]):
+            retire = response[0] + latency
+            refused = kind == "overfill" and shift <= 1
+            print("%-9s %+5d  %7d  %9d  %10d  %s" % (kind, shift, retire, done - 1, done,
+                                                   "PSLVERR" if refused else "accepted"))
+            if retire not in sets:
+                fails.append("%s %+d: DONE not set at edge %d (sets %s)" % (kind, shift,
+                                                                          retire, sets))
+            if done != target or target != retire + shift:
+                fails.append("%s %+d: tail write ended at edge %d, the retire is at edge %d, "
+                             "so the write is not %d edges after it" % (kind, shift, done,
+                                                                        retire, shift))
+        return fails
+    return [(case, check)]
+
+
 TRACE_LINE = re.compile(r"TRACE (\d+) (AR|R|AW|W|B)\b(.*)")
 
 
@@ -812,6 +929,7 @@ TESTS = {
     "shadow_commit": test_shadow_commit,
     "ring_wrap": test_ring_wrap,
     "ring_race": test_ring_race,
+    "ring_sweep": test_ring_sweep,
     "stop": test_stop,
 }
 
