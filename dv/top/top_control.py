@@ -13,6 +13,8 @@ import os
 import re
 import sys
 
+import numpy as np
+
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import top_test as tt  # noqa: E402
@@ -587,6 +589,221 @@ def test_shadow_commit(test):
     return [(case, lambda output: tt.status_order(case, output))]
 
 
+# Shifts of timed shadow and SHADOW_COMMIT writes from the frame-start edge,
+# the edge that accepts the first chirp-start beat. The sweep runs to 6 to
+# take in the edge where kr_ctl copies the bank, 5 edges after that one.
+START_SHIFTS = (-2, -1, 0, 1, 2, 3, 4, 5, 6)
+PENDING_SHIFTS = (-1, 0, 1, 4, 5, 6)
+
+# DC_SHIFT values of the banks, each giving its own cube rows
+DC_VALUES = (0, 2, 6)
+DUMP_WORDS = 64
+
+# Stream timing of the testbench, checked by the beat_timing case. The first
+# beat of a stream loaded at edge c with a lead gap of g is accepted at edge
+# c + g + STREAM_DELAY, and SENT prints SENT_DELAY edges after the accept.
+STREAM_LEAD = 40
+STREAM_DELAY = 1
+SENT_DELAY = 1
+SENT_BEAT = 16
+APB_EDGES = 3
+
+
+def short_frame(base, index, dc_shift):
+    """Frame of one chirp, which then ends MISSING at the chirp timeout."""
+    beats = []
+    for port in base.beats:
+        cut = port.edited(delete=range(2 * base.nr, len(port)), gap={0: STREAM_LEAD})
+        beats.append(cut)
+    scene = dataclasses.replace(base, beats=beats,
+                                tuning=dict(base.tuning, DC_SHIFT=dc_shift))
+    return place(scene, index)
+
+
+def test_shadow_sweep(test):
+    """Shadow register and SHADOW_COMMIT writes swept over the frame-start
+    edge, with the bank that each frame took found from its cube rows."""
+    timing = Case(test, "beat_timing")
+    timing.write(REG_IRQ_ENABLE, 0x7)
+    timing.add("CYCLE stream_0")
+    timing.stream(lone_chirp(STREAM_LEAD), "lone")
+    timing.add("SENT 1 1000")
+    timing.wait(50)
+    timing.read(tt.REG_DISCARD_COUNT, 1)
+    timing.finish()
+
+    def timing_check(output):
+        marks = cycle_marks(output)
+        last = bench.events(output, "last_beat")
+        if "stream_0" not in marks or "sent_1" not in marks or not last:
+            return ["missing CYCLE or last_beat events"]
+        accept = int(last[0][0])
+        delays = (accept - marks["stream_0"] - STREAM_LEAD, marks["sent_1"] - accept)
+        print("beat accepted %d edges after the lead gap, SENT prints %d edges after the "
+              "accept" % delays)
+        if delays != (STREAM_DELAY, SENT_DELAY):
+            return ["stream timing of the testbench is %d and %d edges, the test aims with "
+                    "%d and %d" % (delays + (STREAM_DELAY, SENT_DELAY))]
+        return []
+
+    # Every frame is one chirp of the same scene on a DC offset and ends
+    # MISSING, and the DC_SHIFT it captured shows in its cube rows
+    tuned = dict(CHIRP_TIMEOUT=600, DC_SHIFT=DC_VALUES[0])
+    base = scene_of(290, 7, 5, 1, tuning=tuned, dc=complex(1500, -800))
+    rows = {}
+    for value in DC_VALUES:
+        result = frame.run_scene(short_frame(base, 0, value))
+        if result.status["status"] != layout.STATUS_CODES["MISSING"]:
+            raise SystemExit("FAIL the model gives status %#x for a one-chirp frame" %
+                             result.status["status"])
+        rows[value] = tuple(np.frombuffer(result.regions["cube"][1], dtype=np.uint32)
+                            [:DUMP_WORDS].tolist())
+    if len(set(rows.values())) != len(DC_VALUES):
+        raise SystemExit("FAIL the DC_SHIFT values do not give distinct cube rows")
+
+    # Points: (kind, shift, pending before). A commit point starts from a
+    # frame that copies a known bank, and is followed by a frame that shows
+    # whether the commit is still pending after the start.
+    points = [("shadow", shift, True) for shift in START_SHIFTS]
+    points += [("commit", shift, False) for shift in START_SHIFTS]
+    points += [("commit", shift, True) for shift in PENDING_SHIFTS]
+    frames = 1 + len(points) + 2 * sum(kind == "commit" for kind, _, _ in points)
+    log2_entries = max(1, (frames - 1).bit_length())
+    known, first, second = DC_VALUES
+
+    case = Case(test, "start_edge")
+    scenes = []
+    sent = [0]
+    dc_reg = TUNING["DC_SHIFT"][0]
+
+    def run_frame(value, timed=None):
+        """One frame expected with DC_SHIFT value, and a timed write
+        (register, data, shift) aimed at its start edge."""
+        index = len(scenes)
+        scene = short_frame(base, index, value)
+        scenes.append(scene)
+        case.add("CYCLE stream_%d" % index)
+        case.stream(scene.beats)
+        if timed is not None:
+            register, data, shift = timed
+            case.wait(STREAM_LEAD + STREAM_DELAY + shift - APB_EDGES)
+            case.add("CYCLE write_%d" % index)
+            case.write(register, data)
+        sent[0] += len(scene.beats[0])
+        case.add("SENT %d 5000" % (sent[0] - len(scene.beats[0]) + SENT_BEAT))
+        return index
+
+    def pending(state):
+        case.add("SHOW %03x" % tt.REG_STATUS)
+        case.read(tt.REG_STATUS, STATUS_COMMIT_PENDING if state else 0, STATUS_COMMIT_PENDING)
+        case.read(REG_SHADOW_COMMIT, int(state), 0x1)
+
+    def retired():
+        case.add("FRAMES %d %d" % (len(scenes), tt.FRAME_LIMIT))
+
+    # Ring of every frame, first bank committed before the first start
+    ring_scenes = [short_frame(base, k, known) for k in range(frames)]
+    case.ring(ring_scenes, log2_entries)
+    case.tuning(ring_scenes[0])
+    case.rams(ring_scenes[0])
+    for scene in ring_scenes:
+        case.add("WATCH %x" % bases(scene)["status"])
+    case.start(frames)
+    case.poll(tt.REG_STATUS, 1 << 4, 1 << 4, 20000)
+    run_frame(known)
+    pending(False)
+    retired()
+
+    aimed = []
+    for kind, shift, before in points:
+
+        # Shadow write of the second value over a pending commit of the first
+        if kind == "shadow":
+            case.write(dc_reg, first)
+            case.write(REG_SHADOW_COMMIT, 1)
+            index = run_frame(second if shift < 0 else first, (dc_reg, second, shift))
+            aimed.append((index, kind, shift, before, False, None))
+            pending(False)
+            case.read(dc_reg, second, 0xF)
+            retired()
+            continue
+
+        # Known bank copied by a frame of its own
+        case.write(dc_reg, known)
+        case.write(REG_SHADOW_COMMIT, 1)
+        run_frame(known)
+        pending(False)
+        retired()
+
+        # Commit with the first value in the shadow bank, then the second
+        # value written, which only a commit still pending copies
+        case.write(dc_reg, first)
+        if before:
+            case.write(REG_SHADOW_COMMIT, 1)
+        still = shift >= 0
+        taken = first if before or shift < 0 else known
+        index = run_frame(taken, (REG_SHADOW_COMMIT, 1, shift))
+        pending(still)
+        case.write(dc_reg, second)
+        retired()
+        aimed.append((index, kind, shift, before, still, run_frame(second if still else taken)))
+        pending(False)
+        retired()
+
+    results = [case.expect(s) for s in scenes]
+    tt.final_checks(case, frames, tt.irq_of(results), discards=0)
+    case.compare_all()
+    for index, *_, follow in aimed:
+        for number in (index, follow):
+            if number is not None:
+                case.add("DUMP %x %d cube_%d.txt" % (bases(scenes[number])["cube"], DUMP_WORDS,
+                                                     number))
+    case.finish()
+
+    def taken_value(number):
+        words = tuple(bench.dumped_words(os.path.join(case.dir, "cube_%d.txt" % number)))
+        found = [value for value, row in rows.items() if row == words]
+        return str(found[0]) if found else "?"
+
+    def check(output):
+        fails = tt.status_order(case, output)
+        marks = cycle_marks(output)
+        shown = [int(fields[1], 16) & STATUS_COMMIT_PENDING != 0
+                 for fields in bench.events(output, "register")]
+        if len(shown) != len(scenes):
+            return fails + ["%d STATUS reads shown for %d frames" % (len(shown), len(scenes))]
+        print("DC_SHIFT of each frame and COMMIT_PENDING after its start, expected/seen")
+        print("point   shift pending  start   write end  frame  pending  next frame")
+        for index, kind, shift, before, still, follow in aimed:
+            base_beats = sum(len(s.beats[0]) for s in scenes[:index])
+            names = ("stream_%d" % index, "write_%d" % index,
+                     "sent_%d" % (base_beats + SENT_BEAT))
+            if any(n not in marks for n in names):
+                fails.append("frame %d: missing CYCLE marks" % index)
+                continue
+            aimed_start = marks[names[0]] + STREAM_LEAD + STREAM_DELAY
+            start = marks[names[2]] - (SENT_BEAT - 1) - SENT_DELAY
+            end = marks[names[1]] + APB_EDGES
+            expected = scenes[index].tuning["DC_SHIFT"]
+            seen = taken_value(index)
+            after = "%d/%d" % (still, shown[index])
+            nxt = "-" if follow is None else "%d/%s" % (scenes[follow].tuning["DC_SHIFT"],
+                                                       taken_value(follow))
+            print("%-7s %+5d %-7s  %6d  %9d  %d/%s    %s      %s" % (
+                kind, shift, "set" if before else "clear", start, end, expected, seen, after,
+                nxt))
+            if start != aimed_start:
+                fails.append("frame %d: first beat accepted at edge %d, aimed at %d" % (
+                    index, start, aimed_start))
+            if end - start != shift:
+                fails.append("frame %d: %s write ended %d edges from the start, aimed at %d" % (
+                    index, kind, end - start, shift))
+        return fails
+
+    if frames != len(scenes):
+        raise SystemExit("FAIL %d frames run, %d in the ring" % (len(scenes), frames))
+    return [(timing, timing_check), (case, check)]
+
 def test_ring_wrap(test):
     """RING_TAIL and RING_HEAD across the wrap at LOG2_ENTRIES 1 and 12, with
     the overfill refusal at each."""
@@ -927,6 +1144,7 @@ TESTS = {
     "err_clear": test_err_clear,
     "discard": test_discard,
     "shadow_commit": test_shadow_commit,
+    "shadow_sweep": test_shadow_sweep,
     "ring_wrap": test_ring_wrap,
     "ring_race": test_ring_race,
     "ring_sweep": test_ring_sweep,
