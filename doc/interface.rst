@@ -460,6 +460,11 @@ Step Event                                                        Action
                                                                   IRQ_STATUS.DONE is set and RING_HEAD advances.
 ==== ============================================================ =====================================================
 
+The frame-start cycle of step 2 is the fifth cycle after the edge in which
+the later of the two ports accepts its chirp-start beat, when that beat
+enters an empty input FIFO. Shadow writes, SHADOW_COMMIT writes and bank
+copies are ordered against that cycle (sections 3.3 and 3.6).
+
 Frames retire in ring order. A frame that fails before processing holds its
 status write, interrupt and head advance until every older frame has retired.
 

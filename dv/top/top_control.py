@@ -590,10 +590,11 @@ def test_shadow_commit(test):
 
 
 # Shifts of timed shadow and SHADOW_COMMIT writes from the frame-start edge,
-# the edge that accepts the first chirp-start beat. The sweep runs to 6 to
-# take in the edge where kr_ctl copies the bank, 5 edges after that one.
-START_SHIFTS = (-2, -1, 0, 1, 2, 3, 4, 5, 6)
-PENDING_SHIFTS = (-1, 0, 1, 4, 5, 6)
+# which the interface specification puts START_LATENCY edges after the edge
+# that accepts the first chirp-start beat on both ports
+START_LATENCY = 5
+START_SHIFTS = (-2, -1, 0, 1, 2)
+PENDING_SHIFTS = (-1, 0, 1)
 
 # DC_SHIFT values of the banks, each giving its own cube rows
 DC_VALUES = (0, 2, 6)
@@ -686,7 +687,7 @@ def test_shadow_sweep(test):
         case.stream(scene.beats)
         if timed is not None:
             register, data, shift = timed
-            case.wait(STREAM_LEAD + STREAM_DELAY + shift - APB_EDGES)
+            case.wait(STREAM_LEAD + STREAM_DELAY + START_LATENCY + shift - APB_EDGES)
             case.add("CYCLE write_%d" % index)
             case.write(register, data)
         sent[0] += len(scene.beats[0])
@@ -781,8 +782,8 @@ def test_shadow_sweep(test):
             if any(n not in marks for n in names):
                 fails.append("frame %d: missing CYCLE marks" % index)
                 continue
-            aimed_start = marks[names[0]] + STREAM_LEAD + STREAM_DELAY
-            start = marks[names[2]] - (SENT_BEAT - 1) - SENT_DELAY
+            aimed_start = marks[names[0]] + STREAM_LEAD + STREAM_DELAY + START_LATENCY
+            start = marks[names[2]] - (SENT_BEAT - 1) - SENT_DELAY + START_LATENCY
             end = marks[names[1]] + APB_EDGES
             expected = scenes[index].tuning["DC_SHIFT"]
             seen = taken_value(index)
@@ -793,7 +794,7 @@ def test_shadow_sweep(test):
                 kind, shift, "set" if before else "clear", start, end, expected, seen, after,
                 nxt))
             if start != aimed_start:
-                fails.append("frame %d: first beat accepted at edge %d, aimed at %d" % (
+                fails.append("frame %d: frame start at edge %d, aimed at %d" % (
                     index, start, aimed_start))
             if end - start != shift:
                 fails.append("frame %d: %s write ended %d edges from the start, aimed at %d" % (
