@@ -1,3 +1,4 @@
+rtl/afft/kr_afft_pkg.sv
 rtl/afft/kr_afft_twiddle.sv
 rtl/afft/kr_afft_sdf_stage.sv
 rtl/afft/kr_afft_sdf.sv

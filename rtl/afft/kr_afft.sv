@@ -4,6 +4,7 @@
 
 module kr_afft
   import kr_pkg::*;
+  import kr_afft_pkg::*;
 (
     input  logic                    i_clk,
     input  logic                    i_rst_n,
@@ -26,24 +27,22 @@ module kr_afft
     output refine_smp_t             o_ref
 );
 
-  localparam int BUF_DEPTH = 2 * AZ_MAX * EL_MAX;
-  localparam int BUF_ADDR_W = $clog2(BUF_DEPTH);
-  localparam int BUF_W = 36;
+  localparam int BUF_W = CPLX_W;
 
   // ==========================================================================
   // Frame configuration
   // ==========================================================================
 
-  frame_cfg_t             cfg;
-  logic       [      2:0] log2_naz_r;
-  logic       [      2:0] log2_nel_r;
-  logic       [      3:0] log2_nd_r;
-  logic       [     15:0] refine_thresh_r;
-  logic                   refine_en_r;
-  logic       [DET_W-1:0] refine_limit_r;
-  logic                   dop_avg_en_r;
-  logic                   active_r;
-  logic                   unused_cfg;
+  frame_cfg_t                   cfg;
+  logic       [LOG2_SIZE_W-1:0] log2_naz_r;
+  logic       [LOG2_SIZE_W-1:0] log2_nel_r;
+  logic       [  LOG2_ND_W-1:0] log2_nd_r;
+  logic       [   THRESH_W-1:0] refine_thresh_r;
+  logic                         refine_en_r;
+  logic       [      DET_W-1:0] refine_limit_r;
+  logic                         dop_avg_en_r;
+  logic                         active_r;
+  logic                         unused_cfg;
 
   assign cfg        = i_ctx_cfg[i_start_ctx];
   assign unused_cfg = ^cfg;
@@ -117,28 +116,28 @@ module kr_afft
   // Engines
   // ==========================================================================
 
-  logic                     az_busy;
-  logic        [       1:0] buf_done;
-  det_t                     buf_det      [2];
-  logic        [EL_MAX-1:0] buf_rows     [2];
-  logic        [       1:0] buf_release;
-  logic                     el_busy;
-  logic        [       1:0] pw_done;
-  det_t                     pw_det       [2];
-  logic        [       6:0] pw_az        [2];
-  logic        [       3:0] pw_el        [2];
-  logic        [      35:0] pw_peak      [2];
-  logic        [       1:0] pw_release;
-  logic                     post_busy;
-  logic                     send;
-  logic        [       3:0] send_row;
-  logic signed [      15:0] ref_az_fft;
-  logic signed [      15:0] ref_el_fft;
-  logic signed [      15:0] ref_snr;
-  det_t                     ref_det;
-  logic                     send_done;
-  logic                     grid_fire;
-  logic                     post_release;
+  logic                           az_busy;
+  logic        [        NBUF-1:0] buf_done;
+  det_t                           buf_det      [NBUF];
+  logic        [      EL_MAX-1:0] buf_rows     [NBUF];
+  logic        [        NBUF-1:0] buf_release;
+  logic                           el_busy;
+  logic        [        NBUF-1:0] pw_done;
+  det_t                           pw_det       [NBUF];
+  logic        [        AZ_W-1:0] pw_az        [NBUF];
+  logic        [        EL_W-1:0] pw_el        [NBUF];
+  logic        [CELL_POWER_W-1:0] pw_peak      [NBUF];
+  logic        [        NBUF-1:0] pw_release;
+  logic                           post_busy;
+  logic                           send;
+  logic        [        EL_W-1:0] send_row;
+  logic signed [     FIELD_W-1:0] ref_az_fft;
+  logic signed [     FIELD_W-1:0] ref_el_fft;
+  logic signed [     FIELD_W-1:0] ref_snr;
+  det_t                           ref_det;
+  logic                           send_done;
+  logic                           grid_fire;
+  logic                           post_release;
 
   assign post_release = (pw_release != '0);
 

@@ -4,65 +4,68 @@
 
 module kr_afft_az
   import kr_pkg::*;
+  import kr_afft_pkg::*;
 (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
-    input  logic                   i_abort,
-    input  logic                   i_active,
-    input  logic      [       2:0] i_log2_naz,
-    output logic                   o_busy,
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_abort,
+    input  logic                        i_active,
+    input  logic      [LOG2_SIZE_W-1:0] i_log2_naz,
+    output logic                        o_busy,
     // Snapshot from kr_snap
-    input  logic                   i_grid_valid,
-    output logic                   o_grid_ready,
-    input  grid_smp_t              i_grid,
+    input  logic                        i_grid_valid,
+    output logic                        o_grid_ready,
+    input  grid_smp_t                   i_grid,
     // Transpose buffer writes
-    output logic                   o_tp_wr_en,
-    output logic      [      11:0] o_tp_wr_addr,
-    output logic      [      35:0] o_tp_wr_data,
+    output logic                        o_tp_wr_en,
+    output logic      [ BUF_ADDR_W-1:0] o_tp_wr_addr,
+    output logic      [     CPLX_W-1:0] o_tp_wr_data,
     // Buffer handover to the elevation engine
-    output logic      [       1:0] o_buf_done,
-    output det_t                   o_buf_det    [2],
-    output logic      [EL_MAX-1:0] o_buf_rows   [2],
-    input  logic      [       1:0] i_buf_release
+    output logic      [       NBUF-1:0] o_buf_done,
+    output det_t                        o_buf_det    [NBUF],
+    output logic      [     EL_MAX-1:0] o_buf_rows   [NBUF],
+    input  logic      [       NBUF-1:0] i_buf_release
 );
 
-  localparam int USER_W = 5;
-  localparam int LOG2_AZ = 7;
+  localparam int LOG2_AZ = AZ_W;
+  localparam int COUNT_W = BUF_ADDR_W;
 
   typedef struct packed {
-    logic       buffer;
-    logic [3:0] row;
+    logic            buffer;
+    logic [EL_W-1:0] row;
   } user_t;
+
+  localparam int USER_W = $bits(user_t);
 
   // ==========================================================================
   // Input and buffer allocation
   // ==========================================================================
 
-  logic               write_buf_r;
-  logic               in_det_r;
-  logic               has_rows_r;
-  logic               flush_r;
-  logic               flush_buf_r;
-  logic               flush_done_r;
-  logic               done_buf_r;
-  logic        [11:0] fed_r;
-  logic        [11:0] written_r;
-  logic        [ 1:0] busy_r;
-  logic        [ 1:0] done_r;
-  logic               fire;
-  logic               unused_grid;
-  logic               data_item;
-  logic               flush_end;
-  logic               sdf_valid;
-  user_t              sdf_user;
-  user_t              in_user;
-  logic signed [17:0] sdf_re;
-  logic signed [17:0] sdf_im;
+  logic                      write_buf_r;
+  logic                      in_det_r;
+  logic                      has_rows_r;
+  logic                      flush_r;
+  logic                      flush_buf_r;
+  logic                      flush_done_r;
+  logic                      done_buf_r;
+  logic        [COUNT_W-1:0] fed_r;
+  logic        [COUNT_W-1:0] written_r;
+  logic        [   NBUF-1:0] busy_r;
+  logic        [   NBUF-1:0] done_r;
+  logic                      fire;
+  logic                      unused_grid;
+  logic                      data_item;
+  logic                      flush_end;
+  logic                      sdf_valid;
+  user_t                     sdf_user;
+  user_t                     in_user;
+  logic signed [  SMP_W-1:0] sdf_re;
+  logic signed [  SMP_W-1:0] sdf_im;
 
   assign o_grid_ready = i_active && !flush_r && (in_det_r || !busy_r[write_buf_r]);
   assign fire         = i_grid_valid && o_grid_ready;
   assign data_item    = fire && !i_grid.zero_row;
-  assign flush_end    = flush_r && ((written_r + 12'(sdf_valid)) == fed_r);
+  assign flush_end    = flush_r && ((written_r + COUNT_W'(sdf_valid)) == fed_r);
   assign in_user      = '{buffer: write_buf_r, row: i_grid.el};
 
   always_ff @(posedge i_clk) begin
@@ -95,7 +98,7 @@ module kr_afft_az
       end
       if (flush_end) flush_r <= 1'b0;
       if (flush_done_r) done_r[done_buf_r] <= 1'b1;
-      for (int buffer = 0; buffer < 2; buffer++) begin
+      for (int buffer = 0; buffer < NBUF; buffer++) begin
         if (i_buf_release[buffer]) begin
           busy_r[buffer] <= 1'b0;
           done_r[buffer] <= 1'b0;
@@ -131,8 +134,8 @@ module kr_afft_az
       fed_r     <= '0;
       written_r <= '0;
     end else begin
-      fed_r     <= fed_r + 12'(data_item);
-      written_r <= written_r + 12'(sdf_valid);
+      fed_r     <= fed_r + COUNT_W'(data_item);
+      written_r <= written_r + COUNT_W'(sdf_valid);
     end
   end
 
@@ -168,7 +171,7 @@ module kr_afft_az
     if (!i_rst_n || i_abort || flush_end) begin
       out_count_r <= '0;
     end else if (sdf_valid) begin
-      out_count_r <= (out_count_r + 1'b1) & LOG2_AZ'((8'd1 << i_log2_naz) - 8'd1);
+      out_count_r <= (out_count_r + 1'b1) & LOG2_AZ'(((LOG2_AZ + 1)'(1) << i_log2_naz) - 1'b1);
     end
   end
 
@@ -191,7 +194,9 @@ module kr_afft_az
 
   always_ff @(posedge i_clk) begin
     if (sdf_valid) begin
-      o_tp_wr_addr <= {sdf_user.buffer, sdf_user.row, reversed >> (3'(LOG2_AZ) - i_log2_naz)};
+      o_tp_wr_addr <= {
+        sdf_user.buffer, sdf_user.row, reversed >> (LOG2_SIZE_W'(LOG2_AZ) - i_log2_naz)
+      };
       o_tp_wr_data <= {sdf_im, sdf_re};
     end
   end
@@ -201,13 +206,13 @@ module kr_afft_az
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  logic [6:0] in_col_r;
+  logic [AZ_W-1:0] in_col_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
       in_col_r <= '0;
     end else if (data_item) begin
-      in_col_r <= i_grid.eor ? 7'd0 : in_col_r + 7'd1;
+      in_col_r <= i_grid.eor ? '0 : in_col_r + 1'b1;
     end
   end
 
@@ -215,14 +220,14 @@ module kr_afft_az
   assert property (@(posedge i_clk) disable iff (!i_rst_n) data_item |-> (i_grid.az == in_col_r));
   a_row_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   data_item && i_grid.eor |-> (i_grid.az == 7'((8'd1 << i_log2_naz) - 8'd1)));
+                   data_item && i_grid.eor |-> (i_grid.az == AZ_W'(((AZ_W + 1)'(1) << i_log2_naz) - 1'b1)));
   a_release_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_buf_release[0] |-> done_r[0]);
   a_no_write_released :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sdf_valid |-> busy_r[sdf_user.buffer]);
   a_no_write_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_tp_wr_en |-> busy_r[o_tp_wr_addr[11]] && !done_r[o_tp_wr_addr[11]]);
+                   o_tp_wr_en |-> busy_r[o_tp_wr_addr[BUF_ADDR_W-1]] && !done_r[o_tp_wr_addr[BUF_ADDR_W-1]]);
 `endif
 
 endmodule

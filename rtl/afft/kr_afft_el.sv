@@ -4,64 +4,63 @@
 
 module kr_afft_el
   import kr_pkg::*;
+  import kr_afft_pkg::*;
 (
-    input  logic              i_clk,
-    input  logic              i_rst_n,
-    input  logic              i_abort,
-    input  logic [       2:0] i_log2_naz,
-    input  logic [       2:0] i_log2_nel,
-    output logic              o_busy,
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  logic                    i_abort,
+    input  logic [ LOG2_SIZE_W-1:0] i_log2_naz,
+    input  logic [ LOG2_SIZE_W-1:0] i_log2_nel,
+    output logic                    o_busy,
     // Transpose buffers from the azimuth engine
-    input  logic [       1:0] i_buf_done,
-    input  det_t              i_buf_det    [2],
-    input  logic [EL_MAX-1:0] i_buf_rows   [2],
-    output logic [       1:0] o_buf_release,
-    output logic              o_tp_rd_en,
-    output logic [      11:0] o_tp_rd_addr,
-    input  logic [      35:0] i_tp_rd_data,
+    input  logic [        NBUF-1:0] i_buf_done,
+    input  det_t                    i_buf_det    [NBUF],
+    input  logic [      EL_MAX-1:0] i_buf_rows   [NBUF],
+    output logic [        NBUF-1:0] o_buf_release,
+    output logic                    o_tp_rd_en,
+    output logic [  BUF_ADDR_W-1:0] o_tp_rd_addr,
+    input  logic [      CPLX_W-1:0] i_tp_rd_data,
     // Power buffers to the post stage
-    output logic              o_pw_wr_en,
-    output logic [      11:0] o_pw_wr_addr,
-    output logic [      35:0] o_pw_wr_data,
-    output logic [       1:0] o_pw_done,
-    output det_t              o_pw_det     [2],
-    output logic [       6:0] o_pw_az      [2],
-    output logic [       3:0] o_pw_el      [2],
-    output logic [      35:0] o_pw_peak    [2],
-    input  logic [       1:0] i_pw_release
+    output logic                    o_pw_wr_en,
+    output logic [  BUF_ADDR_W-1:0] o_pw_wr_addr,
+    output logic [CELL_POWER_W-1:0] o_pw_wr_data,
+    output logic [        NBUF-1:0] o_pw_done,
+    output det_t                    o_pw_det     [NBUF],
+    output logic [        AZ_W-1:0] o_pw_az      [NBUF],
+    output logic [        EL_W-1:0] o_pw_el      [NBUF],
+    output logic [CELL_POWER_W-1:0] o_pw_peak    [NBUF],
+    input  logic [        NBUF-1:0] i_pw_release
 );
 
-  localparam int LOG2_EL = 4;
-  localparam int CELL_POWER_W = 36;
-  localparam int HALF_W = 18;
+  localparam int LOG2_EL = EL_W;
 
   // ==========================================================================
   // Column reads
   // ==========================================================================
 
-  logic               active_r;
-  logic               reading_r;
-  logic               flush_r;
-  logic               read_buf_r;
-  logic               power_buf_r;
-  logic        [ 1:0] pw_busy_r;
-  logic        [ 1:0] pw_done_r;
-  logic        [ 6:0] col_r;
-  logic        [ 3:0] row_r;
-  logic               start;
-  logic               start_eof;
-  logic               read_last;
-  logic               flush_end;
-  logic               finish;
-  logic               sdf_valid;
-  logic               sdf_last;
-  logic signed [17:0] sdf_re;
-  logic signed [17:0] sdf_im;
+  logic                    active_r;
+  logic                    reading_r;
+  logic                    flush_r;
+  logic                    read_buf_r;
+  logic                    power_buf_r;
+  logic        [ NBUF-1:0] pw_busy_r;
+  logic        [ NBUF-1:0] pw_done_r;
+  logic        [ AZ_W-1:0] col_r;
+  logic        [ EL_W-1:0] row_r;
+  logic                    start;
+  logic                    start_eof;
+  logic                    read_last;
+  logic                    flush_end;
+  logic                    finish;
+  logic                    sdf_valid;
+  logic                    sdf_last;
+  logic signed [SMP_W-1:0] sdf_re;
+  logic signed [SMP_W-1:0] sdf_im;
 
   assign start = !active_r && i_buf_done[read_buf_r] && !pw_busy_r[power_buf_r];
   assign start_eof = start && i_buf_det[read_buf_r].eof;
-  assign read_last = reading_r && (row_r == 4'((5'd1 << i_log2_nel) - 5'd1)) &&
-      (col_r == 7'((8'd1 << i_log2_naz) - 8'd1));
+  assign read_last = reading_r && (row_r == EL_W'(((EL_W + 1)'(1) << i_log2_nel) - 1'b1)) &&
+      (col_r == AZ_W'(((AZ_W + 1)'(1) << i_log2_naz) - 1'b1));
   assign flush_end = flush_r && sdf_valid && sdf_last;
 
   always_ff @(posedge i_clk) begin
@@ -96,7 +95,7 @@ module kr_afft_el
         pw_done_r[power_buf_r] <= 1'b1;
         power_buf_r            <= !power_buf_r;
       end
-      for (int buffer = 0; buffer < 2; buffer++) begin
+      for (int buffer = 0; buffer < NBUF; buffer++) begin
         if (i_pw_release[buffer]) begin
           pw_busy_r[buffer] <= 1'b0;
           pw_done_r[buffer] <= 1'b0;
@@ -109,26 +108,26 @@ module kr_afft_el
     if (!reading_r) begin
       col_r <= '0;
       row_r <= '0;
-    end else if (row_r == 4'((5'd1 << i_log2_nel) - 5'd1)) begin
+    end else if (row_r == EL_W'(((EL_W + 1)'(1) << i_log2_nel) - 1'b1)) begin
       row_r <= '0;
-      col_r <= col_r + 7'd1;
+      col_r <= col_r + 1'b1;
     end else begin
-      row_r <= row_r + 4'd1;
+      row_r <= row_r + 1'b1;
     end
   end
 
-  assign o_buf_release = {2{start_eof || read_last}} & {read_buf_r, !read_buf_r};
+  assign o_buf_release = {NBUF{start_eof || read_last}} & {read_buf_r, !read_buf_r};
   assign o_tp_rd_en    = reading_r;
   assign o_tp_rd_addr  = {read_buf_r, row_r, col_r};
 
   // Unused rows were never written, so they read as zero here
-  logic               data_valid_r;
-  logic               data_last_r;
-  logic               data_used_r;
-  logic               feed_valid_r;
-  logic               feed_last_r;
-  logic signed [17:0] feed_re_r;
-  logic signed [17:0] feed_im_r;
+  logic                    data_valid_r;
+  logic                    data_last_r;
+  logic                    data_used_r;
+  logic                    feed_valid_r;
+  logic                    feed_last_r;
+  logic signed [SMP_W-1:0] feed_re_r;
+  logic signed [SMP_W-1:0] feed_im_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
@@ -146,8 +145,8 @@ module kr_afft_el
     data_last_r <= read_last;
     data_used_r <= i_buf_rows[read_buf_r][row_r];
     feed_last_r <= data_last_r;
-    feed_re_r   <= data_used_r ? i_tp_rd_data[17:0] : 18'sd0;
-    feed_im_r   <= data_used_r ? i_tp_rd_data[35:18] : 18'sd0;
+    feed_re_r   <= data_used_r ? i_tp_rd_data[SMP_W-1:0] : '0;
+    feed_im_r   <= data_used_r ? i_tp_rd_data[CPLX_W-1:SMP_W] : '0;
   end
 
   kr_afft_sdf #(
@@ -174,7 +173,7 @@ module kr_afft_el
   // ==========================================================================
 
   logic [LOG2_EL-1:0] out_row_r;
-  logic [        6:0] out_col_r;
+  logic [   AZ_W-1:0] out_col_r;
   logic [LOG2_EL-1:0] reversed;
 
   always_ff @(posedge i_clk) begin
@@ -182,9 +181,9 @@ module kr_afft_el
       out_row_r <= '0;
       out_col_r <= '0;
     end else if (sdf_valid) begin
-      if (out_row_r == LOG2_EL'((5'd1 << i_log2_nel) - 5'd1)) begin
+      if (out_row_r == LOG2_EL'(((LOG2_EL + 1)'(1) << i_log2_nel) - 1'b1)) begin
         out_row_r <= '0;
-        out_col_r <= out_col_r + 7'd1;
+        out_col_r <= out_col_r + 1'b1;
       end else begin
         out_row_r <= out_row_r + 1'b1;
       end
@@ -198,10 +197,12 @@ module kr_afft_el
   end
 
   // Squares, then the sum split at bit 18
-  logic        [                    2:0] power_valid_r;
-  logic        [                    2:0] power_last_r;
-  logic        [                    6:0] power_col_r   [3];
-  logic        [                    3:0] power_row_r   [3];
+  localparam int POWER_STAGES = 3;
+
+  logic        [       POWER_STAGES-1:0] power_valid_r;
+  logic        [       POWER_STAGES-1:0] power_last_r;
+  logic        [               AZ_W-1:0] power_col_r   [POWER_STAGES];
+  logic        [               EL_W-1:0] power_row_r   [POWER_STAGES];
   logic        [       CELL_POWER_W-1:0] square_re_r;
   logic        [       CELL_POWER_W-1:0] square_im_r;
   logic        [               HALF_W:0] low_sum_r;
@@ -218,15 +219,15 @@ module kr_afft_el
     if (!i_rst_n || i_abort) begin
       power_valid_r <= '0;
     end else begin
-      power_valid_r <= {power_valid_r[1:0], sdf_valid};
+      power_valid_r <= {power_valid_r[POWER_STAGES-2:0], sdf_valid};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    power_last_r   <= {power_last_r[1:0], sdf_valid && sdf_last};
+    power_last_r   <= {power_last_r[POWER_STAGES-2:0], sdf_valid && sdf_last};
     power_col_r[0] <= out_col_r;
-    power_row_r[0] <= reversed >> (3'(LOG2_EL) - i_log2_nel);
-    for (int stage = 1; stage < 3; stage++) begin
+    power_row_r[0] <= reversed >> (LOG2_SIZE_W'(LOG2_EL) - i_log2_nel);
+    for (int stage = 1; stage < POWER_STAGES; stage++) begin
       power_col_r[stage] <= power_col_r[stage-1];
       power_row_r[stage] <= power_row_r[stage-1];
     end
@@ -255,23 +256,24 @@ module kr_afft_el
   endfunction
 
   logic [CELL_POWER_W-1:0] peak_r;
-  logic [             6:0] peak_col_r;
-  logic [             3:0] peak_row_r;
+  logic [        AZ_W-1:0] peak_col_r;
+  logic [        EL_W-1:0] peak_row_r;
   logic                    take_peak;
 
   assign take_peak = greater(
       power_r, peak_r
-  ) || ((power_r == peak_r) && (power_col_r[2] == peak_col_r) && (power_row_r[2] < peak_row_r));
+  ) || ((power_r == peak_r) && (power_col_r[POWER_STAGES-1] == peak_col_r) &&
+        (power_row_r[POWER_STAGES-1] < peak_row_r));
 
   always_ff @(posedge i_clk) begin
     if (!active_r) begin
       peak_r     <= '0;
       peak_col_r <= '0;
       peak_row_r <= '0;
-    end else if (power_valid_r[2] && take_peak) begin
+    end else if (power_valid_r[POWER_STAGES-1] && take_peak) begin
       peak_r     <= power_r;
-      peak_col_r <= power_col_r[2];
-      peak_row_r <= power_row_r[2];
+      peak_col_r <= power_col_r[POWER_STAGES-1];
+      peak_row_r <= power_row_r[POWER_STAGES-1];
     end
   end
 
@@ -279,12 +281,12 @@ module kr_afft_el
     if (!i_rst_n || i_abort) begin
       finish <= 1'b0;
     end else begin
-      finish <= power_valid_r[2] && power_last_r[2];
+      finish <= power_valid_r[POWER_STAGES-1] && power_last_r[POWER_STAGES-1];
     end
   end
 
-  assign o_pw_wr_en   = power_valid_r[2];
-  assign o_pw_wr_addr = {power_buf_r, power_col_r[2], power_row_r[2]};
+  assign o_pw_wr_en   = power_valid_r[POWER_STAGES-1];
+  assign o_pw_wr_addr = {power_buf_r, power_col_r[POWER_STAGES-1], power_row_r[POWER_STAGES-1]};
   assign o_pw_wr_data = power_r;
 
   always_ff @(posedge i_clk) begin

@@ -4,50 +4,68 @@
 
 module kr_afft_post
   import kr_pkg::*;
+  import kr_afft_pkg::*;
 (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
-    input  logic                    i_start,
-    input  logic                    i_abort,
-    input  logic        [      2:0] i_log2_naz,
-    input  logic        [      2:0] i_log2_nel,
-    input  logic        [      3:0] i_log2_nd,
-    input  logic        [     15:0] i_refine_thresh,
-    input  logic                    i_refine_en,
-    input  logic        [DET_W-1:0] i_refine_limit,
-    output logic                    o_busy,
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  logic                           i_start,
+    input  logic                           i_abort,
+    input  logic        [ LOG2_SIZE_W-1:0] i_log2_naz,
+    input  logic        [ LOG2_SIZE_W-1:0] i_log2_nel,
+    input  logic        [   LOG2_ND_W-1:0] i_log2_nd,
+    input  logic        [    THRESH_W-1:0] i_refine_thresh,
+    input  logic                           i_refine_en,
+    input  logic        [       DET_W-1:0] i_refine_limit,
+    output logic                           o_busy,
     // Power buffers from the elevation engine
-    input  logic        [      1:0] i_pw_done,
-    input  det_t                    i_pw_det       [2],
-    input  logic        [      6:0] i_pw_az        [2],
-    input  logic        [      3:0] i_pw_el        [2],
-    input  logic        [     35:0] i_pw_peak      [2],
-    output logic        [      1:0] o_pw_release,
-    output logic                    o_pw_rd_en,
-    output logic        [     11:0] o_pw_rd_addr,
-    input  logic        [     35:0] i_pw_rd_data,
+    input  logic        [        NBUF-1:0] i_pw_done,
+    input  det_t                           i_pw_det       [NBUF],
+    input  logic        [        AZ_W-1:0] i_pw_az        [NBUF],
+    input  logic        [        EL_W-1:0] i_pw_el        [NBUF],
+    input  logic        [CELL_POWER_W-1:0] i_pw_peak      [NBUF],
+    output logic        [        NBUF-1:0] o_pw_release,
+    output logic                           o_pw_rd_en,
+    output logic        [  BUF_ADDR_W-1:0] o_pw_rd_addr,
+    input  logic        [CELL_POWER_W-1:0] i_pw_rd_data,
     // Point records
-    output logic                    o_pc_valid,
-    input  logic                    i_pc_ready,
-    output pc_item_t                o_pc,
+    output logic                           o_pc_valid,
+    input  logic                           i_pc_ready,
+    output pc_item_t                       o_pc,
     // Refinement requests
-    output logic                    o_send,
-    output logic        [      3:0] o_send_row,
-    output logic signed [     15:0] o_az_fft,
-    output logic signed [     15:0] o_el_fft,
-    output logic signed [     15:0] o_snr,
-    output det_t                    o_det,
-    input  logic                    i_send_done
+    output logic                           o_send,
+    output logic        [        EL_W-1:0] o_send_row,
+    output logic signed [     FIELD_W-1:0] o_az_fft,
+    output logic signed [     FIELD_W-1:0] o_el_fft,
+    output logic signed [     FIELD_W-1:0] o_snr,
+    output det_t                           o_det,
+    input  logic                           i_send_done
 );
 
-  localparam int CELL_POWER_W = 36;
-  localparam int HALF_W = 18;
   localparam int NORM_W = 24;
   localparam int DEN_W = 27;
   localparam int QUOT_W = 15;
-  localparam int LOG_W = 16;
+  localparam int LOG_W = FIELD_W;
+  localparam int LOG_FRAC_W = 8;
+  localparam int LEAD_W = $clog2(CELL_POWER_W);
+  localparam int BIT_W = $clog2(FIELD_W);
+  localparam int DET_INDEX_W = $clog2(DET_MAX);
+  localparam int STATE_W = 4;
 
-  typedef enum logic [3:0] {
+  // Power buffer reads
+  localparam int READ_AZ_MINUS = 0;
+  localparam int READ_AZ_PLUS = 1;
+  localparam int READ_EL_MINUS = 2;
+  localparam int READ_EL_PLUS = 3;
+  localparam int NEIGHBOURS = 4;
+  localparam int READ_W = $clog2(AZ_MAX + NEIGHBOURS + 2);
+
+  // Divider tag bits
+  localparam int DIV_TAG_W = 3;
+  localparam int TAG_NEGATIVE = 0;
+  localparam int TAG_ZERO = 1;
+  localparam int TAG_EL = 2;
+
+  typedef enum logic [STATE_W-1:0] {
     POST_IDLE,
     POST_READ,
     POST_NORM,
@@ -76,39 +94,40 @@ module kr_afft_post
     return high_gt || (high_eq && (a[HALF_W-1:0] > b[HALF_W-1:0]));
   endfunction
 
-  function automatic logic [5:0] lead_one(input logic [CELL_POWER_W-1:0] value);
-    logic [5:0] position;
+  function automatic logic [LEAD_W-1:0] lead_one(input logic [CELL_POWER_W-1:0] value);
+    logic [LEAD_W-1:0] position;
     position = '0;
     for (int bit_index = 0; bit_index < CELL_POWER_W; bit_index++) begin
-      if (value[bit_index]) position = 6'(bit_index);
+      if (value[bit_index]) position = LEAD_W'(bit_index);
     end
     return position;
   endfunction
 
   // Piecewise-linear log2 in Q7.8: leading-one index, then the next 8 bits
   function automatic logic [LOG_W-1:0] log2_linear(input logic [CELL_POWER_W-1:0] value);
-    logic [5:0] position;
-    logic [7:0] aligned;
+    logic [    LEAD_W-1:0] position;
+    logic [LOG_FRAC_W-1:0] aligned;
     position = lead_one(value);
-    aligned  = 8'({value, 8'd0} >> position);
+    aligned  = LOG_FRAC_W'({value, LOG_FRAC_W'(0)} >> position);
     if (value == '0) return '0;
-    return {2'd0, position, aligned};
+    return LOG_W'({position, aligned});
   endfunction
 
   function automatic logic [LOG_W-1:0] log2_word(input logic [kr_pkg::POWER_W-1:0] word);
     logic [LOG_W-1:0] mantissa_log;
     mantissa_log = log2_linear(CELL_POWER_W'(word[POWER_MANT_W-1:0]));
     if (word[POWER_MANT_W-1:0] == '0) return '0;
-    return mantissa_log + {2'd0, word[kr_pkg::POWER_W-1:POWER_MANT_W], 8'd0};
+    return mantissa_log + LOG_W'({word[kr_pkg::POWER_W-1:POWER_MANT_W], LOG_FRAC_W'(0)});
   endfunction
 
-  function automatic logic round_bit(input logic [15:0] value, input logic [2:0] shift);
-    logic [15:0] below_half;
-    logic [ 3:0] position;
-    if (shift == 3'd0) return 1'b0;
-    position   = 4'(shift) - 4'd1;
-    below_half = value & ((16'd1 << position) - 16'd1);
-    return value[position] && ((below_half != '0) || value[position+4'd1]);
+  function automatic logic round_bit(input logic [FIELD_W-1:0] value,
+                                     input logic [LOG2_SIZE_W-1:0] shift);
+    logic [FIELD_W-1:0] below_half;
+    logic [  BIT_W-1:0] position;
+    if (shift == '0) return 1'b0;
+    position   = BIT_W'(shift) - 1'b1;
+    below_half = value & ((FIELD_W'(1) << position) - 1'b1);
+    return value[position] && ((below_half != '0) || value[position+1'b1]);
   endfunction
 
   // ==========================================================================
@@ -118,41 +137,41 @@ module kr_afft_post
   post_state_e                    state_r;
   logic                           buf_r;
   det_t                           det_r;
-  logic        [             6:0] peak_az_r;
-  logic        [             3:0] peak_el_r;
+  logic        [        AZ_W-1:0] peak_az_r;
+  logic        [        EL_W-1:0] peak_el_r;
   logic        [CELL_POWER_W-1:0] peak_r;
-  logic        [             7:0] read_index_r;
+  logic        [      READ_W-1:0] read_index_r;
   logic                           read_valid_r;
-  logic        [             7:0] read_tag_r;
-  logic        [            11:0] read_addr_r;
-  logic        [             7:0] data_index_r;
+  logic        [      READ_W-1:0] read_tag_r;
+  logic        [  BUF_ADDR_W-1:0] read_addr_r;
+  logic        [      READ_W-1:0] data_index_r;
   logic                           data_valid_r;
-  logic        [             6:0] az_mask;
-  logic        [             3:0] el_mask;
-  logic        [             6:0] read_az;
-  logic        [             3:0] read_el;
-  logic        [             7:0] read_count;
+  logic        [        AZ_W-1:0] az_mask;
+  logic        [        EL_W-1:0] el_mask;
+  logic        [        AZ_W-1:0] read_az;
+  logic        [        EL_W-1:0] read_el;
+  logic        [      READ_W-1:0] read_count;
 
-  assign az_mask    = 7'((8'd1 << i_log2_naz) - 8'd1);
-  assign el_mask    = 4'((5'd1 << i_log2_nel) - 5'd1);
-  assign read_count = 8'((9'd1 << i_log2_naz) + 9'd6);
+  assign az_mask = AZ_W'(((AZ_W + 1)'(1) << i_log2_naz) - 1'b1);
+  assign el_mask = EL_W'(((EL_W + 1)'(1) << i_log2_nel) - 1'b1);
+  assign read_count = READ_W'(((READ_W + 1)'(1) << i_log2_naz) + (READ_W + 1)'(NEIGHBOURS + 2));
 
   // Reads: two azimuth neighbours, two elevation neighbours, then the peak
   // row from azimuth Naz-1 round to azimuth 0 again.
   always_comb begin
     read_el = peak_el_r;
     case (read_index_r)
-      8'd0:    read_az = (peak_az_r - 7'd1) & az_mask;
-      8'd1:    read_az = (peak_az_r + 7'd1) & az_mask;
-      8'd2: begin
+      READ_W'(READ_AZ_MINUS): read_az = (peak_az_r - 1'b1) & az_mask;
+      READ_W'(READ_AZ_PLUS): read_az = (peak_az_r + 1'b1) & az_mask;
+      READ_W'(READ_EL_MINUS): begin
         read_az = peak_az_r;
-        read_el = (peak_el_r - 4'd1) & el_mask;
+        read_el = (peak_el_r - 1'b1) & el_mask;
       end
-      8'd3: begin
+      READ_W'(READ_EL_PLUS): begin
         read_az = peak_az_r;
-        read_el = (peak_el_r + 4'd1) & el_mask;
+        read_el = (peak_el_r + 1'b1) & el_mask;
       end
-      default: read_az = 7'(read_index_r - 8'd5) & az_mask;
+      default: read_az = AZ_W'(read_index_r - READ_W'(NEIGHBOURS + 1)) & az_mask;
     endcase
   end
 
@@ -186,11 +205,11 @@ module kr_afft_post
   logic [CELL_POWER_W-1:0] middle_r;
   logic [CELL_POWER_W-1:0] second_r;
   logic                    found_r;
-  logic [             6:0] middle_az;
+  logic [        AZ_W-1:0] middle_az;
   logic                    local_peak;
 
-  assign middle_az = 7'(data_index_r - 8'd6);
-  assign local_peak = (data_index_r >= 8'd6) && greater(
+  assign middle_az = AZ_W'(data_index_r - READ_W'(NEIGHBOURS + 2));
+  assign local_peak = (data_index_r >= READ_W'(NEIGHBOURS + 2)) && greater(
       middle_r, left_r
   ) && !greater(
       i_pw_rd_data, middle_r
@@ -213,10 +232,10 @@ module kr_afft_post
       second_r <= '0;
     end else if (data_valid_r) begin
       case (data_index_r)
-        8'd0:    az_minus_r <= i_pw_rd_data;
-        8'd1:    az_plus_r <= i_pw_rd_data;
-        8'd2:    el_minus_r <= i_pw_rd_data;
-        8'd3:    el_plus_r <= i_pw_rd_data;
+        READ_W'(READ_AZ_MINUS): az_minus_r <= i_pw_rd_data;
+        READ_W'(READ_AZ_PLUS): az_plus_r <= i_pw_rd_data;
+        READ_W'(READ_EL_MINUS): el_minus_r <= i_pw_rd_data;
+        READ_W'(READ_EL_PLUS): el_plus_r <= i_pw_rd_data;
         default: ;
       endcase
       left_r   <= middle_r;
@@ -232,8 +251,8 @@ module kr_afft_post
   // Interpolation
   // ==========================================================================
 
-  logic        [       5:0] norm_shift;
-  logic        [       5:0] peak_lead_r;
+  logic        [LEAD_W-1:0] norm_shift;
+  logic        [LEAD_W-1:0] peak_lead_r;
   logic        [NORM_W-1:0] centre_r;
   logic        [NORM_W-1:0] az_lo_r;
   logic        [NORM_W-1:0] az_hi_r;
@@ -255,7 +274,7 @@ module kr_afft_post
     if (state_r == POST_READ) peak_lead_r <= lead_one(peak_r);
   end
 
-  assign norm_shift = (peak_lead_r > 6'(NORM_W - 1)) ? peak_lead_r - 6'(NORM_W - 1) : 6'd0;
+  assign norm_shift = (peak_lead_r > LEAD_W'(NORM_W - 1)) ? peak_lead_r - LEAD_W'(NORM_W - 1) : '0;
 
   always_ff @(posedge i_clk) begin
     case (state_r)
@@ -287,16 +306,16 @@ module kr_afft_post
 
   // Divider, azimuth then elevation; the tag carries dimension, sign and a
   // zero denominator
-  logic                     div_valid;
-  logic        [ DEN_W-1:0] div_num;
-  logic        [ DEN_W-1:0] div_den;
-  logic        [       2:0] div_tag;
-  logic                     quot_valid;
-  logic        [QUOT_W-1:0] quot;
-  logic        [       2:0] quot_tag;
-  logic signed [  NORM_W:0] num_sel;
-  logic        [ DEN_W-1:0] den_sel;
-  logic        [  NORM_W:0] num_abs;
+  logic                        div_valid;
+  logic        [    DEN_W-1:0] div_num;
+  logic        [    DEN_W-1:0] div_den;
+  logic        [DIV_TAG_W-1:0] div_tag;
+  logic                        quot_valid;
+  logic        [   QUOT_W-1:0] quot;
+  logic        [DIV_TAG_W-1:0] quot_tag;
+  logic signed [     NORM_W:0] num_sel;
+  logic        [    DEN_W-1:0] den_sel;
+  logic        [     NORM_W:0] num_abs;
 
   assign div_valid = (state_r == POST_DIV_AZ) || (state_r == POST_DIV_EL);
   assign num_sel   = (state_r == POST_DIV_EL) ? el_num_r : az_num_r;
@@ -309,7 +328,7 @@ module kr_afft_post
   kr_afft_div #(
       .DATA_W(DEN_W),
       .QUOT_W(QUOT_W),
-      .TAG_W (3)
+      .TAG_W (DIV_TAG_W)
   ) u_div (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n && !i_abort),
@@ -322,18 +341,22 @@ module kr_afft_post
       .o_tag  (quot_tag)
   );
 
-  logic signed [15:0] az_delta_r;
-  logic signed [15:0] el_delta_r;
-  logic               el_ready_r;
-  logic signed [15:0] delta;
+  logic signed [FIELD_W-1:0] az_delta_r;
+  logic signed [FIELD_W-1:0] el_delta_r;
+  logic                      el_ready_r;
+  logic signed [FIELD_W-1:0] delta;
 
-  assign delta = quot_tag[1] ? 16'sd0 : (quot_tag[0] ? -$signed(16'(quot)) : $signed(16'(quot)));
+  assign delta = quot_tag[TAG_ZERO] ? '0 : (quot_tag[TAG_NEGATIVE] ? -$signed(
+      FIELD_W'(quot)
+  ) : $signed(
+      FIELD_W'(quot)
+  ));
 
   always_ff @(posedge i_clk) begin
     if (state_r == POST_IDLE) begin
       el_ready_r <= 1'b0;
     end else if (quot_valid) begin
-      if (quot_tag[2]) begin
+      if (quot_tag[TAG_EL]) begin
         el_delta_r <= delta;
         el_ready_r <= 1'b1;
       end else begin
@@ -346,28 +369,29 @@ module kr_afft_post
   // Angles, SNR and the record
   // ==========================================================================
 
-  logic        [      2:0] az_round_shift;
-  logic        [      2:0] el_round_shift;
-  logic signed [     15:0] az_floor_r;
-  logic signed [     15:0] el_floor_r;
-  logic                    az_up_r;
-  logic                    el_up_r;
-  logic signed [     15:0] az_frac_r;
-  logic signed [     15:0] el_frac_r;
-  logic signed [     15:0] snr_r;
-  logic                    refine_r;
-  logic                    send_r;
-  logic        [DET_W-1:0] refine_count_r;
-  pc_rec_t                 record_r;
-  logic        [     15:0] az_coarse;
-  logic        [     15:0] el_coarse;
-  logic        [      9:0] doppler_size;
+  logic        [LOG2_SIZE_W-1:0] az_round_shift;
+  logic        [LOG2_SIZE_W-1:0] el_round_shift;
+  logic signed [    FIELD_W-1:0] az_floor_r;
+  logic signed [    FIELD_W-1:0] el_floor_r;
+  logic                          az_up_r;
+  logic                          el_up_r;
+  logic signed [    FIELD_W-1:0] az_frac_r;
+  logic signed [    FIELD_W-1:0] el_frac_r;
+  logic signed [    FIELD_W-1:0] snr_r;
+  logic                          refine_r;
+  logic                          send_r;
+  logic        [      DET_W-1:0] refine_count_r;
+  pc_rec_t                       record_r;
+  logic        [    FIELD_W-1:0] az_coarse;
+  logic        [    FIELD_W-1:0] el_coarse;
+  logic        [ DOP_SIZE_W-1:0] doppler_size;
 
-  assign az_round_shift = i_log2_naz - 3'd1;
-  assign el_round_shift = (i_log2_nel == 3'd0) ? 3'd0 : i_log2_nel - 3'd1;
-  assign az_coarse      = 16'({peak_az_r, 9'd0} << (3'd7 - i_log2_naz));
-  assign el_coarse      = 16'({peak_el_r, 12'd0} << (3'd4 - i_log2_nel));
-  assign doppler_size   = 10'd1 << i_log2_nd;
+  // Coarse angles are the peak index as a fraction of the whole circle
+  assign az_round_shift = i_log2_naz - 1'b1;
+  assign el_round_shift = (i_log2_nel == '0) ? '0 : i_log2_nel - 1'b1;
+  assign az_coarse = FIELD_W'({peak_az_r, (FIELD_W - AZ_W)'(0)} << (LOG2_SIZE_W'(AZ_W) - i_log2_naz));
+  assign el_coarse = FIELD_W'({peak_el_r, (FIELD_W - EL_W)'(0)} << (LOG2_SIZE_W'(EL_W) - i_log2_nel));
+  assign doppler_size = DOP_SIZE_W'(1) << i_log2_nd;
 
   always_ff @(posedge i_clk) begin
     case (state_r)
@@ -375,29 +399,29 @@ module kr_afft_post
       POST_ANGLE: begin
         az_floor_r <= az_delta_r >>> az_round_shift;
         el_floor_r <= el_delta_r >>> el_round_shift;
-        az_up_r    <= round_bit(az_delta_r, az_round_shift);
-        el_up_r    <= round_bit(el_delta_r, el_round_shift);
-        snr_r      <= noise_zero_r ? 16'sd32767 : $signed(power_log_r - noise_log_r);
-        refine_r   <= found_r && ((peak_log_r - second_log_r) <= i_refine_thresh);
+        az_up_r <= round_bit(az_delta_r, az_round_shift);
+        el_up_r <= round_bit(el_delta_r, el_round_shift);
+        snr_r <= noise_zero_r ? {1'b0, {(FIELD_W - 1) {1'b1}}} : $signed(power_log_r - noise_log_r);
+        refine_r <= found_r && ((peak_log_r - second_log_r) <= i_refine_thresh);
       end
       POST_ROUND: begin
-        az_frac_r <= az_floor_r + 16'(az_up_r);
-        el_frac_r <= el_floor_r + 16'(el_up_r);
+        az_frac_r <= az_floor_r + FIELD_W'(az_up_r);
+        el_frac_r <= el_floor_r + FIELD_W'(el_up_r);
         send_r    <= refine_r && i_refine_en && (refine_count_r < i_refine_limit);
       end
       POST_PLACE: begin
         record_r <= '0;
-        record_r.range <= 16'(det_r.rbin);
-        record_r.doppler <= (10'(det_r.dbin) >= (doppler_size >> 1)) ? 16'($signed(
-            10'(det_r.dbin) - doppler_size
-        )) : 16'(det_r.dbin);
+        record_r.range <= FIELD_W'(det_r.rbin);
+        record_r.doppler <= (DOP_SIZE_W'(det_r.dbin) >= (doppler_size >> 1)) ? FIELD_W'($signed(
+            DOP_SIZE_W'(det_r.dbin) - doppler_size
+        )) : FIELD_W'(det_r.dbin);
         record_r.azimuth <= az_coarse + az_frac_r;
-        record_r.elevation <= (i_log2_nel == 3'd0) ? 16'd0 : el_coarse + el_frac_r;
+        record_r.elevation <= (i_log2_nel == '0) ? '0 : el_coarse + el_frac_r;
         record_r.snr <= snr_r;
-        record_r.flags     <= (refine_r && !send_r) ?
-            8'((1 << PC_FLAG_REFINE_REQ) | (1 << PC_FLAG_REFINE_SKIP)) : 8'd0;
-        record_r.det_index <= det_r.index[9:0];
-        record_r.num_src <= 4'd1;
+        record_r.flags[PC_FLAG_REFINE_REQ] <= refine_r && !send_r;
+        record_r.flags[PC_FLAG_REFINE_SKIP] <= refine_r && !send_r;
+        record_r.det_index <= det_r.index[DET_INDEX_W-1:0];
+        record_r.num_src <= 1;
       end
       default:   ;
     endcase
@@ -431,7 +455,7 @@ module kr_afft_post
         POST_IDLE: begin
           if (i_pw_done[buf_r]) state_r <= i_pw_det[buf_r].eof ? POST_OUT : POST_READ;
         end
-        POST_READ:   if (read_index_r == read_count - 8'd1) state_r <= POST_NORM;
+        POST_READ:   if (read_index_r == read_count - 1'b1) state_r <= POST_NORM;
         POST_NORM:   if (!read_valid_r && !data_valid_r) state_r <= POST_SUM;
         POST_SUM:    state_r <= POST_DEN;
         POST_DEN:    state_r <= POST_DIV_AZ;
@@ -466,7 +490,7 @@ module kr_afft_post
       peak_el_r    <= i_pw_el[buf_r];
       peak_r       <= i_pw_peak[buf_r];
     end else if (state_r == POST_READ) begin
-      read_index_r <= read_index_r + 8'd1;
+      read_index_r <= read_index_r + 1'b1;
     end
   end
 

@@ -4,37 +4,39 @@
 
 module kr_afft_ref
   import kr_pkg::*;
+  import kr_afft_pkg::*;
 (
-    input  logic               i_clk,
-    input  logic               i_rst_n,
-    input  logic               i_abort,
-    input  logic        [ 2:0] i_log2_naz,
-    input  logic               i_dop_avg,
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic                          i_abort,
+    input  logic        [LOG2_SIZE_W-1:0] i_log2_naz,
+    input  logic                          i_dop_avg,
     // Grid items as accepted by the azimuth engine
-    input  logic               i_grid_fire,
-    input  grid_smp_t          i_grid,
+    input  logic                          i_grid_fire,
+    input  grid_smp_t                     i_grid,
     // Post stage
-    input  logic               i_release,
-    input  logic               i_send,
-    input  logic        [ 3:0] i_send_row,
-    input  logic signed [15:0] i_az_fft,
-    input  logic signed [15:0] i_el_fft,
-    input  logic signed [15:0] i_snr,
-    input  det_t               i_det,
-    output logic               o_send_done,
+    input  logic                          i_release,
+    input  logic                          i_send,
+    input  logic        [       EL_W-1:0] i_send_row,
+    input  logic signed [    FIELD_W-1:0] i_az_fft,
+    input  logic signed [    FIELD_W-1:0] i_el_fft,
+    input  logic signed [    FIELD_W-1:0] i_snr,
+    input  det_t                          i_det,
+    output logic                          o_send_done,
     // Request beats
-    output logic               o_ref_valid,
-    input  logic               i_ref_ready,
-    output refine_smp_t        o_ref
+    output logic                          o_ref_valid,
+    input  logic                          i_ref_ready,
+    output refine_smp_t                   o_ref
 );
 
   localparam int SLOTS = 4;
   localparam int SLOT_W = 2;
   localparam int ELEM_MAX = REF_ELEM_MAX;
-  localparam int ELEM_W = 5;
-  localparam int ROW_W = 4;
-  localparam int GRID_W = 18;
-  localparam int VALUE_W = 2 * GRID_W;
+  localparam int ELEM_W = $clog2(ELEM_MAX);
+  localparam int ROW_W = EL_W;
+  localparam int GRID_W = SMP_W;
+  localparam int VALUE_W = CPLX_W;
+  localparam int HELD_W = 2;
   localparam int STORE_W = DOP_ROWS_AVG * VALUE_W;
   localparam int STORE_ADDR_W = SLOT_W + ROW_W + ELEM_W;
   localparam int STORE_DEPTH = SLOTS * EL_MAX * ELEM_MAX;
@@ -62,7 +64,7 @@ module kr_afft_ref
   assign read_slot   = free_ptr_r[SLOT_W-1:0];
   assign first_item  = i_grid_fire && !in_det_r;
   assign data_item   = i_grid_fire && !i_grid.zero_row;
-  assign store_item  = data_item && (i_grid.az < 7'(ELEM_MAX));
+  assign store_item  = data_item && (i_grid.az < AZ_W'(ELEM_MAX));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
@@ -133,15 +135,15 @@ module kr_afft_ref
   logic                 out_valid_r;
   logic                 spare_valid_r;
   logic                 out_pop;
-  logic [          1:0] held_nxt;
+  logic [   HELD_W-1:0] held_nxt;
 
-  assign last_elem     = (i_log2_naz >= 3'(ELEM_W)) ? ELEM_W'(ELEM_MAX - 1) :
-      ELEM_W'((6'd1 << i_log2_naz) - 6'd1);
+  assign last_elem     = (i_log2_naz >= LOG2_SIZE_W'(ELEM_W)) ? ELEM_W'(ELEM_MAX - 1) :
+      ELEM_W'(((ELEM_W + 1)'(1) << i_log2_naz) - 1'b1);
   assign last_dop = i_dop_avg ? DOP_ROW_W'(DOP_ROWS_AVG - 1) : DOP_ROW_W'(DOP_ROW_CENTRE);
   assign issue_row_end = (issue_r == last_elem);
   assign out_pop = out_valid_r && i_ref_ready;
-  assign held_nxt = 2'(out_valid_r) + 2'(spare_valid_r) + 2'(fetch_r) - 2'(out_pop);
-  assign store_rd_en = sending_r && (held_nxt < 2'd2);
+  assign held_nxt = HELD_W'(out_valid_r) + HELD_W'(spare_valid_r) + HELD_W'(fetch_r) - HELD_W'(out_pop);
+  assign store_rd_en = sending_r && (held_nxt < HELD_W'(2));
   assign store_rd_addr = {read_slot, row_r, issue_r};
 
   always_ff @(posedge i_clk) begin

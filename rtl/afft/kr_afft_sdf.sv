@@ -2,30 +2,33 @@
 // kr_afft_sdf.sv : radix-2 SDF FFT, natural in, bit-reversed out
 // ============================================================================
 
-module kr_afft_sdf #(
+module kr_afft_sdf
+  import kr_afft_pkg::*;
+#(
     parameter int LOG2_N_MAX = 7,
-    parameter int USER_W     = 1
+    parameter int USER_W     = 1,
+    parameter int LOG2_W     = $clog2(LOG2_N_MAX + 1)
 ) (
     input  logic                     i_clk,
     input  logic                     i_rst_n,
     input  logic                     i_restart,
     input  logic                     i_en,
-    input  logic        [       2:0] i_log2_n,
+    input  logic        [LOG2_W-1:0] i_log2_n,
     input  logic                     i_valid,
     input  logic        [USER_W-1:0] i_user,
-    input  logic signed [      17:0] i_re,
-    input  logic signed [      17:0] i_im,
+    input  logic signed [ SMP_W-1:0] i_re,
+    input  logic signed [ SMP_W-1:0] i_im,
     output logic                     o_valid,
     output logic        [USER_W-1:0] o_user,
-    output logic signed [      17:0] o_re,
-    output logic signed [      17:0] o_im
+    output logic signed [ SMP_W-1:0] o_re,
+    output logic signed [ SMP_W-1:0] o_im
 );
 
   // Stage k has span 2^(LOG2_N_MAX-1-k), and only the last log2_n stages run
   logic                     valid[LOG2_N_MAX+1];
   logic        [USER_W-1:0] user [LOG2_N_MAX+1];
-  logic signed [      17:0] re   [LOG2_N_MAX+1];
-  logic signed [      17:0] im   [LOG2_N_MAX+1];
+  logic signed [ SMP_W-1:0] re   [LOG2_N_MAX+1];
+  logic signed [ SMP_W-1:0] im   [LOG2_N_MAX+1];
 
   assign valid[0] = i_valid;
   assign user[0]  = i_user;

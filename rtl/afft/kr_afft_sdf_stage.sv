@@ -2,7 +2,9 @@
 // kr_afft_sdf_stage.sv : one radix-2 single-delay-feedback stage
 // ============================================================================
 
-module kr_afft_sdf_stage #(
+module kr_afft_sdf_stage
+  import kr_afft_pkg::*;
+#(
     parameter int SPAN_LOG2 = 0,
     parameter int USER_W    = 1
 ) (
@@ -13,17 +15,17 @@ module kr_afft_sdf_stage #(
     input  logic                     i_active,
     input  logic                     i_valid,
     input  logic        [USER_W-1:0] i_user,
-    input  logic signed [      17:0] i_re,
-    input  logic signed [      17:0] i_im,
+    input  logic signed [ SMP_W-1:0] i_re,
+    input  logic signed [ SMP_W-1:0] i_im,
     output logic                     o_valid,
     output logic        [USER_W-1:0] o_user,
-    output logic signed [      17:0] o_re,
-    output logic signed [      17:0] o_im
+    output logic signed [ SMP_W-1:0] o_re,
+    output logic signed [ SMP_W-1:0] o_im
 );
 
   localparam int SPAN = 2 ** SPAN_LOG2;
-  localparam int DATA_W = 18;
-  localparam int WIDE_W = 19;
+  localparam int DATA_W = SMP_W;
+  localparam int WIDE_W = SMP_W + 1;
   localparam int CMUL_LATENCY = 4;
   localparam int ENTRY_W = 1 + USER_W + 2 * WIDE_W;
 
@@ -111,14 +113,14 @@ module kr_afft_sdf_stage #(
   // ==========================================================================
 
   entry_t butterfly;
-  logic [5:0] twiddle_index;
+  logic [TWIDDLE_INDEX_W-1:0] twiddle_index;
 
   always_comb begin
     if (fill) begin
       push            = input_entry;
       butterfly       = head;
       butterfly.valid = head.valid && !first_block_r;
-      twiddle_index   = 6'({phase, 6'd0} >> SPAN_LOG2);
+      twiddle_index   = TWIDDLE_INDEX_W'({phase, TWIDDLE_INDEX_W'(0)} >> SPAN_LOG2);
     end else begin
       // The sum leaves now and the difference later, so each keeps the side
       // band of the sample that holds its place in the output order.
@@ -139,7 +141,7 @@ module kr_afft_sdf_stage #(
   logic   unused_sum_valid;
 
   assign unused_sum_valid = sum_r.valid;
-  logic [5:0] sum_index_r;
+  logic [TWIDDLE_INDEX_W-1:0] sum_index_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_restart) begin
@@ -169,13 +171,13 @@ module kr_afft_sdf_stage #(
     return rounded[DATA_W-1:0];
   endfunction
 
-  logic signed [DATA_W-1:0] half_re_r;
-  logic signed [DATA_W-1:0] half_im_r;
-  logic        [       5:0] half_index_r;
-  logic signed [DATA_W-1:0] twiddle_re;
-  logic signed [DATA_W-1:0] twiddle_im;
-  logic signed [DATA_W-1:0] product_re;
-  logic signed [DATA_W-1:0] product_im;
+  logic signed [         DATA_W-1:0] half_re_r;
+  logic signed [         DATA_W-1:0] half_im_r;
+  logic        [TWIDDLE_INDEX_W-1:0] half_index_r;
+  logic signed [         DATA_W-1:0] twiddle_re;
+  logic signed [         DATA_W-1:0] twiddle_im;
+  logic signed [         DATA_W-1:0] product_re;
+  logic signed [         DATA_W-1:0] product_im;
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin

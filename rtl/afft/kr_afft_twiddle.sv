@@ -2,14 +2,16 @@
 // kr_afft_twiddle.sv : twiddle table exp(-2 pi j i / 128)
 // ============================================================================
 
-module kr_afft_twiddle (
-    input  logic        [ 5:0] i_index,
-    output logic signed [17:0] o_re,
-    output logic signed [17:0] o_im
+module kr_afft_twiddle
+  import kr_afft_pkg::*;
+(
+    input  logic        [TWIDDLE_INDEX_W-1:0] i_index,
+    output logic signed [          SMP_W-1:0] o_re,
+    output logic signed [          SMP_W-1:0] o_im
 );
 
   // round(2^16 cos) and round(-2^16 sin), generated
-  logic [35:0] twiddle;
+  logic [CPLX_W-1:0] twiddle;
 
   always_comb begin
     case (i_index)
@@ -81,7 +83,7 @@ module kr_afft_twiddle (
     endcase
   end
 
-  assign o_re = twiddle[35:18];
-  assign o_im = twiddle[17:0];
+  assign o_re = twiddle[CPLX_W-1:SMP_W];
+  assign o_im = twiddle[SMP_W-1:0];
 
 endmodule

@@ -4,85 +4,104 @@
 
 module kr_cov
   import kr_pkg::*;
-(
-    input  logic              i_clk,
-    input  logic              i_rst_n,
-    input  logic              i_flush,
-    input  logic        [2:0] i_log2_naz,
-    input  logic              i_dop_avg,
-    output logic              o_idle,
+#(
+    parameter int LOG2_NAZ_W = $clog2($clog2(AZ_MAX) + 1)
+) (
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_flush,
+    input  logic        [LOG2_NAZ_W-1:0] i_log2_naz,
+    input  logic                         i_dop_avg,
+    output logic                         o_idle,
     // Refinement request
-    input  logic              i_ref_valid,
-    output logic              o_ref_ready,
-    input  refine_smp_t       i_ref,
+    input  logic                         i_ref_valid,
+    output logic                         o_ref_ready,
+    input  refine_smp_t                  i_ref,
     // Matrix to the solver
-    output logic              o_mat_valid,
-    input  logic              i_mat_ready,
-    output jac_in_t           o_mat
+    output logic                         o_mat_valid,
+    input  logic                         i_mat_ready,
+    output jac_in_t                      o_mat
 );
 
-  localparam int M_MAX = 32;
-  localparam int D_MAX = 3;
+  localparam int M_MAX = REF_ELEM_MAX;
+  localparam int D_MAX = DOP_ROWS_AVG;
   localparam int L_MAX = 16;
+  localparam int L_MIN = 8;
   localparam int SMP_W = 18;
   localparam int SUM_W = SMP_W + 1;
   localparam int ACC_W = 48;
   localparam int NMAC = 4;
-  localparam int ACC_DEPTH = 34;
+  localparam int UNIT_W = $clog2(NMAC);
+  localparam int TRI_MAX = L_MAX * (L_MAX + 1) / 2;
+  localparam int TRI_W = $clog2(TRI_MAX);
+  localparam int ACC_DEPTH = TRI_MAX / NMAC;
   localparam int WORD_W = $clog2(ACC_DEPTH);
-  localparam int IDX_W = 5;
+  localparam int IDX_W = $clog2(M_MAX);
+  localparam int L_IDX_W = $clog2(L_MAX);
+  localparam int L_MIN_IDX_W = $clog2(L_MIN);
   localparam int DRAIN_CYCLES = 8;
+  localparam int DRAIN_W = $clog2(DRAIN_CYCLES + 1);
   localparam int BEATS = L_MAX * L_MAX;
   localparam int BEAT_W = $clog2(BEATS);
   localparam int FIFO_DEPTH = 16;
   localparam int FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
-  localparam int SIDE_W = 4 + 4 + 1;
+  localparam int TAG_W = $bits(o_mat.tag);
+  localparam int STATE_W = 3;
 
-  typedef enum logic [2:0] {
-    ST_LOAD  = 3'd0,
-    ST_ROW   = 3'd1,
-    ST_ZSUM  = 3'd2,
-    ST_ZRND  = 3'd3,
-    ST_MAC   = 3'd4,
-    ST_DRAIN = 3'd5,
-    ST_OUT   = 3'd6
+  typedef enum logic [STATE_W-1:0] {
+    ST_LOAD  = STATE_W'(0),
+    ST_ROW   = STATE_W'(1),
+    ST_ZSUM  = STATE_W'(2),
+    ST_ZRND  = STATE_W'(3),
+    ST_MAC   = STATE_W'(4),
+    ST_DRAIN = STATE_W'(5),
+    ST_OUT   = STATE_W'(6)
   } state_e;
+
+  // Matrix position carried beside the converter
+  typedef struct packed {
+    logic [L_IDX_W-1:0] row;
+    logic [L_IDX_W-1:0] col;
+    logic               last;
+  } side_t;
+
+  localparam int SIDE_W = $bits(side_t);
 
   typedef struct packed {
     logic [IDX_W-1:0] i;
     logic [IDX_W-1:0] j;
   } pair_t;
 
-  state_e           state_r;
+  state_e                 state_r;
 
   // ==========================================================================
   // Sizes
   // ==========================================================================
 
-  logic   [IDX_W:0] m_count;
-  logic             l16;
-  logic   [IDX_W:0] l_count;
-  logic   [IDX_W:0] p_count;
-  logic   [    1:0] d_count;
+  logic   [      IDX_W:0] m_count;
+  logic                   l16;
+  logic   [      IDX_W:0] l_count;
+  logic   [      IDX_W:0] p_count;
+  logic   [DOP_ROW_W-1:0] d_count;
 
-  assign m_count = (i_log2_naz >= 3'd5) ? (IDX_W + 1)'(M_MAX) : (IDX_W + 1)'(1) << i_log2_naz;
-  assign l16     = (m_count == (IDX_W + 1)'(M_MAX));
-  assign l_count = l16 ? (IDX_W + 1)'(16) : (IDX_W + 1)'(8);
+  assign m_count = (i_log2_naz >= LOG2_NAZ_W'(IDX_W)) ? (IDX_W + 1)'(M_MAX) : (IDX_W + 1)'(1) << i_log2_naz;
+  assign l16 = (m_count == (IDX_W + 1)'(M_MAX));
+  assign l_count = l16 ? (IDX_W + 1)'(L_MAX) : (IDX_W + 1)'(L_MIN);
   assign p_count = (m_count > l_count) ? m_count - l_count + (IDX_W + 1)'(1) : (IDX_W + 1)'(1);
-  assign d_count = i_dop_avg ? 2'd3 : 2'd1;
+  assign d_count = i_dop_avg ? DOP_ROW_W'(DOP_ROWS_AVG) : DOP_ROW_W'(1);
 
   // ==========================================================================
   // Element buffer
   // ==========================================================================
 
-  logic signed [SMP_W-1:0] x_re        [D_MAX][M_MAX];
-  logic signed [SMP_W-1:0] x_im        [D_MAX][M_MAX];
-  logic                    load_beat;
-  logic                    loading_r;
-  logic        [      1:0] next_dop_r;
-  logic        [IDX_W-1:0] next_elem_r;
+  logic signed [    SMP_W-1:0] x_re        [D_MAX][M_MAX];
+  logic signed [    SMP_W-1:0] x_im        [D_MAX][M_MAX];
+  logic                        load_beat;
+  logic                        loading_r;
+  logic        [DOP_ROW_W-1:0] next_dop_r;
+  logic        [    IDX_W-1:0] next_elem_r;
 
-  logic                    unused_ref;
+  logic                        unused_ref;
 
   assign o_ref_ready = i_rst_n && !i_flush && (state_r == ST_LOAD);
   assign unused_ref  = ^{i_ref.exp, i_ref.az_fft, i_ref.el_fft, i_ref.snr, i_ref.det};
@@ -106,7 +125,7 @@ module kr_cov
         next_dop_r  <= '0;
         next_elem_r <= '0;
       end else if ((IDX_W + 1)'(next_elem_r) == m_count - (IDX_W + 1)'(1)) begin
-        next_dop_r  <= next_dop_r + 2'd1;
+        next_dop_r  <= next_dop_r + 1'b1;
         next_elem_r <= '0;
       end else begin
         next_elem_r <= next_elem_r + IDX_W'(1);
@@ -118,15 +137,15 @@ module kr_cov
   // Subarray window and real-basis vector
   // ==========================================================================
 
-  logic signed [SMP_W-1:0] row_re       [M_MAX];
-  logic signed [SMP_W-1:0] row_im       [M_MAX];
-  logic signed [SUM_W-1:0] zs_re        [L_MAX];
-  logic signed [SUM_W-1:0] zs_im        [L_MAX];
-  logic signed [SMP_W-1:0] z_re         [L_MAX];
-  logic signed [SMP_W-1:0] z_im         [L_MAX];
-  logic        [      1:0] dop_r;
-  logic        [  IDX_W:0] sub_r;
-  logic                    first_pass_r;
+  logic signed [    SMP_W-1:0] row_re       [M_MAX];
+  logic signed [    SMP_W-1:0] row_im       [M_MAX];
+  logic signed [    SUM_W-1:0] zs_re        [L_MAX];
+  logic signed [    SUM_W-1:0] zs_im        [L_MAX];
+  logic signed [    SMP_W-1:0] z_re         [L_MAX];
+  logic signed [    SMP_W-1:0] z_im         [L_MAX];
+  logic        [DOP_ROW_W-1:0] dop_r;
+  logic        [      IDX_W:0] sub_r;
+  logic                        first_pass_r;
 
   // Halve with convergent rounding and saturate to the sample width
   function automatic logic signed [SMP_W-1:0] round_half(input logic signed [SUM_W-1:0] value);
@@ -252,10 +271,10 @@ module kr_cov
         .i_issue  (issue[u]),
         .i_first  (first_pass_r),
         .i_addr   (word_r),
-        .i_a_re   (z_re[pair[u].i[3:0]]),
-        .i_a_im   (z_im[pair[u].i[3:0]]),
-        .i_b_re   (z_re[pair[u].j[3:0]]),
-        .i_b_im   (z_im[pair[u].j[3:0]]),
+        .i_a_re   (z_re[pair[u].i[L_IDX_W-1:0]]),
+        .i_a_im   (z_im[pair[u].i[L_IDX_W-1:0]]),
+        .i_b_re   (z_re[pair[u].j[L_IDX_W-1:0]]),
+        .i_b_im   (z_im[pair[u].j[L_IDX_W-1:0]]),
         .i_rd_en  (rd_en),
         .i_rd_addr(rd_word),
         .o_rd_data(mac_rd_data[u]),
@@ -267,12 +286,12 @@ module kr_cov
   // Sequencing
   // ==========================================================================
 
-  logic              fifo_push;
-  logic [SIDE_W-1:0] float_side;
-  logic [       3:0] drain_r;
-  logic [  BEAT_W:0] beat_r;
-  logic              out_issue;
-  logic [      15:0] tag_r;
+  logic                fifo_push;
+  side_t               float_side;
+  logic  [DRAIN_W-1:0] drain_r;
+  logic  [   BEAT_W:0] beat_r;
+  logic                out_issue;
+  logic  [  TAG_W-1:0] tag_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -304,18 +323,18 @@ module kr_cov
             if (sub_r + (IDX_W + 1)'(1) < p_count) begin
               sub_r   <= sub_r + (IDX_W + 1)'(1);
               state_r <= ST_ZSUM;
-            end else if (dop_r + 2'd1 < d_count) begin
-              dop_r   <= dop_r + 2'd1;
+            end else if (dop_r + 1'b1 < d_count) begin
+              dop_r   <= dop_r + 1'b1;
               state_r <= ST_ROW;
             end else begin
-              drain_r <= 4'(DRAIN_CYCLES);
+              drain_r <= DRAIN_W'(DRAIN_CYCLES);
               state_r <= ST_DRAIN;
             end
           end
         end
         ST_DRAIN: begin
-          drain_r <= drain_r - 4'd1;
-          if (drain_r == 4'd1) begin
+          drain_r <= drain_r - 1'b1;
+          if (drain_r == DRAIN_W'(1)) begin
             state_r <= ST_OUT;
             beat_r  <= '0;
           end
@@ -328,7 +347,7 @@ module kr_cov
         end
         default: state_r <= ST_LOAD;
       endcase
-      if (fifo_push && float_side[0]) tag_r <= tag_r + 16'd1;
+      if (fifo_push && float_side.last) tag_r <= tag_r + 1'b1;
     end
   end
 
@@ -336,18 +355,18 @@ module kr_cov
   // Matrix read-out
   // ==========================================================================
 
-  logic    [             3:0] out_row;
-  logic    [             3:0] out_col;
-  logic    [             3:0] tri_i;
-  logic    [             3:0] tri_j;
-  logic    [             7:0] tri_index;
+  logic    [     L_IDX_W-1:0] out_row;
+  logic    [     L_IDX_W-1:0] out_col;
+  logic    [     L_IDX_W-1:0] tri_i;
+  logic    [     L_IDX_W-1:0] tri_j;
+  logic    [       TRI_W-1:0] tri_index;
   logic                       out_inside;
   logic    [FIFO_COUNT_W-1:0] fifo_count;
   logic    [FIFO_COUNT_W-1:0] inflight_r;
   logic                       rd_valid_r;
   logic                       rd_zero_r;
-  logic    [             1:0] rd_unit_r;
-  logic    [      SIDE_W-1:0] rd_side_r;
+  logic    [      UNIT_W-1:0] rd_unit_r;
+  side_t                      rd_side_r;
   logic    [       ACC_W-1:0] float_in;
   logic                       float_valid;
   logic    [    JFLOAT_W-1:0] float_value;
@@ -355,51 +374,53 @@ module kr_cov
   logic                       fifo_ready;
 
   // Offset of row i in the packed upper triangle
-  function automatic logic [7:0] tri_base(input logic [3:0] i, input logic length16);
-    logic [7:0] base;
+  function automatic logic [TRI_W-1:0] tri_base(input logic [L_IDX_W-1:0] i, input logic length16);
+    logic [TRI_W-1:0] base;
     if (length16) begin
       case (i)
-        4'd0:    base = 8'd0;
-        4'd1:    base = 8'd16;
-        4'd2:    base = 8'd31;
-        4'd3:    base = 8'd45;
-        4'd4:    base = 8'd58;
-        4'd5:    base = 8'd70;
-        4'd6:    base = 8'd81;
-        4'd7:    base = 8'd91;
-        4'd8:    base = 8'd100;
-        4'd9:    base = 8'd108;
-        4'd10:   base = 8'd115;
-        4'd11:   base = 8'd121;
-        4'd12:   base = 8'd126;
-        4'd13:   base = 8'd130;
-        4'd14:   base = 8'd133;
-        default: base = 8'd135;
+        0:    base = 0;
+        1:    base = 16;
+        2:    base = 31;
+        3:    base = 45;
+        4:    base = 58;
+        5:    base = 70;
+        6:    base = 81;
+        7:    base = 91;
+        8:    base = 100;
+        9:    base = 108;
+        10:   base = 115;
+        11:   base = 121;
+        12:   base = 126;
+        13:   base = 130;
+        14:   base = 133;
+        default: base = 135;
       endcase
     end else begin
-      case (i[2:0])
-        3'd0:    base = 8'd0;
-        3'd1:    base = 8'd8;
-        3'd2:    base = 8'd15;
-        3'd3:    base = 8'd21;
-        3'd4:    base = 8'd26;
-        3'd5:    base = 8'd30;
-        3'd6:    base = 8'd33;
-        default: base = 8'd35;
+      case (i[L_MIN_IDX_W-1:0])
+        0:    base = 0;
+        1:    base = 8;
+        2:    base = 15;
+        3:    base = 21;
+        4:    base = 26;
+        5:    base = 30;
+        6:    base = 33;
+        default: base = 35;
       endcase
     end
     return base;
   endfunction
 
-  assign out_row    = beat_r[7:4];
-  assign out_col    = beat_r[3:0];
-  assign tri_i      = (out_row < out_col) ? out_row : out_col;
-  assign tri_j      = (out_row < out_col) ? out_col : out_row;
-  assign tri_index  = tri_base(tri_i, l16) + 8'(tri_j - tri_i);
-  assign out_inside = ({1'b0, out_row} < 5'(l_count)) && ({1'b0, out_col} < 5'(l_count));
-  assign out_issue  = (state_r == ST_OUT) && (5'(fifo_count) + 5'(inflight_r) < 5'(FIFO_DEPTH));
-  assign rd_en      = out_issue && out_inside;
-  assign rd_word    = WORD_W'(tri_index[7:2]);
+  assign out_row = beat_r[2*L_IDX_W-1:L_IDX_W];
+  assign out_col = beat_r[L_IDX_W-1:0];
+  assign tri_i = (out_row < out_col) ? out_row : out_col;
+  assign tri_j = (out_row < out_col) ? out_col : out_row;
+  assign tri_index = tri_base(tri_i, l16) + TRI_W'(tri_j - tri_i);
+  assign out_inside = ((IDX_W + 1)'(out_row) < l_count) && ((IDX_W + 1)'(out_col) < l_count);
+  assign out_issue  = (state_r == ST_OUT) &&
+      ((FIFO_COUNT_W + 1)'(fifo_count) + (FIFO_COUNT_W + 1)'(inflight_r) <
+       (FIFO_COUNT_W + 1)'(FIFO_DEPTH));
+  assign rd_en = out_issue && out_inside;
+  assign rd_word = WORD_W'(tri_index[TRI_W-1:UNIT_W]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -413,8 +434,8 @@ module kr_cov
 
   always_ff @(posedge i_clk) begin
     rd_zero_r <= !out_inside;
-    rd_unit_r <= tri_index[1:0];
-    rd_side_r <= {out_row, out_col, (beat_r == (BEAT_W + 1)'(BEATS - 1))};
+    rd_unit_r <= tri_index[UNIT_W-1:0];
+    rd_side_r <= '{row: out_row, col: out_col, last: (beat_r == (BEAT_W + 1)'(BEATS - 1))};
   end
 
   assign float_in = rd_zero_r ? '0 : mac_rd_data[rd_unit_r];
@@ -436,9 +457,9 @@ module kr_cov
 
   assign fifo_push     = float_valid;
   assign fifo_in.value = float_value;
-  assign fifo_in.row   = float_side[8:5];
-  assign fifo_in.col   = float_side[4:1];
-  assign fifo_in.last  = float_side[0];
+  assign fifo_in.row   = float_side.row;
+  assign fifo_in.col   = float_side.col;
+  assign fifo_in.last  = float_side.last;
   assign fifo_in.tag   = tag_r;
 
   kr_fifo #(
@@ -466,7 +487,7 @@ module kr_cov
                    load_beat |-> i_ref.dop == next_dop_r && i_ref.elem == next_elem_r);
   a_load_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-                   load_beat |-> i_ref.last == (next_dop_r == d_count - 2'd1 &&
+                   load_beat |-> i_ref.last == (next_dop_r == d_count - 1'b1 &&
                    (IDX_W + 1)'(next_elem_r) == m_count - (IDX_W + 1)'(1)));
   a_fifo_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) fifo_push |-> fifo_ready);
