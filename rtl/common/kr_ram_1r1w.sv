@@ -3,9 +3,13 @@
 // ============================================================================
 
 module kr_ram_1r1w #(
-    parameter int DEPTH  = 256,
-    parameter int WIDTH  = 32,
-    parameter int ADDR_W = $clog2(DEPTH)
+    parameter int DEPTH         = 256,
+    parameter int WIDTH         = 32,
+    parameter int ADDR_W        = $clog2(DEPTH),
+    // Read by the synthesis mapping only
+    /* verilator lint_off UNUSEDPARAM */
+    parameter int FLOP_MAX_BITS = 4096
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic              i_clk,
     input  logic              i_wr_en,
@@ -22,10 +26,11 @@ module kr_ram_1r1w #(
   // Synthesis mapping
   // ==========================================================================
 
-  // Only the synthesis flow defines KR_SYN_FAKERAM. Arrays up to the flow's
-  // memory limit stay in flops, and larger ones are tiled from the platform's
-  // 1R1W register files, banked on the upper address bits.
-  localparam int FLOP_MAX_BITS = 4096;
+  // Only the synthesis flow defines KR_SYN_FAKERAM. Arrays up to
+  // FLOP_MAX_BITS, by default the flow's memory limit, stay in flops, and
+  // larger ones are tiled from the platform's 1R1W register files, banked on
+  // the upper address bits. A unit lowers the limit for a small array whose
+  // flops and read multiplexer would be larger than a register file.
 
   if (DEPTH * WIDTH <= FLOP_MAX_BITS) begin : g_flops
     logic [WIDTH-1:0] mem[DEPTH];
