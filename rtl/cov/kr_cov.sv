@@ -29,6 +29,9 @@ module kr_cov
   localparam int L_MIN = 8;
   localparam int SMP_W = 18;
   localparam int SUM_W = SMP_W + 1;
+  localparam int ELEM_W = 2 * SMP_W;
+  localparam int ELEM_DEPTH = D_MAX * M_MAX;
+  localparam int ELEM_ADDR_W = $clog2(ELEM_DEPTH);
   localparam int ACC_W = 48;
   localparam int NMAC = 4;
   localparam int UNIT_W = $clog2(NMAC);
@@ -78,41 +81,85 @@ module kr_cov
   // Sizes
   // ==========================================================================
 
+  logic   [      IDX_W:0] load_m_count;
+  logic                   load_l16;
+  logic   [      IDX_W:0] load_l_count;
+  logic   [DOP_ROW_W-1:0] load_d_count;
   logic   [      IDX_W:0] m_count;
   logic                   l16;
   logic   [      IDX_W:0] l_count;
   logic   [      IDX_W:0] p_count;
   logic   [DOP_ROW_W-1:0] d_count;
 
-  assign m_count = (i_log2_naz >= LOG2_NAZ_W'(IDX_W)) ? (IDX_W + 1)'(M_MAX) : (IDX_W + 1)'(1) << i_log2_naz;
-  assign l16 = (m_count == (IDX_W + 1)'(M_MAX));
-  assign l_count = l16 ? (IDX_W + 1)'(L_MAX) : (IDX_W + 1)'(L_MIN);
-  assign p_count = (m_count > l_count) ? m_count - l_count + (IDX_W + 1)'(1) : (IDX_W + 1)'(1);
-  assign d_count = i_dop_avg ? DOP_ROW_W'(DOP_ROWS_AVG) : DOP_ROW_W'(1);
+  assign load_m_count = (i_log2_naz >= LOG2_NAZ_W'(IDX_W)) ? (IDX_W + 1)'(M_MAX) :
+      (IDX_W + 1)'(1) << i_log2_naz;
+  assign load_l16 = (load_m_count == (IDX_W + 1)'(M_MAX));
+  assign load_l_count = load_l16 ? (IDX_W + 1)'(L_MAX) : (IDX_W + 1)'(L_MIN);
+  assign load_d_count = i_dop_avg ? DOP_ROW_W'(DOP_ROWS_AVG) : DOP_ROW_W'(1);
+
+  // The loader counts with the sizes at the inputs. Every later step uses a
+  // registered copy, which keeps the size inputs off the sequencing paths and
+  // has settled long before the last beat of a request.
+  always_ff @(posedge i_clk) begin
+    m_count <= load_m_count;
+    l16 <= load_l16;
+    l_count <= load_l_count;
+    p_count <= (load_m_count > load_l_count) ?
+        load_m_count - load_l_count + (IDX_W + 1)'(1) : (IDX_W + 1)'(1);
+    d_count <= load_d_count;
+  end
 
   // ==========================================================================
   // Element buffer
   // ==========================================================================
 
-  logic signed [    SMP_W-1:0] x_re        [D_MAX][M_MAX];
-  logic signed [    SMP_W-1:0] x_im        [D_MAX][M_MAX];
-  logic                        load_beat;
-  logic                        loading_r;
-  logic        [DOP_ROW_W-1:0] next_dop_r;
-  logic        [    IDX_W-1:0] next_elem_r;
+  logic                   load_beat;
+  logic                   loading_r;
+  logic [  DOP_ROW_W-1:0] next_dop_r;
+  logic [      IDX_W-1:0] next_elem_r;
+  logic                   fetch_en;
+  logic [     ELEM_W-1:0] fetch_data;
+  logic [  DOP_ROW_W-1:0] dop_r;
+  logic [        IDX_W:0] fetch_r;
+  logic                   store_en_r;
+  logic [ELEM_ADDR_W-1:0] store_addr_r;
+  logic [     ELEM_W-1:0] store_data_r;
 
-  logic                        unused_ref;
+  logic                   unused_ref;
 
   assign o_ref_ready = i_rst_n && !i_flush && (state_r == ST_LOAD);
   assign unused_ref  = ^{i_ref.exp, i_ref.az_fft, i_ref.el_fft, i_ref.snr, i_ref.det};
   assign load_beat   = i_ref_valid && o_ref_ready;
 
+  // The write is registered to keep the input ports off the register file,
+  // whose hold time exceeds their minimum input delay
   always_ff @(posedge i_clk) begin
-    if (load_beat) begin
-      x_re[i_ref.dop][i_ref.elem] <= i_ref.re;
-      x_im[i_ref.dop][i_ref.elem] <= i_ref.im;
+    if (!i_rst_n || i_flush) begin
+      store_en_r <= 1'b0;
+    end else begin
+      store_en_r <= load_beat;
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    store_addr_r <= {i_ref.dop, i_ref.elem};
+    store_data_r <= {i_ref.im, i_ref.re};
+  end
+
+  // Elements of every Doppler row, addressed by row and element
+  kr_ram_1r1w #(
+      .DEPTH        (ELEM_DEPTH),
+      .WIDTH        (ELEM_W),
+      .FLOP_MAX_BITS(0)
+  ) u_elem_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (store_en_r),
+      .i_wr_addr(store_addr_r),
+      .i_wr_data(store_data_r),
+      .i_rd_en  (fetch_en),
+      .i_rd_addr({dop_r, fetch_r[IDX_W-1:0]}),
+      .o_rd_data(fetch_data)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -124,7 +171,7 @@ module kr_cov
       if (i_ref.last) begin
         next_dop_r  <= '0;
         next_elem_r <= '0;
-      end else if ((IDX_W + 1)'(next_elem_r) == m_count - (IDX_W + 1)'(1)) begin
+      end else if ((IDX_W + 1)'(next_elem_r) == load_m_count - (IDX_W + 1)'(1)) begin
         next_dop_r  <= next_dop_r + 1'b1;
         next_elem_r <= '0;
       end else begin
@@ -137,15 +184,17 @@ module kr_cov
   // Subarray window and real-basis vector
   // ==========================================================================
 
-  logic signed [    SMP_W-1:0] row_re       [M_MAX];
-  logic signed [    SMP_W-1:0] row_im       [M_MAX];
-  logic signed [    SUM_W-1:0] zs_re        [L_MAX];
-  logic signed [    SUM_W-1:0] zs_im        [L_MAX];
-  logic signed [    SMP_W-1:0] z_re         [L_MAX];
-  logic signed [    SMP_W-1:0] z_im         [L_MAX];
-  logic        [DOP_ROW_W-1:0] dop_r;
-  logic        [      IDX_W:0] sub_r;
-  logic                        first_pass_r;
+  logic signed [SMP_W-1:0] row_re        [M_MAX];
+  logic signed [SMP_W-1:0] row_im        [M_MAX];
+  logic signed [SUM_W-1:0] zs_re         [L_MAX];
+  logic signed [SUM_W-1:0] zs_im         [L_MAX];
+  logic signed [SMP_W-1:0] z_re          [L_MAX];
+  logic signed [SMP_W-1:0] z_im          [L_MAX];
+  logic        [  IDX_W:0] sub_r;
+  logic                    first_pass_r;
+  logic                    fetch_valid_r;
+  logic                    fetch_keep_r;
+  logic                    row_done;
 
   // Halve with convergent rounding and saturate to the sample width
   function automatic logic signed [SMP_W-1:0] round_half(input logic signed [SUM_W-1:0] value);
@@ -159,12 +208,35 @@ module kr_cov
     return halved[SMP_W-1:0];
   endfunction
 
+  // Row fetch, one element a cycle shifted in at the top, zero past the
+  // row length
+  assign fetch_en = (state_r == ST_ROW) && !fetch_r[IDX_W];
+  assign row_done = (state_r == ST_ROW) && fetch_r[IDX_W];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      fetch_r       <= '0;
+      fetch_valid_r <= 1'b0;
+    end else begin
+      fetch_r       <= fetch_en ? fetch_r + 1'b1 : '0;
+      fetch_valid_r <= fetch_en;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    fetch_keep_r <= fetch_r < m_count;
+  end
+
   always_ff @(posedge i_clk) begin
     case (state_r)
       ST_ROW: begin
-        for (int k = 0; k < M_MAX; k++) begin
-          row_re[k] <= ((IDX_W + 1)'(k) < m_count) ? x_re[dop_r][k] : '0;
-          row_im[k] <= ((IDX_W + 1)'(k) < m_count) ? x_im[dop_r][k] : '0;
+        if (fetch_valid_r) begin
+          for (int k = 0; k < M_MAX - 1; k++) begin
+            row_re[k] <= row_re[k+1];
+            row_im[k] <= row_im[k+1];
+          end
+          row_re[M_MAX-1] <= fetch_keep_r ? fetch_data[SMP_W-1:0] : '0;
+          row_im[M_MAX-1] <= fetch_keep_r ? fetch_data[ELEM_W-1:SMP_W] : '0;
         end
       end
       ST_ZSUM: begin
@@ -217,15 +289,19 @@ module kr_cov
   // Pair issue
   // ==========================================================================
 
-  pair_t              pair_r;
-  pair_t              pair       [NMAC+1];
-  logic  [WORD_W-1:0] word_r;
-  logic  [  NMAC-1:0] issue;
-  logic               pass_done;
-  logic  [ ACC_W-1:0] mac_rd_data[  NMAC];
-  logic  [  NMAC-1:0] mac_busy;
-  logic               rd_en;
-  logic  [WORD_W-1:0] rd_word;
+  pair_t                    pair_r;
+  pair_t                    pair       [NMAC+1];
+  logic        [WORD_W-1:0] word_r;
+  logic        [  NMAC-1:0] issue;
+  logic                     pass_done;
+  logic        [ ACC_W-1:0] mac_rd_data[  NMAC];
+  logic                     mac_busy;
+  logic signed [ SMP_W-1:0] a_re       [  NMAC];
+  logic signed [ SMP_W-1:0] a_im       [  NMAC];
+  logic signed [ SMP_W-1:0] b_re       [  NMAC];
+  logic signed [ SMP_W-1:0] b_im       [  NMAC];
+  logic                     rd_en;
+  logic        [WORD_W-1:0] rd_word;
 
   function automatic pair_t next_pair(input pair_t current, input logic [IDX_W:0] length);
     pair_t result;
@@ -259,28 +335,38 @@ module kr_cov
     end
   end
 
-  for (genvar u = 0; u < NMAC; u++) begin : g_mac
-    kr_cov_mac #(
-        .SMP_W(SMP_W),
-        .ACC_W(ACC_W),
-        .DEPTH(ACC_DEPTH)
-    ) u_mac (
-        .i_clk    (i_clk),
-        .i_rst_n  (i_rst_n),
-        .i_flush  (i_flush),
-        .i_issue  (issue[u]),
-        .i_first  (first_pass_r),
-        .i_addr   (word_r),
-        .i_a_re   (z_re[pair[u].i[L_IDX_W-1:0]]),
-        .i_a_im   (z_im[pair[u].i[L_IDX_W-1:0]]),
-        .i_b_re   (z_re[pair[u].j[L_IDX_W-1:0]]),
-        .i_b_im   (z_im[pair[u].j[L_IDX_W-1:0]]),
-        .i_rd_en  (rd_en),
-        .i_rd_addr(rd_word),
-        .o_rd_data(mac_rd_data[u]),
-        .o_busy   (mac_busy[u])
-    );
+  always_comb begin
+    for (int u = 0; u < NMAC; u++) begin
+      a_re[u] = z_re[pair[u].i[L_IDX_W-1:0]];
+      a_im[u] = z_im[pair[u].i[L_IDX_W-1:0]];
+      b_re[u] = z_re[pair[u].j[L_IDX_W-1:0]];
+      b_im[u] = z_im[pair[u].j[L_IDX_W-1:0]];
+    end
   end
+
+  // The triangle holds a whole number of words at both lengths, so the units
+  // always take pairs together
+  kr_cov_mac #(
+      .NMAC (NMAC),
+      .SMP_W(SMP_W),
+      .ACC_W(ACC_W),
+      .DEPTH(ACC_DEPTH)
+  ) u_mac (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_flush  (i_flush),
+      .i_issue  (issue[0]),
+      .i_first  (first_pass_r),
+      .i_addr   (word_r),
+      .i_a_re   (a_re),
+      .i_a_im   (a_im),
+      .i_b_re   (b_re),
+      .i_b_im   (b_im),
+      .i_rd_en  (rd_en),
+      .i_rd_addr(rd_word),
+      .o_rd_data(mac_rd_data),
+      .o_busy   (mac_busy)
+  );
 
   // ==========================================================================
   // Sequencing
@@ -312,8 +398,10 @@ module kr_cov
           end
         end
         ST_ROW: begin
-          state_r <= ST_ZSUM;
-          sub_r   <= '0;
+          if (row_done) begin
+            state_r <= ST_ZSUM;
+            sub_r   <= '0;
+          end
         end
         ST_ZSUM: state_r <= ST_ZRND;
         ST_ZRND: state_r <= ST_MAC;
@@ -478,7 +566,7 @@ module kr_cov
   );
 
   assign o_idle = (state_r == ST_LOAD) && !loading_r && !o_mat_valid &&
-                  (fifo_count == '0) && (inflight_r == '0) && (mac_busy == '0);
+                  (fifo_count == '0) && (inflight_r == '0) && !mac_busy;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -487,8 +575,11 @@ module kr_cov
                    load_beat |-> i_ref.dop == next_dop_r && i_ref.elem == next_elem_r);
   a_load_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-                   load_beat |-> i_ref.last == (next_dop_r == d_count - 1'b1 &&
-                   (IDX_W + 1)'(next_elem_r) == m_count - (IDX_W + 1)'(1)));
+                   load_beat |-> i_ref.last == (next_dop_r == load_d_count - 1'b1 &&
+                   (IDX_W + 1)'(next_elem_r) == load_m_count - (IDX_W + 1)'(1)));
+  a_sizes_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+                   load_beat && i_ref.last |-> m_count == load_m_count && d_count == load_d_count);
   a_fifo_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) fifo_push |-> fifo_ready);
   a_mat_hold :
@@ -498,7 +589,12 @@ module kr_cov
   ));
   a_readout_after_drain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-                   state_r == ST_OUT |-> mac_busy == '0);
+                   state_r == ST_OUT |-> !mac_busy);
+  a_fetch_after_store :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+                   fetch_en && store_en_r |-> store_addr_r != {dop_r, fetch_r[IDX_W-1:0]});
+  a_issue_together :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) issue == '0 || issue == '1);
 `endif
 
 endmodule

@@ -1,8 +1,9 @@
 // ============================================================================
-// kr_cov_mac.sv : covariance multiply-accumulate unit
+// kr_cov_mac.sv : covariance multiply-accumulate units
 // ============================================================================
 
 module kr_cov_mac #(
+    parameter int NMAC   = 4,
     parameter int SMP_W  = 18,
     parameter int ACC_W  = 48,
     parameter int DEPTH  = 64,
@@ -11,18 +12,18 @@ module kr_cov_mac #(
     input  logic                     i_clk,
     input  logic                     i_rst_n,
     input  logic                     i_flush,
-    // Pair issue
+    // Pair issue, one pair per unit
     input  logic                     i_issue,
     input  logic                     i_first,
     input  logic        [ADDR_W-1:0] i_addr,
-    input  logic signed [ SMP_W-1:0] i_a_re,
-    input  logic signed [ SMP_W-1:0] i_a_im,
-    input  logic signed [ SMP_W-1:0] i_b_re,
-    input  logic signed [ SMP_W-1:0] i_b_im,
+    input  logic signed [ SMP_W-1:0] i_a_re   [NMAC],
+    input  logic signed [ SMP_W-1:0] i_a_im   [NMAC],
+    input  logic signed [ SMP_W-1:0] i_b_re   [NMAC],
+    input  logic signed [ SMP_W-1:0] i_b_im   [NMAC],
     // Read-out
     input  logic                     i_rd_en,
     input  logic        [ADDR_W-1:0] i_rd_addr,
-    output logic        [ ACC_W-1:0] o_rd_data,
+    output logic        [ ACC_W-1:0] o_rd_data[NMAC],
     output logic                     o_busy
 );
 
@@ -30,108 +31,132 @@ module kr_cov_mac #(
   localparam int HALF_W = ACC_W / 2;
   localparam int PHI_W = PROD_W - HALF_W;
   localparam int SHI_W = PHI_W + 2;
+  localparam int RAM_W = NMAC * ACC_W;
+
+  // Pipeline stages of a pair
+  localparam int READ_STAGE = 1;
+  localparam int ACC_STAGE = 3;
+  localparam int WRITE_STAGE = 5;
+  localparam int STAGES = WRITE_STAGE + 1;
 
   // ==========================================================================
-  // Pipeline registers
+  // Pipeline control
   // ==========================================================================
 
-  logic                     valid_r      [5];
-  logic                     first_r      [3];
-  logic        [ADDR_W-1:0] addr_r       [5];
+  // Every unit takes a pair in the same cycle and writes the same word, so
+  // one control pipeline and one RAM word serve all of them.
+  logic              valid_r     [       STAGES];
+  logic              first_r     [ACC_STAGE + 1];
+  logic [ADDR_W-1:0] addr_r      [       STAGES];
+  logic              ram_rd_en;
+  logic [ADDR_W-1:0] ram_rd_addr;
+  logic [ RAM_W-1:0] ram_rd_data;
+  logic [ RAM_W-1:0] acc_old_r;
+  logic [ RAM_W-1:0] ram_wr_data;
 
-  logic signed [ SMP_W-1:0] a_re_r;
-  logic signed [ SMP_W-1:0] a_im_r;
-  logic signed [ SMP_W-1:0] b_re_r;
-  logic signed [ SMP_W-1:0] b_im_r;
-  logic signed [PROD_W-1:0] prod_re_r;
-  logic signed [PROD_W-1:0] prod_im_r;
-  logic        [  HALF_W:0] sum_lo_r;
-  logic signed [ PHI_W-1:0] prod_re_hi_r;
-  logic signed [ PHI_W-1:0] prod_im_hi_r;
-  logic signed [ SHI_W-1:0] sum_hi_r;
-  logic        [  HALF_W:0] acc_lo_r;
-  logic signed [HALF_W-1:0] acc_hi_r;
-  logic        [ ACC_W-1:0] acc_new_r;
-
-  logic                     ram_rd_en;
-  logic        [ADDR_W-1:0] ram_rd_addr;
-  logic        [ ACC_W-1:0] ram_rd_data;
-  logic        [ ACC_W-1:0] acc_old;
-
-  assign o_busy = valid_r[0] || valid_r[1] || valid_r[2] || valid_r[3] || valid_r[4];
+  always_comb begin
+    o_busy = 1'b0;
+    for (int k = 0; k < STAGES; k++) o_busy = o_busy || valid_r[k];
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      for (int k = 0; k < 5; k++) valid_r[k] <= 1'b0;
+      for (int k = 0; k < STAGES; k++) valid_r[k] <= 1'b0;
     end else begin
       valid_r[0] <= i_issue;
-      for (int k = 1; k < 5; k++) valid_r[k] <= valid_r[k-1];
+      for (int k = 1; k < STAGES; k++) valid_r[k] <= valid_r[k-1];
     end
   end
 
   always_ff @(posedge i_clk) begin
     first_r[0] <= i_first;
     addr_r[0]  <= i_addr;
-    for (int k = 1; k < 3; k++) first_r[k] <= first_r[k-1];
-    for (int k = 1; k < 5; k++) addr_r[k] <= addr_r[k-1];
+    for (int k = 1; k <= ACC_STAGE; k++) first_r[k] <= first_r[k-1];
+    for (int k = 1; k < STAGES; k++) addr_r[k] <= addr_r[k-1];
+  end
+
+  // The register file output is registered before the accumulation add
+  always_ff @(posedge i_clk) begin
+    acc_old_r <= ram_rd_data;
   end
 
   // ==========================================================================
-  // Operands and products
+  // Units
   // ==========================================================================
 
-  always_ff @(posedge i_clk) begin
-    a_re_r    <= i_a_re;
-    a_im_r    <= i_a_im;
-    b_re_r    <= i_b_re;
-    b_im_r    <= i_b_im;
-    prod_re_r <= a_re_r * b_re_r;
-    prod_im_r <= a_im_r * b_im_r;
-  end
+  for (genvar u = 0; u < NMAC; u++) begin : g_unit
+    logic signed [ SMP_W-1:0] a_re_r;
+    logic signed [ SMP_W-1:0] a_im_r;
+    logic signed [ SMP_W-1:0] b_re_r;
+    logic signed [ SMP_W-1:0] b_im_r;
+    logic signed [PROD_W-1:0] prod_re_r;
+    logic signed [PROD_W-1:0] prod_im_r;
+    logic        [  HALF_W:0] sum_lo_r;
+    logic        [HALF_W-1:0] sum_lo_d_r;
+    logic signed [ SHI_W-1:0] sum_hi_d_r;
+    logic signed [ PHI_W-1:0] prod_re_hi_r;
+    logic signed [ PHI_W-1:0] prod_im_hi_r;
+    logic signed [ SHI_W-1:0] sum_hi_r;
+    logic        [  HALF_W:0] acc_lo_r;
+    logic signed [HALF_W-1:0] acc_hi_r;
+    logic        [ ACC_W-1:0] acc_new_r;
+    logic        [ ACC_W-1:0] acc_old;
 
-  // ==========================================================================
-  // Product sum, low then high half
-  // ==========================================================================
+    // Operands and products
+    always_ff @(posedge i_clk) begin
+      a_re_r    <= i_a_re[u];
+      a_im_r    <= i_a_im[u];
+      b_re_r    <= i_b_re[u];
+      b_im_r    <= i_b_im[u];
+      prod_re_r <= a_re_r * b_re_r;
+      prod_im_r <= a_im_r * b_im_r;
+    end
 
-  always_ff @(posedge i_clk) begin
-    sum_lo_r     <= {1'b0, prod_re_r[HALF_W-1:0]} + {1'b0, prod_im_r[HALF_W-1:0]};
-    prod_re_hi_r <= prod_re_r[PROD_W-1:HALF_W];
-    prod_im_hi_r <= prod_im_r[PROD_W-1:HALF_W];
-  end
+    // Product sum, low then high half
+    always_ff @(posedge i_clk) begin
+      sum_lo_r     <= {1'b0, prod_re_r[HALF_W-1:0]} + {1'b0, prod_im_r[HALF_W-1:0]};
+      prod_re_hi_r <= prod_re_r[PROD_W-1:HALF_W];
+      prod_im_hi_r <= prod_im_r[PROD_W-1:HALF_W];
+    end
 
-  // ==========================================================================
-  // Accumulation, low then high half
-  // ==========================================================================
+    always_ff @(posedge i_clk) begin
+      sum_hi_r   <= SHI_W'(prod_re_hi_r) + SHI_W'(prod_im_hi_r) + SHI_W'(sum_lo_r[HALF_W]);
+      sum_lo_d_r <= sum_lo_r[HALF_W-1:0];
+    end
 
-  assign acc_old = first_r[2] ? '0 : ram_rd_data;
+    // Accumulation, low then high half
+    assign acc_old = first_r[ACC_STAGE] ? '0 : acc_old_r[u*ACC_W+:ACC_W];
 
-  always_ff @(posedge i_clk) begin
-    sum_hi_r <= SHI_W'(prod_re_hi_r) + SHI_W'(prod_im_hi_r) + SHI_W'(sum_lo_r[HALF_W]);
-    acc_lo_r <= {1'b0, acc_old[HALF_W-1:0]} + {1'b0, sum_lo_r[HALF_W-1:0]};
-    acc_hi_r <= acc_old[ACC_W-1:HALF_W];
-  end
+    always_ff @(posedge i_clk) begin
+      sum_hi_d_r <= sum_hi_r;
+      acc_lo_r   <= {1'b0, acc_old[HALF_W-1:0]} + {1'b0, sum_lo_d_r};
+      acc_hi_r   <= acc_old[ACC_W-1:HALF_W];
+    end
 
-  always_ff @(posedge i_clk) begin
-    acc_new_r[HALF_W-1:0] <= acc_lo_r[HALF_W-1:0];
-    acc_new_r[ACC_W-1:HALF_W] <= acc_hi_r + HALF_W'(sum_hi_r) + HALF_W'(acc_lo_r[HALF_W]);
+    always_ff @(posedge i_clk) begin
+      acc_new_r[HALF_W-1:0] <= acc_lo_r[HALF_W-1:0];
+      acc_new_r[ACC_W-1:HALF_W] <= acc_hi_r + HALF_W'(sum_hi_d_r) + HALF_W'(acc_lo_r[HALF_W]);
+    end
+
+    assign ram_wr_data[u*ACC_W+:ACC_W] = acc_new_r;
+    assign o_rd_data[u] = ram_rd_data[u*ACC_W+:ACC_W];
   end
 
   // ==========================================================================
   // Accumulator RAM
   // ==========================================================================
 
-  assign ram_rd_en   = (valid_r[1] && !first_r[1]) || i_rd_en;
-  assign ram_rd_addr = valid_r[1] ? addr_r[1] : i_rd_addr;
-  assign o_rd_data   = ram_rd_data;
+  assign ram_rd_en   = (valid_r[READ_STAGE] && !first_r[READ_STAGE]) || i_rd_en;
+  assign ram_rd_addr = valid_r[READ_STAGE] ? addr_r[READ_STAGE] : i_rd_addr;
 
   kr_ram_1r1w #(
       .DEPTH(DEPTH),
-      .WIDTH(ACC_W)
+      .WIDTH(RAM_W)
   ) u_acc_ram (
       .i_clk    (i_clk),
-      .i_wr_en  (valid_r[4]),
-      .i_wr_addr(addr_r[4]),
-      .i_wr_data(acc_new_r),
+      .i_wr_en  (valid_r[WRITE_STAGE]),
+      .i_wr_addr(addr_r[WRITE_STAGE]),
+      .i_wr_data(ram_wr_data),
       .i_rd_en  (ram_rd_en),
       .i_rd_addr(ram_rd_addr),
       .o_rd_data(ram_rd_data)
@@ -140,13 +165,14 @@ module kr_cov_mac #(
   // Assertions
 `ifndef SYNTHESIS
   a_readout_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_en |-> !valid_r[1]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_en |-> !valid_r[READ_STAGE]);
   a_no_rmw_overlap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   valid_r[1] && !first_r[1] |->
-                   !(valid_r[2] && addr_r[2] == addr_r[1]) &&
-                   !(valid_r[3] && addr_r[3] == addr_r[1]) &&
-                   !(valid_r[4] && addr_r[4] == addr_r[1]));
+                   valid_r[READ_STAGE] && !first_r[READ_STAGE] |->
+                   !(valid_r[2] && addr_r[2] == addr_r[READ_STAGE]) &&
+                   !(valid_r[3] && addr_r[3] == addr_r[READ_STAGE]) &&
+                   !(valid_r[4] && addr_r[4] == addr_r[READ_STAGE]) &&
+                   !(valid_r[WRITE_STAGE] && addr_r[WRITE_STAGE] == addr_r[READ_STAGE]));
 `endif
 
 endmodule
