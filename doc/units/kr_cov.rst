@@ -15,18 +15,31 @@ modules are listed below.
 Module              Content
 =================== ==========================================================
 kr_cov              Element buffer, subarray sequencing, matrix read-out
-kr_cov_mac          One multiply-accumulate unit with its accumulator RAM
+kr_cov_mac          Four multiply-accumulate units and their accumulator RAM
 kr_cov_float        Fixed-point to solver float conversion
 =================== ==========================================================
 
 A request is handled in three phases. The elements are written into a buffer
 of D rows by 32 elements. They arrive row by row, ``dop`` = 0 to D-1, each
-row with ``elem`` = 0 to M-1, and ``last`` is set on the final beat only. The four multiply-accumulate units then sweep every
-subarray of every row, and finally the matrix is read out row by row through
-the float converter. Each phase runs at full rate, and the output waits only
-for ``kr_jac``. The solver accepts a new matrix while it solves the one
-before, so the covariance of the next request is formed during the current
-solve.
+row with ``elem`` = 0 to M-1, and ``last`` is set on the final beat only. The
+four multiply-accumulate units then sweep every subarray of every row, and
+finally the matrix is read out row by row through the float converter. Each
+phase runs at full rate, and the output waits only for ``kr_jac``. The solver
+accepts a new matrix while it solves the one before, so the covariance of the
+next request is formed during the current solve.
+
+Both arrays of the unit are register files behind ``kr_ram_1r1w``, as listed
+below. Neither holds control state, and every word is written in a request
+before it is read, so their contents after reset do not matter.
+
+=================== ============ ==============================================
+RAM                 Size         Content
+=================== ============ ==============================================
+Element buffer      96 x 36      Samples of every row, at {dop, elem}, on one
+                                 register file of 128 x 64
+Accumulators        34 x 192     One 48-bit accumulator per unit in each word,
+                                 on three register files of 64 x 64
+=================== ============ ==============================================
 
 2 Ports
 =======
@@ -132,17 +145,25 @@ and after a flush, and increments per matrix (modulo 2^16).
 
 The L(L+1)/2 upper-triangle pairs are numbered t = 0, 1, ... in row-major
 order, (0, 0), (0, 1), ..., (0, L-1), (1, 1), and so on. Unit u (u = 0 to 3)
-takes the pairs with t mod 4 = u and keeps C(i, j) at word t / 4 of its own
-accumulator RAM. One pass forms z of one subarray in two cycles (sums, then
+takes the pairs with t mod 4 = u and keeps C(i, j) in its own field of word
+t / 4 of the accumulator RAM. Both 136 and 36 pairs fill whole words, so the
+four units always take pairs in the same cycle and share one read and one
+write per cycle. One pass forms z of one subarray in two cycles (sums, then
 rounding) and then issues one pair per unit per cycle, 34 cycles for L = 16
-(the last cycle of units 0 and 1 only) and 9 cycles for L = 8. The first
-pass of a request writes the products instead of adding them, so the
-accumulators need no clearing.
+and 9 cycles for L = 8. The first pass of a request writes the products
+instead of adding them, so the accumulators need no clearing.
 
 Each unit holds one 18x18 multiply per stage, and the 37-bit product sum and
 the 48-bit accumulation are split into 24-bit halves over two stages each.
-Pass p of a row starts one cycle after the last issue of pass p - 1, so the
-write of an accumulator word is always complete before its next read.
+The accumulator word is registered after the register file before it is
+added, so a word is read two cycles after its pair enters the unit and
+written four cycles later. Pass p of a row starts three cycles after the last
+issue of pass p - 1, and a pass has at least nine words, so the write of an
+accumulator word is always complete before its next read.
+
+A row is fetched from the element buffer into a 32-element window one element
+per cycle, with elements M to 31 set to zero. Each later subarray of the row
+shifts the window by one element.
 
 7 Timing
 ========
@@ -153,6 +174,7 @@ The cycles per request are given below, for D rows.
 Phase                            Cycles
 ================================ ============================================
 Element input                    D x M, at one beat per cycle
+Row fetch                        33 per row, so 99 for D = 3
 Subarray passes                  D x P x (2 + ceil(L(L+1)/8)), so 1,836 for
                                  M = 32 and D = 3
 Pipeline drain                   8
