@@ -24,7 +24,7 @@ kr_afft_ref         Row store and the refinement request stream
 kr_afft_sdf         Radix-2 single-delay-feedback FFT, 1 to 128 points
 kr_afft_sdf_stage   One butterfly stage with its delay line and twiddle
 kr_afft_twiddle     Twiddle table, 64 entries of exp(-2 pi j i / 128)
-kr_afft_div         Pipelined shift-subtract divider
+kr_afft_div         Shift-subtract divider, one quotient bit per cycle
 kr_cmul             Pipelined complex multiply with convergent rounding
 =================== ==========================================================
 
@@ -50,7 +50,8 @@ Row store           2048 x 108   Grid elements 0 to 31 of every row of four
                                  detections with their n-1 and n+1 values,
                                  at {slot, el, elem}
 SDF delay lines     2 to 64      One per stage of span 2 or more, in both
-                    entries      engines
+                    entries      engines. Lines of 8 entries and more are
+                                 register files, the shorter ones flops
 =================== ============ =============================================
 
 The ports of the unit are listed below. Every stream is valid/ready.
@@ -105,6 +106,10 @@ rounded to the nearest integer. Results saturate to 18 bits, which never
 happens for inputs of magnitude 2^17 or less. One transform is therefore the
 DFT scaled by 1/N. It leaves the pipeline in bit-reversed order, and the
 engines write it back in natural order.
+
+The stages of span 2 and 1 only use W = 65536 and W = -65536j. They swap I and
+Q and negate with saturation instead of multiplying, which gives the same
+result as the rounded product, and keep the multiply latency.
 
 3.2 Azimuth and elevation
 -------------------------
@@ -272,7 +277,7 @@ detection it feeds zeros until every sample of that detection has left the
 transform, about Naz + 6 La cycles, and then restarts the transform so the
 next detection begins on a block boundary. The elevation engine reads one
 sample per cycle and flushes the same way. The post stage takes about
-Naz + 40 cycles per detection and overlaps the next detection's transforms.
+Naz + 55 cycles per detection and overlaps the next detection's transforms.
 A detection sent for refinement holds the post stage for about D x M + 4 more
 cycles while ``i_ref_ready`` is high, at most 100 cycles with Doppler
 averaging, so a frame in which every detection is sent keeps the same

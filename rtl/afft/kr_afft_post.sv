@@ -307,6 +307,7 @@ module kr_afft_post
   // Divider, azimuth then elevation; the tag carries dimension, sign and a
   // zero denominator
   logic                        div_valid;
+  logic                        div_ready;
   logic        [    DEN_W-1:0] div_num;
   logic        [    DEN_W-1:0] div_den;
   logic        [DIV_TAG_W-1:0] div_tag;
@@ -333,6 +334,7 @@ module kr_afft_post
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n && !i_abort),
       .i_valid(div_valid),
+      .o_ready(div_ready),
       .i_num  (div_num),
       .i_den  (div_den),
       .i_tag  (div_tag),
@@ -459,8 +461,8 @@ module kr_afft_post
         POST_NORM:   if (!read_valid_r && !data_valid_r) state_r <= POST_SUM;
         POST_SUM:    state_r <= POST_DEN;
         POST_DEN:    state_r <= POST_DIV_AZ;
-        POST_DIV_AZ: state_r <= POST_DIV_EL;
-        POST_DIV_EL: state_r <= POST_WAIT;
+        POST_DIV_AZ: if (div_ready) state_r <= POST_DIV_EL;
+        POST_DIV_EL: if (div_ready) state_r <= POST_WAIT;
         POST_WAIT:   if (el_ready_r) state_r <= POST_ANGLE;
         POST_ANGLE:  state_r <= POST_ROUND;
         POST_ROUND:  state_r <= POST_PLACE;

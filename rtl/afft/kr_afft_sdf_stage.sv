@@ -27,6 +27,9 @@ module kr_afft_sdf_stage
   localparam int DATA_W = SMP_W;
   localparam int WIDE_W = SMP_W + 1;
   localparam int CMUL_LATENCY = 4;
+  localparam int REGFILE_MIN_SPAN = 8;
+  localparam int ROTATE_SPAN_LOG2_MAX = 1;
+  localparam int FLOP_LINE_MAX_BITS = 4096;
   localparam int ENTRY_W = 1 + USER_W + 2 * WIDE_W;
 
   typedef struct packed {
@@ -92,9 +95,12 @@ module kr_afft_sdf_stage
       end
     end
 
+    // Lines of eight words and more go on a register file, which is smaller
+    // than their flops and read multiplexer
     kr_ram_1r1w #(
-        .DEPTH(SPAN),
-        .WIDTH(ENTRY_W)
+        .DEPTH        (SPAN),
+        .WIDTH        (ENTRY_W),
+        .FLOP_MAX_BITS((SPAN >= REGFILE_MIN_SPAN) ? 0 : FLOP_LINE_MAX_BITS)
     ) u_delay (
         .i_clk    (i_clk),
         .i_wr_en  (step),
@@ -171,43 +177,86 @@ module kr_afft_sdf_stage
     return rounded[DATA_W-1:0];
   endfunction
 
-  logic signed [         DATA_W-1:0] half_re_r;
-  logic signed [         DATA_W-1:0] half_im_r;
-  logic        [TWIDDLE_INDEX_W-1:0] half_index_r;
-  logic signed [         DATA_W-1:0] twiddle_re;
-  logic signed [         DATA_W-1:0] twiddle_im;
-  logic signed [         DATA_W-1:0] product_re;
-  logic signed [         DATA_W-1:0] product_im;
+  function automatic logic signed [DATA_W-1:0] negate(input logic signed [DATA_W-1:0] value);
+    if (value == {1'b1, {(DATA_W - 1) {1'b0}}}) return {1'b0, {(DATA_W - 1) {1'b1}}};
+    return -value;
+  endfunction
+
+  logic signed [DATA_W-1:0] half_re_r;
+  logic signed [DATA_W-1:0] half_im_r;
+  logic signed [DATA_W-1:0] product_re;
+  logic signed [DATA_W-1:0] product_im;
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
-      half_re_r    <= halve(sum_r.re);
-      half_im_r    <= halve(sum_r.im);
-      half_index_r <= sum_index_r;
+      half_re_r <= halve(sum_r.re);
+      half_im_r <= halve(sum_r.im);
     end
   end
 
-  kr_afft_twiddle u_twiddle (
-      .i_index(half_index_r),
-      .o_re   (twiddle_re),
-      .o_im   (twiddle_im)
-  );
+  // The last two stages only use the twiddles 1 and -j, which a swap and a
+  // saturating negate give exactly as the multiply would, so they have none
+  if (SPAN_LOG2 > ROTATE_SPAN_LOG2_MAX) begin : g_multiply
+    logic signed [DATA_W-1:0] twiddle_re;
+    logic signed [DATA_W-1:0] twiddle_im;
+    logic signed [DATA_W-1:0] twiddle_re_r;
+    logic signed [DATA_W-1:0] twiddle_im_r;
 
-  kr_cmul #(
-      .A_W  (DATA_W),
-      .B_W  (DATA_W),
-      .SHIFT(16),
-      .OUT_W(DATA_W)
-  ) u_twiddle_mul (
-      .i_clk (i_clk),
-      .i_en  (i_en),
-      .i_a_re(half_re_r),
-      .i_a_im(half_im_r),
-      .i_b_re(twiddle_re),
-      .i_b_im(twiddle_im),
-      .o_re  (product_re),
-      .o_im  (product_im)
-  );
+    kr_afft_twiddle u_twiddle (
+        .i_index(sum_index_r),
+        .o_re   (twiddle_re),
+        .o_im   (twiddle_im)
+    );
+
+    // Looked up beside the halving, so the table is off the multiply path
+    always_ff @(posedge i_clk) begin
+      if (i_en) begin
+        twiddle_re_r <= twiddle_re;
+        twiddle_im_r <= twiddle_im;
+      end
+    end
+
+    kr_cmul #(
+        .A_W  (DATA_W),
+        .B_W  (DATA_W),
+        .SHIFT(16),
+        .OUT_W(DATA_W)
+    ) u_twiddle_mul (
+        .i_clk (i_clk),
+        .i_en  (i_en),
+        .i_a_re(half_re_r),
+        .i_a_im(half_im_r),
+        .i_b_re(twiddle_re_r),
+        .i_b_im(twiddle_im_r),
+        .o_re  (product_re),
+        .o_im  (product_im)
+    );
+  end else begin : g_rotate
+    logic signed [DATA_W-1:0] rotate_re_r  [CMUL_LATENCY];
+    logic signed [DATA_W-1:0] rotate_im_r  [CMUL_LATENCY];
+    logic                     minus_j_r;
+    logic                     unused_index;
+
+    assign unused_index = ^sum_index_r[TWIDDLE_INDEX_W-2:0];
+
+    always_ff @(posedge i_clk) begin
+      if (i_en) minus_j_r <= sum_index_r[TWIDDLE_INDEX_W-1];
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_en) begin
+        rotate_re_r[0] <= minus_j_r ? half_im_r : half_re_r;
+        rotate_im_r[0] <= minus_j_r ? negate(half_re_r) : half_im_r;
+        for (int stage = 1; stage < CMUL_LATENCY; stage++) begin
+          rotate_re_r[stage] <= rotate_re_r[stage-1];
+          rotate_im_r[stage] <= rotate_im_r[stage-1];
+        end
+      end
+    end
+
+    assign product_re = rotate_re_r[CMUL_LATENCY-1];
+    assign product_im = rotate_im_r[CMUL_LATENCY-1];
+  end
 
   // Valid and user follow the data through the halving and the multiply
   logic [CMUL_LATENCY:0] valid_pipe_r;
@@ -235,5 +284,14 @@ module kr_afft_sdf_stage
   assign o_user  = i_active ? user_pipe_r[CMUL_LATENCY] : i_user;
   assign o_re    = i_active ? product_re : i_re;
   assign o_im    = i_active ? product_im : i_im;
+
+  // Assertions
+`ifndef SYNTHESIS
+  if (SPAN_LOG2 <= ROTATE_SPAN_LOG2_MAX) begin : g_rotate_check
+    a_rotate_twiddle :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     sum_valid_r |-> sum_index_r[TWIDDLE_INDEX_W-2:0] == '0);
+  end
+`endif
 
 endmodule
