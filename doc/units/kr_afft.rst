@@ -108,8 +108,12 @@ DFT scaled by 1/N. It leaves the pipeline in bit-reversed order, and the
 engines write it back in natural order.
 
 The stages of span 2 and 1 only use W = 65536 and W = -65536j. They swap I and
-Q and negate with saturation instead of multiplying, which gives the same
-result as the rounded product, and keep the multiply latency.
+Q and negate with saturation instead of multiplying. The stage of span 4 also
+uses W = (C, -C) and (-C, -C) with C = 46341, so each of its product
+components is one sum or difference of I and Q scaled by C or 2^16. Both give
+exactly the rounded and saturated product of the equations above and keep
+its latency of four cycles, so only the stages of span 8 and more have a
+complex multiplier.
 
 3.2 Azimuth and elevation
 -------------------------

@@ -29,6 +29,11 @@ module kr_afft_sdf_stage
   localparam int CMUL_LATENCY = 4;
   localparam int REGFILE_MIN_SPAN = 8;
   localparam int ROTATE_SPAN_LOG2_MAX = 1;
+  localparam int EIGHTH_SPAN_LOG2 = 2;
+  localparam int TWIDDLE_SHIFT = 16;
+
+  // round(2^16 cos(pi/4)), entry 16 of the twiddle table
+  localparam logic [TWIDDLE_SHIFT-1:0] COS_EIGHTH = TWIDDLE_SHIFT'(46341);
   localparam int FLOP_LINE_MAX_BITS = 4096;
   localparam int ENTRY_W = 1 + USER_W + 2 * WIDE_W;
 
@@ -196,7 +201,7 @@ module kr_afft_sdf_stage
 
   // The last two stages only use the twiddles 1 and -j, which a swap and a
   // saturating negate give exactly as the multiply would, so they have none
-  if (SPAN_LOG2 > ROTATE_SPAN_LOG2_MAX) begin : g_multiply
+  if (SPAN_LOG2 > EIGHTH_SPAN_LOG2) begin : g_multiply
     logic signed [DATA_W-1:0] twiddle_re;
     logic signed [DATA_W-1:0] twiddle_im;
     logic signed [DATA_W-1:0] twiddle_re_r;
@@ -219,7 +224,7 @@ module kr_afft_sdf_stage
     kr_cmul #(
         .A_W  (DATA_W),
         .B_W  (DATA_W),
-        .SHIFT(16),
+        .SHIFT(TWIDDLE_SHIFT),
         .OUT_W(DATA_W)
     ) u_twiddle_mul (
         .i_clk (i_clk),
@@ -231,6 +236,95 @@ module kr_afft_sdf_stage
         .o_re  (product_re),
         .o_im  (product_im)
     );
+  end else if (SPAN_LOG2 == EIGHTH_SPAN_LOG2) begin : g_eighth
+    // The span-4 stage uses the twiddles 1, (C, -C), -j and (-C, -C) only.
+    // Each product component is then one input sum scaled by C or 2^16,
+    // exact before the same rounding and saturation as the multiply.
+    localparam int SUM_W = DATA_W + 1;
+    localparam int EXACT_W = SUM_W + TWIDDLE_SHIFT + 1;
+    localparam int FLOOR_W = EXACT_W - TWIDDLE_SHIFT;
+    localparam int QUARTER_W = 2;
+
+    logic        [QUARTER_W-1:0] quarter_r;
+    logic signed [    SUM_W-1:0] term_re_r;
+    logic signed [    SUM_W-1:0] term_im_r;
+    logic                        scaled_r;
+    logic signed [  EXACT_W-1:0] exact_re_r;
+    logic signed [  EXACT_W-1:0] exact_im_r;
+    logic signed [  FLOOR_W-1:0] floor_re_r;
+    logic signed [  FLOOR_W-1:0] floor_im_r;
+    logic                        up_re_r;
+    logic                        up_im_r;
+    logic signed [   DATA_W-1:0] eighth_re_r;
+    logic signed [   DATA_W-1:0] eighth_im_r;
+    logic                        unused_index;
+
+    assign unused_index = ^sum_index_r[TWIDDLE_INDEX_W-QUARTER_W-1:0];
+
+    function automatic logic signed [EXACT_W-1:0] scale(input logic signed [SUM_W-1:0] term,
+                                                        input logic cosine);
+      if (cosine) return EXACT_W'(term) * $signed({1'b0, COS_EIGHTH});
+      return EXACT_W'(term) <<< TWIDDLE_SHIFT;
+    endfunction
+
+    function automatic logic round_up(input logic signed [EXACT_W-1:0] exact);
+      return exact[TWIDDLE_SHIFT-1] && ((exact[TWIDDLE_SHIFT-2:0] != '0) || exact[TWIDDLE_SHIFT]);
+    endfunction
+
+    function automatic logic signed [DATA_W-1:0] saturate(input logic signed [FLOOR_W:0] value);
+      if (value > (FLOOR_W + 1)'((1 << (DATA_W - 1)) - 1)) return {1'b0, {(DATA_W - 1) {1'b1}}};
+      if (value < -(FLOOR_W + 1)'(1 << (DATA_W - 1))) return {1'b1, {(DATA_W - 1) {1'b0}}};
+      return value[DATA_W-1:0];
+    endfunction
+
+    always_ff @(posedge i_clk) begin
+      if (i_en) quarter_r <= sum_index_r[TWIDDLE_INDEX_W-1-:QUARTER_W];
+    end
+
+    // Input terms
+    always_ff @(posedge i_clk) begin
+      if (i_en) begin
+        case (quarter_r)
+          QUARTER_W'(0): begin
+            term_re_r <= SUM_W'(half_re_r);
+            term_im_r <= SUM_W'(half_im_r);
+            scaled_r  <= 1'b0;
+          end
+          QUARTER_W'(1): begin
+            term_re_r <= SUM_W'(half_re_r) + SUM_W'(half_im_r);
+            term_im_r <= SUM_W'(half_im_r) - SUM_W'(half_re_r);
+            scaled_r  <= 1'b1;
+          end
+          QUARTER_W'(2): begin
+            term_re_r <= SUM_W'(half_im_r);
+            term_im_r <= -SUM_W'(half_re_r);
+            scaled_r  <= 1'b0;
+          end
+          default: begin
+            term_re_r <= SUM_W'(half_im_r) - SUM_W'(half_re_r);
+            term_im_r <= -(SUM_W'(half_re_r) + SUM_W'(half_im_r));
+            scaled_r  <= 1'b1;
+          end
+        endcase
+      end
+    end
+
+    // Scale, round, saturate
+    always_ff @(posedge i_clk) begin
+      if (i_en) begin
+        exact_re_r  <= scale(term_re_r, scaled_r);
+        exact_im_r  <= scale(term_im_r, scaled_r);
+        floor_re_r  <= FLOOR_W'(exact_re_r >>> TWIDDLE_SHIFT);
+        floor_im_r  <= FLOOR_W'(exact_im_r >>> TWIDDLE_SHIFT);
+        up_re_r     <= round_up(exact_re_r);
+        up_im_r     <= round_up(exact_im_r);
+        eighth_re_r <= saturate((FLOOR_W + 1)'(floor_re_r) + (FLOOR_W + 1)'(up_re_r));
+        eighth_im_r <= saturate((FLOOR_W + 1)'(floor_im_r) + (FLOOR_W + 1)'(up_im_r));
+      end
+    end
+
+    assign product_re = eighth_re_r;
+    assign product_im = eighth_im_r;
   end else begin : g_rotate
     logic signed [DATA_W-1:0] rotate_re_r  [CMUL_LATENCY];
     logic signed [DATA_W-1:0] rotate_im_r  [CMUL_LATENCY];
@@ -291,6 +385,10 @@ module kr_afft_sdf_stage
     a_rotate_twiddle :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      sum_valid_r |-> sum_index_r[TWIDDLE_INDEX_W-2:0] == '0);
+  end else if (SPAN_LOG2 == EIGHTH_SPAN_LOG2) begin : g_eighth_check
+    a_eighth_twiddle :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     sum_valid_r |-> sum_index_r[TWIDDLE_INDEX_W-3:0] == '0);
   end
 `endif
 
