@@ -135,7 +135,7 @@ module kr_afft_az
       written_r <= '0;
     end else begin
       fed_r     <= fed_r + COUNT_W'(data_item);
-      written_r <= written_r + COUNT_W'(sdf_valid);
+      written_r <= written_r + 12'(sdf_valid);
     end
   end
 

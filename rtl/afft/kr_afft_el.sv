@@ -172,15 +172,35 @@ module kr_afft_el
   // Power
   // ==========================================================================
 
-  logic [LOG2_EL-1:0] out_row_r;
-  logic [   AZ_W-1:0] out_col_r;
-  logic [LOG2_EL-1:0] reversed;
+  logic                      out_valid_r;
+  logic                      out_last_r;
+  logic signed [  SMP_W-1:0] out_re_r;
+  logic signed [  SMP_W-1:0] out_im_r;
+  logic        [LOG2_EL-1:0] out_row_r;
+  logic        [   AZ_W-1:0] out_col_r;
+  logic        [LOG2_EL-1:0] reversed;
+
+  // Transform output registered, which keeps the bypass of unused stages off
+  // the square paths
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      out_valid_r <= 1'b0;
+    end else begin
+      out_valid_r <= sdf_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    out_last_r <= sdf_last;
+    out_re_r   <= sdf_re;
+    out_im_r   <= sdf_im;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort || !active_r) begin
       out_row_r <= '0;
       out_col_r <= '0;
-    end else if (sdf_valid) begin
+    end else if (out_valid_r) begin
       if (out_row_r == LOG2_EL'(((LOG2_EL + 1)'(1) << i_log2_nel) - 1'b1)) begin
         out_row_r <= '0;
         out_col_r <= out_col_r + 1'b1;
@@ -212,19 +232,19 @@ module kr_afft_el
   logic signed [           2*HALF_W-1:0] product_re;
   logic signed [           2*HALF_W-1:0] product_im;
 
-  assign product_re = sdf_re * sdf_re;
-  assign product_im = sdf_im * sdf_im;
+  assign product_re = out_re_r * out_re_r;
+  assign product_im = out_im_r * out_im_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
       power_valid_r <= '0;
     end else begin
-      power_valid_r <= {power_valid_r[POWER_STAGES-2:0], sdf_valid};
+      power_valid_r <= {power_valid_r[POWER_STAGES-2:0], out_valid_r};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    power_last_r   <= {power_last_r[POWER_STAGES-2:0], sdf_valid && sdf_last};
+    power_last_r   <= {power_last_r[POWER_STAGES-2:0], out_valid_r && out_last_r};
     power_col_r[0] <= out_col_r;
     power_row_r[0] <= reversed >> (LOG2_SIZE_W'(LOG2_EL) - i_log2_nel);
     for (int stage = 1; stage < POWER_STAGES; stage++) begin
