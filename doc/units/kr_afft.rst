@@ -290,8 +290,8 @@ interval.
 Transpose buffer writes are registered, so a result is written one cycle
 after it leaves the azimuth transform, and the buffer passes to the elevation
 engine one cycle after the flush ends. The elevation engine registers the
-transpose buffer output before its transform. None of these registers changes
-the interval.
+transpose buffer output before its transform and the transform output before
+the squares. None of these registers changes the interval.
 
 The row store is written from the input register as the azimuth engine takes
 each item, and costs no cycle. One word holds the centre, n-1 and n+1 values
