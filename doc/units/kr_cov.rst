@@ -153,11 +153,13 @@ rounding) and then issues one pair per unit per cycle, 34 cycles for L = 16
 and 9 cycles for L = 8. The first pass of a request writes the products
 instead of adding them, so the accumulators need no clearing.
 
-Each unit holds one 18x18 multiply per stage, and the 37-bit product sum and
-the 48-bit accumulation are split into 24-bit halves over two stages each.
-The accumulator word is registered after the register file before it is
-added, so a word is read two cycles after its pair enters the unit and
-written four cycles later. Pass p of a row starts three cycles after the last
+Each unit forms its 18x18 products over two stages, first the partial
+products by the upper and the lower nine bits of the second operand and then
+their 27-bit sum above bit 9. The 37-bit product sum and the 48-bit
+accumulation are split into 24-bit halves over two stages each. The
+accumulator word is registered after the register file before it is added,
+so a word is read three cycles after its pair enters the unit and written
+four cycles later. Pass p of a row starts three cycles after the last
 issue of pass p - 1, and a pass has at least nine words, so the write of an
 accumulator word is always complete before its next read.
 

@@ -34,9 +34,14 @@ module kr_cov_mac #(
   localparam int RAM_W = NMAC * ACC_W;
 
   // Pipeline stages of a pair
-  localparam int READ_STAGE = 1;
-  localparam int ACC_STAGE = 3;
-  localparam int WRITE_STAGE = 5;
+  localparam int READ_STAGE = 2;
+  localparam int ACC_STAGE = 4;
+  localparam int WRITE_STAGE = 6;
+
+  // Multiply split at bit 9 of the second operand
+  localparam int SPLIT = SMP_W / 2;
+  localparam int PART_HI_W = SMP_W + SMP_W - SPLIT;
+  localparam int PART_LO_W = SMP_W + SPLIT + 1;
   localparam int STAGES = WRITE_STAGE + 1;
 
   // ==========================================================================
@@ -85,31 +90,48 @@ module kr_cov_mac #(
   // ==========================================================================
 
   for (genvar u = 0; u < NMAC; u++) begin : g_unit
-    logic signed [ SMP_W-1:0] a_re_r;
-    logic signed [ SMP_W-1:0] a_im_r;
-    logic signed [ SMP_W-1:0] b_re_r;
-    logic signed [ SMP_W-1:0] b_im_r;
-    logic signed [PROD_W-1:0] prod_re_r;
-    logic signed [PROD_W-1:0] prod_im_r;
-    logic        [  HALF_W:0] sum_lo_r;
-    logic        [HALF_W-1:0] sum_lo_d_r;
-    logic signed [ SHI_W-1:0] sum_hi_d_r;
-    logic signed [ PHI_W-1:0] prod_re_hi_r;
-    logic signed [ PHI_W-1:0] prod_im_hi_r;
-    logic signed [ SHI_W-1:0] sum_hi_r;
-    logic        [  HALF_W:0] acc_lo_r;
-    logic signed [HALF_W-1:0] acc_hi_r;
-    logic        [ ACC_W-1:0] acc_new_r;
-    logic        [ ACC_W-1:0] acc_old;
+    logic signed [    SMP_W-1:0] a_re_r;
+    logic signed [    SMP_W-1:0] a_im_r;
+    logic signed [    SMP_W-1:0] b_re_r;
+    logic signed [    SMP_W-1:0] b_im_r;
+    logic signed [PART_HI_W-1:0] part_re_hi_r;
+    logic signed [PART_HI_W-1:0] part_im_hi_r;
+    logic signed [PART_LO_W-1:0] part_re_lo_r;
+    logic signed [PART_LO_W-1:0] part_im_lo_r;
+    logic signed [   PROD_W-1:0] prod_re_r;
+    logic signed [   PROD_W-1:0] prod_im_r;
+    logic        [     HALF_W:0] sum_lo_r;
+    logic        [   HALF_W-1:0] sum_lo_d_r;
+    logic signed [    SHI_W-1:0] sum_hi_d_r;
+    logic signed [    PHI_W-1:0] prod_re_hi_r;
+    logic signed [    PHI_W-1:0] prod_im_hi_r;
+    logic signed [    SHI_W-1:0] sum_hi_r;
+    logic        [     HALF_W:0] acc_lo_r;
+    logic signed [   HALF_W-1:0] acc_hi_r;
+    logic        [    ACC_W-1:0] acc_new_r;
+    logic        [    ACC_W-1:0] acc_old;
 
-    // Operands and products
+    // Operands
     always_ff @(posedge i_clk) begin
-      a_re_r    <= i_a_re[u];
-      a_im_r    <= i_a_im[u];
-      b_re_r    <= i_b_re[u];
-      b_im_r    <= i_b_im[u];
-      prod_re_r <= a_re_r * b_re_r;
-      prod_im_r <= a_im_r * b_im_r;
+      a_re_r <= i_a_re[u];
+      a_im_r <= i_a_im[u];
+      b_re_r <= i_b_re[u];
+      b_im_r <= i_b_im[u];
+    end
+
+    // Products in two stages, the partial products by the upper and lower
+    // bits of b and then their sum above bit SPLIT, to keep each stage well
+    // inside the clock
+    always_ff @(posedge i_clk) begin
+      part_re_hi_r <= a_re_r * $signed(b_re_r[SMP_W-1:SPLIT]);
+      part_im_hi_r <= a_im_r * $signed(b_im_r[SMP_W-1:SPLIT]);
+      part_re_lo_r <= a_re_r * $signed({1'b0, b_re_r[SPLIT-1:0]});
+      part_im_lo_r <= a_im_r * $signed({1'b0, b_im_r[SPLIT-1:0]});
+    end
+
+    always_ff @(posedge i_clk) begin
+      prod_re_r <= {part_re_hi_r + PART_HI_W'(part_re_lo_r >>> SPLIT), part_re_lo_r[SPLIT-1:0]};
+      prod_im_r <= {part_im_hi_r + PART_HI_W'(part_im_lo_r >>> SPLIT), part_im_lo_r[SPLIT-1:0]};
     end
 
     // Product sum, low then high half
@@ -166,13 +188,12 @@ module kr_cov_mac #(
 `ifndef SYNTHESIS
   a_readout_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_en |-> !valid_r[READ_STAGE]);
-  a_no_rmw_overlap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   valid_r[READ_STAGE] && !first_r[READ_STAGE] |->
-                   !(valid_r[2] && addr_r[2] == addr_r[READ_STAGE]) &&
-                   !(valid_r[3] && addr_r[3] == addr_r[READ_STAGE]) &&
-                   !(valid_r[4] && addr_r[4] == addr_r[READ_STAGE]) &&
-                   !(valid_r[WRITE_STAGE] && addr_r[WRITE_STAGE] == addr_r[READ_STAGE]));
+  for (genvar k = READ_STAGE + 1; k <= WRITE_STAGE; k++) begin : g_rmw_check
+    a_no_rmw_overlap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     valid_r[READ_STAGE] && !first_r[READ_STAGE] |->
+                     !(valid_r[k] && addr_r[k] == addr_r[READ_STAGE]));
+  end
 `endif
 
 endmodule
