@@ -2,7 +2,9 @@
 // kr_afft_sdf_stage.sv : one radix-2 single-delay-feedback stage
 // ============================================================================
 
-module kr_afft_sdf_stage #(
+module kr_afft_sdf_stage
+  import kr_afft_pkg::*;
+#(
     parameter int SPAN_LOG2 = 0,
     parameter int USER_W    = 1
 ) (
@@ -13,18 +15,26 @@ module kr_afft_sdf_stage #(
     input  logic                     i_active,
     input  logic                     i_valid,
     input  logic        [USER_W-1:0] i_user,
-    input  logic signed [      17:0] i_re,
-    input  logic signed [      17:0] i_im,
+    input  logic signed [ SMP_W-1:0] i_re,
+    input  logic signed [ SMP_W-1:0] i_im,
     output logic                     o_valid,
     output logic        [USER_W-1:0] o_user,
-    output logic signed [      17:0] o_re,
-    output logic signed [      17:0] o_im
+    output logic signed [ SMP_W-1:0] o_re,
+    output logic signed [ SMP_W-1:0] o_im
 );
 
   localparam int SPAN = 2 ** SPAN_LOG2;
-  localparam int DATA_W = 18;
-  localparam int WIDE_W = 19;
+  localparam int DATA_W = SMP_W;
+  localparam int WIDE_W = SMP_W + 1;
   localparam int CMUL_LATENCY = 4;
+  localparam int REGFILE_MIN_SPAN = 8;
+  localparam int ROTATE_SPAN_LOG2_MAX = 1;
+  localparam int EIGHTH_SPAN_LOG2 = 2;
+  localparam int TWIDDLE_SHIFT = 16;
+
+  // round(2^16 cos(pi/4)), entry 16 of the twiddle table
+  localparam logic [TWIDDLE_SHIFT-1:0] COS_EIGHTH = TWIDDLE_SHIFT'(46341);
+  localparam int FLOP_LINE_MAX_BITS = 4096;
   localparam int ENTRY_W = 1 + USER_W + 2 * WIDE_W;
 
   typedef struct packed {
@@ -90,9 +100,12 @@ module kr_afft_sdf_stage #(
       end
     end
 
+    // Lines of eight words and more go on a register file, which is smaller
+    // than their flops and read multiplexer
     kr_ram_1r1w #(
-        .DEPTH(SPAN),
-        .WIDTH(ENTRY_W)
+        .DEPTH        (SPAN),
+        .WIDTH        (ENTRY_W),
+        .FLOP_MAX_BITS((SPAN >= REGFILE_MIN_SPAN) ? 0 : FLOP_LINE_MAX_BITS)
     ) u_delay (
         .i_clk    (i_clk),
         .i_wr_en  (step),
@@ -111,14 +124,14 @@ module kr_afft_sdf_stage #(
   // ==========================================================================
 
   entry_t butterfly;
-  logic [5:0] twiddle_index;
+  logic [TWIDDLE_INDEX_W-1:0] twiddle_index;
 
   always_comb begin
     if (fill) begin
       push            = input_entry;
       butterfly       = head;
       butterfly.valid = head.valid && !first_block_r;
-      twiddle_index   = 6'({phase, 6'd0} >> SPAN_LOG2);
+      twiddle_index   = TWIDDLE_INDEX_W'({phase, TWIDDLE_INDEX_W'(0)} >> SPAN_LOG2);
     end else begin
       // The sum leaves now and the difference later, so each keeps the side
       // band of the sample that holds its place in the output order.
@@ -139,7 +152,7 @@ module kr_afft_sdf_stage #(
   logic   unused_sum_valid;
 
   assign unused_sum_valid = sum_r.valid;
-  logic [5:0] sum_index_r;
+  logic [TWIDDLE_INDEX_W-1:0] sum_index_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_restart) begin
@@ -169,43 +182,175 @@ module kr_afft_sdf_stage #(
     return rounded[DATA_W-1:0];
   endfunction
 
+  function automatic logic signed [DATA_W-1:0] negate(input logic signed [DATA_W-1:0] value);
+    if (value == {1'b1, {(DATA_W - 1) {1'b0}}}) return {1'b0, {(DATA_W - 1) {1'b1}}};
+    return -value;
+  endfunction
+
   logic signed [DATA_W-1:0] half_re_r;
   logic signed [DATA_W-1:0] half_im_r;
-  logic        [       5:0] half_index_r;
-  logic signed [DATA_W-1:0] twiddle_re;
-  logic signed [DATA_W-1:0] twiddle_im;
   logic signed [DATA_W-1:0] product_re;
   logic signed [DATA_W-1:0] product_im;
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
-      half_re_r    <= halve(sum_r.re);
-      half_im_r    <= halve(sum_r.im);
-      half_index_r <= sum_index_r;
+      half_re_r <= halve(sum_r.re);
+      half_im_r <= halve(sum_r.im);
     end
   end
 
-  kr_afft_twiddle u_twiddle (
-      .i_index(half_index_r),
-      .o_re   (twiddle_re),
-      .o_im   (twiddle_im)
-  );
+  // The last two stages only use the twiddles 1 and -j, which a swap and a
+  // saturating negate give exactly as the multiply would, so they have none
+  if (SPAN_LOG2 > EIGHTH_SPAN_LOG2) begin : g_multiply
+    logic signed [DATA_W-1:0] twiddle_re;
+    logic signed [DATA_W-1:0] twiddle_im;
+    logic signed [DATA_W-1:0] twiddle_re_r;
+    logic signed [DATA_W-1:0] twiddle_im_r;
 
-  kr_cmul #(
-      .A_W  (DATA_W),
-      .B_W  (DATA_W),
-      .SHIFT(16),
-      .OUT_W(DATA_W)
-  ) u_twiddle_mul (
-      .i_clk (i_clk),
-      .i_en  (i_en),
-      .i_a_re(half_re_r),
-      .i_a_im(half_im_r),
-      .i_b_re(twiddle_re),
-      .i_b_im(twiddle_im),
-      .o_re  (product_re),
-      .o_im  (product_im)
-  );
+    kr_afft_twiddle u_twiddle (
+        .i_index(sum_index_r),
+        .o_re   (twiddle_re),
+        .o_im   (twiddle_im)
+    );
+
+    // Looked up beside the halving, so the table is off the multiply path
+    always_ff @(posedge i_clk) begin
+      if (i_en) begin
+        twiddle_re_r <= twiddle_re;
+        twiddle_im_r <= twiddle_im;
+      end
+    end
+
+    kr_cmul #(
+        .A_W  (DATA_W),
+        .B_W  (DATA_W),
+        .SHIFT(TWIDDLE_SHIFT),
+        .OUT_W(DATA_W)
+    ) u_twiddle_mul (
+        .i_clk (i_clk),
+        .i_en  (i_en),
+        .i_a_re(half_re_r),
+        .i_a_im(half_im_r),
+        .i_b_re(twiddle_re_r),
+        .i_b_im(twiddle_im_r),
+        .o_re  (product_re),
+        .o_im  (product_im)
+    );
+  end else if (SPAN_LOG2 == EIGHTH_SPAN_LOG2) begin : g_eighth
+    // The span-4 stage uses the twiddles 1, (C, -C), -j and (-C, -C) only.
+    // Each product component is then one input sum scaled by C or 2^16,
+    // exact before the same rounding and saturation as the multiply.
+    localparam int SUM_W = DATA_W + 1;
+    localparam int EXACT_W = SUM_W + TWIDDLE_SHIFT + 1;
+    localparam int FLOOR_W = EXACT_W - TWIDDLE_SHIFT;
+    localparam int QUARTER_W = 2;
+
+    logic        [QUARTER_W-1:0] quarter_r;
+    logic signed [    SUM_W-1:0] term_re_r;
+    logic signed [    SUM_W-1:0] term_im_r;
+    logic                        scaled_r;
+    logic signed [  EXACT_W-1:0] exact_re_r;
+    logic signed [  EXACT_W-1:0] exact_im_r;
+    logic signed [  FLOOR_W-1:0] floor_re_r;
+    logic signed [  FLOOR_W-1:0] floor_im_r;
+    logic                        up_re_r;
+    logic                        up_im_r;
+    logic signed [   DATA_W-1:0] eighth_re_r;
+    logic signed [   DATA_W-1:0] eighth_im_r;
+    logic                        unused_index;
+
+    assign unused_index = ^sum_index_r[TWIDDLE_INDEX_W-QUARTER_W-1:0];
+
+    function automatic logic signed [EXACT_W-1:0] scale(input logic signed [SUM_W-1:0] term,
+                                                        input logic cosine);
+      if (cosine) return EXACT_W'(term) * $signed({1'b0, COS_EIGHTH});
+      return EXACT_W'(term) <<< TWIDDLE_SHIFT;
+    endfunction
+
+    function automatic logic round_up(input logic signed [EXACT_W-1:0] exact);
+      return exact[TWIDDLE_SHIFT-1] && ((exact[TWIDDLE_SHIFT-2:0] != '0) || exact[TWIDDLE_SHIFT]);
+    endfunction
+
+    function automatic logic signed [DATA_W-1:0] saturate(input logic signed [FLOOR_W:0] value);
+      if (value > (FLOOR_W + 1)'((1 << (DATA_W - 1)) - 1)) return {1'b0, {(DATA_W - 1) {1'b1}}};
+      if (value < -(FLOOR_W + 1)'(1 << (DATA_W - 1))) return {1'b1, {(DATA_W - 1) {1'b0}}};
+      return value[DATA_W-1:0];
+    endfunction
+
+    always_ff @(posedge i_clk) begin
+      if (i_en) quarter_r <= sum_index_r[TWIDDLE_INDEX_W-1-:QUARTER_W];
+    end
+
+    // Input terms
+    always_ff @(posedge i_clk) begin
+      if (i_en) begin
+        case (quarter_r)
+          QUARTER_W'(0): begin
+            term_re_r <= SUM_W'(half_re_r);
+            term_im_r <= SUM_W'(half_im_r);
+            scaled_r  <= 1'b0;
+          end
+          QUARTER_W'(1): begin
+            term_re_r <= SUM_W'(half_re_r) + SUM_W'(half_im_r);
+            term_im_r <= SUM_W'(half_im_r) - SUM_W'(half_re_r);
+            scaled_r  <= 1'b1;
+          end
+          QUARTER_W'(2): begin
+            term_re_r <= SUM_W'(half_im_r);
+            term_im_r <= -SUM_W'(half_re_r);
+            scaled_r  <= 1'b0;
+          end
+          default: begin
+            term_re_r <= SUM_W'(half_im_r) - SUM_W'(half_re_r);
+            term_im_r <= -(SUM_W'(half_re_r) + SUM_W'(half_im_r));
+            scaled_r  <= 1'b1;
+          end
+        endcase
+      end
+    end
+
+    // Scale, round, saturate
+    always_ff @(posedge i_clk) begin
+      if (i_en) begin
+        exact_re_r  <= scale(term_re_r, scaled_r);
+        exact_im_r  <= scale(term_im_r, scaled_r);
+        floor_re_r  <= FLOOR_W'(exact_re_r >>> TWIDDLE_SHIFT);
+        floor_im_r  <= FLOOR_W'(exact_im_r >>> TWIDDLE_SHIFT);
+        up_re_r     <= round_up(exact_re_r);
+        up_im_r     <= round_up(exact_im_r);
+        eighth_re_r <= saturate((FLOOR_W + 1)'(floor_re_r) + (FLOOR_W + 1)'(up_re_r));
+        eighth_im_r <= saturate((FLOOR_W + 1)'(floor_im_r) + (FLOOR_W + 1)'(up_im_r));
+      end
+    end
+
+    assign product_re = eighth_re_r;
+    assign product_im = eighth_im_r;
+  end else begin : g_rotate
+    logic signed [DATA_W-1:0] rotate_re_r  [CMUL_LATENCY];
+    logic signed [DATA_W-1:0] rotate_im_r  [CMUL_LATENCY];
+    logic                     minus_j_r;
+    logic                     unused_index;
+
+    assign unused_index = ^sum_index_r[TWIDDLE_INDEX_W-2:0];
+
+    always_ff @(posedge i_clk) begin
+      if (i_en) minus_j_r <= sum_index_r[TWIDDLE_INDEX_W-1];
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_en) begin
+        rotate_re_r[0] <= minus_j_r ? half_im_r : half_re_r;
+        rotate_im_r[0] <= minus_j_r ? negate(half_re_r) : half_im_r;
+        for (int stage = 1; stage < CMUL_LATENCY; stage++) begin
+          rotate_re_r[stage] <= rotate_re_r[stage-1];
+          rotate_im_r[stage] <= rotate_im_r[stage-1];
+        end
+      end
+    end
+
+    assign product_re = rotate_re_r[CMUL_LATENCY-1];
+    assign product_im = rotate_im_r[CMUL_LATENCY-1];
+  end
 
   // Valid and user follow the data through the halving and the multiply
   logic [CMUL_LATENCY:0] valid_pipe_r;
@@ -233,5 +378,18 @@ module kr_afft_sdf_stage #(
   assign o_user  = i_active ? user_pipe_r[CMUL_LATENCY] : i_user;
   assign o_re    = i_active ? product_re : i_re;
   assign o_im    = i_active ? product_im : i_im;
+
+  // Assertions
+`ifndef SYNTHESIS
+  if (SPAN_LOG2 <= ROTATE_SPAN_LOG2_MAX) begin : g_rotate_check
+    a_rotate_twiddle :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     sum_valid_r |-> sum_index_r[TWIDDLE_INDEX_W-2:0] == '0);
+  end else if (SPAN_LOG2 == EIGHTH_SPAN_LOG2) begin : g_eighth_check
+    a_eighth_twiddle :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     sum_valid_r |-> sum_index_r[TWIDDLE_INDEX_W-3:0] == '0);
+  end
+`endif
 
 endmodule

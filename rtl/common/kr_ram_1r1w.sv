@@ -30,7 +30,9 @@ module kr_ram_1r1w #(
   // Only the synthesis flow defines KR_SYN_FAKERAM. Arrays up to
   // FLOP_MAX_BITS, by default the flow's memory limit, stay in flops, and
   // larger ones are tiled from the platform's 1R1W register files, banked on
-  // the upper address bits.
+  // the upper address bits. A unit lowers the limit for a small array whose
+  // flops and read multiplexer would be larger than a register file.
+
   if (DEPTH * WIDTH <= FLOP_MAX_BITS) begin : g_flops
     logic [WIDTH-1:0] mem[DEPTH];
 
