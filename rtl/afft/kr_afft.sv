@@ -34,8 +34,8 @@ module kr_afft
   // ==========================================================================
 
   frame_cfg_t                   cfg;
-  logic       [LOG2_SIZE_W-1:0] log2_naz_r;
-  logic       [LOG2_SIZE_W-1:0] log2_nel_r;
+  logic       [LOG2_GRID_W-1:0] log2_naz_r;
+  logic       [LOG2_GRID_W-1:0] log2_nel_r;
   logic       [  LOG2_ND_W-1:0] log2_nd_r;
   logic       [   THRESH_W-1:0] refine_thresh_r;
   logic                         refine_en_r;

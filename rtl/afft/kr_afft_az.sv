@@ -10,7 +10,7 @@ module kr_afft_az
     input  logic                        i_rst_n,
     input  logic                        i_abort,
     input  logic                        i_active,
-    input  logic      [LOG2_SIZE_W-1:0] i_log2_naz,
+    input  logic      [LOG2_GRID_W-1:0] i_log2_naz,
     output logic                        o_busy,
     // Snapshot from kr_snap
     input  logic                        i_grid_valid,
@@ -195,7 +195,7 @@ module kr_afft_az
   always_ff @(posedge i_clk) begin
     if (sdf_valid) begin
       o_tp_wr_addr <= {
-        sdf_user.buffer, sdf_user.row, reversed >> (LOG2_SIZE_W'(LOG2_AZ) - i_log2_naz)
+        sdf_user.buffer, sdf_user.row, reversed >> (LOG2_GRID_W'(LOG2_AZ) - i_log2_naz)
       };
       o_tp_wr_data <= {sdf_im, sdf_re};
     end

@@ -9,8 +9,8 @@ module kr_afft_el
     input  logic                    i_clk,
     input  logic                    i_rst_n,
     input  logic                    i_abort,
-    input  logic [ LOG2_SIZE_W-1:0] i_log2_naz,
-    input  logic [ LOG2_SIZE_W-1:0] i_log2_nel,
+    input  logic [ LOG2_GRID_W-1:0] i_log2_naz,
+    input  logic [ LOG2_GRID_W-1:0] i_log2_nel,
     output logic                    o_busy,
     // Transpose buffers from the azimuth engine
     input  logic [        NBUF-1:0] i_buf_done,
@@ -246,7 +246,7 @@ module kr_afft_el
   always_ff @(posedge i_clk) begin
     power_last_r   <= {power_last_r[POWER_STAGES-2:0], out_valid_r && out_last_r};
     power_col_r[0] <= out_col_r;
-    power_row_r[0] <= reversed >> (LOG2_SIZE_W'(LOG2_EL) - i_log2_nel);
+    power_row_r[0] <= reversed >> (LOG2_GRID_W'(LOG2_EL) - i_log2_nel);
     for (int stage = 1; stage < POWER_STAGES; stage++) begin
       power_col_r[stage] <= power_col_r[stage-1];
       power_row_r[stage] <= power_row_r[stage-1];

@@ -10,9 +10,6 @@ package kr_afft_pkg;
   // Grid sizes
   // ==========================================================================
 
-  localparam int AZ_W = $clog2(AZ_MAX);
-  localparam int EL_W = $clog2(EL_MAX);
-  localparam int LOG2_SIZE_W = $clog2(AZ_W + 1);
   localparam int LOG2_ND_W = $clog2(LOG2_ND_MAX + 1);
   localparam int DOP_SIZE_W = LOG2_ND_MAX + 1;
 

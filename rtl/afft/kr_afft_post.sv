@@ -10,8 +10,8 @@ module kr_afft_post
     input  logic                           i_rst_n,
     input  logic                           i_start,
     input  logic                           i_abort,
-    input  logic        [ LOG2_SIZE_W-1:0] i_log2_naz,
-    input  logic        [ LOG2_SIZE_W-1:0] i_log2_nel,
+    input  logic        [ LOG2_GRID_W-1:0] i_log2_naz,
+    input  logic        [ LOG2_GRID_W-1:0] i_log2_nel,
     input  logic        [   LOG2_ND_W-1:0] i_log2_nd,
     input  logic        [    THRESH_W-1:0] i_refine_thresh,
     input  logic                           i_refine_en,
@@ -121,7 +121,7 @@ module kr_afft_post
   endfunction
 
   function automatic logic round_bit(input logic [FIELD_W-1:0] value,
-                                     input logic [LOG2_SIZE_W-1:0] shift);
+                                     input logic [LOG2_GRID_W-1:0] shift);
     logic [FIELD_W-1:0] below_half;
     logic [  BIT_W-1:0] position;
     if (shift == '0) return 1'b0;
@@ -371,8 +371,8 @@ module kr_afft_post
   // Angles, SNR and the record
   // ==========================================================================
 
-  logic        [LOG2_SIZE_W-1:0] az_round_shift;
-  logic        [LOG2_SIZE_W-1:0] el_round_shift;
+  logic        [LOG2_GRID_W-1:0] az_round_shift;
+  logic        [LOG2_GRID_W-1:0] el_round_shift;
   logic signed [    FIELD_W-1:0] az_floor_r;
   logic signed [    FIELD_W-1:0] el_floor_r;
   logic                          az_up_r;
@@ -391,8 +391,8 @@ module kr_afft_post
   // Coarse angles are the peak index as a fraction of the whole circle
   assign az_round_shift = i_log2_naz - 1'b1;
   assign el_round_shift = (i_log2_nel == '0) ? '0 : i_log2_nel - 1'b1;
-  assign az_coarse = FIELD_W'({peak_az_r, (FIELD_W - AZ_W)'(0)} << (LOG2_SIZE_W'(AZ_W) - i_log2_naz));
-  assign el_coarse = FIELD_W'({peak_el_r, (FIELD_W - EL_W)'(0)} << (LOG2_SIZE_W'(EL_W) - i_log2_nel));
+  assign az_coarse = FIELD_W'({peak_az_r, (FIELD_W - AZ_W)'(0)} << (LOG2_GRID_W'(AZ_W) - i_log2_naz));
+  assign el_coarse = FIELD_W'({peak_el_r, (FIELD_W - EL_W)'(0)} << (LOG2_GRID_W'(EL_W) - i_log2_nel));
   assign doppler_size = DOP_SIZE_W'(1) << i_log2_nd;
 
   always_ff @(posedge i_clk) begin

@@ -9,7 +9,7 @@ module kr_afft_ref
     input  logic                          i_clk,
     input  logic                          i_rst_n,
     input  logic                          i_abort,
-    input  logic        [LOG2_SIZE_W-1:0] i_log2_naz,
+    input  logic        [LOG2_GRID_W-1:0] i_log2_naz,
     input  logic                          i_dop_avg,
     // Grid items as accepted by the azimuth engine
     input  logic                          i_grid_fire,
@@ -137,7 +137,7 @@ module kr_afft_ref
   logic                 out_pop;
   logic [   HELD_W-1:0] held_nxt;
 
-  assign last_elem     = (i_log2_naz >= LOG2_SIZE_W'(ELEM_W)) ? ELEM_W'(ELEM_MAX - 1) :
+  assign last_elem     = (i_log2_naz >= LOG2_GRID_W'(ELEM_W)) ? ELEM_W'(ELEM_MAX - 1) :
       ELEM_W'(((ELEM_W + 1)'(1) << i_log2_naz) - 1'b1);
   assign last_dop = i_dop_avg ? DOP_ROW_W'(DOP_ROWS_AVG - 1) : DOP_ROW_W'(DOP_ROW_CENTRE);
   assign issue_row_end = (issue_r == last_elem);
