@@ -413,3 +413,104 @@ Detections sent, afft_limit                        1 of 2, 0 of 3, 0 of 2 and
 In afft_scene and chain_scene both coherent pairs, 2.5 and 3 bins apart, are
 marked with REFINE_THRESH at 0x0180 and 0x0100, and no single target is
 marked.
+
+12 Area
+=======
+
+12.1 Breakdown
+--------------
+
+A hierarchical synthesis of ``kr_afft`` stops with a Yosys crash (signal 11
+in ``opt_clean``), so the flops and macros of each submodule are counted by
+instance name in the flat netlist of::
+
+    make synth UNIT=kr_afft FILELIST=rtl/afft/kr_afft_unit.f
+
+They are listed below for the unit as built, beside the flops of the unit
+before its delay lines moved to register files and its fixed-twiddle stages
+lost their multipliers (section 12.3).
+
+=================== ============ ====== ====== ==========================================
+Submodule           Flops before Flops  Macros Content
+=================== ============ ====== ====== ==========================================
+``u_az.u_sdf``      8,769        3,191  4      Azimuth SDF transform, 128 points. Spans
+                                               64 to 8 on register files, four complex
+                                               multipliers
+``u_az``            318          319    0      Azimuth control and transpose writes
+``u_el.u_sdf``      2,140        1,568  1      Elevation SDF transform, 16 points. Span 8
+                                               on a register file, one complex multiplier
+``u_el``            610          648    0      Elevation control, output register,
+                                               squares, peak search
+``u_post``          1,966        1,067  0      Neighbour reads, interpolation, divider
+                                               of one bit per cycle (78 flops)
+``u_ref``           198          205    32     Row store and request
+``u_transpose_ram`` 5            5      32     Transpose buffers
+``u_power_ram``     5            5      32     Power buffers
+Top level           201          274    0      Input register, size copies
+Total               14,212       7,282  101
+=================== ============ ====== ====== ==========================================
+
+12.2 Estimate
+-------------
+
+Most of the gates of the unit lie in its complex multipliers. Each ``kr_cmul``
+holds four 18x18 multiplies, at about 2,100 cells each as measured in
+``kr_cov``. With one per stage the eleven stages of the two transforms had 44
+multiplies, and the 28 of them in stages of span 4 and more cannot be
+simplified by synthesis, because their twiddle comes from the table. The unit
+as built keeps five complex multipliers (20 multiplies, in the stages of span
+8 and more) and the two squares, about 46,000 cells. Most of the flops were in
+the SDF delay lines of the azimuth transform, whose lines of 64 words and less
+(about 40 bits wide) are under the 4,096-bit macro limit of the RAM wrapper.
+
+12.3 Change and Result
+----------------------
+
+The delay lines see one read and one write per cycle. The lines of eight
+words and more (spans 64, 32, 16 and 8 of the azimuth transform and span 8 of
+the elevation transform) sit on register files through ``kr_ram_1r1w`` with
+``FLOP_MAX_BITS`` 0, one fakeregfile_64x64 or fakeregfile_32x46 each. The
+stages of span 2 and 1 use only the twiddles 1 and -j, and swap and negate
+instead of multiplying. The stage of span 4 uses 1, (C, -C), -j and (-C, -C)
+with C = 46341, so its product components are sums of I and Q scaled by C or
+2^16, with the rounding and saturation of ``kr_cmul``. The twiddle of the
+remaining multipliers is looked up beside the halving and registered. The
+divider of the post stage takes one quotient bit per cycle, because it serves
+two divisions per detection, and the elevation transform output is
+registered before the squares. Every record stays bit-exact to the model, and
+``afft_interval`` measures 2,217 cycles.
+
+The flat runs of the command of section 12.1 before and after the change are
+compared below. Slack is in picoseconds, and hold is the worst of both
+corners.
+
+=============== ======= ====== ========== ================ ======== ====
+Run             Cells   Macros Area (um2) Macro area (um2) WC setup Hold
+=============== ======= ====== ========== ================ ======== ====
+Before          143,128 96     45,199     26,966           94.4     22.3
+After           96,758  101    39,740     27,609           122.9    -1.9
+=============== ======= ====== ========== ================ ======== ====
+
+The worst setup path runs through an 18x18 multiply of ``kr_cmul`` in the
+span-64 azimuth stage, from
+``u_az.u_sdf.g_stage[0].u_stage.g_multiply.twiddle_im_r`` to
+``u_twiddle_mul.prod_ii_r``. The worst hold path is at the fast corner, from
+``grid_r`` to the write data of the span-64 delay-line register file (48.1 ps
+of clock-to-output against a 50.0 ps hold time), and is left to the hold
+repair after clock tree synthesis.
+
+12.4 Pieces for Layout
+----------------------
+
+At 96,758 cells the unit is above the about 60,000 cells of one layout run on
+the build machine, and it splits into two pieces below that. The largest is
+the azimuth engine, synthesized alone by::
+
+    make synth UNIT=kr_afft_az FILELIST=rtl/afft/kr_afft_unit.f
+
+It has 53,681 cells, 4 macros, 7,382 um2 and +274.6 ps of setup slack at the
+slow corner. Its hold path from ``i_grid`` to the span-64 delay-line write
+data gives -4.6 ps. The rest of the unit (elevation engine, post stage, row
+store, transpose and power buffers) has about 43,000 cells by difference and
+has not been synthesized alone, because it is not one module. Neither piece
+has been laid out.

@@ -207,3 +207,120 @@ numpy.linalg.eigh. The tolerance is 2^-14 of the largest eigenvalue lambda
 plus the effect of the rounding of z, sqrt(2 L N lambda) + L N / 2, where N
 is the number of subarray vectors D x P. Element positions, ``last`` and
 ``tag`` must match exactly, and elements outside L must be zero.
+
+10 Area
+=======
+
+10.1 Breakdown
+--------------
+
+The area breakdown comes from a hierarchical synthesis, which keeps every
+module above 1,000 gate equivalents and counts each module's own cells in
+``synth_stat.txt``::
+
+    make synth UNIT=kr_cov FILELIST=rtl/cov/kr_cov_unit.f BUILD=build/hier SYNTH_HIERARCHICAL=1
+
+The modules of the unit as built are listed below. Each row counts the
+module without its submodules. The total lies above the flat run of section
+10.3, because logic is not optimized across kept boundaries.
+
+============================ ===== ====== ========== ===== ====== =========================================
+Module                       Count Cells  Area (um2) Flops Macros Content
+============================ ===== ====== ========== ===== ====== =========================================
+``kr_cov``                   1     21,982 2,818      2,483 0      Window, z vector, operand selects,
+                                                                  sequencing, read-out
+``kr_cov_mac``               1     22,092 3,019      2,054 0      Four units, eight 18x18 products
+                                                                  over two stages
+``kr_ram_1r1w`` accumulators 1     4      688        0     3      34 x 192 on fakeregfile_64x64
+``kr_ram_1r1w`` elements     1     3      275        0     1      96 x 36 on fakeregfile_128x64
+``kr_fifo`` output           1     5,383  785        1,080 0      16 matrix elements
+``kr_cov_float``             1     1,208  193        268   0      Solver float conversion
+Total                              50,672 7,777      5,885 4
+============================ ===== ====== ========== ===== ====== =========================================
+
+The same command on the unit with both arrays in flops gave 101,121 cells
+and 13,949 um2, with the modules below.
+
+============================ ===== ======= ========== ====== =============================================
+Module                       Count Cells   Area (um2) Flops  Content
+============================ ===== ======= ========== ====== =============================================
+``kr_cov``                   1     38,900  5,317      5,874  Element buffer of 96 x 36 bits in flops,
+                                                             32-element window, z vector, operand
+                                                             selects, sequencing, read-out
+``kr_cov_mac``               4     19,655  2,666      1,368  Two 18x18 multiplies per unit, product sum,
+                                                             accumulation
+``kr_ram_1r1w`` accumulators 4     35,988  4,989      6,720  34 x 48 bits per unit, in flops with a
+                                                             34-way read multiplexer
+``kr_fifo`` output           1     5,384   784        1,080  16 matrix elements
+``kr_cov_float``             1     1,194   193        268    Solver float conversion
+Total                              101,121 13,949     15,310
+============================ ===== ======= ========== ====== =============================================
+
+10.2 Estimate
+-------------
+
+The unit with both arrays in flops is set against an estimate from its parts
+in the following table. A multiply-accumulate unit has about 4,900 cells, of
+which 342 are flops and about 90 bits are adders, which leaves about 2,100
+cells for each of its two 18x18 multiplies. The flop arrays are costed at the
+rate measured on the accumulators, 35,988 cells for 6,528 bits or 5.5 cells
+per bit with the flop.
+
+=============================================== ============= ==============
+Part                                            Size          Cells
+=============================================== ============= ==============
+18x18 multiplies                                8             about 16,800
+Accumulators in flops                           6,528 bits    35,988
+                                                              (measured)
+Element buffer in flops                         3,456 bits    about 19,000
+Flops outside the two arrays                    about 5,100   about 5,100
+Operand selects, 16 to 1                        8 x 36 bits   about 4,300
+Adders (product sums, accumulation, z sums)     about 1,650   about 5,000
+                                                bits
+Output FIFO and float conversion                              6,578
+                                                              (measured)
+=============================================== ============= ==============
+
+The two flop arrays made up more than half of the unit. Both have one read
+and one write per cycle, so both sit on register files through
+``kr_ram_1r1w`` (sections 1 and 6). The four units always take pairs in the
+same cycle, so their accumulators share one RAM of 34 words by 192 bits,
+which is over the 4,096-bit limit of the wrapper. The element buffer of
+3,456 bits is under it and sets ``FLOP_MAX_BITS`` to 0. Reading the element buffer into the window one
+element per cycle adds 33 cycles per Doppler row (section 7). The element
+buffer write is registered to keep the input ports off the register-file
+hold time, and the accumulator read to keep the register-file output off the
+accumulation add. The sizes derived from ``i_log2_naz`` and ``i_dop_avg``
+are registered for every phase after the element input.
+
+10.3 Result
+-----------
+
+The flat runs of ``make synth UNIT=kr_cov FILELIST=rtl/cov/kr_cov_unit.f``
+with both arrays in flops and as built are compared below. Slack is in
+picoseconds at the slow corner (WC), and hold is the worst of both corners.
+
+=============== ======= ====== ========== ================ ======== ====
+Run             Cells   Macros Area (um2) Macro area (um2) WC setup Hold
+=============== ======= ====== ========== ================ ======== ====
+Arrays in flops 98,827  0      13,646     0                187.9    36.7
+As built        48,694  4      7,577      983              386.7    -2.3
+=============== ======= ====== ========== ================ ======== ====
+
+With the register files and whole 18x18 products in one stage the flat run
+had 46,269 cells and +238.9 ps, and its worst path was the 18x18 multiply of
+one unit. The two-stage products of section 6 add 2,425 cells. The worst
+setup path now runs through the 18x10 partial product, from
+``u_mac.g_unit[3].a_re_r`` to ``u_mac.g_unit[3].part_re_lo_r``. The hold
+violation is at the fast corner, from ``store_addr_r`` to the write address
+of the element register file (47.7 ps of clock-to-output against its 50.0 ps
+hold time), and is left to the hold repair after clock tree synthesis. The
+refinement interval measured by ``refine_pair`` is 55,000 cycles at most,
+within the budget of 60,000 cycles per refined detection.
+
+10.4 Layout Size
+----------------
+
+At 48,694 cells the whole unit, synthesized by the flat command of section
+10.3, fits one layout run of about 60,000 cells on the build machine. It has
+not been laid out.

@@ -415,3 +415,149 @@ run on the build machine. ``kr_axi_mgr`` with its reorder buffer, write data
 FIFOs and all register files had 35,761 cells in a hierarchical run
 (``SYNTH_HIERARCHICAL=1``), and the rest of the unit 30,880, so it can be
 laid out as two pieces split at the manager's port.
+
+9 Area
+======
+
+9.1 Breakdown
+-------------
+
+The area breakdown comes from a hierarchical synthesis, which keeps every
+module above 1,000 gate equivalents and counts each module's own cells in
+``synth_stat.txt``::
+
+    make synth UNIT=kr_ctl FILELIST=rtl/ctl/kr_ctl.f BUILD=build/hier SYNTH_HIERARCHICAL=1
+
+Logic is not optimized across kept boundaries, so its totals lie a few
+percent above the flat run of section 8. Flops are the ``DFFHQx*`` cells and
+the macros are register files. The run of the RTL before the register-file
+change below is listed in the following table. Each row counts the module
+without the submodules that have rows of their own, and rows of several
+instances are summed.
+
+================================== ===== ======= ========== ====== ======
+Module                             Count Cells   Area (um2) Flops  Macros
+================================== ===== ======= ========== ====== ======
+Reorder buffer client output RAMs  3     32,709  5,054      6,966  0
+``kr_axi_mgr`` (ID, response and   1     18,107  2,445      3,165  0
+write burst tables, arbiters)
+``kr_ctl_sched``                   1     15,431  2,271      3,153  0
+Write data FIFO control            4     9,708   1,587      2,380  0
+``kr_ctl_regs``                    1     8,430   1,083      1,208  0
+``kr_axi_rob`` (ID table, queues,  1     7,295   928        926    0
+head look-ahead)
+Reorder buffer client output FIFO  3     6,435   1,066      1,587  0
+control
+``kr_ctl_ring``                    1     3,458   541        859    0
+``kr_ctl_pcw``                     1     2,312   366        564    0
+Reorder RAM                        1     2,012   5,686      2      20
+``kr_ctl`` (wiring, context merge) 1     2,026   180        0      0
+Write data RAMs                    4     36      2,308      0      28
+Total                                    107,959 23,513     20,810 48
+================================== ===== ======= ========== ====== ======
+
+The three client output buffers of the reorder buffer hold 8 beats of 258
+bits each. At 2,064 bits they were under the 4,096-bit limit of the RAM
+wrapper and stayed in flops, with an eight-way read multiplexer and a
+registered read port, and they took a third of the flops and of the cells.
+
+9.2 Estimate
+------------
+
+The unit has no multiplier, and its adders are counters, pointers and
+compares of 16 bits or less, so its cells are mostly flops, their load
+enables and the read multiplexers of flop arrays. The estimate below counts
+one cell per flop, one enable gate per stored bit and N - 1 two-input gates
+per bit of an N-way read, and leaves out buffers and control.
+
+================================== ======= ======== ======================================
+Group                              Cells   Estimate Basis
+================================== ======= ======== ======================================
+Reorder buffer client output RAMs  32,709  18,600   6,966 flops, 6,192 enables, 3 x 258
+                                                    bits read 8 ways
+``kr_axi_mgr``                     18,107  8,300    3,165 flops, 2,208 enables, ID table
+                                                    44 bits read 32 ways, response table
+                                                    44 bits read 16 ways, write data 288
+                                                    bits read 4 ways
+``kr_ctl_sched``                   15,431  6,700    3,153 flops, about 2,400 enables,
+                                                    status record 286 bits read 4 ways
+                                                    and 256 bits 2 ways
+================================== ======= ======== ======================================
+
+The measured counts are 1.8 to 2.3 times the estimate. Of the 10,903 cells
+of one client output RAM, 2,372 are AND gates of the decoded write enables
+and 852 are buffers, which puts a flop array at about 5 cells per stored bit
+against one cell for a whole register-file macro.
+
+9.3 Register Files
+------------------
+
+The RAM and FIFO wrappers take a ``FLOP_MAX_BITS`` parameter, the flow's
+4,096-bit limit by default. The reorder buffer sets it to zero for its three
+client output buffers, which become six ``fakeregfile_32x46`` each. The AXI
+manager keeps the client, context and address of its 32 read IDs (44 bits)
+in one ``fakeregfile_32x46``. Both see one write and one read per cycle, and
+the ID table was already read through a register one cycle after each beat,
+so the timing and the contents at every port are unchanged. The beat count
+of each read ID is stepped on a decoded enable rather than through a 32-way
+read and write. The flat runs of ``make synth UNIT=kr_ctl
+FILELIST=rtl/ctl/kr_ctl.f`` before and after the change are compared below.
+
+=============================== ======== ========
+Figure                          Before   After
+=============================== ======== ========
+Cells                           106,094  64,597
+Register-file macros            48       67
+Flops                           20,080   11,726
+Area (um2)                      23,247   19,298
+Area in macros (um2)            8,478    10,419
+Setup WNS, slow corner (ps)     +89.2    +200.2
+Setup WNS, fast corner (ps)     +956.2   +946.1
+Hold WNS, slow corner (ps)      +2.7     +2.7
+Hold WNS, fast corner (ps)      -5.2     -5.2
+=============================== ======== ========
+
+The worst setup path before the change ran from the registered beat ID
+through the 32-way read of the beat counts and the increment back into every
+count. The worst path after it runs from the valid flag of a client output
+buffer through the delivery eligibility and the round-robin pick to the free
+flags of the read IDs. Most of its delay is one inverter driving 28 loads
+with a 1.47 ns slew, which placement is expected to resize. The fast-corner
+hold figure is on an input port into a write data macro.
+
+The register-file mapping of the output buffers and the ID table is
+simulated only at gate level, because the RTL simulation uses the
+behavioural branch of the RAM wrapper. The flat netlist passes ``ctl_ring``
+(19 frame results in 6,238 cycles) and leaves reset with every control
+output known (``make gls UNIT=kr_ctl`` with ``NETLIST`` set to the flat
+netlist).
+
+9.4 Pieces for Layout
+---------------------
+
+At 64,597 cells the unit is above the about 60,000 cells of one layout run
+on the build machine. It splits at the port of ``kr_axi_mgr`` into the two
+pieces below, counted in the hierarchical run of the command of section 9.1
+after the change (66,641 cells, +455.5 ps).
+
+========================================= ====== =========== ====== ======
+Piece                                     Cells  Area (um2)  Flops  Macros
+========================================= ====== =========== ====== ======
+``kr_axi_mgr`` with ``kr_axi_rob``, the   35,761 14,553      6,672  67
+write data FIFOs and all register files
+Registers, ring, scheduler, point-cloud   30,880 4,387       5,784  0
+writer and wiring
+========================================= ====== =========== ====== ======
+
+Neither piece has been laid out. The manager hardened as a macro would need
+a config of its own, and the second piece would read its abstract. Single
+module counts vary by up to 14 % between hierarchical runs of the same RTL
+(``kr_ctl_sched`` gave 16,553 and 14,538 cells).
+
+The four write data FIFOs each keep an output register and a spare of 288
+bits in flops, 2,304 flops and about 9,700 cells in all, although the write
+data channel reads one client at a time. One shared read stage behind the
+four write data RAMs is estimated to remove about 7,000 cells, which would
+bring the unit under 60,000 cells. It has not been built. The response table
+(16 entries of 44 bits) is read in the cycle of each response and stays in
+flops.

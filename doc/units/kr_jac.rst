@@ -556,4 +556,66 @@ run then reads them from the work folder of the PE run
 
 The PE is a black box in synthesis and a macro in every later step. A run
 with ``MACROS`` stops at once if an abstract view is missing, and
-``make synth`` takes the same setting. Neither layout run has been made.
+``make synth`` takes the same setting. Neither layout run has been made, so
+the abstract generation and the macro import are untested.
+
+12 Area
+=======
+
+12.1 PE
+-------
+
+The PE takes its array position on its ports (section 6.5), so one netlist
+serves all 16 PEs. It is synthesized alone, which is also the netlist that
+the layout of section 11 hardens, by::
+
+    make synth UNIT=kr_jac_pe FILELIST=rtl/jac/kr_jac_unit.f
+
+The PE runs are listed below. The first row is PE (1, 2) of the earlier
+design, which took its position as parameters (``PARAMS="ROW 1 COL 2"``).
+The last row is the PE as built, whose result port reads only the diagonal
+matrix words and the eigenvectors. Slack is in picoseconds.
+
+================================= ====== ========== ======= ===== ======== ========
+PE                                Cells  Area (um2) Buffers Flops WC setup BC setup
+================================= ====== ========== ======= ===== ======== ========
+Position as parameters, PE (1, 2) 21,707 3,121      3,188   3,402 +631.6   \-
+Position on ports, edge loopbacks 22,576 3,202.5    3,894   \-    +638.3   +892.2
+As built, result read limited     21,925 3,117.8    3,789   3,402 +670.4   +907.4
+================================= ====== ========== ======= ===== ======== ========
+
+The banks hold four 2x2 blocks of the matrix and four of the eigenvectors
+twice (64 words of 31 bits), and with temporaries and angles the PE has 2,300
+flops outside the CORDIC (section 6.4). Taking the CORDIC at the 5,075 cells
+per PE of the hierarchical run of section 12.2, about 14,550 cells lie around
+those flops, about 6 per flop. About 3,800 cells are buffers, likely because
+the write selects fan out to 31 bits and the shared write data to 32 or 64
+words.
+
+12.2 Unit
+---------
+
+Synthesized with the PE as a black box, the top of ``kr_jac`` has 6,635
+standard cells (991 flops), the eight fakeregfile_128x64 of the microcode RAM
+and the 16 PE boxes, in 3,064 um2 of which 2,247 um2 are register files. It
+has not been timed, because no PE Liberty view exists yet. A hierarchical
+``kr_jac`` would therefore hold about 16 x 21,925 + 6,635 = 357,435 cells,
+against 332,604 cells (50,164.5 um2, +703.3 ps at the slow corner) in the
+flat run of::
+
+    make synth UNIT=kr_jac FILELIST=rtl/jac/kr_jac_unit.f
+
+A hierarchical synthesis (``BUILD=build/hier SYNTH_HIERARCHICAL=1``) of the
+unit before its PE banks were rebuilt had 525,418 cells and 65,974 um2. Its
+rows outside the PE banks still hold and are listed below.
+
+========================= ===== ====== ========== ====== ======
+Module                    Count Cells  Area (um2) Flops  Macros
+========================= ===== ====== ========== ====== ======
+PE CORDIC datapath        16    81,196 12,900     17,680 0
+Sequencer ``u_seq``       1     1,403  180        138    0
+Microcode RAM             1     444    2,250      3      8
+Top level                 1     4,862  658        850    0
+========================= ===== ====== ========== ====== ======
+
+The sequencer and microcode RAM are under 4 % of the area.

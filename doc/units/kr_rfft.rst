@@ -1,6 +1,6 @@
-=======
-kr_rfft
-=======
+======================
+kr_rfft Range FFT Unit
+======================
 
 1 Design
 ========
@@ -166,3 +166,149 @@ rfft_change Nr 2048 tone frame, then Nr 128 and Nr 2048 without a gap           
 rfft_gap    Nr 2048 frame followed at once by an Nr 128 frame, no stalls         pass
 rfft_reset  Reset in the middle of an Nr 512 chirp, then Nr 128 and 512 frames   pass
 =========== ==================================================================== ======
+
+6 Area
+======
+
+6.1 Runs
+--------
+
+The area breakdown comes from a hierarchical synthesis at full size, which
+keeps every module above 1,000 gate equivalents, uniquified per instance, and
+counts each module's own cells in ``synth_stat.txt``::
+
+    make synth UNIT=kr_rfft FILELIST=rtl/rfft/kr_rfft.f PARAMS="NR_MAX 2048" BUILD=build/hier SYNTH_HIERARCHICAL=1
+
+Its totals are compared below with the flat run at the same size (Karratha-RSP
+Synthesis, section 6.1).
+
+==================== ============= ==================
+Figure               Hierarchical  Flat (NR_MAX 2048)
+==================== ============= ==================
+Cells                401,795       351,226
+Macros               72            72
+Flops                43,122        not counted
+WC setup WNS (ps)    -19.4         +66.5
+==================== ============= ==================
+
+Logic is not optimized across kept boundaries, so the hierarchical run has
+50,569 more cells and misses timing where the flat run meets it, and its
+counts are an upper bound for each piece. The largest known cause is the
+twiddle tables. Stage p (p at most 9) shifts its twiddle index left by 9 - p
+bits, so in a flat netlist the table of stage 8 needs only 256 of its 512
+entries and that of stage 2 only four, while every kept table module holds
+all 512. The constant channel count of a lane (LOG2_CH 3) also reaches the
+core only in a flat netlist.
+
+6.2 Pieces
+----------
+
+The pieces of the unit are listed below. Each row sums both lanes where a
+lane has one, and cell counts include the macros, one cell each.
+
+============================================ ===== ======= ====== ====== =========== =====
+Piece                                        Mods  Cells   Flops  Macros Area (um2)  Share
+============================================ ===== ======= ====== ====== =========== =====
+Butterfly stages (11 per core)               22    51,730  4,380  0      6,333       12.9%
+Twiddle products (``kr_fft_dot2``, 10        20    137,440 5,370  0      17,022      34.2%
+per core)
+Twiddle tables (5 per core)                  10    26,270  0      0      2,605       6.5%
+Delays in flops (memories 2 and 3)           4     51,718  9,996  0      7,280       12.9%
+Delays on macros (memories 4 to 10, port     48    29,088  4,724  38     85,335      7.2%
+and pair logic)
+Core own (memories 0 and 1, twiddle          2     42,276  8,216  0      5,953       10.5%
+pipelines and quadrant logic, delay
+selects, output)
+Lane input, flush, tags, writer              2     8,251   2,128  0      1,315       2.1%
+Reorder buffers                              20    20      0      20     67,000      0.0%
+Pack (``kr_rfft_pack``)                      1     49,481  6,993  0      6,582       12.3%
+Output FIFO                                  2     5,030   1,256  14     1,976       1.3%
+Lockstep reader (``kr_rfft`` own)            1     491     59     0      64          0.1%
+Total                                        132   401,795 43,122 72     201,464
+============================================ ===== ======= ====== ====== =========== =====
+
+The macros are 38 fakeram7_2048x39 (ten per reorder buffer and nine per core
+for memories 9 and 10), 14 fakeram_256x128 (memories 6 to 8), six
+fakeregfile_128x64 (memories 4 and 5) and 14 fakeregfile_32x46 (output
+FIFO).
+
+6.3 One Core by Stage
+---------------------
+
+Stage p of a core is given below with its twiddle multiplier, which follows
+the even stages from 2 up, and with delay memory p, which holds 2^(p+3) words
+of 51 bits for the eight channels of a lane. Lane 0 is shown, and lane 1
+differs by under 50 cells. Cells are followed by flops in parentheses.
+
+===== ====== ============== =========== ======= ============== ======
+Stage Words  Butterfly      Multiplier  Delay   Delay          Macros
+                                        bits    memory
+===== ====== ============== =========== ======= ============== ======
+10    8,192  2,462 (213)    16,371      417,792 4,630 (792)    6
+9     4,096  2,143 (188)    none        208,896 2,315 (396)    3
+8     2,048  2,401 (200)    16,371      104,448 2,946 (395)    4
+7     1,024  2,269 (187)    none        52,224  2,360 (391)    2
+6     512    2,429 (206)    16,371      26,112  2,164 (387)    1
+5     256    2,324 (187)    none        13,056  125 (1)        2
+4     128    2,403 (200)    16,371      6,528   3 (0)          1
+3     64     2,334 (187)    none        3,264   17,069 (3,315) 0
+2     32     2,367 (198)    16,371      1,632   8,790 (1,683)  0
+1     16     2,250 (187)    none        816     in core own    0
+0     8      2,483 (237)    none        408     in core own    0
+===== ====== ============== =========== ======= ============== ======
+
+A multiplier column holds its two ``kr_fft_dot2`` modules (6,848 and 6,896
+cells, 269 and 268 flops) and its table (2,627 cells). Its pipeline registers
+and quadrant logic are counted in the core's own row. A core totals 169,237
+cells in lane 0, and a lane 173,365 with its own logic and reorder macros.
+
+6.4 Estimate
+------------
+
+The estimate below is built from the RTL with these unit costs. A flop with a
+load enable is two cells (DFFHQx4 has no enable). An adder of n bits is
+n (2 log2 n + 1) cells for the Kogge-Stone map of the flow. A radix-4 Booth
+multiply of m by n bits with r = n/2 + 1 rows is 2 r (m + 2) cells of
+selection, 3 (r - 2)(m + 2) cells of full adders and one adder of m + n bits,
+which gives 1,288 cells for 18x18 and 650 for 18x8. A flop array costs one
+flop, one write select and one read select per bit.
+
+======================== ========================================== ======== ========
+Piece                    Basis                                      Estimate Measured
+======================== ========================================== ======== ========
+Twiddle products         20 x (2 x 18x18, 2 x 18x8, adders of 26,   123,400  137,440
+                         24, 25, 15 and 3 x 27 bits, 268 flops)
+Butterfly stages         22 x (8 adders of 25 bits, 3 of 14, one of 66,000   51,730
+                         13, a 14-bit shift, 200 flops)
+Delays in flops          2 x (32 + 64 words of 51 bits)             30,000   51,718
+Pack                     64 values: 25-bit round add, 4-level       42,900   49,481
+                         shift, saturation, magnitude bits, 6,993
+                         flops
+Core own                 2 x (4,108 flops, 24-word read selects,    28,000   42,276
+                         20 negations of 18 bits, delay selects)
+======================== ========================================== ======== ========
+
+The products and the pack are within 15 % of the estimate, and the
+butterflies below it. The small delays in flops exceed it 1.7 times and the
+core's own logic 1.5 times. Memories 2 and 3 (1,632 and 3,264 bits) are
+under the 4,096-bit macro limit of the RAM wrapper and stay in flops, at 5.2
+cells per flop with their write decode and 32- or 64-way read selects. On
+register files (two fakeregfile_32x46 and one fakeregfile_64x64 per core)
+they would take about 440 um2 in place of 3,640 um2 per core and remove about
+25,000 cells per core. That change to ``kr_fft_sdf`` has not been made.
+
+6.5 Largest Piece for One Layout Run
+------------------------------------
+
+One layout run on the build machine takes about 60,000 cells. A core of about
+169,000 cells and a lane of about 173,000 do not fit. The largest module that
+fits is the pack stage ``kr_rfft_pack``, synthesized alone at its full-size
+default (BIN_W 11) by::
+
+    make synth UNIT=kr_rfft_pack FILELIST=rtl/rfft/kr_rfft.f
+
+It has 49,711 cells, 6,993 flops, no macros and 6,611.0 um2, with +1,034.0 ps
+setup and +69.1 ps hold at the slow corner and +1,358.3 ps and +48.8 ps at
+the fast corner. The next largest modules are a twiddle multiplier with its
+table (about 16,400 cells plus its pipeline registers) and delay memory 3 of
+a core (17,069 cells). None of them has been laid out.
