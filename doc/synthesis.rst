@@ -119,7 +119,12 @@ BC     FF, RVT      0.77 V  25 C
 
 Every array sits behind one of the RAM wrappers below. With ``KR_SYN_FAKERAM``
 defined, they keep arrays of up to 4,096 bits in flops and build larger ones
-from platform macros, because the flow refuses a larger memory. Only
+from platform macros, because the flow refuses a larger memory.
+``kr_ram_1r1w`` and ``kr_fifo`` take that limit from their FLOP_MAX_BITS
+parameter, 4,096 by default. The element buffer of ``kr_cov``, the client
+output buffers and read-ID table of the ``kr_ctl`` AXI manager and the SDF
+delay lines of eight words and more in ``kr_afft`` set it to 0, so these
+small arrays of one read and one write per cycle are register files. Only
 ``kr_ram_macro`` differs between simulation and synthesis: synthesis
 instantiates the platform cell, and simulation ``kr_sram_model`` from
 ``rtl/common/sim`` (left out of synthesis), with the cell's pins and one-cycle
@@ -239,8 +244,8 @@ kr_cube    24,040  21     9,344      5,899            920.5    0      1219.1   -
 kr_dfft    500,004 147    209,876    143,421          37.6     0      965.3    -3.1
 kr_cfar    57,236  72     34,026     26,264           433.1    0      1193.8   1.4
 kr_snap    47,800  60     22,545     16,139           124.4    0      812.6    -4.6
-kr_afft    143,128 96     45,199     26,966           94.4     0      1024.3   22.3
-kr_cov     98,827  0      13,646     0                187.9    0      925.0    36.7
+kr_afft    96,758  101    39,740     27,609           122.9    0      1039.8   -1.9
+kr_cov     48,694  4      7,577      983              386.7    0      1071.7   -2.3
 kr_jac     332,604 8      50,165     2,247            703.3    0      1283.0   12.4
 kr_music   52,919  130    43,195     36,517           484.1    0      1023.0   1.1
 kr_ctl     64,597  67     19,298     10,419           200.2    0      946.1    -5.2
@@ -313,8 +318,14 @@ hours there and needs a machine with about 16 GB free.
 7 Timing Paths
 ==============
 
-Every unit meets setup at the sizes of sections 6 and 6.1. The worst
-slow-corner paths recorded by the runs are listed below.
+Every unit meets setup at the sizes of sections 6 and 6.1. ``kr_cube`` lost
+351 ps of setup slack at the slow corner between synthesis and its routed,
+extracted layout (section 9), so a unit that has not been laid out needs at
+least +351.5 ps at the slow corner after synthesis before its layout can be
+expected to meet setup. ``kr_cfar``, ``kr_cov``, ``kr_jac`` and ``kr_music``
+have that margin, and ``kr_ingress``, ``kr_rfft``, ``kr_dfft``, ``kr_snap``,
+``kr_afft`` and ``kr_ctl`` do not. The worst slow-corner paths recorded by
+the runs are listed below.
 
 ========== ========================================================================================================
 Unit       Worst setup path
@@ -325,27 +336,34 @@ kr_rfft    At NR_MAX 2048, twiddle registers of the middle SDF stages into the t
 kr_dfft    SDF twiddle multipliers (``u_mul.pass_re_r`` to ``u_dot_im.product1_r``), and at ND_MAX 512 also
            ``log2_ch_r`` of a butterfly stage into the write data register of a delay RAM
 kr_cfar    Doppler guard size through the guard tap and rank compares (kr_cfar Detection Unit, section 8)
-kr_afft    ``half_index_r`` of the first azimuth SDF stages through the twiddle lookup into the product register
-kr_ctl     ``rbeat_id_r`` through the mux of ``arrived_r[i_beat_id]`` to its increment, over one unbuffered net of
-           fanout 22 (664 ps)
+kr_afft    18x18 multiply of ``kr_cmul`` in the span-64 azimuth stage, from ``twiddle_im_r`` to ``prod_ii_r``
+kr_cov     18x10 partial product of a multiply-accumulate unit, from ``a_re_r`` to ``part_re_lo_r``
+kr_music   Operand register of a projection unit into its partial products
+kr_ctl     Valid flag of a reorder buffer client output buffer through the delivery eligibility and the
+           round-robin pick to the free flags of the read IDs, mostly one inverter driving 28 loads
 ========== ========================================================================================================
 
-None of the timing measures of the RTL changes the arithmetic. ``kr_snap``
+None of the timing measures of the RTL changes the arithmetic. ``kr_cov`` and
+``kr_music`` form every 18x18 product over two stages, as an 18x9 and an
+18x10 partial product added in the next stage. ``kr_music`` also registers
+both operands of each projection unit, loads the first term of a dot sum
+after the add and keeps the noise sum with a sticky carry in place of
+saturation at every step. Each of its eight groups of 16 steering RAM macros
+registers its own load and read address. ``kr_afft`` looks up the twiddle
+beside the index halving and registers it before the multiply. ``kr_snap``
 registers its grid read data before the add and its neighbour RAM write port
-(48 macros of load), with the writes in between forwarded. ``kr_music``
-registers the steering RAM load per group of 16 macros and issues the read a
-cycle later from an address register of its own, loaded only in the steering
-state so that synthesis does not merge it with the slot registers. ``kr_ctl``
-holds the head of the read reorder buffer in registers and prepares both
-outcomes of a delivery before the round-robin pick. The release decision of the
-``kr_ingress`` blanking delay line is formed a cycle ahead and registered,
-which is exact because the taper is loaded only at a frame start, when the
-delay line is empty, and an assertion checks it against the combinational
-decision in every cycle. The accumulation loop of ``kr_dfft_power`` takes two
-cycles, because at R 4 a lane interleaves only two range bins and one more
-register would halve the rate at Nd 512, so its first stage forms both exponent
-differences and shifted mantissas and picks a pair, and the second holds the
-27-bit add, the carry renormalization and a registered RAM write.
+(48 macros of load), with the writes in between forwarded. ``kr_ctl`` holds
+the head of the read reorder buffer in registers, prepares both outcomes of
+a delivery before the round-robin pick and steps the beat count of each read
+ID on a decoded enable. The release decision of the ``kr_ingress`` blanking
+delay line is formed a cycle ahead and registered, which is exact because
+the taper is loaded only at a frame start, when the delay line is empty, and
+an assertion checks it against the combinational decision in every cycle.
+The accumulation loop of ``kr_dfft_power`` takes two cycles, because at R 4
+a lane interleaves only two range bins and one more register would halve the
+rate at Nd 512, so its first stage forms both exponent differences and
+shifted mantissas and picks a pair, and the second holds the 27-bit add, the
+carry renormalization and a registered RAM write.
 
 8 Area
 ======
@@ -355,76 +373,31 @@ BUILD=build/hier SYNTH_HIERARCHICAL=1``, which keeps every module above 1,000
 gate equivalents unoptimized across its boundary and reports each module's
 own cells in ``synth_stat.txt``. Each table gives per module the instance
 count and the cells, area, flops (``DFFHQx*``) and macros summed over the
-instances. The breakdowns are listed below.
+instances. The breakdowns, with the estimates, the changes they led to and
+the largest piece of the unit for one layout run, are listed below.
 
 ========== ====================================================================
 Unit       Breakdown
 ========== ====================================================================
-kr_jac     Section 8.1
+kr_rfft    kr_rfft Range FFT Unit, section 6, at NR_MAX 2048
 kr_cfar    kr_cfar Detection Unit, section 8, at ND_MAX 512
-kr_afft    Section 8.2, flops and macros only
+kr_afft    kr_afft Angle FFT Unit, section 12, flops and macros only
+kr_cov     kr_cov Covariance Unit, section 10
+kr_jac     kr_jac Jacobi Eigen-Solver, section 12
+kr_ctl     kr_ctl Control Unit, section 9
 ========== ====================================================================
-
-8.1 kr_jac
-----------
-
-The hierarchical run of ``kr_jac`` (525,418 cells, 65,974 um2) predates the
-rebuilt PE register banks, so the PE run below replaces its PE rows. The rows
-that stand are listed below.
-
-========================= ===== ====== ========== ====== ======
-Module                    Count Cells  Area (um2) Flops  Macros
-========================= ===== ====== ========== ====== ======
-PE CORDIC datapath        16    81,196 12,900     17,680 0
-Sequencer ``u_seq``       1     1,403  180        138    0
-Microcode RAM             1     444    2,250      3      8
-Top level                 1     4,862  658        850    0
-========================= ===== ====== ========== ====== ======
-
-The PE is synthesized alone as PE (1, 2), a helper PE with neighbours on every
-side, which is also the run that a layout hardens as a macro::
-
-    make synth UNIT=kr_jac_pe FILELIST=rtl/jac/kr_jac_unit.f PARAMS="ROW 1 COL 2"
-
-It has 21,707 cells, 3,121 um2, 3,188 buffers and 3,402 flops (1,105 in the
-CORDIC) at +631.6 ps. Its banks hold four 2x2 blocks of the matrix and four of
-the eigenvectors twice (64 words of 31 bits), and with temporaries and angles
-it has 2,300 flops outside the CORDIC (kr_jac Jacobi Eigen-Solver,
-section 6.4). Taking the CORDIC at the 5,075 cells per PE of the hierarchical
-run, about 14,300 cells, or 6 per flop, lie around those flops. About 3,200
-cells are buffers, likely because the write selects fan out to 31 bits and the
-shared write data to 32 or 64 words. The sequencer and microcode RAM are under
-4 % of the area.
-
-8.2 kr_afft
------------
-
-The hierarchical run of ``kr_afft`` stopped with a Yosys crash (signal 11 in
-``opt_clean``), so its flops and macros are counted by name in a flat netlist
-of the section 6 command, whose ABC gates keep no module name. That netlist had
-139,840 cells and 80 macros, against 143,128 and 96 in section 6.
-
-=================== ===== ====== ====== ==========================================
-Module              Count Flops  Macros Content
-=================== ===== ====== ====== ==========================================
-``u_az.u_sdf``      1     8,769  0      Azimuth SDF transform, 128 points
-``u_az``            1     318    0      Azimuth control and transpose writes
-``u_el.u_sdf``      1     2,140  0      Elevation SDF transform, 16 points
-``u_el``            1     610    0      Elevation control, squares, peak search
-``u_post``          1     1,966  0      Neighbour reads, interpolation, divider
-``u_ref``           1     198    16     Refinement row store and request
-``u_transpose_ram`` 1     5      32     Transpose buffers
-``u_power_ram``     1     5      32     Power buffers
-Top level           1     201    0      Input register, size copies
-Total                     14,212 80
-=================== ===== ====== ====== ==========================================
-
-The azimuth transform holds most of the flops, because each of its delay
-lines (64 words and less, about 40 bits wide) is below the 4,096-bit macro
-limit and stays in flops.
 
 9 Layout
 ========
+
+``make pnr`` stops at once when the file system of BUILD has less than
+20 GB free (``KR_FREE_GB``). That holds one run of the size of ``kr_cube``,
+whose 12.4 GB memory peak bounds every database it writes, beside the other
+jobs writing to the same disk. After its
+check the run deletes its intermediate ``.odb``, ``.def``, ``.rtlil``,
+``.guide``, ``.mod`` and ``.gds`` files. It keeps ``5_route.odb``,
+``6_final.odb`` and ``6_final.gds``, the netlists, parasitics, abstract
+views, reports, logs and SDC files.
 
 The units laid out by ``make pnr`` (section 1) are listed below with the slack
 in ps of the routed, extracted layout at both corners, and for comparison the
@@ -457,6 +430,21 @@ Detailed routing     \-     \-    0 violations after 4 iterations (7,620 after t
 ``make pnr_check``   569.5  7.9   Pass: 27,141 cells, 41.4 % utilisation, 0 unrouted nets, 0 DRC violations, TNS 0.0
 ==================== ====== ===== ======================================================================================
 
+9.2 kr_jac
+----------
+
+``kr_jac`` is too large for one layout run and is laid out hierarchically
+(kr_jac Jacobi Eigen-Solver, section 11). Because the PE takes its array
+position on its ports and the edge PEs loop back through outputs at the
+instance, one hardened PE serves all 16 instances. The PE is laid out first
+and exports its abstract views, and the top then places it as a macro::
+
+    make pnr UNIT=kr_jac_pe FILELIST=rtl/jac/kr_jac_unit.f ABSTRACT=1
+    make pnr UNIT=kr_jac FILELIST=rtl/jac/kr_jac_unit.f MACROS=kr_jac_pe
+
+Neither run has been made, so the abstract generation and the macro import
+are untested.
+
 10 Gate-Level Simulation
 ========================
 
@@ -486,7 +474,9 @@ cannot run), the ``kr_cfar`` testbench its sweep watch (so the full-rate tests
 fail), and the ``kr_dfft`` testbench its progress trace. A row marked ``part``
 holds one instance, whose netlist is renamed ``<unit>_gate`` and runs beside
 the RTL of the other instances with ``KR_GLS_PART`` defined. The one such row
-is ``kr_jac_pe``, PE (1, 2) of section 8.1 in the PE test.
+is ``kr_jac_pe`` in the PE test, whose netlist in the table is PE (1, 2)
+of the earlier design with its position as parameters (kr_jac Jacobi
+Eigen-Solver, section 12).
 
 The results of ``make gls_synth`` and ``make gls`` are listed below, at
 NR_MAX 512 and ND_MAX 64 where sized. Memory is the largest process of
@@ -498,15 +488,15 @@ Netlist      Cells   Test           Test result                                 
 kr_cube      27,141  cube_layout    Pass, routed netlist, 231,840 of 231,840 beats exact              \-     Pass
 kr_cube      \-      cube_layout    Pass, netlist after clock tree synthesis, 231,840 beats exact     \-     Pass
 kr_cube      24,040  cube_layout    Pass, 231,840 beats exact                                         \-     Pass
-kr_snap      47,800  snap_basic     Pass, 1,561 grid items in 4,622 cycles                            1.1 GB Pass
-kr_cfar      51,664  cfar_ca        Pass, 207 entries in 40,081 cycles, +345.4 ps after synthesis     1.2 GB Pass
-kr_music     51,507  music_random   Pass, 48 cases in 285,514 cycles, reset at cycle 40,000           1.2 GB Pass
-kr_ingress   63,679  ingress_normal Pass, 2 frames, 458,752 samples per lane                          1.3 GB Pass
-kr_cov       98,827  cov_random     Pass, 30 requests in 36,943 cycles, flush and reset, 28 matrices  2.1 GB Pass
-kr_ctl       106,669 ctl_ring       Pass, 19 frame results in 6,238 cycles                            2.2 GB Pass
-kr_afft      143,128 afft_scene     Pass, 7 records from 4 detections in 17,741 cycles                2.0 GB Pass
-kr_rfft      295,629 rfft_frames    Pass, 3,456 words of 5 frames exact, Nr 128 and 512               3.9 GB Pass
 kr_jac_pe    21,707  jac_pe         Pass, 13,120 checks on PEs (0, 0), (1, 2) and (3, 2)              1.5 GB Pass
+kr_snap      47,800  snap_basic     Pass, 1,561 grid items in 4,622 cycles                            1.1 GB Pass
+kr_cov       48,694  cov_random     Pass                                                              \-     Pass
+kr_cfar      51,664  cfar_ca        Pass, 207 entries in 40,081 cycles, +345.4 ps after synthesis     1.2 GB Pass
+kr_music     52,919  music_random   Pass, 48 results, at most 5,651 cycles per result                 \-     Pass
+kr_ingress   63,679  ingress_normal Pass, 2 frames, 458,752 samples per lane                          1.3 GB Pass
+kr_ctl       64,597  ctl_ring       Pass, 19 frame results in 6,238 cycles                            \-     Pass
+kr_afft      96,758  afft_scene     Pass                                                              \-     Pass
+kr_rfft      295,629 rfft_frames    Pass, 3,456 words of 5 frames exact, Nr 128 and 512               3.9 GB Pass
 kr_dfft      500,004 dfft_flush     Stopped in the Verilator build                                    4.7 GB Pass
 ============ ======= ============== ================================================================= ====== =====
 
@@ -516,25 +506,31 @@ the tree and 1,046 hold buffers. The two earlier ``kr_cube`` netlists ran with
 a hand-written reset testbench and no cover points. The ``dfft_flush`` run of
 the ND_MAX 64 ``kr_dfft`` netlist (two frames at Nd 32 and 64) was stopped
 after 45 minutes with Verilator still elaborating at 4.7 GB. The reset runs
-stayed under 3.1 GB and a minute each, and a ``make gls_test`` took 3 to 22
-minutes.
+with a recorded memory stayed under 3.1 GB and a minute each, and a ``make
+gls_test`` took 3 to 22 minutes. The memory of the ``kr_cov``, ``kr_music``,
+``kr_ctl`` and ``kr_afft`` runs was not recorded.
 
 11 Not Run
 ==========
 
 The results above do not cover the following, which were not run.
 
-* Layout of any unit but ``kr_cube``. ``kr_cfar`` (57,236 cells) is below
-  the about 60,000 cells of one layout run here, and the others are above it.
-  The layout of the ``kr_jac`` PE of section 8.1 by ``make pnr`` reached
-  detailed routing and was lost when the build machine's disk filled, and a
-  rerun of its detailed routing from the saved global route has not finished.
+* Layout of any unit but ``kr_cube``. ``kr_snap``, ``kr_cov``, ``kr_music``
+  and ``kr_cfar`` (47,800 to 57,236 cells) are below the about 60,000 cells
+  of one layout run here, and the others are above it. The pieces of
+  ``kr_rfft``, ``kr_afft`` and ``kr_ctl`` that fit one run (section 8) and
+  both runs of the hierarchical ``kr_jac`` flow (section 9.2) have not been
+  laid out. An earlier layout of the PE, with its position as parameters,
+  was lost in detailed routing when the build machine's disk filled.
 * Synthesis of the whole ``kr_rsp`` (section 6.2) or of ``kr_refine``, whose
-  parts run on their own, and the hierarchical run of the rebuilt ``kr_jac``.
+  parts run on their own, a hierarchical synthesis of ``kr_jac`` with the
+  hardened PE, and timing of its top with the PE as a black box, for which
+  no PE Liberty view exists.
 * Timing of the register-file macros at their own slow and fast conditions,
   and equivalence checking of the mapped RAM wrappers, which are simulated
   only inside the netlists of section 10.
-* A gate-level run of the whole ``kr_rsp`` or ``kr_jac``, of any test but the
-  one per unit of section 10, of a routed netlist but that of ``kr_cube``, of
-  the ``kr_dfft`` unit test, or with timing, since every check of section 10
-  is functional with zero-delay cells.
+* A gate-level run of the whole ``kr_rsp`` or ``kr_jac``, of the PE netlist
+  with its position on ports, of any test but the one per unit of section 10,
+  of a routed netlist but that of ``kr_cube``, of the ``kr_dfft`` unit test,
+  or with timing, since every check of section 10 is functional with
+  zero-delay cells.
