@@ -321,7 +321,7 @@ hours there and needs a machine with about 16 GB free.
 Every unit meets setup at the sizes of sections 6 and 6.1. ``kr_cube`` lost
 351 ps of setup slack at the slow corner between synthesis and its routed,
 extracted layout (section 9), so a unit that has not been laid out needs at
-least +351.5 ps at the slow corner after synthesis before its layout can be
+least +351 ps at the slow corner after synthesis before its layout can be
 expected to meet setup. ``kr_cfar``, ``kr_cov``, ``kr_jac`` and ``kr_music``
 have that margin, and ``kr_ingress``, ``kr_rfft``, ``kr_dfft``, ``kr_snap``,
 ``kr_afft`` and ``kr_ctl`` do not. The worst slow-corner paths recorded by
