@@ -224,7 +224,7 @@ Phase                            Cycles
 ================================ ============================================
 Result load                      272, at one beat per cycle
 Ranking and order                about 25
-Projection                       16 x (64 + 256) = 5,120, plus about 15
+Projection                       16 x (64 + 256) = 5,120, plus about 18
 Minimum search                   about 70
 Interpolation and records        about 25 per source
 ================================ ============================================
