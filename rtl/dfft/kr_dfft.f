@@ -1,3 +1,4 @@
+rtl/dfft/kr_dfft_pkg.sv
 rtl/dfft/kr_dfft_reader.sv
 rtl/dfft/kr_dfft_lane_in.sv
 rtl/dfft/kr_dfft_lane_out.sv

@@ -4,42 +4,43 @@
 
 module kr_dfft
   import kr_pkg::*;
+  import kr_dfft_pkg::*;
 #(
     parameter int ND_MAX = kr_pkg::ND_MAX
 ) (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
-    input  frame_cfg_t  [ NCTX-1:0] i_ctx_cfg,
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  frame_cfg_t  [        NCTX-1:0] i_ctx_cfg,
     // Processing control
-    input  logic                    i_start,
-    input  logic        [CTX_W-1:0] i_start_ctx,
-    input  logic                    i_abort,
-    output logic                    o_idle,
+    input  logic                           i_start,
+    input  logic        [       CTX_W-1:0] i_start_ctx,
+    input  logic                           i_abort,
+    output logic                           o_idle,
     // Doppler window load
-    input  logic                    i_ram_wr_valid,
-    input  cfg_ram_wr_t             i_ram_wr,
+    input  logic                           i_ram_wr_valid,
+    input  cfg_ram_wr_t                    i_ram_wr,
     // Read client
-    output logic                    o_rreq_valid,
-    input  logic                    i_rreq_ready,
-    output mem_req_t                o_rreq,
-    input  logic                    i_rdata_valid,
-    output logic                    o_rdata_ready,
-    input  mem_rdata_t              i_rdata,
+    output logic                           o_rreq_valid,
+    input  logic                           i_rreq_ready,
+    output mem_req_t                       o_rreq,
+    input  logic                           i_rdata_valid,
+    output logic                           o_rdata_ready,
+    input  mem_rdata_t                     i_rdata,
     // Write client
-    output logic                    o_wreq_valid,
-    input  logic                    i_wreq_ready,
-    output mem_req_t                o_wreq,
-    output logic                    o_wdata_valid,
-    input  logic                    i_wdata_ready,
-    output mem_wdata_t              o_wdata,
-    input  logic                    i_bresp_valid,
-    input  mem_bresp_t              i_bresp,
+    output logic                           o_wreq_valid,
+    input  logic                           i_wreq_ready,
+    output mem_req_t                       o_wreq,
+    output logic                           o_wdata_valid,
+    input  logic                           i_wdata_ready,
+    output mem_wdata_t                     o_wdata,
+    input  logic                           i_bresp_valid,
+    input  mem_bresp_t                     i_bresp,
     // Range bins whose every write is acknowledged
-    output logic        [     11:0] o_commit_rbins,
+    output logic        [RBIN_COUNT_W-1:0] o_commit_rbins,
     // Power rows to kr_cfar
-    output logic                    o_pw_valid,
-    input  logic                    i_pw_ready,
-    output power_word_t             o_pw
+    output logic                           o_pw_valid,
+    input  logic                           i_pw_ready,
+    output power_word_t                    o_pw
 );
 
   localparam int LANE_DEPTH = 256;
@@ -48,6 +49,7 @@ module kr_dfft
   localparam int ACC_ADDR_W = $clog2((ND_MAX >= 256) ? 1024 : 4 * ND_MAX);
   localparam int RD_OUTSTANDING = 24;
   localparam int OUT_DEPTH = 32;
+  localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
 
   // ==========================================================================
   // Frame state
@@ -59,31 +61,31 @@ module kr_dfft
     ST_DRAIN
   } state_e;
 
-  state_e                  state_r;
-  logic                    clear_r;
-  logic       [       3:0] log2_nr_r;
-  logic       [       3:0] log2_nd_r;
-  logic       [       1:0] log2_r_r;
-  logic       [       3:0] num_tx_r;
-  logic       [      10:0] num_blocks_r;
-  logic                    pmap_en_r;
-  logic                    dwin_bank_r;
-  logic       [PAGE_W-1:0] cube_page_r;
-  logic       [PAGE_W-1:0] rexp_page_r;
-  logic       [PAGE_W-1:0] dexp_page_r;
-  logic       [PAGE_W-1:0] pmap_page_r;
-  logic       [ CTX_W-1:0] ctx_r;
-  logic       [       5:0] rd_outstanding_r;
-  logic                    work_rst_n;
-  logic                    run;
-  logic                    frame_done;
-  logic                    drained;
-  logic                    writer_quiet;
-  logic       [      10:0] commit_blocks;
-  logic                    pw_empty;
-  logic       [      10:0] power_blocks_out;
+  state_e                         state_r;
+  logic                           clear_r;
+  logic       [  LOG2_SIZE_W-1:0] log2_nr_r;
+  logic       [  LOG2_SIZE_W-1:0] log2_nd_r;
+  logic       [     LOG2_R_W-1:0] log2_r_r;
+  logic       [         TX_W-1:0] num_tx_r;
+  logic       [BLOCK_COUNT_W-1:0] num_blocks_r;
+  logic                           pmap_en_r;
+  logic                           dwin_bank_r;
+  logic       [       PAGE_W-1:0] cube_page_r;
+  logic       [       PAGE_W-1:0] rexp_page_r;
+  logic       [       PAGE_W-1:0] dexp_page_r;
+  logic       [       PAGE_W-1:0] pmap_page_r;
+  logic       [        CTX_W-1:0] ctx_r;
+  logic       [OUTSTANDING_W-1:0] rd_outstanding_r;
+  logic                           work_rst_n;
+  logic                           run;
+  logic                           frame_done;
+  logic                           drained;
+  logic                           writer_quiet;
+  logic       [BLOCK_COUNT_W-1:0] commit_blocks;
+  logic                           pw_empty;
+  logic       [BLOCK_COUNT_W-1:0] power_blocks_out;
 
-  frame_cfg_t              start_cfg;
+  frame_cfg_t                     start_cfg;
 
   assign start_cfg = i_ctx_cfg[i_start_ctx];
 
@@ -93,7 +95,7 @@ module kr_dfft
       clear_r      <= 1'b1;
       log2_nr_r    <= 4'(LOG2_NR_MIN);
       log2_nd_r    <= 4'(LOG2_ND_MIN);
-      log2_r_r     <= 2'd3;
+      log2_r_r     <= LOG2_R_W'(LOG2_R_MAX);
       num_tx_r     <= 4'd1;
       num_blocks_r <= '0;
       pmap_en_r    <= 1'b0;
@@ -149,7 +151,7 @@ module kr_dfft
   assign drained = (rd_outstanding_r == '0) && writer_quiet && !o_rreq_valid;
   assign o_idle = (state_r == ST_IDLE);
 
-  assign o_commit_rbins = clear_r ? '0 : 12'(commit_blocks) << log2_r_r;
+  assign o_commit_rbins = clear_r ? '0 : RBIN_COUNT_W'(commit_blocks) << log2_r_r;
 
   // ==========================================================================
   // Read data routing and outstanding reads
@@ -166,8 +168,8 @@ module kr_dfft
     if (!i_rst_n) begin
       rd_outstanding_r <= '0;
     end else begin
-      rd_outstanding_r <= rd_outstanding_r + 6'(o_rreq_valid && i_rreq_ready) -
-                          6'(i_rdata_valid && o_rdata_ready && i_rdata.last);
+      rd_outstanding_r <= rd_outstanding_r + OUTSTANDING_W'(o_rreq_valid && i_rreq_ready) -
+                          OUTSTANDING_W'(i_rdata_valid && o_rdata_ready && i_rdata.last);
     end
   end
 
@@ -175,12 +177,12 @@ module kr_dfft
   // Reader
   // ==========================================================================
 
-  logic [       1:0][LANE_COUNT_W-1:0] lane_count;
-  logic [       1:0]                   beat_valid;
+  logic [ NLANE-1:0][LANE_COUNT_W-1:0] lane_count;
+  logic [ NLANE-1:0]                   beat_valid;
   logic [BEAT_W-1:0]                   beat;
-  logic [       1:0]                   exp_space;
+  logic [ NLANE-1:0]                   exp_space;
   logic                                exp_valid;
-  logic [       1:0][           159:0] exp_value;
+  logic [ NLANE-1:0][   JOB_EXP_W-1:0] exp_value;
   logic                                reader_rreq_valid;
 
   kr_dfft_reader #(
@@ -225,21 +227,21 @@ module kr_dfft
   // Lanes
   // ==========================================================================
 
-  logic [           1:0]                 lane_beat_valid;
-  logic [           1:0]                 lane_beat_ready;
-  logic [           1:0][AXI_DATA_W-1:0] lane_beat;
-  logic [           1:0]                 power_block_done;
-  logic [           1:0]                 exp_block_done;
-  logic [          10:0]                 exp_blocks_out;
-  logic [           1:0]                 acc_rd_en;
-  logic                                  acc_rd_bank;
-  logic [ACC_ADDR_W-1:0]                 acc_rd_addr;
-  logic [           1:0][   POWER_W-1:0] acc_rd_data;
-  logic [           1:0]                 xs_rd_en;
-  logic [          12:0]                 xs_rd_addr;
-  logic [           1:0][          39:0] xs_rd_data;
+  logic [        NLANE-1:0]                 lane_beat_valid;
+  logic [        NLANE-1:0]                 lane_beat_ready;
+  logic [        NLANE-1:0][AXI_DATA_W-1:0] lane_beat;
+  logic [        NLANE-1:0]                 power_block_done;
+  logic [        NLANE-1:0]                 exp_block_done;
+  logic [BLOCK_COUNT_W-1:0]                 exp_blocks_out;
+  logic [        NLANE-1:0]                 acc_rd_en;
+  logic                                     acc_rd_bank;
+  logic [   ACC_ADDR_W-1:0]                 acc_rd_addr;
+  logic [        NLANE-1:0][   POWER_W-1:0] acc_rd_data;
+  logic [        NLANE-1:0]                 xs_rd_en;
+  logic [    XS_ADDR_W-1:0]                 xs_rd_addr;
+  logic [        NLANE-1:0][      XS_W-1:0] xs_rd_data;
 
-  for (genvar lane = 0; lane < 2; lane++) begin : g_lane
+  for (genvar lane = 0; lane < NLANE; lane++) begin : g_lane
     kr_dfft_lane #(
         .ND_MAX    (ND_MAX),
         .LANE_DEPTH(LANE_DEPTH),
@@ -278,12 +280,12 @@ module kr_dfft
   // Power rows and exponent entries
   // ==========================================================================
 
-  logic [           5:0] pmap_count;
-  logic                  pmap_valid;
-  logic [AXI_DATA_W-1:0] pmap_beat;
-  logic [           5:0] dexp_count;
-  logic                  dexp_valid;
-  logic [AXI_DATA_W-1:0] dexp_beat;
+  logic [OUT_COUNT_W-1:0] pmap_count;
+  logic                   pmap_valid;
+  logic [ AXI_DATA_W-1:0] pmap_beat;
+  logic [OUT_COUNT_W-1:0] dexp_count;
+  logic                   dexp_valid;
+  logic [ AXI_DATA_W-1:0] dexp_beat;
 
   kr_dfft_drain #(
       .ACC_ADDR_W(ACC_ADDR_W),

@@ -4,6 +4,7 @@
 
 module kr_dfft_lane
   import kr_pkg::*;
+  import kr_dfft_pkg::*;
 #(
     parameter int ND_MAX     = kr_pkg::ND_MAX,
     parameter int LANE_DEPTH = 256,
@@ -13,23 +14,23 @@ module kr_dfft_lane
     input  logic                            i_clk,
     input  logic                            i_rst_n,
     // Frame
-    input  logic [                     3:0] i_log2_nd,
-    input  logic [                     1:0] i_log2_r,
-    input  logic [                     3:0] i_num_tx,
+    input  logic [         LOG2_SIZE_W-1:0] i_log2_nd,
+    input  logic [            LOG2_R_W-1:0] i_log2_r,
+    input  logic [                TX_W-1:0] i_num_tx,
     // Beats and job exponents from the reader
     input  logic                            i_beat_valid,
     input  logic [              BEAT_W-1:0] i_beat,
     output logic [$clog2(LANE_DEPTH+1)-1:0] o_count,
     input  logic                            i_exp_valid,
-    input  logic [                   159:0] i_exp,
+    input  logic [           JOB_EXP_W-1:0] i_exp,
     output logic                            o_exp_space,
     // Packed beats to the writer
     output logic                            o_beat_valid,
     input  logic                            i_beat_ready,
     output logic [          AXI_DATA_W-1:0] o_beat,
     // Drain side
-    input  logic [                    10:0] i_power_blocks_out,
-    input  logic [                    10:0] i_exp_blocks_out,
+    input  logic [       BLOCK_COUNT_W-1:0] i_power_blocks_out,
+    input  logic [       BLOCK_COUNT_W-1:0] i_exp_blocks_out,
     output logic                            o_power_block_done,
     output logic                            o_exp_block_done,
     input  logic                            i_acc_rd_en,
@@ -37,19 +38,19 @@ module kr_dfft_lane
     input  logic [          ACC_ADDR_W-1:0] i_acc_rd_addr,
     output logic [             POWER_W-1:0] o_acc_rd_data,
     input  logic                            i_xs_rd_en,
-    input  logic [                    12:0] i_xs_rd_addr,
-    output logic [                    39:0] o_xs_rd_data
+    input  logic [           XS_ADDR_W-1:0] i_xs_rd_addr,
+    output logic [                XS_W-1:0] o_xs_rd_data
 );
 
-  localparam int LOG2_N_MAX = 9;
-  localparam int LOG2_CH_MAX = 6;
-  localparam int LOG2_TOTAL = 14;
+  localparam int LOG2_N_MAX = LOG2_ND_MAX;
+  localparam int LOG2_CH_MAX = LANE_CH_W;
+  localparam int LOG2_TOTAL = LANE_TOTAL_W;
 
-  logic [ 2:0] log2_ch;
-  logic [14:0] flush_len;
+  logic [LOG2_CH_W-1:0] log2_ch;
+  logic [JOB_LEN_W-1:0] flush_len;
 
-  assign log2_ch   = 3'(i_log2_r) + 3'd3;
-  assign flush_len = 15'(1) << (4'(i_log2_nd) + 4'(log2_ch));
+  assign log2_ch   = LOG2_CH_W'(i_log2_r) + LOG2_CH_W'(BEAT_SEL_W);
+  assign flush_len = JOB_LEN_W'(1) << (LOG2_SIZE_W'(i_log2_nd) + LOG2_SIZE_W'(log2_ch));
 
   // ==========================================================================
   // Input side
@@ -119,16 +120,16 @@ module kr_dfft_lane
   // Output side and power
   // ==========================================================================
 
-  logic                    pw_valid;
-  logic signed [FFT_W-1:0] pw_re;
-  logic signed [FFT_W-1:0] pw_im;
-  logic        [EXP_W-1:0] pw_exp;
-  logic        [      5:0] pw_ch;
-  logic        [      8:0] pw_bin;
-  logic                    pw_first_tx;
-  logic                    pw_last_tx;
-  logic                    pw_bank;
-  logic                    pw_job_end;
+  logic                        pw_valid;
+  logic signed [    FFT_W-1:0] pw_re;
+  logic signed [    FFT_W-1:0] pw_im;
+  logic        [    EXP_W-1:0] pw_exp;
+  logic        [LANE_CH_W-1:0] pw_ch;
+  logic        [   DBIN_W-1:0] pw_bin;
+  logic                        pw_first_tx;
+  logic                        pw_last_tx;
+  logic                        pw_bank;
+  logic                        pw_job_end;
 
   kr_dfft_lane_out #(
       .ND_MAX(ND_MAX)

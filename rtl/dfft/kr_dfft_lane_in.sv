@@ -4,14 +4,15 @@
 
 module kr_dfft_lane_in
   import kr_pkg::*;
+  import kr_dfft_pkg::*;
 #(
     parameter int LANE_DEPTH = 256,
-    parameter int BEAT_W     = AXI_DATA_W + 8 * EXP_W + WIN_W + 1
+    parameter int BEAT_W     = AXI_DATA_W + BEAT_SAMPLES * EXP_W + WIN_W + 1
 ) (
     input  logic                                   i_clk,
     input  logic                                   i_rst_n,
     // Flush length, Nd x lane channels
-    input  logic        [                    14:0] i_flush_len,
+    input  logic        [           JOB_LEN_W-1:0] i_flush_len,
     // Beats from the reader
     input  logic                                   i_beat_valid,
     input  logic        [              BEAT_W-1:0] i_beat,
@@ -28,6 +29,8 @@ module kr_dfft_lane_in
   localparam int SUM_W = 27;
   localparam int PROD_W = ALIGN_W + 10;
   localparam int LEFT_MAX = 6;
+  localparam int WIN_HALF = WIN_W / 2;
+  localparam int FLAGS_W = 2;
 
   // ==========================================================================
   // Lane FIFO and serializer
@@ -53,25 +56,25 @@ module kr_dfft_lane_in
       .o_count(o_count)
   );
 
-  logic                       advance;
-  logic                       out_valid_r;
-  logic                       beat_valid_r;
-  logic [AXI_DATA_W-1:0]      beat_data_r;
-  logic [           7:0][4:0] beat_shift_r;
-  logic [     WIN_W-1:0]      beat_win_r;
-  logic                       beat_last_r;
-  logic [           2:0]      sel_r;
+  logic                               advance;
+  logic                               out_valid_r;
+  logic                               beat_valid_r;
+  logic [  AXI_DATA_W-1:0]            beat_data_r;
+  logic [BEAT_SAMPLES-1:0][EXP_W-1:0] beat_shift_r;
+  logic [       WIN_W-1:0]            beat_win_r;
+  logic                               beat_last_r;
+  logic [  BEAT_SEL_W-1:0]            sel_r;
 
   // The whole pipeline moves when its output register can take a sample
   assign advance    = !out_valid_r || i_ready;
-  assign fifo_ready = advance && (!beat_valid_r || (sel_r == 3'd7));
+  assign fifo_ready = advance && (!beat_valid_r || (sel_r == '1));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       beat_valid_r <= 1'b0;
       sel_r        <= '0;
     end else if (advance) begin
-      if (!beat_valid_r || sel_r == 3'd7) begin
+      if (!beat_valid_r || sel_r == '1) begin
         beat_valid_r <= fifo_valid;
         sel_r        <= '0;
       end else begin
@@ -88,13 +91,13 @@ module kr_dfft_lane_in
 
   logic signed [SAMPLE_W-1:0] in_re;
   logic signed [SAMPLE_W-1:0] in_im;
-  logic        [         4:0] in_shift;
+  logic        [   EXP_W-1:0] in_shift;
   logic                       in_last;
 
   assign in_re    = beat_data_r[32*sel_r+:SAMPLE_W];
   assign in_im    = beat_data_r[32*sel_r+SAMPLE_W+:SAMPLE_W];
   assign in_shift = beat_shift_r[sel_r];
-  assign in_last  = beat_last_r && (sel_r == 3'd7);
+  assign in_last  = beat_last_r && (sel_r == '1);
 
   // ==========================================================================
   // Exponent alignment
@@ -104,13 +107,13 @@ module kr_dfft_lane_in
   logic                    a1_valid_r;
   logic                    a1_last_r;
   logic                    a1_left_r;
-  logic        [      4:0] a1_amount_r;
+  logic        [EXP_W-1:0] a1_amount_r;
   logic signed [SUM_W-1:0] a1_re_r;
   logic signed [SUM_W-1:0] a1_im_r;
   logic        [WIN_W-1:0] a1_win_r;
 
   function automatic logic signed [SUM_W-1:0] add_bias(input logic signed [SAMPLE_W-1:0] value,
-                                                       input logic [4:0] amount);
+                                                       input logic [EXP_W-1:0] amount);
     logic signed [SUM_W-1:0] wide;
     logic signed [SUM_W-1:0] bias;
     wide = SUM_W'(value);
@@ -130,16 +133,16 @@ module kr_dfft_lane_in
     if (advance) begin
       a1_last_r <= in_last;
       a1_win_r  <= beat_win_r;
-      if (in_shift <= 5'(LEFT_MAX)) begin
+      if (in_shift <= EXP_W'(LEFT_MAX)) begin
         a1_left_r   <= 1'b1;
-        a1_amount_r <= 5'(LEFT_MAX) - in_shift;
+        a1_amount_r <= EXP_W'(LEFT_MAX) - in_shift;
         a1_re_r     <= SUM_W'(in_re);
         a1_im_r     <= SUM_W'(in_im);
       end else begin
         a1_left_r   <= 1'b0;
-        a1_amount_r <= in_shift - 5'(LEFT_MAX);
-        a1_re_r     <= add_bias(in_re, in_shift - 5'(LEFT_MAX));
-        a1_im_r     <= add_bias(in_im, in_shift - 5'(LEFT_MAX));
+        a1_amount_r <= in_shift - EXP_W'(LEFT_MAX);
+        a1_re_r     <= add_bias(in_re, in_shift - EXP_W'(LEFT_MAX));
+        a1_im_r     <= add_bias(in_im, in_shift - EXP_W'(LEFT_MAX));
       end
     end
   end
@@ -195,20 +198,20 @@ module kr_dfft_lane_in
   always_ff @(posedge i_clk) begin
     if (advance) begin
       w1_last_r    <= a2_last_r;
-      w1_re_low_r  <= PROD_W'(a2_re_r) * PROD_W'($signed({1'b0, a2_win_r[8:0]}));
-      w1_re_high_r <= PROD_W'(a2_re_r) * PROD_W'($signed({1'b0, a2_win_r[17:9]}));
-      w1_im_low_r  <= PROD_W'(a2_im_r) * PROD_W'($signed({1'b0, a2_win_r[8:0]}));
-      w1_im_high_r <= PROD_W'(a2_im_r) * PROD_W'($signed({1'b0, a2_win_r[17:9]}));
+      w1_re_low_r  <= PROD_W'(a2_re_r) * PROD_W'($signed({1'b0, a2_win_r[WIN_HALF-1:0]}));
+      w1_re_high_r <= PROD_W'(a2_re_r) * PROD_W'($signed({1'b0, a2_win_r[WIN_W-1:WIN_HALF]}));
+      w1_im_low_r  <= PROD_W'(a2_im_r) * PROD_W'($signed({1'b0, a2_win_r[WIN_HALF-1:0]}));
+      w1_im_high_r <= PROD_W'(a2_im_r) * PROD_W'($signed({1'b0, a2_win_r[WIN_W-1:WIN_HALF]}));
     end
   end
 
-  // Bits 17:0 of high x 2^9 + low
-  logic               w2_valid_r;
-  logic               w2_last_r;
-  logic        [17:0] w2_re_frac_r;
-  logic        [17:0] w2_im_frac_r;
-  logic signed [23:0] w2_re_top_r;
-  logic signed [23:0] w2_im_top_r;
+  // Fraction bits of high x 2^9 + low
+  logic                     w2_valid_r;
+  logic                     w2_last_r;
+  logic        [WIN_FRAC:0] w2_re_frac_r;
+  logic        [WIN_FRAC:0] w2_im_frac_r;
+  logic signed [ FFT_W-1:0] w2_re_top_r;
+  logic signed [ FFT_W-1:0] w2_im_top_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -220,24 +223,26 @@ module kr_dfft_lane_in
 
   always_ff @(posedge i_clk) begin
     if (advance) begin
-      w2_last_r    <= w1_last_r;
-      w2_re_frac_r <= 18'(w1_re_low_r[16:0]) + {1'b0, w1_re_high_r[7:0], 9'd0};
-      w2_im_frac_r <= 18'(w1_im_low_r[16:0]) + {1'b0, w1_im_high_r[7:0], 9'd0};
-      w2_re_top_r  <= 24'(w1_re_high_r >>> 8) + 24'(w1_re_low_r >>> 17);
-      w2_im_top_r  <= 24'(w1_im_high_r >>> 8) + 24'(w1_im_low_r >>> 17);
+      w2_last_r <= w1_last_r;
+      w2_re_frac_r <= (WIN_FRAC + 1)'(w1_re_low_r[WIN_FRAC-1:0]) +
+                      {1'b0, w1_re_high_r[WIN_FRAC-WIN_HALF-1:0], WIN_HALF'(0)};
+      w2_im_frac_r <= (WIN_FRAC + 1)'(w1_im_low_r[WIN_FRAC-1:0]) +
+                      {1'b0, w1_im_high_r[WIN_FRAC-WIN_HALF-1:0], WIN_HALF'(0)};
+      w2_re_top_r  <= FFT_W'(w1_re_high_r >>> (WIN_FRAC - WIN_HALF)) + FFT_W'(w1_re_low_r >>> WIN_FRAC);
+      w2_im_top_r  <= FFT_W'(w1_im_high_r >>> (WIN_FRAC - WIN_HALF)) + FFT_W'(w1_im_low_r >>> WIN_FRAC);
     end
   end
 
   // Floor of the product over 2^17 and the rounding flags
-  logic               w3_valid_r;
-  logic               w3_last_r;
-  logic signed [23:0] w3_re_r;
-  logic signed [23:0] w3_im_r;
-  logic        [ 1:0] w3_re_flags_r;
-  logic        [ 1:0] w3_im_flags_r;
+  logic                      w3_valid_r;
+  logic                      w3_last_r;
+  logic signed [  FFT_W-1:0] w3_re_r;
+  logic signed [  FFT_W-1:0] w3_im_r;
+  logic        [FLAGS_W-1:0] w3_re_flags_r;
+  logic        [FLAGS_W-1:0] w3_im_flags_r;
 
-  function automatic logic [1:0] half_flags(input logic [16:0] frac);
-    return {frac > 17'h10000, frac == 17'h10000};
+  function automatic logic [FLAGS_W-1:0] half_flags(input logic [WIN_FRAC-1:0] frac);
+    return {frac > WIN_FRAC'(1) << (WIN_FRAC - 1), frac == WIN_FRAC'(1) << (WIN_FRAC - 1)};
   endfunction
 
   always_ff @(posedge i_clk) begin
@@ -251,17 +256,17 @@ module kr_dfft_lane_in
   always_ff @(posedge i_clk) begin
     if (advance) begin
       w3_last_r     <= w2_last_r;
-      w3_re_r       <= w2_re_top_r + 24'(w2_re_frac_r[17]);
-      w3_im_r       <= w2_im_top_r + 24'(w2_im_frac_r[17]);
-      w3_re_flags_r <= half_flags(w2_re_frac_r[16:0]);
-      w3_im_flags_r <= half_flags(w2_im_frac_r[16:0]);
+      w3_re_r       <= w2_re_top_r + FFT_W'(w2_re_frac_r[WIN_FRAC]);
+      w3_im_r       <= w2_im_top_r + FFT_W'(w2_im_frac_r[WIN_FRAC]);
+      w3_re_flags_r <= half_flags(w2_re_frac_r[WIN_FRAC-1:0]);
+      w3_im_flags_r <= half_flags(w2_im_frac_r[WIN_FRAC-1:0]);
     end
   end
 
   // Convergent rounding, which never leaves 24 bits
-  function automatic logic signed [FFT_W-1:0] round_up(input logic signed [23:0] value,
-                                                       input logic [1:0] flags);
-    return value + 24'(flags[1] || (flags[0] && value[0]));
+  function automatic logic signed [FFT_W-1:0] round_up(input logic signed [FFT_W-1:0] value,
+                                                       input logic [FLAGS_W-1:0] flags);
+    return value + FFT_W'(flags[1] || (flags[0] && value[0]));
   endfunction
 
   logic                    out_last_r;
@@ -288,8 +293,8 @@ module kr_dfft_lane_in
   // Flush after the frame's last sample
   // ==========================================================================
 
-  logic        flush_r;
-  logic [14:0] flush_count_r;
+  logic                 flush_r;
+  logic [JOB_LEN_W-1:0] flush_count_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

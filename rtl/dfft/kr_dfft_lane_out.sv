@@ -4,85 +4,91 @@
 
 module kr_dfft_lane_out
   import kr_pkg::*;
+  import kr_dfft_pkg::*;
 #(
     parameter int ND_MAX     = kr_pkg::ND_MAX,
     parameter int BEAT_DEPTH = 16
 ) (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
     // Frame
-    input  logic        [           3:0] i_log2_nd,
-    input  logic        [           1:0] i_log2_r,
-    input  logic        [           3:0] i_num_tx,
+    input  logic        [  LOG2_SIZE_W-1:0] i_log2_nd,
+    input  logic        [     LOG2_R_W-1:0] i_log2_r,
+    input  logic        [         TX_W-1:0] i_num_tx,
     // Job exponents from the reader
-    input  logic                         i_exp_valid,
-    input  logic        [         159:0] i_exp,
-    output logic                         o_exp_space,
+    input  logic                            i_exp_valid,
+    input  logic        [    JOB_EXP_W-1:0] i_exp,
+    output logic                            o_exp_space,
     // SDF core output
-    input  logic                         i_valid,
-    output logic                         o_ready,
-    input  logic signed [     FFT_W-1:0] i_re,
-    input  logic signed [     FFT_W-1:0] i_im,
-    input  logic        [           8:0] i_bin,
-    input  logic        [           5:0] i_ch,
-    input  logic                         i_flush,
+    input  logic                            i_valid,
+    output logic                            o_ready,
+    input  logic signed [        FFT_W-1:0] i_re,
+    input  logic signed [        FFT_W-1:0] i_im,
+    input  logic        [       DBIN_W-1:0] i_bin,
+    input  logic        [    LANE_CH_W-1:0] i_ch,
+    input  logic                            i_flush,
     // Channel samples to the power path
-    input  logic        [          10:0] i_power_blocks_out,
-    output logic                         o_pw_valid,
-    output logic signed [     FFT_W-1:0] o_pw_re,
-    output logic signed [     FFT_W-1:0] o_pw_im,
-    output logic        [     EXP_W-1:0] o_pw_exp,
-    output logic        [           5:0] o_pw_ch,
-    output logic        [           8:0] o_pw_bin,
-    output logic                         o_pw_first_tx,
-    output logic                         o_pw_last_tx,
-    output logic                         o_pw_bank,
-    output logic                         o_pw_job_end,
+    input  logic        [BLOCK_COUNT_W-1:0] i_power_blocks_out,
+    output logic                            o_pw_valid,
+    output logic signed [        FFT_W-1:0] o_pw_re,
+    output logic signed [        FFT_W-1:0] o_pw_im,
+    output logic        [        EXP_W-1:0] o_pw_exp,
+    output logic        [    LANE_CH_W-1:0] o_pw_ch,
+    output logic        [       DBIN_W-1:0] o_pw_bin,
+    output logic                            o_pw_first_tx,
+    output logic                            o_pw_last_tx,
+    output logic                            o_pw_bank,
+    output logic                            o_pw_job_end,
     // Packed beats, one half tile row each
-    output logic                         o_beat_valid,
-    input  logic                         i_beat_ready,
-    output logic        [AXI_DATA_W-1:0] o_beat,
+    output logic                            o_beat_valid,
+    input  logic                            i_beat_ready,
+    output logic        [   AXI_DATA_W-1:0] o_beat,
     // Doppler exponent store
-    input  logic        [          10:0] i_exp_blocks_out,
-    output logic                         o_exp_block_done,
-    input  logic                         i_xs_rd_en,
-    input  logic        [          12:0] i_xs_rd_addr,
-    output logic        [          39:0] o_xs_rd_data
+    input  logic        [BLOCK_COUNT_W-1:0] i_exp_blocks_out,
+    output logic                            o_exp_block_done,
+    input  logic                            i_xs_rd_en,
+    input  logic        [    XS_ADDR_W-1:0] i_xs_rd_addr,
+    output logic        [         XS_W-1:0] o_xs_rd_data
 );
 
   localparam int WORDS_MAX = (ND_MAX >= 256) ? 2048 : 8 * ND_MAX;
   localparam int WORD_ADDR_W = $clog2(WORDS_MAX);
-  localparam int WORD_W = 8 * 2 * FFT_W;
+  localparam int WORD_W = BEAT_SAMPLES * 2 * FFT_W;
   localparam int ETAB_DEPTH = WORDS_MAX / 8;
   localparam int ETAB_ADDR_W = $clog2(ETAB_DEPTH);
-  localparam int ETAB_W = 8 * 4;
-  localparam int XS_TX_STRIDE = 256;
-  localparam int XS_BANK = NTX_MAX * XS_TX_STRIDE;
-  localparam int XS_W = 8 * EXP_W;
+  localparam int ETAB_W = BEAT_SAMPLES * DOP_EXP_W;
+  localparam int XS_BANK = NTX_MAX << XS_TX_LOG2;
   localparam int NSLOT = 4;
+  localparam int SLOT_W = $clog2(NSLOT);
+  localparam int SLOT_COUNT_W = $clog2(NSLOT + 1);
+  localparam int NBANK = 2;
+  localparam int READ_WAIT = 2;
+  localparam int WAIT_W = $clog2(READ_WAIT + 1);
+  localparam int BEAT_COUNT_W = $clog2(BEAT_DEPTH + 1);
 
-  logic [14:0] job_len;
-  logic [11:0] job_words;
-  logic [ 2:0] log2_ch;
+  logic [  JOB_LEN_W-1:0] job_len;
+  logic [JOB_WORDS_W-1:0] job_words;
+  logic [  LOG2_CH_W-1:0] log2_ch;
 
   assign log2_ch   = 3'(i_log2_r) + 3'd3;
   assign job_len   = 15'(1) << (4'(i_log2_nd) + 4'(log2_ch));
   assign job_words = 12'(1) << (4'(i_log2_nd) + 4'(i_log2_r));
 
-  function automatic logic [8:0] bit_reverse(input logic [8:0] value, input logic [3:0] width);
-    logic [8:0] mirrored;
-    for (int i = 0; i < 9; i++) mirrored[i] = value[8-i];
-    return mirrored >> (4'd9 - width);
+  function automatic logic [DBIN_W-1:0] bit_reverse(input logic [DBIN_W-1:0] value,
+                                                    input logic [LOG2_SIZE_W-1:0] width);
+    logic [DBIN_W-1:0] mirrored;
+    for (int i = 0; i < DBIN_W; i++) mirrored[i] = value[DBIN_W-1-i];
+    return mirrored >> (LOG2_SIZE_W'(DBIN_W) - width);
   endfunction
 
   // Exponent of a 24-bit value packed to 16 bits, max(0, bits - 16)
-  function automatic logic [3:0] value_exp(input logic signed [FFT_W-1:0] value);
+  function automatic logic [DOP_EXP_W-1:0] value_exp(input logic signed [FFT_W-1:0] value);
     logic [FFT_W-2:0] magnitude;
-    logic [      3:0] exponent;
+    logic [DOP_EXP_W-1:0] exponent;
     magnitude = value[FFT_W-1] ? ~value[FFT_W-2:0] : value[FFT_W-2:0];
     exponent  = '0;
-    for (int b = 15; b < FFT_W - 1; b++) begin
-      if (magnitude[b]) exponent = 4'(b - 14);
+    for (int b = PACK_W - 1; b < FFT_W - 1; b++) begin
+      if (magnitude[b]) exponent = DOP_EXP_W'(b - (PACK_W - 2));
     end
     return exponent;
   endfunction
@@ -91,12 +97,12 @@ module kr_dfft_lane_out
   // Job exponent ring
   // ==========================================================================
 
-  logic [NSLOT-1:0][159:0] ring_r;
-  logic [      1:0]        ring_wr_r;
-  logic [      2:0]        ring_count_r;
-  logic                    read_job_done;
+  logic [       NSLOT-1:0][JOB_EXP_W-1:0] ring_r;
+  logic [      SLOT_W-1:0]                ring_wr_r;
+  logic [SLOT_COUNT_W-1:0]                ring_count_r;
+  logic                                   read_job_done;
 
-  assign o_exp_space = ring_count_r < 3'(NSLOT);
+  assign o_exp_space = ring_count_r < SLOT_COUNT_W'(NSLOT);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -104,7 +110,7 @@ module kr_dfft_lane_out
       ring_count_r <= '0;
     end else begin
       if (i_exp_valid) ring_wr_r <= ring_wr_r + 1'b1;
-      ring_count_r <= ring_count_r + 3'(i_exp_valid) - 3'(read_job_done);
+      ring_count_r <= ring_count_r + SLOT_COUNT_W'(i_exp_valid) - SLOT_COUNT_W'(read_job_done);
     end
   end
 
@@ -116,28 +122,28 @@ module kr_dfft_lane_out
   // Write side
   // ==========================================================================
 
-  logic [13:0]              wr_count_r;
-  logic [ 3:0]              wr_tx_r;
-  logic [ 9:0]              wr_block_r;
-  logic                     wr_mode_r;
-  logic [ 1:0]              wr_slot_r;
-  logic [ 6:0][2*FFT_W-1:0] word_r;
-  logic [ 6:0][        3:0] word_exp_r;
+  logic [ LANE_TOTAL_W-1:0]                wr_count_r;
+  logic [         TX_W-1:0]                wr_tx_r;
+  logic [      BLOCK_W-1:0]                wr_block_r;
+  logic                                    wr_mode_r;
+  logic [       SLOT_W-1:0]                wr_slot_r;
+  logic [ BEAT_SAMPLES-2:0][  2*FFT_W-1:0] word_r;
+  logic [ BEAT_SAMPLES-2:0][DOP_EXP_W-1:0] word_exp_r;
 
-  logic                     rd_busy_r;
-  logic [11:0]              rd_seq_r;
+  logic                                    rd_busy_r;
+  logic [  JOB_WORDS_W-1:0]                rd_seq_r;
 
-  logic [10:0]              wr_word;
-  logic [ 8:0]              wr_pos;
-  logic [ 8:0]              wr_bin;
-  logic [ 2:0]              wr_word_in_bin;
-  logic                     wr_ok;
-  logic                     power_ok;
-  logic                     take;
-  logic                     take_data;
-  logic                     word_done;
-  logic                     job_done;
-  logic [ 3:0]              sample_exp;
+  logic [   WORD_SEQ_W-1:0]                wr_word;
+  logic [       DBIN_W-1:0]                wr_pos;
+  logic [       DBIN_W-1:0]                wr_bin;
+  logic [WORD_IN_BIN_W-1:0]                wr_word_in_bin;
+  logic                                    wr_ok;
+  logic                                    power_ok;
+  logic                                    take;
+  logic                                    take_data;
+  logic                                    word_done;
+  logic                                    job_done;
+  logic [    DOP_EXP_W-1:0]                sample_exp;
 
   assign wr_word        = 11'(wr_count_r >> 3);
   assign wr_pos         = 9'(wr_count_r >> log2_ch);
@@ -150,7 +156,7 @@ module kr_dfft_lane_out
   assign o_ready        = i_flush || (wr_ok && power_ok);
   assign take           = i_valid && o_ready;
   assign take_data      = take && !i_flush;
-  assign word_done      = take_data && (i_ch[2:0] == 3'd7);
+  assign word_done      = take_data && (i_ch[BEAT_SEL_W-1:0] == '1);
   assign job_done       = take_data && (15'(wr_count_r) == job_len - 1'b1);
 
   assign sample_exp     = (value_exp(i_re) > value_exp(i_im)) ? value_exp(i_re) : value_exp(i_im);
@@ -179,9 +185,9 @@ module kr_dfft_lane_out
   end
 
   always_ff @(posedge i_clk) begin
-    if (take_data && i_ch[2:0] != 3'd7) begin
-      word_r[i_ch[2:0]]     <= {i_im, i_re};
-      word_exp_r[i_ch[2:0]] <= sample_exp;
+    if (take_data && i_ch[BEAT_SEL_W-1:0] != '1) begin
+      word_r[i_ch[BEAT_SEL_W-1:0]]     <= {i_im, i_re};
+      word_exp_r[i_ch[BEAT_SEL_W-1:0]] <= sample_exp;
     end
   end
 
@@ -212,12 +218,12 @@ module kr_dfft_lane_out
   // Doppler block exponent, read-modify-write per group of 8 bins
   // ==========================================================================
 
-  logic                        et_valid_r;
-  logic                        et_first_r;
-  logic                        et_bank_r;
-  logic [ETAB_ADDR_W-1:0]      et_addr_r;
-  logic [            7:0][3:0] et_new_r;
-  logic [ETAB_ADDR_W-1:0]      et_addr;
+  logic                                   et_valid_r;
+  logic                                   et_first_r;
+  logic                                   et_bank_r;
+  logic [ ETAB_ADDR_W-1:0]                et_addr_r;
+  logic [BEAT_SAMPLES-1:0][DOP_EXP_W-1:0] et_new_r;
+  logic [ ETAB_ADDR_W-1:0]                et_addr;
 
   assign et_addr = ETAB_ADDR_W'((12'(wr_bin >> 3) << i_log2_r) | 12'(wr_word_in_bin));
 
@@ -231,7 +237,7 @@ module kr_dfft_lane_out
 
   always_ff @(posedge i_clk) begin
     if (word_done) begin
-      et_first_r <= (wr_bin[2:0] == 3'd0);
+      et_first_r <= (wr_bin[DGROUP_LOG2-1:0] == '0);
       et_bank_r  <= wr_mode_r;
       et_addr_r  <= et_addr;
       et_new_r   <= {sample_exp, word_exp_r};
@@ -240,24 +246,24 @@ module kr_dfft_lane_out
 
   // One table per bank, so the job being written and the job being read
   // never share a read port
-  logic [            1:0]                  et_rd_en;
-  logic [            1:0][ETAB_ADDR_W-1:0] et_rd_addr;
-  logic [            1:0][     ETAB_W-1:0] et_rd_data;
-  logic [            1:0]                  et_wr_en;
-  logic [            7:0][            3:0] et_merged;
-  logic                                    rd_issue;
-  logic                                    rd_mode_r;
-  logic [ETAB_ADDR_W-1:0]                  rd_et_addr;
+  logic [       NBANK-1:0]                  et_rd_en;
+  logic [       NBANK-1:0][ETAB_ADDR_W-1:0] et_rd_addr;
+  logic [       NBANK-1:0][     ETAB_W-1:0] et_rd_data;
+  logic [       NBANK-1:0]                  et_wr_en;
+  logic [BEAT_SAMPLES-1:0][  DOP_EXP_W-1:0] et_merged;
+  logic                                     rd_issue;
+  logic                                     rd_mode_r;
+  logic [ ETAB_ADDR_W-1:0]                  rd_et_addr;
 
   always_comb begin
-    for (int k = 0; k < 8; k++) begin
-      logic [3:0] old_exp;
-      old_exp      = et_rd_data[et_bank_r][4*k+:4];
+    for (int k = 0; k < BEAT_SAMPLES; k++) begin
+      logic [DOP_EXP_W-1:0] old_exp;
+      old_exp      = et_rd_data[et_bank_r][DOP_EXP_W*k+:DOP_EXP_W];
       et_merged[k] = (et_first_r || et_new_r[k] > old_exp) ? et_new_r[k] : old_exp;
     end
   end
 
-  for (genvar bank = 0; bank < 2; bank++) begin : g_etab
+  for (genvar bank = 0; bank < NBANK; bank++) begin : g_etab
     assign et_rd_en[bank]   = (word_done && wr_mode_r == 1'(bank)) ||
                               (rd_issue && rd_mode_r == 1'(bank));
     assign et_rd_addr[bank] = (rd_issue && rd_mode_r == 1'(bank)) ? rd_et_addr : et_addr;
@@ -303,24 +309,24 @@ module kr_dfft_lane_out
   // Read side
   // ==========================================================================
 
-  logic [1:0] rd_wait_r;
-  logic [3:0] rd_tx_r;
-  logic [9:0] rd_block_r;
-  logic [1:0] rd_slot_r;
-  logic [8:0] rd_bin;
-  logic [2:0] rd_word_in_bin;
-  logic [4:0] beat_count;
-  logic       credit;
-  logic       exp_bank_free;
+  logic [       WAIT_W-1:0] rd_wait_r;
+  logic [         TX_W-1:0] rd_tx_r;
+  logic [      BLOCK_W-1:0] rd_block_r;
+  logic [       SLOT_W-1:0] rd_slot_r;
+  logic [       DBIN_W-1:0] rd_bin;
+  logic [WORD_IN_BIN_W-1:0] rd_word_in_bin;
+  logic [ BEAT_COUNT_W-1:0] beat_count;
+  logic                     credit;
+  logic                     exp_bank_free;
 
   assign rd_bin = 9'(rd_seq_r >> i_log2_r);
   assign rd_word_in_bin = 3'(rd_seq_r & ((12'd1 << i_log2_r) - 1'b1));
   // The buffer address of the next read is computed a cycle ahead and held in
   // a register, because it drives every macro of the output buffer. Word 0 of
   // a job has address 0 in both orders.
-  logic [           11:0] next_seq;
-  logic [            8:0] next_bin;
-  logic [            2:0] next_word_in_bin;
+  logic [JOB_WORDS_W-1:0] next_seq;
+  logic [DBIN_W-1:0] next_bin;
+  logic [WORD_IN_BIN_W-1:0] next_word_in_bin;
   logic [WORD_ADDR_W-1:0] next_buf_rd_addr;
   logic [WORD_ADDR_W-1:0] buf_rd_addr_r;
 
@@ -345,7 +351,7 @@ module kr_dfft_lane_out
   assign rd_et_addr = ETAB_ADDR_W'((12'(rd_bin >> 3) << i_log2_r) | 12'(rd_word_in_bin));
 
   // Three words can be in the read pipeline
-  assign credit = beat_count <= 5'(BEAT_DEPTH - 4);
+  assign credit = beat_count <= BEAT_COUNT_W'(BEAT_DEPTH - 4);
   assign exp_bank_free = 11'(rd_block_r) < i_exp_blocks_out + 11'd2;
   assign rd_issue = rd_busy_r && (rd_wait_r == '0) && credit && exp_bank_free && !buf_wr_en;
 
@@ -369,7 +375,7 @@ module kr_dfft_lane_out
       if (job_done) begin
         rd_busy_r  <= 1'b1;
         rd_seq_r   <= '0;
-        rd_wait_r  <= 2'd2;
+        rd_wait_r  <= WAIT_W'(READ_WAIT);
         rd_mode_r  <= wr_mode_r;
         rd_tx_r    <= wr_tx_r;
         rd_block_r <= wr_block_r;
@@ -379,15 +385,15 @@ module kr_dfft_lane_out
   end
 
   // RAM data stage
-  logic       r1_valid_r;
-  logic [8:0] r1_bin_r;
-  logic [2:0] r1_word_r;
-  logic       r1_mode_r;
-  logic       r1_bank_r;
-  logic       r1_last_r;
-  logic       r1_last_tx_r;
-  logic [3:0] r1_tx_r;
-  logic [1:0] r1_slot_r;
+  logic                     r1_valid_r;
+  logic [       DBIN_W-1:0] r1_bin_r;
+  logic [WORD_IN_BIN_W-1:0] r1_word_r;
+  logic                     r1_mode_r;
+  logic                     r1_bank_r;
+  logic                     r1_last_r;
+  logic                     r1_last_tx_r;
+  logic [         TX_W-1:0] r1_tx_r;
+  logic [       SLOT_W-1:0] r1_slot_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -413,17 +419,17 @@ module kr_dfft_lane_out
   // Rounding bias and Doppler exponent X = min(31, E + e_d)
   localparam int PACK_SUM_W = FFT_W + 1;
 
-  logic                                   p1_valid_r;
-  logic [ 7:0][      1:0][PACK_SUM_W-1:0] p1_sum_r;
-  logic [ 7:0][      3:0]                 p1_exp_r;
-  logic [ 7:0][EXP_W-1:0]                 p1_x_r;
-  logic                                   p1_first_r;
-  logic [12:0]                            p1_xs_addr_r;
-  logic                                   p1_last_r;
-  logic                                   p1_last_tx_r;
+  logic                                                   p1_valid_r;
+  logic [BEAT_SAMPLES-1:0][          1:0][PACK_SUM_W-1:0] p1_sum_r;
+  logic [BEAT_SAMPLES-1:0][DOP_EXP_W-1:0]                 p1_exp_r;
+  logic [BEAT_SAMPLES-1:0][    EXP_W-1:0]                 p1_x_r;
+  logic                                                   p1_first_r;
+  logic [   XS_ADDR_W-1:0]                                p1_xs_addr_r;
+  logic                                                   p1_last_r;
+  logic                                                   p1_last_tx_r;
 
   function automatic logic signed [PACK_SUM_W-1:0] pack_bias(input logic signed [FFT_W-1:0] value,
-                                                             input logic [3:0] amount);
+                                                             input logic [DOP_EXP_W-1:0] amount);
     logic signed [PACK_SUM_W-1:0] wide;
     logic signed [PACK_SUM_W-1:0] bias;
     wide = PACK_SUM_W'(value);
@@ -441,7 +447,7 @@ module kr_dfft_lane_out
   end
 
   // Store address within a bank, whose top bit is the block parity
-  logic [11:0] r1_xs_local;
+  logic [XS_LOCAL_W-1:0] r1_xs_local;
 
   assign r1_xs_local = (12'(r1_tx_r) << 8) | (12'(r1_word_r >> 1) << (i_log2_nd - 4'd2)) |
                        (12'(r1_bin_r >> 3) << 1) | 12'(r1_word_r[0]);
@@ -450,10 +456,10 @@ module kr_dfft_lane_out
   always_ff @(posedge i_clk) begin
     if (r1_valid_r) begin
       for (int k = 0; k < 8; k++) begin
-        logic [      3:0] doppler_exp;
-        logic [EXP_W-1:0] range_exp;
-        logic [      5:0] total;
-        doppler_exp = et_rd_data[r1_mode_r][4*k+:4];
+        logic [DOP_EXP_W-1:0] doppler_exp;
+        logic [    EXP_W-1:0] range_exp;
+        logic [      EXP_W:0] total;
+        doppler_exp = et_rd_data[r1_mode_r][DOP_EXP_W*k+:DOP_EXP_W];
         range_exp   = ring_r[r1_slot_r][EXP_W*{r1_word_r[2], r1_word_r[0], 3'(k)}+:EXP_W];
         total       = 6'(range_exp) + 6'(doppler_exp);
         p1_exp_r[k]    <= doppler_exp;
@@ -461,7 +467,7 @@ module kr_dfft_lane_out
         p1_sum_r[k][0] <= pack_bias(buf_rd_data[2*FFT_W*k+:FFT_W], doppler_exp);
         p1_sum_r[k][1] <= pack_bias(buf_rd_data[2*FFT_W*k+FFT_W+:FFT_W], doppler_exp);
       end
-      p1_first_r <= (r1_bin_r[2:0] == 3'd0);
+      p1_first_r <= (r1_bin_r[DGROUP_LOG2-1:0] == '0);
       p1_xs_addr_r <= {r1_bank_r, r1_xs_local};
       p1_last_r <= r1_last_r;
       p1_last_tx_r <= r1_last_tx_r;
@@ -470,7 +476,7 @@ module kr_dfft_lane_out
 
   // Shift and saturate to 16 bits
   function automatic logic [PACK_W-1:0] pack_value(input logic signed [PACK_SUM_W-1:0] sum,
-                                                   input logic [3:0] amount);
+                                                   input logic [DOP_EXP_W-1:0] amount);
     logic signed [PACK_SUM_W-1:0] shifted;
     shifted = sum >>> amount;
     if (shifted > PACK_SUM_W'(32767)) return 16'h7fff;
@@ -515,8 +521,8 @@ module kr_dfft_lane_out
 
   // The read port is registered here, next to the RAM, because the drain
   // drives one address to both lanes. The drain allows for the extra cycle.
-  logic        xs_rd_en_r;
-  logic [12:0] xs_rd_addr_r;
+  logic                 xs_rd_en_r;
+  logic [XS_ADDR_W-1:0] xs_rd_addr_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -533,22 +539,22 @@ module kr_dfft_lane_out
   // The address top bit is the block parity. The drain reads a block only
   // once it is complete, and the writer is then at most one block ahead, so
   // a read and a write never meet in one bank and each bank has one port.
-  logic                 xs_wr_en;
-  logic                 xs_rd_bank_r;
-  logic [1:0][XS_W-1:0] xs_bank_rd_data;
+  logic                       xs_wr_en;
+  logic                       xs_rd_bank_r;
+  logic [NBANK-1:0][XS_W-1:0] xs_bank_rd_data;
 
   assign xs_wr_en = p1_valid_r && p1_first_r;
 
   always_ff @(posedge i_clk) begin
-    if (xs_rd_en_r) xs_rd_bank_r <= xs_rd_addr_r[12];
+    if (xs_rd_en_r) xs_rd_bank_r <= xs_rd_addr_r[XS_LOCAL_W];
   end
 
-  for (genvar bank = 0; bank < 2; bank++) begin : g_exp_store
+  for (genvar bank = 0; bank < NBANK; bank++) begin : g_exp_store
     logic wr_here;
     logic rd_here;
 
-    assign wr_here = xs_wr_en && (p1_xs_addr_r[12] == 1'(bank));
-    assign rd_here = xs_rd_en_r && (xs_rd_addr_r[12] == 1'(bank));
+    assign wr_here = xs_wr_en && (p1_xs_addr_r[XS_LOCAL_W] == 1'(bank));
+    assign rd_here = xs_rd_en_r && (xs_rd_addr_r[XS_LOCAL_W] == 1'(bank));
 
     kr_ram_1rw #(
         .DEPTH(XS_BANK),
@@ -557,7 +563,7 @@ module kr_dfft_lane_out
         .i_clk    (i_clk),
         .i_en     (wr_here || rd_here),
         .i_wr     (wr_here),
-        .i_addr   (wr_here ? p1_xs_addr_r[11:0] : xs_rd_addr_r[11:0]),
+        .i_addr   (wr_here ? p1_xs_addr_r[XS_LOCAL_W-1:0] : xs_rd_addr_r[XS_LOCAL_W-1:0]),
         .i_wr_data(p1_x_r),
         .o_rd_data(xs_bank_rd_data[bank])
     );
@@ -598,7 +604,7 @@ module kr_dfft_lane_out
   assign o_pw_valid    = take_data;
   assign o_pw_re       = i_re;
   assign o_pw_im       = i_im;
-  assign o_pw_exp      = ring_r[wr_slot_r][EXP_W*{i_ch[5], i_ch[3:0]}+:EXP_W];
+  assign o_pw_exp      = ring_r[wr_slot_r][EXP_W*{i_ch[LANE_CH_W-1], i_ch[RX_W-1:0]}+:EXP_W];
   assign o_pw_ch       = i_ch;
   assign o_pw_bin      = wr_bin;
   assign o_pw_first_tx = (wr_tx_r == '0);

@@ -4,32 +4,33 @@
 
 module kr_dfft_power
   import kr_pkg::*;
+  import kr_dfft_pkg::*;
 #(
     parameter int ND_MAX     = kr_pkg::ND_MAX,
     parameter int ACC_ADDR_W = $clog2((ND_MAX >= 256) ? 1024 : 4 * ND_MAX)
 ) (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
-    input  logic        [           3:0] i_log2_nd,
-    input  logic        [           1:0] i_log2_r,
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic        [LOG2_SIZE_W-1:0] i_log2_nd,
+    input  logic        [   LOG2_R_W-1:0] i_log2_r,
     // Channel samples, never stalled
-    input  logic                         i_valid,
-    input  logic signed [     FFT_W-1:0] i_re,
-    input  logic signed [     FFT_W-1:0] i_im,
-    input  logic        [     EXP_W-1:0] i_exp,
-    input  logic        [           5:0] i_ch,
-    input  logic        [           8:0] i_bin,
-    input  logic                         i_first_tx,
-    input  logic                         i_last_tx,
-    input  logic                         i_bank,
-    input  logic                         i_job_end,
+    input  logic                          i_valid,
+    input  logic signed [      FFT_W-1:0] i_re,
+    input  logic signed [      FFT_W-1:0] i_im,
+    input  logic        [      EXP_W-1:0] i_exp,
+    input  logic        [  LANE_CH_W-1:0] i_ch,
+    input  logic        [     DBIN_W-1:0] i_bin,
+    input  logic                          i_first_tx,
+    input  logic                          i_last_tx,
+    input  logic                          i_bank,
+    input  logic                          i_job_end,
     // Pulse when a range block has its last TX slot added
-    output logic                         o_block_done,
+    output logic                          o_block_done,
     // Drain read port
-    input  logic                         i_drain_rd_en,
-    input  logic                         i_drain_bank,
-    input  logic        [ACC_ADDR_W-1:0] i_drain_addr,
-    output logic        [   POWER_W-1:0] o_drain_data
+    input  logic                          i_drain_rd_en,
+    input  logic                          i_drain_bank,
+    input  logic        [ ACC_ADDR_W-1:0] i_drain_addr,
+    output logic        [    POWER_W-1:0] o_drain_data
 );
 
   localparam int ACC_DEPTH = 1 << ACC_ADDR_W;
@@ -39,16 +40,22 @@ module kr_dfft_power
   localparam int S_W = 50;
   localparam int MSB_W = 6;
   localparam int TR_DEPTH = 128;
+  localparam int TR_ADDR_W = $clog2(TR_DEPTH);
+  localparam int MID_SHIFT = HALF_W + 1;
+  localparam int NHALF = 2;
+  localparam int NBANK = 2;
+  localparam int RL_W = LOG2_R_MAX - 1;
+  localparam int LANE_RBINS = 1 << RL_W;
 
   // Side information that travels with a sample
   typedef struct packed {
-    logic [EXP_W-1:0] exp;
-    logic [5:0]       ch;
-    logic [8:0]       bin;
-    logic             first_tx;
-    logic             last_tx;
-    logic             bank;
-    logic             job_end;
+    logic [EXP_W-1:0]     exp;
+    logic [LANE_CH_W-1:0] ch;
+    logic [DBIN_W-1:0]    bin;
+    logic                 first_tx;
+    logic                 last_tx;
+    logic                 bank;
+    logic                 job_end;
   } side_t;
 
   localparam int NSTAGE = 8;
@@ -89,12 +96,12 @@ module kr_dfft_power
   logic [2*HALF_W-1:0] im_ll_r;
 
   always_ff @(posedge i_clk) begin
-    re_hh_r <= abs_re_r[23:12] * abs_re_r[23:12];
-    re_hl_r <= abs_re_r[23:12] * abs_re_r[11:0];
-    re_ll_r <= abs_re_r[11:0] * abs_re_r[11:0];
-    im_hh_r <= abs_im_r[23:12] * abs_im_r[23:12];
-    im_hl_r <= abs_im_r[23:12] * abs_im_r[11:0];
-    im_ll_r <= abs_im_r[11:0] * abs_im_r[11:0];
+    re_hh_r <= abs_re_r[MAG_W-1:HALF_W] * abs_re_r[MAG_W-1:HALF_W];
+    re_hl_r <= abs_re_r[MAG_W-1:HALF_W] * abs_re_r[HALF_W-1:0];
+    re_ll_r <= abs_re_r[HALF_W-1:0] * abs_re_r[HALF_W-1:0];
+    im_hh_r <= abs_im_r[MAG_W-1:HALF_W] * abs_im_r[MAG_W-1:HALF_W];
+    im_hl_r <= abs_im_r[MAG_W-1:HALF_W] * abs_im_r[HALF_W-1:0];
+    im_ll_r <= abs_im_r[HALF_W-1:0] * abs_im_r[HALF_W-1:0];
   end
 
   logic [SQ_W-1:0] high_r;
@@ -108,20 +115,24 @@ module kr_dfft_power
   end
 
   // s = high x 2^24 + mid x 2^13 + low, added in two narrow steps
-  logic [  SQ_W:0] part_r;
+  logic [SQ_W:0] part_r;
   logic [SQ_W-1:0] part_high_r;
-  logic [    12:0] part_low_r;
+  logic [MID_SHIFT-1:0] part_low_r;
 
   always_ff @(posedge i_clk) begin
-    part_r      <= (SQ_W + 1)'(mid_r) + (SQ_W + 1)'(low_r >> 13);
+    part_r      <= (SQ_W + 1)'(mid_r) + (SQ_W + 1)'(low_r >> MID_SHIFT);
     part_high_r <= high_r;
-    part_low_r  <= low_r[12:0];
+    part_low_r  <= low_r[MID_SHIFT-1:0];
   end
 
   logic [S_W-1:0] square_r;
 
   always_ff @(posedge i_clk) begin
-    square_r <= {26'(part_high_r) + 26'(part_r >> 11), part_r[10:0], part_low_r};
+    square_r <= {
+      (S_W - 2 * HALF_W)'(part_high_r) + (S_W - 2 * HALF_W)'(part_r >> (2 * HALF_W - MID_SHIFT)),
+      part_r[2*HALF_W-MID_SHIFT-1:0],
+      part_low_r
+    };
   end
 
   // ==========================================================================
@@ -142,14 +153,14 @@ module kr_dfft_power
   end
 
   // Exponent of P = s x 2^(2E) and the shift that leaves 26 bits
-  logic [S_W-1:0] shift_square_r;
-  logic           shift_left_r;
-  logic [    5:0] shift_amount_r;
-  logic [    6:0] shift_exp_r;
-  logic           shift_zero_r;
+  logic [      S_W-1:0] shift_square_r;
+  logic                 shift_left_r;
+  logic [    MSB_W-1:0] shift_amount_r;
+  logic [POWER_EXP_W:0] shift_exp_r;
+  logic                 shift_zero_r;
 
   always_ff @(posedge i_clk) begin
-    logic [6:0] top;
+    logic [POWER_EXP_W:0] top;
     top = 7'(msb_r) + 7'({side_r[5].exp, 1'b0});
     shift_square_r <= norm_square_r;
     shift_zero_r   <= zero_r;
@@ -177,38 +188,38 @@ module kr_dfft_power
                                             (shift_square_r >> shift_amount_r));
     if (shift_zero_r) word_r <= '0;
     else if (shift_exp_r > 7'd63) word_r <= '1;
-    else word_r <= {shift_exp_r[5:0], mantissa};
+    else word_r <= {shift_exp_r[POWER_EXP_W-1:0], mantissa};
   end
 
   // ==========================================================================
   // Transpose per Doppler bin, RX major
   // ==========================================================================
 
-  logic        word_valid;
-  side_t       word_side;
-  logic  [5:0] last_ch;
+  logic                  word_valid;
+  side_t                 word_side;
+  logic  [LANE_CH_W-1:0] last_ch;
 
   assign word_valid = valid_r[NSTAGE-1];
   assign word_side  = side_r[NSTAGE-1];
-  assign last_ch    = 6'((7'd1 << (3'(i_log2_r) + 3'd3)) - 1'b1);
+  assign last_ch    = LANE_CH_W'((1 << (LOG2_CH_W'(i_log2_r) + LOG2_CH_W'(BEAT_SEL_W))) - 1);
 
-  logic  [ 1:0] half_full_r;
-  logic         half_wr_r;
-  logic         half_rd_r;
-  side_t [ 1:0] half_side_r;
-  logic  [ 5:0] tr_count_r;
-  logic         tr_read;
-  logic  [ 6:0] tr_rd_addr;
-  logic  [31:0] tr_rd_data;
-  logic  [ 1:0] rl_count;
-  logic  [ 1:0] rl_bits;
+  logic  [    NHALF-1:0] half_full_r;
+  logic                  half_wr_r;
+  logic                  half_rd_r;
+  side_t [    NHALF-1:0] half_side_r;
+  logic  [LANE_CH_W-1:0] tr_count_r;
+  logic                  tr_read;
+  logic  [TR_ADDR_W-1:0] tr_rd_addr;
+  logic  [  POWER_W-1:0] tr_rd_data;
+  logic  [     RL_W-1:0] rl_count;
+  logic  [ LOG2_R_W-1:0] rl_bits;
 
-  assign rl_bits = i_log2_r - 2'd1;
+  assign rl_bits = i_log2_r - 1'b1;
   assign tr_read = half_full_r[half_rd_r];
-  assign rl_count = 2'(tr_count_r & ((6'd1 << rl_bits) - 1'b1));
+  assign rl_count = RL_W'(tr_count_r & ((LANE_CH_W'(1) << rl_bits) - 1'b1));
 
   // Entry rl x 16 + x is read in the order x, then rl
-  assign tr_rd_addr = {half_rd_r, rl_count, 4'(tr_count_r >> rl_bits)};
+  assign tr_rd_addr = {half_rd_r, rl_count, RX_W'(tr_count_r >> rl_bits)};
 
   kr_ram_1r1w #(
       .DEPTH(TR_DEPTH),
@@ -258,14 +269,14 @@ module kr_dfft_power
   logic                               t1_bank_r;
   logic                               t1_job_end_r;
   logic                               t1_valid_r;
-  logic [           1:0]              t1_rl_r;
+  logic [      RL_W-1:0]              t1_rl_r;
   logic                               t1_first_rx_r;
   logic                               t1_last_rx_r;
   logic                               t1_last_r;
   logic [ACC_ADDR_W-1:0]              t1_addr_r;
   logic [ACC_ADDR_W-1:0]              acc_addr;
-  logic [           1:0]              acc_rd_en;
-  logic [           1:0][POWER_W-1:0] acc_rd_data;
+  logic [     NBANK-1:0]              acc_rd_en;
+  logic [     NBANK-1:0][POWER_W-1:0] acc_rd_data;
 
   assign acc_addr = ACC_ADDR_W'((11'(rl_count) << i_log2_nd) | 11'(half_side_r[half_rd_r].bin));
 
@@ -285,7 +296,7 @@ module kr_dfft_power
       t1_job_end_r  <= half_side_r[half_rd_r].job_end;
       t1_rl_r       <= rl_count;
       t1_first_rx_r <= (tr_count_r >> rl_bits) == '0;
-      t1_last_rx_r  <= (tr_count_r >> rl_bits) == 6'd15;
+      t1_last_rx_r  <= (tr_count_r >> rl_bits) == LANE_CH_W'(NRX - 1);
       t1_last_r     <= (tr_count_r == last_ch);
       t1_addr_r     <= acc_addr;
     end
@@ -294,7 +305,7 @@ module kr_dfft_power
   // Stage 1 orders the operands by exponent and aligns the smaller one. Both
   // differences and both shifts are formed before the pick, to keep the loop
   // through acc_r to one subtract and one shifter.
-  logic [             3:0][POWER_W-1:0] acc_r;
+  logic [  LANE_RBINS-1:0][POWER_W-1:0] acc_r;
   logic [     POWER_W-1:0]              acc_in;
   logic [ POWER_EXP_W-1:0]              acc_exp;
   logic [ POWER_EXP_W-1:0]              word_exp;
@@ -324,7 +335,7 @@ module kr_dfft_power
   logic                    s1_exp_max_r;
   logic [POWER_MANT_W-1:0] s1_big_r;
   logic [POWER_MANT_W-1:0] s1_small_r;
-  logic [             1:0] s1_rl_r;
+  logic [        RL_W-1:0] s1_rl_r;
   logic                    s1_write_r;
   logic                    s1_done_r;
   logic                    s1_bank_r;
@@ -408,7 +419,7 @@ module kr_dfft_power
   // Accumulator banks
   // ==========================================================================
 
-  for (genvar bank = 0; bank < 2; bank++) begin : g_acc
+  for (genvar bank = 0; bank < NBANK; bank++) begin : g_acc
     logic                  drain_here;
     logic                  fetch_here;
     logic [ACC_ADDR_W-1:0] rd_addr;

@@ -4,44 +4,45 @@
 
 module kr_dfft_reader
   import kr_pkg::*;
+  import kr_dfft_pkg::*;
 #(
     parameter int ND_MAX         = kr_pkg::ND_MAX,
     parameter int RD_OUTSTANDING = 16,
     parameter int LANE_DEPTH     = 256,
-    parameter int BEAT_W         = AXI_DATA_W + 8 * EXP_W + WIN_W + 1
+    parameter int BEAT_W         = AXI_DATA_W + BEAT_SAMPLES * EXP_W + WIN_W + 1
 ) (
-    input  logic                                               i_clk,
-    input  logic                                               i_rst_n,
+    input  logic                                                      i_clk,
+    input  logic                                                      i_rst_n,
     // Frame
-    input  logic                                               i_run,
-    input  logic        [       3:0]                           i_log2_nr,
-    input  logic        [       3:0]                           i_log2_nd,
-    input  logic        [       1:0]                           i_log2_r,
-    input  logic        [       3:0]                           i_num_tx,
-    input  logic        [      10:0]                           i_num_blocks,
-    input  logic                                               i_dwin_bank,
-    input  logic        [PAGE_W-1:0]                           i_cube_page,
-    input  logic        [PAGE_W-1:0]                           i_rexp_page,
-    input  logic        [ CTX_W-1:0]                           i_ctx,
+    input  logic                                                      i_run,
+    input  logic        [  LOG2_SIZE_W-1:0]                           i_log2_nr,
+    input  logic        [  LOG2_SIZE_W-1:0]                           i_log2_nd,
+    input  logic        [     LOG2_R_W-1:0]                           i_log2_r,
+    input  logic        [         TX_W-1:0]                           i_num_tx,
+    input  logic        [BLOCK_COUNT_W-1:0]                           i_num_blocks,
+    input  logic                                                      i_dwin_bank,
+    input  logic        [       PAGE_W-1:0]                           i_cube_page,
+    input  logic        [       PAGE_W-1:0]                           i_rexp_page,
+    input  logic        [        CTX_W-1:0]                           i_ctx,
     // Doppler window load
-    input  logic                                               i_ram_wr_valid,
-    input  cfg_ram_wr_t                                        i_ram_wr,
+    input  logic                                                      i_ram_wr_valid,
+    input  cfg_ram_wr_t                                               i_ram_wr,
     // Read client
-    input  logic        [       5:0]                           i_rd_outstanding,
-    output logic                                               o_rreq_valid,
-    input  logic                                               i_rreq_ready,
-    output mem_req_t                                           o_rreq,
-    input  logic                                               i_rdata_valid,
-    output logic                                               o_rdata_ready,
-    input  mem_rdata_t                                         i_rdata,
+    input  logic        [OUTSTANDING_W-1:0]                           i_rd_outstanding,
+    output logic                                                      o_rreq_valid,
+    input  logic                                                      i_rreq_ready,
+    output mem_req_t                                                  o_rreq,
+    input  logic                                                      i_rdata_valid,
+    output logic                                                      o_rdata_ready,
+    input  mem_rdata_t                                                i_rdata,
     // Lane beats
-    input  logic        [       1:0][$clog2(LANE_DEPTH+1)-1:0] i_lane_count,
-    output logic        [       1:0]                           o_beat_valid,
-    output logic        [BEAT_W-1:0]                           o_beat,
+    input  logic        [        NLANE-1:0][$clog2(LANE_DEPTH+1)-1:0] i_lane_count,
+    output logic        [        NLANE-1:0]                           o_beat_valid,
+    output logic        [       BEAT_W-1:0]                           o_beat,
     // Job exponents, one push per lane and job
-    input  logic        [       1:0]                           i_exp_space,
-    output logic                                               o_exp_valid,
-    output logic        [       1:0][                   159:0] o_exp
+    input  logic        [        NLANE-1:0]                           i_exp_space,
+    output logic                                                      o_exp_valid,
+    output logic        [        NLANE-1:0][           JOB_EXP_W-1:0] o_exp
 );
 
   localparam int ND_BITS = $clog2(ND_MAX);
@@ -49,24 +50,26 @@ module kr_dfft_reader
   localparam int COL_ADDR_W = $clog2(COL_DEPTH);
   localparam int COL_W = 2 * NRX * EXP_W;
   localparam int EXP_BURST_LOG2 = 3;
+  localparam int BURST_INDEX_W = DBIN_W;
+  localparam int REXP_ROW_W = REGION_W - LOG2_ND_MAX - 3;
 
   // ==========================================================================
   // Request generator
   // ==========================================================================
 
-  logic                      req_phase_r;
-  logic     [           8:0] req_burst_r;
-  logic     [           3:0] req_tx_r;
-  logic     [           9:0] req_block_r;
-  logic     [          12:0] req_job_r;
-  logic                      req_done_r;
-  logic                      rreq_valid_r;
-  mem_req_t                  rreq_r;
-  logic     [           8:0] req_last_burst;
-  logic     [          29:0] req_offset;
-  logic     [          17:0] rexp_row;
-  logic                      req_load;
-  logic     [AXI_ADDR_W-1:0] req_base;
+  logic                         req_phase_r;
+  logic     [BURST_INDEX_W-1:0] req_burst_r;
+  logic     [         TX_W-1:0] req_tx_r;
+  logic     [      BLOCK_W-1:0] req_block_r;
+  logic     [  JOB_INDEX_W-1:0] req_job_r;
+  logic                         req_done_r;
+  logic                         rreq_valid_r;
+  mem_req_t                     rreq_r;
+  logic     [BURST_INDEX_W-1:0] req_last_burst;
+  logic     [     REGION_W-1:0] req_offset;
+  logic     [   REXP_ROW_W-1:0] rexp_row;
+  logic                         req_load;
+  logic     [   AXI_ADDR_W-1:0] req_base;
 
   assign req_last_burst = req_phase_r ?
       9'((1 << (5'(i_log2_nd) + 5'(i_log2_r) - 5'd3)) - 1) :
@@ -74,20 +77,20 @@ module kr_dfft_reader
 
   // Range group of the block is block x R / 8. The fields of each offset
   // never overlap, so they are merged without an adder.
-  assign rexp_row = (18'(req_tx_r) << (i_log2_nr - 4'd3)) | (18'(req_block_r) >> (2'd3 - i_log2_r));
+  assign rexp_row = (REXP_ROW_W'(req_tx_r) << (i_log2_nr - 4'd3)) | (REXP_ROW_W'(req_block_r) >> (LOG2_R_W'(LOG2_R_MAX) - i_log2_r));
 
   always_comb begin
     if (req_phase_r) begin
-      req_offset = (30'(req_job_r) << (5'(i_log2_nd) + 5'(i_log2_r) + 5'd6)) | (30'(req_burst_r) << 9);
-      req_base = {i_cube_page, 12'd0};
+      req_offset = (REGION_W'(req_job_r) << (5'(i_log2_nd) + 5'(i_log2_r) + 5'd6)) | (REGION_W'(req_burst_r) << 9);
+      req_base = {i_cube_page, PAGE_OFFSET_W'(0)};
     end else begin
-      req_offset = (30'(rexp_row) << (5'(i_log2_nd) + 5'd6)) | (30'(req_burst_r) << 9);
-      req_base   = {i_rexp_page, 12'd0};
+      req_offset = (REGION_W'(rexp_row) << (5'(i_log2_nd) + 5'd6)) | (REGION_W'(req_burst_r) << 9);
+      req_base   = {i_rexp_page, PAGE_OFFSET_W'(0)};
     end
   end
 
   assign req_load = i_run && !req_done_r && (!rreq_valid_r || i_rreq_ready) &&
-                    (i_rd_outstanding + 6'(rreq_valid_r) < 6'(RD_OUTSTANDING));
+                    (i_rd_outstanding + OUTSTANDING_W'(rreq_valid_r) < OUTSTANDING_W'(RD_OUTSTANDING));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -112,7 +115,7 @@ module kr_dfft_reader
             if (req_tx_r == i_num_tx - 1'b1) begin
               req_tx_r    <= '0;
               req_block_r <= req_block_r + 1'b1;
-              if (11'(req_block_r) == i_num_blocks - 1'b1) req_done_r <= 1'b1;
+              if (BLOCK_COUNT_W'(req_block_r) == i_num_blocks - 1'b1) req_done_r <= 1'b1;
             end else begin
               req_tx_r <= req_tx_r + 1'b1;
             end
@@ -125,9 +128,12 @@ module kr_dfft_reader
   // The base is 4 KB aligned, so only the page bits take a carry
   always_ff @(posedge i_clk) begin
     if (req_load) begin
-      rreq_r.addr <= {req_base[AXI_ADDR_W-1:12] + PAGE_W'(req_offset[29:12]), req_offset[11:0]};
-      rreq_r.len  <= BURST_LEN_W'(BURST_MAX - 1);
-      rreq_r.ctx  <= i_ctx;
+      rreq_r.addr <= {
+        req_base[AXI_ADDR_W-1:PAGE_OFFSET_W] + PAGE_W'(req_offset[REGION_W-1:PAGE_OFFSET_W]),
+        req_offset[PAGE_OFFSET_W-1:0]
+      };
+      rreq_r.len <= BURST_LEN_W'(BURST_MAX - 1);
+      rreq_r.ctx <= i_ctx;
     end
   end
 
@@ -138,24 +144,24 @@ module kr_dfft_reader
   // Read stream position
   // ==========================================================================
 
-  logic        cons_phase_r;
-  logic [11:0] cons_beat_r;
-  logic [ 3:0] cons_tx_r;
-  logic [ 9:0] cons_block_r;
-  logic [11:0] cons_last_beat;
-  logic        cons_last_job;
-  logic [ 8:0] cons_chirp;
-  logic        cons_half;
-  logic [ 2:0] cons_rbin;
-  logic        cons_lane;
-  logic        take;
-  logic        first_tile;
-  logic        lanes_free;
+  logic                   cons_phase_r;
+  logic [JOB_WORDS_W-1:0] cons_beat_r;
+  logic [       TX_W-1:0] cons_tx_r;
+  logic [    BLOCK_W-1:0] cons_block_r;
+  logic [JOB_WORDS_W-1:0] cons_last_beat;
+  logic                   cons_last_job;
+  logic [     DBIN_W-1:0] cons_chirp;
+  logic                   cons_half;
+  logic [ LOG2_R_MAX-1:0] cons_rbin;
+  logic                   cons_lane;
+  logic                   take;
+  logic                   first_tile;
+  logic                   lanes_free;
 
   assign cons_last_beat = cons_phase_r ?
       12'((1 << (i_log2_nd + 4'(i_log2_r) + 4'd1)) - 1) :
       12'((1 << (i_log2_nd + 4'd1)) - 1);
-  assign cons_last_job = (11'(cons_block_r) == i_num_blocks - 1'b1) &&
+  assign cons_last_job = (BLOCK_COUNT_W'(cons_block_r) == i_num_blocks - 1'b1) &&
                          (cons_tx_r == i_num_tx - 1'b1);
 
   // Tile beats run chirp, range bin, RX half
@@ -209,10 +215,10 @@ module kr_dfft_reader
   logic                  exp_use;
 
   // R = 8 keeps both halves of an entry, R = 4 only the block's own half
-  assign exp_use = (i_log2_r == 2'd3) || (cons_half == cons_block_r[0]);
+  assign exp_use = (i_log2_r == LOG2_R_W'(LOG2_R_MAX)) || (cons_half == cons_block_r[0]);
 
   always_comb begin
-    for (int j = 0; j < 2; j++) begin
+    for (int j = 0; j < JOB_PAIRS; j++) begin
       for (int x = 0; x < NRX; x++) begin
         col_wr_data[(j*NRX+x)*EXP_W+:EXP_W] = i_rdata.data[(j*NRX+x)*8+:EXP_W];
       end
@@ -220,10 +226,10 @@ module kr_dfft_reader
   end
 
   assign col_wr_en = take && !cons_phase_r && exp_use;
-  assign col_wr_addr = (i_log2_r == 2'd3) ? COL_ADDR_W'({cons_chirp, cons_half}) :
+  assign col_wr_addr = (i_log2_r == LOG2_R_W'(LOG2_R_MAX)) ? COL_ADDR_W'({cons_chirp, cons_half}) :
                                             COL_ADDR_W'(cons_chirp);
   assign col_rd_en = take && cons_phase_r;
-  assign col_rd_addr = (i_log2_r == 2'd3) ? COL_ADDR_W'({cons_chirp, cons_rbin[2]}) :
+  assign col_rd_addr = (i_log2_r == LOG2_R_W'(LOG2_R_MAX)) ? COL_ADDR_W'({cons_chirp, cons_rbin[LOG2_R_MAX-1]}) :
                                             COL_ADDR_W'(cons_chirp);
 
   kr_ram_1r1w #(
@@ -240,7 +246,7 @@ module kr_dfft_reader
   );
 
   // Block maximum per local pair and RX, restarted at chirp 0
-  logic [3:0][NRX-1:0][EXP_W-1:0] max_r;
+  logic [2*JOB_PAIRS-1:0][NRX-1:0][EXP_W-1:0] max_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -248,9 +254,9 @@ module kr_dfft_reader
     end else if (col_wr_en) begin
       for (int j = 0; j < 2; j++) begin
         for (int x = 0; x < NRX; x++) begin
-          logic [1:0] pair;
-          logic [EXP_W-1:0] value;
-          pair  = (i_log2_r == 2'd3) ? {cons_half, 1'(j)} : 2'(j);
+          logic [PAIR_W-1:0] pair;
+          logic [ EXP_W-1:0] value;
+          pair  = (i_log2_r == LOG2_R_W'(LOG2_R_MAX)) ? {cons_half, 1'(j)} : 2'(j);
           value = col_wr_data[(j*NRX+x)*EXP_W+:EXP_W];
           if (cons_chirp == '0 || value > max_r[pair][x]) max_r[pair][x] <= value;
         end
@@ -260,11 +266,11 @@ module kr_dfft_reader
 
   // Lane 0 takes local pairs from 0, lane 1 from R/4
   always_comb begin
-    for (int l = 0; l < 2; l++) begin
-      for (int j = 0; j < 2; j++) begin
+    for (int l = 0; l < NLANE; l++) begin
+      for (int j = 0; j < JOB_PAIRS; j++) begin
         for (int x = 0; x < NRX; x++) begin
-          logic [1:0] pair;
-          pair = (i_log2_r == 2'd3) ? 2'(2 * l + j) : 2'(l);
+          logic [PAIR_W-1:0] pair;
+          pair = (i_log2_r == LOG2_R_W'(LOG2_R_MAX)) ? 2'(2 * l + j) : 2'(l);
           o_exp[l][(j*NRX+x)*EXP_W+:EXP_W] = max_r[pair][x];
         end
       end
@@ -307,7 +313,7 @@ module kr_dfft_reader
   logic                  tile_r;
   logic [AXI_DATA_W-1:0] data_r;
   logic                  half_r;
-  logic [           1:0] pair_r;
+  logic [    PAIR_W-1:0] pair_r;
   logic                  lane_r;
   logic                  last_r;
 
@@ -331,12 +337,12 @@ module kr_dfft_reader
   end
 
   // The column entry holds local pairs j = pair mod 2 of this chirp
-  logic [7:0][EXP_W-1:0] shift;
+  logic [BEAT_SAMPLES-1:0][EXP_W-1:0] shift;
 
   always_comb begin
-    for (int k = 0; k < 8; k++) begin
+    for (int k = 0; k < BEAT_SAMPLES; k++) begin
       logic [EXP_W-1:0] range_exp;
-      logic [3:0] rx;
+      logic [ RX_W-1:0] rx;
       rx = {half_r, 3'(k)};
       range_exp = col_rd_data[EXP_W*(NRX*int'(pair_r[0])+int'(rx))+:EXP_W];
       shift[k] = max_r[pair_r][rx] - range_exp;
@@ -348,7 +354,7 @@ module kr_dfft_reader
   // The low address bits are always zero and errors travel with the data
   logic unused_fields;
 
-  assign unused_fields = ^{req_base[11:0], i_rdata.last, i_rdata.err};
+  assign unused_fields = ^{req_base[PAGE_OFFSET_W-1:0], i_rdata.last, i_rdata.err};
   assign o_beat        = {data_r, shift, win_rd_data, last_r};
 
   // Assertions
@@ -359,7 +365,7 @@ module kr_dfft_reader
       o_rreq
   ));
   a_outstanding :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_outstanding <= 6'(RD_OUTSTANDING));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_outstanding <= OUTSTANDING_W'(RD_OUTSTANDING));
   a_exp_space :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_exp_valid |-> &i_exp_space);
   a_one_lane :

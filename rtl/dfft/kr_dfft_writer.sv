@@ -4,45 +4,46 @@
 
 module kr_dfft_writer
   import kr_pkg::*;
+  import kr_dfft_pkg::*;
 #(
     parameter int OUT_DEPTH = 32,
     parameter int TAG_DEPTH = 32
 ) (
-    input  logic                                        i_clk,
-    input  logic                                        i_rst_n,
+    input  logic                                                   i_clk,
+    input  logic                                                   i_rst_n,
     // Frame
-    input  logic                                        i_run,
-    input  logic       [           3:0]                 i_log2_nd,
-    input  logic       [           1:0]                 i_log2_r,
-    input  logic       [           3:0]                 i_num_tx,
-    input  logic       [          10:0]                 i_num_blocks,
-    input  logic                                        i_pmap_en,
-    input  logic       [    PAGE_W-1:0]                 i_cube_page,
-    input  logic       [    PAGE_W-1:0]                 i_dexp_page,
-    input  logic       [    PAGE_W-1:0]                 i_pmap_page,
-    input  logic       [     CTX_W-1:0]                 i_ctx,
+    input  logic                                                   i_run,
+    input  logic       [          LOG2_SIZE_W-1:0]                 i_log2_nd,
+    input  logic       [             LOG2_R_W-1:0]                 i_log2_r,
+    input  logic       [                 TX_W-1:0]                 i_num_tx,
+    input  logic       [        BLOCK_COUNT_W-1:0]                 i_num_blocks,
+    input  logic                                                   i_pmap_en,
+    input  logic       [               PAGE_W-1:0]                 i_cube_page,
+    input  logic       [               PAGE_W-1:0]                 i_dexp_page,
+    input  logic       [               PAGE_W-1:0]                 i_pmap_page,
+    input  logic       [                CTX_W-1:0]                 i_ctx,
     // Lane beats, merged into tile rows
-    input  logic       [           1:0]                 i_lane_valid,
-    output logic       [           1:0]                 o_lane_ready,
-    input  logic       [           1:0][AXI_DATA_W-1:0] i_lane_beat,
+    input  logic       [                NLANE-1:0]                 i_lane_valid,
+    output logic       [                NLANE-1:0]                 o_lane_ready,
+    input  logic       [                NLANE-1:0][AXI_DATA_W-1:0] i_lane_beat,
     // Drain beats
-    output logic       [           5:0]                 o_pmap_count,
-    input  logic                                        i_pmap_valid,
-    input  logic       [AXI_DATA_W-1:0]                 i_pmap_beat,
-    output logic       [           5:0]                 o_dexp_count,
-    input  logic                                        i_dexp_valid,
-    input  logic       [AXI_DATA_W-1:0]                 i_dexp_beat,
+    output logic       [$clog2(OUT_DEPTH + 1)-1:0]                 o_pmap_count,
+    input  logic                                                   i_pmap_valid,
+    input  logic       [           AXI_DATA_W-1:0]                 i_pmap_beat,
+    output logic       [$clog2(OUT_DEPTH + 1)-1:0]                 o_dexp_count,
+    input  logic                                                   i_dexp_valid,
+    input  logic       [           AXI_DATA_W-1:0]                 i_dexp_beat,
     // Write client
-    output logic                                        o_wreq_valid,
-    input  logic                                        i_wreq_ready,
-    output mem_req_t                                    o_wreq,
-    output logic                                        o_wdata_valid,
-    input  logic                                        i_wdata_ready,
-    output mem_wdata_t                                  o_wdata,
-    input  logic                                        i_bresp_valid,
+    output logic                                                   o_wreq_valid,
+    input  logic                                                   i_wreq_ready,
+    output mem_req_t                                               o_wreq,
+    output logic                                                   o_wdata_valid,
+    input  logic                                                   i_wdata_ready,
+    output mem_wdata_t                                             o_wdata,
+    input  logic                                                   i_bresp_valid,
     // Progress
-    output logic       [          10:0]                 o_commit_blocks,
-    output logic                                        o_quiet
+    output logic       [        BLOCK_COUNT_W-1:0]                 o_commit_blocks,
+    output logic                                                   o_quiet
 );
 
   localparam int NSRC = 3;
@@ -51,16 +52,22 @@ module kr_dfft_writer
   localparam int SRC_PMAP = 2;
   localparam int TAG_W = 2;
   localparam int TAG_COUNT_W = $clog2(TAG_DEPTH + 1);
+  localparam int SRC_W = $clog2(NSRC);
+  localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int MERGE_W = LOG2_R_MAX + 1;
+  localparam int TILE_BURST_W = LOG2_ND_R - 3;
+  localparam int DEXP_BURST_W = LOG2_ND_R - 4;
+  localparam int PMAP_BURST_W = LOG2_ND_R - 7;
 
   // ==========================================================================
   // Tile rows from the two lanes
   // ==========================================================================
 
   // A row of one Doppler bin is R beats of lane 0, then R beats of lane 1
-  logic [3:0] merge_r;
-  logic       merge_lane;
-  logic       tile_in_valid;
-  logic       tile_in_ready;
+  logic [MERGE_W-1:0] merge_r;
+  logic               merge_lane;
+  logic               tile_in_valid;
+  logic               tile_in_ready;
 
   assign merge_lane    = (merge_r >> i_log2_r) != '0;
   assign tile_in_valid = i_lane_valid[merge_lane];
@@ -70,7 +77,7 @@ module kr_dfft_writer
     if (!i_rst_n) begin
       merge_r <= '0;
     end else if (tile_in_valid && tile_in_ready) begin
-      merge_r <= (merge_r == 4'((5'd2 << i_log2_r) - 1'b1)) ? '0 : merge_r + 1'b1;
+      merge_r <= (merge_r == MERGE_W'((2 << i_log2_r) - 1)) ? '0 : merge_r + 1'b1;
     end
   end
 
@@ -78,13 +85,13 @@ module kr_dfft_writer
   // Source FIFOs
   // ==========================================================================
 
-  logic [NSRC-1:0]                 src_in_valid;
-  logic [NSRC-1:0][AXI_DATA_W-1:0] src_in_data;
-  logic [NSRC-1:0]                 src_in_ready;
-  logic [NSRC-1:0]                 src_valid;
-  logic [NSRC-1:0]                 src_pop;
-  logic [NSRC-1:0][AXI_DATA_W-1:0] src_data;
-  logic [NSRC-1:0][           5:0] src_count;
+  logic [NSRC-1:0]                  src_in_valid;
+  logic [NSRC-1:0][ AXI_DATA_W-1:0] src_in_data;
+  logic [NSRC-1:0]                  src_in_ready;
+  logic [NSRC-1:0]                  src_valid;
+  logic [NSRC-1:0]                  src_pop;
+  logic [NSRC-1:0][ AXI_DATA_W-1:0] src_data;
+  logic [NSRC-1:0][OUT_COUNT_W-1:0] src_count;
 
   assign src_in_valid  = {i_pmap_valid, i_dexp_valid, tile_in_valid};
   assign src_in_data   = {i_pmap_beat, i_dexp_beat, i_lane_beat[merge_lane]};
@@ -113,34 +120,34 @@ module kr_dfft_writer
   // Burst addresses per source
   // ==========================================================================
 
-  logic [12:0] tile_job_r;
-  logic [ 7:0] tile_burst_r;
-  logic [ 3:0] tile_tx_r;
-  logic [10:0] tile_blocks_r;
-  logic [ 6:0] dexp_burst_r;
-  logic [10:0] dexp_blocks_r;
-  logic [ 3:0] pmap_burst_r;
-  logic [10:0] pmap_blocks_r;
+  logic [JOB_INDEX_W-1:0] tile_job_r;
+  logic [TILE_BURST_W-1:0] tile_burst_r;
+  logic [TX_W-1:0] tile_tx_r;
+  logic [BLOCK_COUNT_W-1:0] tile_blocks_r;
+  logic [DEXP_BURST_W-1:0] dexp_burst_r;
+  logic [BLOCK_COUNT_W-1:0] dexp_blocks_r;
+  logic [PMAP_BURST_W-1:0] pmap_burst_r;
+  logic [BLOCK_COUNT_W-1:0] pmap_blocks_r;
 
-  logic [ 7:0] tile_last;
-  logic [ 6:0] dexp_last;
-  logic [ 3:0] pmap_last;
+  logic [TILE_BURST_W-1:0] tile_last;
+  logic [DEXP_BURST_W-1:0] dexp_last;
+  logic [PMAP_BURST_W-1:0] pmap_last;
 
-  assign tile_last = 8'((9'd1 << (4'(i_log2_nd) + 4'(i_log2_r) - 4'd3)) - 1'b1);
-  assign dexp_last = 7'((8'd1 << (4'(i_log2_nd) + 4'(i_log2_r) - 4'd4)) - 1'b1);
-  assign pmap_last = 4'((5'd1 << (4'(i_log2_nd) + 4'(i_log2_r) - 4'd7)) - 1'b1);
+  assign tile_last = TILE_BURST_W'((1 << (4'(i_log2_nd) + 4'(i_log2_r) - 4'd3)) - 1);
+  assign dexp_last = DEXP_BURST_W'((1 << (4'(i_log2_nd) + 4'(i_log2_r) - 4'd4)) - 1);
+  assign pmap_last = PMAP_BURST_W'((1 << (4'(i_log2_nd) + 4'(i_log2_r) - 4'd7)) - 1);
 
-  logic [NSRC-1:0][      29:0] src_offset;
+  logic [NSRC-1:0][REGION_W-1:0] src_offset;
   logic [NSRC-1:0][PAGE_W-1:0] src_page;
-  logic [NSRC-1:0][      10:0] src_block;
+  logic [NSRC-1:0][BLOCK_COUNT_W-1:0] src_block;
 
   // The burst index stays below the block stride, so no adder is needed
-  assign src_offset[SRC_TILE] = (30'(tile_job_r) << (5'(i_log2_nd) + 5'(i_log2_r) + 5'd6)) |
-                                (30'(tile_burst_r) << 9);
-  assign src_offset[SRC_DEXP] = (30'(dexp_blocks_r) << (5'(i_log2_nd) + 5'(i_log2_r) + 5'd5)) |
-                                (30'(dexp_burst_r) << 9);
-  assign src_offset[SRC_PMAP] = (30'(pmap_blocks_r) << (5'(i_log2_nd) + 5'(i_log2_r) + 5'd2)) |
-                                (30'(pmap_burst_r) << 9);
+  assign src_offset[SRC_TILE] = (REGION_W'(tile_job_r) << (5'(i_log2_nd) + 5'(i_log2_r) + 5'd6)) |
+                                (REGION_W'(tile_burst_r) << 9);
+  assign src_offset[SRC_DEXP] = (REGION_W'(dexp_blocks_r) << (5'(i_log2_nd) + 5'(i_log2_r) + 5'd5)) |
+                                (REGION_W'(dexp_burst_r) << 9);
+  assign src_offset[SRC_PMAP] = (REGION_W'(pmap_blocks_r) << (5'(i_log2_nd) + 5'(i_log2_r) + 5'd2)) |
+                                (REGION_W'(pmap_burst_r) << 9);
   assign src_page = {i_pmap_page, i_dexp_page, i_cube_page};
   assign src_block = {pmap_blocks_r, dexp_blocks_r, tile_blocks_r};
 
@@ -150,22 +157,22 @@ module kr_dfft_writer
 
   // A burst is requested only when all 16 beats are held, so its data never
   // waits on the data path and an abort can always finish it
-  logic     [ NSRC-1:0] src_full;
-  logic     [ NSRC-1:0] pick;
-  logic                 sending_r;
-  logic     [      1:0] send_src_r;
-  logic     [      3:0] send_beat_r;
-  logic                 wreq_valid_r;
-  mem_req_t             wreq_r;
-  logic     [TAG_W-1:0] wreq_tag_r;
-  logic                 tag_ready;
-  logic                 issue;
-  logic                 wreq_take;
+  logic     [       NSRC-1:0] src_full;
+  logic     [       NSRC-1:0] pick;
+  logic                       sending_r;
+  logic     [      SRC_W-1:0] send_src_r;
+  logic     [BURST_LEN_W-1:0] send_beat_r;
+  logic                       wreq_valid_r;
+  mem_req_t                   wreq_r;
+  logic     [      TAG_W-1:0] wreq_tag_r;
+  logic                       tag_ready;
+  logic                       issue;
+  logic                       wreq_take;
 
   assign src_full = {
-    src_count[SRC_PMAP] >= 6'(BURST_MAX),
-    src_count[SRC_DEXP] >= 6'(BURST_MAX),
-    src_count[SRC_TILE] >= 6'(BURST_MAX)
+    src_count[SRC_PMAP] >= OUT_COUNT_W'(BURST_MAX),
+    src_count[SRC_DEXP] >= OUT_COUNT_W'(BURST_MAX),
+    src_count[SRC_TILE] >= OUT_COUNT_W'(BURST_MAX)
   };
 
   always_comb begin
@@ -178,9 +185,9 @@ module kr_dfft_writer
   assign issue     = i_run && !sending_r && !wreq_valid_r && tag_ready && (|pick);
   assign wreq_take = wreq_valid_r && i_wreq_ready;
 
-  logic [1:0] pick_index;
+  logic [SRC_W-1:0] pick_index;
 
-  assign pick_index = pick[SRC_PMAP] ? 2'(SRC_PMAP) : (pick[SRC_DEXP] ? 2'(SRC_DEXP) : 2'(SRC_TILE));
+  assign pick_index = pick[SRC_PMAP] ? SRC_W'(SRC_PMAP) : (pick[SRC_DEXP] ? SRC_W'(SRC_DEXP) : SRC_W'(SRC_TILE));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -201,14 +208,14 @@ module kr_dfft_writer
         wreq_valid_r <= 1'b1;
         send_src_r   <= pick_index;
         case (pick_index)
-          2'(SRC_PMAP): begin
+          SRC_W'(SRC_PMAP): begin
             pmap_burst_r <= pmap_burst_r + 1'b1;
             if (pmap_burst_r == pmap_last) begin
               pmap_burst_r  <= '0;
               pmap_blocks_r <= pmap_blocks_r + 1'b1;
             end
           end
-          2'(SRC_DEXP): begin
+          SRC_W'(SRC_DEXP): begin
             dexp_burst_r <= dexp_burst_r + 1'b1;
             if (dexp_burst_r == dexp_last) begin
               dexp_burst_r  <= '0;
@@ -237,7 +244,7 @@ module kr_dfft_writer
       end
       if (sending_r && i_wdata_ready) begin
         send_beat_r <= send_beat_r + 1'b1;
-        if (send_beat_r == 4'(BURST_MAX - 1)) sending_r <= 1'b0;
+        if (send_beat_r == BURST_LEN_W'(BURST_MAX - 1)) sending_r <= 1'b0;
       end
     end
   end
@@ -246,7 +253,8 @@ module kr_dfft_writer
   always_ff @(posedge i_clk) begin
     if (issue) begin
       wreq_r.addr <= {
-        src_page[pick_index] + PAGE_W'(src_offset[pick_index][29:12]), src_offset[pick_index][11:0]
+        src_page[pick_index] + PAGE_W'(src_offset[pick_index][REGION_W-1:PAGE_OFFSET_W]),
+        src_offset[pick_index][PAGE_OFFSET_W-1:0]
       };
       wreq_r.len <= BURST_LEN_W'(BURST_MAX - 1);
       wreq_r.ctx <= i_ctx;
@@ -265,7 +273,7 @@ module kr_dfft_writer
   assign o_wdata_valid = sending_r;
   assign o_wdata.data  = src_data[send_src_r];
   assign o_wdata.strb  = '1;
-  assign o_wdata.last  = (send_beat_r == 4'(BURST_MAX - 1));
+  assign o_wdata.last  = (send_beat_r == BURST_LEN_W'(BURST_MAX - 1));
 
   // ==========================================================================
   // Responses and commit
@@ -274,14 +282,14 @@ module kr_dfft_writer
   // Responses return in request order, so a FIFO of block tags names the
   // block of each response. With 32 tags in flight and at least 48 bursts per
   // range block, no two blocks four apart can be outstanding together.
-  logic                        tag_valid;
-  logic [      TAG_W-1:0]      tag_head;
-  logic [TAG_COUNT_W-1:0]      tag_count;
-  logic                        tag_in_ready;
-  logic [            3:0][5:0] pending_r;
-  logic [           10:0]      commit_r;
-  logic [      TAG_W-1:0]      commit_tag;
-  logic                        commit_step;
+  logic                                      tag_valid;
+  logic [        TAG_W-1:0]                  tag_head;
+  logic [  TAG_COUNT_W-1:0]                  tag_count;
+  logic                                      tag_in_ready;
+  logic [   (1<<TAG_W)-1:0][TAG_COUNT_W-1:0] pending_r;
+  logic [BLOCK_COUNT_W-1:0]                  commit_r;
+  logic [        TAG_W-1:0]                  commit_tag;
+  logic                                      commit_step;
 
   assign tag_ready = tag_count < TAG_COUNT_W'(TAG_DEPTH - 1);
 
@@ -310,9 +318,9 @@ module kr_dfft_writer
       pending_r <= '0;
       commit_r  <= '0;
     end else begin
-      for (int t = 0; t < 4; t++) begin
-        pending_r[t] <= pending_r[t] + 6'(wreq_take && wreq_tag_r == TAG_W'(t)) -
-                        6'(i_bresp_valid && tag_head == TAG_W'(t));
+      for (int t = 0; t < (1 << TAG_W); t++) begin
+        pending_r[t] <= pending_r[t] + TAG_COUNT_W'(wreq_take && wreq_tag_r == TAG_W'(t)) -
+                        TAG_COUNT_W'(i_bresp_valid && tag_head == TAG_W'(t));
       end
       if (commit_step) commit_r <= commit_r + 1'b1;
     end

@@ -12,29 +12,29 @@ module kr_fft_bf_stage
     parameter int TW_INDEX_W = 11,
     parameter int WORD_W     = 2 * (FFT_W + 1) + USER_W
 ) (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
-    input  logic                         i_run,
-    input  logic                         i_restart,
-    input  logic        [           3:0] i_log2_n,
-    input  logic        [           2:0] i_log2_ch,
-    input  logic                         i_valid,
-    input  logic signed [     FFT_W-1:0] i_re,
-    input  logic signed [     FFT_W-1:0] i_im,
-    input  logic        [    USER_W-1:0] i_user,
-    output logic                         o_valid,
-    output logic signed [     FFT_W-1:0] o_re,
-    output logic signed [     FFT_W-1:0] o_im,
-    output logic        [    USER_W-1:0] o_user,
-    output logic        [TW_INDEX_W-1:0] o_tw_index,
-    output logic                         o_busy,
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic                          i_run,
+    input  logic                          i_restart,
+    input  logic        [LOG2_SIZE_W-1:0] i_log2_n,
+    input  logic        [  LOG2_CH_W-1:0] i_log2_ch,
+    input  logic                          i_valid,
+    input  logic signed [      FFT_W-1:0] i_re,
+    input  logic signed [      FFT_W-1:0] i_im,
+    input  logic        [     USER_W-1:0] i_user,
+    output logic                          o_valid,
+    output logic signed [      FFT_W-1:0] o_re,
+    output logic signed [      FFT_W-1:0] o_im,
+    output logic        [     USER_W-1:0] o_user,
+    output logic        [ TW_INDEX_W-1:0] o_tw_index,
+    output logic                          o_busy,
     // Delay memory, placed in the core
-    output logic                         o_mem_en,
-    output logic        [LOG2_TOTAL-1:0] o_mem_wr_addr,
-    output logic        [    WORD_W-1:0] o_mem_wr_data,
-    output logic                         o_mem_rd_load,
-    output logic        [LOG2_TOTAL-1:0] o_mem_rd_next,
-    input  logic        [    WORD_W-1:0] i_mem_rd_data
+    output logic                          o_mem_en,
+    output logic        [ LOG2_TOTAL-1:0] o_mem_wr_addr,
+    output logic        [     WORD_W-1:0] o_mem_wr_data,
+    output logic                          o_mem_rd_load,
+    output logic        [ LOG2_TOTAL-1:0] o_mem_rd_next,
+    input  logic        [     WORD_W-1:0] i_mem_rd_data
 );
 
   localparam int RAW_W = FFT_W + 1;
@@ -43,19 +43,20 @@ module kr_fft_bf_stage
   localparam bit HAS_TWIDDLE = IS_BF2 && (SPAN_LOG2 >= 2);
   localparam int Q_W = (SPAN_LOG2 > 0) ? SPAN_LOG2 : 1;
   localparam int EXPONENT_W = SPAN_LOG2 + 2;
+  localparam int DELAY_LOG2_W = LOG2_SIZE_W + 1;
 
   // ==========================================================================
   // Stage mode
   // ==========================================================================
 
-  logic             active_r;
-  logic             partner_r;
-  logic             scaled_r;
-  logic [      4:0] delay_log2_r;
-  logic [POS_W-1:0] delay_mask_r;
-  logic [      4:0] new_delay_log2;
-  logic [POS_W-1:0] new_delay_mask;
-  logic [POS_W-1:0] preset;
+  logic                    active_r;
+  logic                    partner_r;
+  logic                    scaled_r;
+  logic [DELAY_LOG2_W-1:0] delay_log2_r;
+  logic [       POS_W-1:0] delay_mask_r;
+  logic [DELAY_LOG2_W-1:0] new_delay_log2;
+  logic [       POS_W-1:0] new_delay_mask;
+  logic [       POS_W-1:0] preset;
 
   assign new_delay_log2 = 5'(SPAN_LOG2) + 5'(i_log2_ch);
   assign new_delay_mask = POS_W'((32'd1 << new_delay_log2) - 32'd1);
@@ -198,7 +199,7 @@ module kr_fft_bf_stage
     logic [           1:0] quarter;
     logic [           1:0] factor;
     logic [EXPONENT_W-1:0] exponent;
-    logic [           2:0] log2_ch_r;
+    logic [ LOG2_CH_W-1:0] log2_ch_r;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin

@@ -14,8 +14,8 @@ module kr_fft_sdf
     input  logic                          i_clk,
     input  logic                          i_rst_n,
     // Size, taken once the pipeline registers are empty
-    input  logic        [            3:0] i_log2_n,
-    input  logic        [            2:0] i_log2_ch,
+    input  logic        [LOG2_SIZE_W-1:0] i_log2_n,
+    input  logic        [  LOG2_CH_W-1:0] i_log2_ch,
     // Input in natural order, channel fastest
     input  logic                          i_valid,
     output logic                          o_ready,
@@ -45,15 +45,15 @@ module kr_fft_sdf
   // Sizes and restart
   // ==========================================================================
 
-  logic                  run;
-  logic                  accept;
-  logic [           3:0] log2_n_r;
-  logic [           2:0] log2_ch_r;
-  logic                  restart_r;
-  logic                  shifted_r;
-  logic                  size_pending;
-  logic [LOG2_N_MAX-1:0] stage_busy;
-  logic                  out_valid_r;
+  logic                   run;
+  logic                   accept;
+  logic [LOG2_SIZE_W-1:0] log2_n_r;
+  logic [  LOG2_CH_W-1:0] log2_ch_r;
+  logic                   restart_r;
+  logic                   shifted_r;
+  logic                   size_pending;
+  logic [ LOG2_N_MAX-1:0] stage_busy;
+  logic                   out_valid_r;
 
   assign run          = !out_valid_r || i_ready;
   assign size_pending = (i_log2_n != log2_n_r) || (i_log2_ch != log2_ch_r);

@@ -26,6 +26,7 @@ module kr_fft_twiddle_mul
 
   localparam int DOT_LATENCY = 4;
   localparam int LATENCY = DOT_LATENCY + 2;
+  localparam int ROM_INDEX_W = TW_INDEX_W - 2;
 
   // ==========================================================================
   // Valid, user and bypass data
@@ -70,7 +71,7 @@ module kr_fft_twiddle_mul
   logic signed [TWIDDLE_W-1:0] tw_im_r;
 
   kr_fft_twiddle_rom u_rom (
-      .i_index(i_tw_index[8:0]),
+      .i_index(i_tw_index[ROM_INDEX_W-1:0]),
       .o_cos  (rom_cos),
       .o_sin  (rom_sin)
   );
@@ -79,7 +80,7 @@ module kr_fft_twiddle_mul
     if (i_run) begin
       base_cos_r <= rom_cos;
       base_sin_r <= rom_sin;
-      quadrant_r <= i_tw_index[10:9];
+      quadrant_r <= i_tw_index[TW_INDEX_W-1:ROM_INDEX_W];
     end
   end
 
