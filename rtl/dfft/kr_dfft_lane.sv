@@ -117,6 +117,36 @@ module kr_dfft_lane
   );
 
   // ==========================================================================
+  // Core output slice
+  // ==========================================================================
+
+  // The output buffer's ready compares block and word counters, and the core
+  // fans its stall out to every delay RAM. The slice registers the ready
+  // between them.
+  localparam int CORE_OUT_W = 2 * FFT_W + LOG2_N_MAX + LOG2_CH_MAX + 1;
+
+  logic                          out_valid;
+  logic                          out_ready;
+  logic signed [      FFT_W-1:0] out_re;
+  logic signed [      FFT_W-1:0] out_im;
+  logic        [ LOG2_N_MAX-1:0] out_bin;
+  logic        [LOG2_CH_MAX-1:0] out_ch;
+  logic                          out_flush;
+
+  kr_skid #(
+      .WIDTH(CORE_OUT_W)
+  ) u_slice (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(fft_valid),
+      .o_ready(fft_ready),
+      .i_data ({fft_re, fft_im, fft_bin, fft_ch, fft_flush}),
+      .o_valid(out_valid),
+      .i_ready(out_ready),
+      .o_data ({out_re, out_im, out_bin, out_ch, out_flush})
+  );
+
+  // ==========================================================================
   // Output side and power
   // ==========================================================================
 
@@ -142,13 +172,13 @@ module kr_dfft_lane
       .i_exp_valid       (i_exp_valid),
       .i_exp             (i_exp),
       .o_exp_space       (o_exp_space),
-      .i_valid           (fft_valid),
-      .o_ready           (fft_ready),
-      .i_re              (fft_re),
-      .i_im              (fft_im),
-      .i_bin             (fft_bin),
-      .i_ch              (fft_ch),
-      .i_flush           (fft_flush),
+      .i_valid           (out_valid),
+      .o_ready           (out_ready),
+      .i_re              (out_re),
+      .i_im              (out_im),
+      .i_bin             (out_bin),
+      .i_ch              (out_ch),
+      .i_flush           (out_flush),
       .i_power_blocks_out(i_power_blocks_out),
       .o_pw_valid        (pw_valid),
       .o_pw_re           (pw_re),

@@ -54,12 +54,15 @@ module kr_fft_bf_stage
   logic                    scaled_r;
   logic [DELAY_LOG2_W-1:0] delay_log2_r;
   logic [       POS_W-1:0] delay_mask_r;
+  logic [       POS_W-1:0] half_bit_r;
   logic [DELAY_LOG2_W-1:0] new_delay_log2;
   logic [       POS_W-1:0] new_delay_mask;
+  logic [       POS_W-1:0] new_half_bit;
   logic [       POS_W-1:0] preset;
 
   assign new_delay_log2 = 5'(SPAN_LOG2) + 5'(i_log2_ch);
   assign new_delay_mask = POS_W'((32'd1 << new_delay_log2) - 32'd1);
+  assign new_half_bit = POS_W'(32'd1 << new_delay_log2);
 
   // The first input after a restart is block position -(N - 2L) x C, so each
   // stage starts its own sub-block on its first input.
@@ -76,12 +79,14 @@ module kr_fft_bf_stage
       scaled_r     <= 1'b0;
       delay_log2_r <= '0;
       delay_mask_r <= '0;
+      half_bit_r   <= '0;
     end else if (i_restart) begin
       active_r     <= i_log2_n > 4'(SPAN_LOG2);
       partner_r    <= IS_BF2 && (i_log2_n > 4'(SPAN_LOG2 + 1));
       scaled_r     <= 5'(i_log2_n) > 5'(SPAN_LOG2 + UNSCALED);
       delay_log2_r <= new_delay_log2;
       delay_mask_r <= new_delay_mask;
+      half_bit_r   <= new_half_bit;
     end
   end
 
@@ -101,7 +106,9 @@ module kr_fft_bf_stage
   logic        [USER_W-1:0] held_user;
 
   assign step        = i_run && i_valid && active_r;
-  assign pos_shifted = 2'(pos_r >> delay_log2_r);
+  // The two position bits at the delay come through a one-hot mask instead
+  // of a shifter, to keep the shifter off the butterfly path
+  assign pos_shifted = {|(pos_r & (half_bit_r << 1)), |(pos_r & half_bit_r)};
   assign second_half = pos_shifted[0];
   assign rotate      = partner_r && pos_shifted[1] && pos_shifted[0];
 

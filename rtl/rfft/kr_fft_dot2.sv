@@ -17,8 +17,14 @@ module kr_fft_dot2
 );
 
   // Each data word is split into an 18-bit signed high part and a 6-bit
-  // unsigned low part, so every multiply is at most 18x18.
+  // unsigned low part. The high part is multiplied by the two 9-bit halves of
+  // the twiddle in one stage and the halves are added in the next, because a
+  // whole 18x18 product and its carry chain take most of a cycle.
   localparam int LOW_W = FFT_W - TWIDDLE_W;
+  localparam int Y_LOW_W = TWIDDLE_W / 2;
+  localparam int Y_HIGH_W = TWIDDLE_W - Y_LOW_W;
+  localparam int HIGH_PART_W = TWIDDLE_W + Y_HIGH_W;
+  localparam int LOW_PART_W = TWIDDLE_W + Y_LOW_W + 1;
   localparam int WIDE_W = 2 * TWIDDLE_W;
   localparam int NARROW_W = TWIDDLE_W + LOW_W + 1;
   localparam int SPLIT = 22;
@@ -31,26 +37,62 @@ module kr_fft_dot2
   // Partial products
   // ==========================================================================
 
-  logic signed [TWIDDLE_W-1:0] x1_high;
-  logic signed [TWIDDLE_W-1:0] x2_high;
-  logic signed [      LOW_W:0] x1_low;
-  logic signed [      LOW_W:0] x2_low;
-  logic signed [   WIDE_W-1:0] product1_r;
-  logic signed [   WIDE_W-1:0] product2_r;
-  logic signed [ NARROW_W-1:0] product3_r;
-  logic signed [ NARROW_W-1:0] product4_r;
+  logic signed [  TWIDDLE_W-1:0] x1_high;
+  logic signed [  TWIDDLE_W-1:0] x2_high;
+  logic signed [        LOW_W:0] x1_low;
+  logic signed [        LOW_W:0] x2_low;
+  logic signed [   Y_HIGH_W-1:0] y1_high;
+  logic signed [   Y_HIGH_W-1:0] y2_high;
+  logic signed [      Y_LOW_W:0] y1_low;
+  logic signed [      Y_LOW_W:0] y2_low;
+  logic signed [HIGH_PART_W-1:0] part1_high_r;
+  logic signed [ LOW_PART_W-1:0] part1_low_r;
+  logic signed [HIGH_PART_W-1:0] part2_high_r;
+  logic signed [ LOW_PART_W-1:0] part2_low_r;
+  logic signed [   NARROW_W-1:0] part3_r;
+  logic signed [   NARROW_W-1:0] part4_r;
 
   assign x1_high = TWIDDLE_W'(i_x1 >>> LOW_W);
   assign x2_high = TWIDDLE_W'(i_x2 >>> LOW_W);
   assign x1_low  = {1'b0, i_x1[LOW_W-1:0]};
   assign x2_low  = {1'b0, i_x2[LOW_W-1:0]};
+  assign y1_high = Y_HIGH_W'(i_y1 >>> Y_LOW_W);
+  assign y2_high = Y_HIGH_W'(i_y2 >>> Y_LOW_W);
+  assign y1_low  = {1'b0, i_y1[Y_LOW_W-1:0]};
+  assign y2_low  = {1'b0, i_y2[Y_LOW_W-1:0]};
 
   always_ff @(posedge i_clk) begin
     if (i_run) begin
-      product1_r <= x1_high * i_y1;
-      product2_r <= x2_high * i_y2;
-      product3_r <= NARROW_W'(x1_low) * NARROW_W'(i_y1);
-      product4_r <= NARROW_W'(x2_low) * NARROW_W'(i_y2);
+      part1_high_r <= HIGH_PART_W'(x1_high) * HIGH_PART_W'(y1_high);
+      part1_low_r  <= LOW_PART_W'(x1_high) * LOW_PART_W'(y1_low);
+      part2_high_r <= HIGH_PART_W'(x2_high) * HIGH_PART_W'(y2_high);
+      part2_low_r  <= LOW_PART_W'(x2_high) * LOW_PART_W'(y2_low);
+      part3_r      <= NARROW_W'(x1_low) * NARROW_W'(i_y1);
+      part4_r      <= NARROW_W'(x2_low) * NARROW_W'(i_y2);
+    end
+  end
+
+  // ==========================================================================
+  // High products from their halves
+  // ==========================================================================
+
+  logic signed [  WIDE_W-1:0] product1_r;
+  logic signed [  WIDE_W-1:0] product2_r;
+  logic signed [NARROW_W-1:0] product3_r;
+  logic signed [NARROW_W-1:0] product4_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_run) begin
+      product1_r <= {
+        (WIDE_W - Y_LOW_W)'(part1_high_r) + (WIDE_W - Y_LOW_W)'(part1_low_r >>> Y_LOW_W),
+        part1_low_r[Y_LOW_W-1:0]
+      };
+      product2_r <= {
+        (WIDE_W - Y_LOW_W)'(part2_high_r) + (WIDE_W - Y_LOW_W)'(part2_low_r >>> Y_LOW_W),
+        part2_low_r[Y_LOW_W-1:0]
+      };
+      product3_r <= part3_r;
+      product4_r <= part4_r;
     end
   end
 

@@ -24,7 +24,7 @@ module kr_fft_twiddle_mul
     output logic                         o_busy
 );
 
-  localparam int DOT_LATENCY = 4;
+  localparam int DOT_LATENCY = 5;
   localparam int LATENCY = DOT_LATENCY + 2;
   localparam int ROM_INDEX_W = TW_INDEX_W - 2;
 
