@@ -25,7 +25,8 @@ Module                Content
 kr_dfft               Configuration latch, frame state, abort, idle, commit count
 kr_dfft_reader        Read requests, exponent column, block maximum, Doppler
                       window RAM and the split of the read stream into lanes
-kr_dfft_lane          One lane: input side, SDF core, output side and power
+kr_dfft_lane          One lane: input side, SDF core, output slice, output side
+                      and power
 kr_dfft_lane_in       Lane FIFO, exponent alignment, window and flush
 kr_dfft_lane_out      Output buffer, Doppler block exponents, packing and the
                       Doppler exponent store
@@ -69,6 +70,12 @@ FIFO has room for four more beats. The store is two one-port banks selected
 by the parity of the range block, the top bit of the address. The drain reads
 only complete blocks, and a lane writes at most one block ahead of it, so a
 read and a write never meet in one bank.
+
+A two-entry register slice (``kr_skid``) sits between the SDF core and the
+output buffer of each lane. The buffer's ready is formed from compares of its
+word and block counters, and the core fans its stall out to every delay RAM,
+so the slice keeps the two apart. It adds one cycle to the lane and keeps one
+sample per cycle.
 
 The power words of a lane are added in a loop of two cycles per cell,
 because at R = 4 a lane interleaves only two range bins and a cell's next

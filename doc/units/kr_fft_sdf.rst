@@ -52,9 +52,12 @@ the sizes. None of these registers adds a cycle to the latency of a stage.
 
 Every butterfly, rounding step and multiplier step is a register stage with a
 valid bit, and each holds at most one 18x18 multiply or one add of up to 27
-bits. The 24x18 twiddle products are built from an 18x18 product of the upper
-18 data bits and a 7x18 product of the lower 6 bits, and the sums are split so
-that no add is wider than 27 bits.
+bits. The 24x18 twiddle products are built from the product of the upper 18
+data bits with the twiddle and a 7x18 product of the lower 6 bits, and the sums
+are split so that no add is wider than 27 bits. The upper product is itself
+formed from two 18x10 products with the signed upper and unsigned lower 9
+bits of the twiddle, added in the next stage, because a whole 18x18 product
+with its carry chain takes most of a cycle at the slow corner.
 
 2 Parameters and ports
 ======================
@@ -174,9 +177,9 @@ Count positions from the last restart (section 4.3). The stream position of an
 output is its input position delayed by (N-1) x C samples, and the first
 (N-1) x C outputs after a restart are dropped inside the core. An output
 therefore appears once the input sample (N-1) x C positions after it has been
-accepted, plus a pipeline latency of 53 cycles for LOG2_N_MAX = 11 (43 for
-LOG2_N_MAX = 9). Each butterfly stage adds two cycles, each multiplier six and
-the output register one.
+accepted, plus a pipeline latency of 58 cycles for LOG2_N_MAX = 11 (47 for
+LOG2_N_MAX = 9). Each butterfly stage adds two cycles, each multiplier seven
+and the output register one.
 
 To get all outputs of the last block, the caller must feed one more block of N
 x C samples. The values do not matter, and zeros are used. The core then emits
