@@ -206,6 +206,19 @@ module kr_dfft_reader
   // Exponent column and block maximum
   // ==========================================================================
 
+  // R is a frame constant. A copy next to its users keeps the size register's
+  // fanout off the column RAM addresses, and it is current long before the
+  // first read data of a frame returns.
+  logic full_tile_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      full_tile_r <= 1'b0;
+    end else begin
+      full_tile_r <= (i_log2_r == LOG2_R_W'(LOG2_R_MAX));
+    end
+  end
+
   logic                  col_wr_en;
   logic [COL_ADDR_W-1:0] col_wr_addr;
   logic                  col_rd_en;
@@ -215,7 +228,7 @@ module kr_dfft_reader
   logic                  exp_use;
 
   // R = 8 keeps both halves of an entry, R = 4 only the block's own half
-  assign exp_use = (i_log2_r == LOG2_R_W'(LOG2_R_MAX)) || (cons_half == cons_block_r[0]);
+  assign exp_use = full_tile_r || (cons_half == cons_block_r[0]);
 
   always_comb begin
     for (int j = 0; j < JOB_PAIRS; j++) begin
@@ -226,10 +239,9 @@ module kr_dfft_reader
   end
 
   assign col_wr_en = take && !cons_phase_r && exp_use;
-  assign col_wr_addr = (i_log2_r == LOG2_R_W'(LOG2_R_MAX)) ? COL_ADDR_W'({cons_chirp, cons_half}) :
-                                            COL_ADDR_W'(cons_chirp);
+  assign col_wr_addr = full_tile_r ? COL_ADDR_W'({cons_chirp, cons_half}) : COL_ADDR_W'(cons_chirp);
   assign col_rd_en = take && cons_phase_r;
-  assign col_rd_addr = (i_log2_r == LOG2_R_W'(LOG2_R_MAX)) ? COL_ADDR_W'({cons_chirp, cons_rbin[LOG2_R_MAX-1]}) :
+  assign col_rd_addr = full_tile_r ? COL_ADDR_W'({cons_chirp, cons_rbin[LOG2_R_MAX-1]}) :
                                             COL_ADDR_W'(cons_chirp);
 
   kr_ram_1r1w #(
@@ -256,7 +268,7 @@ module kr_dfft_reader
         for (int x = 0; x < NRX; x++) begin
           logic [PAIR_W-1:0] pair;
           logic [ EXP_W-1:0] value;
-          pair  = (i_log2_r == LOG2_R_W'(LOG2_R_MAX)) ? {cons_half, 1'(j)} : 2'(j);
+          pair  = full_tile_r ? {cons_half, 1'(j)} : 2'(j);
           value = col_wr_data[(j*NRX+x)*EXP_W+:EXP_W];
           if (cons_chirp == '0 || value > max_r[pair][x]) max_r[pair][x] <= value;
         end
@@ -270,7 +282,7 @@ module kr_dfft_reader
       for (int j = 0; j < JOB_PAIRS; j++) begin
         for (int x = 0; x < NRX; x++) begin
           logic [PAIR_W-1:0] pair;
-          pair = (i_log2_r == LOG2_R_W'(LOG2_R_MAX)) ? 2'(2 * l + j) : 2'(l);
+          pair = full_tile_r ? 2'(2 * l + j) : 2'(l);
           o_exp[l][(j*NRX+x)*EXP_W+:EXP_W] = max_r[pair][x];
         end
       end
@@ -368,6 +380,9 @@ module kr_dfft_reader
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_outstanding <= OUTSTANDING_W'(RD_OUTSTANDING));
   a_exp_space :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_exp_valid |-> &i_exp_space);
+  a_full_tile_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   take |-> full_tile_r == (i_log2_r == LOG2_R_W'(LOG2_R_MAX)));
   a_one_lane :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(&o_beat_valid));
 `endif

@@ -139,9 +139,22 @@ module kr_fft_twiddle_mul
       .o_result(product_im)
   );
 
+  // The size changes only while the multiplier is empty, so a registered copy
+  // of the bypass select is exact. It keeps the size compare off the next
+  // butterfly's add.
+  logic active_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_r <= 1'b0;
+    end else begin
+      active_r <= i_active;
+    end
+  end
+
   assign o_valid = valid_r[LATENCY-1];
-  assign o_re    = i_active ? product_re : pass_re_r[LATENCY-1];
-  assign o_im    = i_active ? product_im : pass_im_r[LATENCY-1];
+  assign o_re    = active_r ? product_re : pass_re_r[LATENCY-1];
+  assign o_im    = active_r ? product_im : pass_im_r[LATENCY-1];
   assign o_user  = user_r[LATENCY-1];
   assign o_busy  = |valid_r;
 
@@ -151,6 +164,8 @@ module kr_fft_twiddle_mul
 
 `ifndef SYNTHESIS
   // Exponents stay below three quarters of the circle
+  a_active_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) |valid_r |-> active_r == i_active);
   a_index_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_run && i_valid && i_active |-> i_tw_index < TW_INDEX_W'(1536));
