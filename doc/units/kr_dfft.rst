@@ -390,6 +390,16 @@ dfft_throughput  Rates of section 8, at least 1.95 samples/cycle steady       Pa
 Lint is clean with Verilator ``-Wall`` and slang, and Yosys elaborates the
 unit with no latch, undriven net or loop. A full-size frame (Nr 2048, Nd 512,
 T 12) is not simulated in the unit tests. The unit meets the 533 MHz clock
-after synthesis at ND_MAX 64 with +37.6 ps at the slow corner and at
-ND_MAX 512 with +27.1 ps, as given in the synthesis document (sections 6
-and 6.1).
+after synthesis with +233.5 ps at the slow corner at ND_MAX 64 (516,508
+cells, ``make synth UNIT=kr_dfft FILELIST=rtl/dfft/kr_dfft_unit.f
+PARAMS="ND_MAX 64"``) and +40.0 ps at ND_MAX 512 (464,059 cells, the same command
+with ``PARAMS="ND_MAX 512"``). A unit that is not laid out whole must show
++351.5 ps after synthesis, and the unit does not. Its worst remaining paths
+are single stages that each hold a product or an add of 25 to 27 bits, which
+ABC maps as a ripple of majority gates: the twiddle partial products, the
+exponent alignment and window products of the lane input, the butterfly
+adds and delay RAM write data of the SDF stages, the power accumulation
+loop and the packing bias of the lane output. At ND_MAX 512 the worst path
+runs from the frame's R register through the chirp shift of the reader into
+the address pins of the exponent column's register files, which one gate
+drives unbuffered.
