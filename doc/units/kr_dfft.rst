@@ -25,7 +25,8 @@ Module                Content
 kr_dfft               Configuration latch, frame state, abort, idle, commit count
 kr_dfft_reader        Read requests, exponent column, block maximum, Doppler
                       window RAM and the split of the read stream into lanes
-kr_dfft_lane          One lane: input side, SDF core, output side and power
+kr_dfft_lane          One lane: input side, SDF core, output slice, output side
+                      and power
 kr_dfft_lane_in       Lane FIFO, exponent alignment, window and flush
 kr_dfft_lane_out      Output buffer, Doppler block exponents, packing and the
                       Doppler exponent store
@@ -69,6 +70,12 @@ FIFO has room for four more beats. The store is two one-port banks selected
 by the parity of the range block, the top bit of the address. The drain reads
 only complete blocks, and a lane writes at most one block ahead of it, so a
 read and a write never meet in one bank.
+
+A two-entry register slice (``kr_skid``) sits between the SDF core and the
+output buffer of each lane. The buffer's ready is formed from compares of its
+word and block counters, and the core fans its stall out to every delay RAM,
+so the slice keeps the two apart. It adds one cycle to the lane and keeps one
+sample per cycle.
 
 The power words of a lane are added in a loop of two cycles per cell,
 because at R = 4 a lane interleaves only two range bins and a cell's next
@@ -383,6 +390,16 @@ dfft_throughput  Rates of section 8, at least 1.95 samples/cycle steady       Pa
 Lint is clean with Verilator ``-Wall`` and slang, and Yosys elaborates the
 unit with no latch, undriven net or loop. A full-size frame (Nr 2048, Nd 512,
 T 12) is not simulated in the unit tests. The unit meets the 533 MHz clock
-after synthesis at ND_MAX 64 with +37.6 ps at the slow corner and at
-ND_MAX 512 with +27.1 ps, as given in the synthesis document (sections 6
-and 6.1).
+after synthesis with +233.5 ps at the slow corner at ND_MAX 64 (516,508
+cells, ``make synth UNIT=kr_dfft FILELIST=rtl/dfft/kr_dfft_unit.f
+PARAMS="ND_MAX 64"``) and +40.0 ps at ND_MAX 512 (464,059 cells, the same command
+with ``PARAMS="ND_MAX 512"``). A unit that is not laid out whole must show
++351.5 ps after synthesis, and the unit does not. Its worst remaining paths
+are single stages that each hold a product or an add of 25 to 27 bits, which
+ABC maps as a ripple of majority gates: the twiddle partial products, the
+exponent alignment and window products of the lane input, the butterfly
+adds and delay RAM write data of the SDF stages, the power accumulation
+loop and the packing bias of the lane output. At ND_MAX 512 the worst path
+runs from the frame's R register through the chirp shift of the reader into
+the address pins of the exponent column's register files, which one gate
+drives unbuffered.

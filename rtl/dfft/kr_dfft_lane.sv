@@ -4,6 +4,7 @@
 
 module kr_dfft_lane
   import kr_pkg::*;
+  import kr_dfft_pkg::*;
 #(
     parameter int ND_MAX     = kr_pkg::ND_MAX,
     parameter int LANE_DEPTH = 256,
@@ -13,23 +14,23 @@ module kr_dfft_lane
     input  logic                            i_clk,
     input  logic                            i_rst_n,
     // Frame
-    input  logic [                     3:0] i_log2_nd,
-    input  logic [                     1:0] i_log2_r,
-    input  logic [                     3:0] i_num_tx,
+    input  logic [         LOG2_SIZE_W-1:0] i_log2_nd,
+    input  logic [            LOG2_R_W-1:0] i_log2_r,
+    input  logic [                TX_W-1:0] i_num_tx,
     // Beats and job exponents from the reader
     input  logic                            i_beat_valid,
     input  logic [              BEAT_W-1:0] i_beat,
     output logic [$clog2(LANE_DEPTH+1)-1:0] o_count,
     input  logic                            i_exp_valid,
-    input  logic [                   159:0] i_exp,
+    input  logic [           JOB_EXP_W-1:0] i_exp,
     output logic                            o_exp_space,
     // Packed beats to the writer
     output logic                            o_beat_valid,
     input  logic                            i_beat_ready,
     output logic [          AXI_DATA_W-1:0] o_beat,
     // Drain side
-    input  logic [                    10:0] i_power_blocks_out,
-    input  logic [                    10:0] i_exp_blocks_out,
+    input  logic [       BLOCK_COUNT_W-1:0] i_power_blocks_out,
+    input  logic [       BLOCK_COUNT_W-1:0] i_exp_blocks_out,
     output logic                            o_power_block_done,
     output logic                            o_exp_block_done,
     input  logic                            i_acc_rd_en,
@@ -37,19 +38,19 @@ module kr_dfft_lane
     input  logic [          ACC_ADDR_W-1:0] i_acc_rd_addr,
     output logic [             POWER_W-1:0] o_acc_rd_data,
     input  logic                            i_xs_rd_en,
-    input  logic [                    12:0] i_xs_rd_addr,
-    output logic [                    39:0] o_xs_rd_data
+    input  logic [           XS_ADDR_W-1:0] i_xs_rd_addr,
+    output logic [                XS_W-1:0] o_xs_rd_data
 );
 
-  localparam int LOG2_N_MAX = 9;
-  localparam int LOG2_CH_MAX = 6;
-  localparam int LOG2_TOTAL = 14;
+  localparam int LOG2_N_MAX = LOG2_ND_MAX;
+  localparam int LOG2_CH_MAX = LANE_CH_W;
+  localparam int LOG2_TOTAL = LANE_TOTAL_W;
 
-  logic [ 2:0] log2_ch;
-  logic [14:0] flush_len;
+  logic [LOG2_CH_W-1:0] log2_ch;
+  logic [JOB_LEN_W-1:0] flush_len;
 
-  assign log2_ch   = 3'(i_log2_r) + 3'd3;
-  assign flush_len = 15'(1) << (4'(i_log2_nd) + 4'(log2_ch));
+  assign log2_ch   = LOG2_CH_W'(i_log2_r) + LOG2_CH_W'(BEAT_SEL_W);
+  assign flush_len = JOB_LEN_W'(1) << (LOG2_SIZE_W'(i_log2_nd) + LOG2_SIZE_W'(log2_ch));
 
   // ==========================================================================
   // Input side
@@ -116,19 +117,49 @@ module kr_dfft_lane
   );
 
   // ==========================================================================
+  // Core output slice
+  // ==========================================================================
+
+  // The output buffer's ready compares block and word counters, and the core
+  // fans its stall out to every delay RAM. The slice registers the ready
+  // between them.
+  localparam int CORE_OUT_W = 2 * FFT_W + LOG2_N_MAX + LOG2_CH_MAX + 1;
+
+  logic                          out_valid;
+  logic                          out_ready;
+  logic signed [      FFT_W-1:0] out_re;
+  logic signed [      FFT_W-1:0] out_im;
+  logic        [ LOG2_N_MAX-1:0] out_bin;
+  logic        [LOG2_CH_MAX-1:0] out_ch;
+  logic                          out_flush;
+
+  kr_skid #(
+      .WIDTH(CORE_OUT_W)
+  ) u_slice (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(fft_valid),
+      .o_ready(fft_ready),
+      .i_data ({fft_re, fft_im, fft_bin, fft_ch, fft_flush}),
+      .o_valid(out_valid),
+      .i_ready(out_ready),
+      .o_data ({out_re, out_im, out_bin, out_ch, out_flush})
+  );
+
+  // ==========================================================================
   // Output side and power
   // ==========================================================================
 
-  logic                    pw_valid;
-  logic signed [FFT_W-1:0] pw_re;
-  logic signed [FFT_W-1:0] pw_im;
-  logic        [EXP_W-1:0] pw_exp;
-  logic        [      5:0] pw_ch;
-  logic        [      8:0] pw_bin;
-  logic                    pw_first_tx;
-  logic                    pw_last_tx;
-  logic                    pw_bank;
-  logic                    pw_job_end;
+  logic                        pw_valid;
+  logic signed [    FFT_W-1:0] pw_re;
+  logic signed [    FFT_W-1:0] pw_im;
+  logic        [    EXP_W-1:0] pw_exp;
+  logic        [LANE_CH_W-1:0] pw_ch;
+  logic        [   DBIN_W-1:0] pw_bin;
+  logic                        pw_first_tx;
+  logic                        pw_last_tx;
+  logic                        pw_bank;
+  logic                        pw_job_end;
 
   kr_dfft_lane_out #(
       .ND_MAX(ND_MAX)
@@ -141,13 +172,13 @@ module kr_dfft_lane
       .i_exp_valid       (i_exp_valid),
       .i_exp             (i_exp),
       .o_exp_space       (o_exp_space),
-      .i_valid           (fft_valid),
-      .o_ready           (fft_ready),
-      .i_re              (fft_re),
-      .i_im              (fft_im),
-      .i_bin             (fft_bin),
-      .i_ch              (fft_ch),
-      .i_flush           (fft_flush),
+      .i_valid           (out_valid),
+      .o_ready           (out_ready),
+      .i_re              (out_re),
+      .i_im              (out_im),
+      .i_bin             (out_bin),
+      .i_ch              (out_ch),
+      .i_flush           (out_flush),
       .i_power_blocks_out(i_power_blocks_out),
       .o_pw_valid        (pw_valid),
       .o_pw_re           (pw_re),

@@ -24,8 +24,9 @@ module kr_fft_twiddle_mul
     output logic                         o_busy
 );
 
-  localparam int DOT_LATENCY = 4;
+  localparam int DOT_LATENCY = 5;
   localparam int LATENCY = DOT_LATENCY + 2;
+  localparam int ROM_INDEX_W = TW_INDEX_W - 2;
 
   // ==========================================================================
   // Valid, user and bypass data
@@ -70,7 +71,7 @@ module kr_fft_twiddle_mul
   logic signed [TWIDDLE_W-1:0] tw_im_r;
 
   kr_fft_twiddle_rom u_rom (
-      .i_index(i_tw_index[8:0]),
+      .i_index(i_tw_index[ROM_INDEX_W-1:0]),
       .o_cos  (rom_cos),
       .o_sin  (rom_sin)
   );
@@ -79,7 +80,7 @@ module kr_fft_twiddle_mul
     if (i_run) begin
       base_cos_r <= rom_cos;
       base_sin_r <= rom_sin;
-      quadrant_r <= i_tw_index[10:9];
+      quadrant_r <= i_tw_index[TW_INDEX_W-1:ROM_INDEX_W];
     end
   end
 
@@ -138,9 +139,22 @@ module kr_fft_twiddle_mul
       .o_result(product_im)
   );
 
+  // The size changes only while the multiplier is empty, so a registered copy
+  // of the bypass select is exact. It keeps the size compare off the next
+  // butterfly's add.
+  logic active_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_r <= 1'b0;
+    end else begin
+      active_r <= i_active;
+    end
+  end
+
   assign o_valid = valid_r[LATENCY-1];
-  assign o_re    = i_active ? product_re : pass_re_r[LATENCY-1];
-  assign o_im    = i_active ? product_im : pass_im_r[LATENCY-1];
+  assign o_re    = active_r ? product_re : pass_re_r[LATENCY-1];
+  assign o_im    = active_r ? product_im : pass_im_r[LATENCY-1];
   assign o_user  = user_r[LATENCY-1];
   assign o_busy  = |valid_r;
 
@@ -150,6 +164,8 @@ module kr_fft_twiddle_mul
 
 `ifndef SYNTHESIS
   // Exponents stay below three quarters of the circle
+  a_active_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) |valid_r |-> active_r == i_active);
   a_index_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_run && i_valid && i_active |-> i_tw_index < TW_INDEX_W'(1536));
