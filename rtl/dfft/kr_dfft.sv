@@ -66,7 +66,7 @@ module kr_dfft
   logic       [  LOG2_SIZE_W-1:0] log2_nr_r;
   logic       [  LOG2_SIZE_W-1:0] log2_nd_r;
   logic       [     LOG2_R_W-1:0] log2_r_r;
-  logic       [         TX_W-1:0] num_tx_r;
+  logic       [     NUM_TX_W-1:0] num_tx_r;
   logic       [BLOCK_COUNT_W-1:0] num_blocks_r;
   logic                           pmap_en_r;
   logic                           dwin_bank_r;

@@ -15,7 +15,7 @@ module kr_dfft_drain
     // Frame
     input  logic        [        LOG2_SIZE_W-1:0]              i_log2_nd,
     input  logic        [           LOG2_R_W-1:0]              i_log2_r,
-    input  logic        [               TX_W-1:0]              i_num_tx,
+    input  logic        [           NUM_TX_W-1:0]              i_num_tx,
     input  logic        [      BLOCK_COUNT_W-1:0]              i_num_blocks,
     input  logic                                               i_pmap_en,
     input  logic        [              CTX_W-1:0]              i_ctx,
@@ -205,7 +205,7 @@ module kr_dfft_drain
   logic                     xd_zero;
   logic                     xd_beat_end;
   logic                     xd_lane;
-  logic [         TX_W-1:0] xd_tx;
+  logic [     NUM_TX_W-1:0] xd_tx;
   logic [     DGROUP_W-1:0] last_group;
   logic [   XS_LOCAL_W-1:0] xd_local;
 

@@ -16,7 +16,7 @@ module kr_dfft_lane
     // Frame
     input  logic [         LOG2_SIZE_W-1:0] i_log2_nd,
     input  logic [            LOG2_R_W-1:0] i_log2_r,
-    input  logic [                TX_W-1:0] i_num_tx,
+    input  logic [            NUM_TX_W-1:0] i_num_tx,
     // Beats and job exponents from the reader
     input  logic                            i_beat_valid,
     input  logic [              BEAT_W-1:0] i_beat,

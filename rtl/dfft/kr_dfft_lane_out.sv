@@ -14,7 +14,7 @@ module kr_dfft_lane_out
     // Frame
     input  logic        [  LOG2_SIZE_W-1:0] i_log2_nd,
     input  logic        [     LOG2_R_W-1:0] i_log2_r,
-    input  logic        [         TX_W-1:0] i_num_tx,
+    input  logic        [     NUM_TX_W-1:0] i_num_tx,
     // Job exponents from the reader
     input  logic                            i_exp_valid,
     input  logic        [    JOB_EXP_W-1:0] i_exp,
@@ -123,7 +123,7 @@ module kr_dfft_lane_out
   // ==========================================================================
 
   logic [ LANE_TOTAL_W-1:0]                wr_count_r;
-  logic [         TX_W-1:0]                wr_tx_r;
+  logic [     NUM_TX_W-1:0]                wr_tx_r;
   logic [      BLOCK_W-1:0]                wr_block_r;
   logic                                    wr_mode_r;
   logic [       SLOT_W-1:0]                wr_slot_r;
@@ -310,7 +310,7 @@ module kr_dfft_lane_out
   // ==========================================================================
 
   logic [       WAIT_W-1:0] rd_wait_r;
-  logic [         TX_W-1:0] rd_tx_r;
+  logic [     NUM_TX_W-1:0] rd_tx_r;
   logic [      BLOCK_W-1:0] rd_block_r;
   logic [       SLOT_W-1:0] rd_slot_r;
   logic [       DBIN_W-1:0] rd_bin;
@@ -392,7 +392,7 @@ module kr_dfft_lane_out
   logic                     r1_bank_r;
   logic                     r1_last_r;
   logic                     r1_last_tx_r;
-  logic [         TX_W-1:0] r1_tx_r;
+  logic [     NUM_TX_W-1:0] r1_tx_r;
   logic [       SLOT_W-1:0] r1_slot_r;
 
   always_ff @(posedge i_clk) begin

@@ -9,13 +9,11 @@ package kr_dfft_pkg;
   // Frame fields
   // ==========================================================================
 
-  localparam int TX_W = $clog2(NTX_MAX + 1);
   localparam int LOG2_R_MAX = 3;
   localparam int LOG2_R_W = $clog2(LOG2_R_MAX + 1);
   localparam int BLOCK_COUNT_W = LOG2_NR_MAX;
   localparam int BLOCK_W = BLOCK_COUNT_W - 1;
   localparam int RBIN_COUNT_W = LOG2_NR_MAX + 1;
-  localparam int DBIN_W = LOG2_ND_MAX;
 
   // Nd x R is at most 2,048, so a job never exceeds 2,048 range-bin columns
   localparam int LOG2_ND_R = 11;
@@ -45,7 +43,6 @@ package kr_dfft_pkg;
   localparam int JOB_PAIRS = 2;
   localparam int PAIR_W = $clog2(2 * JOB_PAIRS);
   localparam int JOB_EXP_W = JOB_PAIRS * NRX * EXP_W;
-  localparam int RX_W = $clog2(NRX);
 
   // Doppler shift of a 24-bit value packed to 16 bits
   localparam int DOP_EXP_W = $clog2(FFT_W - PACK_W + 1);
@@ -70,6 +67,6 @@ package kr_dfft_pkg;
   localparam int REGION_W = $clog2(NR_MAX * ND_MAX * NTX_MAX * NRX * (2 * PACK_W / 8));
 
   // Jobs of a frame, one per range block and TX slot
-  localparam int JOB_INDEX_W = BLOCK_W + TX_W - 1;
+  localparam int JOB_INDEX_W = BLOCK_W + NUM_TX_W - 1;
 
 endpackage

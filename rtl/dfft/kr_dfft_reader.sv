@@ -18,7 +18,7 @@ module kr_dfft_reader
     input  logic        [  LOG2_SIZE_W-1:0]                           i_log2_nr,
     input  logic        [  LOG2_SIZE_W-1:0]                           i_log2_nd,
     input  logic        [     LOG2_R_W-1:0]                           i_log2_r,
-    input  logic        [         TX_W-1:0]                           i_num_tx,
+    input  logic        [     NUM_TX_W-1:0]                           i_num_tx,
     input  logic        [BLOCK_COUNT_W-1:0]                           i_num_blocks,
     input  logic                                                      i_dwin_bank,
     input  logic        [       PAGE_W-1:0]                           i_cube_page,
@@ -59,7 +59,7 @@ module kr_dfft_reader
 
   logic                         req_phase_r;
   logic     [BURST_INDEX_W-1:0] req_burst_r;
-  logic     [         TX_W-1:0] req_tx_r;
+  logic     [     NUM_TX_W-1:0] req_tx_r;
   logic     [      BLOCK_W-1:0] req_block_r;
   logic     [  JOB_INDEX_W-1:0] req_job_r;
   logic                         req_done_r;
@@ -146,7 +146,7 @@ module kr_dfft_reader
 
   logic                   cons_phase_r;
   logic [JOB_WORDS_W-1:0] cons_beat_r;
-  logic [       TX_W-1:0] cons_tx_r;
+  logic [   NUM_TX_W-1:0] cons_tx_r;
   logic [    BLOCK_W-1:0] cons_block_r;
   logic [JOB_WORDS_W-1:0] cons_last_beat;
   logic                   cons_last_job;

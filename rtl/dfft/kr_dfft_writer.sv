@@ -15,7 +15,7 @@ module kr_dfft_writer
     input  logic                                                   i_run,
     input  logic       [          LOG2_SIZE_W-1:0]                 i_log2_nd,
     input  logic       [             LOG2_R_W-1:0]                 i_log2_r,
-    input  logic       [                 TX_W-1:0]                 i_num_tx,
+    input  logic       [             NUM_TX_W-1:0]                 i_num_tx,
     input  logic       [        BLOCK_COUNT_W-1:0]                 i_num_blocks,
     input  logic                                                   i_pmap_en,
     input  logic       [               PAGE_W-1:0]                 i_cube_page,
@@ -122,7 +122,7 @@ module kr_dfft_writer
 
   logic [JOB_INDEX_W-1:0] tile_job_r;
   logic [TILE_BURST_W-1:0] tile_burst_r;
-  logic [TX_W-1:0] tile_tx_r;
+  logic [NUM_TX_W-1:0] tile_tx_r;
   logic [BLOCK_COUNT_W-1:0] tile_blocks_r;
   logic [DEXP_BURST_W-1:0] dexp_burst_r;
   logic [BLOCK_COUNT_W-1:0] dexp_blocks_r;

@@ -43,8 +43,7 @@ package kr_pkg;
 
   // Size fields of the SDF cores: log2 points, and log2 interleaved channels
   // of up to 64 (R / 2 range bins of 16 RX in a Doppler lane)
-  localparam int LOG2_SIZE_W   = $clog2(LOG2_NR_MAX + 1);
-  localparam int LOG2_CH_W     = $clog2($clog2(NRX) + 2 + 1);
+  localparam int LOG2_CH_W = $clog2($clog2(NRX) + 2 + 1);
 
   // ==========================================================================
   // Number formats
