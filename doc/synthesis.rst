@@ -241,7 +241,7 @@ Unit       Cells   Macros Area (um2) Macro area (um2) WC setup WC TNS BC setup H
 kr_ingress 63,679  46     23,298     14,607           135.3    0      1023.3   0.9
 kr_rfft    295,629 \-     \-         \-               150.5    0      1050.9   \-
 kr_cube    24,040  21     9,344      5,899            920.5    0      1219.1   -1.9
-kr_dfft    500,004 147    209,876    143,421          37.6     0      965.3    -3.1
+kr_dfft    516,508 147    212,096    143,421          233.5    0      1006.3   -3.6
 kr_cfar    57,236  72     34,026     26,264           433.1    0      1193.8   1.4
 kr_snap    47,800  60     22,545     16,139           124.4    0      812.6    -4.6
 kr_afft    96,758  101    39,740     27,609           122.9    0      1039.8   -1.9
@@ -267,9 +267,9 @@ kr_music   ``make synth UNIT=kr_music FILELIST=rtl/music/kr_music_unit.f``
 kr_ctl     ``make synth UNIT=kr_ctl FILELIST=rtl/ctl/kr_ctl.f``
 ========== =========================================================================================
 
-``kr_cfar`` at ND_MAX 64 is given in kr_cfar Detection Unit, section 8. The
-``kr_dfft`` run took 50 minutes of wall time and 44 of CPU, with a Yosys peak
-of 1,858 MB and a largest process of 2,341 MB. The hold violations of a few
+``kr_cfar`` at ND_MAX 64 is given in kr_cfar Detection Unit, section 8. A
+``kr_dfft`` run takes about 25 to 50 minutes of wall time on the shared
+machine, with a largest process of 2.3 GB. The hold violations of a few
 picoseconds at the fast corner are all flop outputs or inputs wired straight
 to a macro pin, where the macro's 50 ps hold time exceeds the path delay.
 Hold buffering after clock tree synthesis is expected to remove them, and
@@ -287,7 +287,7 @@ Unit       Cells   Macros Area (um2) Macro area (um2) WC setup WC TNS BC setup H
 ========== ======= ====== ========== ================ ======== ====== ======== ==== ===========
 kr_rfft    351,226 72     197,903    151,483          66.5     0      1020.9   -2.3 NR_MAX 2048
 kr_ingress 64,805  70     30,159     21,348           125.5    0      972.1    0.9  NR_MAX 2048
-kr_dfft    446,713 204    266,865    208,071          27.1     0      980.9    -2.3 ND_MAX 512
+kr_dfft    464,059 204    269,226    208,071          40.0     0      1009.9   -2.3 ND_MAX 512
 ========== ======= ====== ========== ================ ======== ====== ======== ==== ===========
 
 The memory and time of the ``kr_rfft`` and ``kr_dfft`` runs, and of an earlier
@@ -333,8 +333,10 @@ Unit       Worst setup path
 kr_ingress ``spare_valid_r`` of the lane skid buffers (which forms ``i_advance``) through ``kr_ram_pair`` to the
            delay-line macro addresses, over two unbuffered nets of fanout 33 and 24 (1.33 ns together)
 kr_rfft    At NR_MAX 2048, twiddle registers of the middle SDF stages into the twiddle product register
-kr_dfft    SDF twiddle multipliers (``u_mul.pass_re_r`` to ``u_dot_im.product1_r``), and at ND_MAX 512 also
-           ``log2_ch_r`` of a butterfly stage into the write data register of a delay RAM
+kr_dfft    At ND_MAX 64 the 18x10 twiddle partial products, the lane input alignment and window, the SDF
+           butterfly and delay RAM write data, the power loop and the lane output packing, all +233 to +331
+           ps. At ND_MAX 512 the frame's R register through the reader's chirp shift into the address pins
+           of the exponent column's 12 register files, driven unbuffered by one gate (+40.0 ps)
 kr_cfar    Doppler guard size through the guard tap and rank compares (kr_cfar Detection Unit, section 8)
 kr_afft    18x18 multiply of ``kr_cmul`` in the span-64 azimuth stage, from ``twiddle_im_r`` to ``prod_ii_r``
 kr_cov     18x10 partial product of a multiply-accumulate unit, from ``a_re_r`` to ``part_re_lo_r``
@@ -380,6 +382,7 @@ the largest piece of the unit for one layout run, are listed below.
 Unit       Breakdown
 ========== ====================================================================
 kr_rfft    kr_rfft Range FFT Unit, section 6, at NR_MAX 2048
+kr_dfft    kr_dfft Doppler Unit, section 10, at ND_MAX 512
 kr_cfar    kr_cfar Detection Unit, section 8, at ND_MAX 512
 kr_afft    kr_afft Angle FFT Unit, section 12, flops and macros only
 kr_cov     kr_cov Covariance Unit, section 10

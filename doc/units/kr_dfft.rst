@@ -403,3 +403,125 @@ loop and the packing bias of the lane output. At ND_MAX 512 the worst path
 runs from the frame's R register through the chirp shift of the reader into
 the address pins of the exponent column's register files, which one gate
 drives unbuffered.
+
+10 Area
+=======
+
+The area of the unit is broken down by a hierarchical synthesis at full
+size, ``make synth UNIT=kr_dfft FILELIST=rtl/dfft/kr_dfft_unit.f
+PARAMS="ND_MAX 512" BUILD=build/hier SYNTH_HIERARCHICAL=1``, of the RTL
+before the timing stages of section 8. It keeps every module above 1,000
+gate equivalents and counts each module's own cells in ``synth_stat.txt``, so
+it has 482,545 cells (271,292 um2, 208,071 um2 in 204 macros) against 446,713
+in the flat run of the same RTL. Its slack is not a timing result, because
+logic is not optimized across the kept boundaries. The timing stages added
+about 16,000 cells, mostly in the twiddle products (462,625 cells in the flat
+run after the product split).
+
+10.1 Breakdown
+--------------
+
+The counts below are summed over both lanes. Each row lists the module
+content and includes its RAM wrappers and macros unless another row holds
+them.
+
+============================================= ======= ======= ====== ======= ===========
+Part                                          Cells   Flops   Macros Buffers  Area (um2)
+============================================= ======= ======= ====== ======= ===========
+SDF butterfly stages 0 to 8 (18)              41,928  3,568   0      3,776   5,152
+SDF twiddle products, stages 2, 4, 6, 8 (16)  109,952 4,296   0      5,464   13,617
+SDF twiddle tables (8)                        21,016  0       0      3,224   2,084
+SDF own logic (twiddle registers, delay RAM   23,402  4,582   0      2,260   3,323
+port registers and selects, output)
+Delay memory 0, 32 words in flops (2)         17,580  3,366   0      1,818   2,461
+Delay memory 1, 64 words in flops (2)         34,607  6,630   0      4,004   4,855
+Delay memories 2 to 8, on macros (2)          28,932  4,724   38     2,790   85,299
+Lane input, FIFO, alignment and window (2)    27,312  2,916   20     2,182   9,064
+Lane output beat FIFO, 16 x 256 bits (2)      48,450  9,760   0      5,624   7,016
+Lane output buffer, exponents, packing (2)    40,156  4,634   76     3,375   107,278
+Power transpose RAM, 128 x 32 bits (2)        44,101  8,256   0      5,150   6,124
+Power squares, conversion, accumulators (2)   18,980  2,076   32     1,170   11,332
+Reader and exponent column                    7,515   695     20     696     6,390
+Writer and its three FIFOs                    10,631  1,842   18     1,101   3,012
+Drain                                         6,477   1,241   0      544     921
+Top level (frame state, outstanding count)    1,506   149     0      142     177
+Total                                         482,545 58,735  204    43,320  268,103
+============================================= ======= ======= ====== ======= ===========
+
+Per lane and stage pair, a radix-2^2 pair of butterfly stages with its
+twiddle multiplier has about 2 x 2,330 butterfly cells, 13,744 cells of
+products and 2,627 of table, so about 21,000 cells before its delay
+memories.
+
+Four parts hold 144,738 cells, 30 % of the unit, in flop arrays of at most
+4,096 bits, which stay in flops under the RAM wrapper's rule: the two
+smallest delay memories of each SDF core (32 and 64 words of 51 bits), the
+beat FIFO of each lane output (16 beats of 256 bits) and the transpose RAM of
+each power path (128 words of 32 bits). They cost 5.2 to 5.4 cells per stored
+bit. All four have one read and one write per cycle, so each would fit one or
+a few register files (fakeregfile_32x46, 64x64, 128x64) at about one cell per
+macro. The twiddle products are the second largest part with 110,000 cells.
+
+10.2 Estimate
+-------------
+
+The estimate counts one cell per flop and per macro, four cells per stored
+bit of a flop array (flop, write enable, one 2:1 read mux level per bit and a
+share of the decode), four cells per partial-product bit of a multiplier (an
+AND and a full adder of three cells), and five cells per adder bit. The
+counts are taken from the RTL for one instance and are listed below against
+the measured cells of the same instance. Buffers are not estimated.
+
+============================= ================================================ ======== ========
+Instance                      Content                                          Estimate Measured
+============================= ================================================ ======== ========
+``kr_fft_dot2``               900 product bits (two 18 x 18, two 7 x 18),      4,800    6,872
+                              184 adder and compare bits, 268 flops
+``kr_fft_bf_stage``           about 220 adder bits, 100 compare bits, 150 mux  1,650    2,318
+                              bits, 190 flops
+Delay memory 1 (flops)        3,264 stored bits                                13,060   17,069
+Power transpose RAM           4,096 stored bits                                16,400   22,084
+Beat FIFO RAM                 4,096 stored bits                                16,400   22,078
+``kr_dfft_lane_in``           880 product bits (four 22 x 10), 234 adder       6,000    10,261
+                              bits, two 27-bit shifters, 799 flops
+``kr_dfft_power``             864 product bits (six 12 x 12), about 250 adder  6,900    8,538
+                              bits, three shifters, 1,032 flops
+============================= ================================================ ======== ========
+
+Every measured count is 30 to 70 % above the estimate. About half of the
+difference is buffers, which are 9 % of the unit's cells (43,320), and the
+rest is the mapping of adders and multipliers to two-input and AOI gates
+without full-adder cells. No part is out of line with its content. The
+measured cells per stored bit of the flop arrays (5.2 to 5.4) and per product
+bit of the twiddle products (about 7.6 with their adders) are the figures to
+use for a change of sizes.
+
+10.3 Layout Piece
+-----------------
+
+A layout run here holds about 60,000 cells. The SDF core of one lane is about
+150,000 cells and a whole lane about 240,000, so neither fits. The largest
+single module that fits is the lane output (``kr_dfft_lane_out``, about 44,300
+cells in the hierarchical run with its beat FIFO, output buffer, exponent
+tables and stores, and 38 macros). It can be synthesized alone with the
+command below.
+
+::
+
+    make synth UNIT=kr_dfft_lane_out FILELIST=rtl/dfft/kr_dfft_unit.f PARAMS="ND_MAX 512"
+
+The piece that repeats, and that sets the unit's timing, is the twiddle
+multiplier (two product modules of 6,872 cells each, a table of 2,627 cells and
+its pass and twiddle registers, about 17,000 cells in the hierarchical run).
+It can be synthesized alone with the command below.
+
+::
+
+    make synth UNIT=kr_fft_twiddle_mul FILELIST=rtl/dfft/kr_dfft_unit.f PARAMS="USER_W 1"
+
+Neither stand-alone run has been made, so their cell counts are the module
+counts of the hierarchical run, not the results of these commands. A
+radix-2^2 stage pair with its twiddle multiplier (about 21,000 cells before its
+delay memories) is not a module of the RTL, so it has no make command of its
+own. Hardening the SDF core by stage pairs needs a wrapper module for one pair
+with its delay memories.
