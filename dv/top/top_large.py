@@ -3,17 +3,19 @@
 # top_large.py : default-frame and full-size runs of kr_rsp
 # ============================================================================
 """Usage: python3 dv/top/top_large.py {perf,full_frame,full_ingress,full_ingress_short}
-       [--estimate]
+       [--estimate | --written]
 
 perf runs the default frame on the shared build. full_frame and
 full_ingress run on the full-size build in build/top/full. --estimate
-writes the case and prints its size without running it.
+writes the case and prints its size without running it, and --written runs
+the full-size case that an earlier --estimate wrote.
 """
 import argparse
 import math
 import os
 import sys
 import time
+import types
 
 import numpy as np
 
@@ -91,6 +93,16 @@ def perf_scene(seed=4):
                                   "det_limit": 1024, "pmap_en": 1},
                             tuning={"MUSIC_STEP": MUSIC_STEP})
     return tt.place(scene, 0)
+
+
+def written_case(test, name):
+    """Case folder left by an earlier --estimate. Its command file is written
+    last, so a folder without one holds no whole case."""
+    folder = os.path.join(tt.ROOT, "build", "top", test, name)
+    if not os.path.exists(os.path.join(folder, "commands.txt")):
+        raise SystemExit("FAIL no case written in %s, run with --estimate first" % folder)
+    print("case of %s/%s as written earlier" % (test, name), flush=True)
+    return types.SimpleNamespace(dir=folder, name=name)
 
 
 def timed(label, function, *args):
@@ -178,9 +190,13 @@ def test_perf(estimate=False):
 # make full
 # ============================================================================
 
-def test_full_frame(estimate=False):
+def test_full_frame(estimate=False, written=False):
     """Nr 2048, Nd 512, T 12 with targets on noise, checked as top_e2e."""
     test = "top_full_frame"
+    if written:
+        return bench.run_cases(test, [(written_case(test, "frame"), None)],
+                               variant=bench.FULL, watchdog=FULL_FRAME_LIMIT,
+                               progress=FULL_PROGRESS)
     case = tt.Case(test, "frame")
     scene = timed("scene", lambda: tt.place(kr_scene.preset(
         "targets", seed=1, log2_nr=11, log2_nd=9, num_tx=12, product=True,
@@ -256,11 +272,19 @@ TESTS = {"perf": test_perf, "full_frame": test_full_frame, "full_ingress": test_
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("test", choices=sorted(TESTS))
-    parser.add_argument("--estimate", action="store_true",
-                        help="write the case without running it")
+    modes = parser.add_mutually_exclusive_group()
+    modes.add_argument("--estimate", action="store_true",
+                       help="write the case without running it")
+    modes.add_argument("--written", action="store_true",
+                       help="run the case written by an earlier --estimate (full_frame)")
     args = parser.parse_args()
     start = time.time()
-    fails = TESTS[args.test](args.estimate)
+    if args.written:
+        if args.test != "full_frame":
+            parser.error("--written runs full_frame only, whose check needs no model result")
+        fails = test_full_frame(written=True)
+    else:
+        fails = TESTS[args.test](args.estimate)
     if args.estimate:
         print("case written in %.0f s, not run" % (time.time() - start))
         return 0
