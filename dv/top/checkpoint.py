@@ -15,10 +15,11 @@ meets a process ID in use:
         full_frame --written > build/top/full_frame.log 2>&1 < /dev/null &
 
 PID is that of the python3 process, as seen from outside the namespace.
-restore starts the tree again from FOLDER/<CYCLE>. The restored run goes on
-writing its log files from where they stood at the dump, and it needs the
-case folder and the testbench binary of the dump, so the full-size build
-must not be remade while a checkpoint may still be used.
+restore starts the tree again from FOLDER/<CYCLE> and prints its new PID,
+for a new watch. The restored run goes on writing its log files from where
+they stood at the dump, and it needs the case folder and the testbench
+binary of the dump, so the full-size build must not be remade while a
+checkpoint may still be used.
 
 Verilator's --savable does not apply here, because the testbench runs with
 --timing, whose coroutines cannot be saved.
@@ -72,19 +73,29 @@ def watch(args):
                     return 0
                 time.sleep(5)
                 continue
+            # A restored run writes its log again from the cycle of its
+            # checkpoint, so cycles that already have one are passed over
             match = PROGRESS.match(line)
             if match and int(match.group(1)) % args.interval == 0:
-                if dump(args.pid, args.folder, int(match.group(1))):
+                cycle = int(match.group(1))
+                if os.path.isdir(os.path.join(args.folder, str(cycle))):
+                    continue
+                if dump(args.pid, args.folder, cycle):
                     prune(args.folder, args.keep)
 
 
 def restore(args):
     target = os.path.join(args.folder, str(args.cycle))
-    proc = subprocess.run(["criu", "restore", "-D", target, "-d", "-o", "restore.log"])
+    pidfile = os.path.abspath(os.path.join(target, "restored.pid"))
+    if os.path.exists(pidfile):
+        os.remove(pidfile)
+    proc = subprocess.run(["criu", "restore", "-D", target, "-d", "-o", "restore.log",
+                           "--pidfile", pidfile])
     if proc.returncode:
         print("FAIL restore from %s, see %s/restore.log" % (target, target))
         return 1
-    print("restored from %s" % target)
+    with open(pidfile) as handle:
+        print("restored from %s as process %s" % (target, handle.read().strip()))
     return 0
 
 
