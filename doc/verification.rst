@@ -610,7 +610,7 @@ make full               top_full_ingress passes: no TREADY stall in the
                         paced frame beside the first frame's Doppler pass,
                         both frames exact. Its short form (first frame Nr
                         128) passes. top_full_frame has not run to its
-                        end (section 6.4)
+                        end (section 6.4.4)
 ======================= ====================================================
 
 6.4 Full-size runs
@@ -618,42 +618,80 @@ make full               top_full_ingress passes: no TREADY stall in the
 
 ``make full`` builds ``tb_kr_rsp`` at NR_MAX 2048 and ND_MAX 512 in
 ``build/top/full`` and runs ``top_full_ingress`` and then ``top_full_frame``.
-The build has no coverage points, its C++ is compiled with ``-O1`` and X
-assignments use ``--x-assign fast``. Assertions stay on and initial values
-stay random (``--x-initial unique``). The testbench prints a PROGRESS line
-every million cycles (``+PROGRESS``) and flushes it, and the bench prints the
-cycle count, the elapsed time and the rate of each line and writes
+The build has no coverage points, its per-cycle C++ is compiled with ``-O2``
+and X assignments use ``--x-assign fast``. Assertions stay on and initial
+values stay random (``--x-initial unique``). The testbench prints a PROGRESS
+line every million cycles (``+PROGRESS``) and flushes it, and the bench prints
+the cycle count, the elapsed time and the rate of each line and writes
 ``run.log`` as the output arrives.
 
-The build runs on one thread. The earlier build on four threads used about one
-core's worth of CPU for its wall time, so the threads gave no speed-up, and on
-a machine whose cores are all busy each extra thread mostly waits for the
-others. The rates measured on the full-size build are given below. Every run
-executed the first cycles of ``top_full_ingress`` (ring and RAM loading over
-APB, the loading of both stream files and the start of the first frame), on
-eight cores shared with other jobs at load averages between 18 and 37.
+6.4.1 Simulation profile
+~~~~~~~~~~~~~~~~~~~~~~~~
 
-=============================== ========== ========== ========== ================
-Build                           Cycles     CPU time   Wall time  Cycles per CPU s
-=============================== ========== ========== ========== ================
-4 threads, C++ -O1              200,000    535 s      588 s      374
-1 thread, C++ -O1, gprof        40,000     55 s       204 s      725
-1 thread, C++ -O1               400,000    42 s       154 s      9,500
-=============================== ========== ========== ========== ================
+The profiles below were taken with ``perf record`` (cpu-clock at 499 Hz). The
+``-O1`` build was profiled over the first 1.5 million cycles of
+``top_full_ingress`` with a first frame of Nr 128 (``full_ingress_short``),
+which include the loading of its stream files. The ``-O2`` build was profiled
+for 90 s of the running ``top_full_frame``, from about cycle 2 to 4 million,
+in its ingress. Verilator merges the always blocks of the testbench into the same
+C++ functions as those of the RTL, so the AXI4 memory model and the
+AXI4-Stream source are given as the whole share of the functions that contain
+them, which is an upper bound.
 
-After the stream files were loaded, the single-thread build ran 3,200 to 4,650
-cycles per second of wall time with about a quarter of one core. The profile
-of the profiling build over its first 40,000 cycles puts the parsing of the
-stream files (``$fscanf`` in the AXI4-Stream source) and the assertion-enable
-queries of the concurrent assertions (about 850 a cycle) first. The AXI4
-memory model is not among the leading entries, so it was left as it is. The
-single-thread build at ``-O1`` took 11.5 min of wall time, 259 s of CPU and
-620 MB. Builds at ``-O3`` on one and two threads were stopped after their C++
-compilation had run for 70 to 80 minutes of wall time at a few percent of one core,
-so no rate is given for ``-O3`` or for two threads.
+=========================================== ============ ============
+Share of samples                            ``-O1``      ``-O2``
+=========================================== ============ ============
+Always blocks of the RTL and the testbench  88.8 %       92.2 %
+Function holding the memory model           3.8 %        4.5 %
+Function holding the stream source          5.5 %        6.0 %
+Assertion sampling (``eval_sample``)        3.4 %        3.3 %
+Stream file parsing (``$fscanf``)           2.2 %        0.0 %
+Timing scheduler (``--timing``)             1.6 %        1.5 %
+Assertion enable queries                    1.0 %        1.0 %
+Memory model storage (associative array)    0.8 %        0.2 %
+Kernel                                      0.4 %        0.1 %
+=========================================== ============ ============
 
-The build with four threads took 135 s of wall time, 147 s of CPU and 573 MB.
-top_full_ingress writes its case in 213 s with a peak of 2.4 GB, and its input
+The RTL takes nearly all of the time. No part of the testbench outside it
+takes more than a few percent, and the assertions must stay on, so the
+testbench was left as it is. The C++ level of the full-size build was raised
+from ``-O1`` to ``-O2``. The stream files of ``top_full_frame`` (25,165,824
+beats a port) are parsed in about 200 s at the start of the run.
+
+6.4.2 Simulation rate
+~~~~~~~~~~~~~~~~~~~~~
+
+The rates below were measured on ``full_ingress_short`` after its stream files
+were loaded, one build after another, on eight cores shared with a layout run
+and the builds and tests of other work at load averages of 11 to 18. The CPU
+time is that of the simulator process alone.
+
+=================== ================ ========== ========== ===========
+Build               Cycles           Per wall s Per CPU s  Core share
+=================== ================ ========== ========== ===========
+1 thread, ``-O1``   500,000 to 1.2 M 8,095      17,174     47 %
+1 thread, ``-O2``   500,000 to 1.2 M 11,755     19,391     61 %
+2 threads, ``-O2``  500,000 to 1.2 M 2,061      2,684      77 %
+1 thread, ``-O1``   200,000 to 400 K 8,193      19,550     42 %
+1 thread, ``-O2``   200,000 to 400 K 8,278      17,969     46 %
+2 threads, ``-O2``  200,000 to 400 K 2,252      2,990      75 %
+4 threads, ``-O2``  200,000 to 400 K 1,826      720        254 %
+=================== ================ ========== ========== ===========
+
+Per CPU second, ``-O2`` ran 4 % faster than ``-O1`` over the whole 1.2
+million cycles (65.6 s against 68.1 s of CPU) and within the scatter of the
+load over the shorter windows. The wall rate follows the share of a core
+that the loaded machine gives the simulator. Two and four threads ran four to
+six times slower than one on the loaded machine, and four threads took 2.5
+cores, so the full-size build stays on one thread. The single-thread ``-O2`` build took 518 s of wall time
+and 299 s of CPU, the two-thread build 220 s and 252 s, and the four-thread
+build 280 s and 255 s.
+
+6.4.3 Ingress at Nd 512
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The runs of ``top_full_ingress`` were made on the single-thread build at
+``-O1``. Its case is written in 213 s with a peak of 2.4 GB, and its input
 spans 4,549,104 cycles. Its run on the single-thread build took 13.9 million
 cycles, 958 s of CPU (14,500 cycles per CPU second), 24.8 min of wall time and
 149 MB. Every region of both frames compared exactly and the status records
@@ -679,15 +717,8 @@ beside the paced frame. Every region of both frames compared with no
 mismatch. The run took 1,414 s of CPU (about 9,300 cycles per CPU second on
 a loaded machine) and 25 min of wall time.
 
-A run of ``top_full_frame`` took 29 s for its scene, 1,011 s for its model,
-158 s for its expect files and 304 s for its stream files, and its
-testbench was built in 200 s of wall time. The simulation then ran at 5,500
-to 13,400 cycles per second of wall time, on eight cores shared with a
-layout run and other builds, and reached cycle 61,000,000 of about 205
-million after 7,709 s with no assertion or watchdog failure. It was lost at
-that point when the disk of the build machine filled, so the frame has not
-been compared with the model. At the rates seen, a whole run takes 4 to 10
-hours of wall time.
+6.4.4 Full-size frame
+~~~~~~~~~~~~~~~~~~~~~
 
 A frame above 2^25 cube samples is generated and modelled by blocks, and the
 scene and model of ``top_full_frame`` (201,326,592 cube samples) run that way.
@@ -704,31 +735,59 @@ and the CPU time of scene, model and files went from 70 s to 64 s. The files
 of ``top_e2e`` and ``make perf`` written on the whole-frame path are also
 unchanged.
 
-The case of ``top_full_frame`` was written with ``top_large.py full_frame
---estimate``. Its figures are given below. The wall times were taken on loaded
-cores, partly at low priority.
+The case of ``top_full_frame`` is written once with ``--estimate`` and run
+with ``--written``, so that the scene and model need not run again before a
+run. The figures of its last writing are given below.
 
 =============================== ==============================================
 Quantity                        Result
 =============================== ==============================================
-Peak memory                     5.42 GB
-CPU time                        1,169 s
-Wall time                       72 min (scene 591 s, model 3,360 s, expect
-                                files 159 s, stream files 214 s)
+Peak memory                     5.48 GB
+CPU time                        663 s (599 s user, 64 s system)
+Wall time                       20.1 min (scene 27 s, model 872 s, expect
+                                files 112 s, stream files 195 s)
 Detections listed               15
-Files                           6.8 GB of expect files (201 million cube
-                                words) and 1.9 GB of stream files
+Files                           6.8 GB of expect files (236 million words)
+                                and 1.9 GB of stream files
 =============================== ==============================================
 
-``top_full_frame`` needs about 205 million cycles, which at 14,500 cycles per
-CPU second is about 4 hours of simulator CPU, to which the loading of 50
-million stream beats and the comparison of 236 million expect words add. It
-has not been run. The command below runs it and can be left running, and its
-log shows the PROGRESS lines.
+The run needs about 205 million cycles. The testbench compares every cube,
+exponent, power-map, point-cloud and status word with the expect files at
+the end, and the run passes when the bench prints ``PASS top_full_frame``.
+A run of several hours can be lost with the machine, so it is started in a
+PID namespace of its own and ``dv/top/checkpoint.py`` dumps its process
+tree with CRIU every 20 million cycles, keeping the last two dumps.
+Verilator's ``--savable`` cannot be used, because the testbench runs with
+``--timing``. The commands are given below.
 
 .. code-block:: sh
 
-   nohup nice python3 -u dv/top/top_large.py full_frame > build/full_frame.log 2>&1 &
+   python3 -u dv/top/top_large.py full_frame --estimate
+   nohup unshare --pid --fork setsid python3 -u dv/top/top_large.py \
+       full_frame --written > build/top/full_frame.log 2>&1 < /dev/null &
+   nohup python3 -u dv/top/checkpoint.py watch <PID> build/top/full_frame.log \
+       build/top/full_frame_checkpoints 20000000 \
+       > build/top/full_frame_checkpoints.log 2>&1 < /dev/null &
+
+The PID given to the watch is that of the python3 process as seen from
+outside the namespace, and CRIU is the Debian package ``criu``. A run stopped
+after a checkpoint is started again from the last one with ``python3
+dv/top/checkpoint.py restore build/top/full_frame_checkpoints <cycle>``,
+which prints the new PID for a new watch. The restore needs the case folder
+and the testbench binary of the dump, so the full-size build must not be
+remade while a checkpoint may still be used.
+
+A run was started with these commands, after the case had been written, on
+eight cores shared with a layout run and other work. Its dump at cycle
+20,000,000 (1.4 GB, written in 2 s) was tested by stopping the run on purpose
+and restoring it, and the restored run went on from that cycle and was dumped
+again at cycle 40,000,000. Over its ingress it ran 11,000 to 17,000 cycles
+per second of wall time, 14,600 on average from cycle 21 to 58 million, with
+most of one core. When this was written it had reached cycle 61,000,000 after
+72 minutes of wall time with no assertion or watchdog failure, and
+at that rate its last cycle is about 2.9 hours away, followed by the
+comparison of 236 million words. The frame has therefore not yet been
+compared with the model.
 
 7 Test runs
 ===========

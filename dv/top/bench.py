@@ -39,8 +39,8 @@ class Variant:
 
 # Shared build of the tests and make perf, full-size build of make full. The
 # full-size build carries no coverage points, because no CI test runs it. It
-# runs on one thread, because two and four threads ran several times slower on
-# a shared machine, whose loaded cores leave the threads waiting on each other.
+# runs on one thread, because two and four threads ran four to six times
+# slower on the shared machine.
 SHARED = Variant("tb")
 FULL = Variant("full", ("--threads", "1", "--x-assign", "fast", "+define+KR_FULL_SIZE"),
                coverage=False, optimise="-O2")
