@@ -351,29 +351,63 @@ top_full_frame      Not run to its end (section 6.4)
 ------------------
 
 ``make full`` builds ``tb_kr_rsp`` at NR_MAX 2048 and ND_MAX 512 in
-``build/top/full`` without coverage, on one thread, at ``-O1`` with
+``build/top/full`` without coverage, on one thread, at ``-O2`` with
 ``--x-assign fast``, ``--x-initial unique`` and assertions on, and runs
 ``top_full_ingress`` and then ``top_full_frame``, logging a PROGRESS line every
-million cycles with its rate. The build took 11.5 min of wall time, 259 s of
-CPU and 620 MB, and ran the first 400,000 cycles of ``top_full_ingress`` at
-9,500 cycles per CPU second. A four-thread build ran 374 cycles per CPU second
-on the shared cores, so one thread is used.
+million cycles with its rate. The build takes 518 s of wall time and 299 s of
+CPU.
+
+The RTL takes nearly all of the simulation time. A ``perf record`` profile
+(cpu-clock at 499 Hz) of the running ``top_full_frame`` gave 92.2 % of the
+samples to the always blocks of the RTL and testbench, of which at most 4.5 %
+to the function holding the memory model and 6.0 % to the one holding the
+stream source, 3.3 % to assertion sampling and 1.5 % to the timing scheduler.
+The testbench was therefore left as it is. The rates measured on
+``full_ingress_short`` on eight cores shared with a layout run and other work
+(load average 11 to 18) are given below.
+
+=================== ========== ========== ===========
+Build               Per wall s Per CPU s  Core share
+=================== ========== ========== ===========
+1 thread, ``-O1``   8,095      17,174     47 %
+1 thread, ``-O2``   11,755     19,391     61 %
+2 threads, ``-O2``  2,061      2,684      77 %
+4 threads, ``-O2``  1,826      720        254 %
+=================== ========== ========== ===========
 
 A frame above 2^25 cube samples, such as that of ``top_full_frame``
 (201,326,592), is generated and modelled in blocks, with the noise drawn in
 whole-frame order and the DC removal state carried across. On the ``make perf``
 frame the block path writes every case file with the same SHA-256 as the
-whole-frame path. The case of ``top_full_frame`` took 1,169 s of CPU and 72 min
-of wall time on loaded cores at a peak of 5.42 GB, and holds 15 detections,
-6.8 GB of expect files and 1.9 GB of stream files. The frame needs about 205
-million cycles. One run reached cycle 61,000,000 after 7,709 s, at 5,500 to
-13,400 cycles per second of wall time with no assertion or watchdog failure,
-and was lost when the disk of the build machine filled, so a whole run takes 4
-to 10 hours. It is started with the command below.
+whole-frame path. The case is written once with ``--estimate`` (663 s of CPU,
+20.1 min of wall time, 5.48 GB peak, 15 detections, 6.8 GB of expect files and
+1.9 GB of stream files) and run with ``--written``. The frame needs about 205
+million cycles, and the testbench compares every cube, exponent, power-map,
+point-cloud and status word with the expect files at the end. The run passes
+when the bench prints ``PASS top_full_frame``.
+
+A run of several hours can be lost with its machine, so it is started in a
+PID namespace of its own, and ``dv/top/checkpoint.py`` dumps its process tree
+with CRIU (Debian package ``criu``) every 20 million cycles and keeps the last
+two dumps. Verilator's ``--savable`` cannot be used, because the testbench runs
+with ``--timing``. A run stopped after a dump is started again from it with
+``python3 dv/top/checkpoint.py restore build/top/full_frame_checkpoints
+<cycle>``, which needs the case folder and testbench binary of the dump. The
+commands are given below.
 
 .. code-block:: sh
 
-   nohup nice python3 -u dv/top/top_large.py full_frame > build/full_frame.log 2>&1 &
+   python3 -u dv/top/top_large.py full_frame --estimate
+   nohup unshare --pid --fork setsid python3 -u dv/top/top_large.py full_frame \
+       --written > build/top/full_frame.log 2>&1 < /dev/null &
+   nohup python3 -u dv/top/checkpoint.py watch <PID> build/top/full_frame.log \
+       build/top/full_frame_checkpoints 20000000 \
+       > build/top/full_frame_checkpoints.log 2>&1 < /dev/null &
+
+A dump at cycle 20,000,000 (1.4 GB, written in 2 s) was restored after the
+run was stopped on purpose, and the restored run went on and was dumped again.
+That run has not ended, so the full-size frame has not been compared with the
+model. The state of the run is given in the README.
 
 7 Test runs
 ===========
