@@ -315,7 +315,10 @@ each ID are written to a register file at the grant and read back one cycle
 after each beat for the error report. The context is also kept in flops,
 because the release count reads it in the same cycle as the error report. Beats are stored by ID and delivered
 to each client in its request order, one beat per cycle over all clients,
-through an eight-beat output buffer per client. The reorder RAM, the output
+through an eight-beat output buffer per client. The room left in each output
+buffer is kept as a registered flag, counted from the beats launched to the
+client and the beats it has taken, because the buffer's own count arrives too
+late for the delivery pick. The reorder RAM, the output
 buffers and the write data buffers are register files. An ID
 is freed when its last beat is delivered. Write data follows the order of the
 write addresses, and the first beat of a burst is sent no earlier than the
@@ -401,16 +404,18 @@ synthesis and before placement, with only data pins timed.
 ==================== ===================================================
 Figure               Result
 ==================== ===================================================
-Cells                64,597, of them 67 register-file macros
-Flip-flops           11,726
-Area                 19,298 um^2, of it 10,419 um^2 in macros
-Setup WNS, WC corner +200.2 ps (reorder buffer output count to ID release)
-Setup WNS, BC corner +946.1 ps
+Cells                63,243, of them 67 register-file macros
+Flip-flops           11,741
+Area                 19,220 um^2, of it 10,419 um^2 in macros
+Setup WNS, WC corner +438.4 ps (read beat ID to reorder RAM write address)
+Setup WNS, BC corner +956.8 ps
 Hold WNS, BC corner  -5.2 ps (input port to write-buffer macro)
 ==================== ===================================================
 
 The hold figure is a pre-placement estimate on an input path. Placement and
-layout were not run. The unit is above the about 60,000 cells of one layout
+layout were not run. Because kr_cube lost 351 ps of setup slack between
+synthesis and routed extraction, the WC setup slack after synthesis is kept at
++351.5 ps or more. The unit is above the about 60,000 cells of one layout
 run on the build machine. ``kr_axi_mgr`` with its reorder buffer, write data
 FIFOs and all register files had 35,761 cells in a hierarchical run
 (``SYNTH_HIERARCHICAL=1``), and the rest of the unit 30,880, so it can be

@@ -277,7 +277,9 @@ module kr_axi_rob_formal
                          PEND_W'(ram_count) + PEND_W'(u_rob.inflight_r[c]);
     assign fifo_ok[c] = (ram_count <= FIFO_COUNT_W'(OUT_DEPTH)) &&
         (wr_ptr == rd_ptr + FIFO_ADDR_W'(ram_count)) && (out_valid || !spare_valid) &&
-        (launched[c] <= PEND_W'(OUT_DEPTH));
+        (launched[c] <= PEND_W'(OUT_DEPTH)) &&
+        (PEND_W'(u_rob.used_r[c]) == launched[c]) &&
+        (u_rob.room_r[c] == (launched[c] < PEND_W'(OUT_DEPTH)));
 
     always_comb begin
       logic [FIFO_COUNT_W+1:0] n;

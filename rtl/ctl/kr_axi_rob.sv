@@ -122,17 +122,15 @@ module kr_axi_rob
   logic [NUM_CLIENTS-1:0] eligible;
   logic [NUM_CLIENTS-1:0] out_ready;
   logic [OUT_COUNT_W-1:0] out_count       [NUM_CLIENTS];
+  logic [OUT_COUNT_W-1:0] used_r          [NUM_CLIENTS];
+  logic [NUM_CLIENTS-1:0] room_r;
   logic [   CLIENT_W-1:0] pick;
   logic                   pick_last;
   logic [       ID_W-1:0] pick_id;
 
-  always_comb begin
-    for (int c = 0; c < NUM_CLIENTS; c++) begin
-      eligible[c] = head_ready_r[c] &&
-                    ((OUT_COUNT_W + 1)'(out_count[c]) + (OUT_COUNT_W + 1)'(inflight_r[c]) <
-                     (OUT_COUNT_W + 1)'(OUT_DEPTH));
-    end
-  end
+  // Output buffer room is a registered flag, kept from the beats launched and
+  // taken, because the buffer's own count is too slow to feed the pick.
+  assign eligible = head_ready_r & room_r;
 
   // Round robin over clients with a beat ready
   always_comb begin
@@ -236,6 +234,7 @@ module kr_axi_rob
       inflight_r      <= '0;
       inflight_last_r <= 1'b0;
       rr_r            <= '0;
+      room_r          <= '1;
       head_ready_r    <= '0;
       head_last_r     <= '0;
       for (int id = 0; id < NUM_IDS; id++) begin
@@ -245,6 +244,7 @@ module kr_axi_rob
         queue_wr_r[c] <= '0;
         queue_rd_r[c] <= '0;
         beat_r[c]     <= '0;
+        used_r[c]     <= '0;
       end
     end else begin
       // Beat arrival. Each ID steps its own count on a decoded enable, which
@@ -277,6 +277,15 @@ module kr_axi_rob
       head_last_r  <= head_last_nxt;
       for (int c = 0; c < NUM_CLIENTS; c++) begin
         beat_r[c] <= beat_nxt[c];
+      end
+
+      // Output buffer room
+      for (int c = 0; c < NUM_CLIENTS; c++) begin
+        logic [OUT_COUNT_W-1:0] used;
+        used = used_r[c] + OUT_COUNT_W'(launch && (int'(pick) == c)) -
+               OUT_COUNT_W'(o_rdata_valid[c] && i_rdata_ready[c]);
+        used_r[c] <= used;
+        room_r[c] <= (used < OUT_COUNT_W'(OUT_DEPTH));
       end
 
       // Slots per client
@@ -357,6 +366,16 @@ module kr_axi_rob
   assert property (@(posedge i_clk) disable iff (!i_rst_n) launch |-> id_client_r[pick_id] == pick);
   a_one_hot_inflight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(inflight_r));
+
+  for (genvar c = 0; c < NUM_CLIENTS; c++) begin : g_room_check
+    a_used_matches :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     (OUT_COUNT_W + 1)'(used_r[c]) ==
+                     (OUT_COUNT_W + 1)'(out_count[c]) + (OUT_COUNT_W + 1)'(inflight_r[c]));
+    a_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     room_r[c] == (used_r[c] < OUT_COUNT_W'(OUT_DEPTH)));
+  end
 
   for (genvar c = 0; c < NUM_CLIENTS; c++) begin : g_head_check
     logic held;
