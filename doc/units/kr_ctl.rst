@@ -326,6 +326,12 @@ cycle after its address handshake. Write responses return to the clients
 in address order. A burst with an error response still delivers all its beats,
 each with err set, and a write error response still reaches its client.
 
+The four write data buffers share one read stage (an output register and a
+spare). A burst enters the write data queue at its grant, and its beats are
+read from its client's buffer in queue order, so the first beats are read
+while the address is presented. Only beats of granted bursts are read, and a
+beat leaves its client's 32-beat buffer when it is read.
+
 CTRL.STOP holds back every new read and write address. A presented address
 stays until accepted, and the data of every issued write burst is sent.
 STATUS.AXI_IDLE is set when no address is presented, no read ID is in use and
@@ -346,6 +352,11 @@ ctl_axi_bw      One client on 32 slots, 16-beat reads, 533-cycle latency plus Pa
                 0 to 64 cycles of random delay, so data returns out of order. 13.89
                 The sustained read bandwidth is measured over 20,000 cycles   GB/s
                 against 12.8 GB/s.
+ctl_axi_wbw     Two write clients with 16-beat bursts, no gaps in their       Pass,
+                data and a 120-cycle write response latency, so the write     17.06
+                data channel is the limit. The sustained write bandwidth is   GB/s
+                measured over 20,000 cycles against 12.8 GB/s, and the
+                written data is checked in memory.
 ctl_axi_order   Three read clients and four write clients with random burst   Pass
                 lengths, interleaved out-of-order read return, random
                 back-pressure on every channel, SLVERR and DECERR on chosen
@@ -404,19 +415,16 @@ synthesis and before placement, with only data pins timed.
 ==================== ===================================================
 Figure               Result
 ==================== ===================================================
-Cells                63,243, of them 67 register-file macros
-Flip-flops           11,741
-Area                 19,220 um^2, of it 10,419 um^2 in macros
-Setup WNS, WC corner +438.4 ps (read beat ID to reorder RAM write address)
-Setup WNS, BC corner +956.8 ps
+Cells                55,364, of them 67 register-file macros
+Flip-flops           10,017
+Area                 18,096 um^2, of it 10,419 um^2 in macros
+Setup WNS, WC corner +459.6 ps (reorder buffer head ready to ID beat count)
+Setup WNS, BC corner +946.1 ps
 Hold WNS, BC corner  -5.2 ps (input port to write-buffer macro)
 ==================== ===================================================
 
 The hold figure is a pre-placement estimate on an input path. Placement and
 layout were not run. Because kr_cube lost 351 ps of setup slack between
 synthesis and routed extraction, the WC setup slack after synthesis is kept at
-+351.5 ps or more. The unit is above the about 60,000 cells of one layout
-run on the build machine. ``kr_axi_mgr`` with its reorder buffer, write data
-FIFOs and all register files had 35,761 cells in a hierarchical run
-(``SYNTH_HIERARCHICAL=1``), and the rest of the unit 30,880, so it can be
-laid out as two pieces split at the manager's port.
++351.5 ps or more. The unit is below the about 60,000 cells of one layout
+run on the build machine.

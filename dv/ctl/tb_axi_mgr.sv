@@ -404,6 +404,10 @@ module tb_axi_mgr;
     end
   end
 
+  // Write data beats on the AXI port
+  longint w_beats = 0;
+  always @(posedge i_clk) if (wvalid && wready) w_beats++;
+
   // Reads in flight per client, seen on the AXI port
   int id_client[AXI_RD_MAX];
   int rd_in_flight[NUM_RD];
@@ -531,6 +535,27 @@ module tb_axi_mgr;
     drain(4000);
   endtask
 
+  // Two write clients with full bursts and no data gaps, so the write data
+  // channel is the limit
+  task automatic run_write_bandwidth();
+    longint start_beats;
+    real gbs;
+    full_bursts  = 1;
+    wr_enable[0] = 1;
+    wr_enable[1] = 1;
+    cycles(BW_WARMUP);
+    start_beats = w_beats;
+    cycles(BW_WINDOW);
+    gbs = real'(w_beats - start_beats) * 32.0 * CLOCK_GHZ / real'(BW_WINDOW);
+    $display("write bandwidth %0.2f GB/s at 533 MHz (target %0.1f)", gbs, TARGET_GBS);
+    if (gbs < TARGET_GBS) begin
+      $display("ERROR: write bandwidth below target");
+      errors++;
+    end
+    drain(4000);
+    check_written();
+  endtask
+
   task automatic run_order();
     int max_before;
     int max_after;
@@ -647,6 +672,7 @@ module tb_axi_mgr;
     i_rst_n = 1'b1;
     cycles(5);
     if (mode == "bw") run_bandwidth();
+    else if (mode == "wbw") run_write_bandwidth();
     else run_order();
     if (errors == 0 && mem.errors == 0) $display("PASS tb_axi_mgr %s", mode);
     else

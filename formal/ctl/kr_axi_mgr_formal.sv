@@ -309,18 +309,23 @@ module kr_axi_mgr_formal
   localparam int QUEUE_PTR_W = $clog2(WR_MAX) + 1;
 
 `ifdef KR_FORMAL_WRITE
-  // Bursts in the manager's data queue, and the tracked one among them
+  // Bursts in the manager's data queue, the newest of them still without its
+  // address handshake while AWVALID is high, and the tracked one among them
   logic [QUEUE_PTR_W-1:0] queued;
   logic [QUEUE_PTR_W-2:0] tracked_slot;
+  logic [QUEUE_PTR_W-2:0] newest_slot;
   logic                   write_queue_ok;
   logic                   tracked_burst_ok;
 
   assign queued = u_mgr.wburst_wr_r - u_mgr.wburst_rd_r;
   assign tracked_slot = u_mgr.wburst_rd_r[QUEUE_PTR_W-2:0] + QUEUE_PTR_W'(u_props.ahead_r);
-  assign write_queue_ok = (u_props.open_r == BURSTS_W'(queued)) &&
+  assign newest_slot = u_mgr.wburst_wr_r[QUEUE_PTR_W-2:0] - 1'b1;
+  assign write_queue_ok = (queued >= QUEUE_PTR_W'(u_mgr.awvalid_r)) &&
+      (!u_mgr.awvalid_r || (u_mgr.wburst_len_r[newest_slot] == u_mgr.awlen_r)) &&
+      (u_props.open_r == BURSTS_W'(queued - QUEUE_PTR_W'(u_mgr.awvalid_r))) &&
       (u_mgr.wr_out_r <= WR_MAX) &&
-      (int'(u_mgr.wr_out_r) == int'(u_mgr.awvalid_r) + int'(queued) + int'(b_owed_r)) &&
-      ((queued == '0) ? (u_mgr.w_beat_r == '0) :
+      (int'(u_mgr.wr_out_r) == int'(queued) + int'(b_owed_r)) &&
+      ((queued == QUEUE_PTR_W'(u_mgr.awvalid_r)) ? (u_mgr.w_beat_r == '0) :
        (u_mgr.w_beat_r <= u_mgr.wburst_len_r[u_mgr.wburst_rd_r[QUEUE_PTR_W-2:0]]));
   assign tracked_burst_ok = !u_props.armed_r ||
       ((u_props.ahead_r < u_props.open_r) &&

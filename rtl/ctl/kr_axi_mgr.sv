@@ -294,18 +294,23 @@ module kr_axi_mgr
   // Write requests and data buffers
   // ==========================================================================
 
+  localparam int BUF_ADDR_W = $clog2(WR_BUF_BEATS);
+  localparam int RAM_COUNT_W = $clog2(WR_BUF_BEATS + 1);
+
   logic     [NUM_WR-1:0]                  req_valid;
   logic     [NUM_WR-1:0]                  req_pop;
   mem_req_t [NUM_WR-1:0]                  req_head;
-  logic     [NUM_WR-1:0]                  buf_valid;
-  logic     [NUM_WR-1:0]                  buf_pop;
-  logic     [NUM_WR-1:0][    WBEAT_W-1:0] buf_head;
-  logic     [NUM_WR-1:0][BUF_COUNT_W-1:0] buf_count;
+  logic     [NUM_WR-1:0]                  buf_push;
+  logic     [NUM_WR-1:0]                  buf_fetch;
+  logic     [NUM_WR-1:0][    WBEAT_W-1:0] buf_rd_data;
+  logic     [NUM_WR-1:0][ BUF_ADDR_W-1:0] buf_wr_r;
+  logic     [NUM_WR-1:0][ BUF_ADDR_W-1:0] buf_rd_r;
+  logic     [NUM_WR-1:0][RAM_COUNT_W-1:0] buf_count_r;
   logic     [NUM_WR-1:0][BUF_COUNT_W-1:0] pending_r;
 
+  // Each client's beats wait in its own register file. The read stage that
+  // feeds the write data channel is shared, see below.
   for (genvar c = 0; c < NUM_WR; c++) begin : g_wbuf
-    logic [BUF_COUNT_W-2:0] count;
-
     kr_skid #(
         .WIDTH(REQ_W)
     ) u_req (
@@ -319,22 +324,35 @@ module kr_axi_mgr
         .o_data (req_head[c])
     );
 
-    kr_fifo #(
+    assign o_wdata_ready[c] = (buf_count_r[c] != RAM_COUNT_W'(WR_BUF_BEATS));
+    assign buf_push[c]      = i_wdata_valid[c] && o_wdata_ready[c];
+
+    kr_ram_1r1w #(
         .DEPTH(WR_BUF_BEATS),
         .WIDTH(WBEAT_W)
     ) u_data (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(i_wdata_valid[c]),
-        .o_ready(o_wdata_ready[c]),
-        .i_data ({i_wdata[c].strb, i_wdata[c].data}),
-        .o_valid(buf_valid[c]),
-        .i_ready(buf_pop[c]),
-        .o_data (buf_head[c]),
-        .o_count(count)
+        .i_clk    (i_clk),
+        .i_wr_en  (buf_push[c]),
+        .i_wr_addr(buf_wr_r[c]),
+        .i_wr_data({i_wdata[c].strb, i_wdata[c].data}),
+        .i_rd_en  (buf_fetch[c]),
+        .i_rd_addr(buf_rd_r[c]),
+        .o_rd_data(buf_rd_data[c])
     );
+  end
 
-    assign buf_count[c] = {1'b0, count};
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      buf_wr_r    <= '0;
+      buf_rd_r    <= '0;
+      buf_count_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_WR; c++) begin
+        if (buf_push[c]) buf_wr_r[c] <= buf_wr_r[c] + 1'b1;
+        if (buf_fetch[c]) buf_rd_r[c] <= buf_rd_r[c] + 1'b1;
+        buf_count_r[c] <= buf_count_r[c] + RAM_COUNT_W'(buf_push[c]) - RAM_COUNT_W'(buf_fetch[c]);
+      end
+    end
   end
 
   // ==========================================================================
@@ -350,8 +368,6 @@ module kr_axi_mgr
   logic                   awvalid_r;
   logic [ AXI_ADDR_W-1:0] awaddr_r;
   logic [BURST_LEN_W-1:0] awlen_r;
-  logic                   wburst_push;
-  logic [   CLIENT_W-1:0] aw_client_r;
   logic                   wburst_pop;
   logic                   resp_pop;
 
@@ -361,7 +377,7 @@ module kr_axi_mgr
     for (int c = 0; c < NUM_WR; c++) begin
       logic [BUF_COUNT_W-1:0] unclaimed;
       logic                   slot_free;
-      unclaimed = buf_count[c] - pending_r[c];
+      unclaimed = BUF_COUNT_W'(buf_count_r[c]) - pending_r[c];
       slot_free = (c == 0) ? (wr_out_r < WOUT_W'(WR_MAX)) :
                   (wr_out_r < WOUT_W'(i_acquiring ? WR_MAX - WR_RESERVED : WR_MAX));
       wr_eligible[c] = req_valid[c] && slot_free && (unclaimed > BUF_COUNT_W'(req_head[c].len));
@@ -393,10 +409,6 @@ module kr_axi_mgr
     req_pop[wr_pick] = wr_grant;
   end
 
-  // Data of a burst follows its address handshake, so the write data channel
-  // never leads the address channel.
-  assign wburst_push = awvalid_r && i_axi_awready;
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       awvalid_r <= 1'b0;
@@ -417,9 +429,8 @@ module kr_axi_mgr
 
   always_ff @(posedge i_clk) begin
     if (wr_grant) begin
-      awaddr_r    <= req_head[wr_pick].addr;
-      awlen_r     <= req_head[wr_pick].len;
-      aw_client_r <= wr_pick;
+      awaddr_r <= req_head[wr_pick].addr;
+      awlen_r  <= req_head[wr_pick].len;
     end
   end
 
@@ -431,53 +442,118 @@ module kr_axi_mgr
   // Write data
   // ==========================================================================
 
+  // Bursts enter the queue at their grant, so that their first beats can be
+  // read ahead while the address is presented. The newest entry is held back
+  // from the data channel while its address is still presented.
   logic [   CLIENT_W-1:0] wburst_client_r[WR_MAX];
   logic [BURST_LEN_W-1:0] wburst_len_r   [WR_MAX];
   logic [QUEUE_PTR_W-1:0] wburst_wr_r;
   logic [QUEUE_PTR_W-1:0] wburst_rd_r;
+  logic [QUEUE_PTR_W-1:0] wburst_queued;
   logic                   wburst_valid;
-  logic [   CLIENT_W-1:0] w_client;
+  logic                   w_open;
   logic [BURST_LEN_W-1:0] w_beat_r;
   logic                   w_fire;
 
-  assign wburst_valid = (wburst_wr_r != wburst_rd_r);
-  assign w_client     = wburst_client_r[wburst_rd_r[QUEUE_PTR_W-2:0]];
+  assign wburst_queued = wburst_wr_r - wburst_rd_r;
+  assign wburst_valid  = (wburst_queued != '0);
+  assign w_open        = wburst_valid && !(awvalid_r && (wburst_queued == QUEUE_PTR_W'(1)));
 
-  assign o_axi_wvalid = wburst_valid && buf_valid[w_client];
-  assign o_axi_wdata  = buf_head[w_client][AXI_DATA_W-1:0];
-  assign o_axi_wstrb  = buf_head[w_client][WBEAT_W-1:AXI_DATA_W];
+  always_ff @(posedge i_clk) begin
+    if (wr_grant) begin
+      wburst_client_r[wburst_wr_r[QUEUE_PTR_W-2:0]] <= wr_pick;
+      wburst_len_r[wburst_wr_r[QUEUE_PTR_W-2:0]]    <= req_head[wr_pick].len;
+    end
+  end
+
+  // Shared read stage
+  logic [QUEUE_PTR_W-1:0] fetch_rd_r;
+  logic [BURST_LEN_W-1:0] fetch_beat_r;
+  logic [   CLIENT_W-1:0] fetch_client;
+  logic                   fetch_last;
+  logic                   fetch;
+  logic                   fetch_r;
+  logic [   CLIENT_W-1:0] fetch_client_r;
+  logic [    WBEAT_W-1:0] fetch_data;
+  logic                   out_valid_r;
+  logic [    WBEAT_W-1:0] out_data_r;
+  logic                   spare_valid_r;
+  logic [    WBEAT_W-1:0] spare_data_r;
+  logic [            1:0] held_nxt;
+
+  assign fetch_client = wburst_client_r[fetch_rd_r[QUEUE_PTR_W-2:0]];
+  assign fetch_last   = (fetch_beat_r == wburst_len_r[fetch_rd_r[QUEUE_PTR_W-2:0]]);
+  assign held_nxt     = 2'(out_valid_r) + 2'(spare_valid_r) + 2'(fetch_r) - 2'(w_fire);
+  assign fetch        = (fetch_rd_r != wburst_wr_r) && (held_nxt < 2'd2);
+  assign fetch_data   = buf_rd_data[fetch_client_r];
+
+  always_comb begin
+    buf_fetch = '0;
+    buf_fetch[fetch_client] = fetch;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetch_rd_r    <= '0;
+      fetch_beat_r  <= '0;
+      fetch_r       <= 1'b0;
+      out_valid_r   <= 1'b0;
+      spare_valid_r <= 1'b0;
+    end else begin
+      if (fetch) begin
+        fetch_beat_r <= fetch_last ? '0 : fetch_beat_r + 1'b1;
+        if (fetch_last) fetch_rd_r <= fetch_rd_r + 1'b1;
+      end
+      fetch_r <= fetch;
+
+      // Output register refill order: spare, then returning read
+      if (!out_valid_r || w_fire) begin
+        if (spare_valid_r) begin
+          out_valid_r   <= 1'b1;
+          spare_valid_r <= fetch_r;
+        end else begin
+          out_valid_r <= fetch_r;
+        end
+      end else if (fetch_r) begin
+        spare_valid_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    fetch_client_r <= fetch_client;
+    if (!out_valid_r || w_fire) begin
+      out_data_r <= spare_valid_r ? spare_data_r : fetch_data;
+      if (spare_valid_r && fetch_r) spare_data_r <= fetch_data;
+    end else if (fetch_r) begin
+      spare_data_r <= fetch_data;
+    end
+  end
+
+  // Data channel
+  assign o_axi_wvalid = w_open && out_valid_r;
+  assign o_axi_wdata  = out_data_r[AXI_DATA_W-1:0];
+  assign o_axi_wstrb  = out_data_r[WBEAT_W-1:AXI_DATA_W];
   assign o_axi_wlast  = (w_beat_r == wburst_len_r[wburst_rd_r[QUEUE_PTR_W-2:0]]);
   assign w_fire       = o_axi_wvalid && i_axi_wready;
   assign wburst_pop   = w_fire && o_axi_wlast;
-
-  always_comb begin
-    buf_pop = '0;
-    buf_pop[w_client] = w_fire;
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wburst_wr_r <= '0;
       wburst_rd_r <= '0;
-      w_beat_r <= '0;
-      pending_r <= '0;
+      w_beat_r    <= '0;
+      pending_r   <= '0;
     end else begin
-      if (wburst_push) wburst_wr_r <= wburst_wr_r + 1'b1;
+      if (wr_grant) wburst_wr_r <= wburst_wr_r + 1'b1;
       if (wburst_pop) wburst_rd_r <= wburst_rd_r + 1'b1;
       if (w_fire) w_beat_r <= o_axi_wlast ? '0 : w_beat_r + 1'b1;
       for (int c = 0; c < NUM_WR; c++) begin
         pending_r[c] <= pending_r[c] +
                         ((wr_grant && int'(wr_pick) == c) ?
                          BUF_COUNT_W'(req_head[c].len) + 1'b1 : '0) -
-                        BUF_COUNT_W'(w_fire && int'(w_client) == c);
+                        BUF_COUNT_W'(buf_fetch[c]);
       end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (wburst_push) begin
-      wburst_client_r[wburst_wr_r[QUEUE_PTR_W-2:0]] <= aw_client_r;
-      wburst_len_r[wburst_wr_r[QUEUE_PTR_W-2:0]]    <= awlen_r;
     end
   end
 
@@ -635,6 +711,17 @@ module kr_axi_mgr
                    i_axi_bvalid |-> resp_wr_r != resp_rd_r && i_axi_bid == '0);
   a_r_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_axi_rvalid |=> rbeat_valid_r);
+  a_fetch_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   fetch |-> buf_count_r[fetch_client] != '0);
+  a_fetch_behind_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   QUEUE_PTR_W'(fetch_rd_r - wburst_rd_r) <= wburst_queued);
+  for (genvar c = 0; c < NUM_WR; c++) begin : g_claim_check
+    a_claimed_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     pending_r[c] <= BUF_COUNT_W'(buf_count_r[c]));
+  end
   a_no_address_on_stop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_stop |-> !rd_grant && !wr_grant);
   a_ctx_count_range :
