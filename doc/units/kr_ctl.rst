@@ -315,13 +315,22 @@ each ID are written to a register file at the grant and read back one cycle
 after each beat for the error report. The context is also kept in flops,
 because the release count reads it in the same cycle as the error report. Beats are stored by ID and delivered
 to each client in its request order, one beat per cycle over all clients,
-through an eight-beat output buffer per client. The reorder RAM, the output
+through an eight-beat output buffer per client. The room left in each output
+buffer is kept as a registered flag, counted from the beats launched to the
+client and the beats it has taken, because the buffer's own count arrives too
+late for the delivery pick. The reorder RAM, the output
 buffers and the write data buffers are register files. An ID
 is freed when its last beat is delivered. Write data follows the order of the
 write addresses, and the first beat of a burst is sent no earlier than the
 cycle after its address handshake. Write responses return to the clients
 in address order. A burst with an error response still delivers all its beats,
 each with err set, and a write error response still reaches its client.
+
+The four write data buffers share one read stage (an output register and a
+spare). A burst enters the write data queue at its grant, and its beats are
+read from its client's buffer in queue order, so the first beats are read
+while the address is presented. Only beats of granted bursts are read, and a
+beat leaves its client's 32-beat buffer when it is read.
 
 CTRL.STOP holds back every new read and write address. A presented address
 stays until accepted, and the data of every issued write burst is sent.
@@ -343,6 +352,11 @@ ctl_axi_bw      One client on 32 slots, 16-beat reads, 533-cycle latency plus Pa
                 0 to 64 cycles of random delay, so data returns out of order. 13.89
                 The sustained read bandwidth is measured over 20,000 cycles   GB/s
                 against 12.8 GB/s.
+ctl_axi_wbw     Two write clients with 16-beat bursts, no gaps in their       Pass,
+                data and a 120-cycle write response latency, so the write     17.06
+                data channel is the limit. The sustained write bandwidth is   GB/s
+                measured over 20,000 cycles against 12.8 GB/s, and the
+                written data is checked in memory.
 ctl_axi_order   Three read clients and four write clients with random burst   Pass
                 lengths, interleaved out-of-order read return, random
                 back-pressure on every channel, SLVERR and DECERR on chosen
@@ -401,20 +415,19 @@ synthesis and before placement, with only data pins timed.
 ==================== ===================================================
 Figure               Result
 ==================== ===================================================
-Cells                64,597, of them 67 register-file macros
-Flip-flops           11,726
-Area                 19,298 um^2, of it 10,419 um^2 in macros
-Setup WNS, WC corner +200.2 ps (reorder buffer output count to ID release)
+Cells                55,364, of them 67 register-file macros
+Flip-flops           10,017
+Area                 18,096 um^2, of it 10,419 um^2 in macros
+Setup WNS, WC corner +459.6 ps (reorder buffer head ready to ID beat count)
 Setup WNS, BC corner +946.1 ps
 Hold WNS, BC corner  -5.2 ps (input port to write-buffer macro)
 ==================== ===================================================
 
 The hold figure is a pre-placement estimate on an input path. Placement and
-layout were not run. The unit is above the about 60,000 cells of one layout
-run on the build machine. ``kr_axi_mgr`` with its reorder buffer, write data
-FIFOs and all register files had 35,761 cells in a hierarchical run
-(``SYNTH_HIERARCHICAL=1``), and the rest of the unit 30,880, so it can be
-laid out as two pieces split at the manager's port.
+layout were not run. Because kr_cube lost 351 ps of setup slack between
+synthesis and routed extraction, the WC setup slack after synthesis is kept at
++351 ps or more. The unit is below the about 60,000 cells of one layout
+run on the build machine.
 
 9 Area
 ======
@@ -532,32 +545,33 @@ behavioural branch of the RAM wrapper. The flat netlist passes ``ctl_ring``
 output known (``make gls UNIT=kr_ctl`` with ``NETLIST`` set to the flat
 netlist).
 
-9.4 Pieces for Layout
----------------------
+9.4 Timing and Shared Write Stage
+---------------------------------
 
-At 64,597 cells the unit is above the about 60,000 cells of one layout run
-on the build machine. It splits at the port of ``kr_axi_mgr`` into the two
-pieces below, counted in the hierarchical run of the command of section 9.1
-after the change (66,641 cells, +455.5 ps).
+Two later changes gave the unit its margin and brought it under one layout
+run. The room of each reorder-buffer output buffer is kept as a registered
+flag, set from a count of the beats launched to its client and the beats the
+client has taken, so delivery eligibility no longer runs through the buffer
+count. The four write data FIFOs are replaced by four register files with
+their own pointers and one shared output register and spare, read ahead in
+write-queue order. The flat runs of ``make synth UNIT=kr_ctl
+FILELIST=rtl/ctl/kr_ctl.f`` are compared below.
 
-========================================= ====== =========== ====== ======
-Piece                                     Cells  Area (um2)  Flops  Macros
-========================================= ====== =========== ====== ======
-``kr_axi_mgr`` with ``kr_axi_rob``, the   35,761 14,553      6,672  67
-write data FIFOs and all register files
-Registers, ring, scheduler, point-cloud   30,880 4,387       5,784  0
-writer and wiring
-========================================= ====== =========== ====== ======
+=============================== ========= ============ ============
+Figure                          Section 9 Room flag    Shared stage
+=============================== ========= ============ ============
+Cells                           64,597    63,243       55,364
+Register-file macros            67        67           67
+Flops                           11,726    11,741       10,017
+Area (um2)                      19,298    19,220       18,096
+Setup WNS, slow corner (ps)     +200.2    +438.4       +459.6
+Setup WNS, fast corner (ps)     +946.1    +956.8       +946.1
+Hold WNS, fast corner (ps)      -5.2      -5.2         -5.2
+=============================== ========= ============ ============
 
-Neither piece has been laid out. The manager hardened as a macro would need
-a config of its own, and the second piece would read its abstract. Single
-module counts vary by up to 14 % between hierarchical runs of the same RTL
-(``kr_ctl_sched`` gave 16,553 and 14,538 cells).
-
-The four write data FIFOs each keep an output register and a spare of 288
-bits in flops, 2,304 flops and about 9,700 cells in all, although the write
-data channel reads one client at a time. One shared read stage behind the
-four write data RAMs is estimated to remove about 7,000 cells, which would
-bring the unit under 60,000 cells. It has not been built. The response table
-(16 entries of 44 bits) is read in the cycle of each response and stays in
-flops.
+The worst path now runs from ``head_ready_r`` of the read reorder buffer
+through the delivery pick to the ``arrived_r`` clear of the picked ID, over
+one unbuffered net of fanout 23 (661 ps before placement). The write
+throughput with two clients sending full bursts is measured by
+``ctl_axi_wbw`` at 17.06 GB/s, one beat per cycle. The unit has not been laid
+out.
