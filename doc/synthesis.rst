@@ -248,7 +248,7 @@ kr_afft    96,758  101    39,740     27,609           122.9    0      1039.8   -
 kr_cov     48,694  4      7,577      983              386.7    0      1071.7   -2.3
 kr_jac     332,604 8      50,165     2,247            703.3    0      1283.0   12.4
 kr_music   52,919  130    43,195     36,517           484.1    0      1023.0   1.1
-kr_ctl     64,597  67     19,298     10,419           200.2    0      946.1    -5.2
+kr_ctl     55,364  67     18,096     10,419           459.6    0      946.1    -5.2
 ========== ======= ====== ========== ================ ======== ====== ======== ====
 
 ========== =========================================================================================
@@ -322,9 +322,9 @@ Every unit meets setup at the sizes of sections 6 and 6.1. ``kr_cube`` lost
 351 ps of setup slack at the slow corner between synthesis and its routed,
 extracted layout (section 9), so a unit that has not been laid out needs at
 least +351 ps at the slow corner after synthesis before its layout can be
-expected to meet setup. ``kr_cfar``, ``kr_cov``, ``kr_jac`` and ``kr_music``
-have that margin, and ``kr_ingress``, ``kr_rfft``, ``kr_dfft``, ``kr_snap``,
-``kr_afft`` and ``kr_ctl`` do not. The worst slow-corner paths recorded by
+expected to meet setup. ``kr_cfar``, ``kr_cov``, ``kr_jac``, ``kr_music`` and ``kr_ctl``
+have that margin, and ``kr_ingress``, ``kr_rfft``, ``kr_dfft``, ``kr_snap``
+and ``kr_afft`` do not. The worst slow-corner paths recorded by
 the runs are listed below.
 
 ========== ========================================================================================================
@@ -341,8 +341,8 @@ kr_cfar    Doppler guard size through the guard tap and rank compares (kr_cfar D
 kr_afft    18x18 multiply of ``kr_cmul`` in the span-64 azimuth stage, from ``twiddle_im_r`` to ``prod_ii_r``
 kr_cov     18x10 partial product of a multiply-accumulate unit, from ``a_re_r`` to ``part_re_lo_r``
 kr_music   Operand register of a projection unit into its partial products
-kr_ctl     Valid flag of a reorder buffer client output buffer through the delivery eligibility and the
-           round-robin pick to the free flags of the read IDs, mostly one inverter driving 28 loads
+kr_ctl     ``head_ready_r`` of the read reorder buffer through the delivery pick to the ``arrived_r`` clear of
+           the picked ID, over one unbuffered net of fanout 23 (661 ps)
 ========== ========================================================================================================
 
 None of the timing measures of the RTL changes the arithmetic. ``kr_cov`` and
@@ -356,8 +356,9 @@ beside the index halving and registers it before the multiply. ``kr_snap``
 registers its grid read data before the add and its neighbour RAM write port
 (48 macros of load), with the writes in between forwarded. ``kr_ctl`` holds
 the head of the read reorder buffer in registers, prepares both outcomes of
-a delivery before the round-robin pick and steps the beat count of each read
-ID on a decoded enable. The release decision of the ``kr_ingress`` blanking
+a delivery before the round-robin pick, keeps the room of each output buffer
+as a registered flag and steps the beat count of each read ID on a decoded
+enable. The release decision of the ``kr_ingress`` blanking
 delay line is formed a cycle ahead and registered, which is exact because
 the taper is loaded only at a frame start, when the delay line is empty, and
 an assertion checks it against the combinational decision in every cycle.
@@ -448,6 +449,34 @@ and exports its abstract views, and the top then places it as a macro::
 Neither run has been made, so the abstract generation and the macro import
 are untested.
 
+9.3 kr_snap
+-----------
+
+``kr_snap`` (47,800 cells, 60 macros) has been tried twice and has no routed
+result. The first run used the settings of section 2, and the second the
+command below, which lowers the utilisation and widens the macro halos::
+
+    make pnr UNIT=kr_snap FILELIST=rtl/snap/kr_snap_unit.f CORE_UTILIZATION=30 MACRO_PLACE_HALO="6 6"
+
+The runs are listed below with the worst setup slack at the slow corner,
+estimated after clock tree synthesis (CTS) and global routing (GR).
+
+====== =============== ====== ====== ========================================================
+Run    Floorplan       CTS    GR     Outcome
+====== =============== ====== ====== ========================================================
+First  241.4 um, 40 %, +2.4   \-     Global routing kept 4,513, 3,098 and 2,463 overflowing
+       2 um halos                    gcells after 5, 10 and 15 extra iterations, in the
+                                     channels beside the grid RAM banks, and was stopped
+Second 278.1 um, 30 %, +0.8   +6.7   No overflow and 862,739 um of wire. Detailed routing on
+       6 um halos                    four threads was killed by the out-of-memory killer at
+                                     20 GB in its first iteration, and a rerun on two
+                                     threads could not finish within the session
+====== =============== ====== ====== ========================================================
+
+The worst path after clock tree synthesis runs from ``u_chan.token_r``
+through the calibration multiply of ``kr_cmul`` into ``prod_ri_r``, a whole
+18x18 multiply in one stage, which also limits ``kr_afft`` (section 7).
+
 10 Gate-Level Simulation
 ========================
 
@@ -497,7 +526,8 @@ kr_cov       48,694  cov_random     Pass                                        
 kr_cfar      51,664  cfar_ca        Pass, 207 entries in 40,081 cycles, +345.4 ps after synthesis     1.2 GB Pass
 kr_music     52,919  music_random   Pass, 48 results, at most 5,651 cycles per result                 \-     Pass
 kr_ingress   63,679  ingress_normal Pass, 2 frames, 458,752 samples per lane                          1.3 GB Pass
-kr_ctl       64,597  ctl_ring       Pass, 19 frame results in 6,238 cycles                            \-     Pass
+kr_ctl       64,597  ctl_ring       Pass, 19 frame results in 6,238 cycles, before the shared write   \-     Pass
+                                    stage (section 7)
 kr_afft      96,758  afft_scene     Pass                                                              \-     Pass
 kr_rfft      295,629 rfft_frames    Pass, 3,456 words of 5 frames exact, Nr 128 and 512               3.9 GB Pass
 kr_dfft      500,004 dfft_flush     Stopped in the Verilator build                                    4.7 GB Pass
@@ -518,10 +548,11 @@ gls_test`` took 3 to 22 minutes. The memory of the ``kr_cov``, ``kr_music``,
 
 The results above do not cover the following, which were not run.
 
-* Layout of any unit but ``kr_cube``. ``kr_snap``, ``kr_cov``, ``kr_music``
-  and ``kr_cfar`` (47,800 to 57,236 cells) are below the about 60,000 cells
-  of one layout run here, and the others are above it. The pieces of
-  ``kr_rfft``, ``kr_afft`` and ``kr_ctl`` that fit one run (section 8) and
+* Layout of any unit but ``kr_cube``, and detailed routing of ``kr_snap``
+  (section 9.3). ``kr_snap``, ``kr_cov``, ``kr_music``,
+  ``kr_ctl`` and ``kr_cfar`` (47,800 to 57,236 cells) are below the about
+  60,000 cells of one layout run here, and the others are above it. The
+  pieces of ``kr_rfft`` and ``kr_afft`` that fit one run (section 8) and
   both runs of the hierarchical ``kr_jac`` flow (section 9.2) have not been
   laid out. An earlier layout of the PE, with its position as parameters,
   was lost in detailed routing when the build machine's disk filled.

@@ -358,22 +358,13 @@ million cycles with its rate. The build takes 518 s of wall time and 299 s of
 CPU.
 
 The RTL takes nearly all of the simulation time. A ``perf record`` profile
-(cpu-clock at 499 Hz) of the running ``top_full_frame`` gave 92.2 % of the
-samples to the always blocks of the RTL and testbench, of which at most 4.5 %
-to the function holding the memory model and 6.0 % to the one holding the
-stream source, 3.3 % to assertion sampling and 1.5 % to the timing scheduler.
-The testbench was therefore left as it is. The rates measured on
-``full_ingress_short`` on eight cores shared with a layout run and other work
-(load average 11 to 18) are given below.
-
-=================== ========== ========== ===========
-Build               Per wall s Per CPU s  Core share
-=================== ========== ========== ===========
-1 thread, ``-O1``   8,095      17,174     47 %
-1 thread, ``-O2``   11,755     19,391     61 %
-2 threads, ``-O2``  2,061      2,684      77 %
-4 threads, ``-O2``  1,826      720        254 %
-=================== ========== ========== ===========
+of the running ``top_full_frame`` gave 92.2 % of the samples to the always
+blocks of the RTL and testbench, at most 6.0 % of them to the function
+holding the stream source and 4.5 % to the one holding the memory model, and
+3.3 % to assertion sampling, so the testbench was left as it is. On eight
+loaded cores the single-thread build ran 11,755 cycles per second of wall
+time at ``-O2`` against 8,095 at ``-O1``, and two and four threads ran four to
+six times slower, so one thread is used.
 
 A frame above 2^25 cube samples, such as that of ``top_full_frame``
 (201,326,592), is generated and modelled in blocks, with the noise drawn in
@@ -433,17 +424,13 @@ Every Verilator testbench is built by ``dv/build_tb.sh`` once per testbench,
 file list and option set into ``build/sim`` under a file lock, and skipped when
 no source has changed, so the tests of one testbench, which choose their case
 by plusargs, share one model. ``top_build`` builds the top-level model for
-every other top-level test. ``tb_ctl`` is built once per test define, because
-one model for its five tests built as slowly as the five and its formal twins
-five times as slowly. Per-cycle code is compiled at ``-O1`` for the testbenches
-listed in ``dv/build_tb.sh`` and at ``-O0`` for the rest, and run-once code
-(about half) at ``-O0``. The Verilator runtime is compiled once per option set
-into ``build/sim/runtime_*``, which saves about 25 s of CPU per build. Models
-carry line, branch and user coverage points (``--coverage-line
+every other top-level test, and ``tb_ctl`` is built once per test define.
+Per-cycle code is compiled at ``-O1`` for the testbenches listed in
+``dv/build_tb.sh`` and at ``-O0`` for the rest, and run-once code at ``-O0``.
+Models carry line, branch and user coverage points (``--coverage-line
 --coverage-user``, no toggle coverage), and each simulation writes its own
-database into ``build/coverage/dat``, emptied at the start of a run, so pass or
-fail and coverage come from the same runs. Mutant copies set ``KR_COVERAGE=0``
-and write no coverage data.
+database into ``build/coverage/dat``, so pass or fail and coverage come from
+the same runs. Mutant copies set ``KR_COVERAGE=0`` and write no coverage data.
 
 7.3 Cover points
 ----------------
