@@ -476,11 +476,11 @@ c_ctl_err_clear_capture      tb_ctl        ERR_STATUS capture in the edge of a V
 c_ctl_err_two_classes        tb_kr_rsp     Errors of two classes in one edge                         top_err_clear
 c_ctl_discard_clear_count    tb_ctl        DISCARD_COUNT write and a discard in one edge             ctl_regs
 c_ctl_discard_read_count     tb_ctl        DISCARD_COUNT read, discard in its setup cycle            ctl_regs
-c_ctl_tail_step_in_setup     tb_ctl        RING_TAIL write, RING_HEAD step ending its setup          ctl_regs
-c_ctl_tail_step_in_access    tb_ctl        RING_TAIL write, RING_HEAD step ending its access         ctl_regs
+c_ctl_tail_step_in_setup     tb_ctl        RING_TAIL write, RING_HEAD step ending its setup          ctl_regs, top_ring_sweep
+c_ctl_tail_step_in_access    tb_ctl        RING_TAIL write, RING_HEAD step ending its access         ctl_regs, top_ring_sweep
 c_ctl_enable_clear_at_fetch  tb_ctl        ENABLE cleared in the edge of a fetch start               ctl_regs
-c_ctl_shadow_write_at_start  tb_ctl        Shadow write in a frame-start edge                        ctl_regs
-c_ctl_commit_at_start        tb_ctl        SHADOW_COMMIT write in a frame-start edge                 ctl_regs
+c_ctl_shadow_write_at_start  tb_ctl        Shadow write in a frame-start edge                        ctl_regs, top_shadow_sweep
+c_ctl_commit_at_start        tb_ctl        SHADOW_COMMIT write in a frame-start edge                 ctl_regs, top_shadow_sweep
 c_ctl_ram_store_at_arm       tb_ctl        RAM_DATA store in the arm cycle of a latching frame       ctl_regs
 ============================ ============= ========================================================= =======================
 
