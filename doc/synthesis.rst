@@ -30,22 +30,14 @@ and detailed routing::
     make pnr UNIT=kr_cube FILELIST=rtl/cube/kr_cube.f NUM_CORES=3
 
 It uses the same ``syn/config.mk`` and ``syn/constraint.sdc`` as synthesis,
-with NUM_CORES threads, and writes to ``$(BUILD)/pnr/<unit>``, so a synthesis
-run never clears a layout. It ends with ``make pnr_check``, which can be run
-again on a finished layout. That target extracts the routed parasitics, times
-both corners, writes ``kr_pnr_summary.rpt``, ``kr_pnr_paths_<corner>.rpt`` and
-the netlist ``kr_pnr.v``, and prints the cells, macros, areas, utilisation,
-worst and total negative slack per corner and DRC count. ``syn/pnr_check.py``
-then fails the run on a signal net of more than one pin without wire, on a
-detailed-router DRC violation (counted in the router log and in
-``5_route_drc.rpt``, which must agree), on negative setup or hold slack or a
-missing timing at either corner, and on a missing report or log, a summary line
-that does not parse or a slack that is not a number.
-
-The set-up lies in ``syn``: ``synth.mk``, ``pnr.mk`` and ``gls.mk`` (the make
-steps), ``config.mk`` (settings, RAM macros, corners), ``constraint.sdc``,
-``rom_map.tcl`` (constant tables to logic), ``report.tcl`` and
-``pnr_report.tcl`` (reports after synthesis and layout) and ``pnr_check.py``.
+with NUM_CORES threads, writes to ``$(BUILD)/pnr/<unit>`` and ends with
+``make pnr_check``. That target extracts the routed parasitics, times both
+corners, writes ``kr_pnr_summary.rpt``, ``kr_pnr_paths_<corner>.rpt`` and the
+netlist ``kr_pnr.v``, and ``syn/pnr_check.py`` then fails the run on an
+unrouted signal net, a detailed-router DRC violation (counted in the router
+log and in ``5_route_drc.rpt``, which must agree), negative setup or hold
+slack at either corner, or a missing report, an unparsed line or a slack that
+is not a number. The scripts lie in ``syn``.
 
 2 Settings
 ==========
@@ -269,11 +261,10 @@ kr_ctl     ``make synth UNIT=kr_ctl FILELIST=rtl/ctl/kr_ctl.f``
 
 ``kr_cfar`` at ND_MAX 64 is given in kr_cfar Detection Unit, section 8. A
 ``kr_dfft`` run takes about 25 to 50 minutes of wall time on the shared
-machine, with a largest process of 2.3 GB. The hold violations of a few
-picoseconds at the fast corner are all flop outputs or inputs wired straight
-to a macro pin, where the macro's 50 ps hold time exceeds the path delay.
-Hold buffering after clock tree synthesis is expected to remove them, and
-they need no RTL change.
+machine, with a largest process of 2.3 GB. The few-picosecond hold
+violations at the fast corner are flops or inputs wired straight to a macro
+pin with a 50 ps hold time, which hold buffering after clock tree synthesis
+removes (section 9.1).
 
 6.1 Full Size
 -------------
@@ -290,30 +281,19 @@ kr_ingress 64,805  70     30,159     21,348           125.5    0      972.1    0
 kr_dfft    464,059 204    269,226    208,071          40.0     0      1009.9   -2.3 ND_MAX 512
 ========== ======= ====== ========== ================ ======== ====== ======== ==== ===========
 
-The memory and time of the ``kr_rfft`` and ``kr_dfft`` runs, and of an earlier
-``kr_ingress`` run at full size, are listed below, at a load average of 20 to
-40 on eight cores. The Yosys peak is logged by the flow, and the largest
-process is the maximum resident set of any process of the run.
-
-========== =============== ======================= ==================== ========= ========
-Unit       Yosys peak (MB) Per 100,000 cells (MB)  Largest process (MB) Wall time CPU time
-========== =============== ======================= ==================== ========= ========
-kr_rfft    1,423           405                     1,725                84 min    32 min
-kr_ingress 297             460                     561                  14 min    6 min
-kr_dfft    1,774           397                     2,134                44 min    37 min
-========== =============== ======================= ==================== ========= ========
+The ``kr_rfft`` and ``kr_dfft`` runs at full size peaked at 1.4 and 1.8 GB in
+Yosys (about 400 MB per 100,000 cells) and 1.7 and 2.3 GB in their largest
+process, and took 84 and 25 to 44 minutes of wall time on the shared machine.
 
 6.2 Whole Block
 ---------------
 
-``kr_rsp`` has not been synthesized. Its unit cell counts at full size, without
-glue logic, summed to 1,869,409 when ``kr_jac`` had 477,791 cells (before its
-PE banks were rebuilt) and ``kr_ingress`` 64,472, and the current counts lower
-the sum. At 397 to 460 MB per 100,000 cells, that needs 7.4 to 8.6 GB in the
-Yosys step and a largest process of about 9.5 GB, while at most 6 to 7 GB of
-the machine's 23 GB was free. The ``kr_rfft`` Yosys step took 30 minutes of
-CPU, four fifths in single-threaded ABC, so the block would take about three
-hours there and needs a machine with about 16 GB free.
+``kr_rsp`` has not been synthesized. Its unit cell counts of sections 6 and
+6.1 at full size, without glue logic, sum to about 1.6 million cells. At 397
+to 460 MB per 100,000 cells that needs 6.4 to 7.4 GB in the Yosys step, and
+the ``kr_rfft`` run spent four fifths of its CPU in single-threaded ABC, so
+the block would take about three hours there. It needs the build machine
+with no other large job.
 
 7 Timing Paths
 ==============
@@ -533,15 +513,10 @@ kr_rfft      295,629 rfft_frames    Pass, 3,456 words of 5 frames exact, Nr 128 
 kr_dfft      500,004 dfft_flush     Stopped in the Verilator build                                    4.7 GB Pass
 ============ ======= ============== ================================================================= ====== =====
 
-The routed ``kr_cube`` netlist is the ``kr_pnr.v`` of section 9, and the one
-after clock tree synthesis (``write_verilog`` without fill and tap cells) holds
-the tree and 1,046 hold buffers. The two earlier ``kr_cube`` netlists ran with
-a hand-written reset testbench and no cover points. The ``dfft_flush`` run of
-the ND_MAX 64 ``kr_dfft`` netlist (two frames at Nd 32 and 64) was stopped
-after 45 minutes with Verilator still elaborating at 4.7 GB. The reset runs
-with a recorded memory stayed under 3.1 GB and a minute each, and a ``make
-gls_test`` took 3 to 22 minutes. The memory of the ``kr_cov``, ``kr_music``,
-``kr_ctl`` and ``kr_afft`` runs was not recorded.
+The ``kr_cube`` netlist after clock tree synthesis holds the tree and 1,046
+hold buffers. The ``dfft_flush`` run of the ``kr_dfft`` netlist was stopped
+after 45 minutes with Verilator still elaborating at 4.7 GB. A ``make
+gls_test`` took 3 to 22 minutes and a reset run under a minute.
 
 11 Not Run
 ==========
