@@ -375,13 +375,11 @@ kr_ctl     kr_ctl Control Unit, section 9
 ========
 
 ``make pnr`` stops at once when the file system of BUILD has less than
-20 GB free (``KR_FREE_GB``). That holds one run of the size of ``kr_cube``,
-whose 12.4 GB memory peak bounds every database it writes, beside the other
-jobs writing to the same disk. After its
-check the run deletes its intermediate ``.odb``, ``.def``, ``.rtlil``,
-``.guide``, ``.mod`` and ``.gds`` files. It keeps ``5_route.odb``,
-``6_final.odb`` and ``6_final.gds``, the netlists, parasitics, abstract
-views, reports, logs and SDC files.
+20 GB free (``KR_FREE_GB``), about one run of the size of ``kr_cube`` beside
+other jobs. After its check the run deletes its intermediate ``.odb``,
+``.def``, ``.rtlil``, ``.guide``, ``.mod`` and ``.gds`` files and keeps
+``5_route.odb``, ``6_final.odb``, ``6_final.gds``, the netlists, parasitics,
+abstract views, reports, logs and SDC files.
 
 The units laid out by ``make pnr`` (section 1) are listed below with the slack
 in ps of the routed, extracted layout at both corners, and for comparison the
