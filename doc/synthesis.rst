@@ -42,10 +42,9 @@ is not a number. The scripts lie in ``syn``.
 2 Settings
 ==========
 
-The flow settings are given below. NUM_CORES is 2 because the build machine
-is shared. The layout settings are defaults that a make command can override
-(``CORE_UTILIZATION=30`` for a unit that does not route, for example). The
-flow defines ``SYNTHESIS``, so the assertions of each module are not read.
+The flow settings are given below. NUM_CORES is 2 on the shared build
+machine, and a make command can override the layout settings (section 9.3).
+The flow defines ``SYNTHESIS``, so the assertions are not read.
 
 ======================== ======================================================
 Setting                  Value
