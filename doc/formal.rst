@@ -240,14 +240,16 @@ f_queued            Lemma: every allocated ID sits in exactly one queue position
 f_heads             Lemma: each client queue holds at most 4 entries, and its head registers match the ID table.
 f_tracked           Lemma: the tracked request stays allocated with its length and count until its beats are in.
 f_round_robin       Lemma: the round-robin pointer names a client that exists.
-f_buffers           Lemma: each output buffer holds at most 2 beats with the one in flight, its pointers in step.
+f_buffers           Lemma: each output buffer holds at most 2 beats with the one in flight, its pointers in step,
+                    and its launched-beat count and room flag match those beats.
 f_account           Lemma: the beats owed to each client equal its launched beats plus its queued beats.
 f_position          Lemma: the tracked beat's delivery position matches the beats launched and queued ahead of
                     it, and its data and error flag are held until it is delivered.
 f_before            Lemma: the delivery clock waits for exactly the queued requests ahead that still owe beats.
 f_timing            Lemma: the delivery clock and the cycles since the last delivery stay within 8 cycles for
                     each beat ahead, counted from the stage of the oldest launched beat.
-f_write_queue       Lemma: the open W bursts are those of the data queue, with at most WR_MAX outstanding.
+f_write_queue       Lemma: the open W bursts are those of the data queue, less a newest burst whose address is
+                    still presented with its AWLEN and no beat sent, with at most WR_MAX outstanding.
 f_tracked_burst     Lemma: the tracked burst sits in the data queue at its position with its length.
 =================== =================================================================================================
 
