@@ -6,16 +6,15 @@ Karratha-RSP Formal Proofs
 ========
 
 The proofs cover the shadow and active tuning banks of ``kr_ctl`` with the
-frame contexts that capture them (Karratha-RSP Interface, section 3.3),
-exactly-once cube addressing in ``kr_cube`` (Karratha-RSP Interface, section
-6.2), and the AXI manager with its read reorder buffer (Karratha-RSP
-Interface, sections 2.4 and 5.6). They run in SymbiYosys on the unchanged RTL,
+frame contexts that capture them, exactly-once cube addressing in ``kr_cube``,
+and the AXI manager with its read reorder buffer (Karratha-RSP Interface,
+sections 3.3, 6.2, 2.4 and 5.6). They run in SymbiYosys on the unchanged RTL,
 read by the Yosys ``read_slang`` frontend with ``FORMAL`` and ``SYNTHESIS``
 defined, so the RTL's own simulation assertions are left out of the proof.
 
-Each property lives in a module that is bound into the RTL module it observes,
-so the proof and the simulation see the same internal signals (the AXI property
-modules read only ports and are instantiated by their harnesses). Every
+Each property lives in a module bound into the RTL module it observes, so the
+proof and the simulation see the same signals (the AXI property modules read
+only ports and are instantiated by their harnesses). Every
 property is written twice, as a clocked ``assert property`` of one expression
 for the proof and as concurrent SVA for the tests of section 6. The files lie
 in ``formal/ctl`` and ``formal/cube``, one set per module:
@@ -26,8 +25,8 @@ in ``formal/ctl`` and ``formal/cube``, one set per module:
 tests, ``make formal`` runs them in turn with logs in ``build/formal``, and
 ``make formal_full`` runs the slower proofs of section 5.2 outside CI. A run
 that returns anything but PASS fails its target, including on a counterexample,
-an engine error or the SymbiYosys timeout of 1,500 s, which is set well above
-the unloaded run times because CI runs the proofs beside the simulations.
+an engine error or the SymbiYosys timeout of 1,500 s (well above the unloaded
+run times, because CI runs the proofs beside the simulations).
 
 2 Shadow and active banks
 =========================
