@@ -8,9 +8,8 @@ Karratha-RSP Formal Proofs
 The proofs cover the shadow and active tuning banks of ``kr_ctl`` with the
 frame contexts that capture them, exactly-once cube addressing in ``kr_cube``,
 and the AXI manager with its read reorder buffer (Karratha-RSP Interface,
-sections 3.3, 6.2, 2.4 and 5.6). They run in SymbiYosys on the unchanged RTL,
-read by ``read_slang`` with ``FORMAL`` and ``SYNTHESIS`` defined, so the
-RTL's own simulation assertions are left out.
+sections 3.3, 6.2, 2.4 and 5.6). SymbiYosys reads the unchanged RTL with
+``FORMAL`` and ``SYNTHESIS`` defined, which leaves out its own assertions.
 
 Each property lives in a module bound into the RTL module it observes, so the
 proof and the simulation see the same signals (the AXI property modules read
