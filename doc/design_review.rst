@@ -153,13 +153,15 @@ whose test does not exist yet says so.
 ==========
 
 The table below names the tests that cover each finding and their state on
-the design. All tests named here are in ``make test``.
+the design of this release. The tests are in ``make test``, and the runs
+outside CI are named by their make target.
 
 ===== ============================================================ ==========================================
 No.   Test                                                         State
 ===== ============================================================ ==========================================
 R1    top_flush (idle stream after a frame, Nr 512 then 128 at     pass
-      the minimum gap), rfft_change, rfft_gap, dfft_flush
+      the minimum gap), rfft_change (Nr 2048 then 128 and back
+      on the unit), rfft_gap, dfft_flush
 R2    top_precision, model_precision_128, model_precision_512      pass, +0.0016 dB floor at the top level
 R3    top_record_limit (three-source refinements past              pass; make perf runs the full case,
       RECORD_LIMIT 7), top_overflow, ctl_ring, make perf           1,024 detections and 64 three-source
