@@ -10,8 +10,8 @@ Karratha-RSP Verification Model
 
 The reference model is the Python package ``kr_model`` in ``dv/model``. It
 needs NumPy only and is imported with ``PYTHONPATH=dv/model``. It is written
-from the interface specification, the microarchitecture document and the data
-path document, with one module and entry function per unit, so every unit
+from Karratha-RSP Interface, Karratha-RSP Microarchitecture and Karratha-RSP
+Data Path, with one module and entry function per unit, and every unit
 testbench takes its expected values from it. ``frame.run_frame`` chains the
 units and returns the expected memory image and status record of one frame. The
 model is bit-exact through ``kr_afft`` and its refinement requests. The records
@@ -38,16 +38,16 @@ it. The SDF core is checked against numpy.fft (within n LSB plus 2^-15 of the
 peak) and bit for bit against a per-sample loop, the angle FFT against
 numpy.fft (within L LSB for inputs up to 2^17), and the twiddle table by
 rotating its quarter wave by -j. The lane data path, blanking, Doppler pass,
-snapshot grid and CFAR are checked against per-sample, per-channel or
-per-cell loops, blanking also against the scene's burst times, and the grid
-phase of a target must step by its spatial frequency once the TDM-MIMO
-Doppler phase is removed. Power words are checked with Python integers of
-unlimited width, the CORDIC against complex rotation with its gain (below
-4 LSB), interpolation against the parabolic offset in floating point, and the
-cube layout against the interface address formula (every address exactly
-once). Frames are checked against scene truth and, on strong cells, the
-double-precision map, and refinement against the azimuths of coherent pairs
-and numpy.fft of each request row.
+snapshot grid and CFAR are checked against per-sample, per-channel or per-cell
+loops, blanking also against the scene's burst times, and the grid phase of a
+target must step by its spatial frequency once the TDM-MIMO Doppler phase is
+removed. Power words are checked with Python integers of unlimited width, the
+CORDIC against complex rotation with its gain (below 4 LSB), interpolation
+against the parabolic offset in floating point, and the cube layout against
+the interface address formula (every address exactly once). Frames are checked
+against scene truth and, on strong cells, the double-precision map, and
+refinement against the azimuths of coherent pairs and numpy.fft of each
+request row.
 
 1.3 Refinement path
 -------------------
@@ -57,12 +57,12 @@ refinement when REFINE_EN is set and fewer than REFINE_LIMIT detections were
 sent before it. Every other detection is written as its FFT point, with
 REFINE_REQUESTED and REFINE_SKIPPED set when it is marked. The model keeps the
 FFT points bit for bit, in detection order, and the beats of each request
-(``kr_afft`` data path, section 7): the M = min(32, Naz) elements of grid row
+(kr_afft Angle FFT Unit, section 7): the M = min(32, Naz) elements of grid row
 e0 for Doppler bin n, and those of bins n-1 and n+1 when DOP_AVG_EN is set.
-The expected sources come from the exact integer covariance of the ``kr_cov``
-data path in double precision, numpy.linalg.eigh in place of the solver, and
-the steps of the ``kr_music`` data path, with STEER from the frame's bank or
-else the ideal table. Because the solver is not exact, the model also gives
+The expected sources come from the exact integer covariance of kr_cov
+Covariance Unit in double precision, numpy.linalg.eigh in place of the solver,
+and the steps of kr_music MUSIC Unit, with STEER from the frame's bank or else
+the ideal table. Because the solver is not exact, the model also gives
 the source counts and minima that the bounds below allow.
 
 ==================== ============================================================================ =====================
@@ -78,13 +78,14 @@ Minimum              Sure when both steps exceed the error of their two points, 
 Azimuth              Refined AZIMUTH against the double-precision value of the same minimum       64 LSB modulo 2^16
 ==================== ============================================================================ =====================
 
-The first two figures are the accuracy limits of the solver (kr_jac data
-path, section 10.2), and the azimuth tolerance is that of the ``kr_refine``
-tests (kr_refine data path, section 8). They hold for the default JAC_CTRL
-only, and a frame with fewer iterations or sweeps is checked with
-``solver_bound`` clear, which drops the source count and azimuth checks.
-Refined records land in completion order, so such a frame has no expected
-point-cloud region, and ``frame.check_point_cloud`` checks it as follows.
+The first two figures are the accuracy limits of the solver (kr_jac Jacobi
+Eigen-Solver, section 10.2), and the azimuth tolerance is that of the
+``kr_refine`` tests (kr_refine Angle Refinement Path, section 8). They hold
+for the default JAC_CTRL only, and a frame with fewer iterations or sweeps is
+checked with ``solver_bound`` clear, which drops the source count and azimuth
+checks. Refined records land in completion order, so such a frame has no
+expected point-cloud region, and ``frame.check_point_cloud`` checks it as
+follows.
 
 * A record with REFINE_SKIPPED set, or REFINE_REQUESTED clear, equals one FFT
   point exactly, and these appear once each and in detection order.
@@ -174,7 +175,7 @@ and elevation cell t - 7 for TX slots 8 to 11. The CAL RAM map follows, with
 the inverse of each gain in Q1.14, channels past T or outside the grid
 disabled, and LOG2_NAZ and LOG2_NEL at the smallest grid that holds them.
 With REFINE_EN set the scene also loads STEER with the ideal table of the
-subarray length (``kr_music`` data path, section 3) and UCODE with the
+subarray length (kr_music MUSIC Unit, section 3) and UCODE with the
 default solver program from ``rtl/jac/ucode/jacobi.jas``.
 
 3 Files
@@ -223,11 +224,13 @@ with more than one frame, whose late chirp would start the next armed frame.
 3.2 Unit vectors
 ----------------
 
-Unit vectors are written by the command below into the testbench's build
-folder, and every unit except sdf gets ``descriptor.hex``, ``tuning.txt``,
-``rwin.hex``, ``dwin.hex``, ``cal.hex`` and the files in the table. ::
+Unit vectors are written into the testbench's build folder by the command
+below. ::
 
   PYTHONPATH=dv/model:dv/scene python3 -m kr_model.cli UNIT --seed N --out DIR
+
+Every unit except sdf gets ``descriptor.hex``, ``tuning.txt``, ``rwin.hex``,
+``dwin.hex`` and ``cal.hex``, and its own files are given below.
 
 ======= ================================ ==========================================================================
 Unit    Inputs                           Expected
@@ -267,7 +270,8 @@ noise cells, to catch a spur below the sidelobes) must each be within 1 dB of
 the double figure. The scenes are 4 LSB rms noise alone and a tone at -60, -40,
 -20 and -1 dBFS on it, with 12 TX slots and Hann windows. The figures of
 ``model_precision_128`` (Nr 128, Nd 32) and ``model_precision_512`` (Nr 512,
-Nd 64) are given below in dB, and both targets are met.
+Nd 64), both run by ``make test``, are given below in dB. Both targets are
+met.
 
 ========== ========== =========== ========== ========== =========== ==========
 Tone dBFS  128 floor  128 largest 128 peak   512 floor  512 largest 512 peak
@@ -282,8 +286,8 @@ none       +0.006     +0.004      +0.004     +0.006     +0.006      +0.006
 5 Self-checks
 =============
 
-The model's own tests run from ``dv/model/tests.txt``, and all pass.
-``model_fft`` and ``model_units`` make the checks of section 1.2,
+The model's own tests are the entries of ``dv/model/tests.txt``, run by
+``make test``. ``model_fft`` and ``model_units`` make the checks of section 1.2,
 ``model_layout`` checks the packing of descriptors, regions and records, and
 ``model_frame`` the scene targets, corner cases, input faults, CFG_ERROR and
 ECC counts. ``model_precision_128`` and ``_512`` measure section 4, and
@@ -294,8 +298,8 @@ checks the budget, request beats and azimuths of six refine scenes within
 1/128 cycle per element of the truth, and ``model_refine_rtl`` runs six (T 4
 and 8, Nd 64) through the kr_refine testbench at 30 % back-pressure, where the
 RTL gave the double-precision source count for all 12 requests and every
-azimuth within 0.5 LSB. ``model_top_blanking`` (interference, seed 1, T 2)
-and ``model_top_refine`` (refine, seed 2, T 4) use the top-level build.
+azimuth within 0.5 LSB. ``model_top_blanking`` (interference, seed 1, T 2) and
+``model_top_refine`` (refine, seed 2, T 4) use the top-level build.
 
 6 Top-level tests
 =================
@@ -314,38 +318,39 @@ sections 2 to 5.
 6.2 Test groups
 ---------------
 
-The directed tests give one test per feature or design review case. The control
-tests (``top_reg_access`` to ``top_stop``) land register accesses on the edge
-of the event they meet. ``top_random_1`` to ``top_random_8`` run one or two
-frames of random legal size and configuration, with random latency, stalls,
-read order and TVALID pauses, and by seed an SLVERR or a reset in mid-traffic.
-The memory-error tests (``top_mem_*``) put error responses on every read and
-write class, in overlapping frames, twice in a frame, on a failed frame's
-status write and under CTRL.STOP, and the edge scenes (``top_scene_*``) put
-input, targets, limits and tuning at their extremes. Every completed frame is
-compared region by region. A frame that fails on an error response is checked
-for its status code, frame ID and error address, and every later frame must
-complete.
+The directed tests give one test per feature or per finding of Karratha-RSP
+Plan Review. The control tests (``top_reg_access`` to ``top_stop``) land
+register accesses on the edge of the event they meet, the memory-error tests
+(``top_mem_*``) put error responses on every read and write class, and the
+edge scenes (``top_scene_*``) put input, targets, limits and tuning at their
+extremes. ``top_random_1`` to ``top_random_8`` run one or two frames of random
+legal size and configuration with random latency, stalls, read order and
+TVALID pauses, and by seed an SLVERR or a reset in mid-traffic. Every
+completed frame is compared region by region. A frame that fails on an error
+response is checked for its status code, frame ID and error address, and
+every later frame must complete.
 
 6.3 Results
 -----------
 
-The results of the random cases and of the runs outside CI are given below,
-and the directed tests in Karratha-RSP Top-Level Tests, section 3.
+The results of the random cases and of the runs outside CI are given below.
+The directed tests and their figures are given in Karratha-RSP Top-Level
+Tests, section 3.
 
-=================== ==========================================================================================
-Test or target      Result
-=================== ==========================================================================================
-top_random_1 to _8  8 of 8 pass, with three SLVERR cases, three resets, two refined frames (seeds 3 and 6) and
-                    a blanked frame (seed 2)
-make perf           Pass. Default frame with 1,024 detections and 64 three-source refinements: 4,446,482
-                    cycles from the last beat to frame done (0.707 per cube sample), RECORDS 1,024, DROPPED
-                    128, RECORD_OVERFLOW and the overflow interrupt set
-top_full_ingress    Pass (``make full``). No TREADY stall in the paced frame's 3,519,808 cycles of input beside
-                    the first frame's Doppler pass, both frames exact, 1,414 s of CPU, 25 min of wall time
-full_ingress_short  Pass. First frame Nr 128, paced frame from cycle 1.70 to 5.18 million with no stall
-top_full_frame      Not run to its end (section 6.4)
-=================== ==========================================================================================
+=================== ====================== ==================================================================
+Test                Run by                 Result
+=================== ====================== ==================================================================
+top_random_1 to _8  ``make test``          8 of 8 pass, with three SLVERR cases, three resets, two refined
+                                           frames (seeds 3 and 6) and a blanked frame (seed 2)
+Default frame       ``make perf``          Pass with 1,024 detections and 64 three-source refinements.
+                                           4,446,482 cycles from the last beat to frame done (0.707 per cube
+                                           sample), RECORDS 1,024, DROPPED 128, RECORD_OVERFLOW set
+top_full_ingress    ``make full``          Pass. No TREADY stall in the 3,519,808 input cycles of the paced
+                                           frame, both frames exact, 1,414 s of CPU, 25 min of wall time
+full_ingress_short  ``top_large.py``       Pass. First frame Nr 128, paced frame from cycle 1.70 to 5.18
+                    on the full build      million with no stall
+top_full_frame      ``make full``          @FRAME@
+=================== ====================== ==================================================================
 
 6.4 Full-size runs
 ------------------
@@ -353,52 +358,17 @@ top_full_frame      Not run to its end (section 6.4)
 ``make full`` builds ``tb_kr_rsp`` at NR_MAX 2048 and ND_MAX 512 in
 ``build/top/full`` without coverage, on one thread, at ``-O2`` with
 ``--x-assign fast``, ``--x-initial unique`` and assertions on, and runs
-``top_full_ingress`` and then ``top_full_frame``, logging a PROGRESS line every
-million cycles with its rate. The build takes 518 s of wall time and 299 s of
-CPU.
+``top_full_ingress`` and ``top_full_frame``, each logging a PROGRESS line with
+its rate every million cycles. The build takes 518 s of wall time and 299 s of
+CPU. On ``full_ingress_short``, with the eight cores of the machine loaded, it
+ran 11,755 cycles per second of wall time against 8,095 at ``-O1``, and two or
+four threads ran four to six times slower than one. In a ``perf record``
+profile of ``top_full_frame`` the always blocks of the RTL and testbench took
+92.2 % of the samples, of which at most 6.0 % fell in the stream source and
+4.5 % in the memory model, and assertion sampling took 3.3 %.
 
-The RTL takes nearly all of the simulation time. A ``perf record`` profile
-of the running ``top_full_frame`` gave 92.2 % of the samples to the always
-blocks of the RTL and testbench, at most 6.0 % of them to the function
-holding the stream source and 4.5 % to the one holding the memory model, and
-3.3 % to assertion sampling, so the testbench was left as it is. On eight
-loaded cores the single-thread build ran 11,755 cycles per second of wall
-time at ``-O2`` against 8,095 at ``-O1``, and two and four threads ran four to
-six times slower, so one thread is used.
-
-A frame above 2^25 cube samples, such as that of ``top_full_frame``
-(201,326,592), is generated and modelled in blocks, with the noise drawn in
-whole-frame order and the DC removal state carried across. On the ``make perf``
-frame the block path writes every case file with the same SHA-256 as the
-whole-frame path. The case is written once with ``--estimate`` (663 s of CPU,
-20.1 min of wall time, 5.48 GB peak, 15 detections, 6.8 GB of expect files and
-1.9 GB of stream files) and run with ``--written``. The frame needs about 205
-million cycles, and the testbench compares every cube, exponent, power-map,
-point-cloud and status word with the expect files at the end. The run passes
-when the bench prints ``PASS top_full_frame``.
-
-A run of several hours can be lost with its machine, so it is started in a
-PID namespace of its own, and ``dv/top/checkpoint.py`` dumps its process tree
-with CRIU (Debian package ``criu``) every 20 million cycles and keeps the last
-two dumps. Verilator's ``--savable`` cannot be used, because the testbench runs
-with ``--timing``. A run stopped after a dump is started again from it with
-``python3 dv/top/checkpoint.py restore build/top/full_frame_checkpoints
-<cycle>``, which needs the case folder and testbench binary of the dump. The
-commands are given below.
-
-.. code-block:: sh
-
-   python3 -u dv/top/top_large.py full_frame --estimate
-   nohup unshare --pid --fork setsid python3 -u dv/top/top_large.py full_frame \
-       --written > build/top/full_frame.log 2>&1 < /dev/null &
-   nohup python3 -u dv/top/checkpoint.py watch <PID> build/top/full_frame.log \
-       build/top/full_frame_checkpoints 20000000 \
-       > build/top/full_frame_checkpoints.log 2>&1 < /dev/null &
-
-A dump at cycle 20,000,000 (1.4 GB, written in 2 s) was restored after the
-run was stopped on purpose, and the restored run went on and was dumped again.
-That run has not ended, so the full-size frame has not been compared with the
-model. The state of the run is given in the README.
+The ``top_full_frame`` case is generated and modelled in blocks, and a run is
+checkpointed with CRIU, as given in Karratha-RSP Top-Level Tests, section 5.
 
 7 Test runs
 ===========
@@ -420,17 +390,17 @@ the summary, else the median, so a stale row costs only time.
 7.2 Testbench builds
 --------------------
 
-Every Verilator testbench is built by ``dv/build_tb.sh`` once per testbench,
-file list and option set into ``build/sim`` under a file lock, and skipped when
-no source has changed, so the tests of one testbench, which choose their case
-by plusargs, share one model. ``top_build`` builds the top-level model for
-every other top-level test, and ``tb_ctl`` is built once per test define.
-Per-cycle code is compiled at ``-O1`` for the testbenches listed in
-``dv/build_tb.sh`` and at ``-O0`` for the rest, and run-once code at ``-O0``.
-Models carry line, branch and user coverage points (``--coverage-line
---coverage-user``, no toggle coverage), and each simulation writes its own
-database into ``build/coverage/dat``, so pass or fail and coverage come from
-the same runs. Mutant copies set ``KR_COVERAGE=0`` and write no coverage data.
+Every Verilator testbench is built by ``dv/build_tb.sh`` into ``build/sim``
+under a file lock, once per testbench, file list and option set, and only when
+a source has changed. The tests of one testbench choose their case by
+plusargs and share its model. ``top_build`` builds the top-level model for the
+other top-level tests, and ``tb_ctl`` is built once per test define. Per-cycle
+code is compiled at ``-O1`` for the testbenches listed in ``dv/build_tb.sh``
+and at ``-O0`` for the rest, and run-once code at ``-O0``. Models carry line,
+branch and user coverage points (``--coverage-line --coverage-user``), and
+each simulation writes its own database into ``build/coverage/dat``, so pass
+or fail and coverage come from the same runs. Mutant copies set
+``KR_COVERAGE=0`` and write no coverage data.
 
 7.3 Cover points
 ----------------
@@ -488,23 +458,20 @@ c_ctl_ram_store_at_arm       tb_ctl        RAM_DATA store in the arm cycle of a 
 ------------
 
 The suite must fit a CI machine with two cores and a limit of 120 minutes, and
-aims at 30 minutes on eight cores and 100 on two, coverage included. The runs
-of ``.ci/run`` in a clean clone with an empty HOME (jobs from ``nproc``, two
-cores by ``taskset -c 0,1``) are given below.
+aims at 30 minutes on eight cores and 100 on two, coverage included. The run
+of ``.ci/run`` for this release, in a clean clone with an empty HOME and jobs
+from ``nproc``, is given below.
 
-===== ====== ========= =========== ==================== =========================================
-Cores Tests  Wall time CPU, summed Result               Alongside
-===== ====== ========= =========== ==================== =========================================
-8     234    26.9 min  167.1 min   234 passed, 0 failed A layout run and a full-size simulation
-2     210    72.5 min  143.0 min   210 passed, 0 failed Other jobs on the remaining six cores
-===== ====== ========= =========== ==================== =========================================
+===== =========== =========== ===========
+Cores Tests       Wall time   CPU, summed
+===== =========== =========== ===========
+8     @CICOUNT@   @CIWALL@    @CICPU@
+===== =========== =========== ===========
 
-The 8-job run meets its aim, and its coverage check measured 99.2 % of lines
-and 97.7 % of branches. The two-core run, made before the last 24 tests (22
-top-level tests and two reorder proofs) were added, meets its aim. A two-core
-run of the current tree has not finished, and at the 24 added minutes of CPU
-it is estimated near 85 minutes. The longest chain is the ``tb_kr_rsp`` build
-(273 s of CPU) followed by ``top_interval_avg`` (244 s).
+Its coverage and mutant results are given in Karratha-RSP Code Coverage and
+Karratha-RSP Mutation Run. By the times of ``dv/costs.tsv`` the longest chain
+is the ``tb_kr_rsp`` build (``top_build``, 273 s of CPU) followed by ``top_interval_avg``
+(244 s).
 
 8 Limits
 ========
@@ -520,9 +487,10 @@ The model does not cover the following.
   PROC_CYCLES, a lane FIFO full when a chirp timeout would be flagged, and
   frame sequences, which are modelled one frame at a time from an idle input
   (resets and aborts are checked by the testbenches that drive them).
-* A long last chirp, which is not reported, as the interface specification
-  (section 5.3) states.
+* A long last chirp, which is not reported, as Karratha-RSP Interface,
+  section 5.3, states.
 
-Unfinished are ``top_full_frame`` (section 6.4), a two-core run of the
-current tree (section 7.4), and full-size builds at ``-O3`` or on two
-threads, stopped after 70 to 80 minutes of C++ compilation.
+A ``.ci/run`` on two cores (``taskset -c 0,1``) was not made for this
+release, so the two-core aim of section 7.4 is not measured. Full-size builds
+at ``-O3`` or on two threads were stopped after 70 to 80 minutes of C++
+compilation without a model.
