@@ -13,12 +13,12 @@ sections 3.3, 6.2, 2.4 and 5.6). SymbiYosys reads the unchanged RTL with
 
 Each property lives in a module bound into the RTL module it observes, so the
 proof and the simulation see the same signals (the AXI property modules read
-only ports and are instantiated by their harnesses). Every
-property is written twice, as a clocked ``assert property`` of one expression
-for the proof and as concurrent SVA for the tests of section 6. The files lie
-in ``formal/ctl`` and ``formal/cube``, one set per module:
-``<module>_props.sv``, a harness with its environment and harness lemmas
-(``<module>_formal.sv``), a bind file and a SymbiYosys file.
+only ports and are instantiated by their harnesses). Every property is written
+twice, as a clocked ``assert property`` of one expression for the proof and as
+concurrent SVA for the tests of section 6. The files lie in ``formal/ctl`` and
+``formal/cube``, one set per module: ``<module>_props.sv``, a harness with its
+environment and harness lemmas (``<module>_formal.sv``), a bind file and a
+SymbiYosys file.
 
 ``make test`` runs the proofs of ``dv/formal/tests.txt`` beside the other
 tests, ``make formal`` runs them in turn with logs in ``build/formal``, and
@@ -81,11 +81,11 @@ f_start_captures_active After a frame start, the tuning fields of the starting c
                         the swap, and its descriptor fields are zero.
 f_context_stable        The tuning fields of a context hold while its started bit stays set (each context).
 f_idle_follows_active   A context that has not started shows the active bank (each context).
-f_start_not_started     Scheduler: a frame start never names a started context.
-f_started_at_start      Scheduler: a started bit rises only in the cycle after a start of its context (each context).
-f_started_is_busy       Scheduler: a started context is busy (each context).
-f_desc_into_free        Scheduler: a descriptor is taken only into a context that is not busy.
-f_descriptor_stable     Scheduler: the descriptor fields of a context hold while it stays busy (each context).
+f_start_not_started     A frame start from the scheduler never names a started context.
+f_started_at_start      A started bit of the scheduler rises only in the cycle after a start of its context (each context).
+f_started_is_busy       A started context of the scheduler is busy (each context).
+f_desc_into_free        The scheduler takes a descriptor only into a context that is not busy.
+f_descriptor_stable     The descriptor fields of a context in the scheduler hold while it stays busy (each context).
 ======================= =============================================================================================
 
 A write in the frame-start cycle therefore reaches the shadow bank but neither
@@ -141,9 +141,9 @@ Address space  The cube and range exponent regions of every context end at or be
 3.2 Properties
 --------------
 
-The addressing properties and lemmas are listed below. A word position is
-(chirp, TX slot, range bin) in that order, the stages are the registered steps
-A, B and C of the address pipeline, and the counters hold its next word.
+The addressing properties are listed below. A word position is (chirp, TX
+slot, range bin) in that order, the stages are the registered steps A, B and C
+of the address pipeline, and the counters hold its next word.
 
 =================== =================================================================================================
 Property            Statement
@@ -151,20 +151,28 @@ Property            Statement
 f_cell_once         A row request never holds the tracked cell a second time in one frame.
 f_cell_written      At the end of a frame the tracked cell has been held by exactly one row request.
 f_row_in_region     Every row request lies inside the cube region, CUBE_PAGE x 4096 plus Nr x Nd x T x 64 bytes.
-f_exp_in_region     Every exponent request lies inside the range exponent region, REXP_PAGE x 4096 plus Nr / 8 x
-                    Nd x T x 64 bytes.
+f_exp_in_region     Every exponent request lies inside the range exponent region, REXP_PAGE x 4096 plus Nr / 8 x Nd x
+                    T x 64 bytes.
 f_one_request       A row request and an exponent request are never pushed in the same cycle.
-f_counters_idle     Lemma: the counters are zero while no frame is open.
-f_counters_in_frame Lemma: the counters lie inside the frame while one is open.
-f_block_slot        Lemma: the held row index is (bin - 1) / R x T + TX slot for every bin but a chirp's first.
-f_stage_a, _b, _c   Lemma: each valid stage holds the layout formula's values for its position, and the next
-                    younger stage, or the counters, hold the next position.
-f_exp_request       Lemma: a pending exponent request holds its group's address and eof flag, stage C empty.
-f_config_idle       Lemma: the pipeline is empty and no frame is open while a context is taken or loaded.
-f_never_short       Lemma: no frame is closed early (this follows from the eof assumption).
-f_count             Lemma: the count is 1 exactly when the cell's row is older than every position in the
-                    pipeline, or when the frame's last exponent request is pending.
-f_config_held       Lemma of the harness: the latched sizes, pages and limits are those the environment allows.
+=================== =================================================================================================
+
+The induction needs the lemmas below.
+
+=================== =================================================================================================
+Lemma               Statement
+=================== =================================================================================================
+f_counters_idle     The counters are zero while no frame is open.
+f_counters_in_frame The counters lie inside the frame while one is open.
+f_block_slot        The held row index is (bin - 1) / R x T + TX slot for every bin but a chirp's first.
+f_stage_a, _b, _c   Each valid stage holds the layout formula's values for its position, and the next younger stage,
+                    or the counters, hold the next position.
+f_exp_request       A pending exponent request holds its group's address and eof flag, with stage C empty.
+f_config_idle       The pipeline is empty and no frame is open while a context is taken or loaded.
+f_never_short       No frame is closed early (this follows from the eof assumption).
+f_count             The count is 1 exactly when the cell's row is older than every position in the pipeline, or when
+                    the frame's last exponent request is pending.
+f_config_held       The latched sizes, pages and limits are those the environment allows (a harness
+                    lemma).
 =================== =================================================================================================
 
 4 AXI manager and read reorder buffer
@@ -197,24 +205,23 @@ other input is free except as constrained below.
 =============== ====================================================================================================
 Assumption      Statement
 =============== ====================================================================================================
-Allocation      ``kr_axi_rob``: ``i_alloc`` only while an ID is offered, by a client that exists.
-Burst lengths   ``kr_axi_mgr``: every read and write request has a length field of at most 1.
+Allocation      ``i_alloc`` of ``kr_axi_rob`` only while an ID is offered, by a client that exists.
+Burst lengths   Every read and write request of ``kr_axi_mgr`` has a length field of at most 1.
 Read beats      A beat arrives only for an ID whose address has been accepted and that still owes beats, and
                 RLAST is set on its last beat.
 Write responses BVALID only for a burst whose last data beat has been sent and that has no response yet, with BID 0.
-Client stall    ``kr_axi_rob``, time proofs only: a valid beat at the tracked client is taken within 2 cycles (READY_STALL).
-Stop held       ``kr_axi_mgr``: once set, STOP stays set until reset.
-Response bound  ``kr_axi_mgr``, while STOP is set: ARREADY, AWREADY and WREADY are low for at most 2 cycles in a
-                row while their valid is high, RVALID and BVALID while a beat or response is owed, and a client's
+Client stall    In the time proofs of ``kr_axi_rob``, a valid beat at the tracked client is taken within 2 cycles
+                (READY_STALL).
+Stop held       Once set, STOP of ``kr_axi_mgr`` stays set until reset.
+Response bound  While STOP is set in ``kr_axi_mgr``, ARREADY, AWREADY and WREADY are low for at most 2 cycles in
+                a row while their valid is high, RVALID and BVALID while a beat or response is owed, and a client's
                 read data ready likewise.
 =============== ====================================================================================================
 
 4.2 Properties
 --------------
 
-The properties and lemmas are listed below. ``ids`` proves the first five
-lemmas and ``read`` the first four, the delivery tasks the first eight, the
-time tasks also ``f_before`` and ``f_timing``, and ``write`` the last two.
+The properties are listed below.
 
 =================== =================================================================================================
 Property            Statement
@@ -224,31 +231,39 @@ f_in_order          The beat that the tracked client receives at the tracked pos
 f_none_extra        No client receives a beat while it is owed none.
 f_progress          While the delivery clock runs, the tracked client gets a beat at least every 8 cycles
                     (READY_STALL + 6).
-f_delivered_in_time The tracked beat is delivered fewer than 80 cycles after its clock starts (8 for it and each
-                    of the at most 9 beats ahead).
+f_delivered_in_time The tracked beat is delivered fewer than 80 cycles after its clock starts (8 for it and each of
+                    the at most 9 beats ahead).
 f_id_kept           ``kr_axi_rob`` never offers the tracked request's ID while a beat of it is still to arrive.
 f_id_unique         ``kr_axi_mgr`` never presents an ARID whose earlier burst has not returned its RLAST beat.
 f_rready            RREADY is high whenever reset is not asserted.
 f_w_after_aw        No write data beat is sent before its address handshake.
 f_burst_length      The tracked burst carries exactly AWLEN + 1 data beats, with WLAST on the last.
 f_stop_idle         After STOP has been held for 24 cycles, AXI_IDLE is set.
-f_id_accounting     Lemma: a free ID owes no beats, and an allocated ID's arrived and owed beats are its length
-                    plus one.
-f_queued            Lemma: every allocated ID sits in exactly one queue position, of its own client.
-f_heads             Lemma: each client queue holds at most 4 entries, and its head registers match the ID table.
-f_tracked           Lemma: the tracked request stays allocated with its length and count until its beats are in.
-f_round_robin       Lemma: the round-robin pointer names a client that exists.
-f_buffers           Lemma: each output buffer holds at most 2 beats with the one in flight, its pointers in step,
-                    and its launched-beat count and room flag match those beats.
-f_account           Lemma: the beats owed to each client equal its launched beats plus its queued beats.
-f_position          Lemma: the tracked beat's delivery position matches the beats launched and queued ahead of
-                    it, and its data and error flag are held until it is delivered.
-f_before            Lemma: the delivery clock waits for exactly the queued requests ahead that still owe beats.
-f_timing            Lemma: the delivery clock and the cycles since the last delivery stay within 8 cycles for
-                    each beat ahead, counted from the stage of the oldest launched beat.
-f_write_queue       Lemma: the open W bursts are those of the data queue, less a newest burst whose address is
-                    still presented with its AWLEN and no beat sent, with at most WR_MAX outstanding.
-f_tracked_burst     Lemma: the tracked burst sits in the data queue at its position with its length.
+=================== =================================================================================================
+
+The lemmas are listed below. ``ids`` proves the first five and ``read`` the
+first four, the delivery tasks the first eight, the time tasks also
+``f_before`` and ``f_timing``, and ``write`` the last two.
+
+=================== =================================================================================================
+Lemma               Statement
+=================== =================================================================================================
+f_id_accounting     A free ID owes no beats, and an allocated ID's arrived and owed beats are its length plus one.
+f_queued            Every allocated ID sits in exactly one queue position, of its own client.
+f_heads             Each client queue holds at most 4 entries, and its head registers match the ID table.
+f_tracked           The tracked request stays allocated with its length and count until its beats are in.
+f_round_robin       The round-robin pointer names a client that exists.
+f_buffers           Each output buffer holds at most 2 beats with the one in flight, its pointers in step, and its
+                    launched-beat count and room flag match those beats.
+f_account           The beats owed to each client equal its launched beats plus its queued beats.
+f_position          The tracked beat's delivery position matches the beats launched and queued ahead of it, and its
+                    data and error flag are held until it is delivered.
+f_before            The delivery clock waits for exactly the queued requests ahead that still owe beats.
+f_timing            The delivery clock and the cycles since the last delivery stay within 8 cycles for each beat
+                    ahead, counted from the stage of the oldest launched beat.
+f_write_queue       The open W bursts are those of the data queue, less a newest burst whose address is still
+                    presented with its AWLEN and no beat sent, with at most WR_MAX outstanding.
+f_tracked_burst     The tracked burst sits in the data queue at its position with its length.
 =================== =================================================================================================
 
 5 Results
@@ -257,11 +272,12 @@ f_tracked_burst     Lemma: the tracked burst sits in the data queue at its posit
 5.1 Proofs in CI
 ----------------
 
-The proof tests of ``dv/formal/tests.txt`` are given below, each also run
-alone by ``python3 dv/run.py NAME``. A k-induction proof is unbounded, and a
+The proof tests of ``dv/formal/tests.txt``, run by ``make test`` and
+``make formal``, are given below. A k-induction proof is unbounded, and a
 bounded one holds for every trace of the stated length from reset. The CPU
-column is user plus system time with the solvers, or for the ``_4id_2beat``
-tests the time SymbiYosys reports, at a load average of 15 to 38 on 8 cores.
+column is the user and system time with the solvers that ``python3 dv/run.py
+NAME`` reports for one test, or for the ``_4id_2beat`` tests the time that
+SymbiYosys reports, at a load average of 15 to 38 on 8 cores.
 
 ========================================== ======================== ================ ================================================ =====
 Test                                       Properties               Engine           Result                                           CPU
@@ -288,9 +304,10 @@ formal_kr_axi_mgr_stop                     f_stop_idle              abc bmc3    
 formal_kr_axi_mgr_stop_cover               f_stop_draining (cover)  smtbmc boolector Reached in 16 cycles                             13 s
 ========================================== ======================== ================ ================================================ =====
 
-The tests without the two ``_4id_2beat`` runs took 322 s of CPU time together.
-``make formal``, which runs all 20, took 436 s of CPU time and 12.4 minutes of
-wall-clock time at a load average of about 15. No run used over 190 MB.
+The tests other than the two ``_4id_2beat`` runs took 322 s of CPU time
+together. ``make formal``, which runs all 20, took 436 s of CPU time and 12.4
+minutes of wall time at a load average of about 15, and no run used over
+190 MB.
 
 5.2 Proofs outside CI
 ---------------------
@@ -358,9 +375,9 @@ The delivery bounds use READY_STALL 16 and the manager's sizes (3 clients, 32
 IDs, 16-beat bursts, output buffers of 8), so a beat is due at least every 23
 cycles and the tracked beat within 11,960 cycles. A beat whose client holds
 ready low for more than 16 cycles is not checked. The stop bound is 2,000
-cycles, because the memory model answers after 1 us. The tests are given
-below with the tracked beats checked in each, and a test that delivers none
-fails (cover ``c_tracked_delivered``).
+cycles, because the memory model answers after 1 us. The tests, all in
+``make test``, are given below with the tracked beats checked in each. A test
+that delivers none fails (cover ``c_tracked_delivered``).
 
 ======================== ======================================================================================= ===== ======
 Test                     Stimulus                                                                                Beats Result
