@@ -17,11 +17,9 @@ test has ended. It merges the databases with ``verilator_coverage``, applies
 the exclusions and checks the target. ``make coverage`` is the same run, with
 the report printed at the end. No test is run twice for coverage.
 
-Toggle coverage is not enabled. Testbench code under ``dv/`` and the property
-files under ``formal/`` carry no line points, because
-``dv/coverage/testbench.vlt`` turns line coverage off for them. Their cover
-properties and covergroups are still counted. Mutant runs are built without
-coverage and write no data.
+Testbench code under ``dv/`` and the property files under ``formal/`` carry no
+line points, because ``dv/coverage/testbench.vlt`` turns line coverage off for
+them. Their cover properties and covergroups are still counted.
 
 The files of the check are listed below, all in ``build/coverage``.
 
@@ -41,10 +39,11 @@ File                      Content
 
 A line is a source line that holds at least one Verilator line-coverage point
 (one ``DA`` record of ``merged.info``). It is covered when any of its points
-was reached. A branch is one decision arm: ``if``, ``else``, ``elsif``, each
-``case`` item and both arms of the conditional operator. Points are merged
-over instances, parameter sets and testbenches, so a line counts as covered
-when any instance of its module runs it in any test.
+was reached. A branch is one decision arm (``if``, ``else``, ``elsif``, each
+``case`` item and both arms of the conditional operator), counted from the
+``branch`` points of Verilator 5.052 and from the decision points of line
+coverage. Points are merged over instances, parameter sets and testbenches, so
+a line counts as covered when any instance of its module runs it in any test.
 
 The target is 90 % of lines and 90 % of branches, over all of ``rtl/`` and
 over each unit (``rtl/<unit>/``) on its own. The check fails when a total or a
@@ -54,11 +53,9 @@ the data cannot be merged. A failed test does not fail the check by itself,
 but a run that stops before ``$finish`` writes no data, so its points count
 as never reached.
 
-The cover points are named cover properties in modules bound into the
-testbenches. They are listed in the test plan (Karratha-RSP Verification
-Model, section 7.3), and the check reads that table. Verilator returns 0 from
-``get_coverage()`` of a covergroup, so the hit counts come from the database
-only.
+The check reads the cover points from the test plan (Karratha-RSP
+Verification Model, section 7.3). Verilator returns 0 from ``get_coverage()``
+of a covergroup, so the hit counts come from the database only.
 
 1.3 Exclusions
 --------------
@@ -98,21 +95,21 @@ Case arms ending in ``return`` in     Verilator 5.052 never counts such an
 ===================================== =====================================
 
 Each pattern row names its file and matches only the lines given below in
-the current tree. The report lists the lines again on every run.
+the tree of this release. The report lists the lines again on every run.
 
 ========================== ===================================================
 File                       Lines
 ========================== ===================================================
 ``cfar/kr_cfar.sv``        123
-``cov/kr_cov.sv``          329
-``snap/kr_snap_gather.sv`` 184, 398
+``cov/kr_cov.sv``          436
+``snap/kr_snap_gather.sv`` 186, 400
 ``ctl/kr_ctl_pcw.sv``      164
-``ctl/kr_ctl_ring.sv``     121
-``music/kr_music.sv``      562
-``music/kr_music_peak.sv`` 281
-``afft/kr_afft_post.sv``   456
-``jac/kr_jac_pe.sv``       104 to 107, 289 to 292, 296 to 299, 303 to 306
-``snap/kr_snap_chan.sv``   129 to 140
+``ctl/kr_ctl_ring.sv``     124
+``music/kr_music.sv``      606
+``music/kr_music_peak.sv`` 292
+``afft/kr_afft_post.sv``   482
+``jac/kr_jac_pe.sv``       120 to 123
+``snap/kr_snap_chan.sv``   127 to 138
 ========================== ===================================================
 
 2 Results
@@ -121,13 +118,16 @@ File                       Lines
 2.1 Run
 -------
 
-The figures below come from the coverage check of ``.ci/run`` on a clean
-clone of the released tree with eight jobs (Karratha-RSP Verification Model,
-section 7.4). It merged 201 simulation runs and passed with 99.2 % of lines
-and 97.7 % of branches. ``common`` is the closest unit to the target at
-90.9 % of lines. Most of its misses are the constant function
-``column_bits`` of ``kr_ram_1rw`` (lines 23 to 36), which sets a localparam
-at elaboration only and is not excluded.
+The coverage check of this release's ``.ci/run`` (Karratha-RSP Verification
+Model, section 7.4) measured @COV@.
+
+The figures of sections 2.2 to 2.4 come from the coverage check of an
+eight-job ``.ci/run`` of 234 tests on a clean clone, made before the last RTL
+changes of this release. It merged 201 simulation runs and passed with 99.2 %
+of lines and 97.7 % of branches. ``common`` was the closest unit to the target
+at 90.9 % of lines. Most of its misses are the constant function
+``column_bits`` of ``kr_ram_1rw``, which sets a localparam at elaboration only
+and is not excluded.
 
 2.2 Coverage per unit
 ---------------------
@@ -154,17 +154,16 @@ snap     496 of 496       100.0   196 of 203       96.6
 Total    6248 of 6297     99.2    2704 of 2769     97.7
 ======== ================ ======= ================ ========
 
-Branches are now counted from the ``branch`` points of Verilator 5.052 as
-well as from the decision points of line coverage, so the branch totals are
-about four times those of earlier reports.
-
 ``kr_afft_sdf`` has no coverage point, because it holds only instances. The
 packages have none either.
 
 2.3 Cover points
 ----------------
 
-Every cover point of the test plan was hit. The counts are given below.
+Every cover point of the plan at that run was hit, and the counts are given
+below. The eleven ``c_ctl`` points joined the plan after that run. Their
+counts are in the report of this release's run, whose check fails on any
+point never hit.
 
 ======================== ======= ======================== =======
 Cover point              Hits    Cover point              Hits
