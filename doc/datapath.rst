@@ -3,7 +3,7 @@ Karratha-RSP Data Path
 =========================
 
 The bit-exact arithmetic of each unit is given in its own section. The rounding
-and block-exponent rules of the interface specification (section 7) hold
+and block-exponent rules of Karratha-RSP Interface, section 7, hold
 throughout.
 
 .. toctree::

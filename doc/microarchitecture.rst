@@ -13,9 +13,8 @@ the register file, the descriptor ring, the frame contexts, the scheduler, the
 AXI manager and the point-cloud writer. The refinement path (``kr_cov``,
 ``kr_jac``, ``kr_music``) takes marked detections from ``kr_afft``.
 
-The shared types are in ``kr_pkg``. Every internal interface is valid/ready:
-a transfer happens in a cycle where both are high, and valid and payload hold
-until it does.
+The shared types are in ``kr_pkg``. Every internal interface is valid/ready,
+and valid and payload hold until the transfer.
 
 2 Frame contexts
 ================
@@ -29,22 +28,24 @@ stream element carries its context number, and each unit latches
 3 Front-end handshakes
 ======================
 
-The signals between the front end and ``kr_ctl`` are listed below. Pulses last
-one cycle.
+The signals between the front end and ``kr_ctl`` are listed below. A pulse
+lasts one cycle, and a level is held until the event that ends it.
 
-===================== ======== ==========================================================
-Signal                From     Meaning
-===================== ======== ==========================================================
-arm_valid, arm_ctx    kr_ctl   A frame is armed in context arm_ctx, held until it starts
-frame_start, _ctx     ingress  Pulse: the armed frame started. arm_valid drops next cycle
-acq_end_*             ingress  Pulse: the frame's input ended, normally or by an input
-                               error, with the error code, chirp number and counts
-acq_abort, _ctx       kr_ctl   Pulse: the acquiring frame failed in memory. Ingress ends
-                               its input as for an input error and waits for a frame gap
-discard_chirp         ingress  Pulse: a chirp was discarded with no frame armed
-acq_done_*            kr_cube  Pulse: every cube and exponent write of the frame has its
-                               response, with the frame's ECC counts
-===================== ======== ==========================================================
+===================== ======== ===== =====================================================
+Signal                From     Kind  Meaning
+===================== ======== ===== =====================================================
+arm_valid, arm_ctx    kr_ctl   level A frame is armed in context arm_ctx, until it starts
+frame_start, _ctx     ingress  pulse The armed frame started, and arm_valid drops in the
+                                     next cycle
+acq_end_*             ingress  pulse The frame's input ended, normally or by an input
+                                     error, with the error code, chirp number and counts
+acq_abort, _ctx       kr_ctl   pulse The acquiring frame failed in memory. Ingress ends
+                                     its input as for an input error and waits for a
+                                     frame gap
+discard_chirp         ingress  pulse A chirp was discarded with no frame armed
+acq_done_*            kr_cube  pulse Every cube and exponent write of the frame has its
+                                     response, with the frame's ECC counts
+===================== ======== ===== =====================================================
 
 Every started frame produces exactly one acq_end and one acq_done, in that
 order. After an input error or an abort, ingress completes the current chirp
