@@ -361,11 +361,12 @@ top_full_frame      ``make full``          @FRAME@
 ``top_full_ingress`` and ``top_full_frame``, each logging a PROGRESS line with
 its rate every million cycles. The build takes 518 s of wall time and 299 s of
 CPU. On ``full_ingress_short``, with the eight cores of the machine loaded, it
-ran 11,755 cycles per second of wall time against 8,095 at ``-O1``, and two or
-four threads ran four to six times slower than one. In a ``perf record``
-profile of ``top_full_frame`` the always blocks of the RTL and testbench took
-92.2 % of the samples, of which at most 6.0 % fell in the stream source and
-4.5 % in the memory model, and assertion sampling took 3.3 %.
+ran 11,755 cycles per second of wall time on one thread, against 8,095 at
+``-O1`` and 2,061 on two threads, and four threads ran 1,826 over cycles
+200,000 to 400,000. In a ``perf record`` profile of ``top_full_frame`` the
+always blocks of the RTL and testbench took 92.2 % of the samples, of which at
+most 6.0 % fell in the stream source and 4.5 % in the memory model, and
+assertion sampling took 3.3 %.
 
 The ``top_full_frame`` case is generated and modelled in blocks, and a run is
 checkpointed with CRIU, as given in Karratha-RSP Top-Level Tests, section 5.
@@ -492,5 +493,5 @@ The model does not cover the following.
 
 A ``.ci/run`` on two cores (``taskset -c 0,1``) was not made for this
 release, so the two-core aim of section 7.4 is not measured. Full-size builds
-at ``-O3`` or on two threads were stopped after 70 to 80 minutes of C++
-compilation without a model.
+at ``-O3``, on one and on two threads, were stopped after 70 to 80 minutes of
+C++ compilation without a model.
