@@ -136,7 +136,7 @@ to 8). The whole `kr_rsp` has not been synthesized.
 | kr_cov | 48,694 | +386.7 |
 | kr_jac | 332,604 | +703.3 |
 | kr_music | 52,919 | +484.1 |
-| kr_ctl | @CTLCELLS@ | @CTLSLACK@ |
+| kr_ctl | 55,364 | +459.6 |
 
 The two `kr_rfft` rows were measured before the twiddle product of the SDF
 core, which `kr_rfft` shares with `kr_dfft`, was split over two stages.
