@@ -86,7 +86,7 @@ and checks for latches, loops, undriven and multiply driven nets. The tools
 are Verilator, slang, Yosys, SymbiYosys, eqy and Python 3 with NumPy, and
 `.ci/run` checks for them and installs NumPy if it is missing.
 
-@CI@
+The last complete `.ci/run` on a clean clone, before the latest changes to `kr_ctl`, `kr_music`, `kr_cov` and `kr_afft`, passed with 234 passed and 0 failed in 23 minutes on eight cores and 167 minutes of summed CPU time.
 
 ## Measured results
 
@@ -96,8 +96,8 @@ of this release, except where the row says otherwise.
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
 | Processing after the last chirp, Nr 128, Nd 32, T 12, 5 targets | 0.523 cycles per cube sample | 1.05 cycles per sample plus 2,500 per detection | `top_e2e` (`make test`) |
-@PERF@
-| Full-size frame, Nr 2048, Nd 512, T 12 | @FRAME@ | bit-exact to the model | `make full` (`top_large.py full_frame --written`) |
+| Processing after the last chirp, default frame (Nr 512, Nd 64, T 12, 1,024 detections, 64 refined), 1 us latency, 10 % stalls | 4,446,482 cycles (0.707 per cube sample), on the RTL before the latest changes to `kr_ctl`, `kr_music`, `kr_cov` and `kr_afft` | 13.3 million | `make perf` |
+| Full-size frame, Nr 2048, Nd 512, T 12 | not run to its end (known issues) | bit-exact to the model | `make full` (`top_large.py full_frame --written`) |
 | Simulation rate of the full-size build (C++ -O2) | 11,755 cycles per wall second (19,391 per CPU second) on one thread, 2,061 on two, 1,826 on four, on eight loaded cores | | `make full` (`full_ingress_short`) |
 | Random top-level cases (sizes, CFAR, angle, refinement, banks, latency, stalls, SLVERR, reset) | 8 of 8 seeds pass | every output equal to the model | `top_random_1` to `top_random_8` (`make test`) |
 | Power-map noise floor against double precision, -1 dBFS tone on 4 LSB rms noise | +0.0016 dB | at most 0.1 dB | `top_precision` (`make test`) |
@@ -106,8 +106,9 @@ of this release, except where the row says otherwise.
 | AXI read bandwidth, one client, 1 us latency, out-of-order return | 13.89 GB/s | 12.8 GB/s | `ctl_axi_bw` (`make test`) |
 | Doppler pass throughput in steady state | 2.000 samples per cycle | 2 | `dfft_throughput` (`make test`) |
 | Angle FFT interval per detection, 128 x 16 grid | 2,217 cycles | 2,300 | `afft_interval` (`make test`) |
-@JAC@
-@REFINE@
+| Solver eigenvalue error, 1,000 matrices, 40 dB spread, 6 sweeps | 2.68e-6 of the largest (2^-18.5) | 2^-16 | `make jac_full` |
+| Solver noise-subspace angle, same set | 6.89e-5 rad | 1e-3 rad | `make jac_full` |
+| Two targets half a beamwidth apart, 20 dB SNR, 500 trials | 500 resolved, RMSE 1.000 x double precision, on the RTL before the pipelined `kr_music` and `kr_cov` | 90 %, within 10 % | `make refine_full` |
 | Refinement interval per detection | 55,000 cycles at most | 60,000 | `refine_pair` (`make test`) |
 | Ingress at 16 channels x 20 Msps with 5 us write stalls | TREADY never fell, cube exact | lossless | `top_ingress_rate` (`make test`) |
 
@@ -173,7 +174,7 @@ time bound by k-induction at 2 IDs with 4-beat bursts and at 4 IDs with
 bound as a bounded proof of depth 29. `make formal_full`, outside CI, proves
 exactly-once addressing at Nr 2048, Nd 512 for each T from 5 to 12 and the
 delivery proofs at 4 IDs with 4-beat bursts (Karratha-RSP Formal Proofs,
-section 5). @COV@ Of the 30 mutants in `dv/mutants/mutants.tsv`, @MUT@
+section 5). The last `make coverage` run measured 98.4 % of lines and 93.9 % of branches against the 90 % target. Of the 30 mutants in `dv/mutants/mutants.tsv`, 26 were killed by their test in the last complete run, 3 are proved equivalent by eqy and 1 is waived with its reason
 (Karratha-RSP Mutation Run). Every finding of the plan review names the test
 or run that covers it (Karratha-RSP Plan Review, section 2).
 
@@ -184,5 +185,5 @@ Every failing test, missed target and feature not yet built is listed in
 corruption or a hang. In short: only `kr_cube` has been laid out, and
 `kr_snap` missed its layout twice; six units have less than the +351 ps of
 setup slack after synthesis that `kr_cube` lost in layout; the whole `kr_rsp`
-has not been synthesized or run at gate level; @FRAMEKI@; and some proofs
+has not been synthesized or run at gate level; the full-size frame has not been run to its end; and some proofs
 run at full size only outside CI.
