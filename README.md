@@ -174,7 +174,7 @@ time bound by k-induction at 2 IDs with 4-beat bursts and at 4 IDs with
 bound as a bounded proof of depth 29. `make formal_full`, outside CI, proves
 exactly-once addressing at Nr 2048, Nd 512 for each T from 5 to 12 and the
 delivery proofs at 4 IDs with 4-beat bursts (Karratha-RSP Formal Proofs,
-section 5). The last `make coverage` run measured 98.4 % of lines and 93.9 % of branches against the 90 % target. Of the 30 mutants in `dv/mutants/mutants.tsv`, 26 were killed by their test in the last complete run, 3 are proved equivalent by eqy and 1 is waived with its reason
+section 5). The last complete coverage run (the 234-test `.ci/run`) measured 99.2 % of lines and 97.7 % of branches against the 90 % target. Of the 30 mutants in `dv/mutants/mutants.tsv`, 26 were killed by their test in the last complete run, 3 are proved equivalent by eqy and 1 is waived with its reason
 (Karratha-RSP Mutation Run). Every finding of the plan review names the test
 or run that covers it (Karratha-RSP Plan Review, section 2).
 
