@@ -11,7 +11,7 @@ YOSYS     ?= yosys
 # Shipped builds: top and file list
 BUILDS    := kr_rsp:rtl/kr_rsp.f
 
-.PHONY: all lint test elab synth pnr pnr_check gls gls_synth gls_test gls_reset jac_full refine_full refine_avg perf full clean
+.PHONY: all lint test elab synth pnr pnr_check gls gls_synth gls_test gls_reset jac_full refine_full refine_avg precision_512 perf full clean
 
 all: lint test elab
 
@@ -91,6 +91,10 @@ refine_avg:
 # ----------------------------------------------------------------------------
 # Default frame and full-size frames at the top level (outside CI)
 # ----------------------------------------------------------------------------
+
+# Power-map precision at Nr 512 on the shared top-level build
+precision_512:
+	python3 dv/top/top_review.py precision_512
 
 # Default frame on the shared top-level build: model check, record limit,
 # processing budget

@@ -179,7 +179,8 @@ target, and its figure is the one measured by that target on this release.
    * - R2
      - top_precision runs the -1 dBFS tone and the DC plus -0.5 dBFS
        block-exponent edge scenes at Nr 128, Nd 32, T 12, and
-       top_precision_512 runs them at Nr 512, Nd 32, T 4. Both read the power
+       top_precision_512 (make precision_512, outside CI) runs them at
+       Nr 512, Nd 32, T 4. Both read the power
        map back from memory and compare it with the double-precision map.
        model_precision_128 and model_precision_512 sweep the tone level on the
        model at Nr 128, Nd 32 and Nr 512, Nd 64, T 12.
