@@ -260,7 +260,8 @@ target, and its figure is the one measured by that target on this release.
        the cycles per matrix against 60,000. make jac_full runs the accuracy
        set of 1,000 matrices with the same check.
      - pass, 55,028 cycles per matrix in jac_accuracy. make jac_full:
-       @RESULT@
+       pass, 55,058 cycles per matrix, eigenvalue error 2.68e-6 of the
+       largest and noise-subspace angle 6.89e-5 rad
    * - R12
      - top_input_timeout_last leaves out the last eight sample times of a
        frame and starts the next frame after CHIRP_TIMEOUT and a full gap.

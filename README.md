@@ -108,6 +108,7 @@ of this release, except where the row says otherwise.
 | Angle FFT interval per detection, 128 x 16 grid | 2,217 cycles | 2,300 | `afft_interval` (`make test`) |
 | Solver eigenvalue error, 1,000 matrices, 40 dB spread, 6 sweeps | 2.68e-6 of the largest (2^-18.5) | 2^-16 | `make jac_full` |
 | Solver noise-subspace angle, same set | 6.89e-5 rad | 1e-3 rad | `make jac_full` |
+| Solver interval per matrix, load and unload overlapped | 55,058 cycles | 60,000 | `make jac_full` |
 | Two targets half a beamwidth apart, 20 dB SNR, 500 trials | 500 resolved, RMSE 1.000 x double precision, on the RTL before the pipelined `kr_music` and `kr_cov` | 90 %, within 10 % | `make refine_full` |
 | Refinement interval per detection | 55,000 cycles at most | 60,000 | `refine_pair` (`make test`) |
 | Ingress at 16 channels x 20 Msps with 5 us write stalls | TREADY never fell, cube exact | lossless | `top_ingress_rate` (`make test`) |
