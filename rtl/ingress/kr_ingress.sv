@@ -240,13 +240,14 @@ module kr_ingress
   logic               win_wr_en;
   logic [NR_ADDR_W:0] win_wr_addr;
   logic [  WIN_W-1:0] coef;
+  logic [  WIN_W-1:0] coef_r;
 
   assign win_wr_en   = i_ram_wr_valid && (i_ram_wr.ram == RAM_RWIN) &&
                        (i_ram_wr.addr < CFG_RAM_ADDR_W'(NR_MAX));
   assign win_wr_addr = {i_ram_wr.bank, i_ram_wr.addr[NR_ADDR_W-1:0]};
 
-  // The read is issued one stage ahead, so the coefficient meets its sample
-  // at the window input.
+  // The read is issued two stages ahead and the coefficient registered, so
+  // that the bank multiplexer of the RAM stays out of the window multiply.
   kr_ram_1r1w #(
       .DEPTH(2 * NR_MAX),
       .WIDTH(WIN_W)
@@ -259,6 +260,10 @@ module kr_ingress
       .i_rd_addr(blank_win_addr),
       .o_rd_data(coef)
   );
+
+  always_ff @(posedge i_clk) begin
+    if (advance_down) coef_r <= coef;
+  end
 
   // ==========================================================================
   // Lane windows and output buffers
@@ -283,7 +288,7 @@ module kr_ingress
         .i_re     (signed'(blank_re[lane])),
         .i_im     (signed'(blank_im[lane])),
         .i_tag    (blank_tag),
-        .i_coef   (coef),
+        .i_coef   (coef_r),
         .o_valid  (win_valid[lane]),
         .o_re     (win_re),
         .o_im     (win_im),

@@ -464,17 +464,28 @@ module kr_ingress_blank
   assign o_blank_count = count_r;
 
   // ==========================================================================
-  // Multiply stage 1: product
+  // Multiply stage 1: partial products
   // ==========================================================================
 
+  // The 17 x 17 product is split on the gain, as in the window, because the
+  // whole multiply in one stage leaves too little slack at the slow corner.
   localparam int NCOMP = 2 * NPORT;
+  localparam int GAIN_SPLIT = 9;
+  localparam int PARTIAL_W = DC_OUT_W + GAIN_SPLIT;
+  localparam int UPPER_W = BLANK_PRODUCT_W - GAIN_SPLIT;
   localparam int ROUNDED_BLANK_W = BLANK_PRODUCT_W - GAIN_FRAC;
 
   logic signed [       DC_OUT_W-1:0] y_5        [NCOMP];
+  logic signed [GAIN_W-GAIN_SPLIT:0] gain_hi;
+  logic signed [       GAIN_SPLIT:0] gain_lo;
   logic                              valid_m1_r;
   word_t                             word_m1_r;
   logic                              pass_m1_r;
-  logic signed [BLANK_PRODUCT_W-1:0] prod_m1_r  [NCOMP];
+  logic signed [      PARTIAL_W-1:0] high_m1_r  [NCOMP];
+  logic signed [      PARTIAL_W-1:0] low_m1_r   [NCOMP];
+
+  assign gain_hi = signed'({1'b0, gain_5_r[GAIN_W-1:GAIN_SPLIT]});
+  assign gain_lo = signed'({1'b0, gain_5_r[GAIN_SPLIT-1:0]});
 
   always_comb begin
     for (int lane = 0; lane < NPORT; lane++) begin
@@ -488,34 +499,39 @@ module kr_ingress_blank
       word_m1_r <= word_g_r[GAIN_STAGES-1];
       pass_m1_r <= pass_5_r;
       for (int comp = 0; comp < NCOMP; comp++) begin
-        prod_m1_r[comp] <= BLANK_PRODUCT_W'(y_5[comp]) * signed'({1'b0, gain_5_r});
+        high_m1_r[comp] <= y_5[comp] * gain_hi;
+        low_m1_r[comp]  <= y_5[comp] * gain_lo;
       end
     end
   end
 
+  // The window coefficient is read with the address of this stage
+  assign o_win_addr = word_m1_r.addr;
+
   // ==========================================================================
-  // Multiply stage 2: rounding decision
+  // Multiply stage 2: product
   // ==========================================================================
 
-  logic                              valid_m2_r;
-  word_t                             word_m2_r;
-  logic                              pass_m2_r;
-  logic signed [ROUNDED_BLANK_W-1:0] floor_m2_r [NCOMP];
-  logic                              up_m2_r    [NCOMP];
+  logic                                            valid_m2_r;
+  smp_tag_t                                        tag_m2_r;
+  logic        [          NPORT-1:0][DC_OUT_W-1:0] re_m2_r;
+  logic        [          NPORT-1:0][DC_OUT_W-1:0] im_m2_r;
+  logic                                            pass_m2_r;
+  logic signed [BLANK_PRODUCT_W-1:0]               product_m2_r[NCOMP];
 
   always_ff @(posedge i_clk) begin
     if (i_advance) begin
-      word_m2_r <= word_m1_r;
+      tag_m2_r  <= word_m1_r.tag;
+      re_m2_r   <= word_m1_r.re;
+      im_m2_r   <= word_m1_r.im;
       pass_m2_r <= pass_m1_r;
       for (int comp = 0; comp < NCOMP; comp++) begin
-        floor_m2_r[comp] <= ROUNDED_BLANK_W'(prod_m1_r[comp] >>> GAIN_FRAC);
-        up_m2_r[comp] <= (prod_m1_r[comp][GAIN_FRAC-1:0] > HALF) ||
-                         ((prod_m1_r[comp][GAIN_FRAC-1:0] == HALF) && prod_m1_r[comp][GAIN_FRAC]);
+        logic signed [UPPER_W-1:0] upper;
+        upper = UPPER_W'(high_m1_r[comp]) + UPPER_W'(low_m1_r[comp] >>> GAIN_SPLIT);
+        product_m2_r[comp] <= {upper, low_m1_r[comp][GAIN_SPLIT-1:0]};
       end
     end
   end
-
-  assign o_win_addr = word_m2_r.addr;
 
   // ==========================================================================
   // Multiply stage 3: round
@@ -525,17 +541,29 @@ module kr_ingress_blank
   smp_tag_t                           tag_m3_r;
   logic     [NPORT-1:0][DC_OUT_W-1:0] re_m3_r;
   logic     [NPORT-1:0][DC_OUT_W-1:0] im_m3_r;
+  logic     [NCOMP-1:0][DC_OUT_W-1:0] rounded;
+
+  always_comb begin
+    for (int comp = 0; comp < NCOMP; comp++) begin
+      logic signed [ROUNDED_BLANK_W-1:0] floor_value;
+      logic                              up;
+      floor_value = ROUNDED_BLANK_W'(product_m2_r[comp] >>> GAIN_FRAC);
+      up = (product_m2_r[comp][GAIN_FRAC-1:0] > HALF) ||
+           ((product_m2_r[comp][GAIN_FRAC-1:0] == HALF) && product_m2_r[comp][GAIN_FRAC]);
+      rounded[comp] = DC_OUT_W'(floor_value + ROUNDED_BLANK_W'(up));
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (i_advance) begin
-      tag_m3_r <= word_m2_r.tag;
+      tag_m3_r <= tag_m2_r;
       for (int lane = 0; lane < NPORT; lane++) begin
         if (pass_m2_r) begin
-          re_m3_r[lane] <= word_m2_r.re[lane];
-          im_m3_r[lane] <= word_m2_r.im[lane];
+          re_m3_r[lane] <= re_m2_r[lane];
+          im_m3_r[lane] <= im_m2_r[lane];
         end else begin
-          re_m3_r[lane] <= DC_OUT_W'(floor_m2_r[2*lane] + ROUNDED_BLANK_W'(up_m2_r[2*lane]));
-          im_m3_r[lane] <= DC_OUT_W'(floor_m2_r[2*lane+1] + ROUNDED_BLANK_W'(up_m2_r[2*lane+1]));
+          re_m3_r[lane] <= rounded[2*lane];
+          im_m3_r[lane] <= rounded[2*lane+1];
         end
       end
     end
