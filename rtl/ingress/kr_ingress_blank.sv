@@ -128,6 +128,22 @@ module kr_ingress_blank
   // The delay is a ring written and read in order, so word pairs on a
   // one-port RAM give it a read and a write in every cycle
   for (genvar lane = 0; lane < NPORT; lane++) begin : g_delay
+    logic [DELAY_ADDR_W-1:0] lane_wr_ptr_r;
+    logic [DELAY_ADDR_W-1:0] lane_rd_ptr_r;
+
+    // Each delay line keeps its own copy of the pointers, so that synthesis
+    // gives the macros of each lane their own address nets. Shared pointers
+    // put one unbuffered net on the macros of both lanes.
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        lane_wr_ptr_r <= '0;
+        lane_rd_ptr_r <= '0;
+      end else begin
+        if (write) lane_wr_ptr_r <= lane_wr_ptr_r + 1'b1;
+        if (issue) lane_rd_ptr_r <= lane_rd_ptr_r + 1'b1;
+      end
+    end
+
     kr_ram_pair #(
         .DEPTH(DELAY_WORDS),
         .WIDTH(DATA_W)
@@ -135,10 +151,10 @@ module kr_ingress_blank
         .i_clk    (i_clk),
         .i_rst_n  (i_rst_n),
         .i_wr_en  (write),
-        .i_wr_addr(wr_ptr_r),
+        .i_wr_addr(lane_wr_ptr_r),
         .i_wr_data({i_re[lane], i_im[lane]}),
         .i_rd_en  (issue),
-        .i_rd_addr(rd_ptr_r),
+        .i_rd_addr(lane_rd_ptr_r),
         .o_rd_data(rd_data[lane])
     );
   end
@@ -625,6 +641,13 @@ module kr_ingress_blank
                     (rd_ptr_r[CH_W-1:0] == '0) && release_ok_now});
   a_pending_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r <= PENDING_W'(4));
+
+  for (genvar lane = 0; lane < NPORT; lane++) begin : g_copies
+    a_pointer_copies :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     (g_delay[lane].lane_wr_ptr_r == wr_ptr_r) &&
+                     (g_delay[lane].lane_rd_ptr_r == rd_ptr_r));
+  end
 `endif
 
 endmodule
