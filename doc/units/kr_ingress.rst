@@ -285,7 +285,9 @@ Run-start queue           256 x 8      Slots of the first flagged sample time of
 
 The delay line is written and read in order, so it sits in ``kr_ram_pair``,
 which keeps two words in each word of a one-port RAM of 1024 x 68 bits and
-gives one read and one write in every cycle.
+gives one read and one write in every cycle. Each lane's delay line counts its
+own copy of the write and read pointers, so that its macros get address nets
+of their own in synthesis (section 9).
 
 Sample time m leaves the delay line once sample times m+1 to m+L have passed
 the envelope detector or once its chirp has entered completely. The gain of m then needs only
@@ -319,6 +321,8 @@ The unit carries the following concurrent assertions.
 * The head of the run-start queue is never behind the released sample time,
   and a sample time whose slot is at the head is flagged.
 * The gain is 0 exactly on flagged sample times.
+* The pointer copies of each delay line equal the write and read pointers of
+  the stage.
 
 8 Verification
 ==============
@@ -364,21 +368,47 @@ ingress_blank_random    Random bursts, inside chirps and across boundaries, with
 
 The assertions of section 7 were enabled in every run.
 
-The unit was synthesized with the OpenROAD flow on ASAP7 (``make synth
-UNIT=kr_ingress FILELIST=rtl/ingress/kr_ingress.f``, NR_MAX 2048). The RAMs map
-to fakeregfile macros, and the ports are given 20 % of the period. The timing
-below is taken after synthesis with an ideal clock and is checked on data pins
-only, because the reset is not buffered until placement. Placement and routing
-have not been run. The worst setup path at the slow corner is the window
-partial product behind the RWIN macro read, and no path through the blanking
-stage is worse.
+9 Synthesis
+===========
 
-========== ========== ============= ============= ================ ==========
-Unit       Clock      Setup WC      Setup BC      Hold (WC / BC)   Cells
-========== ========== ============= ============= ================ ==========
-kr_ingress 1.876 ns   +237.6 ps     +983.9 ps     +15.4 / +0.9 ps  63,456
-========== ========== ============= ============= ================ ==========
+The unit is synthesized on its own with ``make synth`` at NR_MAX 512 and 2048
+on ASAP7 against the 1,876 ps clock, with the settings and constraints of
+Karratha-RSP Synthesis, sections 2 to 4. The commands are given below.
 
-The cell count includes 78 register-file macros of 128 x 64 bits, which hold
-the window RAM (32), the lane FIFOs (12), the delay lines (32) and the
-sample-time RAM (2).
+::
+
+    make synth UNIT=kr_ingress FILELIST=rtl/ingress/kr_ingress.f PARAMS="NR_MAX 512"
+    make synth UNIT=kr_ingress FILELIST=rtl/ingress/kr_ingress.f PARAMS="NR_MAX 2048"
+
+The slack is taken after synthesis with an ideal clock and on data pins only,
+because the reset is not buffered until placement. A unit that has not been
+laid out must show at least +351 ps of setup slack at the slow corner after
+synthesis (Karratha-RSP Synthesis, section 7). Placement and routing of
+``kr_ingress`` have not been run. The results are listed below, with slack in
+picoseconds.
+
+====== ====== ====== ======== ======== ======= =======
+NR_MAX Cells  Macros WC setup BC setup WC hold BC hold
+====== ====== ====== ======== ======== ======= =======
+512    66,192 46     +574.6   +1,255.3 +15.4   +0.9
+2048   67,216 70     +489.6   +1,219.1 +15.4   +0.9
+====== ====== ====== ======== ======== ======= =======
+
+The macros are the window RAM (8 register files of 128 x 64 at NR_MAX 512, 32
+at 2048), the lane FIFOs (12 register files), the sample-time RAM (2 register
+files) and the delay lines (24 one-port RAMs of 256 x 32). At both sizes the
+worst setup path at the slow corner is a partial product of a lane window,
+from the blanking output register into ``low_1_r``. The three measures below
+keep the other paths behind it, and none of them changes a result or a cycle
+of the unit.
+
+* The window coefficient is read with the address of the first blanking
+  multiply stage and registered, so the bank multiplexer of the window RAM
+  and the window multiply fall in different stages.
+* The blanking gain product is formed as two partial products, on gain bits
+  16:9 and 8:0, which the second multiply stage adds. The third stage rounds,
+  as before.
+* Each delay line counts its own pointer copies (section 6). With shared
+  pointers, synthesis merged the address logic of both lanes, and one
+  unbuffered net drove the address pins of all 24 delay-line macros from the
+  lane output buffers, which left +125.5 ps at NR_MAX 2048.
