@@ -229,7 +229,7 @@ corners, and a dash a figure the run did not report. The commands follow.
 ========== ======= ====== ========== ================ ======== ====== ======== ====
 Unit       Cells   Macros Area (um2) Macro area (um2) WC setup WC TNS BC setup Hold
 ========== ======= ====== ========== ================ ======== ====== ======== ====
-kr_ingress 63,679  46     23,298     14,607           135.3    0      1023.3   0.9
+kr_ingress 66,192  46     23,574     14,607           574.6    0      1255.3   0.9
 kr_rfft    295,629 \-     \-         \-               150.5    0      1050.9   \-
 kr_cube    24,040  21     9,344      5,899            920.5    0      1219.1   -1.9
 kr_dfft    516,508 147    212,096    143,421          233.5    0      1006.3   -3.6
@@ -276,7 +276,7 @@ PARAMS of the table, ``kr_dfft`` with ``BUILD=build/full``.
 Unit       Cells   Macros Area (um2) Macro area (um2) WC setup WC TNS BC setup Hold PARAMS
 ========== ======= ====== ========== ================ ======== ====== ======== ==== ===========
 kr_rfft    351,226 72     197,903    151,483          66.5     0      1020.9   -2.3 NR_MAX 2048
-kr_ingress 64,805  70     30,159     21,348           125.5    0      972.1    0.9  NR_MAX 2048
+kr_ingress 67,216  70     30,405     21,348           489.6    0      1219.1   0.9  NR_MAX 2048
 kr_dfft    464,059 204    269,226    208,071          40.0     0      1009.9   -2.3 ND_MAX 512
 ========== ======= ====== ========== ================ ======== ====== ======== ==== ===========
 
@@ -301,16 +301,15 @@ Every unit meets setup at the sizes of sections 6 and 6.1. ``kr_cube`` lost
 351 ps of setup slack at the slow corner between synthesis and its routed,
 extracted layout (section 9), so a unit that has not been laid out needs at
 least +351 ps at the slow corner after synthesis before its layout can be
-expected to meet setup. ``kr_cfar``, ``kr_cov``, ``kr_jac``, ``kr_music`` and ``kr_ctl``
-have that margin, and ``kr_ingress``, ``kr_rfft``, ``kr_dfft``, ``kr_snap``
-and ``kr_afft`` do not. The worst slow-corner paths recorded by
+expected to meet setup. ``kr_ingress``, ``kr_cfar``, ``kr_cov``, ``kr_jac``,
+``kr_music`` and ``kr_ctl`` have that margin, and ``kr_rfft``, ``kr_dfft``,
+``kr_snap`` and ``kr_afft`` do not. The worst slow-corner paths recorded by
 the runs are listed below.
 
 ========== ========================================================================================================
 Unit       Worst setup path
 ========== ========================================================================================================
-kr_ingress ``spare_valid_r`` of the lane skid buffers (which forms ``i_advance``) through ``kr_ram_pair`` to the
-           delay-line macro addresses, over two unbuffered nets of fanout 33 and 24 (1.33 ns together)
+kr_ingress Blanked sample ``u_blank.o_im`` into a window partial product register (``u_win.low_1_r``)
 kr_rfft    At NR_MAX 2048, twiddle registers of the middle SDF stages into the twiddle product register
 kr_dfft    At ND_MAX 64 the 18x10 twiddle partial products, the lane input alignment and window, the SDF
            butterfly and delay RAM write data, the power loop and the lane output packing, all +233 to +331
@@ -341,6 +340,9 @@ enable. The release decision of the ``kr_ingress`` blanking
 delay line is formed a cycle ahead and registered, which is exact because
 the taper is loaded only at a frame start, when the delay line is empty, and
 an assertion checks it against the combinational decision in every cycle.
+Each ``kr_ingress`` delay line counts its own copy of the ring pointers, so
+the macros of each lane get address nets of their own, and the blanking gain
+product is split over two stages on the gain, as in the window.
 The accumulation loop of ``kr_dfft_power`` takes two cycles, because at R 4
 a lane interleaves only two range bins and one more register would halve the
 rate at Nd 512, so its first stage forms both exponent differences and
