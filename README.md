@@ -125,8 +125,8 @@ to 8). The whole `kr_rsp` has not been synthesized.
 
 | Unit | Cells | Slow-corner setup slack (ps) |
 |---|---|---|
-| kr_ingress | 63,679 | +135.3 |
-| kr_ingress, NR_MAX 2048 | 64,805 | +125.5 |
+| kr_ingress | 66,192 | +574.6 |
+| kr_ingress, NR_MAX 2048 | 67,216 | +489.6 |
 | kr_rfft | 295,629 | +150.5 (`make gls_synth UNIT=kr_rfft`) |
 | kr_rfft, NR_MAX 2048 | 351,226 | +66.5 |
 | kr_cube | 24,040 | +920.5 |
