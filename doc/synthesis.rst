@@ -504,7 +504,7 @@ kr_snap      47,800  snap_basic     Pass, 1,561 grid items in 4,622 cycles      
 kr_cov       48,694  cov_random     Pass                                                              \-     Pass
 kr_cfar      51,664  cfar_ca        Pass, 207 entries in 40,081 cycles, +345.4 ps after synthesis     1.2 GB Pass
 kr_music     52,919  music_random   Pass, 48 results, at most 5,651 cycles per result                 \-     Pass
-kr_ingress   63,679  ingress_normal Pass, 2 frames, 458,752 samples per lane, before the blanking  1.3 GB Pass
+kr_ingress   63,679  ingress_normal Pass, 2 frames, 458,752 samples per lane, before the blanking     1.3 GB Pass
                                     and window changes (section 7)
 kr_ctl       64,597  ctl_ring       Pass, 19 frame results in 6,238 cycles, before the shared write   \-     Pass
                                     stage (section 7)
