@@ -26,7 +26,7 @@ module kr_afft_sdf_stage
   localparam int SPAN = 2 ** SPAN_LOG2;
   localparam int DATA_W = SMP_W;
   localparam int WIDE_W = SMP_W + 1;
-  localparam int CMUL_LATENCY = 4;
+  localparam int CMUL_LATENCY = 5;
   localparam int REGFILE_MIN_SPAN = 8;
   localparam int ROTATE_SPAN_LOG2_MAX = 1;
   localparam int EIGHTH_SPAN_LOG2 = 2;
@@ -239,16 +239,27 @@ module kr_afft_sdf_stage
   end else if (SPAN_LOG2 == EIGHTH_SPAN_LOG2) begin : g_eighth
     // The span-4 stage uses the twiddles 1, (C, -C), -j and (-C, -C) only.
     // Each product component is then one input sum scaled by C or 2^16,
-    // exact before the same rounding and saturation as the multiply.
+    // exact before the same rounding and saturation as the multiply. The
+    // scale is formed as two partial products by the upper and lower byte of
+    // the constant, to match the stages of the multiply.
     localparam int SUM_W = DATA_W + 1;
     localparam int EXACT_W = SUM_W + TWIDDLE_SHIFT + 1;
     localparam int FLOOR_W = EXACT_W - TWIDDLE_SHIFT;
     localparam int QUARTER_W = 2;
+    localparam int SCALE_SPLIT = 8;
+    localparam int PART_HI_W = EXACT_W - SCALE_SPLIT;
+    localparam int PART_LO_W = SUM_W + SCALE_SPLIT;
+    localparam logic [SCALE_SPLIT:0] COS_HIGH = (SCALE_SPLIT + 1)'(COS_EIGHTH >> SCALE_SPLIT);
+    localparam logic [SCALE_SPLIT-1:0] COS_LOW = COS_EIGHTH[SCALE_SPLIT-1:0];
 
     logic        [QUARTER_W-1:0] quarter_r;
     logic signed [    SUM_W-1:0] term_re_r;
     logic signed [    SUM_W-1:0] term_im_r;
     logic                        scaled_r;
+    logic signed [PART_HI_W-1:0] part_re_hi_r;
+    logic signed [PART_HI_W-1:0] part_im_hi_r;
+    logic signed [PART_LO_W-1:0] part_re_lo_r;
+    logic signed [PART_LO_W-1:0] part_im_lo_r;
     logic signed [  EXACT_W-1:0] exact_re_r;
     logic signed [  EXACT_W-1:0] exact_im_r;
     logic signed [  FLOOR_W-1:0] floor_re_r;
@@ -261,10 +272,16 @@ module kr_afft_sdf_stage
 
     assign unused_index = ^sum_index_r[TWIDDLE_INDEX_W-QUARTER_W-1:0];
 
-    function automatic logic signed [EXACT_W-1:0] scale(input logic signed [SUM_W-1:0] term,
-                                                        input logic cosine);
-      if (cosine) return EXACT_W'(term) * $signed({1'b0, COS_EIGHTH});
-      return EXACT_W'(term) <<< TWIDDLE_SHIFT;
+    function automatic logic signed [PART_HI_W-1:0] scale_high(input logic signed [SUM_W-1:0] term,
+                                                               input logic cosine);
+      if (cosine) return PART_HI_W'(term) * $signed({1'b0, COS_HIGH});
+      return PART_HI_W'(term) <<< (TWIDDLE_SHIFT - SCALE_SPLIT);
+    endfunction
+
+    function automatic logic signed [PART_LO_W-1:0] scale_low(input logic signed [SUM_W-1:0] term,
+                                                              input logic cosine);
+      if (cosine) return PART_LO_W'(term) * $signed({1'b0, COS_LOW});
+      return '0;
     endfunction
 
     function automatic logic round_up(input logic signed [EXACT_W-1:0] exact);
@@ -309,15 +326,23 @@ module kr_afft_sdf_stage
       end
     end
 
-    // Scale, round, saturate
+    // Partial products, scale, round, saturate
     always_ff @(posedge i_clk) begin
       if (i_en) begin
-        exact_re_r  <= scale(term_re_r, scaled_r);
-        exact_im_r  <= scale(term_im_r, scaled_r);
-        floor_re_r  <= FLOOR_W'(exact_re_r >>> TWIDDLE_SHIFT);
-        floor_im_r  <= FLOOR_W'(exact_im_r >>> TWIDDLE_SHIFT);
-        up_re_r     <= round_up(exact_re_r);
-        up_im_r     <= round_up(exact_im_r);
+        part_re_hi_r <= scale_high(term_re_r, scaled_r);
+        part_im_hi_r <= scale_high(term_im_r, scaled_r);
+        part_re_lo_r <= scale_low(term_re_r, scaled_r);
+        part_im_lo_r <= scale_low(term_im_r, scaled_r);
+        exact_re_r <= {
+          part_re_hi_r + PART_HI_W'(part_re_lo_r >>> SCALE_SPLIT), part_re_lo_r[SCALE_SPLIT-1:0]
+        };
+        exact_im_r <= {
+          part_im_hi_r + PART_HI_W'(part_im_lo_r >>> SCALE_SPLIT), part_im_lo_r[SCALE_SPLIT-1:0]
+        };
+        floor_re_r <= FLOOR_W'(exact_re_r >>> TWIDDLE_SHIFT);
+        floor_im_r <= FLOOR_W'(exact_im_r >>> TWIDDLE_SHIFT);
+        up_re_r <= round_up(exact_re_r);
+        up_im_r <= round_up(exact_im_r);
         eighth_re_r <= saturate((FLOOR_W + 1)'(floor_re_r) + (FLOOR_W + 1)'(up_re_r));
         eighth_im_r <= saturate((FLOOR_W + 1)'(floor_im_r) + (FLOOR_W + 1)'(up_im_r));
       end

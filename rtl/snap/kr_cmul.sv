@@ -19,9 +19,40 @@ module kr_cmul #(
 );
 
   localparam int PROD_W = A_W + B_W;
+  localparam int SPLIT = B_W / 2;
+  localparam int PART_HI_W = PROD_W - SPLIT;
+  localparam int PART_LO_W = A_W + SPLIT + 1;
   localparam int LOW_W = 18;
   localparam int HIGH_W = PROD_W - LOW_W;
   localparam int RND_W = PROD_W + 1 - SHIFT;
+
+  // ==========================================================================
+  // Partial products
+  // ==========================================================================
+
+  // Each product is split by the upper and lower bits of b, so no stage holds
+  // a whole 18x18 multiply. The lower part of b is taken unsigned.
+  logic signed [PART_HI_W-1:0] part_rr_hi_r;
+  logic signed [PART_HI_W-1:0] part_ii_hi_r;
+  logic signed [PART_HI_W-1:0] part_ri_hi_r;
+  logic signed [PART_HI_W-1:0] part_ir_hi_r;
+  logic signed [PART_LO_W-1:0] part_rr_lo_r;
+  logic signed [PART_LO_W-1:0] part_ii_lo_r;
+  logic signed [PART_LO_W-1:0] part_ri_lo_r;
+  logic signed [PART_LO_W-1:0] part_ir_lo_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      part_rr_hi_r <= i_a_re * $signed(i_b_re[B_W-1:SPLIT]);
+      part_ii_hi_r <= i_a_im * $signed(i_b_im[B_W-1:SPLIT]);
+      part_ri_hi_r <= i_a_re * $signed(i_b_im[B_W-1:SPLIT]);
+      part_ir_hi_r <= i_a_im * $signed(i_b_re[B_W-1:SPLIT]);
+      part_rr_lo_r <= i_a_re * $signed({1'b0, i_b_re[SPLIT-1:0]});
+      part_ii_lo_r <= i_a_im * $signed({1'b0, i_b_im[SPLIT-1:0]});
+      part_ri_lo_r <= i_a_re * $signed({1'b0, i_b_im[SPLIT-1:0]});
+      part_ir_lo_r <= i_a_im * $signed({1'b0, i_b_re[SPLIT-1:0]});
+    end
+  end
 
   // ==========================================================================
   // Products
@@ -34,10 +65,10 @@ module kr_cmul #(
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
-      prod_rr_r <= i_a_re * i_b_re;
-      prod_ii_r <= i_a_im * i_b_im;
-      prod_ri_r <= i_a_re * i_b_im;
-      prod_ir_r <= i_a_im * i_b_re;
+      prod_rr_r <= {part_rr_hi_r + PART_HI_W'(part_rr_lo_r >>> SPLIT), part_rr_lo_r[SPLIT-1:0]};
+      prod_ii_r <= {part_ii_hi_r + PART_HI_W'(part_ii_lo_r >>> SPLIT), part_ii_lo_r[SPLIT-1:0]};
+      prod_ri_r <= {part_ri_hi_r + PART_HI_W'(part_ri_lo_r >>> SPLIT), part_ri_lo_r[SPLIT-1:0]};
+      prod_ir_r <= {part_ir_hi_r + PART_HI_W'(part_ir_lo_r >>> SPLIT), part_ir_lo_r[SPLIT-1:0]};
     end
   end
 
