@@ -56,7 +56,7 @@ module kr_snap_chan
   localparam int ST_PHASE = 3;
   localparam int ST_CORDIC = ST_PHASE + 1;
   localparam int ST_ROUND = ST_CORDIC + CORDIC_STEPS + 1;
-  localparam int ST_CAL = ST_ROUND + 4;
+  localparam int ST_CAL = ST_ROUND + 5;
   localparam int ST_LAST = ST_CAL + 1;
 
   localparam int ANGLE_TABLE[CORDIC_STEPS] = '{
@@ -252,15 +252,21 @@ module kr_snap_chan
   // Calibration
   // ==========================================================================
 
-  // The read is issued one stage early so the coefficient meets the multiply.
+  // The read is issued two stages early and its data registered, so the RAM
+  // output mux is off the multiply path.
   assign o_cal_rd_en   = 1'b1;
-  assign o_cal_rd_addr = {i_cal_bank, token_r[ST_ROUND-1].chan};
+  assign o_cal_rd_addr = {i_cal_bank, token_r[ST_ROUND-2].chan};
 
   logic signed [ROT_W:0] cal_re;
   logic signed [ROT_W:0] cal_im;
   logic signed [ROT_W-1:0] cal_out_re;
   logic signed [ROT_W-1:0] cal_out_im;
-  logic [CAL_MAP_W-1:0] map_r[ST_ROUND+1:ST_CAL];
+  logic [CAL_COEF_W-1:0] coef_r;
+  logic [CAL_MAP_W-1:0] map_r[ST_ROUND:ST_CAL];
+
+  always_ff @(posedge i_clk) begin
+    coef_r <= i_cal_coef;
+  end
 
   kr_cmul #(
       .A_W  (ROT_W),
@@ -272,15 +278,15 @@ module kr_snap_chan
       .i_en  (1'b1),
       .i_a_re(rot_re_r),
       .i_a_im(rot_im_r),
-      .i_b_re(i_cal_coef[CAL_PART_W-1:0]),
-      .i_b_im(i_cal_coef[CAL_COEF_W-1:CAL_PART_W]),
+      .i_b_re(coef_r[CAL_PART_W-1:0]),
+      .i_b_im(coef_r[CAL_COEF_W-1:CAL_PART_W]),
       .o_re  (cal_out_re),
       .o_im  (cal_out_im)
   );
 
   always_ff @(posedge i_clk) begin
-    map_r[ST_ROUND+1] <= i_cal_map;
-    for (int stage = ST_ROUND + 2; stage <= ST_CAL; stage++) begin
+    map_r[ST_ROUND] <= i_cal_map;
+    for (int stage = ST_ROUND + 1; stage <= ST_CAL; stage++) begin
       map_r[stage] <= map_r[stage-1];
     end
   end
