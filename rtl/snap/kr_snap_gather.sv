@@ -281,14 +281,14 @@ module kr_snap_gather
   logic        [           1:0] data_index_r;
   logic        [      TX_W-1:0] data_tx_r;
   logic                         data_half_r;
-  logic        [     EXP_W-1:0] xmax_r;
+  logic        [          31:0] xmax_code_r;
+  logic        [     EXP_W-1:0] xmax;
   logic                         exp_wr_en;
   logic        [EXP_ADDR_W-1:0] exp_wr_addr;
   logic                         exp_rd_en;
   logic        [EXP_ADDR_W-1:0] exp_rd_addr;
   logic        [EXP_BEAT_W-1:0] exp_wr_data;
   logic        [EXP_BEAT_W-1:0] exp_rd_data;
-  logic        [     EXP_W-1:0] beat_xmax;
   logic                         beat_take;
   logic                         cube_done;
 
@@ -305,11 +305,11 @@ module kr_snap_gather
       .o_rd_data(exp_rd_data)
   );
 
-  // Largest exponent of the beat over TX slots below T. Each exponent becomes
-  // a thermometer code and the codes are ORed, which avoids a chain of 32
-  // compares. The maximum is then read off the code by halving.
+  // Largest exponent over TX slots below T. Each exponent becomes a
+  // thermometer code, and the codes of the beat are ORed into a register,
+  // which keeps the compares and the decode off the read data path. The
+  // maximum is read off the registered code by halving.
   logic [31:0] above;
-  logic [ 4:0] level;
 
   always_comb begin
     above = '0;
@@ -319,12 +319,14 @@ module kr_snap_gather
         above = above | ~(32'hffff_ffff << i_rdata.data[byte_index*8+:EXP_W]);
       end
     end
-    level[4]  = above[15];
-    level[3]  = above[{level[4], 4'd7}];
-    level[2]  = above[{level[4:3], 3'd3}];
-    level[1]  = above[{level[4:2], 2'd1}];
-    level[0]  = above[{level[4:1], 1'd0}];
-    beat_xmax = level;
+  end
+
+  always_comb begin
+    xmax[4] = xmax_code_r[15];
+    xmax[3] = xmax_code_r[{xmax[4], 4'd7}];
+    xmax[2] = xmax_code_r[{xmax[4:3], 3'd3}];
+    xmax[1] = xmax_code_r[{xmax[4:2], 2'd1}];
+    xmax[0] = xmax_code_r[{xmax[4:1], 1'd0}];
   end
 
   assign exp_wr_en   = (data_state_r == DATA_EXP) && rdata_fire;
@@ -415,11 +417,11 @@ module kr_snap_gather
         data_index_r <= '0;
         data_tx_r    <= '0;
         data_half_r  <= 1'b0;
-        xmax_r       <= '0;
+        xmax_code_r  <= '0;
       end
       DATA_EXP: begin
         if (rdata_fire) begin
-          if (beat_xmax > xmax_r) xmax_r <= beat_xmax;
+          xmax_code_r <= xmax_code_r | above;
           if (data_tx_r[2:0] == 3'(exp_beats - 4'd1)) begin
             data_tx_r    <= '0;
             data_index_r <= (data_index_r == bin_count - 2'd1) ? 2'd0 : data_index_r + 2'd1;
@@ -487,7 +489,7 @@ module kr_snap_gather
   always_ff @(posedge i_clk) begin
     o_start_bank  <= bank_r;
     o_start_det   <= head;
-    o_start_xmax  <= xmax_r;
+    o_start_xmax  <= xmax;
     o_tok_last    <= beat_valid_r ? (beat_end && beat_last_r) : 1'b1;
     o_tok_skip    <= !beat_valid_r;
     o_tok_bank    <= bank_r;
@@ -497,7 +499,7 @@ module kr_snap_gather
     o_tok_rx      <= {beat_half_r, beat_chan_r};
     o_tok_re      <= beat_r[beat_chan_r*32+:SAMPLE_W];
     o_tok_im      <= beat_r[beat_chan_r*32+SAMPLE_W+:SAMPLE_W];
-    o_tok_shift   <= xmax_r - chan_exp;
+    o_tok_shift   <= xmax - chan_exp;
   end
 
   // ==========================================================================
@@ -516,7 +518,7 @@ module kr_snap_gather
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    rdata_fire && i_rdata.last |-> outstanding_r != '0 || req_fire);
   a_shift_positive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_valid_r |-> chan_exp <= xmax_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_valid_r |-> chan_exp <= xmax);
 `endif
 
 endmodule
