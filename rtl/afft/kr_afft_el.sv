@@ -216,24 +216,26 @@ module kr_afft_el
     end
   end
 
-  // Squares, then the sum split at bit 18
-  localparam int POWER_STAGES = 3;
+  // Squares as two partial products each, then the sum split at bit 18
+  localparam int POWER_STAGES = 4;
+  localparam int SPLIT = HALF_W / 2;
+  localparam int PART_HI_W = 2 * HALF_W - SPLIT;
+  localparam int PART_LO_W = HALF_W + SPLIT + 1;
 
   logic        [       POWER_STAGES-1:0] power_valid_r;
   logic        [       POWER_STAGES-1:0] power_last_r;
   logic        [               AZ_W-1:0] power_col_r   [POWER_STAGES];
   logic        [               EL_W-1:0] power_row_r   [POWER_STAGES];
+  logic signed [          PART_HI_W-1:0] part_re_hi_r;
+  logic signed [          PART_HI_W-1:0] part_im_hi_r;
+  logic signed [          PART_LO_W-1:0] part_re_lo_r;
+  logic signed [          PART_LO_W-1:0] part_im_lo_r;
   logic        [       CELL_POWER_W-1:0] square_re_r;
   logic        [       CELL_POWER_W-1:0] square_im_r;
   logic        [               HALF_W:0] low_sum_r;
   logic        [CELL_POWER_W-HALF_W-1:0] high_re_r;
   logic        [CELL_POWER_W-HALF_W-1:0] high_im_r;
   logic        [       CELL_POWER_W-1:0] power_r;
-  logic signed [           2*HALF_W-1:0] product_re;
-  logic signed [           2*HALF_W-1:0] product_im;
-
-  assign product_re = out_re_r * out_re_r;
-  assign product_im = out_im_r * out_im_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
@@ -251,8 +253,12 @@ module kr_afft_el
       power_col_r[stage] <= power_col_r[stage-1];
       power_row_r[stage] <= power_row_r[stage-1];
     end
-    square_re_r <= CELL_POWER_W'(product_re);
-    square_im_r <= CELL_POWER_W'(product_im);
+    part_re_hi_r <= out_re_r * $signed(out_re_r[HALF_W-1:SPLIT]);
+    part_im_hi_r <= out_im_r * $signed(out_im_r[HALF_W-1:SPLIT]);
+    part_re_lo_r <= out_re_r * $signed({1'b0, out_re_r[SPLIT-1:0]});
+    part_im_lo_r <= out_im_r * $signed({1'b0, out_im_r[SPLIT-1:0]});
+    square_re_r <= {part_re_hi_r + PART_HI_W'(part_re_lo_r >>> SPLIT), part_re_lo_r[SPLIT-1:0]};
+    square_im_r <= {part_im_hi_r + PART_HI_W'(part_im_lo_r >>> SPLIT), part_im_lo_r[SPLIT-1:0]};
     low_sum_r <= {1'b0, square_re_r[HALF_W-1:0]} + {1'b0, square_im_r[HALF_W-1:0]};
     high_re_r <= square_re_r[CELL_POWER_W-1:HALF_W];
     high_im_r <= square_im_r[CELL_POWER_W-1:HALF_W];
