@@ -32,6 +32,15 @@ issues the read requests of the next detection while the current one is in the
 pipeline, and the grid has two banks, so one detection is accumulated while the
 one before it is streamed out.
 
+A channel token takes 28 cycles from the input of ``kr_snap_chan`` to its
+grid contribution. The calibration coefficient is read two stages ahead of the
+multiply and registered. ``kr_cmul`` forms each product from two partial
+products, by the upper and the lower half of the coefficient, which are added
+in the next stage, so no stage holds a whole multiply. Its latency is five
+cycles. The gather ORs the thermometer codes of the exponents of each beat
+into a register and reads Xmax off that register, so the read data only
+passes the OR tree before its first register.
+
 The RAMs of the unit are listed below. Each sits behind ``kr_ram_1r1w``.
 
 =================== ============ =============================================
