@@ -305,10 +305,9 @@ module kr_snap_gather
       .o_rd_data(exp_rd_data)
   );
 
-  // Largest exponent over TX slots below T. Each exponent becomes a
-  // thermometer code, and the codes of the beat are ORed into a register,
-  // which keeps the compares and the decode off the read data path. The
-  // maximum is read off the registered code by halving.
+  // Largest exponent over TX slots below T. The thermometer codes of the
+  // exponents are ORed into a register, which keeps compares and decode off
+  // the read data path, and the maximum is read off that code by halving.
   logic [31:0] above;
 
   always_comb begin
