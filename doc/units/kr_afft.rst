@@ -112,7 +112,7 @@ Q and negate with saturation instead of multiplying. The stage of span 4 also
 uses W = (C, -C) and (-C, -C) with C = 46341, so each of its product
 components is one sum or difference of I and Q scaled by C or 2^16. Both give
 exactly the rounded and saturated product of the equations above and keep
-its latency of four cycles, so only the stages of span 8 and more have a
+its latency of five cycles, so only the stages of span 8 and more have a
 complex multiplier.
 
 3.2 Azimuth and elevation
@@ -278,7 +278,7 @@ the frame's last record as one item with ``eof`` set and a zero record.
 
 The azimuth engine takes one sample per cycle. After the last used row of a
 detection it feeds zeros until every sample of that detection has left the
-transform, about Naz + 6 La cycles, and then restarts the transform so the
+transform, about Naz + 7 La cycles, and then restarts the transform so the
 next detection begins on a block boundary. The elevation engine reads one
 sample per cycle and flushes the same way. The post stage takes about
 Naz + 55 cycles per detection and overlaps the next detection's transforms.
@@ -291,7 +291,9 @@ Transpose buffer writes are registered, so a result is written one cycle
 after it leaves the azimuth transform, and the buffer passes to the elevation
 engine one cycle after the flush ends. The elevation engine registers the
 transpose buffer output before its transform and the transform output before
-the squares. None of these registers changes the interval.
+the squares. Each square is formed from two partial products, by the upper
+and the lower half of the sample, which are added in the next stage. None of
+these registers changes the interval.
 
 The row store is written from the input register as the azimuth engine takes
 each item, and costs no cycle. One word holds the centre, n-1 and n+1 values
@@ -307,9 +309,9 @@ be at most 2,300 cycles. The measured figure is given below.
 =============================================== ================ ============
 Condition                                       Interval         Limit
 =============================================== ================ ============
-128 x 16, every row used, input at one item per 2,217 cycles     2,300 cycles
+128 x 16, every row used, input at one item per 2,224 cycles     2,300 cycles
 cycle, no output back-pressure (afft_interval)
-As above with every detection sent for          2,217 cycles     2,300 cycles
+As above with every detection sent for          2,224 cycles     2,300 cycles
 refinement with DOP_AVG_EN set and the request
 always ready (afft_ref_interval)
 =============================================== ================ ============
@@ -426,20 +428,21 @@ instance name in the flat netlist of::
 
     make synth UNIT=kr_afft FILELIST=rtl/afft/kr_afft_unit.f
 
-They are listed below for the unit as built, beside the flops of the unit
-before its delay lines moved to register files and its fixed-twiddle stages
-lost their multipliers (section 12.3).
+They are listed below for the unit as built, with its multiplies split over
+two stages (section 12.5), beside the flops of the unit before its delay
+lines moved to register files and its fixed-twiddle stages lost their
+multipliers (section 12.3).
 
 =================== ============ ====== ====== ==========================================
 Submodule           Flops before Flops  Macros Content
 =================== ============ ====== ====== ==========================================
-``u_az.u_sdf``      8,769        3,191  4      Azimuth SDF transform, 128 points. Spans
+``u_az.u_sdf``      8,769        4,279  4      Azimuth SDF transform, 128 points. Spans
                                                64 to 8 on register files, four complex
                                                multipliers
 ``u_az``            318          319    0      Azimuth control and transpose writes
-``u_el.u_sdf``      2,140        1,568  1      Elevation SDF transform, 16 points. Span 8
+``u_el.u_sdf``      2,140        1,962  1      Elevation SDF transform, 16 points. Span 8
                                                on a register file, one complex multiplier
-``u_el``            610          648    0      Elevation control, output register,
+``u_el``            610          769    0      Elevation control, output register,
                                                squares, peak search
 ``u_post``          1,966        1,067  0      Neighbour reads, interpolation, divider
                                                of one bit per cycle (78 flops)
@@ -447,7 +450,7 @@ Submodule           Flops before Flops  Macros Content
 ``u_transpose_ram`` 5            5      32     Transpose buffers
 ``u_power_ram``     5            5      32     Power buffers
 Top level           201          274    0      Input register, size copies
-Total               14,212       7,282  101
+Total               14,212       8,885  101
 =================== ============ ====== ====== ==========================================
 
 12.2 Estimate
@@ -477,8 +480,8 @@ with C = 46341, so its product components are sums of I and Q scaled by C or
 remaining multipliers is looked up beside the halving and registered. The
 divider of the post stage takes one quotient bit per cycle, because it serves
 two divisions per detection, and the elevation transform output is
-registered before the squares. Every record stays bit-exact to the model, and
-``afft_interval`` measures 2,217 cycles.
+registered before the squares. Every record stayed bit-exact to the model, and
+``afft_interval`` measured 2,217 cycles.
 
 The flat runs of the command of section 12.1 before and after the change are
 compared below. Slack is in picoseconds, and hold is the worst of both
@@ -491,26 +494,65 @@ Before          143,128 96     45,199     26,966           94.4     22.3
 After           96,758  101    39,740     27,609           122.9    -1.9
 =============== ======= ====== ========== ================ ======== ====
 
-The worst setup path runs through an 18x18 multiply of ``kr_cmul`` in the
-span-64 azimuth stage, from
+After this change the worst setup path ran through an 18x18 multiply of
+``kr_cmul`` in the span-64 azimuth stage, from
 ``u_az.u_sdf.g_stage[0].u_stage.g_multiply.twiddle_im_r`` to
-``u_twiddle_mul.prod_ii_r``. The worst hold path is at the fast corner, from
-``grid_r`` to the write data of the span-64 delay-line register file (48.1 ps
-of clock-to-output against a 50.0 ps hold time), and is left to the hold
-repair after clock tree synthesis.
+``u_twiddle_mul.prod_ii_r``, which section 12.5 removes.
 
 12.4 Pieces for Layout
 ----------------------
 
-At 96,758 cells the unit is above the about 60,000 cells of one layout run on
+At 103,321 cells the unit is above the about 60,000 cells of one layout run on
 the build machine, and it splits into two pieces below that. The largest is
 the azimuth engine, synthesized alone by::
 
     make synth UNIT=kr_afft_az FILELIST=rtl/afft/kr_afft_unit.f
 
-It has 53,681 cells, 4 macros, 7,382 um2 and +274.6 ps of setup slack at the
-slow corner. Its hold path from ``i_grid`` to the span-64 delay-line write
-data gives -4.6 ps. The rest of the unit (elevation engine, post stage, row
-store, transpose and power buffers) has about 43,000 cells by difference and
-has not been synthesized alone, because it is not one module. Neither piece
-has been laid out.
+It has 58,088 cells, 4 macros, 7,978 um2 and +290.7 ps of setup slack at the
+slow corner (53,681 cells and +274.6 ps before the multiplies were split).
+The worst setup path runs from the input ``i_log2_naz`` through the bypass
+multiplexer of the span-4 stage and the butterfly difference of the span-2
+stage into its delay-line flops. Inside ``kr_afft`` that input comes from a
+register, but as a piece of its own the engine sees the port's input delay,
+and it falls 60.3 ps short of the +351 ps of section 12.5. Its hold path from
+``i_grid`` to the span-64 delay-line write data gives -4.6 ps. The rest of the
+unit (elevation engine, post stage, row store, transpose and power buffers)
+has about 45,000 cells by difference and has not been synthesized alone,
+because it is not one module. Neither piece has been laid out.
+
+12.5 Timing Margin
+------------------
+
+The layout of ``kr_cube`` lost 351 ps of setup slack at the slow corner
+between synthesis and its routed extraction (Karratha-RSP Synthesis,
+section 7), so the unit needs at least +351 ps there after synthesis. The
+18x18 multiplies of ``kr_cmul`` fell short of it (+122.9 ps). Each product of
+``kr_cmul`` is now formed from two partial products, by the upper and the
+lower half of the twiddle, which are added in the next stage. This raises the
+latency of ``kr_cmul`` from four to five cycles. The swap stages follow with
+one more register, and the span-4 stage forms its scale by C from two partial
+products, by the upper and the lower byte of C. Each stage of both transforms
+is therefore one cycle longer, the flush of a detection takes La and Le
+cycles more, and ``afft_interval`` measures 2,224 cycles. The squares of the
+elevation engine are split the same way. Every record stays bit-exact to the
+model.
+
+The runs of the command of section 12.1 before and after the split are
+compared below. Slack is in picoseconds, and a dash is a figure that the run
+did not report.
+
+====== ======= ====== ========== ================ ======== ======= ======== =======
+Run    Cells   Macros Area (um2) Macro area (um2) WC setup WC hold BC setup BC hold
+====== ======= ====== ========== ================ ======== ======= ======== =======
+Before 96,758  101    39,740     27,609           122.9    \-      1039.8   -1.9
+After  103,321 101    40,610     27,609           375.8    47.9    1133.9   -1.9
+====== ======= ====== ========== ================ ======== ======= ======== =======
+
+The worst setup path now starts at the read bank register of the power
+buffers (``u_power_ram.g_macros.rd_bank_r``). It drives the read multiplexer
+of the 32 register files through a chain of 14 buffers of fanout 10, which
+ABC built in place of a tree, and ends in the local-peak compare of the post
+stage at ``second_r``. The worst hold path is at the fast corner, from
+``grid_r`` to the write data of the span-64 delay-line register file (48.1 ps
+of clock-to-output against a 50.0 ps hold time), and is left to the hold
+repair after clock tree synthesis.
