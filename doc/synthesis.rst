@@ -234,8 +234,8 @@ kr_rfft    295,629 \-     \-         \-               150.5    0      1050.9   \
 kr_cube    24,040  21     9,344      5,899            920.5    0      1219.1   -1.9
 kr_dfft    516,508 147    212,096    143,421          233.5    0      1006.3   -3.6
 kr_cfar    57,236  72     34,026     26,264           433.1    0      1193.8   1.4
-kr_snap    47,800  60     22,545     16,139           124.4    0      812.6    -4.6
-kr_afft    96,758  101    39,740     27,609           122.9    0      1039.8   -1.9
+kr_snap    48,353  60     22,636     16,139           430.9    0      788.8    -4.6
+kr_afft    103,321 101    40,610     27,609           375.8    0      1133.9   -1.9
 kr_cov     48,694  4      7,577      983              386.7    0      1071.7   -2.3
 kr_jac     332,604 8      50,165     2,247            703.3    0      1283.0   12.4
 kr_music   52,919  130    43,195     36,517           484.1    0      1023.0   1.1
@@ -301,9 +301,9 @@ Every unit meets setup at the sizes of sections 6 and 6.1. ``kr_cube`` lost
 351 ps of setup slack at the slow corner between synthesis and its routed,
 extracted layout (section 9), so a unit that has not been laid out needs at
 least +351 ps at the slow corner after synthesis before its layout can be
-expected to meet setup. ``kr_ingress``, ``kr_cfar``, ``kr_cov``, ``kr_jac``,
-``kr_music`` and ``kr_ctl`` have that margin, and ``kr_rfft``, ``kr_dfft``,
-``kr_snap`` and ``kr_afft`` do not. The worst slow-corner paths recorded by
+expected to meet setup. ``kr_ingress``, ``kr_cfar``, ``kr_snap``, ``kr_afft``,
+``kr_cov``, ``kr_jac``, ``kr_music`` and ``kr_ctl`` have that margin, and
+``kr_rfft`` and ``kr_dfft`` do not. The worst slow-corner paths recorded by
 the runs are listed below.
 
 ========== ========================================================================================================
@@ -316,22 +316,28 @@ kr_dfft    At ND_MAX 64 the 18x10 twiddle partial products, the lane input align
            ps. At ND_MAX 512 the frame's R register through the reader's chirp shift into the address pins
            of the exponent column's 12 register files, driven unbuffered by one gate (+40.0 ps)
 kr_cfar    Doppler guard size through the guard tap and rank compares (kr_cfar Detection Unit, section 8)
-kr_afft    18x18 multiply of ``kr_cmul`` in the span-64 azimuth stage, from ``twiddle_im_r`` to ``prod_ii_r``
+kr_snap    Port to port, ``i_det`` to ``o_det_ready`` (+430.9 ps), then the calibration coefficient register
+           ``u_chan.coef_r`` into a partial product of ``kr_cmul`` (+539.5 ps)
+kr_afft    Bank register of the power RAM through a chain of 14 buffers that ABC built for a fanout of 10,
+           into the local-peak compare of the post stage
 kr_cov     18x10 partial product of a multiply-accumulate unit, from ``a_re_r`` to ``part_re_lo_r``
 kr_music   Operand register of a projection unit into its partial products
 kr_ctl     ``head_ready_r`` of the read reorder buffer through the delivery pick to the ``arrived_r`` clear of
            the picked ID, over one unbuffered net of fanout 23 (661 ps)
 ========== ========================================================================================================
 
-None of the timing measures of the RTL changes the arithmetic. ``kr_cov`` and
-``kr_music`` form every 18x18 product over two stages, as an 18x9 and an
-18x10 partial product added in the next stage. ``kr_music`` also registers
+None of the timing measures of the RTL changes the arithmetic. ``kr_cov``,
+``kr_music`` and ``kr_cmul`` (in ``kr_snap`` and ``kr_afft``) form every
+18x18 product over two stages, as two partial products added in the next
+stage, and so do the squares of the ``kr_afft`` elevation engine. ``kr_music`` also registers
 both operands of each projection unit, loads the first term of a dot sum
 after the add and keeps the noise sum with a sticky carry in place of
 saturation at every step. Each of its eight groups of 16 steering RAM macros
 registers its own load and read address. ``kr_afft`` looks up the twiddle
 beside the index halving and registers it before the multiply. ``kr_snap``
-registers its grid read data before the add and its neighbour RAM write port
+reads its calibration coefficient two stages ahead and registers it, keeps
+the exponent maximum of the gather as an ORed thermometer code, registers
+its grid read data before the add and its neighbour RAM write port
 (48 macros of load), with the writes in between forwarded. ``kr_ctl`` holds
 the head of the read reorder buffer in registers, prepares both outcomes of
 a delivery before the round-robin pick, keeps the room of each output buffer
@@ -449,12 +455,13 @@ First  241.4 um, 40 %, +2.4   \-     Global routing kept 4,513, 3,098 and 2,463 
 Second 278.1 um, 30 %, +0.8   +6.7   No overflow and 862,739 um of wire. Detailed routing on
        6 um halos                    four threads was killed by the out-of-memory killer at
                                      20 GB in its first iteration, and a rerun on two
-                                     threads could not finish within the session
+                                     threads was stopped before it ended
 ====== =============== ====== ====== ========================================================
 
-The worst path after clock tree synthesis runs from ``u_chan.token_r``
-through the calibration multiply of ``kr_cmul`` into ``prod_ri_r``, a whole
-18x18 multiply in one stage, which also limits ``kr_afft`` (section 7).
+In both runs the worst path after clock tree synthesis ran through the
+calibration multiply of ``kr_cmul``, then a whole 18x18 multiply in one
+stage. The multiply has since been split over two stages (section 7), and
+neither run has been repeated on the current RTL.
 
 10 Gate-Level Simulation
 ========================
@@ -500,7 +507,7 @@ kr_cube      27,141  cube_layout    Pass, routed netlist, 231,840 of 231,840 bea
 kr_cube      \-      cube_layout    Pass, netlist after clock tree synthesis, 231,840 beats exact     \-     Pass
 kr_cube      24,040  cube_layout    Pass, 231,840 beats exact                                         \-     Pass
 kr_jac_pe    21,707  jac_pe         Pass, 13,120 checks on PEs (0, 0), (1, 2) and (3, 2)              1.5 GB Pass
-kr_snap      47,800  snap_basic     Pass, 1,561 grid items in 4,622 cycles                            1.1 GB Pass
+kr_snap      47,800  snap_basic     Pass, 1,561 grid items in 4,622 cycles, before the split multiply 1.1 GB Pass
 kr_cov       48,694  cov_random     Pass                                                              \-     Pass
 kr_cfar      51,664  cfar_ca        Pass, 207 entries in 40,081 cycles, +345.4 ps after synthesis     1.2 GB Pass
 kr_music     52,919  music_random   Pass, 48 results, at most 5,651 cycles per result                 \-     Pass
@@ -508,7 +515,7 @@ kr_ingress   63,679  ingress_normal Pass, 2 frames, 458,752 samples per lane, be
                                     and window changes (section 7)
 kr_ctl       64,597  ctl_ring       Pass, 19 frame results in 6,238 cycles, before the shared write   \-     Pass
                                     stage (section 7)
-kr_afft      96,758  afft_scene     Pass                                                              \-     Pass
+kr_afft      96,758  afft_scene     Pass, before the split multiply                                   \-     Pass
 kr_rfft      295,629 rfft_frames    Pass, 3,456 words of 5 frames exact, Nr 128 and 512               3.9 GB Pass
 kr_dfft      500,004 dfft_flush     Stopped in the Verilator build                                    4.7 GB Pass
 ============ ======= ============== ================================================================= ====== =====

@@ -105,7 +105,7 @@ of this release, except where the row says otherwise.
 | Noise floor, DC plus -0.5 dBFS tone at the block-exponent edge | -0.0002 dB | at most 0.1 dB | `top_precision` (`make test`) |
 | AXI read bandwidth, one client, 1 us latency, out-of-order return | 13.89 GB/s | 12.8 GB/s | `ctl_axi_bw` (`make test`) |
 | Doppler pass throughput in steady state | 2.000 samples per cycle | 2 | `dfft_throughput` (`make test`) |
-| Angle FFT interval per detection, 128 x 16 grid | 2,217 cycles | 2,300 | `afft_interval` (`make test`) |
+| Angle FFT interval per detection, 128 x 16 grid | 2,224 cycles | 2,300 | `afft_interval` (`make test`) |
 | Solver eigenvalue error, 1,000 matrices, 40 dB spread, 6 sweeps | 2.68e-6 of the largest (2^-18.5) | 2^-16 | `make jac_full` |
 | Solver noise-subspace angle, same set | 6.89e-5 rad | 1e-3 rad | `make jac_full` |
 | Solver interval per matrix, load and unload overlapped | 55,058 cycles | 60,000 | `make jac_full` |
@@ -133,8 +133,8 @@ to 8). The whole `kr_rsp` has not been synthesized.
 | kr_dfft | 516,508 | +233.5 |
 | kr_dfft, ND_MAX 512 | 464,059 | +40.0 |
 | kr_cfar | 57,236 | +433.1 |
-| kr_snap | 47,800 | +124.4 |
-| kr_afft | 96,758 | +122.9 |
+| kr_snap | 48,353 | +430.9 |
+| kr_afft | 103,321 | +375.8 |
 | kr_cov | 48,694 | +386.7 |
 | kr_jac | 332,604 | +703.3 |
 | kr_music | 52,919 | +484.1 |
