@@ -158,9 +158,10 @@ not been run (known issues).
 `make gls UNIT=<unit>` runs one of the unit's own tests on its gate-level
 netlist and checks that every control output is known after reset from an
 unknown state. `kr_cube` passes both on its synthesis, post-clock-tree and
-routed netlists, `kr_snap`, `kr_music`, `kr_ingress`, `kr_cov`, `kr_ctl`,
-`kr_afft`, `kr_rfft` and `kr_cfar` (at ND_MAX 64) on their synthesis netlists,
-and one `kr_jac` PE beside the RTL of two other PEs. `kr_dfft` passes the
+routed netlists, `kr_music`, `kr_cov`, `kr_ctl`, `kr_rfft` and `kr_cfar` (at
+ND_MAX 64) on their synthesis netlists, `kr_snap`, `kr_ingress` and `kr_afft`
+on the synthesis netlists of their RTL before the pipeline changes of this
+release, and one `kr_jac` PE beside the RTL of two other PEs. `kr_dfft` passes the
 reset check only.
 
 ## Verification
@@ -184,7 +185,7 @@ or run that covers it (Karratha-RSP Plan Review, section 2).
 Every failing test, missed target and feature not yet built is listed in
 `dv/known_issues.txt`, one line and a reason each. None of them is a data
 corruption or a hang. In short: only `kr_cube` has been laid out, and
-`kr_snap` missed its layout twice; six units have less than the +351 ps of
-setup slack after synthesis that `kr_cube` lost in layout; the whole `kr_rsp`
+`kr_snap` missed its layout twice; `kr_rfft` and `kr_dfft` have less than
+the +351 ps of setup slack after synthesis that `kr_cube` lost in layout; the whole `kr_rsp`
 has not been synthesized or run at gate level; the full-size frame has not been run to its end; and some proofs
 run at full size only outside CI.
