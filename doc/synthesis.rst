@@ -507,12 +507,11 @@ kr_cube      27,141  cube_layout    Pass, routed netlist, 231,840 of 231,840 bea
 kr_cube      \-      cube_layout    Pass, netlist after clock tree synthesis, 231,840 beats exact     \-     Pass
 kr_cube      24,040  cube_layout    Pass, 231,840 beats exact                                         \-     Pass
 kr_jac_pe    21,707  jac_pe         Pass, 13,120 checks on PEs (0, 0), (1, 2) and (3, 2)              1.5 GB Pass
-kr_snap      47,800  snap_basic     Pass, 1,561 grid items in 4,622 cycles, before the split multiply 1.1 GB Pass
+kr_snap      48,353  snap_basic     Pass, 1,561 grid items in 4,554 cycles                            0.7 GB Pass
 kr_cov       48,694  cov_random     Pass                                                              \-     Pass
 kr_cfar      51,664  cfar_ca        Pass, 207 entries in 40,081 cycles, +345.4 ps after synthesis     1.2 GB Pass
 kr_music     52,919  music_random   Pass, 48 results, at most 5,651 cycles per result                 \-     Pass
-kr_ingress   63,679  ingress_normal Pass, 2 frames, 458,752 samples per lane, before the blanking     1.3 GB Pass
-                                    and window changes (section 7)
+kr_ingress   66,192  ingress_normal Pass, 2 frames, 458,752 samples per lane                          1.3 GB Pass
 kr_ctl       64,597  ctl_ring       Pass, 19 frame results in 6,238 cycles, before the shared write   \-     Pass
                                     stage (section 7)
 kr_afft      96,758  afft_scene     Pass, before the split multiply                                   \-     Pass
