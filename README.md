@@ -158,10 +158,9 @@ not been run (known issues).
 `make gls UNIT=<unit>` runs one of the unit's own tests on its gate-level
 netlist and checks that every control output is known after reset from an
 unknown state. `kr_cube` passes both on its synthesis, post-clock-tree and
-routed netlists, `kr_music`, `kr_cov`, `kr_ctl`, `kr_rfft` and `kr_cfar` (at
-ND_MAX 64) on their synthesis netlists, `kr_snap`, `kr_ingress` and `kr_afft`
-on the synthesis netlists of their RTL before the pipeline changes of this
-release, and one `kr_jac` PE beside the RTL of two other PEs. `kr_dfft` passes the
+routed netlists, `kr_snap`, `kr_music`, `kr_ingress`, `kr_cov`, `kr_ctl`,
+`kr_afft`, `kr_rfft` and `kr_cfar` (at ND_MAX 64) on their synthesis
+netlists, and one `kr_jac` PE beside the RTL of two other PEs. `kr_dfft` passes the
 reset check only.
 
 ## Verification
