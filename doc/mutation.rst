@@ -98,7 +98,12 @@ The outcome of this release's ``.ci/run`` (Karratha-RSP Verification Model,
 section 7.4) is @MUT@.
 
 The M27 proof elaborates ``kr_fft_bf_stage`` with SPAN_LOG2 = 4. The mutated
-function does not depend on that parameter.
+function does not depend on that parameter. Its 207 partitions are grouped into
+one and proved by induction with eqy's ``sat`` strategy at depth 3, as for M32,
+because proving them one at a time with sby took 225 s of CPU time against
+10 s for the grouped proof. The grouped proof fails, as it must, on two faults
+of the same function that change its result (the positive limit returned one
+lower, and the negative limit taken inclusive and returned one higher).
 
 M32 survives ``cfar_ca`` because the subtraction is evaluated at the width of
 ``gather_step_feed_r`` (COL_W + 1 bits) whichever width the constant 1 is
