@@ -108,12 +108,16 @@ lower, and the negative limit taken inclusive and returned one higher).
 M32 survives ``cfar_ca`` because the subtraction is evaluated at the width of
 ``gather_step_feed_r`` (COL_W + 1 bits) whichever width the constant 1 is
 given. Its proof elaborates ``kr_cfar`` with ND_MAX = 32 and keeps the RAM
-wrappers (``kr_ram_1rw`` included) and the Doppler, column, range and
-threshold instances as black boxes, which are identical in both designs.
+wrappers (``kr_ram_1rw`` included) and the line buffer, Doppler, column, range
+and threshold instances as black boxes, which are identical in both designs.
 Because ``kr_cfar`` splits into several thousand eqy partitions, the
 partitions are grouped into one and proved by induction with eqy's ``sat``
 strategy at depth 3. ``kr_ram_1rw`` is a black box because at ND_MAX 32 the
 flop array that it builds left the partition of the bank read data unproved
-when eqy stopped after four minutes.
+when eqy stopped after four minutes. The line buffer (``kr_cfar_line``) is a
+black box because the partition of its bank data took 160 s of the 169 s of
+CPU time that the proof needed with it, against 58 s for the whole proof
+without it. With the same set-up, a fault that inverts the ``gather_step_feed_r``
+test of ``range_feed.valid`` in ``kr_cfar`` fails the proof.
 
 No row lies in ``kr_refine``.
