@@ -25,7 +25,10 @@ first test that fails. The copies take the Verilator runtime objects of the
 tree that started them. The ``kr_dfft`` tests stop at their first failing case
 on a copy (``KR_STOP_AT_FAIL``), because a mutant that hangs the unit would
 otherwise run every case to the testbench timeout. M30 names
-``ingress_errors`` before ``ingress_normal``, which it survives.
+``ingress_errors`` before ``ingress_normal``, which it survives. M10, M13 and
+M28 name first a shorter test of the same testbench that kills them
+(``ingress_abort``, ``cube_reset`` and ``jac_reset_unload``), ahead of the
+tests that they named before.
 
 A survivor gets a new test or is proved equivalent to the design by eqy
 through ``dv/mutants/equiv.py``, and at most two are waived, each with its
@@ -80,7 +83,8 @@ test that it names and M30 by ``ingress_errors``. The five ``kr_cfar`` rows
 (M04, M16, M21, M25 and M32) were run again with ``python3 dv/run.py
 mutant_MNN`` after the layout changes of ``kr_cfar`` (kr_cfar Detection Unit,
 section 8.1) and gave the same outcomes, with M16, M21 and M25 killed by
-``cfar_random_1``.
+``cfar_random_1``. M10, M13 and M28 were run again in the same way after
+their shorter tests were put first, and each was killed by that test.
 
 ================ ===== ==========================================================
 Outcome          Rows  Mutants
@@ -116,7 +120,7 @@ strategy at depth 3. ``kr_ram_1rw`` is a black box because at ND_MAX 32 the
 flop array that it builds left the partition of the bank read data unproved
 when eqy stopped after four minutes. The line buffer (``kr_cfar_line``) is a
 black box because the partition of its bank data took 160 s of the 169 s of
-CPU time that the proof needed with it, against 58 s for the whole proof
+CPU time that the proof needed with it, against about 60 s for the whole proof
 without it. With the same set-up, a fault that inverts the ``gather_step_feed_r``
 test of ``range_feed.valid`` in ``kr_cfar`` fails the proof.
 
