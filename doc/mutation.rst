@@ -109,6 +109,10 @@ because proving them one at a time with sby took 225 s of CPU time against
 of the same function that change its result (the positive limit returned one
 lower, and the negative limit taken inclusive and returned one higher).
 
+The M02 proof of ``kr_cmul`` is grouped in the same way, which takes it from
+43 s to 15 s of CPU time, and it fails on a fault that returns the wrong
+positive limit from the same saturation function.
+
 M32 survives ``cfar_ca`` because the subtraction is evaluated at the width of
 ``gather_step_feed_r`` (COL_W + 1 bits) whichever width the constant 1 is
 given. Its proof elaborates ``kr_cfar`` with ND_MAX = 32 and keeps the RAM

@@ -35,8 +35,8 @@ depth 2
 engine smtbmc bitwuzla
 """
 
-# A large module splits into thousands of partitions, which sby takes hours to
-# run one by one. Grouping them gives one induction over the whole module.
+# Every partition costs an sby run of about a second, and a large module splits
+# into thousands of them. Grouping them gives one induction over the whole module.
 STRATEGY_GROUP = """
 [collect *]
 group *
