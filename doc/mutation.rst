@@ -25,7 +25,10 @@ first test that fails. The copies take the Verilator runtime objects of the
 tree that started them. The ``kr_dfft`` tests stop at their first failing case
 on a copy (``KR_STOP_AT_FAIL``), because a mutant that hangs the unit would
 otherwise run every case to the testbench timeout. M30 names
-``ingress_errors`` before ``ingress_normal``, which it survives.
+``ingress_errors`` before ``ingress_normal``, which it survives. M10, M13 and
+M28 name first a shorter test of the same testbench that kills them
+(``ingress_abort``, ``cube_reset`` and ``jac_reset_unload``), ahead of the
+tests that they named before.
 
 A survivor gets a new test or is proved equivalent to the design by eqy
 through ``dv/mutants/equiv.py``, and at most two are waived, each with its
@@ -80,7 +83,8 @@ test that it names and M30 by ``ingress_errors``. The five ``kr_cfar`` rows
 (M04, M16, M21, M25 and M32) were run again with ``python3 dv/run.py
 mutant_MNN`` after the layout changes of ``kr_cfar`` (kr_cfar Detection Unit,
 section 8.1) and gave the same outcomes, with M16, M21 and M25 killed by
-``cfar_random_1``.
+``cfar_random_1``. M10, M13 and M28 were run again in the same way after
+their shorter tests were put first, and each was killed by that test.
 
 ================ ===== ==========================================================
 Outcome          Rows  Mutants
@@ -98,17 +102,30 @@ The outcome of this release's ``.ci/run`` (Karratha-RSP Verification Model,
 section 7.4) is @MUT@.
 
 The M27 proof elaborates ``kr_fft_bf_stage`` with SPAN_LOG2 = 4. The mutated
-function does not depend on that parameter.
+function does not depend on that parameter. Its 207 partitions are grouped into
+one and proved by induction with eqy's ``sat`` strategy at depth 3, as for M32,
+because proving them one at a time with sby took 225 s of CPU time against
+10 s for the grouped proof. The grouped proof fails, as it must, on two faults
+of the same function that change its result (the positive limit returned one
+lower, and the negative limit taken inclusive and returned one higher).
+
+The M02 proof of ``kr_cmul`` is grouped in the same way, which takes it from
+43 s to 15 s of CPU time, and it fails on a fault that returns the wrong
+positive limit from the same saturation function.
 
 M32 survives ``cfar_ca`` because the subtraction is evaluated at the width of
 ``gather_step_feed_r`` (COL_W + 1 bits) whichever width the constant 1 is
 given. Its proof elaborates ``kr_cfar`` with ND_MAX = 32 and keeps the RAM
-wrappers (``kr_ram_1rw`` included) and the Doppler, column, range and
-threshold instances as black boxes, which are identical in both designs.
+wrappers (``kr_ram_1rw`` included) and the line buffer, Doppler, column, range
+and threshold instances as black boxes, which are identical in both designs.
 Because ``kr_cfar`` splits into several thousand eqy partitions, the
 partitions are grouped into one and proved by induction with eqy's ``sat``
 strategy at depth 3. ``kr_ram_1rw`` is a black box because at ND_MAX 32 the
 flop array that it builds left the partition of the bank read data unproved
-when eqy stopped after four minutes.
+when eqy stopped after four minutes. The line buffer (``kr_cfar_line``) is a
+black box because the partition of its bank data took 160 s of the 169 s of
+CPU time that the proof needed with it, against about 60 s for the whole proof
+without it. With the same set-up, a fault that inverts the ``gather_step_feed_r``
+test of ``range_feed.valid`` in ``kr_cfar`` fails the proof.
 
 No row lies in ``kr_refine``.
