@@ -115,7 +115,10 @@ positive limit from the same saturation function.
 
 M32 survives ``cfar_ca`` because the subtraction is evaluated at the width of
 ``gather_step_feed_r`` (COL_W + 1 bits) whichever width the constant 1 is
-given. Its proof elaborates ``kr_cfar`` with ND_MAX = 32 and keeps the RAM
+given. Note that the proof is weaker than it looks: the column field of the
+range feed reaches only assertions of the range stage, so synthesis removes it
+and the same proof also passes for a constant of 2, which would change the
+simulated field. Its proof elaborates ``kr_cfar`` with ND_MAX = 32 and keeps the RAM
 wrappers (``kr_ram_1rw`` included) and the line buffer, Doppler, column, range
 and threshold instances as black boxes, which are identical in both designs.
 Because ``kr_cfar`` splits into several thousand eqy partitions, the
