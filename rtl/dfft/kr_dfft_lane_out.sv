@@ -582,9 +582,12 @@ module kr_dfft_lane_out
 
   logic fifo_in_ready;
 
+  // The FIFO is held on register files, though under the flop limit, because
+  // it sees one push and one pop per cycle and its flops would be larger
   kr_fifo #(
-      .DEPTH(BEAT_DEPTH),
-      .WIDTH(AXI_DATA_W)
+      .DEPTH        (BEAT_DEPTH),
+      .WIDTH        (AXI_DATA_W),
+      .FLOP_MAX_BITS(0)
   ) u_beats (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),

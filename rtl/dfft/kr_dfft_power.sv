@@ -221,9 +221,12 @@ module kr_dfft_power
   // Entry rl x 16 + x is read in the order x, then rl
   assign tr_rd_addr = {half_rd_r, rl_count, RX_W'(tr_count_r >> rl_bits)};
 
+  // One register file, though under the flop limit. Writes fill one half
+  // while reads empty the other, so a read never meets the word being written.
   kr_ram_1r1w #(
-      .DEPTH(TR_DEPTH),
-      .WIDTH(POWER_W)
+      .DEPTH        (TR_DEPTH),
+      .WIDTH        (POWER_W),
+      .FLOP_MAX_BITS(0)
   ) u_transpose (
       .i_clk    (i_clk),
       .i_wr_en  (word_valid),

@@ -186,8 +186,12 @@ module kr_fft_sdf
   localparam int RAM_LOG2_MAX = 12;
 
   // RAMs of at least 2^PAIR_LOG2_MIN words hold word pairs on one-port
-  // macros. Smaller ones stay on the 1R1W wrapper.
+  // macros. Smaller ones stay on the 1R1W wrapper, and from 2^REGFILE_LOG2_MIN
+  // words they go on register files, which are smaller than their flops and
+  // read multiplexer.
   localparam int PAIR_LOG2_MIN = 9;
+  localparam int REGFILE_LOG2_MIN = 3;
+  localparam int FLOP_DELAY_MAX_BITS = 4096;
 
   for (genvar k = 0; k < LOG2_N_MAX; k++) begin : g_memory
     localparam int DEPTH_LOG2 = k + BASE_CH;
@@ -292,9 +296,10 @@ module kr_fft_sdf
         );
       end else begin : g_1r1w
         kr_ram_1r1w #(
-            .DEPTH (1 << RAM_LOG2),
-            .WIDTH (WORD_W),
-            .ADDR_W(RAM_LOG2)
+            .DEPTH        (1 << RAM_LOG2),
+            .WIDTH        (WORD_W),
+            .ADDR_W       (RAM_LOG2),
+            .FLOP_MAX_BITS((RAM_LOG2 >= REGFILE_LOG2_MIN) ? 0 : FLOP_DELAY_MAX_BITS)
         ) u_delay (
             .i_clk    (i_clk),
             .i_wr_en  (wr_en_r),
