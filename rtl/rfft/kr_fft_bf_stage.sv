@@ -96,6 +96,8 @@ module kr_fft_bf_stage
 
   logic                     step;
   logic        [ POS_W-1:0] pos_r;
+  logic        [ POS_W-1:0] pos_next;
+  logic        [       1:0] pos_shifted_r;
   logic        [       1:0] pos_shifted;
   logic                     second_half;
   logic                     rotate;
@@ -106,19 +108,24 @@ module kr_fft_bf_stage
   logic        [USER_W-1:0] held_user;
 
   assign step        = i_run && i_valid && active_r;
-  // The two position bits at the delay come through a one-hot mask instead
-  // of a shifter, to keep the shifter off the butterfly path
-  assign pos_shifted = {|(pos_r & (half_bit_r << 1)), |(pos_r & half_bit_r)};
+  assign pos_next    = pos_r + POS_W'(1);
+  assign pos_shifted = pos_shifted_r;
   assign second_half = pos_shifted[0];
   assign rotate      = partner_r && pos_shifted[1] && pos_shifted[0];
 
+  // The two position bits at the delay are taken through a one-hot mask and
+  // registered with the position, which keeps both the shifter and the mask
+  // off the butterfly add.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pos_r <= '0;
+      pos_r         <= '0;
+      pos_shifted_r <= '0;
     end else if (i_restart) begin
-      pos_r <= preset;
+      pos_r         <= preset;
+      pos_shifted_r <= {|(preset & (new_half_bit << 1)), |(preset & new_half_bit)};
     end else if (step) begin
-      pos_r <= pos_r + POS_W'(1);
+      pos_r         <= pos_next;
+      pos_shifted_r <= {|(pos_next & (half_bit_r << 1)), |(pos_next & half_bit_r)};
     end
   end
 
@@ -317,6 +324,9 @@ module kr_fft_bf_stage
   assert property (@(posedge i_clk) disable iff (!i_rst_n) active_r |-> delay_log2_r >= 5'd1);
   a_no_step_in_restart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_restart |-> !(i_run && i_valid));
+  a_position_bits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   pos_shifted_r == {|(pos_r & (half_bit_r << 1)), |(pos_r & half_bit_r)});
 `endif
 
 endmodule

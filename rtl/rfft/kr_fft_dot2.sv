@@ -13,16 +13,22 @@ module kr_fft_dot2
     input  logic signed [TWIDDLE_W-1:0] i_y1,
     input  logic signed [    FFT_W-1:0] i_x2,
     input  logic signed [TWIDDLE_W-1:0] i_y2,
+    // Value taken instead of the result when the multiplier is bypassed
+    input  logic                        i_bypass,
+    input  logic signed [    FFT_W-1:0] i_pass,
     output logic signed [    FFT_W-1:0] o_result
 );
 
   // Each data word is split into an 18-bit signed high part and a 6-bit
-  // unsigned low part. The high part is multiplied by the two 9-bit halves of
-  // the twiddle in one stage and the halves are added in the next, because a
-  // whole 18x18 product and its carry chain take most of a cycle.
+  // unsigned low part, and the twiddle into a signed upper and an unsigned
+  // lower 9 bits. The high part is split again into 9-bit halves, so that no
+  // product is wider than 10x10 bits. The flow maps carry chains as ripples,
+  // and an 18x10 product with its chain left too little of the cycle.
   localparam int LOW_W = FFT_W - TWIDDLE_W;
   localparam int Y_LOW_W = TWIDDLE_W / 2;
   localparam int Y_HIGH_W = TWIDDLE_W - Y_LOW_W;
+  localparam int X_LOW_W = TWIDDLE_W / 2;
+  localparam int X_HIGH_W = TWIDDLE_W - X_LOW_W;
   localparam int HIGH_PART_W = TWIDDLE_W + Y_HIGH_W;
   localparam int LOW_PART_W = TWIDDLE_W + Y_LOW_W + 1;
   localparam int WIDE_W = 2 * TWIDDLE_W;
@@ -34,26 +40,28 @@ module kr_fft_dot2
   localparam int RESULT_W = 27;
 
   // ==========================================================================
-  // Partial products
+  // Operand split
   // ==========================================================================
 
-  logic signed [  TWIDDLE_W-1:0] x1_high;
-  logic signed [  TWIDDLE_W-1:0] x2_high;
-  logic signed [        LOW_W:0] x1_low;
-  logic signed [        LOW_W:0] x2_low;
-  logic signed [   Y_HIGH_W-1:0] y1_high;
-  logic signed [   Y_HIGH_W-1:0] y2_high;
-  logic signed [      Y_LOW_W:0] y1_low;
-  logic signed [      Y_LOW_W:0] y2_low;
-  logic signed [HIGH_PART_W-1:0] part1_high_r;
-  logic signed [ LOW_PART_W-1:0] part1_low_r;
-  logic signed [HIGH_PART_W-1:0] part2_high_r;
-  logic signed [ LOW_PART_W-1:0] part2_low_r;
-  logic signed [   NARROW_W-1:0] part3_r;
-  logic signed [   NARROW_W-1:0] part4_r;
+  logic signed [TWIDDLE_W-1:0] x1_high;
+  logic signed [TWIDDLE_W-1:0] x2_high;
+  logic signed [ X_HIGH_W-1:0] x1_hh;
+  logic signed [ X_HIGH_W-1:0] x2_hh;
+  logic signed [    X_LOW_W:0] x1_hl;
+  logic signed [    X_LOW_W:0] x2_hl;
+  logic signed [      LOW_W:0] x1_low;
+  logic signed [      LOW_W:0] x2_low;
+  logic signed [ Y_HIGH_W-1:0] y1_high;
+  logic signed [ Y_HIGH_W-1:0] y2_high;
+  logic signed [    Y_LOW_W:0] y1_low;
+  logic signed [    Y_LOW_W:0] y2_low;
 
   assign x1_high = TWIDDLE_W'(i_x1 >>> LOW_W);
   assign x2_high = TWIDDLE_W'(i_x2 >>> LOW_W);
+  assign x1_hh   = X_HIGH_W'(x1_high >>> X_LOW_W);
+  assign x2_hh   = X_HIGH_W'(x2_high >>> X_LOW_W);
+  assign x1_hl   = {1'b0, x1_high[X_LOW_W-1:0]};
+  assign x2_hl   = {1'b0, x2_high[X_LOW_W-1:0]};
   assign x1_low  = {1'b0, i_x1[LOW_W-1:0]};
   assign x2_low  = {1'b0, i_x2[LOW_W-1:0]};
   assign y1_high = Y_HIGH_W'(i_y1 >>> Y_LOW_W);
@@ -61,14 +69,56 @@ module kr_fft_dot2
   assign y1_low  = {1'b0, i_y1[Y_LOW_W-1:0]};
   assign y2_low  = {1'b0, i_y2[Y_LOW_W-1:0]};
 
+  // ==========================================================================
+  // Small products
+  // ==========================================================================
+
+  localparam int SMALL_W = X_LOW_W + Y_LOW_W + 2;
+
+  // Index 0 holds the first term and index 1 the second
+  logic signed [SMALL_W-1:0] high_high_r  [2];
+  logic signed [SMALL_W-1:0] high_low_r   [2];
+  logic signed [SMALL_W-1:0] low_high_r   [2];
+  logic signed [SMALL_W-1:0] low_low_r    [2];
+  logic signed [SMALL_W-1:0] narrow_high_r[2];
+  logic signed [SMALL_W-1:0] narrow_low_r [2];
+
   always_ff @(posedge i_clk) begin
     if (i_run) begin
-      part1_high_r <= HIGH_PART_W'(x1_high) * HIGH_PART_W'(y1_high);
-      part1_low_r  <= LOW_PART_W'(x1_high) * LOW_PART_W'(y1_low);
-      part2_high_r <= HIGH_PART_W'(x2_high) * HIGH_PART_W'(y2_high);
-      part2_low_r  <= LOW_PART_W'(x2_high) * LOW_PART_W'(y2_low);
-      part3_r      <= NARROW_W'(x1_low) * NARROW_W'(i_y1);
-      part4_r      <= NARROW_W'(x2_low) * NARROW_W'(i_y2);
+      high_high_r[0]   <= SMALL_W'(x1_hh) * SMALL_W'(y1_high);
+      high_low_r[0]    <= SMALL_W'(x1_hl) * SMALL_W'(y1_high);
+      low_high_r[0]    <= SMALL_W'(x1_hh) * SMALL_W'(y1_low);
+      low_low_r[0]     <= SMALL_W'(x1_hl) * SMALL_W'(y1_low);
+      narrow_high_r[0] <= SMALL_W'(x1_low) * SMALL_W'(y1_high);
+      narrow_low_r[0]  <= SMALL_W'(x1_low) * SMALL_W'(y1_low);
+      high_high_r[1]   <= SMALL_W'(x2_hh) * SMALL_W'(y2_high);
+      high_low_r[1]    <= SMALL_W'(x2_hl) * SMALL_W'(y2_high);
+      low_high_r[1]    <= SMALL_W'(x2_hh) * SMALL_W'(y2_low);
+      low_low_r[1]     <= SMALL_W'(x2_hl) * SMALL_W'(y2_low);
+      narrow_high_r[1] <= SMALL_W'(x2_low) * SMALL_W'(y2_high);
+      narrow_low_r[1]  <= SMALL_W'(x2_low) * SMALL_W'(y2_low);
+    end
+  end
+
+  // ==========================================================================
+  // Partial products
+  // ==========================================================================
+
+  logic signed [HIGH_PART_W-1:0] part1_high_r;
+  logic signed [ LOW_PART_W-1:0] part1_low_r;
+  logic signed [HIGH_PART_W-1:0] part2_high_r;
+  logic signed [ LOW_PART_W-1:0] part2_low_r;
+  logic signed [   NARROW_W-1:0] part3_r;
+  logic signed [   NARROW_W-1:0] part4_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_run) begin
+      part1_high_r <= (HIGH_PART_W'(high_high_r[0]) <<< X_LOW_W) + HIGH_PART_W'(high_low_r[0]);
+      part1_low_r <= (LOW_PART_W'(low_high_r[0]) <<< X_LOW_W) + LOW_PART_W'(low_low_r[0]);
+      part2_high_r <= (HIGH_PART_W'(high_high_r[1]) <<< X_LOW_W) + HIGH_PART_W'(high_low_r[1]);
+      part2_low_r <= (LOW_PART_W'(low_high_r[1]) <<< X_LOW_W) + LOW_PART_W'(low_low_r[1]);
+      part3_r <= (NARROW_W'(narrow_high_r[0]) <<< Y_LOW_W) + NARROW_W'(narrow_low_r[0]);
+      part4_r <= (NARROW_W'(narrow_high_r[1]) <<< Y_LOW_W) + NARROW_W'(narrow_low_r[1]);
     end
   end
 
@@ -160,7 +210,9 @@ module kr_fft_dot2
 
   always_ff @(posedge i_clk) begin
     if (i_run) begin
-      if (rounded > RESULT_W'((1 << (FFT_W - 1)) - 1)) begin
+      if (i_bypass) begin
+        o_result <= i_pass;
+      end else if (rounded > RESULT_W'((1 << (FFT_W - 1)) - 1)) begin
         o_result <= FFT_W'((1 << (FFT_W - 1)) - 1);
       end else if (rounded < -RESULT_W'(1 << (FFT_W - 1))) begin
         o_result <= FFT_W'(-(1 << (FFT_W - 1)));

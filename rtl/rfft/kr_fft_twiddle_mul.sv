@@ -24,7 +24,7 @@ module kr_fft_twiddle_mul
     output logic                         o_busy
 );
 
-  localparam int DOT_LATENCY = 5;
+  localparam int DOT_LATENCY = 6;
   localparam int LATENCY = DOT_LATENCY + 2;
   localparam int ROM_INDEX_W = TW_INDEX_W - 2;
 
@@ -33,8 +33,8 @@ module kr_fft_twiddle_mul
   // ==========================================================================
 
   logic [LATENCY-1:0] valid_r;
-  logic signed [FFT_W-1:0] pass_re_r[LATENCY];
-  logic signed [FFT_W-1:0] pass_im_r[LATENCY];
+  logic signed [FFT_W-1:0] pass_re_r[LATENCY-1];
+  logic signed [FFT_W-1:0] pass_im_r[LATENCY-1];
   logic [USER_W-1:0] user_r[LATENCY];
 
   always_ff @(posedge i_clk) begin
@@ -50,10 +50,12 @@ module kr_fft_twiddle_mul
       pass_re_r[0] <= i_re;
       pass_im_r[0] <= i_im;
       user_r[0]    <= i_user;
-      for (int i = 1; i < LATENCY; i++) begin
+      for (int i = 1; i < LATENCY - 1; i++) begin
         pass_re_r[i] <= pass_re_r[i-1];
         pass_im_r[i] <= pass_im_r[i-1];
-        user_r[i]    <= user_r[i-1];
+      end
+      for (int i = 1; i < LATENCY; i++) begin
+        user_r[i] <= user_r[i-1];
       end
     end
   end
@@ -109,6 +111,23 @@ module kr_fft_twiddle_mul
   end
 
   // ==========================================================================
+  // Bypass select
+  // ==========================================================================
+
+  // The size changes only while the multiplier is empty, so a registered copy
+  // of the bypass select is exact. The bypass is taken into the product
+  // register, which keeps the select off the next butterfly's add.
+  logic active_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_r <= 1'b0;
+    end else begin
+      active_r <= i_active;
+    end
+  end
+
+  // ==========================================================================
   // Complex multiply
   // ==========================================================================
 
@@ -124,6 +143,8 @@ module kr_fft_twiddle_mul
       .i_y1    (tw_re_r),
       .i_x2    (pass_im_r[1]),
       .i_y2    (tw_im_r),
+      .i_bypass(!active_r),
+      .i_pass  (pass_re_r[LATENCY-2]),
       .o_result(product_re)
   );
 
@@ -136,25 +157,14 @@ module kr_fft_twiddle_mul
       .i_y1    (tw_im_r),
       .i_x2    (pass_im_r[1]),
       .i_y2    (tw_re_r),
+      .i_bypass(!active_r),
+      .i_pass  (pass_im_r[LATENCY-2]),
       .o_result(product_im)
   );
 
-  // The size changes only while the multiplier is empty, so a registered copy
-  // of the bypass select is exact. It keeps the size compare off the next
-  // butterfly's add.
-  logic active_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      active_r <= 1'b0;
-    end else begin
-      active_r <= i_active;
-    end
-  end
-
   assign o_valid = valid_r[LATENCY-1];
-  assign o_re    = active_r ? product_re : pass_re_r[LATENCY-1];
-  assign o_im    = active_r ? product_im : pass_im_r[LATENCY-1];
+  assign o_re    = product_re;
+  assign o_im    = product_im;
   assign o_user  = user_r[LATENCY-1];
   assign o_busy  = |valid_r;
 
