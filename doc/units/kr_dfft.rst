@@ -41,7 +41,11 @@ buffer of a lane is read for one job while the next job is written into the
 addresses already read, so even jobs are stored in bin order and odd jobs in
 the core's output order. The on-chip RAMs are listed below. The output
 buffers and Doppler exponent stores are ``kr_ram_1rw`` instances, and the
-others are ``kr_ram_1r1w`` instances.
+others are ``kr_ram_1r1w`` instances. The power transpose and the lane beat
+FIFO are below the 4,096-bit flop limit of the wrapper but set its
+``FLOP_MAX_BITS`` to 0, so they sit on register files (one fakeregfile_128x64
+and six fakeregfile_32x46 per lane), because each has one read and one write
+per cycle and its flops would take over five cells per bit.
 
 ====================== ========= ============== ======= ==========================
 RAM                    Instances Words x bits   Kbit    Content

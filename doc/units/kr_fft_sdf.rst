@@ -46,18 +46,28 @@ read. A memory of more than 4,096 words is split into RAMs of 4,096 words,
 each with its own port registers, so no address or data net reaches more
 than one RAM. RAMs of 512 words and more are ``kr_ram_pair`` instances, which
 hold two words in each word of a one-port RAM, because both ports step
-through the delay in order. Smaller RAMs are ``kr_ram_1r1w`` instances. Every stage keeps its own decoded copy of the sizes, taken in
-the restart cycle, and the core registers the memory shift (c = B + 1) with
-the sizes. None of these registers adds a cycle to the latency of a stage.
+through the delay in order. Smaller RAMs are ``kr_ram_1r1w`` instances. From
+eight words up they set its ``FLOP_MAX_BITS`` to 0 and map to register files,
+even below the 4,096-bit flop limit of the wrapper, because flops and a read
+multiplexer would take about five cells per bit. The read and the write of one
+step never meet on one word. Every stage keeps its own decoded copy of the
+sizes, taken in the restart cycle, and the core registers the memory shift
+(c = B + 1) with the sizes. None of these registers adds a cycle to the
+latency of a stage.
 
 Every butterfly, rounding step and multiplier step is a register stage with a
 valid bit, and each holds at most one 18x18 multiply or one add of up to 27
 bits. The 24x18 twiddle products are built from the product of the upper 18
 data bits with the twiddle and a 7x18 product of the lower 6 bits, and the sums
-are split so that no add is wider than 27 bits. The upper product is itself
-formed from two 18x10 products with the signed upper and unsigned lower 9
-bits of the twiddle, added in the next stage, because a whole 18x18 product
-with its carry chain takes most of a cycle at the slow corner.
+are split so that no add is wider than 27 bits. The first multiplier stage
+forms only products of at most 10x10 bits: the upper data bits are split into
+a signed upper and an unsigned lower 9 bits, and so is the twiddle. The second
+stage adds these to two 18x10 products and the 7x18 product, and the third
+adds the twiddle halves. Synthesis maps carry chains as ripples, so an 18x10
+product with its chain left too little of the cycle at the slow corner. The
+multiplier takes its bypass data into its output register, and each butterfly
+stage registers the two position bits at its delay with its position, so that
+neither select lies in front of a butterfly add.
 
 2 Parameters and ports
 ======================
@@ -179,7 +189,9 @@ output is its input position delayed by (N-1) x C samples, and the first
 therefore appears once the input sample (N-1) x C positions after it has been
 accepted, plus a pipeline latency of 58 cycles for LOG2_N_MAX = 11 (47 for
 LOG2_N_MAX = 9). Each butterfly stage adds two cycles, each multiplier seven
-and the output register one.
+and the output register one. The twiddle index leaves a butterfly stage a
+cycle ahead of its sample, so the table lookup of the multiplier overlaps the
+stage's rounding and the extra product stage adds no cycle.
 
 To get all outputs of the last block, the caller must feed one more block of N
 x C samples. The values do not matter, and zeros are used. The core then emits

@@ -107,7 +107,7 @@ flush, so the frame's last chirp reaches the reorder buffer without further
 input. Flush outputs are dropped. When the next frame has another Nr, the core
 first drains its pipeline and restarts.
 
-The lane is therefore busy for 8 x Nr + 55 cycles after a frame's last sample,
+The lane is therefore busy for 8 x Nr + 60 cycles after a frame's last sample,
 and the minimum frame gap of 8 x Nr + 64 cycles in the interface specification
 (section 5.3) holds while ``kr_cube`` takes words. A stall from ``kr_cube``
 lengthens the flush by the cycles that it holds the reorder buffer.
@@ -155,7 +155,7 @@ applies random back-pressure at the output. Expected words come from the
 reference model (``kr_model.rfft``), and a NumPy model of sections 3.1 to 3.3
 built on the core model of this directory must agree with it. The tests and
 their results are listed below. In rfft_gap the lane takes the new frame's
-first sample 16,439 cycles (8 x Nr + 55) after the last sample of the Nr 2048
+first sample 16,444 cycles (8 x Nr + 60) after the last sample of the Nr 2048
 frame, against the limit of 8 x Nr + 64.
 
 =========== ==================================================================== ======
@@ -295,7 +295,9 @@ under the 4,096-bit macro limit of the RAM wrapper and stay in flops, at 5.2
 cells per flop with their write decode and 32- or 64-way read selects. On
 register files (two fakeregfile_32x46 and one fakeregfile_64x64 per core)
 they would take about 440 um2 in place of 3,640 um2 per core and remove about
-25,000 cells per core. That change to ``kr_fft_sdf`` has not been made.
+25,000 cells per core. The breakdown above predates that change. Memories 0
+to 3 of each core now sit on register files (seven per core), and section 7
+gives the flat result.
 
 6.5 Largest Piece for One Layout Run
 ------------------------------------
@@ -312,3 +314,42 @@ setup and +69.1 ps hold at the slow corner and +1,358.3 ps and +48.8 ps at
 the fast corner. The next largest modules are a twiddle multiplier with its
 table (about 16,400 cells plus its pipeline registers) and delay memory 3 of
 a core (17,069 cells). None of them has been laid out.
+
+7 Timing
+========
+
+Every unit that has not been laid out needs at least +351 ps of setup slack
+at the slow corner after synthesis (Karratha-RSP Synthesis, section 7). The
+flat runs at full size before and after the changes of this section are
+compared below, both made by::
+
+    make synth UNIT=kr_rfft FILELIST=rtl/rfft/kr_rfft.f PARAMS="NR_MAX 2048" BUILD=build/full
+
+Slack is in picoseconds, and hold is the worst of both corners.
+
+=================================== ======= ====== ========== ======== ======== ====
+Run                                 Cells   Macros Area (um2) WC setup BC setup Hold
+=================================== ======= ====== ========== ======== ======== ====
+Memories 2 and 3 in flops,          371,088 72     200,447    +245.5   +1,049.3 -2.3
+18x10 first multiplier stage
+As built                            315,968 86     195,316    +566.6   +1,048.4 -2.3
+=================================== ======= ====== ========== ======== ======== ====
+
+In the earlier run the failing endpoints, 430 below +351 ps, all lay in the
+SDF cores. The worst were the 18x10 and 7x18 products of the first
+multiplier stage (+245.5 ps, from ``tw_im_r`` to ``part2_low_r``), then the
+butterfly adds behind the multiplier bypass select and behind the position
+mask of the delay (+267.9 ps and up), each with its carry chain mapped as a
+ripple of majority gates. The multiplier now forms products of at most 10x10
+bits in one more stage, takes the bypass into its output register, and each
+butterfly stage registers its position bits (kr_fft_sdf, section 1). The
+table lookup starts a cycle earlier, so the latency of the core is unchanged
+and rfft_gap measures the same 8 x Nr + 60 cycles as before.
+
+The worst setup path of the run as built runs from ``read_count_r`` of the
+lockstep reader through the write check of lane 0 and the core's stall into
+the address pins of a delay macro of memory 10. The hold violations are at
+the fast corner, from the write-enable register of the register files of
+memories 3 and 4 to the macro pin (50 ps hold time), and are left to the hold
+repair after clock tree synthesis.
+

@@ -305,14 +305,16 @@ module kr_fft_bf_stage
 
   always_ff @(posedge i_clk) begin
     if (i_run && bf_valid_r) begin
-      o_re       <= reduce(bf_re_r, scaled_r);
-      o_im       <= reduce(bf_im_r, scaled_r);
-      o_user     <= bf_user_r;
-      o_tw_index <= bf_tw_r;
+      o_re   <= reduce(bf_re_r, scaled_r);
+      o_im   <= reduce(bf_im_r, scaled_r);
+      o_user <= bf_user_r;
     end
   end
 
-  assign o_valid = rnd_valid_r;
+  // The twiddle index leaves a cycle ahead of its sample, from the butterfly
+  // register, so the multiplier's table lookup overlaps the rounding stage.
+  assign o_tw_index = bf_tw_r;
+  assign o_valid    = rnd_valid_r;
   assign o_busy  = bf_valid_r || rnd_valid_r;
 
   // ==========================================================================

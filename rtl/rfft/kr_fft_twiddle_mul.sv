@@ -25,7 +25,7 @@ module kr_fft_twiddle_mul
 );
 
   localparam int DOT_LATENCY = 6;
-  localparam int LATENCY = DOT_LATENCY + 2;
+  localparam int LATENCY = DOT_LATENCY + 1;
   localparam int ROM_INDEX_W = TW_INDEX_W - 2;
 
   // ==========================================================================
@@ -72,6 +72,8 @@ module kr_fft_twiddle_mul
   logic signed [TWIDDLE_W-1:0] tw_re_r;
   logic signed [TWIDDLE_W-1:0] tw_im_r;
 
+  // The index arrives a cycle ahead of its sample, so the table output
+  // register lines up with the sample's input register.
   kr_fft_twiddle_rom u_rom (
       .i_index(i_tw_index[ROM_INDEX_W-1:0]),
       .o_cos  (rom_cos),
@@ -139,9 +141,9 @@ module kr_fft_twiddle_mul
   ) u_dot_re (
       .i_clk   (i_clk),
       .i_run   (i_run),
-      .i_x1    (pass_re_r[1]),
+      .i_x1    (pass_re_r[0]),
       .i_y1    (tw_re_r),
-      .i_x2    (pass_im_r[1]),
+      .i_x2    (pass_im_r[0]),
       .i_y2    (tw_im_r),
       .i_bypass(!active_r),
       .i_pass  (pass_re_r[LATENCY-2]),
@@ -153,9 +155,9 @@ module kr_fft_twiddle_mul
   ) u_dot_im (
       .i_clk   (i_clk),
       .i_run   (i_run),
-      .i_x1    (pass_re_r[1]),
+      .i_x1    (pass_re_r[0]),
       .i_y1    (tw_im_r),
-      .i_x2    (pass_im_r[1]),
+      .i_x2    (pass_im_r[0]),
       .i_y2    (tw_re_r),
       .i_bypass(!active_r),
       .i_pass  (pass_im_r[LATENCY-2]),
@@ -178,7 +180,7 @@ module kr_fft_twiddle_mul
   assert property (@(posedge i_clk) disable iff (!i_rst_n) |valid_r |-> active_r == i_active);
   a_index_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_run && i_valid && i_active |-> i_tw_index < TW_INDEX_W'(1536));
+                   i_valid && i_active |-> quadrant_r != 2'd3);
 `endif
 
 endmodule
