@@ -394,10 +394,11 @@ dfft_throughput  Rates of section 8, at least 1.95 samples/cycle steady       Pa
 Lint is clean with Verilator ``-Wall`` and slang, and Yosys elaborates the
 unit with no latch, undriven net or loop. A full-size frame (Nr 2048, Nd 512,
 T 12) is not simulated in the unit tests. The unit meets the 533 MHz clock
-after synthesis with +233.5 ps at the slow corner at ND_MAX 64 (516,508
+after synthesis with +239.9 ps at the slow corner at ND_MAX 64 (376,077
 cells, ``make synth UNIT=kr_dfft FILELIST=rtl/dfft/kr_dfft_unit.f
-PARAMS="ND_MAX 64"``) and +40.0 ps at ND_MAX 512 (464,059 cells, the same command
-with ``PARAMS="ND_MAX 512"``). A unit that is not laid out whole must show
+PARAMS="ND_MAX 64"``, after the register files and SDF changes of section
+10.1) and +40.0 ps at ND_MAX 512 (464,059 cells, the same command with
+``PARAMS="ND_MAX 512"``, before those changes). A unit that is not laid out whole must show
 +351.5 ps after synthesis, and the unit does not. Its worst remaining paths
 are single stages that each hold a product or an add of 25 to 27 bits, which
 ABC maps as a ripple of majority gates: the twiddle partial products, the
@@ -457,14 +458,35 @@ twiddle multiplier has about 2 x 2,330 butterfly cells, 13,744 cells of
 products and 2,627 of table, so about 21,000 cells before its delay
 memories.
 
-Four parts hold 144,738 cells, 30 % of the unit, in flop arrays of at most
-4,096 bits, which stay in flops under the RAM wrapper's rule: the two
-smallest delay memories of each SDF core (32 and 64 words of 51 bits), the
-beat FIFO of each lane output (16 beats of 256 bits) and the transpose RAM of
-each power path (128 words of 32 bits). They cost 5.2 to 5.4 cells per stored
-bit. All four have one read and one write per cycle, so each would fit one or
-a few register files (fakeregfile_32x46, 64x64, 128x64) at about one cell per
-macro. The twiddle products are the second largest part with 110,000 cells.
+In this run four parts held 144,738 cells, 30 % of the unit, in flop arrays
+of at most 4,096 bits, which stayed in flops under the RAM wrapper's rule:
+the two smallest delay memories of each SDF core (32 and 64 words of 51
+bits), the beat FIFO of each lane output (16 beats of 256 bits) and the
+transpose RAM of each power path (128 words of 32 bits). They cost 5.2 to
+5.4 cells per stored bit. All four have one read and one write per cycle and
+now sit on register files through ``FLOP_MAX_BITS`` 0 (section 1 and
+kr_fft_sdf, section 1). The twiddle products are the second largest part
+with 110,000 cells.
+
+The flat runs at ND_MAX 64 before and after that change, which came with
+the twiddle product and butterfly changes of kr_fft_sdf, are compared below.
+Both were made by ``make synth UNIT=kr_dfft FILELIST=rtl/dfft/kr_dfft_unit.f
+PARAMS="ND_MAX 64"``, the first as recorded in Karratha-RSP Synthesis,
+section 6. The second ran before the twiddle lookup of the core was moved a
+cycle ahead of its sample (kr_fft_sdf, section 4.2), and has not been
+repeated since. Slack is in picoseconds, and hold is the worst of both
+corners.
+
+======================= ======= ====== ========== ======== ======== ====
+Run                     Cells   Macros Area (um2) WC setup BC setup Hold
+======================= ======= ====== ========== ======== ======== ====
+Small arrays in flops   516,508 147    212,096    +233.5   +1,006.3 -3.6
+As built                376,077 167    196,158    +239.9   +1,024.2 -3.2
+======================= ======= ====== ========== ======== ======== ====
+
+The worst setup path of the run as built lies in the lane input, from the
+alignment select ``sel_r`` to ``a1_im_r``. The run at ND_MAX 512 has not been
+repeated after the change.
 
 10.2 Estimate
 -------------
