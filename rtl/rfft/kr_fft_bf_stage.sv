@@ -315,7 +315,7 @@ module kr_fft_bf_stage
   // register, so the multiplier's table lookup overlaps the rounding stage.
   assign o_tw_index = bf_tw_r;
   assign o_valid    = rnd_valid_r;
-  assign o_busy  = bf_valid_r || rnd_valid_r;
+  assign o_busy     = bf_valid_r || rnd_valid_r;
 
   // ==========================================================================
   // Assertions
