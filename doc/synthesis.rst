@@ -113,9 +113,10 @@ defined, they keep arrays of up to 4,096 bits in flops and build larger ones
 from platform macros, because the flow refuses a larger memory.
 ``kr_ram_1r1w`` and ``kr_fifo`` take that limit from their FLOP_MAX_BITS
 parameter, 4,096 by default. The element buffer of ``kr_cov``, the client
-output buffers and read-ID table of the ``kr_ctl`` AXI manager and the SDF
-delay lines of eight words and more in ``kr_afft`` set it to 0, so these
-small arrays of one read and one write per cycle are register files. Only
+output buffers and read-ID table of the ``kr_ctl`` AXI manager, the SDF
+delay lines of eight words and more in ``kr_afft`` and in the range and
+Doppler SDF cores, and the beat FIFO of each Doppler lane output and each
+power transpose RAM of ``kr_dfft`` set it to 0, so these small arrays of one read and one write per cycle are register files. Only
 ``kr_ram_macro`` differs between simulation and synthesis: synthesis
 instantiates the platform cell, and simulation ``kr_sram_model`` from
 ``rtl/common/sim`` (left out of synthesis), with the cell's pins and one-cycle
@@ -232,7 +233,7 @@ Unit       Cells   Macros Area (um2) Macro area (um2) WC setup WC TNS BC setup H
 kr_ingress 66,192  46     23,574     14,607           574.6    0      1255.3   0.9
 kr_rfft    295,629 \-     \-         \-               150.5    0      1050.9   \-
 kr_cube    24,040  21     9,344      5,899            920.5    0      1219.1   -1.9
-kr_dfft    516,508 147    212,096    143,421          233.5    0      1006.3   -3.6
+kr_dfft    376,077 167    196,158    \-               239.9    0      1024.2   -3.2
 kr_cfar    57,236  72     34,026     26,264           433.1    0      1193.8   1.4
 kr_snap    48,353  60     22,636     16,139           430.9    0      788.8    -4.6
 kr_afft    103,321 101    40,610     27,609           375.8    0      1133.9   -1.9
@@ -258,7 +259,10 @@ kr_music   ``make synth UNIT=kr_music FILELIST=rtl/music/kr_music_unit.f``
 kr_ctl     ``make synth UNIT=kr_ctl FILELIST=rtl/ctl/kr_ctl.f``
 ========== =========================================================================================
 
-``kr_cfar`` at ND_MAX 64 is given in kr_cfar Detection Unit, section 8. A
+The ``kr_rfft`` row was measured before the twiddle products of the SDF core
+were split into 10x10 pieces and its small delay lines moved to register
+files, and the ``kr_dfft`` row on the RTL one step before the final twiddle
+lookup. ``kr_cfar`` at ND_MAX 64 is given in kr_cfar Detection Unit, section 8. A
 ``kr_dfft`` run takes about 25 to 50 minutes of wall time on the shared
 machine, with a largest process of 2.3 GB. The few-picosecond hold
 violations at the fast corner are flops or inputs wired straight to a macro
@@ -275,12 +279,14 @@ PARAMS of the table, ``kr_dfft`` with ``BUILD=build/full``.
 ========== ======= ====== ========== ================ ======== ====== ======== ==== ===========
 Unit       Cells   Macros Area (um2) Macro area (um2) WC setup WC TNS BC setup Hold PARAMS
 ========== ======= ====== ========== ================ ======== ====== ======== ==== ===========
-kr_rfft    351,226 72     197,903    151,483          66.5     0      1020.9   -2.3 NR_MAX 2048
+kr_rfft    312,328 86     194,797    \-               558.0    0      1055.5   -2.3 NR_MAX 2048
 kr_ingress 67,216  70     30,405     21,348           489.6    0      1219.1   0.9  NR_MAX 2048
 kr_dfft    464,059 204    269,226    208,071          40.0     0      1009.9   -2.3 ND_MAX 512
 ========== ======= ====== ========== ================ ======== ====== ======== ==== ===========
 
-The ``kr_rfft`` and ``kr_dfft`` runs at full size peaked at 1.4 and 1.8 GB in
+The ``kr_dfft`` row at ND_MAX 512 was measured before the register files
+and the twiddle changes of the SDF core. The ``kr_rfft`` and ``kr_dfft`` runs
+at full size peaked at 1.4 and 1.8 GB in
 Yosys (about 400 MB per 100,000 cells) and 1.7 and 2.3 GB in their largest
 process, and took 84 and 25 to 44 minutes of wall time on the shared machine.
 
@@ -301,19 +307,19 @@ Every unit meets setup at the sizes of sections 6 and 6.1. ``kr_cube`` lost
 351 ps of setup slack at the slow corner between synthesis and its routed,
 extracted layout (section 9), so a unit that has not been laid out needs at
 least +351 ps at the slow corner after synthesis before its layout can be
-expected to meet setup. ``kr_ingress``, ``kr_cfar``, ``kr_snap``, ``kr_afft``,
-``kr_cov``, ``kr_jac``, ``kr_music`` and ``kr_ctl`` have that margin, and
-``kr_rfft`` and ``kr_dfft`` do not. The worst slow-corner paths recorded by
+expected to meet setup. ``kr_ingress``, ``kr_rfft`` (at NR_MAX 2048),
+``kr_cfar``, ``kr_snap``, ``kr_afft``, ``kr_cov``, ``kr_jac``, ``kr_music``
+and ``kr_ctl`` have that margin, and ``kr_dfft`` does not. The worst slow-corner paths recorded by
 the runs are listed below.
 
 ========== ========================================================================================================
 Unit       Worst setup path
 ========== ========================================================================================================
 kr_ingress Blanked sample ``u_blank.o_im`` into a window partial product register (``u_win.low_1_r``)
-kr_rfft    At NR_MAX 2048, twiddle registers of the middle SDF stages into the twiddle product register
-kr_dfft    At ND_MAX 64 the 18x10 twiddle partial products, the lane input alignment and window, the SDF
-           butterfly and delay RAM write data, the power loop and the lane output packing, all +233 to +331
-           ps. At ND_MAX 512 the frame's R register through the reader's chirp shift into the address pins
+kr_rfft    At NR_MAX 2048, ``read_count_r`` of the lockstep reader through the lane write check and the
+           core stall into the address pins of a delay-line register file (+558.0 ps)
+kr_dfft    At ND_MAX 64 ``sel_r`` into ``a1_im_r`` of the lane input alignment (+239.9 ps, on the RTL one
+           step before the final twiddle lookup of the SDF core). At ND_MAX 512 the frame's R register through the reader's chirp shift into the address pins
            of the exponent column's 12 register files, driven unbuffered by one gate (+40.0 ps)
 kr_cfar    Doppler guard size through the guard tap and rank compares (kr_cfar Detection Unit, section 8)
 kr_snap    Port to port, ``i_det`` to ``o_det_ready`` (+430.9 ps), then the calibration coefficient register

@@ -130,9 +130,9 @@ to 8). The whole `kr_rsp` has not been synthesized.
 | kr_ingress | 66,192 | +574.6 |
 | kr_ingress, NR_MAX 2048 | 67,216 | +489.6 |
 | kr_rfft | 295,629 | +150.5 (`make gls_synth UNIT=kr_rfft`) |
-| kr_rfft, NR_MAX 2048 | 351,226 | +66.5 |
+| kr_rfft, NR_MAX 2048 | 312,328 | +558.0 |
 | kr_cube | 24,040 | +920.5 |
-| kr_dfft | 516,508 | +233.5 |
+| kr_dfft | 376,077 | +239.9 |
 | kr_dfft, ND_MAX 512 | 464,059 | +40.0 |
 | kr_cfar | 57,236 | +433.1 |
 | kr_snap | 48,353 | +430.9 |
@@ -142,8 +142,11 @@ to 8). The whole `kr_rsp` has not been synthesized.
 | kr_music | 52,919 | +484.1 |
 | kr_ctl | 55,364 | +459.6 |
 
-The two `kr_rfft` rows were measured before the twiddle product of the SDF
-core, which `kr_rfft` shares with `kr_dfft`, was split over two stages.
+The `kr_rfft` row at NR_MAX 512 and the `kr_dfft` row at ND_MAX 512 were
+measured before this release's changes to the SDF core that both units share
+(twiddle products from 10x10 pieces, small delay lines in register files),
+and the `kr_dfft` row at ND_MAX 64 on the RTL one step before the last of
+them.
 
 `make pnr` runs the same flow through routing, unit by unit, and ends with a
 pass/fail check of routing, DRC and setup and hold at both corners. `kr_cube`
