@@ -349,7 +349,8 @@ top_full_ingress    ``make full``          Pass. No TREADY stall in the 3,519,80
                                            frame, both frames exact, 1,414 s of CPU, 25 min of wall time
 full_ingress_short  ``top_large.py``       Pass. First frame Nr 128, paced frame from cycle 1.70 to 5.18
                     on the full build      million with no stall
-top_full_frame      ``make full``          @FRAME@
+top_full_frame      ``make full``          Not run to its end. Stopped at cycle 64,000,000 of about 205
+                                           million with no assertion or watchdog failure (section 6.4)
 =================== ====================== ==================================================================
 
 6.4 Full-size runs
@@ -370,6 +371,12 @@ assertion sampling took 3.3 %.
 
 The ``top_full_frame`` case is generated and modelled in blocks, and a run is
 checkpointed with CRIU, as given in Karratha-RSP Top-Level Tests, section 5.
+Writing the case took 993 s of wall time. The last run, on the RTL before the
+pipeline changes to ``kr_ingress``, ``kr_snap`` and ``kr_afft``, ran 9,300 to
+12,500 cycles per second beside layout and synthesis jobs, was checkpointed at
+20, 40 and 60 million cycles and was stopped at cycle 64,000,000, about a
+third of the frame, with no assertion or watchdog failure. At that rate the
+frame needs 4.5 to 6 hours, so it has not been compared with the model.
 
 7 Test runs
 ===========
