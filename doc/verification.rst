@@ -369,9 +369,9 @@ always blocks of the RTL and testbench took 92.2 % of the samples, of which at
 most 6.0 % fell in the stream source and 4.5 % in the memory model, and
 assertion sampling took 3.3 %.
 
-The ``top_full_frame`` case is generated and modelled in blocks, and a run is
-checkpointed with CRIU, as given in Karratha-RSP Top-Level Tests, section 5.
-Writing the case took 993 s of wall time. The last run, on the RTL before the
+The ``top_full_frame`` case is generated and modelled in blocks (993 s of wall
+time), and a run is checkpointed with CRIU, as given in Karratha-RSP Top-Level
+Tests, section 5. The last run, on the RTL before the
 pipeline changes to ``kr_ingress``, ``kr_snap`` and ``kr_afft``, ran 9,300 to
 12,500 cycles per second beside layout and synthesis jobs, was checkpointed at
 20, 40 and 60 million cycles and was stopped at cycle 64,000,000, about a
@@ -477,9 +477,7 @@ Cores Tests       Wall time   CPU, summed
 ===== =========== =========== ===========
 
 Its coverage and mutant results are given in Karratha-RSP Code Coverage and
-Karratha-RSP Mutation Run. By the times of ``dv/costs.tsv`` the longest chain
-is the ``tb_kr_rsp`` build (``top_build``, 273 s of CPU) followed by ``top_interval_avg``
-(244 s).
+Karratha-RSP Mutation Run.
 
 8 Limits
 ========
