@@ -361,22 +361,20 @@ top_full_frame      ``make full``          Not run to its end. Stopped at cycle 
 ``--x-assign fast``, ``--x-initial unique`` and assertions on, and runs
 ``top_full_ingress`` and ``top_full_frame``, each logging a PROGRESS line with
 its rate every million cycles. The build takes 518 s of wall time and 299 s of
-CPU. On ``full_ingress_short``, with the eight cores of the machine loaded, it
-ran 11,755 cycles per second of wall time on one thread, against 8,095 at
-``-O1`` and 2,061 on two threads, and four threads ran 1,826 over cycles
-200,000 to 400,000. In a ``perf record`` profile of ``top_full_frame`` the
-always blocks of the RTL and testbench took 92.2 % of the samples, of which at
-most 6.0 % fell in the stream source and 4.5 % in the memory model, and
-assertion sampling took 3.3 %.
+CPU. On ``full_ingress_short`` with eight loaded cores it ran 11,755 cycles per
+second of wall time on one thread, 8,095 at ``-O1``, 2,061 on two threads and
+1,826 on four. In a ``perf record`` profile of ``top_full_frame`` the always
+blocks of the RTL and testbench took 92.2 % of the samples (at most 6.0 % in
+the stream source, 4.5 % in the memory model) and assertion sampling 3.3 %.
 
 The ``top_full_frame`` case is generated and modelled in blocks (993 s of wall
 time), and a run is checkpointed with CRIU, as given in Karratha-RSP Top-Level
-Tests, section 5. The last run, on the RTL before the
-pipeline changes to ``kr_ingress``, ``kr_snap`` and ``kr_afft``, ran 9,300 to
-12,500 cycles per second beside layout and synthesis jobs, was checkpointed at
-20, 40 and 60 million cycles and was stopped at cycle 64,000,000, about a
-third of the frame, with no assertion or watchdog failure. At that rate the
-frame needs 4.5 to 6 hours, so it has not been compared with the model.
+Tests, section 5. The last run, on the RTL before the pipeline changes to
+``kr_ingress``, ``kr_snap`` and ``kr_afft``, ran 9,300 to 12,500 cycles per
+second beside layout and synthesis jobs, was checkpointed at 20, 40 and 60
+million cycles and was stopped at cycle 64,000,000, about a third of the
+frame, with no assertion or watchdog failure. At that rate the frame needs
+4.5 to 6 hours, so it has not been compared with the model.
 
 7 Test runs
 ===========
