@@ -97,8 +97,8 @@ of this release, except where the row says otherwise.
 |---|---|---|---|
 | Processing after the last chirp, Nr 128, Nd 32, T 12, 5 targets | 0.523 cycles per cube sample | 1.05 cycles per sample plus 2,500 per detection | `top_e2e` (`make test`) |
 | Processing after the last chirp, default frame (Nr 512, Nd 64, T 12, 1,024 detections, 64 refined), 1 us latency, 10 % stalls | 4,446,482 cycles (0.707 per cube sample), on the RTL before the latest changes to `kr_ctl`, `kr_music`, `kr_cov` and `kr_afft` | 13.3 million | `make perf` |
-| Full-size frame, Nr 2048, Nd 512, T 12 | not run to its end (known issues) | bit-exact to the model | `make full` (`top_large.py full_frame --written`) |
-| Simulation rate of the full-size build (C++ -O2) | 11,755 cycles per wall second (19,391 per CPU second) on one thread, 2,061 on two, 1,826 on four, on eight loaded cores | | `make full` (`full_ingress_short`) |
+| Full-size frame, Nr 2048, Nd 512, T 12 | not run to its end: stopped at cycle 64,000,000 of about 205 million, no assertion or watchdog failure (known issues) | bit-exact to the model | `make full` (`top_large.py full_frame --written`) |
+| Simulation rate of the full-size build (C++ -O2) | 11,755 cycles per wall second (19,391 per CPU second) on one thread, 2,061 on two, 1,826 on four, on eight loaded cores | | `top_large.py full_ingress_short` on the `make full` build |
 | Random top-level cases (sizes, CFAR, angle, refinement, banks, latency, stalls, SLVERR, reset) | 8 of 8 seeds pass | every output equal to the model | `top_random_1` to `top_random_8` (`make test`) |
 | Power-map noise floor against double precision, -1 dBFS tone on 4 LSB rms noise | +0.0016 dB | at most 0.1 dB | `top_precision` (`make test`) |
 | Strongest non-target bin against double precision | -0.0001 dB | within 1 dB | `top_precision` (`make test`) |
