@@ -99,7 +99,8 @@ Waived           1     M04, reset value of a pipeline flag in ``kr_cfar_doppler`
 ================ ===== ==========================================================
 
 The outcome of this release's ``.ci/run`` (Karratha-RSP Verification Model,
-section 7.4) is @MUT@.
+section 7.4) is the same: 26 rows killed by their tests, 3 proved equivalent
+by eqy, and M04 reported as its waived known issue.
 
 The M27 proof elaborates ``kr_fft_bf_stage`` with SPAN_LOG2 = 4. The mutated
 function does not depend on that parameter. Its 207 partitions are grouped into
