@@ -86,7 +86,10 @@ and checks for latches, loops, undriven and multiply driven nets. The tools
 are Verilator, slang, Yosys, SymbiYosys, eqy and Python 3 with NumPy, and
 `.ci/run` checks for them and installs NumPy if it is missing.
 
-The last complete `.ci/run` on a clean clone, before the latest changes to `kr_ctl`, `kr_music`, `kr_cov` and `kr_afft`, passed with 234 passed and 0 failed in 23 minutes on eight cores and 167 minutes of summed CPU time.
+The `.ci/run` of this release, on a clean clone with an empty HOME, ended
+with 241 passed, 0 failed, in 24.5 minutes on eight cores that it shared
+with a layout run, and 148.8 minutes of summed CPU time, which keeps a
+two-core machine near 75 minutes.
 
 ## Measured results
 
@@ -180,7 +183,12 @@ time bound by k-induction at 2 IDs with 4-beat bursts and at 4 IDs with
 bound as a bounded proof of depth 29. `make formal_full`, outside CI, proves
 exactly-once addressing at Nr 2048, Nd 512 for each T from 5 to 12 and the
 delivery proofs at 4 IDs with 4-beat bursts (Karratha-RSP Formal Proofs,
-section 5). The last complete coverage run (the 234-test `.ci/run`) measured 99.2 % of lines and 97.7 % of branches against the 90 % target. Of the 30 mutants in `dv/mutants/mutants.tsv`, 26 were killed by their test in the last complete run, 3 are proved equivalent by eqy and 1 is waived with its reason
+section 5). The coverage check of
+this release's CI run measured 99.4 % of lines and 97.7 % of branches of
+`rtl/` against the 90 % target, with all 36 cover points of the test plan
+hit. Of the 30 mutants in `dv/mutants/mutants.tsv`, 26 were killed by their
+tests in that run, 3 are proved equivalent by eqy and 1 is waived with its
+reason
 (Karratha-RSP Mutation Run). Every finding of the plan review names the test
 or run that covers it (Karratha-RSP Plan Review, section 2).
 
