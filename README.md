@@ -88,8 +88,8 @@ are Verilator, slang, Yosys, SymbiYosys, eqy and Python 3 with NumPy, and
 
 The `.ci/run` of this release, on a clean clone with an empty HOME, ended
 with 241 passed, 0 failed, in 24.5 minutes on eight cores that it shared
-with a layout run, and 148.8 minutes of summed CPU time, which keeps a
-two-core machine near 75 minutes.
+with a layout run, and 148.8 minutes of summed CPU time, or 74 minutes per
+core on two cores (a two-core run was not made).
 
 ## Measured results
 
