@@ -193,7 +193,8 @@ target, and its figure is the one measured by that target on this release.
        ctl_ring checks the record limit on the ``kr_ctl`` testbench. make
        perf runs the full case: 1,024 detections and 64 three-source
        refinements against RECORD_LIMIT 1,024.
-     - pass. make perf: @RESULT@
+     - pass. make perf: pass, RECORDS 1,024, DROPPED 128, RECORD_OVERFLOW
+       and the overflow interrupt set, nothing written past the region
    * - R4
      - top_retire fetches a CFG_ERROR descriptor while the frame before it
        processes, and checks its held status record, RING_HEAD and
@@ -245,7 +246,8 @@ target, and its figure is the one measured by that target on this release.
        must never fall and every region must compare. cube_fullrate covers
        the cube writer alone. make full runs top_full_ingress at Nd 512 with
        an overlapping Doppler pass, and full_ingress_short.
-     - pass. make full: @RESULT@
+     - pass. make full: top_full_ingress passes, no TREADY stall in the
+       3,519,808 input cycles of the paced frame, both frames exact
    * - R9
      - ctl_axi_bw gives one client all 32 read slots at 533 cycles of read
        latency with jitter, so reads return out of order.

@@ -343,10 +343,10 @@ Test                Run by                 Result
 top_random_1 to _8  ``make test``          8 of 8 pass, with three SLVERR cases, three resets, two refined
                                            frames (seeds 3 and 6) and a blanked frame (seed 2)
 Default frame       ``make perf``          Pass with 1,024 detections and 64 three-source refinements.
-                                           4,446,482 cycles from the last beat to frame done (0.707 per cube
+                                           4,451,416 cycles from the last beat to frame done (0.708 per cube
                                            sample), RECORDS 1,024, DROPPED 128, RECORD_OVERFLOW set
 top_full_ingress    ``make full``          Pass. No TREADY stall in the 3,519,808 input cycles of the paced
-                                           frame, both frames exact, 1,414 s of CPU, 25 min of wall time
+                                           frame, both frames exact, 1,608 s of CPU, 40 min of wall time
 full_ingress_short  ``top_large.py``       Pass. First frame Nr 128, paced frame from cycle 1.70 to 5.18
                     on the full build      million with no stall
 top_full_frame      ``make full``          Not run to its end. Stopped at cycle 64,000,000 of about 205
