@@ -231,7 +231,7 @@ corners, and a dash a figure the run did not report. The commands follow.
 Unit       Cells   Macros Area (um2) Macro area (um2) WC setup WC TNS BC setup Hold
 ========== ======= ====== ========== ================ ======== ====== ======== ====
 kr_ingress 66,192  46     23,574     14,607           574.6    0      1255.3   0.9
-kr_rfft    295,629 \-     \-         \-               150.5    0      1050.9   \-
+kr_rfft    253,596 60     73,832     \-               613.5    0      1089.9   -2.3
 kr_cube    24,040  21     9,344      5,899            920.5    0      1219.1   -1.9
 kr_dfft    376,077 167    196,158    \-               239.9    0      1024.2   -3.2
 kr_cfar    57,236  72     34,026     26,264           433.1    0      1193.8   1.4
@@ -259,10 +259,8 @@ kr_music   ``make synth UNIT=kr_music FILELIST=rtl/music/kr_music_unit.f``
 kr_ctl     ``make synth UNIT=kr_ctl FILELIST=rtl/ctl/kr_ctl.f``
 ========== =========================================================================================
 
-The ``kr_rfft`` row was measured before the twiddle products of the SDF core
-were split into 10x10 pieces and its small delay lines moved to register
-files, and the ``kr_dfft`` row on the RTL one step before the final twiddle
-lookup. ``kr_cfar`` at ND_MAX 64 is given in kr_cfar Detection Unit, section 8. A
+The ``kr_dfft`` row was measured on the RTL one step before the final
+twiddle lookup of the SDF core. ``kr_cfar`` at ND_MAX 64 is given in kr_cfar Detection Unit, section 8. A
 ``kr_dfft`` run takes about 25 to 50 minutes of wall time on the shared
 machine, with a largest process of 2.3 GB. The few-picosecond hold
 violations at the fast corner are flops or inputs wired straight to a macro
@@ -316,7 +314,7 @@ the runs are listed below.
 Unit       Worst setup path
 ========== ========================================================================================================
 kr_ingress Blanked sample ``u_blank.o_im`` into a window partial product register (``u_win.low_1_r``)
-kr_rfft    At NR_MAX 2048, ``read_count_r`` of the lockstep reader through the lane write check and the
+kr_rfft    At NR_MAX 2048 (+613.5 ps at NR_MAX 512), ``read_count_r`` of the lockstep reader through the lane write check and the
            core stall into the address pins of a delay-line register file (+558.0 ps)
 kr_dfft    At ND_MAX 64 ``sel_r`` into ``a1_im_r`` of the lane input alignment (+239.9 ps, on the RTL one
            step before the final twiddle lookup of the SDF core). At ND_MAX 512 the frame's R register through the reader's chirp shift into the address pins

@@ -134,7 +134,7 @@ to 8). The whole `kr_rsp` has not been synthesized.
 |---|---|---|
 | kr_ingress | 66,192 | +574.6 |
 | kr_ingress, NR_MAX 2048 | 67,216 | +489.6 |
-| kr_rfft | 295,629 | +150.5 (`make gls_synth UNIT=kr_rfft`) |
+| kr_rfft | 253,596 | +613.5 (`make gls_synth UNIT=kr_rfft`) |
 | kr_rfft, NR_MAX 2048 | 312,328 | +558.0 |
 | kr_cube | 24,040 | +920.5 |
 | kr_dfft | 376,077 | +239.9 |
@@ -147,11 +147,10 @@ to 8). The whole `kr_rsp` has not been synthesized.
 | kr_music | 52,919 | +484.1 |
 | kr_ctl | 55,364 | +459.6 |
 
-The `kr_rfft` row at NR_MAX 512 and the `kr_dfft` row at ND_MAX 512 were
-measured before this release's changes to the SDF core that both units share
-(twiddle products from 10x10 pieces, small delay lines in register files),
-and the `kr_dfft` row at ND_MAX 64 on the RTL one step before the last of
-them.
+The `kr_dfft` row at ND_MAX 512 was measured before this release's changes
+to the SDF core that both units share (twiddle products from 10x10 pieces,
+small delay lines in register files), and the row at ND_MAX 64 on the RTL
+one step before the last of them.
 
 `make pnr` runs the same flow through routing, unit by unit, and ends with a
 pass/fail check of routing, DRC and setup and hold at both corners. `kr_cube`
