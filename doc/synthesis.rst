@@ -279,12 +279,10 @@ Unit       Cells   Macros Area (um2) Macro area (um2) WC setup WC TNS BC setup H
 ========== ======= ====== ========== ================ ======== ====== ======== ==== ===========
 kr_rfft    312,328 86     194,797    \-               558.0    0      1055.5   -2.3 NR_MAX 2048
 kr_ingress 67,216  70     30,405     21,348           489.6    0      1219.1   0.9  NR_MAX 2048
-kr_dfft    464,059 204    269,226    208,071          40.0     0      1009.9   -2.3 ND_MAX 512
+kr_dfft    322,973 224    249,587    \-               115.0    0      1051.2   -2.3 ND_MAX 512
 ========== ======= ====== ========== ================ ======== ====== ======== ==== ===========
 
-The ``kr_dfft`` row at ND_MAX 512 was measured before the register files
-and the twiddle changes of the SDF core. The ``kr_rfft`` and ``kr_dfft`` runs
-at full size peaked at 1.4 and 1.8 GB in
+The ``kr_rfft`` and ``kr_dfft`` runs at full size peaked at 1.4 and 1.8 GB in
 Yosys (about 400 MB per 100,000 cells) and 1.7 and 2.3 GB in their largest
 process, and took 84 and 25 to 44 minutes of wall time on the shared machine.
 
@@ -318,7 +316,7 @@ kr_rfft    At NR_MAX 2048 (+613.5 ps at NR_MAX 512), ``read_count_r`` of the loc
            core stall into the address pins of a delay-line register file (+558.0 ps)
 kr_dfft    At ND_MAX 64 ``sel_r`` into ``a1_im_r`` of the lane input alignment (+239.9 ps, on the RTL one
            step before the final twiddle lookup of the SDF core). At ND_MAX 512 the frame's R register through the reader's chirp shift into the address pins
-           of the exponent column's 12 register files, driven unbuffered by one gate (+40.0 ps)
+           of the exponent column's register files, driven unbuffered by one gate (+115.0 ps)
 kr_cfar    Doppler guard size through the guard tap and rank compares (kr_cfar Detection Unit, section 8)
 kr_snap    Port to port, ``i_det`` to ``o_det_ready`` (+430.9 ps), then the calibration coefficient register
            ``u_chan.coef_r`` into a partial product of ``kr_cmul`` (+539.5 ps)

@@ -397,9 +397,10 @@ T 12) is not simulated in the unit tests. The unit meets the 533 MHz clock
 after synthesis with +239.9 ps at the slow corner at ND_MAX 64 (376,077
 cells, ``make synth UNIT=kr_dfft FILELIST=rtl/dfft/kr_dfft_unit.f
 PARAMS="ND_MAX 64"``, after the register files and SDF changes of section
-10.1) and +40.0 ps at ND_MAX 512 (464,059 cells, the same command with
-``PARAMS="ND_MAX 512"``, before those changes). A unit that is not laid out whole must show
-+351.5 ps after synthesis, and the unit does not. Its worst remaining paths
+10.1) and +115.0 ps at ND_MAX 512 (322,973 cells, the same command with
+``PARAMS="ND_MAX 512"``). A unit that is not laid out whole must show the
+largest setup slack lost in a layout after synthesis (Karratha-RSP
+Synthesis, section 7), and the unit does not. Its worst remaining paths
 are single stages that each hold a product or an add of 25 to 27 bits, which
 ABC maps as a ripple of majority gates: the twiddle partial products, the
 exponent alignment and window products of the lane input, the butterfly

@@ -138,7 +138,7 @@ to 8). The whole `kr_rsp` has not been synthesized.
 | kr_rfft, NR_MAX 2048 | 312,328 | +558.0 |
 | kr_cube | 24,040 | +920.5 |
 | kr_dfft | 376,077 | +239.9 |
-| kr_dfft, ND_MAX 512 | 464,059 | +40.0 |
+| kr_dfft, ND_MAX 512 | 322,973 | +115.0 |
 | kr_cfar | 57,236 | +433.1 |
 | kr_snap | 48,353 | +430.9 |
 | kr_afft | 103,321 | +375.8 |
@@ -147,10 +147,8 @@ to 8). The whole `kr_rsp` has not been synthesized.
 | kr_music | 52,919 | +484.1 |
 | kr_ctl | 55,364 | +459.6 |
 
-The `kr_dfft` row at ND_MAX 512 was measured before this release's changes
-to the SDF core that both units share (twiddle products from 10x10 pieces,
-small delay lines in register files), and the row at ND_MAX 64 on the RTL
-one step before the last of them.
+The `kr_dfft` row at ND_MAX 64 was measured on the RTL one step before the
+last change to the SDF core that it shares with `kr_rfft`.
 
 `make pnr` runs the same flow through routing, unit by unit, and ends with a
 pass/fail check of routing, DRC and setup and hold at both corners. `kr_cube`
