@@ -517,7 +517,7 @@ kr_ingress   66,192  ingress_normal Pass, 2 frames, 458,752 samples per lane    
 kr_ctl       64,597  ctl_ring       Pass, 19 frame results in 6,238 cycles, before the shared write   \-     Pass
                                     stage (section 7)
 kr_afft      103,321 afft_scene     Pass, 7 records in 17,772 cycles                                  1.5 GB Pass
-kr_rfft      295,629 rfft_frames    Pass, 3,456 words of 5 frames exact, Nr 128 and 512               3.9 GB Pass
+kr_rfft      253,596 rfft_frames    Pass, 3,456 words of 5 frames exact, Nr 128 and 512               3.4 GB Pass
 kr_dfft      500,004 dfft_flush     Stopped in the Verilator build                                    4.7 GB Pass
 ============ ======= ============== ================================================================= ====== =====
 
