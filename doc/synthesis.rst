@@ -299,13 +299,14 @@ with no other large job.
 7 Timing Paths
 ==============
 
-Every unit meets setup at the sizes of sections 6 and 6.1. ``kr_cube`` lost
-351 ps of setup slack at the slow corner between synthesis and its routed,
-extracted layout (section 9), so a unit that has not been laid out needs at
-least +351 ps at the slow corner after synthesis before its layout can be
-expected to meet setup. ``kr_ingress``, ``kr_rfft`` (at NR_MAX 2048),
-``kr_cfar``, ``kr_snap``, ``kr_afft``, ``kr_cov``, ``kr_jac``, ``kr_music``
-and ``kr_ctl`` have that margin, and ``kr_dfft`` does not. The worst slow-corner paths recorded by
+Every unit meets setup at the sizes of sections 6 and 6.1. Between synthesis
+and routed extraction at the slow corner ``kr_cube`` lost 351 ps of setup
+slack and the ``kr_jac`` PE, routed on M2 to M5 only as a hardened block,
+lost 430.8 ps (section 9). A unit that has not been laid out therefore needs
+at least +430.8 ps after synthesis before its layout can be expected to meet
+setup. ``kr_ingress``, ``kr_rfft``, ``kr_cfar``, ``kr_snap``, ``kr_jac``,
+``kr_music`` and ``kr_ctl`` have that margin, and ``kr_afft``, ``kr_cov``
+and ``kr_dfft`` do not. The worst slow-corner paths recorded by
 the runs are listed below.
 
 ========== ========================================================================================================

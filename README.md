@@ -196,7 +196,8 @@ or run that covers it (Karratha-RSP Plan Review, section 2).
 Every failing test, missed target and feature not yet built is listed in
 `dv/known_issues.txt`, one line and a reason each. None of them is a data
 corruption or a hang. In short: only `kr_cube` has been laid out, and
-`kr_snap` missed its layout twice; `kr_dfft` has less than the +351 ps of
-setup slack after synthesis that `kr_cube` lost in layout; the whole `kr_rsp`
+`kr_snap` missed its layout twice; `kr_afft`, `kr_cov` and `kr_dfft` have
+less setup slack after synthesis than the 430.8 ps that the `kr_jac` PE lost
+in layout; the whole `kr_rsp`
 has not been synthesized or run at gate level; the full-size frame has not been run to its end; and some proofs
 run at full size only outside CI.
