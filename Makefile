@@ -55,7 +55,7 @@ elab:
 
 synth:
 	$(MAKE) -f syn/synth.mk synth BUILD=$(BUILD) UNIT=$(UNIT) \
-	  FILELIST="$(FILELIST)" PARAMS="$(PARAMS)"
+	  FILELIST="$(FILELIST)" PARAMS="$(PARAMS)" MACROS="$(MACROS)"
 
 # ----------------------------------------------------------------------------
 # Unit layout and its check (make pnr UNIT=kr_cube FILELIST=rtl/cube/kr_cube.f)
@@ -63,13 +63,13 @@ synth:
 
 pnr pnr_check:
 	$(MAKE) -f syn/pnr.mk $@ BUILD=$(BUILD) UNIT=$(UNIT) \
-	  FILELIST="$(FILELIST)" PARAMS="$(PARAMS)" \
-	  $(if $(NUM_CORES),NUM_CORES=$(NUM_CORES))
+	  FILELIST="$(FILELIST)" PARAMS="$(PARAMS)" MACROS="$(MACROS)" \
+	  $(if $(ABSTRACT),ABSTRACT=$(ABSTRACT)) $(if $(NUM_CORES),NUM_CORES=$(NUM_CORES))
 
 # Gate-level run of one unit from its row of dv/gls/units.txt
 # (make gls_synth UNIT=kr_snap, then make gls UNIT=kr_snap)
 gls gls_synth gls_test gls_reset:
-	$(MAKE) -f syn/gls.mk $@ BUILD=$(BUILD) UNIT=$(UNIT) \
+	$(MAKE) -f syn/gls.mk $@ BUILD=$(BUILD) UNIT=$(UNIT) MACROS="$(MACROS)" \
 	  $(if $(NETLIST),NETLIST=$(abspath $(NETLIST))) $(if $(GLS_TEST),GLS_TEST=$(GLS_TEST))
 
 # ----------------------------------------------------------------------------
