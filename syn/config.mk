@@ -48,6 +48,26 @@ export ADDITIONAL_LEFS        = $(foreach m,$(KR_MACROS),$(PLATFORM_DIR)/lef/$(m
 export ADDITIONAL_LIBS        = $(KR_RAM_LIBS) $(addsuffix _WC.lib,$(KR_BLOCK_VIEWS))
 export ADDITIONAL_GDS         = $(foreach m,$(KR_BLOCKS),$(KR_BLOCK_HOME)/$(m)/results/$(PLATFORM)/$(m)/base/6_final.gds)
 
+# A unit hardened with ABSTRACT=1 routes on M2 to M5 only and brings its
+# supply out on M5, so the parent's M6 straps pass over it and connect. Its
+# pin sides come from syn/<unit>_pins.tcl where that file exists.
+ifneq ($(KR_ABSTRACT),)
+export PDN_TCL                = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+export MAX_ROUTING_LAYER      = M5
+export IO_CONSTRAINTS         = $(wildcard $(KR_SYN_DIR)/$(KR_UNIT)_pins.tcl)
+export CORE_UTILIZATION      ?= 30
+endif
+
+# A parent of hardened units takes the platform's grid for blocks, with the
+# register files added, and places its blocks from syn/<unit>_macros.tcl
+# where that file exists. Its utilisation counts the blocks, which fill most
+# of the core.
+ifneq ($(KR_BLOCKS),)
+export PDN_TCL                = $(KR_SYN_DIR)/pdn_blocks.tcl
+export MACRO_PLACEMENT_TCL    = $(wildcard $(KR_SYN_DIR)/$(KR_UNIT)_macros.tcl)
+export CORE_UTILIZATION      ?= 60
+endif
+
 # ----------------------------------------------------------------------------
 # Corners
 # ----------------------------------------------------------------------------

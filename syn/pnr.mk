@@ -11,6 +11,8 @@ KR_RESULTS   = $(KR_WORK)/results/asap7/$(UNIT)/base
 
 ORFS_PNR     = $(ORFS) $(if $(NUM_CORES),NUM_CORES=$(NUM_CORES))
 
+export KR_ABSTRACT = $(ABSTRACT)
+
 # The kr_cube run peaked at 12.4 GB of memory, which bounds every database it
 # writes, so 20 GB holds one run and leaves room for the other jobs writing
 # to the same disk during its hours.
@@ -39,6 +41,7 @@ pnr:
 	  "of $(BUILD), a layout run needs $(KR_FREE_GB) GB"; exit 1; }
 	$(ORFS_PNR) clean_all
 	$(ORFS_PNR) synth
+	$(ORFS_PNR) run RUN_SCRIPT=$(KR_SYN_DIR)/report.tcl RUN_LOG_NAME_STEM=kr_timing
 	$(ORFS_PNR) floorplan
 	$(ORFS_PNR) place
 	$(ORFS_PNR) cts
@@ -46,7 +49,7 @@ pnr:
 	$(if $(ABSTRACT),$(ORFS_PNR) generate_abstract)
 	@status=0; \
 	$(MAKE) -f syn/pnr.mk pnr_check BUILD=$(BUILD) UNIT=$(UNIT) FILELIST="$(FILELIST)" \
-	  PARAMS="$(PARAMS)" MACROS="$(MACROS)" || status=1; \
+	  PARAMS="$(PARAMS)" MACROS="$(MACROS)" ABSTRACT="$(ABSTRACT)" || status=1; \
 	$(MAKE) -f syn/pnr.mk pnr_clean BUILD=$(BUILD) UNIT=$(UNIT) || status=1; \
 	exit $$status
 
