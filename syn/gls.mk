@@ -31,6 +31,10 @@ GLS_PART     := $(call gls_field,5)
 # The routed netlist when the unit has one, otherwise the synthesis netlist
 NETLIST ?= $(if $(wildcard $(PNR_NETLIST)),$(PNR_NETLIST),$(SYN_NETLIST))
 
+# Routed netlists of the hardened units that the netlist instantiates
+MACROS         ?=
+BLOCK_NETLISTS  = $(foreach m,$(MACROS),$(abspath $(BUILD)/pnr/$(m)/results/asap7/$(m)/base/kr_pnr.v))
+
 # ----------------------------------------------------------------------------
 # Sources
 # ----------------------------------------------------------------------------
@@ -67,16 +71,18 @@ gls_synth: gls_unit
 # functions because Verilator cannot read the cell models' primitives.
 # dv/build_tb.sh swaps the RTL of the test's file list for the netlist.
 # The cells are flattened into the unit before Verilator reads it, because
-# that takes about 40 % off the memory of the Verilator build. The netlist of
-# a part (a row marked "part") is renamed <unit>_gate and runs beside the RTL
-# of the other instances in its test.
-gls_test: gls_unit $(NETLIST)
+# that takes about 40 % off the memory of the Verilator build. A hardened
+# unit named in MACROS stays one module, which Verilator builds once for all
+# of its instances. The netlist of a part (a row marked "part") is renamed
+# <unit>_gate and runs beside the RTL of the other instances in its test.
+gls_test: gls_unit $(NETLIST) $(BLOCK_NETLISTS)
 	@mkdir -p $(GLS_DIR)
 	yosys -q -l $(GLS_DIR)/cells.log -p " \
 	  $(foreach lib,$(GLS_LIBS),read_liberty -overwrite -ignore_miss_func $(lib);) \
 	  read_verilog -sv -lib $(GLS_MACROS); \
-	  read_verilog $(NETLIST); \
+	  read_verilog $(NETLIST) $(BLOCK_NETLISTS); \
 	  hierarchy -check -top $(UNIT); \
+	  $(foreach m,$(MACROS),setattr -mod -set keep_hierarchy 1 $(m);) \
 	  flatten; \
 	  opt_clean -purge; \
 	  $(if $(GLS_PART),rename $(UNIT) $(UNIT)_gate;) \
@@ -94,19 +100,19 @@ gls_test: gls_unit $(NETLIST)
 	    ! grep -q -e '^%Error' -e 'Assertion failed' $(GLS_DIR)/test.log
 
 # Reset from an all-unknown state on Icarus with the platform's cell models
-gls_reset: gls_unit $(NETLIST)
+gls_reset: gls_unit $(NETLIST) $(BLOCK_NETLISTS)
 	@mkdir -p $(GLS_DIR)
 	python3 dv/gls/reset_tb.py --netlist $(NETLIST) --top $(UNIT) \
 	  --control "$(GLS_CONTROL)" --out $(GLS_DIR)/tb_gls_reset.sv
 	/usr/bin/time -v -o $(GLS_DIR)/reset_time.txt \
 	  iverilog -g2012 -gno-specify -o $(GLS_DIR)/reset.vvp -s tb_gls_reset \
-	  $(GLS_MODELS) $(GLS_CELLS) $(NETLIST) $(GLS_DIR)/tb_gls_reset.sv \
+	  $(GLS_MODELS) $(GLS_CELLS) $(NETLIST) $(BLOCK_NETLISTS) $(GLS_DIR)/tb_gls_reset.sv \
 	  > $(GLS_DIR)/reset_build.log 2>&1 || { tail -20 $(GLS_DIR)/reset_build.log; exit 1; }
 	/usr/bin/time -v -o $(GLS_DIR)/reset_run_time.txt \
 	  vvp -n $(GLS_DIR)/reset.vvp > $(GLS_DIR)/reset.log 2>&1; tail -4 $(GLS_DIR)/reset.log
 	@grep -h -E 'Elapsed|Maximum resident' $(GLS_DIR)/reset_time.txt $(GLS_DIR)/reset_run_time.txt
 	@grep -q '^SIM-OK' $(GLS_DIR)/reset.log
 
-$(PNR_NETLIST) $(SYN_NETLIST):
+$(PNR_NETLIST) $(SYN_NETLIST) $(BLOCK_NETLISTS):
 	@echo "missing netlist $@: run make gls_synth UNIT=$(UNIT) or make pnr, or set NETLIST"
 	@exit 1
