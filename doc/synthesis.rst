@@ -380,15 +380,29 @@ other jobs. After its check the run deletes its intermediate ``.odb``,
 ``5_route.odb``, ``6_final.odb``, ``6_final.gds``, the netlists, parasitics,
 abstract views, reports, logs and SDC files.
 
-The units laid out by ``make pnr`` (section 1) are listed below with the slack
-in ps of the routed, extracted layout at both corners, and for comparison the
-worst setup slack after synthesis (section 6).
+The units laid out by ``make pnr`` (section 1) are listed below. Cells are
+counted after synthesis, with macros. Slack is the worst in ps, after
+synthesis (Synthesis WC and BC, setup only) and in the routed, extracted
+layout. Time is the wall time of the whole command and Memory the largest
+process of the run. The synthesis figures of ``kr_cube`` are those of
+section 6.
 
-========== ================================================================= ======== ======= ======== ======= =========
-Unit       Command                                                           WC setup WC hold BC setup BC hold Synthesis WC setup
-========== ================================================================= ======== ======= ======== ======= =========
-kr_cube    ``make pnr UNIT=kr_cube FILELIST=rtl/cube/kr_cube.f NUM_CORES=3`` 569.5    61.5    1006.5   7.9     920.5
-========== ================================================================= ======== ======= ======== ======= =========
+========== ====== ========= ========= ======== ======= ======== ======= ======== === ========== =======
+Unit       Cells  Synthesis Synthesis WC setup WC hold BC setup BC hold Unrouted DRC Time       Memory
+                  WC        BC
+========== ====== ========= ========= ======== ======= ======== ======= ======== === ========== =======
+kr_cube    24,040 920.5     1219.1    569.5    61.5    1006.5   7.9     0        0   \-         12.4 GB
+kr_jac_pe  21,925 670.4     907.4     239.6    23.9    631.4    25.1    0        0   3 h 10 min 10.8 GB
+========== ====== ========= ========= ======== ======= ======== ======= ======== === ========== =======
+
+The commands are listed below.
+
+========== ===========================================================================================
+Unit       Command
+========== ===========================================================================================
+kr_cube    ``make pnr UNIT=kr_cube FILELIST=rtl/cube/kr_cube.f NUM_CORES=3``
+kr_jac_pe  ``make pnr UNIT=kr_jac_pe FILELIST=rtl/jac/kr_jac_unit.f ABSTRACT=1 NUM_CORES=3``
+========== ===========================================================================================
 
 9.1 kr_cube
 -----------
@@ -420,11 +434,76 @@ position on its ports and the edge PEs loop back through outputs at the
 instance, one hardened PE serves all 16 instances. The PE is laid out first
 and exports its abstract views, and the top then places it as a macro::
 
-    make pnr UNIT=kr_jac_pe FILELIST=rtl/jac/kr_jac_unit.f ABSTRACT=1
-    make pnr UNIT=kr_jac FILELIST=rtl/jac/kr_jac_unit.f MACROS=kr_jac_pe
+    make pnr UNIT=kr_jac_pe FILELIST=rtl/jac/kr_jac_unit.f ABSTRACT=1 NUM_CORES=3
+    make pnr UNIT=kr_jac FILELIST=rtl/jac/kr_jac_unit.f MACROS=kr_jac_pe NUM_CORES=3
 
-Neither run has been made, so the abstract generation and the macro import
-are untested.
+Both runs read ``syn/config.mk`` and ``syn/constraint.sdc``. The settings
+that differ per run are listed below.
+
+=========================== ================================================ ================================================
+Setting                     PE (``ABSTRACT=1``)                              Top (``MACROS=kr_jac_pe``)
+=========================== ================================================ ================================================
+Routing layers              M2 to M5                                         M2 to M7
+Power grid                  Platform grid for blocks, M5 pins                ``syn/pdn_blocks.tcl``: M6 straps onto the PE
+                                                                             M5 pins, M5 straps onto the register file M4
+                                                                             pins
+Pins                        ``syn/kr_jac_pe_pins.tcl``                       Placed by the flow
+Macro placement             None                                             ``syn/kr_jac_macros.tcl``
+CORE_UTILIZATION            30 %                                             60 %, counting the PE macros
+Abstract views              LEF, Liberty per corner, GDS                     \-
+=========================== ================================================ ================================================
+
+The PE keeps M6 and above free, so the top's M6 straps and signal wires pass
+over it. Its pin file puts each neighbour link on the side that faces the
+neighbour (rows up and down, columns left and right), the row broadcasts
+(angles theta and the temporary block) on the bottom and the column
+broadcasts (angles phi) on the right, so the top joins two PEs across one
+channel. ``syn/kr_jac_macros.tcl`` places the 16 PEs in array order in R0,
+row 0 at the top, with 12 um channels, and the eight register files of the
+microcode RAM in a row under the array, so the macro placer has nothing left
+to place.
+
+The PE run passed on a floorplan 105.9 um square. Its steps are listed
+below with the worst setup slack at the slow corner and the worst hold slack
+of both corners, estimated in the first three rows and extracted in the
+last.
+
+==================== ====== ===== ======================================================================================
+Step                 Setup  Hold  Notes
+==================== ====== ===== ======================================================================================
+Placement            291.6  36.7  No hold violation
+Clock tree synthesis 292.5  1.8   No hold violation, 173 dummy loads
+Global routing       268.3  17.3  No overflow, 309,391 um of wire, no setup or hold repair needed
+Detailed routing     \-     \-    0 violations after 7 iterations (13,914, 4,308, 3,807, 185, 8, 5, 0), 270,556 um of
+                                  wire on M2 to M5, 324,709 vias, 0 antenna violations, 2 h 15 min, 10.8 GB peak
+``make pnr_check``   239.6  23.9  Pass: 22,263 cells, 31.4 % utilisation, 0 unrouted nets, 0 DRC violations, TNS 0.0,
+                                  BC +631.4 ps setup and +25.1 ps hold
+==================== ====== ===== ======================================================================================
+
+The worst routed path at the slow corner runs from ``i_read_index`` through
+the result read multiplexer to ``o_read_value``, a port-to-port path that
+the constraints give three fifths of the cycle. The abstract Liberty view of
+the slow corner gives the PE a clock insertion delay of 185 to 246 ps, and
+the top's clock tree synthesis builds a separate tree for the 32 macro clock
+pins.
+
+The top run has no routed result. Its synthesis read the PE Liberty views
+and timed the top with the PE as a cell for the first time: 6,659 cells
+including the 16 PEs and the eight register files, +511.6 ps of setup slack
+at the slow corner and +797.6 ps at the fast one. The floorplan, power grid
+and macro placement ran as set up above on a core 551.7 um square. After
+placement the worst setup slack at the slow corner was -473.9 ps (TNS
+-11,413.7 ps, hold +37.0 ps), and the repair after clock tree synthesis
+stayed at -176.1 ps on 31 endpoints, so the run was stopped in that repair
+and cannot pass its check. The worst paths end in the output FIFO register
+``fifo_data_r`` of the result unload. The worst after placement starts at
+``read_bank_r``, whose net fans out to all 16 PEs across the array (770 ps
+at the slow corner with its buffers), passes through the PE's combinational
+result read from ``i_read_bank`` to ``o_read_value`` (892 ps in the PE
+Liberty view) and ends in the 16-way result select of the top. In the flat
+unit these wires are short. The fix belongs in the RTL, by registering the
+read request at each PE and the result at its output, with the unload
+control taking the added cycles.
 
 9.3 kr_snap
 -----------

@@ -545,19 +545,40 @@ for one layout run. One PE is laid out and hardened as a macro, and the top
 is then laid out with the 16 PEs placed as instances of that macro. Both runs
 use the same flow configuration and SDC. The PE run comes first::
 
-  make pnr UNIT=kr_jac_pe FILELIST=rtl/jac/kr_jac_unit.f ABSTRACT=1
+  make pnr UNIT=kr_jac_pe FILELIST=rtl/jac/kr_jac_unit.f ABSTRACT=1 NUM_CORES=3
 
 With ``ABSTRACT=1`` the routed PE is also finished, and the flow writes its
-abstract LEF, a Liberty timing model for each corner and its GDS. The top
-run then reads them from the work folder of the PE run
-(``build/pnr/kr_jac_pe``)::
+abstract LEF, a Liberty timing model for each corner and its GDS. The PE
+routes on M2 to M5 only, and its pins face the neighbours they connect to
+(Karratha-RSP Synthesis, section 9.2). The top run then reads the views from
+the work folder of the PE run (``build/pnr/kr_jac_pe``)::
 
-  make pnr UNIT=kr_jac FILELIST=rtl/jac/kr_jac_unit.f MACROS=kr_jac_pe
+  make pnr UNIT=kr_jac FILELIST=rtl/jac/kr_jac_unit.f MACROS=kr_jac_pe NUM_CORES=3
 
 The PE is a black box in synthesis and a macro in every later step. A run
 with ``MACROS`` stops at once if an abstract view is missing, and
-``make synth`` takes the same setting. Neither layout run has been made, so
-the abstract generation and the macro import are untested.
+``make synth`` takes the same setting. The results are listed below, with
+slack in ps.
+
+=========== ====== ================ ============= ============= ============= ============= ==========
+Run         Cells  Synthesis setup  Routed WC     Routed WC     Routed BC     Routed BC     Outcome
+                   (WC, BC)         setup         hold          setup         hold
+=========== ====== ================ ============= ============= ============= ============= ==========
+PE          21,925 +670.4, +907.4   +239.6        +23.9         +631.4        +25.1         Pass
+Top         6,659  +511.6, +797.6   \-            \-            \-            \-            Stopped
+=========== ====== ================ ============= ============= ============= ============= ==========
+
+Both rows count cells after synthesis, the top with its 16 PEs and eight
+register files as one cell each. The abstract generation and the macro
+import work, as the top read the PE views, placed the array and built its
+power grid. The top run was stopped in the repair after clock tree
+synthesis, at -176.1 ps of setup slack at the slow corner (-473.9 ps after
+placement). The worst paths are the result unload, from the read bank
+register over the whole array, through the combinational result read of a
+PE to ``o_read_value`` and the 16-way select into the output FIFO
+(Karratha-RSP Synthesis, section 9.2). The PE needs a registered read
+request and result before the top can pass. No gate-level run of the routed
+PE or of a hierarchical ``kr_jac`` netlist has been made.
 
 12 Area
 =======
