@@ -385,7 +385,8 @@ counted after synthesis, with macros. Slack is the worst in ps, after
 synthesis (Synthesis WC and BC, setup only) and in the routed, extracted
 layout. Time is the wall time of the whole command and Memory the largest
 process of the run. The synthesis figures of ``kr_cube`` are those of
-section 6.
+section 6. The ``kr_jac`` run counts its PE macros as cells and was stopped
+before routing (section 9.2).
 
 ========== ====== ========= ========= ======== ======= ======== ======= ======== === ========== =======
 Unit       Cells  Synthesis Synthesis WC setup WC hold BC setup BC hold Unrouted DRC Time       Memory
@@ -393,6 +394,7 @@ Unit       Cells  Synthesis Synthesis WC setup WC hold BC setup BC hold Unrouted
 ========== ====== ========= ========= ======== ======= ======== ======= ======== === ========== =======
 kr_cube    24,040 920.5     1219.1    569.5    61.5    1006.5   7.9     0        0   \-         12.4 GB
 kr_jac_pe  21,925 670.4     907.4     239.6    23.9    631.4    25.1    0        0   3 h 10 min 10.8 GB
+kr_jac     6,659  511.6     797.6     \-       \-      \-       \-      \-       \-  34 min     2.0 GB
 ========== ====== ========= ========= ======== ======= ======== ======= ======== === ========== =======
 
 The commands are listed below.
@@ -402,6 +404,7 @@ Unit       Command
 ========== ===========================================================================================
 kr_cube    ``make pnr UNIT=kr_cube FILELIST=rtl/cube/kr_cube.f NUM_CORES=3``
 kr_jac_pe  ``make pnr UNIT=kr_jac_pe FILELIST=rtl/jac/kr_jac_unit.f ABSTRACT=1 NUM_CORES=3``
+kr_jac     ``make pnr UNIT=kr_jac FILELIST=rtl/jac/kr_jac_unit.f MACROS=kr_jac_pe NUM_CORES=3``
 ========== ===========================================================================================
 
 9.1 kr_cube
@@ -493,9 +496,9 @@ including the 16 PEs and the eight register files, +511.6 ps of setup slack
 at the slow corner and +797.6 ps at the fast one. The floorplan, power grid
 and macro placement ran as set up above on a core 551.7 um square. After
 placement the worst setup slack at the slow corner was -473.9 ps (TNS
--11,413.7 ps, hold +37.0 ps), and the repair after clock tree synthesis
-stayed at -176.1 ps on 31 endpoints, so the run was stopped in that repair
-and cannot pass its check. The worst paths end in the output FIFO register
+-11,413.7 ps, hold +37.0 ps). The repair after clock tree synthesis reached
+-176.1 ps on 31 endpoints and was at -199.4 ps twelve minutes later, when
+the run was stopped, so it cannot pass its check. The worst paths end in the output FIFO register
 ``fifo_data_r`` of the result unload. The worst after placement starts at
 ``read_bank_r``, whose net fans out to all 16 PEs across the array (770 ps
 at the slow corner with its buffers), passes through the PE's combinational

@@ -572,8 +572,8 @@ Both rows count cells after synthesis, the top with its 16 PEs and eight
 register files as one cell each. The abstract generation and the macro
 import work, as the top read the PE views, placed the array and built its
 power grid. The top run was stopped in the repair after clock tree
-synthesis, at -176.1 ps of setup slack at the slow corner (-473.9 ps after
-placement). The worst paths are the result unload, from the read bank
+synthesis, which reached -176.1 ps of setup slack at the slow corner
+(-473.9 ps after placement). The worst paths are the result unload, from the read bank
 register over the whole array, through the combinational result read of a
 PE to ``o_read_value`` and the 16-way select into the output FIFO
 (Karratha-RSP Synthesis, section 9.2). The PE needs a registered read
