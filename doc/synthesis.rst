@@ -614,18 +614,14 @@ gls_test`` took 3 to 22 minutes and a reset run under a minute.
 
 The results above do not cover the following, which were not run.
 
-* Layout of any unit but ``kr_cube``, and detailed routing of ``kr_snap``
-  (section 9.3). ``kr_snap``, ``kr_cov``, ``kr_music``,
-  ``kr_ctl`` and ``kr_cfar`` (47,800 to 57,236 cells) are below the about
-  60,000 cells of one layout run here, and the others are above it. The
-  pieces of ``kr_rfft`` and ``kr_afft`` that fit one run (section 8) and
-  both runs of the hierarchical ``kr_jac`` flow (section 9.2) have not been
-  laid out. An earlier layout of the PE, with its position as parameters,
-  was lost in detailed routing when the build machine's disk filled.
+* Layout of any unit but ``kr_cube`` and the ``kr_jac`` PE, routing of the
+  ``kr_jac`` top (section 9.2), and detailed routing of ``kr_snap`` (section
+  9.3). ``kr_snap``, ``kr_cov``, ``kr_music``, ``kr_ctl`` and ``kr_cfar``
+  (48,353 to 57,236 cells) are below the about 60,000 cells of one layout run
+  here, and the others are above it. The pieces of ``kr_rfft`` and
+  ``kr_afft`` that fit one run (section 8) have not been laid out.
 * Synthesis of the whole ``kr_rsp`` (section 6.2) or of ``kr_refine``, whose
-  parts run on their own, a hierarchical synthesis of ``kr_jac`` with the
-  hardened PE, and timing of its top with the PE as a black box, for which
-  no PE Liberty view exists.
+  parts run on their own.
 * Timing of the register-file macros at their own slow and fast conditions,
   and equivalence checking of the mapped RAM wrappers, which are simulated
   only inside the netlists of section 10.

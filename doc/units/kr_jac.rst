@@ -619,7 +619,7 @@ words.
 Synthesized with the PE as a black box, the top of ``kr_jac`` has 6,635
 standard cells (991 flops), the eight fakeregfile_128x64 of the microcode RAM
 and the 16 PE boxes, in 3,064 um2 of which 2,247 um2 are register files. It
-has not been timed, because no PE Liberty view exists yet. A hierarchical
+is timed with the abstract views of the hardened PE in section 11. A hierarchical
 ``kr_jac`` would therefore hold about 16 x 21,925 + 6,635 = 357,435 cells,
 against 332,604 cells (50,164.5 um2, +703.3 ps at the slow corner) in the
 flat run of::
