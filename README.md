@@ -156,11 +156,18 @@ passes it (`make pnr UNIT=kr_cube FILELIST=rtl/cube/kr_cube.f`): 27,141 cells,
 every net routed, no DRC violation, and after extraction +569.5 ps setup and
 +61.5 ps hold at the slow corner, +1006.5 ps setup and +7.9 ps hold at the
 fast corner. It lost 351 ps of setup slack between synthesis and extraction.
+The `kr_jac` PE passes it as a hardened block, routed on M2 to M5 for the
+parent's grid (`make pnr UNIT=kr_jac_pe FILELIST=rtl/jac/kr_jac_unit.f
+ABSTRACT=1`): 22,263 cells, every net routed, no DRC violation, +239.6 ps
+setup and +23.9 ps hold at the slow corner, +631.4 ps and +25.1 ps at the
+fast corner, a loss of 430.8 ps of setup slack from synthesis, the largest
+measured. Its abstract views import into the `kr_jac` top (`make pnr
+UNIT=kr_jac FILELIST=rtl/jac/kr_jac_unit.f MACROS=kr_jac_pe`), which misses
+setup after placement on the result unload path and has not been routed.
 `kr_snap` was tried twice and has no routed result: its best run had no
 global-routing overflow and +6.7 ps of setup slack after global routing, and
 its detailed routing did not complete on the build machine. No other unit has
-been laid out, and `kr_jac` has a hierarchical flow with one PE macro that has
-not been run (known issues).
+been laid out (known issues).
 
 `make gls UNIT=<unit>` runs one of the unit's own tests on its gate-level
 netlist and checks that every control output is known after reset from an
@@ -195,7 +202,8 @@ or run that covers it (Karratha-RSP Plan Review, section 2).
 
 Every failing test, missed target and feature not yet built is listed in
 `dv/known_issues.txt`, one line and a reason each. None of them is a data
-corruption or a hang. In short: only `kr_cube` has been laid out, and
+corruption or a hang. In short: only `kr_cube` and the `kr_jac` PE have
+been laid out, the `kr_jac` top misses setup on its result unload path, and
 `kr_snap` missed its layout twice; `kr_afft`, `kr_cov` and `kr_dfft` have
 less setup slack after synthesis than the 430.8 ps that the `kr_jac` PE lost
 in layout; the whole `kr_rsp`
