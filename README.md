@@ -174,8 +174,8 @@ netlist and checks that every control output is known after reset from an
 unknown state. `kr_cube` passes both on its synthesis, post-clock-tree and
 routed netlists, `kr_snap`, `kr_music`, `kr_ingress`, `kr_cov`, `kr_ctl`,
 `kr_afft`, `kr_rfft` and `kr_cfar` (at ND_MAX 64) on their synthesis
-netlists, and one `kr_jac` PE beside the RTL of two other PEs. `kr_dfft` passes the
-reset check only.
+netlists, and one `kr_jac` PE beside the RTL of two other PEs. `kr_dfft`
+passes the reset check only, on the netlist of its earlier RTL.
 
 ## Verification
 
@@ -189,13 +189,12 @@ time bound by k-induction at 2 IDs with 4-beat bursts and at 4 IDs with
 bound as a bounded proof of depth 29. `make formal_full`, outside CI, proves
 exactly-once addressing at Nr 2048, Nd 512 for each T from 5 to 12 and the
 delivery proofs at 4 IDs with 4-beat bursts (Karratha-RSP Formal Proofs,
-section 5). The coverage check of
-this release's CI run measured 99.4 % of lines and 97.7 % of branches of
-`rtl/` against the 90 % target, with all 36 cover points of the test plan
-hit. Of the 30 mutants in `dv/mutants/mutants.tsv`, 26 were killed by their
-tests in that run, 3 are proved equivalent by eqy and 1 is waived with its
-reason
-(Karratha-RSP Mutation Run). Every finding of the plan review names the test
+section 5). The coverage check of this release's CI run measured 99.4 % of
+lines and 97.7 % of branches of `rtl/` against the 90 % target, with all 36
+cover points of the test plan hit. Of the 30 mutants in
+`dv/mutants/mutants.tsv`, 26 were killed by their tests in that run, 3 are
+proved equivalent by eqy and 1 is waived with its reason (Karratha-RSP
+Mutation Run). Every finding of the plan review names the test
 or run that covers it (Karratha-RSP Plan Review, section 2).
 
 ## Known issues
