@@ -28,21 +28,28 @@ module kr_cov_mac #(
 );
 
   localparam int PROD_W = 2 * SMP_W;
-  localparam int HALF_W = ACC_W / 2;
-  localparam int PHI_W = PROD_W - HALF_W;
-  localparam int SHI_W = PHI_W + 2;
   localparam int RAM_W = NMAC * ACC_W;
 
   // Pipeline stages of a pair
   localparam int READ_STAGE = 2;
   localparam int ACC_STAGE = 4;
   localparam int WRITE_STAGE = 6;
-
-  // Multiply split at bit 9 of the second operand
-  localparam int SPLIT = SMP_W / 2;
-  localparam int PART_HI_W = SMP_W + SMP_W - SPLIT;
-  localparam int PART_LO_W = SMP_W + SPLIT + 1;
   localparam int STAGES = WRITE_STAGE + 1;
+
+  // Multiply split into the upper and lower halves of both operands
+  localparam int SPLIT = SMP_W / 2;
+  localparam int UPPER_W = SMP_W - SPLIT;
+  localparam int HH_W = 2 * UPPER_W;
+  localparam int CROSS_W = UPPER_W + SPLIT + 1;
+  localparam int LL_W = 2 * SPLIT;
+  localparam int UPPER_PROD_W = PROD_W - SPLIT;
+
+  // Product sum and accumulation split below the middle, to shorten the
+  // carry chains of the low adds, which have the least slack
+  localparam int LOW_W = 20;
+  localparam int HIGH_W = ACC_W - LOW_W;
+  localparam int PHI_W = PROD_W - LOW_W;
+  localparam int SHI_W = PHI_W + 2;
 
   // ==========================================================================
   // Pipeline control
@@ -90,26 +97,32 @@ module kr_cov_mac #(
   // ==========================================================================
 
   for (genvar u = 0; u < NMAC; u++) begin : g_unit
-    logic signed [    SMP_W-1:0] a_re_r;
-    logic signed [    SMP_W-1:0] a_im_r;
-    logic signed [    SMP_W-1:0] b_re_r;
-    logic signed [    SMP_W-1:0] b_im_r;
-    logic signed [PART_HI_W-1:0] part_re_hi_r;
-    logic signed [PART_HI_W-1:0] part_im_hi_r;
-    logic signed [PART_LO_W-1:0] part_re_lo_r;
-    logic signed [PART_LO_W-1:0] part_im_lo_r;
-    logic signed [   PROD_W-1:0] prod_re_r;
-    logic signed [   PROD_W-1:0] prod_im_r;
-    logic        [     HALF_W:0] sum_lo_r;
-    logic        [   HALF_W-1:0] sum_lo_d_r;
-    logic signed [    SHI_W-1:0] sum_hi_d_r;
-    logic signed [    PHI_W-1:0] prod_re_hi_r;
-    logic signed [    PHI_W-1:0] prod_im_hi_r;
-    logic signed [    SHI_W-1:0] sum_hi_r;
-    logic        [     HALF_W:0] acc_lo_r;
-    logic signed [   HALF_W-1:0] acc_hi_r;
-    logic        [    ACC_W-1:0] acc_new_r;
-    logic        [    ACC_W-1:0] acc_old;
+    logic signed [       SMP_W-1:0] a_re_r;
+    logic signed [       SMP_W-1:0] a_im_r;
+    logic signed [       SMP_W-1:0] b_re_r;
+    logic signed [       SMP_W-1:0] b_im_r;
+    logic signed [        HH_W-1:0] part_re_hh_r;
+    logic signed [        HH_W-1:0] part_im_hh_r;
+    logic signed [     CROSS_W-1:0] part_re_hl_r;
+    logic signed [     CROSS_W-1:0] part_im_hl_r;
+    logic signed [     CROSS_W-1:0] part_re_lh_r;
+    logic signed [     CROSS_W-1:0] part_im_lh_r;
+    logic        [        LL_W-1:0] part_re_ll_r;
+    logic        [        LL_W-1:0] part_im_ll_r;
+    logic        [UPPER_PROD_W-1:0] upper_re;
+    logic        [UPPER_PROD_W-1:0] upper_im;
+    logic signed [      PROD_W-1:0] prod_re_r;
+    logic signed [      PROD_W-1:0] prod_im_r;
+    logic        [         LOW_W:0] sum_lo_r;
+    logic        [       LOW_W-1:0] sum_lo_d_r;
+    logic signed [       SHI_W-1:0] sum_hi_d_r;
+    logic signed [       PHI_W-1:0] prod_re_hi_r;
+    logic signed [       PHI_W-1:0] prod_im_hi_r;
+    logic signed [       SHI_W-1:0] sum_hi_r;
+    logic        [         LOW_W:0] acc_lo_r;
+    logic signed [      HIGH_W-1:0] acc_hi_r;
+    logic        [       ACC_W-1:0] acc_new_r;
+    logic        [       ACC_W-1:0] acc_old;
 
     // Operands
     always_ff @(posedge i_clk) begin
@@ -119,45 +132,55 @@ module kr_cov_mac #(
       b_im_r <= i_b_im[u];
     end
 
-    // Products in two stages, the partial products by the upper and lower
-    // bits of b and then their sum above bit SPLIT, to keep each stage well
-    // inside the clock
+    // Products in two stages, four 9x9 partial products by the signed upper
+    // and unsigned lower halves of both operands, then their sum
     always_ff @(posedge i_clk) begin
-      part_re_hi_r <= a_re_r * $signed(b_re_r[SMP_W-1:SPLIT]);
-      part_im_hi_r <= a_im_r * $signed(b_im_r[SMP_W-1:SPLIT]);
-      part_re_lo_r <= a_re_r * $signed({1'b0, b_re_r[SPLIT-1:0]});
-      part_im_lo_r <= a_im_r * $signed({1'b0, b_im_r[SPLIT-1:0]});
+      part_re_hh_r <= $signed(a_re_r[SMP_W-1:SPLIT]) * $signed(b_re_r[SMP_W-1:SPLIT]);
+      part_im_hh_r <= $signed(a_im_r[SMP_W-1:SPLIT]) * $signed(b_im_r[SMP_W-1:SPLIT]);
+      part_re_hl_r <= $signed(a_re_r[SMP_W-1:SPLIT]) * $signed({1'b0, b_re_r[SPLIT-1:0]});
+      part_im_hl_r <= $signed(a_im_r[SMP_W-1:SPLIT]) * $signed({1'b0, b_im_r[SPLIT-1:0]});
+      part_re_lh_r <= $signed({1'b0, a_re_r[SPLIT-1:0]}) * $signed(b_re_r[SMP_W-1:SPLIT]);
+      part_im_lh_r <= $signed({1'b0, a_im_r[SPLIT-1:0]}) * $signed(b_im_r[SMP_W-1:SPLIT]);
+      part_re_ll_r <= a_re_r[SPLIT-1:0] * b_re_r[SPLIT-1:0];
+      part_im_ll_r <= a_im_r[SPLIT-1:0] * b_im_r[SPLIT-1:0];
+    end
+
+    // The upper and lower products do not overlap, so they are placed side
+    // by side and only the cross products are added above bit SPLIT
+    assign upper_re = {part_re_hh_r, part_re_ll_r[LL_W-1:SPLIT]} +
+        UPPER_PROD_W'(part_re_hl_r) + UPPER_PROD_W'(part_re_lh_r);
+    assign upper_im = {part_im_hh_r, part_im_ll_r[LL_W-1:SPLIT]} +
+        UPPER_PROD_W'(part_im_hl_r) + UPPER_PROD_W'(part_im_lh_r);
+
+    always_ff @(posedge i_clk) begin
+      prod_re_r <= {upper_re, part_re_ll_r[SPLIT-1:0]};
+      prod_im_r <= {upper_im, part_im_ll_r[SPLIT-1:0]};
+    end
+
+    // Product sum, low then high part
+    always_ff @(posedge i_clk) begin
+      sum_lo_r     <= {1'b0, prod_re_r[LOW_W-1:0]} + {1'b0, prod_im_r[LOW_W-1:0]};
+      prod_re_hi_r <= prod_re_r[PROD_W-1:LOW_W];
+      prod_im_hi_r <= prod_im_r[PROD_W-1:LOW_W];
     end
 
     always_ff @(posedge i_clk) begin
-      prod_re_r <= {part_re_hi_r + PART_HI_W'(part_re_lo_r >>> SPLIT), part_re_lo_r[SPLIT-1:0]};
-      prod_im_r <= {part_im_hi_r + PART_HI_W'(part_im_lo_r >>> SPLIT), part_im_lo_r[SPLIT-1:0]};
+      sum_hi_r   <= SHI_W'(prod_re_hi_r) + SHI_W'(prod_im_hi_r) + SHI_W'(sum_lo_r[LOW_W]);
+      sum_lo_d_r <= sum_lo_r[LOW_W-1:0];
     end
 
-    // Product sum, low then high half
-    always_ff @(posedge i_clk) begin
-      sum_lo_r     <= {1'b0, prod_re_r[HALF_W-1:0]} + {1'b0, prod_im_r[HALF_W-1:0]};
-      prod_re_hi_r <= prod_re_r[PROD_W-1:HALF_W];
-      prod_im_hi_r <= prod_im_r[PROD_W-1:HALF_W];
-    end
-
-    always_ff @(posedge i_clk) begin
-      sum_hi_r   <= SHI_W'(prod_re_hi_r) + SHI_W'(prod_im_hi_r) + SHI_W'(sum_lo_r[HALF_W]);
-      sum_lo_d_r <= sum_lo_r[HALF_W-1:0];
-    end
-
-    // Accumulation, low then high half
+    // Accumulation, low then high part
     assign acc_old = first_r[ACC_STAGE] ? '0 : acc_old_r[u*ACC_W+:ACC_W];
 
     always_ff @(posedge i_clk) begin
       sum_hi_d_r <= sum_hi_r;
-      acc_lo_r   <= {1'b0, acc_old[HALF_W-1:0]} + {1'b0, sum_lo_d_r};
-      acc_hi_r   <= acc_old[ACC_W-1:HALF_W];
+      acc_lo_r   <= {1'b0, acc_old[LOW_W-1:0]} + {1'b0, sum_lo_d_r};
+      acc_hi_r   <= acc_old[ACC_W-1:LOW_W];
     end
 
     always_ff @(posedge i_clk) begin
-      acc_new_r[HALF_W-1:0] <= acc_lo_r[HALF_W-1:0];
-      acc_new_r[ACC_W-1:HALF_W] <= acc_hi_r + HALF_W'(sum_hi_d_r) + HALF_W'(acc_lo_r[HALF_W]);
+      acc_new_r[LOW_W-1:0] <= acc_lo_r[LOW_W-1:0];
+      acc_new_r[ACC_W-1:LOW_W] <= acc_hi_r + HIGH_W'(sum_hi_d_r) + HIGH_W'(acc_lo_r[LOW_W]);
     end
 
     assign ram_wr_data[u*ACC_W+:ACC_W] = acc_new_r;
