@@ -153,10 +153,13 @@ rounding) and then issues one pair per unit per cycle, 34 cycles for L = 16
 and 9 cycles for L = 8. The first pass of a request writes the products
 instead of adding them, so the accumulators need no clearing.
 
-Each unit forms its 18x18 products over two stages, first the partial
-products by the upper and the lower nine bits of the second operand and then
-their 27-bit sum above bit 9. The 37-bit product sum and the 48-bit
-accumulation are split into 24-bit halves over two stages each. The
+Each unit forms its 18x18 products over two stages. The first holds four
+9x9 partial products of the signed upper and the unsigned lower nine bits of
+both operands. The upper and the lower product do not overlap and are placed
+side by side, so the second stage adds only the two cross products to them,
+in one 27-bit sum above bit 9. The 37-bit product sum and the 48-bit
+accumulation are split at bit 20 over two stages each. The split lies below
+the middle to shorten the carry chains of the low adds. The
 accumulator word is registered after the register file before it is added,
 so a word is read three cycles after its pair enters the unit and written
 four cycles later. Pass p of a row starts three cycles after the last
@@ -227,18 +230,20 @@ module without its submodules. The total lies above the flat run of section
 ============================ ===== ====== ========== ===== ====== =========================================
 Module                       Count Cells  Area (um2) Flops Macros Content
 ============================ ===== ====== ========== ===== ====== =========================================
-``kr_cov``                   1     21,982 2,818      2,483 0      Window, z vector, operand selects,
+``kr_cov``                   1     21,855 2,830      2,483 0      Window, z vector, operand selects,
                                                                   sequencing, read-out
-``kr_cov_mac``               1     22,092 3,019      2,054 0      Four units, eight 18x18 products
-                                                                  over two stages
+``kr_cov_mac``               1     22,090 3,071      2,238 0      Four units, eight 18x18 products
+                                                                  as 9x9 partial products over two
+                                                                  stages
 ``kr_ram_1r1w`` accumulators 1     4      688        0     3      34 x 192 on fakeregfile_64x64
 ``kr_ram_1r1w`` elements     1     3      275        0     1      96 x 36 on fakeregfile_128x64
-``kr_fifo`` output           1     5,383  785        1,080 0      16 matrix elements
+``kr_fifo`` output           1     5,087  779        1,080 0      16 matrix elements
 ``kr_cov_float``             1     1,208  193        268   0      Solver float conversion
-Total                              50,672 7,777      5,885 4
+Total                              50,247 7,836      6,069 4
 ============================ ===== ====== ========== ===== ====== =========================================
 
-The same command on the unit with both arrays in flops gave 101,121 cells
+The same command on the unit with both arrays in flops, and with each
+product split only on its second operand, gave 101,121 cells
 and 13,949 um2, with the modules below.
 
 ============================ ===== ======= ========== ====== =============================================
@@ -297,30 +302,39 @@ are registered for every phase after the element input.
 -----------
 
 The flat runs of ``make synth UNIT=kr_cov FILELIST=rtl/cov/kr_cov_unit.f``
-with both arrays in flops and as built are compared below. Slack is in
+with both arrays in flops and as built are compared below. The run with
+arrays in flops split each product on its second operand only. Slack is in
 picoseconds at the slow corner (WC), and hold is the worst of both corners.
 
 =============== ======= ====== ========== ================ ======== ====
 Run             Cells   Macros Area (um2) Macro area (um2) WC setup Hold
 =============== ======= ====== ========== ================ ======== ====
 Arrays in flops 98,827  0      13,646     0                187.9    36.7
-As built        48,694  4      7,577      983              386.7    -2.3
+As built        48,945  4      7,650      983              650.1    -2.3
 =============== ======= ====== ========== ================ ======== ====
 
 With the register files and whole 18x18 products in one stage the flat run
 had 46,269 cells and +238.9 ps, and its worst path was the 18x18 multiply of
-one unit. The two-stage products of section 6 add 2,425 cells. The worst
-setup path now runs through the 18x10 partial product, from
-``u_mac.g_unit[3].a_re_r`` to ``u_mac.g_unit[3].part_re_lo_r``. The hold
-violation is at the fast corner, from ``store_addr_r`` to the write address
-of the element register file (47.7 ps of clock-to-output against its 50.0 ps
-hold time), and is left to the hold repair after clock tree synthesis. The
-refinement interval measured by ``refine_pair`` is 55,000 cycles at most,
-within the budget of 60,000 cycles per refined detection.
+one unit. Splitting each product on its second operand alone, into an 18x10
+and an 18x9 partial product, gave 48,694 cells and +386.7 ps, with the worst
+path through the 18x10 partial product. The four 9x9 partial products and the
+split at bit 20 of section 6 give 48,945 cells and +650.1 ps, which is
+above the +430.8 ps that Karratha-RSP Synthesis, section 7, asks of a unit
+before layout. The worst setup path now lies in the pass sequencer, from ``pair_r``
+through the four next-pair steps and the end of the pass into ``dop_r``. The
+next are ``drain_r`` (+660.4 ps), ``sub_r`` (+673.2 ps) and the product
+register ``prod_re_r`` of a unit (+682.4 ps), and every partial product has
+more than +750 ps. The worst setup slack at the fast corner is +1071.9 ps,
+from ``i_flush`` to ``o_ref_ready``. The hold violation is at the fast
+corner, from ``store_addr_r`` to the write address of the element register
+file (47.7 ps of clock-to-output against its 50.0 ps hold time), and is left
+to the hold repair after clock tree synthesis. The refinement interval
+measured by ``refine_pair`` is 55,000 cycles at most, within the budget of
+60,000 cycles per refined detection.
 
 10.4 Layout Size
 ----------------
 
-At 48,694 cells the whole unit, synthesized by the flat command of section
+At 48,945 cells the whole unit, synthesized by the flat command of section
 10.3, fits one layout run of about 60,000 cells on the build machine. It has
 not been laid out.
