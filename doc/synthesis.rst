@@ -237,7 +237,7 @@ kr_dfft    376,077 167    196,158    \-               239.9    0      1024.2   -
 kr_cfar    57,236  72     34,026     26,264           433.1    0      1193.8   1.4
 kr_snap    48,353  60     22,636     16,139           430.9    0      788.8    -4.6
 kr_afft    103,321 101    40,610     27,609           375.8    0      1133.9   -1.9
-kr_cov     48,694  4      7,577      983              386.7    0      1071.7   -2.3
+kr_cov     48,945  4      7,650      983              650.1    0      1071.9   -2.3
 kr_jac     332,604 8      50,165     2,247            703.3    0      1283.0   12.4
 kr_music   52,919  130    43,195     36,517           484.1    0      1023.0   1.1
 kr_ctl     55,364  67     18,096     10,419           459.6    0      946.1    -5.2
@@ -305,7 +305,7 @@ slack and the ``kr_jac`` PE, routed on M2 to M5 only as a hardened block,
 lost 430.8 ps (section 9). A unit that has not been laid out therefore needs
 at least +430.8 ps after synthesis before its layout can be expected to meet
 setup. ``kr_ingress``, ``kr_rfft``, ``kr_cfar``, ``kr_snap``, ``kr_jac``,
-``kr_music`` and ``kr_ctl`` have that margin, and ``kr_afft``, ``kr_cov``
+``kr_music``, ``kr_cov`` and ``kr_ctl`` have that margin, and ``kr_afft``
 and ``kr_dfft`` do not. The worst slow-corner paths recorded by
 the runs are listed below.
 
@@ -323,16 +323,17 @@ kr_snap    Port to port, ``i_det`` to ``o_det_ready`` (+430.9 ps), then the cali
            ``u_chan.coef_r`` into a partial product of ``kr_cmul`` (+539.5 ps)
 kr_afft    Bank register of the power RAM through a chain of 14 buffers that ABC built for a fanout of 10,
            into the local-peak compare of the post stage
-kr_cov     18x10 partial product of a multiply-accumulate unit, from ``a_re_r`` to ``part_re_lo_r``
+kr_cov     ``pair_r`` of the sequencer through the pass-end logic into ``dop_r``
 kr_music   Operand register of a projection unit into its partial products
 kr_ctl     ``head_ready_r`` of the read reorder buffer through the delivery pick to the ``arrived_r`` clear of
            the picked ID, over one unbuffered net of fanout 23 (661 ps)
 ========== ========================================================================================================
 
-None of the timing measures of the RTL changes the arithmetic. ``kr_cov``,
-``kr_music`` and ``kr_cmul`` (in ``kr_snap`` and ``kr_afft``) form every
-18x18 product over two stages, as two partial products added in the next
-stage, and so do the squares of the ``kr_afft`` elevation engine. ``kr_music`` also registers
+None of the timing measures of the RTL changes the arithmetic. ``kr_music``
+and ``kr_cmul`` (in ``kr_snap`` and ``kr_afft``) form every 18x18 product
+over two stages, as two partial products added in the next stage, and so do
+the squares of the ``kr_afft`` elevation engine. ``kr_cov`` forms four 9x9
+partial products and splits its product sum and accumulation at bit 20. ``kr_music`` also registers
 both operands of each projection unit, loads the first term of a dot sum
 after the add and keeps the noise sum with a sticky carry in place of
 saturation at every step. Each of its eight groups of 16 steering RAM macros
@@ -593,7 +594,7 @@ kr_cube      \-      cube_layout    Pass, netlist after clock tree synthesis, 23
 kr_cube      24,040  cube_layout    Pass, 231,840 beats exact                                         \-     Pass
 kr_jac_pe    21,707  jac_pe         Pass, 13,120 checks on PEs (0, 0), (1, 2) and (3, 2)              1.5 GB Pass
 kr_snap      48,353  snap_basic     Pass, 1,561 grid items in 4,554 cycles                            0.7 GB Pass
-kr_cov       48,694  cov_random     Pass                                                              \-     Pass
+kr_cov       48,945  cov_random     Pass, 28 matrices                                                 0.7 GB Pass
 kr_cfar      51,664  cfar_ca        Pass, 207 entries in 40,081 cycles, +345.4 ps after synthesis     1.2 GB Pass
 kr_music     52,919  music_random   Pass, 48 results, at most 5,651 cycles per result                 \-     Pass
 kr_ingress   66,192  ingress_normal Pass, 2 frames, 458,752 samples per lane                          1.3 GB Pass
