@@ -146,6 +146,9 @@ module kr_afft_post
   logic        [  BUF_ADDR_W-1:0] read_addr_r;
   logic        [      READ_W-1:0] data_index_r;
   logic                           data_valid_r;
+  logic        [      READ_W-1:0] word_index_r;
+  logic                           word_valid_r;
+  logic        [CELL_POWER_W-1:0] word_r;
   logic        [        AZ_W-1:0] az_mask;
   logic        [        EL_W-1:0] el_mask;
   logic        [        AZ_W-1:0] read_az;
@@ -176,7 +179,9 @@ module kr_afft_post
   end
 
   // The read address is registered because one driver fans out to every
-  // power RAM macro. Data therefore returns two cycles after the index.
+  // power RAM macro, and the read data is registered behind the macro
+  // multiplexer. A word therefore reaches the scan three cycles after its
+  // index.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
       read_valid_r <= 1'b0;
@@ -208,11 +213,11 @@ module kr_afft_post
   logic [        AZ_W-1:0] middle_az;
   logic                    local_peak;
 
-  assign middle_az = AZ_W'(data_index_r - READ_W'(NEIGHBOURS + 2));
-  assign local_peak = (data_index_r >= READ_W'(NEIGHBOURS + 2)) && greater(
+  assign middle_az = AZ_W'(word_index_r - READ_W'(NEIGHBOURS + 2));
+  assign local_peak = (word_index_r >= READ_W'(NEIGHBOURS + 2)) && greater(
       middle_r, left_r
   ) && !greater(
-      i_pw_rd_data, middle_r
+      word_r, middle_r
   ) && (middle_az != peak_az_r) && (!found_r || greater(
       middle_r, second_r
   ));
@@ -220,26 +225,33 @@ module kr_afft_post
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
       data_valid_r <= 1'b0;
+      word_valid_r <= 1'b0;
     end else begin
       data_valid_r <= read_valid_r;
+      word_valid_r <= data_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     data_index_r <= read_tag_r;
+    word_index_r <= data_index_r;
+    word_r       <= i_pw_rd_data;
+  end
+
+  always_ff @(posedge i_clk) begin
     if (state_r == POST_IDLE) begin
       found_r  <= 1'b0;
       second_r <= '0;
-    end else if (data_valid_r) begin
-      case (data_index_r)
-        READ_W'(READ_AZ_MINUS): az_minus_r <= i_pw_rd_data;
-        READ_W'(READ_AZ_PLUS): az_plus_r <= i_pw_rd_data;
-        READ_W'(READ_EL_MINUS): el_minus_r <= i_pw_rd_data;
-        READ_W'(READ_EL_PLUS): el_plus_r <= i_pw_rd_data;
+    end else if (word_valid_r) begin
+      case (word_index_r)
+        READ_W'(READ_AZ_MINUS): az_minus_r <= word_r;
+        READ_W'(READ_AZ_PLUS): az_plus_r <= word_r;
+        READ_W'(READ_EL_MINUS): el_minus_r <= word_r;
+        READ_W'(READ_EL_PLUS): el_plus_r <= word_r;
         default: ;
       endcase
       left_r   <= middle_r;
-      middle_r <= i_pw_rd_data;
+      middle_r <= word_r;
       if (local_peak) begin
         found_r  <= 1'b1;
         second_r <= middle_r;
@@ -458,7 +470,7 @@ module kr_afft_post
           if (i_pw_done[buf_r]) state_r <= i_pw_det[buf_r].eof ? POST_OUT : POST_READ;
         end
         POST_READ:   if (read_index_r == read_count - 1'b1) state_r <= POST_NORM;
-        POST_NORM:   if (!read_valid_r && !data_valid_r) state_r <= POST_SUM;
+        POST_NORM:   if (!read_valid_r && !data_valid_r && !word_valid_r) state_r <= POST_SUM;
         POST_SUM:    state_r <= POST_DEN;
         POST_DEN:    state_r <= POST_DIV_AZ;
         POST_DIV_AZ: if (div_ready) state_r <= POST_DIV_EL;
