@@ -216,26 +216,40 @@ module kr_afft_el
     end
   end
 
-  // Squares as two partial products each, then the sum split at bit 18
+  // Each square is taken from the upper half h (signed) and the lower half l
+  // (unsigned) of the sample as h^2 2^18 + h l 2^10 + l^2. The three products
+  // are 9 bits by 9, and h^2 and l^2 do not overlap, so one add of the upper
+  // 26 bits completes the square. The sum of the squares is split at bit 18.
   localparam int POWER_STAGES = 4;
   localparam int SPLIT = HALF_W / 2;
-  localparam int PART_HI_W = 2 * HALF_W - SPLIT;
-  localparam int PART_LO_W = HALF_W + SPLIT + 1;
+  localparam int CROSS_SHIFT = SPLIT + 1;
+  localparam int UPPER_W = CELL_POWER_W - CROSS_SHIFT;
 
   logic        [       POWER_STAGES-1:0] power_valid_r;
   logic        [       POWER_STAGES-1:0] power_last_r;
-  logic        [               AZ_W-1:0] power_col_r   [POWER_STAGES];
-  logic        [               EL_W-1:0] power_row_r   [POWER_STAGES];
-  logic signed [          PART_HI_W-1:0] part_re_hi_r;
-  logic signed [          PART_HI_W-1:0] part_im_hi_r;
-  logic signed [          PART_LO_W-1:0] part_re_lo_r;
-  logic signed [          PART_LO_W-1:0] part_im_lo_r;
+  logic        [               AZ_W-1:0] power_col_r     [POWER_STAGES];
+  logic        [               EL_W-1:0] power_row_r     [POWER_STAGES];
+  logic signed [              SPLIT-1:0] re_high;
+  logic signed [              SPLIT-1:0] im_high;
+  logic        [              SPLIT-1:0] re_low;
+  logic        [              SPLIT-1:0] im_low;
+  logic        [             HALF_W-1:0] part_re_hi_r;
+  logic        [             HALF_W-1:0] part_im_hi_r;
+  logic        [             HALF_W-1:0] part_re_lo_r;
+  logic        [             HALF_W-1:0] part_im_lo_r;
+  logic signed [             HALF_W-1:0] part_re_cross_r;
+  logic signed [             HALF_W-1:0] part_im_cross_r;
   logic        [       CELL_POWER_W-1:0] square_re_r;
   logic        [       CELL_POWER_W-1:0] square_im_r;
   logic        [               HALF_W:0] low_sum_r;
   logic        [CELL_POWER_W-HALF_W-1:0] high_re_r;
   logic        [CELL_POWER_W-HALF_W-1:0] high_im_r;
   logic        [       CELL_POWER_W-1:0] power_r;
+
+  assign re_high = out_re_r[HALF_W-1:SPLIT];
+  assign im_high = out_im_r[HALF_W-1:SPLIT];
+  assign re_low  = out_re_r[SPLIT-1:0];
+  assign im_low  = out_im_r[SPLIT-1:0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
@@ -253,12 +267,20 @@ module kr_afft_el
       power_col_r[stage] <= power_col_r[stage-1];
       power_row_r[stage] <= power_row_r[stage-1];
     end
-    part_re_hi_r <= out_re_r * $signed(out_re_r[HALF_W-1:SPLIT]);
-    part_im_hi_r <= out_im_r * $signed(out_im_r[HALF_W-1:SPLIT]);
-    part_re_lo_r <= out_re_r * $signed({1'b0, out_re_r[SPLIT-1:0]});
-    part_im_lo_r <= out_im_r * $signed({1'b0, out_im_r[SPLIT-1:0]});
-    square_re_r <= {part_re_hi_r + PART_HI_W'(part_re_lo_r >>> SPLIT), part_re_lo_r[SPLIT-1:0]};
-    square_im_r <= {part_im_hi_r + PART_HI_W'(part_im_lo_r >>> SPLIT), part_im_lo_r[SPLIT-1:0]};
+    part_re_hi_r <= HALF_W'(re_high * re_high);
+    part_im_hi_r <= HALF_W'(im_high * im_high);
+    part_re_lo_r <= HALF_W'(re_low * re_low);
+    part_im_lo_r <= HALF_W'(im_low * im_low);
+    part_re_cross_r <= re_high * $signed({1'b0, re_low});
+    part_im_cross_r <= im_high * $signed({1'b0, im_low});
+    square_re_r <= {
+      {part_re_hi_r, part_re_lo_r[HALF_W-1:CROSS_SHIFT]} + UPPER_W'(part_re_cross_r),
+      part_re_lo_r[CROSS_SHIFT-1:0]
+    };
+    square_im_r <= {
+      {part_im_hi_r, part_im_lo_r[HALF_W-1:CROSS_SHIFT]} + UPPER_W'(part_im_cross_r),
+      part_im_lo_r[CROSS_SHIFT-1:0]
+    };
     low_sum_r <= {1'b0, square_re_r[HALF_W-1:0]} + {1'b0, square_im_r[HALF_W-1:0]};
     high_re_r <= square_re_r[CELL_POWER_W-1:HALF_W];
     high_im_r <= square_im_r[CELL_POWER_W-1:HALF_W];
