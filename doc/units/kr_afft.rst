@@ -281,7 +281,7 @@ detection it feeds zeros until every sample of that detection has left the
 transform, about Naz + 7 La cycles, and then restarts the transform so the
 next detection begins on a block boundary. The elevation engine reads one
 sample per cycle and flushes the same way. The post stage takes about
-Naz + 55 cycles per detection and overlaps the next detection's transforms.
+Naz + 56 cycles per detection and overlaps the next detection's transforms.
 A detection sent for refinement holds the post stage for about D x M + 4 more
 cycles while ``i_ref_ready`` is high, at most 100 cycles with Doppler
 averaging, so a frame in which every detection is sent keeps the same
@@ -291,9 +291,12 @@ Transpose buffer writes are registered, so a result is written one cycle
 after it leaves the azimuth transform, and the buffer passes to the elevation
 engine one cycle after the flush ends. The elevation engine registers the
 transpose buffer output before its transform and the transform output before
-the squares. Each square is formed from two partial products, by the upper
-and the lower half of the sample, which are added in the next stage. None of
-these registers changes the interval.
+the squares. Each square is formed from the upper half h (signed) and the
+lower half l of the sample as three products of 9 bits by 9 (h^2, h l and
+l^2). Because h^2 2^18 and l^2 do not overlap, one add of the upper 26 bits
+completes the square in the next stage. The post stage registers the power
+buffer read data before its row scan. None of these registers changes the
+interval.
 
 The row store is written from the input register as the azimuth engine takes
 each item, and costs no cycle. One word holds the centre, n-1 and n+1 values
@@ -428,10 +431,9 @@ instance name in the flat netlist of::
 
     make synth UNIT=kr_afft FILELIST=rtl/afft/kr_afft_unit.f
 
-They are listed below for the unit as built, with its multiplies split over
-two stages (section 12.5), beside the flops of the unit before its delay
-lines moved to register files and its fixed-twiddle stages lost their
-multipliers (section 12.3).
+They are listed below for the unit as built (section 12.5), beside the flops
+of the unit before its delay lines moved to register files and its
+fixed-twiddle stages lost their multipliers (section 12.3).
 
 =================== ============ ====== ====== ==========================================
 Submodule           Flops before Flops  Macros Content
@@ -442,15 +444,15 @@ Submodule           Flops before Flops  Macros Content
 ``u_az``            318          319    0      Azimuth control and transpose writes
 ``u_el.u_sdf``      2,140        1,962  1      Elevation SDF transform, 16 points. Span 8
                                                on a register file, one complex multiplier
-``u_el``            610          769    0      Elevation control, output register,
+``u_el``            610          765    0      Elevation control, output register,
                                                squares, peak search
-``u_post``          1,966        1,067  0      Neighbour reads, interpolation, divider
+``u_post``          1,966        1,112  0      Neighbour reads, interpolation, divider
                                                of one bit per cycle (78 flops)
 ``u_ref``           198          205    32     Row store and request
 ``u_transpose_ram`` 5            5      32     Transpose buffers
 ``u_power_ram``     5            5      32     Power buffers
 Top level           201          274    0      Input register, size copies
-Total               14,212       8,885  101
+Total               14,212       8,926  101
 =================== ============ ====== ====== ==========================================
 
 12.2 Estimate
@@ -502,7 +504,7 @@ After this change the worst setup path ran through an 18x18 multiply of
 12.4 Pieces for Layout
 ----------------------
 
-At 103,321 cells the unit is above the about 60,000 cells of one layout run on
+At 102,266 cells the unit is above the about 60,000 cells of one layout run on
 the build machine, and it splits into two pieces below that. The largest is
 the azimuth engine, synthesized alone by::
 
@@ -514,45 +516,63 @@ The worst setup path runs from the input ``i_log2_naz`` through the bypass
 multiplexer of the span-4 stage and the butterfly difference of the span-2
 stage into its delay-line flops. Inside ``kr_afft`` that input comes from a
 register, but as a piece of its own the engine sees the port's input delay,
-and it falls 60.3 ps short of the +351 ps of section 12.5. Its hold path from
-``i_grid`` to the span-64 delay-line write data gives -4.6 ps. The rest of the
+and it falls 140.1 ps short of the +430.8 ps of section 12.5. Its hold path
+from ``i_grid`` to the span-64 delay-line write data gives -4.6 ps. The rest of the
 unit (elevation engine, post stage, row store, transpose and power buffers)
-has about 45,000 cells by difference and has not been synthesized alone,
+has about 44,000 cells by difference and has not been synthesized alone,
 because it is not one module. Neither piece has been laid out.
 
 12.5 Timing Margin
 ------------------
 
-The layout of ``kr_cube`` lost 351 ps of setup slack at the slow corner
-between synthesis and its routed extraction (Karratha-RSP Synthesis,
-section 7), so the unit needs at least +351 ps there after synthesis. The
-18x18 multiplies of ``kr_cmul`` fell short of it (+122.9 ps). Each product of
-``kr_cmul`` is now formed from two partial products, by the upper and the
+The layout of the ``kr_jac`` PE lost 430.8 ps of setup slack at the slow
+corner between synthesis and its routed extraction (Karratha-RSP Synthesis,
+section 7), so the unit needs at least +430.8 ps there after synthesis. The
+18x18 multiplies of ``kr_cmul`` first fell far short of it (+122.9 ps). Each
+product of ``kr_cmul`` is now formed from two partial products, by the upper and the
 lower half of the twiddle, which are added in the next stage. This raises the
 latency of ``kr_cmul`` from four to five cycles. The swap stages follow with
 one more register, and the span-4 stage forms its scale by C from two partial
 products, by the upper and the lower byte of C. Each stage of both transforms
 is therefore one cycle longer, the flush of a detection takes La and Le
-cycles more, and ``afft_interval`` measures 2,224 cycles. The squares of the
-elevation engine are split the same way. Every record stays bit-exact to the
-model.
+cycles more, and ``afft_interval`` measures 2,224 cycles.
 
-The runs of the command of section 12.1 before and after the split are
-compared below. Slack is in picoseconds, and a dash is a figure that the run
-did not report.
+The worst path after the split started at the read bank register of the power
+buffers (``u_power_ram.g_macros.rd_bank_r``). It drove the read multiplexer of
+the 32 register files through a chain of 14 buffers of fanout 10, which ABC
+built in place of a tree, and ended in the local-peak compare of the post
+stage at ``second_r``. The post stage now registers the read data behind the
+multiplexer, which adds one cycle to each detection in the post stage only.
+The partial products of the squares in the elevation engine, 18 bits by 9 and
+by 10 like those of ``kr_cmul``, then came next (+390.0 ps), and each square
+is now formed from three products of 9 bits by 9 (section 9). Neither change
+alters the interval, and every record stays bit-exact to the model.
+
+The runs of the command of section 12.1 are compared below. Slack is in
+picoseconds, and a dash is a figure that the run did not report.
 
 ====== ======= ====== ========== ================ ======== ======= ======== =======
 Run    Cells   Macros Area (um2) Macro area (um2) WC setup WC hold BC setup BC hold
 ====== ======= ====== ========== ================ ======== ======= ======== =======
 Before 96,758  101    39,740     27,609           122.9    \-      1039.8   -1.9
-After  103,321 101    40,610     27,609           375.8    47.9    1133.9   -1.9
+Split  103,321 101    40,610     27,609           375.8    47.9    1133.9   -1.9
+Read   103,622 101    40,674     27,609           390.0    47.9    1132.3   -1.9
+Square 102,266 101    40,493     27,609           424.8    47.9    1134.8   -1.9
 ====== ======= ====== ========== ================ ======== ======= ======== =======
 
-The worst setup path now starts at the read bank register of the power
-buffers (``u_power_ram.g_macros.rd_bank_r``). It drives the read multiplexer
-of the 32 register files through a chain of 14 buffers of fanout 10, which
-ABC built in place of a tree, and ends in the local-peak compare of the post
-stage at ``second_r``. The worst hold path is at the fast corner, from
+In the table, Split is the run after the multiplies were split, Read the run
+with the registered read data, and Square the unit as built.
+
+The unit still misses the margin by 6.0 ps. The two endpoints below it are
+partial product registers of ``kr_cmul``, an 18-bit sample by the lower half
+of the twiddle in one stage: from ``half_re_r`` of the span-8 azimuth stage
+to ``u_twiddle_mul.part_rr_lo_r`` (+424.8 ps) and the same path in the span-8
+elevation stage (+425.1 ps). The other partial products of the five
+multipliers have +436.7 ps or more. The worst of them gave +413.9 ps in the
+Split run and +390.5 ps in the Read run, although no ``kr_cmul`` instance
+changed, so their margin depends on how ABC maps them. A fix belongs in
+``kr_cmul``, which ``kr_snap`` shares, by narrower partial products. The
+worst hold path is at the fast corner, from
 ``grid_r`` to the write data of the span-64 delay-line register file (48.1 ps
 of clock-to-output against a 50.0 ps hold time), and is left to the hold
 repair after clock tree synthesis.
