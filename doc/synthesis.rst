@@ -236,7 +236,7 @@ kr_cube    24,040  21     9,344      5,899            920.5    0      1219.1   -
 kr_dfft    376,077 167    196,158    \-               239.9    0      1024.2   -3.2
 kr_cfar    57,236  72     34,026     26,264           433.1    0      1193.8   1.4
 kr_snap    48,353  60     22,636     16,139           430.9    0      788.8    -4.6
-kr_afft    103,321 101    40,610     27,609           375.8    0      1133.9   -1.9
+kr_afft    102,266 101    40,493     27,609           424.8    0      1134.8   -1.9
 kr_cov     48,945  4      7,650      983              650.1    0      1071.9   -2.3
 kr_jac     332,604 8      50,165     2,247            703.3    0      1283.0   12.4
 kr_music   52,919  130    43,195     36,517           484.1    0      1023.0   1.1
@@ -321,8 +321,8 @@ kr_dfft    At ND_MAX 64 ``sel_r`` into ``a1_im_r`` of the lane input alignment (
 kr_cfar    Doppler guard size through the guard tap and rank compares (kr_cfar Detection Unit, section 8)
 kr_snap    Port to port, ``i_det`` to ``o_det_ready`` (+430.9 ps), then the calibration coefficient register
            ``u_chan.coef_r`` into a partial product of ``kr_cmul`` (+539.5 ps)
-kr_afft    Bank register of the power RAM through a chain of 14 buffers that ABC built for a fanout of 10,
-           into the local-peak compare of the post stage
+kr_afft    Sample register of a span-64 azimuth SDF stage into a ``kr_cmul`` partial product of the sample by
+           the lower half of the twiddle (+424.8 ps)
 kr_cov     ``pair_r`` of the sequencer through the pass-end logic into ``dop_r``
 kr_music   Operand register of a projection unit into its partial products
 kr_ctl     ``head_ready_r`` of the read reorder buffer through the delivery pick to the ``arrived_r`` clear of
