@@ -8,37 +8,9 @@ module kr_tb_axi_mem
     parameter int READ_LATENCY  = 533,
     parameter int WRITE_LATENCY = 100
 ) (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  logic                  i_awvalid,
-    output logic                  o_awready,
-    input  logic [  AXI_ID_W-1:0] i_awid,
-    input  logic [AXI_ADDR_W-1:0] i_awaddr,
-    input  logic [ AXI_LEN_W-1:0] i_awlen,
-    input  logic [           2:0] i_awsize,
-    input  logic [           1:0] i_awburst,
-    input  logic                  i_wvalid,
-    output logic                  o_wready,
-    input  logic [AXI_DATA_W-1:0] i_wdata,
-    input  logic [AXI_STRB_W-1:0] i_wstrb,
-    input  logic                  i_wlast,
-    output logic                  o_bvalid,
-    input  logic                  i_bready,
-    output logic [  AXI_ID_W-1:0] o_bid,
-    output logic [           1:0] o_bresp,
-    input  logic                  i_arvalid,
-    output logic                  o_arready,
-    input  logic [  AXI_ID_W-1:0] i_arid,
-    input  logic [AXI_ADDR_W-1:0] i_araddr,
-    input  logic [ AXI_LEN_W-1:0] i_arlen,
-    input  logic [           2:0] i_arsize,
-    input  logic [           1:0] i_arburst,
-    output logic                  o_rvalid,
-    input  logic                  i_rready,
-    output logic [  AXI_ID_W-1:0] o_rid,
-    output logic [AXI_DATA_W-1:0] o_rdata,
-    output logic [           1:0] o_rresp,
-    output logic                  o_rlast
+    input logic            i_clk,
+    input logic            i_rst_n,
+          kr_tb_axi_if.mem axi
 );
 
   // ==========================================================================
@@ -141,47 +113,47 @@ module kr_tb_axi_mem
       id_busy     = '0;
       writes_open = 0;
       now         = 0;
-      o_rvalid  <= 1'b0;
-      o_bvalid  <= 1'b0;
-      o_arready <= 1'b0;
-      o_awready <= 1'b0;
-      o_wready  <= 1'b0;
+      axi.rvalid  <= 1'b0;
+      axi.bvalid  <= 1'b0;
+      axi.arready <= 1'b0;
+      axi.awready <= 1'b0;
+      axi.wready  <= 1'b0;
       current = -1;
     end else begin
       now++;
 
       // Read address
-      if (i_arvalid && o_arready) begin
+      if (axi.arvalid && axi.arready) begin
         burst_t b;
-        if (id_busy[i_arid]) begin
-          $display("ERROR: read ID %0d reused while outstanding", i_arid);
+        if (id_busy[axi.arid]) begin
+          $display("ERROR: read ID %0d reused while outstanding", axi.arid);
           errors++;
         end
-        if (i_arsize != 3'b101 || i_arburst != 2'b01) begin
+        if (axi.arsize != 3'b101 || axi.arburst != 2'b01) begin
           $display("ERROR: read size or burst type");
           errors++;
         end
-        if ((i_araddr[11:0] + (i_arlen + 1) * 32) > 4096) begin
-          $display("ERROR: read crosses 4 KB at %h", i_araddr);
+        if ((axi.araddr[11:0] + (axi.arlen + 1) * 32) > 4096) begin
+          $display("ERROR: read crosses 4 KB at %h", axi.araddr);
           errors++;
         end
-        id_busy[i_arid] = 1'b1;
-        b.id = i_arid;
-        b.addr = i_araddr;
-        b.len = int'(i_arlen);
+        id_busy[axi.arid] = 1'b1;
+        b.id = axi.arid;
+        b.addr = axi.araddr;
+        b.len = int'(axi.arlen);
         b.beat = 0;
         b.due = now + read_latency + ((jitter != 0) ? $urandom_range(jitter) : 0);
-        b.resp = lookup(i_araddr, 1'b1);
+        b.resp = lookup(axi.araddr, 1'b1);
         reads.push_back(b);
         if ($countones(id_busy) > max_reads) max_reads = $countones(id_busy);
       end
 
       // Read data
-      if (o_rvalid && !i_rready) begin
+      if (axi.rvalid && !axi.rready) begin
         $display("ERROR: RREADY low");
         errors++;
       end
-      o_rvalid <= 1'b0;
+      axi.rvalid <= 1'b0;
       if (current < 0 || interleave) begin
         int ready[$];
         ready = {};
@@ -190,11 +162,11 @@ module kr_tb_axi_mem
         else current = -1;
       end
       if (current >= 0) begin
-        o_rvalid <= 1'b1;
-        o_rid    <= reads[current].id;
-        o_rdata  <= peek(reads[current].addr + 32 * reads[current].beat);
-        o_rresp  <= reads[current].resp;
-        o_rlast  <= (reads[current].beat == reads[current].len);
+        axi.rvalid <= 1'b1;
+        axi.rid    <= reads[current].id;
+        axi.rdata  <= peek(reads[current].addr + 32 * reads[current].beat);
+        axi.rresp  <= reads[current].resp;
+        axi.rlast  <= (reads[current].beat == reads[current].len);
         read_beats++;
         if (reads[current].beat == reads[current].len) begin
           id_busy[reads[current].id] = 1'b0;
@@ -206,39 +178,39 @@ module kr_tb_axi_mem
       end
 
       // Write address
-      if (i_awvalid && o_awready) begin
+      if (axi.awvalid && axi.awready) begin
         burst_t b;
-        if (i_awid != '0 || i_awsize != 3'b101 || i_awburst != 2'b01) begin
+        if (axi.awid != '0 || axi.awsize != 3'b101 || axi.awburst != 2'b01) begin
           $display("ERROR: write ID, size or burst type");
           errors++;
         end
-        if ((i_awaddr[11:0] + (i_awlen + 1) * 32) > 4096) begin
-          $display("ERROR: write crosses 4 KB at %h", i_awaddr);
+        if ((axi.awaddr[11:0] + (axi.awlen + 1) * 32) > 4096) begin
+          $display("ERROR: write crosses 4 KB at %h", axi.awaddr);
           errors++;
         end
-        b.id   = i_awid;
-        b.addr = i_awaddr;
-        b.len  = int'(i_awlen);
+        b.id   = axi.awid;
+        b.addr = axi.awaddr;
+        b.len  = int'(axi.awlen);
         b.beat = 0;
         b.due  = 0;
-        b.resp = lookup(i_awaddr, 1'b0);
+        b.resp = lookup(axi.awaddr, 1'b0);
         writes.push_back(b);
         writes_open++;
         if (writes_open > max_writes) max_writes = writes_open;
       end
 
       // Write data, in address order
-      if (in_wburst && !i_wvalid) begin
+      if (in_wburst && !axi.wvalid) begin
         $display("ERROR: WVALID gap inside a burst");
         errors++;
       end
-      if (i_wvalid && o_wready) begin
+      if (axi.wvalid && axi.wready) begin
         wbeat_t beat;
-        beat.data = i_wdata;
-        beat.strb = i_wstrb;
-        beat.last = i_wlast;
+        beat.data = axi.wdata;
+        beat.strb = axi.wstrb;
+        beat.last = axi.wlast;
         wbeats.push_back(beat);
-        in_wburst = !i_wlast;
+        in_wburst = !axi.wlast;
       end
       if (writes.size() == 0 && wbeats.size() != 0) begin
         $display("ERROR: write data ahead of its address");
@@ -267,23 +239,23 @@ module kr_tb_axi_mem
       end
 
       // Write response, in order
-      if (o_bvalid && i_bready) begin
+      if (axi.bvalid && axi.bready) begin
         void'(bqueue.pop_front());
         writes_open--;
       end
-      if (!(o_bvalid && !i_bready)) begin
-        o_bvalid <= 1'b0;
+      if (!(axi.bvalid && !axi.bready)) begin
+        axi.bvalid <= 1'b0;
         if (bqueue.size() != 0 && bqueue[0].due <= now) begin
-          o_bvalid <= 1'b1;
-          o_bid    <= '0;
-          o_bresp  <= bqueue[0].resp;
+          axi.bvalid <= 1'b1;
+          axi.bid    <= '0;
+          axi.bresp  <= bqueue[0].resp;
         end
       end
 
       // Ready stalls
-      o_arready <= ($urandom_range(99) >= stall_pct);
-      o_awready <= ($urandom_range(99) >= stall_pct);
-      o_wready  <= ($urandom_range(99) >= stall_pct);
+      axi.arready <= ($urandom_range(99) >= stall_pct);
+      axi.awready <= ($urandom_range(99) >= stall_pct);
+      axi.wready  <= ($urandom_range(99) >= stall_pct);
     end
   end
 

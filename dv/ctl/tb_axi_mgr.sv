@@ -56,39 +56,7 @@ module tb_axi_mgr;
   logic       [           1:0] wr_err_resp;
   logic       [AXI_ADDR_W-1:0] wr_err_addr;
 
-  logic                        awvalid;
-  logic                        awready;
-  logic       [  AXI_ID_W-1:0] awid;
-  logic       [AXI_ADDR_W-1:0] awaddr;
-  logic       [ AXI_LEN_W-1:0] awlen;
-  logic       [           2:0] awsize;
-  logic       [           1:0] awburst;
-  logic       [           3:0] awcache;
-  logic       [           2:0] awprot;
-  logic                        wvalid;
-  logic                        wready;
-  logic       [AXI_DATA_W-1:0] wdata_bus;
-  logic       [AXI_STRB_W-1:0] wstrb;
-  logic                        wlast;
-  logic                        bvalid;
-  logic                        bready;
-  logic       [  AXI_ID_W-1:0] bid;
-  logic       [           1:0] bresp_bus;
-  logic                        arvalid;
-  logic                        arready;
-  logic       [  AXI_ID_W-1:0] arid;
-  logic       [AXI_ADDR_W-1:0] araddr;
-  logic       [ AXI_LEN_W-1:0] arlen;
-  logic       [           2:0] arsize;
-  logic       [           1:0] arburst;
-  logic       [           3:0] arcache;
-  logic       [           2:0] arprot;
-  logic                        rvalid;
-  logic                        rready;
-  logic       [  AXI_ID_W-1:0] rid;
-  logic       [AXI_DATA_W-1:0] rdata_bus;
-  logic       [           1:0] rresp;
-  logic                        rlast;
+  kr_tb_axi_if axi ();
 
   kr_axi_mgr #(
       .RD_LIMIT_1(DFFT_LIMIT)
@@ -123,76 +91,48 @@ module tb_axi_mgr;
       .o_wr_err_ctx   (wr_err_ctx),
       .o_wr_err_resp  (wr_err_resp),
       .o_wr_err_addr  (wr_err_addr),
-      .o_axi_awvalid  (awvalid),
-      .i_axi_awready  (awready),
-      .o_axi_awid     (awid),
-      .o_axi_awaddr   (awaddr),
-      .o_axi_awlen    (awlen),
-      .o_axi_awsize   (awsize),
-      .o_axi_awburst  (awburst),
-      .o_axi_awcache  (awcache),
-      .o_axi_awprot   (awprot),
-      .o_axi_wvalid   (wvalid),
-      .i_axi_wready   (wready),
-      .o_axi_wdata    (wdata_bus),
-      .o_axi_wstrb    (wstrb),
-      .o_axi_wlast    (wlast),
-      .i_axi_bvalid   (bvalid),
-      .o_axi_bready   (bready),
-      .i_axi_bid      (bid),
-      .i_axi_bresp    (bresp_bus),
-      .o_axi_arvalid  (arvalid),
-      .i_axi_arready  (arready),
-      .o_axi_arid     (arid),
-      .o_axi_araddr   (araddr),
-      .o_axi_arlen    (arlen),
-      .o_axi_arsize   (arsize),
-      .o_axi_arburst  (arburst),
-      .o_axi_arcache  (arcache),
-      .o_axi_arprot   (arprot),
-      .i_axi_rvalid   (rvalid),
-      .o_axi_rready   (rready),
-      .i_axi_rid      (rid),
-      .i_axi_rdata    (rdata_bus),
-      .i_axi_rresp    (rresp),
-      .i_axi_rlast    (rlast)
+      .o_axi_awvalid  (axi.awvalid),
+      .i_axi_awready  (axi.awready),
+      .o_axi_awid     (axi.awid),
+      .o_axi_awaddr   (axi.awaddr),
+      .o_axi_awlen    (axi.awlen),
+      .o_axi_awsize   (axi.awsize),
+      .o_axi_awburst  (axi.awburst),
+      .o_axi_awcache  (axi.awcache),
+      .o_axi_awprot   (axi.awprot),
+      .o_axi_wvalid   (axi.wvalid),
+      .i_axi_wready   (axi.wready),
+      .o_axi_wdata    (axi.wdata),
+      .o_axi_wstrb    (axi.wstrb),
+      .o_axi_wlast    (axi.wlast),
+      .i_axi_bvalid   (axi.bvalid),
+      .o_axi_bready   (axi.bready),
+      .i_axi_bid      (axi.bid),
+      .i_axi_bresp    (axi.bresp),
+      .o_axi_arvalid  (axi.arvalid),
+      .i_axi_arready  (axi.arready),
+      .o_axi_arid     (axi.arid),
+      .o_axi_araddr   (axi.araddr),
+      .o_axi_arlen    (axi.arlen),
+      .o_axi_arsize   (axi.arsize),
+      .o_axi_arburst  (axi.arburst),
+      .o_axi_arcache  (axi.arcache),
+      .o_axi_arprot   (axi.arprot),
+      .i_axi_rvalid   (axi.rvalid),
+      .o_axi_rready   (axi.rready),
+      .i_axi_rid      (axi.rid),
+      .i_axi_rdata    (axi.rdata),
+      .i_axi_rresp    (axi.rresp),
+      .i_axi_rlast    (axi.rlast)
   );
 
   kr_tb_axi_mem #(
       .READ_LATENCY (533),
       .WRITE_LATENCY(120)
   ) mem (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_awvalid(awvalid),
-      .o_awready(awready),
-      .i_awid   (awid),
-      .i_awaddr (awaddr),
-      .i_awlen  (awlen),
-      .i_awsize (awsize),
-      .i_awburst(awburst),
-      .i_wvalid (wvalid),
-      .o_wready (wready),
-      .i_wdata  (wdata_bus),
-      .i_wstrb  (wstrb),
-      .i_wlast  (wlast),
-      .o_bvalid (bvalid),
-      .i_bready (bready),
-      .o_bid    (bid),
-      .o_bresp  (bresp_bus),
-      .i_arvalid(arvalid),
-      .o_arready(arready),
-      .i_arid   (arid),
-      .i_araddr (araddr),
-      .i_arlen  (arlen),
-      .i_arsize (arsize),
-      .i_arburst(arburst),
-      .o_rvalid (rvalid),
-      .i_rready (rready),
-      .o_rid    (rid),
-      .o_rdata  (rdata_bus),
-      .o_rresp  (rresp),
-      .o_rlast  (rlast)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .axi    (axi)
   );
 
   // ==========================================================================
@@ -406,7 +346,7 @@ module tb_axi_mgr;
 
   // Write data beats on the AXI port
   longint w_beats = 0;
-  always @(posedge i_clk) if (wvalid && wready) w_beats++;
+  always @(posedge i_clk) if (axi.wvalid && axi.wready) w_beats++;
 
   // Reads in flight per client, seen on the AXI port
   int id_client[AXI_RD_MAX];
@@ -417,12 +357,12 @@ module tb_axi_mgr;
     if (!i_rst_n) begin
       for (int c = 0; c < NUM_RD; c++) rd_in_flight[c] = 0;
     end else begin
-      if (rvalid && rready && rlast) rd_in_flight[id_client[rid]]--;
-      if (arvalid && arready) begin
-        id_client[arid] = int'(araddr[33:32]) - 1;
-        rd_in_flight[id_client[arid]]++;
-        if (rd_in_flight[id_client[arid]] > rd_in_flight_max[id_client[arid]]) begin
-          rd_in_flight_max[id_client[arid]] = rd_in_flight[id_client[arid]];
+      if (axi.rvalid && axi.rready && axi.rlast) rd_in_flight[id_client[axi.rid]]--;
+      if (axi.arvalid && axi.arready) begin
+        id_client[axi.arid] = int'(axi.araddr[33:32]) - 1;
+        rd_in_flight[id_client[axi.arid]]++;
+        if (rd_in_flight[id_client[axi.arid]] > rd_in_flight_max[id_client[axi.arid]]) begin
+          rd_in_flight_max[id_client[axi.arid]] = rd_in_flight[id_client[axi.arid]];
         end
       end
     end
@@ -506,7 +446,7 @@ module tb_axi_mgr;
     i_rst_n = 1'b1;
     // First cycle after reset: no address may be presented
     @(negedge i_clk);
-    if (arvalid || awvalid || wvalid || !rready || !bready) begin
+    if (axi.arvalid || axi.awvalid || axi.wvalid || !axi.rready || !axi.bready) begin
       $display("ERROR: valid or ready wrong in the first cycle after reset");
       errors++;
     end

@@ -58,103 +58,71 @@ module tb_ctl;
   // Device under test
   // ==========================================================================
 
-  logic                         psel = 1'b0;
-  logic                         penable = 1'b0;
-  logic                         pwrite = 1'b0;
-  logic        [          15:0] paddr = '0;
-  logic        [          31:0] pwdata = '0;
-  logic        [           3:0] pstrb = '1;
-  logic        [          31:0] prdata;
-  logic                         pready;
-  logic                         pslverr;
+  logic        psel = 1'b0;
+  logic        penable = 1'b0;
+  logic        pwrite = 1'b0;
+  logic [15:0] paddr = '0;
+  logic [31:0] pwdata = '0;
+  logic [ 3:0] pstrb = '1;
+  logic [31:0] prdata;
+  logic        pready;
+  logic        pslverr;
 
-  logic                         awvalid;
-  logic                         awready;
-  logic        [  AXI_ID_W-1:0] awid;
-  logic        [AXI_ADDR_W-1:0] awaddr;
-  logic        [ AXI_LEN_W-1:0] awlen;
-  logic        [           2:0] awsize;
-  logic        [           1:0] awburst;
-  logic        [           3:0] awcache;
-  logic        [           2:0] awprot;
-  logic                         wvalid;
-  logic                         wready;
-  logic        [AXI_DATA_W-1:0] wdata_bus;
-  logic        [AXI_STRB_W-1:0] wstrb;
-  logic                         wlast;
-  logic                         bvalid;
-  logic                         bready;
-  logic        [  AXI_ID_W-1:0] bid;
-  logic        [           1:0] bresp_bus;
-  logic                         arvalid;
-  logic                         arready;
-  logic        [  AXI_ID_W-1:0] arid;
-  logic        [AXI_ADDR_W-1:0] araddr;
-  logic        [ AXI_LEN_W-1:0] arlen;
-  logic        [           2:0] arsize;
-  logic        [           1:0] arburst;
-  logic        [           3:0] arcache;
-  logic        [           2:0] arprot;
-  logic                         rvalid;
-  logic                         rready;
-  logic        [  AXI_ID_W-1:0] rid;
-  logic        [AXI_DATA_W-1:0] rdata_bus;
-  logic        [           1:0] rresp;
-  logic                         rlast;
+  kr_tb_axi_if axi ();
 
-  logic                         irq_done;
-  logic                         irq_overflow;
-  logic                         irq_error;
-  frame_cfg_t  [      NCTX-1:0] ctx_cfg;
-  logic                         ram_wr_valid;
-  cfg_ram_wr_t                  ram_wr;
-  logic                         arm_valid;
-  logic        [     CTX_W-1:0] arm_ctx;
-  logic                         frame_start = 1'b0;
-  logic        [     CTX_W-1:0] frame_start_ctx = '0;
-  logic                         acq_abort;
-  logic        [     CTX_W-1:0] acq_abort_ctx;
-  logic                         acq_end_valid = 1'b0;
-  logic        [     CTX_W-1:0] acq_end_ctx = '0;
-  input_err_e                   acq_end_err = IERR_NONE;
-  logic        [          12:0] acq_end_chirp = '0;
-  logic        [          31:0] acq_end_sat = '0;
-  logic        [          31:0] acq_end_blank = '0;
-  logic                         discard_chirp = 1'b0;
-  logic                         acq_done_valid = 1'b0;
-  logic        [     CTX_W-1:0] acq_done_ctx = '0;
-  logic        [          15:0] acq_done_corr = '0;
-  logic        [          15:0] acq_done_uncorr = '0;
-  logic                         proc_start;
-  logic        [     CTX_W-1:0] proc_ctx;
-  logic                         proc_abort;
-  logic                         proc_idle = 1'b1;
-  logic        [          31:0] det_total = '0;
-  logic                         det_overflow = 1'b0;
-  logic                         det_eof = 1'b0;
-  logic                         pc_valid = 1'b0;
-  logic                         pc_ready;
-  pc_item_t                     pc_item = '0;
-  logic                         cube_wreq_valid = 1'b0;
-  logic                         cube_wreq_ready;
-  mem_req_t                     cube_wreq = '0;
-  logic                         cube_wdata_valid = 1'b0;
-  logic                         cube_wdata_ready;
-  mem_wdata_t                   cube_wdata = '0;
-  logic                         cube_bresp_valid;
-  mem_bresp_t                   cube_bresp;
-  logic                         dfft_rreq_valid = 1'b0;
-  logic                         dfft_rreq_ready;
-  mem_req_t                     dfft_rreq = '0;
-  logic                         dfft_rdata_valid;
-  mem_rdata_t                   dfft_rdata;
-  logic                         dfft_wreq_ready;
-  logic                         dfft_wdata_ready;
-  logic                         dfft_bresp_valid;
-  mem_bresp_t                   dfft_bresp;
-  logic                         snap_rreq_ready;
-  logic                         snap_rdata_valid;
-  mem_rdata_t                   snap_rdata;
+  logic                    irq_done;
+  logic                    irq_overflow;
+  logic                    irq_error;
+  frame_cfg_t  [ NCTX-1:0] ctx_cfg;
+  logic                    ram_wr_valid;
+  cfg_ram_wr_t             ram_wr;
+  logic                    arm_valid;
+  logic        [CTX_W-1:0] arm_ctx;
+  logic                    frame_start = 1'b0;
+  logic        [CTX_W-1:0] frame_start_ctx = '0;
+  logic                    acq_abort;
+  logic        [CTX_W-1:0] acq_abort_ctx;
+  logic                    acq_end_valid = 1'b0;
+  logic        [CTX_W-1:0] acq_end_ctx = '0;
+  input_err_e              acq_end_err = IERR_NONE;
+  logic        [     12:0] acq_end_chirp = '0;
+  logic        [     31:0] acq_end_sat = '0;
+  logic        [     31:0] acq_end_blank = '0;
+  logic                    discard_chirp = 1'b0;
+  logic                    acq_done_valid = 1'b0;
+  logic        [CTX_W-1:0] acq_done_ctx = '0;
+  logic        [     15:0] acq_done_corr = '0;
+  logic        [     15:0] acq_done_uncorr = '0;
+  logic                    proc_start;
+  logic        [CTX_W-1:0] proc_ctx;
+  logic                    proc_abort;
+  logic                    proc_idle = 1'b1;
+  logic        [     31:0] det_total = '0;
+  logic                    det_overflow = 1'b0;
+  logic                    det_eof = 1'b0;
+  logic                    pc_valid = 1'b0;
+  logic                    pc_ready;
+  pc_item_t                pc_item = '0;
+  logic                    cube_wreq_valid = 1'b0;
+  logic                    cube_wreq_ready;
+  mem_req_t                cube_wreq = '0;
+  logic                    cube_wdata_valid = 1'b0;
+  logic                    cube_wdata_ready;
+  mem_wdata_t              cube_wdata = '0;
+  logic                    cube_bresp_valid;
+  mem_bresp_t              cube_bresp;
+  logic                    dfft_rreq_valid = 1'b0;
+  logic                    dfft_rreq_ready;
+  mem_req_t                dfft_rreq = '0;
+  logic                    dfft_rdata_valid;
+  mem_rdata_t              dfft_rdata;
+  logic                    dfft_wreq_ready;
+  logic                    dfft_wdata_ready;
+  logic                    dfft_bresp_valid;
+  mem_bresp_t              dfft_bresp;
+  logic                    snap_rreq_ready;
+  logic                    snap_rdata_valid;
+  mem_rdata_t              snap_rdata;
 
   kr_ctl dut (
       .i_clk                (i_clk),
@@ -169,39 +137,39 @@ module tb_ctl;
       .o_apb_prdata         (prdata),
       .o_apb_pready         (pready),
       .o_apb_pslverr        (pslverr),
-      .o_axi_awvalid        (awvalid),
-      .i_axi_awready        (awready),
-      .o_axi_awid           (awid),
-      .o_axi_awaddr         (awaddr),
-      .o_axi_awlen          (awlen),
-      .o_axi_awsize         (awsize),
-      .o_axi_awburst        (awburst),
-      .o_axi_awcache        (awcache),
-      .o_axi_awprot         (awprot),
-      .o_axi_wvalid         (wvalid),
-      .i_axi_wready         (wready),
-      .o_axi_wdata          (wdata_bus),
-      .o_axi_wstrb          (wstrb),
-      .o_axi_wlast          (wlast),
-      .i_axi_bvalid         (bvalid),
-      .o_axi_bready         (bready),
-      .i_axi_bid            (bid),
-      .i_axi_bresp          (bresp_bus),
-      .o_axi_arvalid        (arvalid),
-      .i_axi_arready        (arready),
-      .o_axi_arid           (arid),
-      .o_axi_araddr         (araddr),
-      .o_axi_arlen          (arlen),
-      .o_axi_arsize         (arsize),
-      .o_axi_arburst        (arburst),
-      .o_axi_arcache        (arcache),
-      .o_axi_arprot         (arprot),
-      .i_axi_rvalid         (rvalid),
-      .o_axi_rready         (rready),
-      .i_axi_rid            (rid),
-      .i_axi_rdata          (rdata_bus),
-      .i_axi_rresp          (rresp),
-      .i_axi_rlast          (rlast),
+      .o_axi_awvalid        (axi.awvalid),
+      .i_axi_awready        (axi.awready),
+      .o_axi_awid           (axi.awid),
+      .o_axi_awaddr         (axi.awaddr),
+      .o_axi_awlen          (axi.awlen),
+      .o_axi_awsize         (axi.awsize),
+      .o_axi_awburst        (axi.awburst),
+      .o_axi_awcache        (axi.awcache),
+      .o_axi_awprot         (axi.awprot),
+      .o_axi_wvalid         (axi.wvalid),
+      .i_axi_wready         (axi.wready),
+      .o_axi_wdata          (axi.wdata),
+      .o_axi_wstrb          (axi.wstrb),
+      .o_axi_wlast          (axi.wlast),
+      .i_axi_bvalid         (axi.bvalid),
+      .o_axi_bready         (axi.bready),
+      .i_axi_bid            (axi.bid),
+      .i_axi_bresp          (axi.bresp),
+      .o_axi_arvalid        (axi.arvalid),
+      .i_axi_arready        (axi.arready),
+      .o_axi_arid           (axi.arid),
+      .o_axi_araddr         (axi.araddr),
+      .o_axi_arlen          (axi.arlen),
+      .o_axi_arsize         (axi.arsize),
+      .o_axi_arburst        (axi.arburst),
+      .o_axi_arcache        (axi.arcache),
+      .o_axi_arprot         (axi.arprot),
+      .i_axi_rvalid         (axi.rvalid),
+      .o_axi_rready         (axi.rready),
+      .i_axi_rid            (axi.rid),
+      .i_axi_rdata          (axi.rdata),
+      .i_axi_rresp          (axi.rresp),
+      .i_axi_rlast          (axi.rlast),
       .o_irq_done           (irq_done),
       .o_irq_overflow       (irq_overflow),
       .o_irq_error          (irq_error),
@@ -269,37 +237,9 @@ module tb_ctl;
       .READ_LATENCY (40),
       .WRITE_LATENCY(30)
   ) mem (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_awvalid(awvalid),
-      .o_awready(awready),
-      .i_awid   (awid),
-      .i_awaddr (awaddr),
-      .i_awlen  (awlen),
-      .i_awsize (awsize),
-      .i_awburst(awburst),
-      .i_wvalid (wvalid),
-      .o_wready (wready),
-      .i_wdata  (wdata_bus),
-      .i_wstrb  (wstrb),
-      .i_wlast  (wlast),
-      .o_bvalid (bvalid),
-      .i_bready (bready),
-      .o_bid    (bid),
-      .o_bresp  (bresp_bus),
-      .i_arvalid(arvalid),
-      .o_arready(arready),
-      .i_arid   (arid),
-      .i_araddr (araddr),
-      .i_arlen  (arlen),
-      .i_arsize (arsize),
-      .i_arburst(arburst),
-      .o_rvalid (rvalid),
-      .i_rready (rready),
-      .o_rid    (rid),
-      .o_rdata  (rdata_bus),
-      .o_rresp  (rresp),
-      .o_rlast  (rlast)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .axi    (axi)
   );
 
   // ==========================================================================
@@ -470,14 +410,14 @@ module tb_ctl;
   int address_count = 0;
 
   always @(posedge i_clk) begin
-    if (i_rst_n && ((awvalid && awready) || (arvalid && arready))) address_count++;
+    if (i_rst_n && ((axi.awvalid && axi.awready) || (axi.arvalid && axi.arready))) address_count++;
   end
 
   // Status writes in the order they are issued
   always @(posedge i_clk) begin
-    if (i_rst_n && awvalid && awready && awaddr[39:12] >= 28'h03000 &&
-        awaddr[39:12] < 28'h03000 + NUM_FRAMES) begin
-      retired_ids.push_back(int'(awaddr[39:12] - 28'h03000));
+    if (i_rst_n && axi.awvalid && axi.awready && axi.awaddr[39:12] >= 28'h03000 &&
+        axi.awaddr[39:12] < 28'h03000 + NUM_FRAMES) begin
+      retired_ids.push_back(int'(axi.awaddr[39:12] - 28'h03000));
     end
   end
 
@@ -997,7 +937,7 @@ module tb_ctl;
   int ring_fetches = 0;
 
   always @(posedge i_clk) begin
-    if (i_rst_n && arvalid && arready && araddr[39:12] == RING_PAGE) ring_fetches++;
+    if (i_rst_n && axi.arvalid && axi.arready && axi.araddr[39:12] == RING_PAGE) ring_fetches++;
   end
 
   // The error answers one fetch only, so a refetch would succeed
@@ -1538,7 +1478,8 @@ module tb_ctl;
     cube_wdata_valid = 1'b0;
     dfft_rreq_valid  = 1'b0;
     i_rst_n          = 1'b1;
-    if (arvalid || awvalid || wvalid || arm_valid) fail("valid in the first cycle after reset");
+    if (axi.arvalid || axi.awvalid || axi.wvalid || arm_valid)
+      fail("valid in the first cycle after reset");
     auto_units = 1;
     start_units();
   endtask
