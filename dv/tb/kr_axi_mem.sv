@@ -2,51 +2,19 @@
 // kr_axi_mem.sv : AXI4 subordinate memory model for testbenches
 // ============================================================================
 
-module kr_axi_mem #(
-    parameter int ID_W   = 5,
-    parameter int ADDR_W = 40,
-    parameter int DATA_W = 256
-) (
-    input  logic                i_clk,
-    input  logic                i_rst_n,
+module kr_axi_mem
+  import kr_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
     // Manager-side reset, for the checks on the manager only
-    input  logic                i_mgr_rst_n,
-    // Write address
-    input  logic                i_awvalid,
-    output logic                o_awready,
-    input  logic [    ID_W-1:0] i_awid,
-    input  logic [  ADDR_W-1:0] i_awaddr,
-    input  logic [         7:0] i_awlen,
-    input  logic [         2:0] i_awsize,
-    input  logic [         1:0] i_awburst,
-    // Write data
-    input  logic                i_wvalid,
-    output logic                o_wready,
-    input  logic [  DATA_W-1:0] i_wdata,
-    input  logic [DATA_W/8-1:0] i_wstrb,
-    input  logic                i_wlast,
-    // Write response
-    output logic                o_bvalid,
-    input  logic                i_bready,
-    output logic [    ID_W-1:0] o_bid,
-    output logic [         1:0] o_bresp,
-    // Read address
-    input  logic                i_arvalid,
-    output logic                o_arready,
-    input  logic [    ID_W-1:0] i_arid,
-    input  logic [  ADDR_W-1:0] i_araddr,
-    input  logic [         7:0] i_arlen,
-    input  logic [         2:0] i_arsize,
-    input  logic [         1:0] i_arburst,
-    // Read data
-    output logic                o_rvalid,
-    input  logic                i_rready,
-    output logic [    ID_W-1:0] o_rid,
-    output logic [  DATA_W-1:0] o_rdata,
-    output logic [         1:0] o_rresp,
-    output logic                o_rlast
+    input logic i_mgr_rst_n,
+    kr_tb_axi_if.mem axi
 );
 
+  localparam int ID_W = AXI_ID_W;
+  localparam int ADDR_W = AXI_ADDR_W;
+  localparam int DATA_W = AXI_DATA_W;
   localparam int BEAT_BYTES = DATA_W / 8;
   localparam int BEAT_SHIFT = $clog2(BEAT_BYTES);
 
@@ -231,33 +199,33 @@ module kr_axi_mem #(
       write_bursts.delete();
       write_data.delete();
       write_resps.delete();
-      o_awready <= 1'b0;
-      o_wready  <= 1'b0;
-      o_bvalid  <= 1'b0;
+      axi.awready <= 1'b0;
+      axi.wready  <= 1'b0;
+      axi.bvalid  <= 1'b0;
       write_gap_armed = 1'b0;
     end else begin
       // Address
-      if (i_awvalid && o_awready) begin
+      if (axi.awvalid && axi.awready) begin
         write_burst_t burst;
-        check_request("write", i_awaddr, i_awlen, i_awsize, i_awburst);
-        burst.id   = i_awid;
-        burst.addr = i_awaddr;
-        burst.len  = int'(i_awlen);
+        check_request("write", axi.awaddr, axi.awlen, axi.awsize, axi.awburst);
+        burst.id   = axi.awid;
+        burst.addr = axi.awaddr;
+        burst.len  = int'(axi.awlen);
         burst.beat = 0;
-        burst.resp = error_for(i_awaddr, int'(i_awlen), 1'b0);
+        burst.resp = error_for(axi.awaddr, int'(axi.awlen), 1'b0);
         write_bursts.push_back(burst);
       end
 
       // Data, held until its address has arrived
-      if (i_wvalid && o_wready) begin
+      if (axi.wvalid && axi.wready) begin
         write_beat_t early;
-        early.data = i_wdata;
-        early.strb = i_wstrb;
-        early.last = i_wlast;
+        early.data = axi.wdata;
+        early.strb = axi.wstrb;
+        early.last = axi.wlast;
         write_data.push_back(early);
-        if (!i_wlast) write_gap_armed = 1'b1;
+        if (!axi.wlast) write_gap_armed = 1'b1;
         else write_gap_armed = 1'b0;
-      end else if (write_gap_armed && o_wready && !i_wvalid) begin
+      end else if (write_gap_armed && axi.wready && !axi.wvalid) begin
         $error("WVALID gap inside a write burst");
         protocol_errors++;
         write_gap_armed = 1'b0;
@@ -310,26 +278,26 @@ module kr_axi_mem #(
       end
 
       // Response
-      if (o_bvalid && i_bready) begin
+      if (axi.bvalid && axi.bready) begin
         if (write_resps[0].resp != 2'b00)
           $display("EVENT error_write %h %0d %0d", write_resps[0].addr, write_resps[0].resp, cycle);
         void'(write_resps.pop_front());
       end
-      if (!o_bvalid || i_bready) begin
+      if (!axi.bvalid || axi.bready) begin
         if (write_resps.size() != 0 && write_resps[0].due <= cycle) begin
-          o_bvalid <= 1'b1;
-          o_bid    <= write_resps[0].id;
-          o_bresp  <= write_resps[0].resp;
+          axi.bvalid <= 1'b1;
+          axi.bid    <= write_resps[0].id;
+          axi.bresp  <= write_resps[0].resp;
         end else begin
-          o_bvalid <= 1'b0;
+          axi.bvalid <= 1'b0;
         end
       end
 
       if (write_resps.size() + write_bursts.size() > writes_open_max)
         writes_open_max = write_resps.size() + write_bursts.size();
 
-      o_awready <= (cycle >= write_stall_until) && !stall_now() && write_bursts.size() < 64;
-      o_wready  <= (cycle >= write_stall_until) && !stall_now();
+      axi.awready <= (cycle >= write_stall_until) && !stall_now() && write_bursts.size() < 64;
+      axi.wready  <= (cycle >= write_stall_until) && !stall_now();
     end
   end
 
@@ -365,22 +333,22 @@ module kr_axi_mem #(
     if (!i_rst_n) begin
       read_bursts.delete();
       read_active = 1'b0;
-      o_arready <= 1'b0;
-      o_rvalid  <= 1'b0;
+      axi.arready <= 1'b0;
+      axi.rvalid  <= 1'b0;
       foreach (read_id_open[k]) read_id_open[k] = 1'b0;
     end else begin
-      if (i_arvalid && o_arready) begin
+      if (axi.arvalid && axi.arready) begin
         read_burst_t burst;
-        check_request("read", i_araddr, i_arlen, i_arsize, i_arburst);
-        if (read_id_open[i_arid]) begin
-          $error("read ID %0d reused while outstanding", i_arid);
+        check_request("read", axi.araddr, axi.arlen, axi.arsize, axi.arburst);
+        if (read_id_open[axi.arid]) begin
+          $error("read ID %0d reused while outstanding", axi.arid);
           protocol_errors++;
         end
-        read_id_open[i_arid] = 1'b1;
-        burst.id = i_arid;
-        burst.addr = i_araddr;
-        burst.len = int'(i_arlen);
-        match_window(i_araddr, int'(i_arlen), 1'b1, burst.beat_resp, burst.beat_low,
+        read_id_open[axi.arid] = 1'b1;
+        burst.id = axi.arid;
+        burst.addr = axi.araddr;
+        burst.len = int'(axi.arlen);
+        match_window(axi.araddr, int'(axi.arlen), 1'b1, burst.beat_resp, burst.beat_low,
                      burst.beat_high, burst.by_beat);
         burst.resp = burst.by_beat ? 2'b00 : burst.beat_resp;
         burst.due  = cycle + longint'(read_latency);
@@ -388,14 +356,14 @@ module kr_axi_mem #(
         if (read_bursts.size() > reads_open_max) reads_open_max = read_bursts.size();
       end
 
-      if (o_rvalid && !i_rready && i_mgr_rst_n) begin
+      if (axi.rvalid && !axi.rready && i_mgr_rst_n) begin
         $error("RREADY low while read data is offered");
         protocol_errors++;
       end
 
       // Whole bursts are returned one at a time, in any order across IDs
-      if (!o_rvalid || i_rready) begin
-        if (o_rvalid && o_rlast) read_id_open[o_rid] = 1'b0;
+      if (!axi.rvalid || axi.rready) begin
+        if (axi.rvalid && axi.rlast) read_id_open[axi.rid] = 1'b0;
         if (!read_active) begin
           int pick;
           int ready_count;
@@ -423,22 +391,22 @@ module kr_axi_mem #(
           if (read_current.by_beat && addr >= read_current.beat_low &&
               addr <= read_current.beat_high)
             resp = read_current.beat_resp;
-          o_rvalid <= 1'b1;
-          o_rid    <= read_current.id;
-          o_rdata  <= (resp == 2'b00) ? peek(addr) : {(DATA_W / 32) {32'hDEADBEEF}};
-          o_rresp  <= resp;
+          axi.rvalid <= 1'b1;
+          axi.rid    <= read_current.id;
+          axi.rdata  <= (resp == 2'b00) ? peek(addr) : {(DATA_W / 32) {32'hDEADBEEF}};
+          axi.rresp  <= resp;
           if (resp != 2'b00)
             $display("EVENT error_read %h %0d %0d %0d", addr, resp, read_beat, cycle);
-          o_rlast <= (read_beat == read_current.len);
+          axi.rlast <= (read_beat == read_current.len);
           read_beats++;
           read_beat++;
           if (read_beat > read_current.len) read_active = 1'b0;
         end else begin
-          o_rvalid <= 1'b0;
+          axi.rvalid <= 1'b0;
         end
       end
 
-      o_arready <= !stall_now();
+      axi.arready <= !stall_now();
     end
   end
 
@@ -461,28 +429,28 @@ module kr_axi_mem #(
 
   a_aw_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_mgr_rst_n)
-                   i_awvalid && !o_awready |=> i_awvalid && $stable(
-      i_awaddr
+                   axi.awvalid && !axi.awready |=> axi.awvalid && $stable(
+      axi.awaddr
   ) && $stable(
-      i_awlen
+      axi.awlen
   ));
   a_ar_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_mgr_rst_n)
-                   i_arvalid && !o_arready |=> i_arvalid && $stable(
-      i_araddr
+                   axi.arvalid && !axi.arready |=> axi.arvalid && $stable(
+      axi.araddr
   ) && $stable(
-      i_arid
+      axi.arid
   ));
   a_w_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_mgr_rst_n)
-                   i_wvalid && !o_wready |=> i_wvalid && $stable(
-      i_wdata
+                   axi.wvalid && !axi.wready |=> axi.wvalid && $stable(
+      axi.wdata
   ) && $stable(
-      i_wlast
+      axi.wlast
   ));
   a_rready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_mgr_rst_n) i_rready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_mgr_rst_n) axi.rready);
   a_bready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_mgr_rst_n) i_bready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_mgr_rst_n) axi.bready);
 
 endmodule

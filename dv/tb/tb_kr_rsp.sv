@@ -49,43 +49,11 @@ module tb_kr_rsp;
   logic                                   pready;
   logic                                   pslverr;
 
-  logic                                   awvalid;
-  logic                                   awready;
-  logic [  AXI_ID_W-1:0]                  awid;
-  logic [AXI_ADDR_W-1:0]                  awaddr;
-  logic [ AXI_LEN_W-1:0]                  awlen;
-  logic [           2:0]                  awsize;
-  logic [           1:0]                  awburst;
-  logic [           3:0]                  awcache;
-  logic [           2:0]                  awprot;
-  logic                                   wvalid;
-  logic                                   wready;
-  logic [AXI_DATA_W-1:0]                  wdata;
-  logic [AXI_STRB_W-1:0]                  wstrb;
-  logic                                   wlast;
-  logic                                   bvalid;
-  logic                                   bready;
-  logic [  AXI_ID_W-1:0]                  bid;
-  logic [           1:0]                  bresp;
-  logic                                   arvalid;
-  logic                                   arready;
-  logic [  AXI_ID_W-1:0]                  arid;
-  logic [AXI_ADDR_W-1:0]                  araddr;
-  logic [ AXI_LEN_W-1:0]                  arlen;
-  logic [           2:0]                  arsize;
-  logic [           1:0]                  arburst;
-  logic [           3:0]                  arcache;
-  logic [           2:0]                  arprot;
-  logic                                   rvalid;
-  logic                                   rready;
-  logic [  AXI_ID_W-1:0]                  rid;
-  logic [AXI_DATA_W-1:0]                  rdata;
-  logic [           1:0]                  rresp;
-  logic                                   rlast;
+  kr_tb_axi_if axi ();
 
-  logic                                   irq_done;
-  logic                                   irq_overflow;
-  logic                                   irq_error;
+  logic irq_done;
+  logic irq_overflow;
+  logic irq_error;
 
   kr_rsp #(
       .NR_MAX(NR_MAX),
@@ -111,39 +79,39 @@ module tb_kr_rsp;
       .o_apb_prdata    (prdata),
       .o_apb_pready    (pready),
       .o_apb_pslverr   (pslverr),
-      .o_axi_awvalid   (awvalid),
-      .i_axi_awready   (awready),
-      .o_axi_awid      (awid),
-      .o_axi_awaddr    (awaddr),
-      .o_axi_awlen     (awlen),
-      .o_axi_awsize    (awsize),
-      .o_axi_awburst   (awburst),
-      .o_axi_awcache   (awcache),
-      .o_axi_awprot    (awprot),
-      .o_axi_wvalid    (wvalid),
-      .i_axi_wready    (wready),
-      .o_axi_wdata     (wdata),
-      .o_axi_wstrb     (wstrb),
-      .o_axi_wlast     (wlast),
-      .i_axi_bvalid    (bvalid),
-      .o_axi_bready    (bready),
-      .i_axi_bid       (bid),
-      .i_axi_bresp     (bresp),
-      .o_axi_arvalid   (arvalid),
-      .i_axi_arready   (arready),
-      .o_axi_arid      (arid),
-      .o_axi_araddr    (araddr),
-      .o_axi_arlen     (arlen),
-      .o_axi_arsize    (arsize),
-      .o_axi_arburst   (arburst),
-      .o_axi_arcache   (arcache),
-      .o_axi_arprot    (arprot),
-      .i_axi_rvalid    (rvalid),
-      .o_axi_rready    (rready),
-      .i_axi_rid       (rid),
-      .i_axi_rdata     (rdata),
-      .i_axi_rresp     (rresp),
-      .i_axi_rlast     (rlast),
+      .o_axi_awvalid   (axi.awvalid),
+      .i_axi_awready   (axi.awready),
+      .o_axi_awid      (axi.awid),
+      .o_axi_awaddr    (axi.awaddr),
+      .o_axi_awlen     (axi.awlen),
+      .o_axi_awsize    (axi.awsize),
+      .o_axi_awburst   (axi.awburst),
+      .o_axi_awcache   (axi.awcache),
+      .o_axi_awprot    (axi.awprot),
+      .o_axi_wvalid    (axi.wvalid),
+      .i_axi_wready    (axi.wready),
+      .o_axi_wdata     (axi.wdata),
+      .o_axi_wstrb     (axi.wstrb),
+      .o_axi_wlast     (axi.wlast),
+      .i_axi_bvalid    (axi.bvalid),
+      .o_axi_bready    (axi.bready),
+      .i_axi_bid       (axi.bid),
+      .i_axi_bresp     (axi.bresp),
+      .o_axi_arvalid   (axi.arvalid),
+      .i_axi_arready   (axi.arready),
+      .o_axi_arid      (axi.arid),
+      .o_axi_araddr    (axi.araddr),
+      .o_axi_arlen     (axi.arlen),
+      .o_axi_arsize    (axi.arsize),
+      .o_axi_arburst   (axi.arburst),
+      .o_axi_arcache   (axi.arcache),
+      .o_axi_arprot    (axi.arprot),
+      .i_axi_rvalid    (axi.rvalid),
+      .o_axi_rready    (axi.rready),
+      .i_axi_rid       (axi.rid),
+      .i_axi_rdata     (axi.rdata),
+      .i_axi_rresp     (axi.rresp),
+      .i_axi_rlast     (axi.rlast),
       .o_irq_done      (irq_done),
       .o_irq_overflow  (irq_overflow),
       .o_irq_error     (irq_error)
@@ -179,43 +147,11 @@ module tb_kr_rsp;
   );
 
   // The memory keeps running through a block reset, as an interconnect would
-  kr_axi_mem #(
-      .ID_W  (AXI_ID_W),
-      .ADDR_W(AXI_ADDR_W),
-      .DATA_W(AXI_DATA_W)
-  ) u_mem (
+  kr_axi_mem u_mem (
       .i_clk      (clk),
       .i_rst_n    (mem_rst_n),
       .i_mgr_rst_n(rst_n),
-      .i_awvalid  (awvalid),
-      .o_awready  (awready),
-      .i_awid     (awid),
-      .i_awaddr   (awaddr),
-      .i_awlen    (awlen),
-      .i_awsize   (awsize),
-      .i_awburst  (awburst),
-      .i_wvalid   (wvalid),
-      .o_wready   (wready),
-      .i_wdata    (wdata),
-      .i_wstrb    (wstrb),
-      .i_wlast    (wlast),
-      .o_bvalid   (bvalid),
-      .i_bready   (bready),
-      .o_bid      (bid),
-      .o_bresp    (bresp),
-      .i_arvalid  (arvalid),
-      .o_arready  (arready),
-      .i_arid     (arid),
-      .i_araddr   (araddr),
-      .i_arlen    (arlen),
-      .i_arsize   (arsize),
-      .i_arburst  (arburst),
-      .o_rvalid   (rvalid),
-      .i_rready   (rready),
-      .o_rid      (rid),
-      .o_rdata    (rdata),
-      .o_rresp    (rresp),
-      .o_rlast    (rlast)
+      .axi        (axi)
   );
 
   // ==========================================================================
@@ -229,7 +165,7 @@ module tb_kr_rsp;
   always @(posedge clk) begin
     rst_n_q <= rst_n;
     if (!rst_n && !rst_n_q) begin
-      if (axis_tready != '0 || awvalid || wvalid || arvalid || pready) begin
+      if (axis_tready != '0 || axi.awvalid || axi.wvalid || axi.arvalid || pready) begin
         $error("a port accepts or offers a transfer while reset is asserted");
         port_errors++;
       end
@@ -257,13 +193,15 @@ module tb_kr_rsp;
   // Bus trace with +TRACE
   always @(posedge clk) begin
     if (trace && rst_n) begin
-      if (arvalid && arready)
-        $display("TRACE %0d AR id %0d addr %h len %0d", cycle, arid, araddr, arlen);
-      if (rvalid && rready)
-        $display("TRACE %0d R id %0d resp %0d last %b", cycle, rid, rresp, rlast);
-      if (awvalid && awready) $display("TRACE %0d AW addr %h len %0d", cycle, awaddr, awlen);
-      if (wvalid && wready) $display("TRACE %0d W last %b strb %h", cycle, wlast, wstrb);
-      if (bvalid && bready) $display("TRACE %0d B resp %0d", cycle, bresp);
+      if (axi.arvalid && axi.arready)
+        $display("TRACE %0d AR id %0d addr %h len %0d", cycle, axi.arid, axi.araddr, axi.arlen);
+      if (axi.rvalid && axi.rready)
+        $display("TRACE %0d R id %0d resp %0d last %b", cycle, axi.rid, axi.rresp, axi.rlast);
+      if (axi.awvalid && axi.awready)
+        $display("TRACE %0d AW addr %h len %0d", cycle, axi.awaddr, axi.awlen);
+      if (axi.wvalid && axi.wready)
+        $display("TRACE %0d W last %b strb %h", cycle, axi.wlast, axi.wstrb);
+      if (axi.bvalid && axi.bready) $display("TRACE %0d B resp %0d", cycle, axi.bresp);
     end
   end
 
@@ -271,9 +209,9 @@ module tb_kr_rsp;
     irq_done_q <= irq_done;
     if (rst_n && irq_done && !irq_done_q) $display("EVENT irq_done %0d", cycle);
     if (axis_tvalid[0] && axis_tready[0]) last_beat_cycle <= cycle;
-    if (awvalid && awready) begin
+    if (axi.awvalid && axi.awready) begin
       foreach (watched[k]) begin
-        if (watched[k] == awaddr) $display("EVENT write %h %0d", awaddr, cycle);
+        if (watched[k] == axi.awaddr) $display("EVENT write %h %0d", axi.awaddr, cycle);
       end
     end
   end
@@ -287,14 +225,14 @@ module tb_kr_rsp;
   // from the last MARK command, for the timed writes WB and WM.
   logic   [ 2:0] irq_now;
   logic   [ 2:0] irq_q = '0;
-  logic   [39:0] aw_order         [$];
+  logic   [39:0] aw_order            [$];
   logic   [39:0] responded;
   longint        watched_b_edge = -1;
   longint        mark_edge = -1;
   logic   [ 2:0] b_armed = '0;
   logic   [ 2:0] mark_armed = '0;
-  longint        b_latency        [3] = '{-1, -1, -1};
-  longint        mark_latency     [3] = '{-1, -1, -1};
+  longint        b_latency           [3] = '{-1, -1, -1};
+  longint        mark_latency        [3] = '{-1, -1, -1};
 
   assign irq_now = {irq_error, irq_overflow, irq_done};
 
@@ -303,7 +241,7 @@ module tb_kr_rsp;
     if (!rst_n) begin
       aw_order.delete();
     end else begin
-      if (bvalid && bready && aw_order.size() != 0) begin
+      if (axi.bvalid && axi.bready && aw_order.size() != 0) begin
         responded = aw_order.pop_front();
         foreach (watched[k]) begin
           if (watched[k] == responded) begin
@@ -313,7 +251,7 @@ module tb_kr_rsp;
           end
         end
       end
-      if (awvalid && awready) aw_order.push_back(awaddr);
+      if (axi.awvalid && axi.awready) aw_order.push_back(axi.awaddr);
       for (int b = 0; b < 3; b++) begin
         if (irq_now[b] && !irq_q[b]) begin
           $display("EVENT irq_set %0d %0d", b, cycle - 1);
@@ -484,9 +422,8 @@ module tb_kr_rsp;
   // Write timed against the response of the burst at `burst`: it ends in the
   // edge at which interrupt bit `bit_index` was set after the last watched
   // response, plus `offset`
-  task automatic timed_b(input logic [15:0] addr, input logic [31:0] data,
-                         input logic [39:0] burst, input int bit_index, input longint offset,
-                         input bit refuse);
+  task automatic timed_b(input logic [15:0] addr, input logic [31:0] data, input logic [39:0] burst,
+                         input int bit_index, input longint offset, input bit refuse);
     longint due = -1;
     longint waited = 0;
     longint handshake;
@@ -560,8 +497,8 @@ module tb_kr_rsp;
         "AWAIT": begin
           void'($fscanf(file, "%d %h %d", k, a, n));
           m = 0;
-          while (m < n && !(k != 0 ? (arvalid && arready && araddr == a) :
-                                     (awvalid && awready && awaddr == a))) begin
+          while (m < n && !(k != 0 ? (axi.arvalid && axi.arready && axi.araddr == a) :
+                                     (axi.awvalid && axi.awready && axi.awaddr == a))) begin
             @(posedge clk);
             m++;
           end
@@ -776,6 +713,15 @@ module tb_kr_rsp;
     $fclose(file);
   endtask
 
+  // Progress line every +PROGRESS cycles, flushed so that a long run shows how far it got
+  longint progress = 0;
+  always @(posedge clk) begin
+    if (progress != 0 && cycle % progress == 0 && cycle != 0) begin
+      $display("PROGRESS %0d", cycle);
+      $fflush;
+    end
+  end
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -794,15 +740,6 @@ module tb_kr_rsp;
     if (errors == 0) $display("PASS tb_kr_rsp %s", dir);
     else $display("FAIL tb_kr_rsp %s: %0d errors", dir, errors);
     $finish;
-  end
-
-  // Progress line every +PROGRESS cycles, flushed so that a long run shows how far it got
-  longint progress = 0;
-  always @(posedge clk) begin
-    if (progress != 0 && cycle % progress == 0 && cycle != 0) begin
-      $display("PROGRESS %0d", cycle);
-      $fflush;
-    end
   end
 
   // Cycle watchdog
