@@ -4,4 +4,5 @@
 -f rtl/cube/kr_cube.f
 dv/common/kr_tb_wr_mem.sv
 dv/tb/kr_axis_src.sv
+dv/common/kr_tb_ingress_driver.sv
 dv/cube/tb_kr_fe.sv

@@ -116,16 +116,21 @@ module tb_kr_fe;
       .o_acq_done_ecc_uncorr(ecc_uncorr)
   );
 
-  for (genvar port = 0; port < NPORT; port++) begin : g_src
-    kr_axis_src u_src (
-        .i_clk   (clk),
-        .i_rst_n (rst_n),
-        .o_tvalid(tvalid[port]),
-        .i_tready(tready[port]),
-        .o_tdata (tdata[port]),
-        .o_tuser (tuser[port])
-    );
-  end
+  kr_tb_ingress_driver u_driver (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_rearm          (1'b1),
+      .o_tvalid         (tvalid),
+      .i_tready         (tready),
+      .o_tdata          (tdata),
+      .o_tuser          (tuser),
+      .o_arm_valid      (arm_valid),
+      .o_arm_ctx        (arm_ctx),
+      .i_frame_start    (frame_start),
+      .i_frame_start_ctx(frame_start_ctx),
+      .o_ram_wr_valid   (ram_wr_valid),
+      .o_ram_wr         (ram_wr)
+  );
 
   initial clk = 1'b0;
   always #1 clk = !clk;
@@ -142,21 +147,12 @@ module tb_kr_fe;
   int     event_file;
   int     ends;
   int     dones;
-  int     rearm_wait;
   longint cycle;
 
   always @(posedge clk) begin
     cycle++;
     if (rst_n) begin
-      if (frame_start) begin
-        $fwrite(event_file, "S %0d\n", frame_start_ctx);
-        arm_valid <= 1'b0;
-        arm_ctx   <= frame_start_ctx + 1'b1;
-        rearm_wait = 2;
-      end else if (rearm_wait > 0) begin
-        rearm_wait--;
-        if (rearm_wait == 0) arm_valid <= 1'b1;
-      end
+      if (frame_start) $fwrite(event_file, "S %0d\n", frame_start_ctx);
       if (end_valid) begin
         $fwrite(event_file, "E %0d %0d %0d %0d\n", end_ctx, end_err, end_chirp, end_sat);
         ends++;
@@ -195,26 +191,19 @@ module tb_kr_fe;
   // ==========================================================================
 
   task automatic run_script();
-    int                      file;
-    string                   kind;
-    int                      port;
-    int                      gap;
-    int                      arg;
-    logic  [AXIS_USER_W-1:0] user;
-    logic  [AXIS_DATA_W-1:0] data;
+    int    file;
+    string kind;
+    int    arg;
 
     file = $fopen({dir, "/script.txt"}, "r");
     while ($fscanf(
         file, "%s", kind
     ) == 1) begin
       if (kind == "B") begin
-        void'($fscanf(file, "%d %d %h %h\n", port, gap, user, data));
-        if (port == 0) g_src[0].u_src.push(gap, user, data);
-        else g_src[1].u_src.push(gap, user, data);
+        u_driver.push_beat(file);
       end else if (kind == "ARM") begin
         void'($fscanf(file, "%d\n", arg));
-        arm_valid <= 1'b1;
-        arm_ctx   <= CTX_W'(arg);
+        u_driver.arm(arg);
       end
     end
     $fclose(file);
@@ -251,20 +240,7 @@ module tb_kr_fe;
       ctx_cfg[ctx].rexp_page     = PAGE_W'(value[8]);
     end
     $fclose(file);
-
-    file = $fopen({dir, "/rwin.txt"}, "r");
-    while ($fscanf(
-        file, "%d %d %d\n", value[0], value[1], value[2]
-    ) == 3) begin
-      ram_wr_valid <= 1'b1;
-      ram_wr.ram   <= RAM_RWIN;
-      ram_wr.bank  <= value[0][0];
-      ram_wr.addr  <= CFG_RAM_ADDR_W'(value[1]);
-      ram_wr.data  <= 32'(value[2]);
-      @(posedge clk);
-    end
-    ram_wr_valid <= 1'b0;
-    $fclose(file);
+    u_driver.load_window({dir, "/rwin.txt"});
   endtask
 
   initial begin
@@ -280,19 +256,14 @@ module tb_kr_fe;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
 
-    errors       = 0;
-    ends         = 0;
-    dones        = 0;
-    rearm_wait   = 0;
-    cycle        = 0;
-    ctx_cfg      = '0;
-    arm_valid    = 1'b0;
-    arm_ctx      = '0;
-    ram_wr_valid = 1'b0;
-    ram_wr       = '0;
-    event_file   = $fopen({dir, "/events.txt"}, "w");
+    errors     = 0;
+    ends       = 0;
+    dones      = 0;
+    cycle      = 0;
+    ctx_cfg    = '0;
+    event_file = $fopen({dir, "/events.txt"}, "w");
 
-    rst_n        = 1'b0;
+    rst_n      = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);

@@ -67,17 +67,6 @@ module tb_kr_ingress;
   defparam u_dut.NR_MAX = NR_TB;
 `endif
 
-  for (genvar port = 0; port < NPORT; port++) begin : g_src
-    kr_axis_src u_src (
-        .i_clk   (clk),
-        .i_rst_n (rst_n),
-        .o_tvalid(tvalid[port]),
-        .i_tready(tready[port]),
-        .o_tdata (tdata[port]),
-        .o_tuser (tuser[port])
-    );
-  end
-
   initial clk = 1'b0;
   always #1 clk = !clk;
 
@@ -103,6 +92,26 @@ module tb_kr_ingress;
   end
 
   // ==========================================================================
+  // Chirp sources, arming and window
+  // ==========================================================================
+
+  kr_tb_ingress_driver u_driver (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_rearm          (rearm != 0),
+      .o_tvalid         (tvalid),
+      .i_tready         (tready),
+      .o_tdata          (tdata),
+      .o_tuser          (tuser),
+      .o_arm_valid      (arm_valid),
+      .o_arm_ctx        (arm_ctx),
+      .i_frame_start    (frame_start),
+      .i_frame_start_ctx(frame_start_ctx),
+      .o_ram_wr_valid   (ram_wr_valid),
+      .o_ram_wr         (ram_wr)
+  );
+
+  // ==========================================================================
   // Sample sink with random back-pressure
   // ==========================================================================
 
@@ -123,24 +132,12 @@ module tb_kr_ingress;
   end
 
   // ==========================================================================
-  // Control outputs and arming
+  // Control outputs
   // ==========================================================================
-
-  int rearm_wait;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (frame_start) begin
-        $fwrite(event_file, "S %0d\n", frame_start_ctx);
-        arm_valid <= 1'b0;
-        if (rearm != 0) begin
-          rearm_wait = 2;
-          arm_ctx <= frame_start_ctx + 1'b1;
-        end
-      end else if (rearm_wait > 0) begin
-        rearm_wait--;
-        if (rearm_wait == 0) arm_valid <= 1'b1;
-      end
+      if (frame_start) $fwrite(event_file, "S %0d\n", frame_start_ctx);
       if (end_valid) begin
         $fwrite(event_file, "E %0d %0d %0d %0d %0d\n", end_ctx, end_err, end_chirp, end_sat,
                 end_blank);
@@ -154,13 +151,12 @@ module tb_kr_ingress;
   // ==========================================================================
 
   task automatic wait_settled();
-    while (!(g_src[0].u_src.idle() && g_src[1].u_src.idle())) @(posedge clk);
+    while (!u_driver.idle()) @(posedge clk);
     while (idle_cycles < settle || quiet < 64) @(posedge clk);
   endtask
 
   task automatic pulse_reset();
-    arm_valid <= 1'b0;
-    rearm_wait = 0;
+    u_driver.disarm();
     rst_n <= 1'b0;
     @(posedge clk);
     $fwrite(event_file, "R\n");
@@ -183,27 +179,20 @@ module tb_kr_ingress;
   endtask
 
   task automatic run_script();
-    int                      file;
-    string                   kind;
-    int                      port;
-    int                      gap;
-    int                      arg;
-    logic  [AXIS_USER_W-1:0] user;
-    logic  [AXIS_DATA_W-1:0] data;
+    int    file;
+    string kind;
+    int    arg;
 
     file = $fopen({dir, "/script.txt"}, "r");
     while ($fscanf(
         file, "%s", kind
     ) == 1) begin
       if (kind == "B") begin
-        void'($fscanf(file, "%d %d %h %h\n", port, gap, user, data));
-        if (port == 0) g_src[0].u_src.push(gap, user, data);
-        else g_src[1].u_src.push(gap, user, data);
+        u_driver.push_beat(file);
       end else if (kind == "ARM") begin
         void'($fscanf(file, "%d\n", arg));
         wait_settled();
-        arm_valid <= 1'b1;
-        arm_ctx   <= CTX_W'(arg);
+        u_driver.arm(arg);
       end else if (kind == "ABORT") begin
         void'($fscanf(file, "%d\n", arg));
         wait_settled();
@@ -215,7 +204,7 @@ module tb_kr_ingress;
         wait_settled();
         pulse_reset();
       end else if (kind == "TRAFFIC_RESET") begin
-        while (!g_src[0].u_src.idle()) @(posedge clk);
+        while (!u_driver.g_src[0].u_src.idle()) @(posedge clk);
         pulse_reset();
       end else if (kind == "SETTLE") begin
         wait_settled();
@@ -265,27 +254,6 @@ module tb_kr_ingress;
     $fclose(file);
   endtask
 
-  task automatic load_window();
-    int file;
-    int bank;
-    int addr;
-    int value;
-
-    file = $fopen({dir, "/rwin.txt"}, "r");
-    while ($fscanf(
-        file, "%d %d %d\n", bank, addr, value
-    ) == 3) begin
-      ram_wr_valid <= 1'b1;
-      ram_wr.ram   <= RAM_RWIN;
-      ram_wr.bank  <= bank[0];
-      ram_wr.addr  <= CFG_RAM_ADDR_W'(addr);
-      ram_wr.data  <= 32'(value);
-      @(posedge clk);
-    end
-    ram_wr_valid <= 1'b0;
-    $fclose(file);
-  endtask
-
   initial begin
     int seed;
 
@@ -300,14 +268,9 @@ module tb_kr_ingress;
     cycle         = 0;
     quiet         = 0;
     idle_cycles   = 0;
-    rearm_wait    = 0;
     ctx_cfg       = '0;
-    arm_valid     = 1'b0;
-    arm_ctx       = '0;
     acq_abort     = 1'b0;
     acq_abort_ctx = '0;
-    ram_wr_valid  = 1'b0;
-    ram_wr        = '0;
     smp_ready     = '0;
     out_file[0]   = $fopen({dir, "/out0.txt"}, "w");
     out_file[1]   = $fopen({dir, "/out1.txt"}, "w");
@@ -318,7 +281,7 @@ module tb_kr_ingress;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
-    load_window();
+    u_driver.load_window({dir, "/rwin.txt"});
     run_script();
     wait_settled();
     repeat (100) @(posedge clk);
@@ -327,8 +290,8 @@ module tb_kr_ingress;
     $fclose(out_file[1]);
     $fclose(event_file);
     $display("tb_kr_ingress: %0d cycles, %0d and %0d beats, %0d and %0d stall cycles, %0d errors",
-             cycle, g_src[0].u_src.sent, g_src[1].u_src.sent, g_src[0].u_src.stall_cycles,
-             g_src[1].u_src.stall_cycles, errors);
+             cycle, u_driver.g_src[0].u_src.sent, u_driver.g_src[1].u_src.sent,
+             u_driver.g_src[0].u_src.stall_cycles, u_driver.g_src[1].u_src.stall_cycles, errors);
     if (errors == 0) $display("SIM-OK");
     $finish;
   end
