@@ -8,16 +8,17 @@ import argparse
 import fcntl
 import os
 import re
-import subprocess
 import sys
 
 import numpy as np
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
+sys.path.insert(0, os.path.join(ROOT, "dv", "common"))
 
 from kr_model import cfar as model  # noqa: E402
 from kr_model import power as pwr  # noqa: E402
+import simulate  # noqa: E402
 
 TYPES = {"ca": 0, "go": 1, "so": 2, "os": 3}
 DISRUPT = {"none": 0, "reset": 1, "abort": 2}
@@ -92,7 +93,7 @@ def exponent_scene(rng, nr, nd):
 # Simulation
 # ============================================================================
 
-def simulate(args, build, in_path, out_path):
+def run_testbench(args, build, in_path, out_path):
     sim_dir = os.path.abspath(args.sim_dir)
     os.makedirs(sim_dir, exist_ok=True)
     plusargs = [
@@ -111,13 +112,11 @@ def simulate(args, build, in_path, out_path):
     # One shared build; the lock keeps parallel tests from rebuilding it at once
     with open(sim_dir + ".lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
-        proc = subprocess.run(
-            [os.path.join(ROOT, "dv", "sim.sh"), sim_dir, "tb_kr_cfar",
-             os.path.abspath(args.filelist)] + plusargs,
-            cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+        output, failure = simulate.run(sim_dir, "tb_kr_cfar", os.path.abspath(args.filelist),
+                                       plusargs, done="TB OK")
     with open(os.path.join(build, "sim.log"), "w") as handle:
-        handle.write(proc.stdout)
-    return proc.returncode, proc.stdout
+        handle.write(output)
+    return output, failure
 
 
 def read_list(path):
@@ -230,11 +229,11 @@ def main():
     print("model: %d detections, %d listed, overflow %d" %
           (expected.total, len(expected.entries), expected.overflow))
 
-    code, log = simulate(args, build, in_path, out_path)
+    log, failure = run_testbench(args, build, in_path, out_path)
     errors = [line for line in log.splitlines()
               if "ERROR" in line or "Assertion failed" in line or "%Error" in line]
-    if code != 0 or "TB OK" not in log:
-        errors.append("simulation exit %d" % code)
+    if failure:
+        errors.append(failure)
     got, closing = read_list(out_path) if os.path.exists(out_path) else ([], None)
 
     fields = ("index", "rbin", "dbin", "power", "noise")

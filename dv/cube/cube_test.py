@@ -6,15 +6,16 @@
 written memory with the layout of the reference model."""
 import argparse
 import os
-import subprocess
 import sys
 
 import numpy as np
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
+sys.path.insert(0, os.path.join(ROOT, "dv", "common"))
 
 from kr_model import layout  # noqa: E402
+import simulate  # noqa: E402
 
 
 def make_frame(rng, log2_nr, log2_nd, num_tx, chirps):
@@ -69,6 +70,22 @@ def expected_memory(frame, cube_page, rexp_page):
                 start = offset + 32 * half
                 beats[(rexp_page << 12) + start] = rexp[start:start + 32]
     return {addr: int.from_bytes(bytes(data), "little") for addr, data in beats.items()}
+
+
+def compare_memory(expected, written, failures, spare=lambda addr: False, wrong_allowed=False):
+    """Adds a failure for beats missing, written outside the expected image or
+    a spare region, and, unless allowed, written wrong. Returns the wrong beats."""
+    missing = [a for a in expected if a not in written]
+    extra = [a for a in written if a not in expected and not spare(a)]
+    wrong = [a for a in expected if a in written and written[a] != expected[a]]
+    found = [("missing", missing), ("unexpected", extra)]
+    if not wrong_allowed:
+        found.append(("wrong", wrong))
+    for label, items in found:
+        if items:
+            failures.append("%d %s beats, first at %010x" % (len(items), label, min(items)))
+    print("%d beats expected, %d written" % (len(expected), len(written)))
+    return wrong
 
 
 def main():
@@ -127,30 +144,20 @@ def main():
     with open(os.path.join(build, "words.txt"), "w") as handle:
         handle.write("\n".join(lines) + "\n")
 
-    sim = subprocess.run(
-        [os.path.join(ROOT, "dv", "sim.sh"), build, "tb_kr_cube", args.filelist,
-         "+dir=" + build, "+seed=%d" % args.seed, "+word_pct=%d" % args.word_pct,
+    output, failure = simulate.run(
+        build, "tb_kr_cube", args.filelist,
+        ["+dir=" + build, "+seed=%d" % args.seed, "+word_pct=%d" % args.word_pct,
          "+aw_pct=%d" % args.aw_pct, "+w_pct=%d" % args.w_pct, "+bdelay=%d" % args.bdelay,
          "+reset_after=%d" % args.reset_after, "+inject_single=%d" % args.inject_single,
          "+inject_double=%d" % args.inject_double, "+inject_pct=%d" % args.inject_pct],
-        cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
-    print(sim.stdout)
-    failures = []
-    if sim.returncode != 0 or "SIM-OK" not in sim.stdout:
-        failures.append("simulation reported errors")
+        done="SIM-OK")
+    print(output)
+    failures = [failure] if failure else []
 
-    written = {}
-    memory_file = os.path.join(build, "memory.txt")
-    if os.path.exists(memory_file):
-        with open(memory_file) as handle:
-            for line in handle:
-                addr, data = line.split()
-                written[int(addr, 16)] = int(data, 16)
-    missing = [a for a in expected if a not in written]
     def spare(addr):
         return any(page << 12 <= addr < (page + 0x10000) << 12 for page in spare_pages)
-    extra = [a for a in written if a not in expected and not spare(a)]
-    wrong = [a for a in expected if a in written and written[a] != expected[a]]
+    written = simulate.read_memory(os.path.join(build, "memory.txt"))
+    wrong = compare_memory(expected, written, failures, spare, args.inject_double > 0)
     if args.inject_double > 0:
         # Uncorrected data is written as read: every wrong beat must differ in
         # one or two bits, adding up to the data bits that were flipped
@@ -164,10 +171,6 @@ def main():
             failures.append("wrong beats differ in %d bits, %d data bits were flipped" %
                             (sum(flipped), data_flips))
         print("%d beats carry uncorrected data bits" % len(wrong))
-        wrong = []
-    for label, items in (("missing", missing), ("unexpected", extra), ("wrong", wrong)):
-        if items:
-            failures.append("%d %s beats, first at %010x" % (len(items), label, min(items)))
 
     done = []
     done_file = os.path.join(build, "done.txt")
@@ -180,13 +183,7 @@ def main():
     if done != done_order:
         failures.append("acq_done order %s, expected %s" % (done, done_order))
 
-    print("%d beats expected, %d written" % (len(expected), len(written)))
-    for failure in failures:
-        print("FAIL " + failure)
-    if failures:
-        return 1
-    print("PASS cube_%s" % args.name)
-    return 0
+    return simulate.verdict(failures, "cube_%s" % args.name)
 
 
 if __name__ == "__main__":

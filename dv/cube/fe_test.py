@@ -6,7 +6,6 @@
 the cube and range exponent regions with the reference model chain."""
 import argparse
 import os
-import subprocess
 import sys
 
 import numpy as np
@@ -15,9 +14,11 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 sys.path.insert(0, os.path.join(ROOT, "dv", "ingress"))
+sys.path.insert(0, os.path.join(ROOT, "dv", "common"))
 
 from kr_model import ingress, rfft  # noqa: E402
-from cube_test import expected_memory  # noqa: E402
+import simulate  # noqa: E402
+from cube_test import compare_memory, expected_memory  # noqa: E402
 from ingress_test import beat_tuple, cut, frame, window_banks  # noqa: E402
 
 NR_TB = 128
@@ -82,29 +83,14 @@ def main():
             for addr, value in enumerate(rwin[bank]):
                 handle.write("%d %d %d\n" % (bank, addr, value))
 
-    sim = subprocess.run(
-        [os.path.join(ROOT, "dv", "sim.sh"), build, "tb_kr_fe", "dv/cube/tb_kr_fe.f",
-         "+dir=" + build, "+seed=%d" % args.seed, "+frames=%d" % len(specs),
+    output, failure = simulate.run(
+        build, "tb_kr_fe", "dv/cube/tb_kr_fe.f",
+        ["+dir=" + build, "+seed=%d" % args.seed, "+frames=%d" % len(specs),
          "+aw_pct=%d" % args.aw_pct, "+w_pct=%d" % args.w_pct, "+bdelay=%d" % args.bdelay],
-        cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
-    print("\n".join(sim.stdout.splitlines()[-12:]))
-    failures = []
-    if sim.returncode != 0 or "SIM-OK" not in sim.stdout:
-        failures.append("simulation reported errors")
-
-    written = {}
-    path = os.path.join(build, "memory.txt")
-    if os.path.exists(path):
-        with open(path) as handle:
-            for line in handle:
-                addr, data = line.split()
-                written[int(addr, 16)] = int(data, 16)
-    missing = [a for a in expected if a not in written]
-    extra = [a for a in written if a not in expected]
-    wrong = [a for a in expected if a in written and written[a] != expected[a]]
-    for label, items in (("missing", missing), ("unexpected", extra), ("wrong", wrong)):
-        if items:
-            failures.append("%d %s beats, first at %010x" % (len(items), label, min(items)))
+        done="SIM-OK")
+    print("\n".join(output.splitlines()[-12:]))
+    failures = [failure] if failure else []
+    compare_memory(expected, simulate.read_memory(os.path.join(build, "memory.txt")), failures)
 
     got = []
     path = os.path.join(build, "events.txt")
@@ -118,13 +104,7 @@ def main():
             failures.append("%s events %s, expected %s" % (
                 kind, [e for e in got if e[0] == kind], [e for e in events if e[0] == kind]))
 
-    print("%d beats expected, %d written" % (len(expected), len(written)))
-    for failure in failures:
-        print("FAIL " + failure)
-    if failures:
-        return 1
-    print("PASS fe_%s" % args.name)
-    return 0
+    return simulate.verdict(failures, "fe_%s" % args.name)
 
 
 if __name__ == "__main__":

@@ -6,12 +6,14 @@
 table of the kr_cube datasheet, and runs the encoder and decoder testbench."""
 import argparse
 import os
-import subprocess
 import sys
 
 import numpy as np
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+sys.path.insert(0, os.path.join(ROOT, "dv", "common"))
+
+import simulate  # noqa: E402
 
 # Columns of H for data bits 0 to 66, bit 0 being check bit 0
 COLUMNS = [
@@ -55,16 +57,10 @@ def main():
             for word in words:
                 handle.write("%0*x %02x\n" % (digits, word, check_bits(word, width)))
 
-    sim = subprocess.run(
-        [os.path.join(ROOT, "dv", "sim.sh"), build, "tb_kr_secded", "dv/cube/tb_kr_secded.f",
-         "+dir=" + build, "+seed=%d" % args.seed],
-        cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
-    print(sim.stdout)
-    if sim.returncode != 0 or "SIM-OK" not in sim.stdout:
-        print("FAIL simulation reported errors")
-        return 1
-    print("PASS secded_%s" % args.name)
-    return 0
+    output, failure = simulate.run(build, "tb_kr_secded", "dv/cube/tb_kr_secded.f",
+                                   ["+dir=" + build, "+seed=%d" % args.seed], done="SIM-OK")
+    print(output)
+    return simulate.verdict([failure] if failure else [], "secded_%s" % args.name)
 
 
 if __name__ == "__main__":

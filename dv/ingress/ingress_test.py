@@ -7,7 +7,6 @@ kr_ingress testbench on it and compares the lane streams and events with the
 beat-level model of ingress_model.py."""
 import argparse
 import os
-import subprocess
 import sys
 
 import numpy as np
@@ -18,8 +17,10 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 NR_TB = 512
 
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
+sys.path.insert(0, os.path.join(ROOT, "dv", "common"))
 
 from kr_model import ingress as reference  # noqa: E402
+import simulate  # noqa: E402
 
 
 # ============================================================================
@@ -510,15 +511,12 @@ def main():
             for addr, value in enumerate(rwin[bank]):
                 handle.write("%d %d %d\n" % (bank, addr, value))
 
-    sim = subprocess.run(
-        [os.path.join(ROOT, "dv", "sim.sh"), build, "tb_kr_ingress", "dv/ingress/tb_kr_ingress.f",
-         "+dir=" + build, "+seed=%d" % args.seed, "+ready_pct=%d" % args.ready,
-         "+settle=%d" % args.settle, "+rearm=%d" % int(sc.model.rearm)],
-        cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
-    print("\n".join(sim.stdout.splitlines()[-12:]))
-    failures = []
-    if sim.returncode != 0 or "SIM-OK" not in sim.stdout:
-        failures.append("simulation reported errors")
+    output, failure = simulate.run(
+        build, "tb_kr_ingress", "dv/ingress/tb_kr_ingress.f",
+        ["+dir=" + build, "+seed=%d" % args.seed, "+ready_pct=%d" % args.ready,
+         "+settle=%d" % args.settle, "+rearm=%d" % int(sc.model.rearm)], done="SIM-OK")
+    print("\n".join(output.splitlines()[-12:]))
+    failures = [failure] if failure else []
 
     model = sc.model
     want_events = [[str(v) for v in e] for e in model.events]
@@ -562,12 +560,7 @@ def main():
     print("%d frames ended (codes %s), %d discards, %d samples per lane" % (
         len(ends), sorted({e[2] for e in ends}), sum(e[0] == "D" for e in model.events),
         len(model.out[0])))
-    for failure in failures:
-        print("FAIL " + failure)
-    if failures:
-        return 1
-    print("PASS ingress_%s" % args.scenario)
-    return 0
+    return simulate.verdict(failures, "ingress_%s" % args.scenario)
 
 
 if __name__ == "__main__":

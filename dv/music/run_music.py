@@ -4,14 +4,15 @@
 # ============================================================================
 import argparse
 import os
-import subprocess
 import sys
 
 import numpy as np
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.path.insert(0, os.path.join(ROOT, "dv", "refine"))
+sys.path.insert(0, os.path.join(ROOT, "dv", "common"))
 import refine_double as rd  # noqa: E402
+import simulate  # noqa: E402
 
 AZ_TOL = 16
 
@@ -143,13 +144,11 @@ def main():
     tables = [rd.steer_table(16), rd.steer_table(8)]
     cases = make_cases(rng, args.count)
     write_stimulus(os.path.join(build, "stimulus.txt"), cases, tables)
-    proc = subprocess.run([os.path.join(ROOT, "dv", "sim.sh"), build, "tb_kr_music",
-                           "dv/music/tb_kr_music.f", "+verilator+seed+%d" % args.seed]
-                          + ["+" + p for p in args.plus],
-                          cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
-    sys.stdout.write(proc.stdout)
-    ok = (proc.returncode == 0 and "DONE" in proc.stdout and "%Error" not in proc.stdout
-          and "FAIL" not in proc.stdout)
+    output, failure = simulate.run(build, "tb_kr_music", "dv/music/tb_kr_music.f",
+                                   ["+verilator+seed+%d" % args.seed]
+                                   + ["+" + p for p in args.plus], done="DONE")
+    sys.stdout.write(output)
+    ok = failure is None and "FAIL" not in output
     if ok:
         ok = check(cases, tables, os.path.join(build, "got.txt"))
     print("PASS" if ok else "FAIL")

@@ -4,7 +4,6 @@
 # ============================================================================
 import argparse
 import os
-import subprocess
 import sys
 
 import numpy as np
@@ -12,8 +11,10 @@ import numpy as np
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 sys.path.insert(0, os.path.join(ROOT, "dv", "rfft"))
+sys.path.insert(0, os.path.join(ROOT, "dv", "common"))
 from kr_model import rfft as kr_rfft  # noqa: E402
 from sdf_model import bit_reverse, round_conv, saturate, sdf_fft  # noqa: E402
+import simulate  # noqa: E402
 LANE_CH = 8
 IN_BITS = 20
 UNSCALED = 3
@@ -173,20 +174,7 @@ def compare(plan, path):
             elif fields[0] == "W":
                 epochs[-1].append(tuple(int(v) for v in fields[1:]))
     epochs = epochs[1:]
-    if len(epochs) != len(plan.epochs):
-        print("FAIL epoch count %d, expected %d" % (len(epochs), len(plan.epochs)))
-        return 1
-    errors = 0
-    for index, (got, want) in enumerate(zip(epochs, plan.epochs)):
-        aborted = index < len(plan.epochs) - 1
-        if len(got) > len(want) or (not aborted and len(got) != len(want)):
-            print("FAIL epoch %d: %d words, expected %d" % (index, len(got), len(want)))
-            errors += 1
-        for position, (g, w) in enumerate(zip(got, want)):
-            if g != w:
-                if errors < 5:
-                    print("FAIL epoch %d word %d:\n got  %s\n want %s" % (index, position, g, w))
-                errors += 1
+    errors = simulate.compare_epochs(epochs, plan.epochs, "word")
     print("compared %d words" % sum(len(e) for e in epochs))
     plan.busy = busy
     return errors
@@ -210,18 +198,13 @@ def main():
         return 1
     with open(os.path.join(work, "stimulus.txt"), "w") as handle:
         handle.write("\n".join(plan.lines) + "\n")
-    command = [os.path.join(ROOT, "dv", "sim.sh"), work, "tb_kr_rfft",
-               os.path.join(ROOT, "dv", "rfft", "rfft_tb.f"),
-               "+in=stimulus.txt", "+out=response.txt", "+gap=%d" % args.gap,
-               "+stall=%d" % args.stall, "+seed=%d" % args.seed]
-    result = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE,
-                            stderr=subprocess.STDOUT, text=True)
-    print(result.stdout[-3000:])
-    if result.returncode != 0:
-        print("FAIL simulation exit code %d" % result.returncode)
-        return 1
-    if "%Error" in result.stdout or "Assertion failed" in result.stdout:
-        print("FAIL simulation reported an error")
+    output, failure = simulate.run(
+        work, "tb_kr_rfft", os.path.join(ROOT, "dv", "rfft", "rfft_tb.f"),
+        ["+in=stimulus.txt", "+out=response.txt", "+gap=%d" % args.gap,
+         "+stall=%d" % args.stall, "+seed=%d" % args.seed], done="DONE")
+    print(output[-3000:])
+    if failure:
+        print("FAIL " + failure)
         return 1
     errors = compare(plan, os.path.join(work, "response.txt"))
     if errors:

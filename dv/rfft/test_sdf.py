@@ -4,7 +4,6 @@
 # ============================================================================
 import argparse
 import os
-import subprocess
 import sys
 
 import numpy as np
@@ -12,9 +11,11 @@ import numpy as np
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 sys.path.insert(0, os.path.join(ROOT, "dv", "rfft"))
+sys.path.insert(0, os.path.join(ROOT, "dv", "common"))
 import sdf_model  # noqa: E402
 from kr_model import fft as kr_fft  # noqa: E402
 from sdf_model import bit_reverse, scale_of  # noqa: E402
+import simulate  # noqa: E402
 FLUSH = 0x80
 FFT_TOLERANCE_LSB = 32
 FFT_TOLERANCE_REL = 2.0 ** -14
@@ -142,20 +143,7 @@ def compare(plan, response_path):
                     epochs[-1].append(value)
     # The first marker is the power-on reset
     epochs = epochs[1:]
-    errors = 0
-    if len(epochs) != len(plan.epochs):
-        print("FAIL epoch count %d, expected %d" % (len(epochs), len(plan.epochs)))
-        return 1
-    for index, (got, want) in enumerate(zip(epochs, plan.epochs)):
-        aborted = index < len(plan.epochs) - 1
-        if len(got) > len(want) or (not aborted and len(got) != len(want)):
-            print("FAIL epoch %d: %d outputs, expected %d" % (index, len(got), len(want)))
-            errors += 1
-        for position, (g, w) in enumerate(zip(got, want)):
-            if g != w:
-                if errors < 10:
-                    print("FAIL epoch %d output %d: got %s expected %s" % (index, position, g, w))
-                errors += 1
+    errors = simulate.compare_epochs(epochs, plan.epochs, "output")
     print("compared %d outputs, %d flush outputs dropped" %
           (sum(len(e) for e in epochs), flushed))
     if len(plan.epochs) == 1 and flushed != plan.flush_outputs:
@@ -189,18 +177,14 @@ def main():
         print("FAIL model differs from numpy.fft by %.1f LSB over the bound" % plan.worst_error)
         return 1
 
-    command = [os.path.join(ROOT, "dv", "sim.sh"), work, "tb_kr_fft_sdf",
-               os.path.join(ROOT, "dv", "rfft", "sdf_tb.f"),
-               "+in=stimulus.txt", "+out=response.txt", "+gap=%d" % args.gap,
-               "+stall=%d" % args.stall, "+dfft=%d" % config["dfft"], "+seed=%d" % args.seed]
-    result = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE,
-                            stderr=subprocess.STDOUT, text=True)
-    print(result.stdout[-3000:])
-    if result.returncode != 0:
-        print("FAIL simulation exit code %d" % result.returncode)
-        return 1
-    if "%Error" in result.stdout or "Assertion failed" in result.stdout:
-        print("FAIL simulation reported an error")
+    output, failure = simulate.run(
+        work, "tb_kr_fft_sdf", os.path.join(ROOT, "dv", "rfft", "sdf_tb.f"),
+        ["+in=stimulus.txt", "+out=response.txt", "+gap=%d" % args.gap,
+         "+stall=%d" % args.stall, "+dfft=%d" % config["dfft"], "+seed=%d" % args.seed],
+        done="DONE")
+    print(output[-3000:])
+    if failure:
+        print("FAIL " + failure)
         return 1
     errors = compare(plan, os.path.join(work, "response.txt"))
     if errors:

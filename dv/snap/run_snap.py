@@ -8,6 +8,9 @@ import subprocess
 import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+sys.path.insert(0, os.path.join(ROOT, "dv", "common"))
+
+import simulate  # noqa: E402
 
 
 def main():
@@ -21,17 +24,13 @@ def main():
     subprocess.run([sys.executable, os.path.join(ROOT, "dv", "snap", "gen_snap.py"),
                     "--out", build, "--case", args.case, "--seed", str(args.seed)],
                    check=True)
-    proc = subprocess.run([os.path.join(ROOT, "dv", "sim.sh"), build, "tb_kr_snap",
-                           "dv/snap/tb_kr_snap.f", "+verilator+seed+%d" % args.seed]
-                          + ["+" + p for p in args.plus],
-                          cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
-    sys.stdout.write(proc.stdout)
-    lines = proc.stdout.splitlines()
-    ok = (proc.returncode == 0 and any(line.startswith("PASS") for line in lines)
-          and not any("%Error" in line for line in lines))
-    if not ok and any(line.startswith("PASS") for line in lines):
-        print("FAIL assertion or simulator error")
-    return 0 if ok else 1
+    output, failure = simulate.run(build, "tb_kr_snap", "dv/snap/tb_kr_snap.f",
+                                   ["+verilator+seed+%d" % args.seed]
+                                   + ["+" + p for p in args.plus], done="PASS")
+    sys.stdout.write(output)
+    if failure:
+        print("FAIL " + failure)
+    return 1 if failure else 0
 
 
 if __name__ == "__main__":
