@@ -2,7 +2,10 @@
 // kr_tb_axi_if.sv : AXI4 manager port bundle for testbenches
 // ============================================================================
 
-interface kr_tb_axi_if;
+interface kr_tb_axi_if (
+    input logic clk,
+    input logic rst_n
+);
   import kr_pkg::*;
 
   // Write address
@@ -45,6 +48,20 @@ interface kr_tb_axi_if;
   logic [AXI_DATA_W-1:0] rdata;
   logic [           1:0] rresp;
   logic                  rlast;
+
+  // Bursts in flight, counted from the manager reset
+  int                    reads;
+  int                    writes;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reads  <= 0;
+      writes <= 0;
+    end else begin
+      reads  <= reads + int'(arvalid && arready) - int'(rvalid && rready && rlast);
+      writes <= writes + int'(awvalid && awready) - int'(bvalid && bready);
+    end
+  end
 
   // Memory model side, which ignores the cache and protection attributes
   modport mem(

@@ -56,7 +56,10 @@ module tb_axi_mgr;
   logic       [           1:0] wr_err_resp;
   logic       [AXI_ADDR_W-1:0] wr_err_addr;
 
-  kr_tb_axi_if axi ();
+  kr_tb_axi_if axi (
+      .clk  (i_clk),
+      .rst_n(i_rst_n)
+  );
 
   kr_axi_mgr #(
       .RD_LIMIT_1(DFFT_LIMIT)

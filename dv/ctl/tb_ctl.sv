@@ -68,7 +68,10 @@ module tb_ctl;
   logic        pready;
   logic        pslverr;
 
-  kr_tb_axi_if axi ();
+  kr_tb_axi_if axi (
+      .clk  (i_clk),
+      .rst_n(i_rst_n)
+  );
 
   logic                    irq_done;
   logic                    irq_overflow;

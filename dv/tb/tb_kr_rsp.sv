@@ -49,7 +49,10 @@ module tb_kr_rsp;
   logic                                   pready;
   logic                                   pslverr;
 
-  kr_tb_axi_if axi ();
+  kr_tb_axi_if axi (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   logic irq_done;
   logic irq_overflow;

@@ -7,57 +7,38 @@
 module tb_kr_rsp_cover
   import kr_pkg::*;
 (
-    input logic                clk,
-    input logic                rst_n,
-    input logic [   NPORT-1:0] axis_tvalid,
-    input logic [   NPORT-1:0] axis_tready,
-    input logic                psel,
-    input logic                penable,
-    input logic                pready,
-    input logic                pslverr,
-    input logic                arvalid,
-    input logic                arready,
-    input logic [AXI_ID_W-1:0] arid,
-    input logic                rvalid,
-    input logic                rready,
-    input logic [AXI_ID_W-1:0] rid,
-    input logic [         1:0] rresp,
-    input logic                rlast,
-    input logic                awvalid,
-    input logic                awready,
-    input logic                wvalid,
-    input logic                bvalid,
-    input logic                bready,
-    input logic [         1:0] bresp,
-    input logic                irq_overflow,
-    input logic                irq_error
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic        [NPORT-1:0] axis_tvalid,
+    input logic        [NPORT-1:0] axis_tready,
+    input logic                    psel,
+    input logic                    penable,
+    input logic                    pready,
+    input logic                    pslverr,
+          kr_tb_axi_if             axi,
+    input logic                    irq_overflow,
+    input logic                    irq_error
 );
 
   localparam int IN_FLIGHT = 8;
 
   // ==========================================================================
-  // Transactions in flight
+  // Read return order
   // ==========================================================================
 
-  int                reads;
-  int                writes;
-  logic [AXI_ID_W-1:0] read_order[$];
-  logic              out_of_order;
+  logic [AXI_ID_W-1:0] read_order   [$];
+  logic                out_of_order;
 
   always @(posedge clk) begin
     out_of_order <= 1'b0;
     if (!rst_n) begin
-      reads  <= 0;
-      writes <= 0;
       read_order.delete();
     end else begin
-      reads  <= reads + int'(arvalid && arready) - int'(rvalid && rready && rlast);
-      writes <= writes + int'(awvalid && awready) - int'(bvalid && bready);
-      if (arvalid && arready) read_order.push_back(arid);
-      if (rvalid && rready && rlast) begin
-        if (read_order.size() != 0 && read_order[0] != rid) out_of_order <= 1'b1;
+      if (axi.arvalid && axi.arready) read_order.push_back(axi.arid);
+      if (axi.rvalid && axi.rready && axi.rlast) begin
+        if (read_order.size() != 0 && read_order[0] != axi.rid) out_of_order <= 1'b1;
         foreach (read_order[k]) begin
-          if (read_order[k] == rid) begin
+          if (read_order[k] == axi.rid) begin
             read_order.delete(k);
             break;
           end
@@ -74,27 +55,32 @@ module tb_kr_rsp_cover
   cover property (@(posedge clk) rst_n && (axis_tvalid & ~axis_tready) != '0);
 
   c_top_read_error :
-  cover property (@(posedge clk) rst_n && rvalid && rready && rresp[1]);
+  cover property (@(posedge clk) rst_n && axi.rvalid && axi.rready && axi.rresp[1]);
 
   c_top_write_error :
-  cover property (@(posedge clk) rst_n && bvalid && bready && bresp[1]);
+  cover property (@(posedge clk) rst_n && axi.bvalid && axi.bready && axi.bresp[1]);
 
   c_top_apb_error :
   cover property (@(posedge clk) rst_n && psel && penable && pready && pslverr);
 
   c_top_reset_in_traffic :
-  cover property (@(posedge clk) rst_n && (reads != 0 || writes != 0 || axis_tvalid != '0)
+  cover property (@(posedge clk) rst_n && (axi.reads != 0 || axi.writes != 0 || axis_tvalid != '0)
                   ##1 !rst_n);
 
-  c_top_reads_in_flight : cover property (@(posedge clk) rst_n && reads >= IN_FLIGHT);
+  c_top_reads_in_flight :
+  cover property (@(posedge clk) rst_n && axi.reads >= IN_FLIGHT);
 
-  c_top_writes_in_flight : cover property (@(posedge clk) rst_n && writes >= IN_FLIGHT);
+  c_top_writes_in_flight :
+  cover property (@(posedge clk) rst_n && axi.writes >= IN_FLIGHT);
 
-  c_top_read_out_of_order : cover property (@(posedge clk) rst_n && out_of_order);
+  c_top_read_out_of_order :
+  cover property (@(posedge clk) rst_n && out_of_order);
 
-  c_top_irq_overflow : cover property (@(posedge clk) rst_n && !irq_overflow ##1 irq_overflow);
+  c_top_irq_overflow :
+  cover property (@(posedge clk) rst_n && !irq_overflow ##1 irq_overflow);
 
-  c_top_irq_error : cover property (@(posedge clk) rst_n && !irq_error ##1 irq_error);
+  c_top_irq_error :
+  cover property (@(posedge clk) rst_n && !irq_error ##1 irq_error);
 
 endmodule
 
@@ -107,20 +93,7 @@ bind tb_kr_rsp tb_kr_rsp_cover u_cover (
     .penable     (penable),
     .pready      (pready),
     .pslverr     (pslverr),
-    .arvalid     (axi.arvalid),
-    .arready     (axi.arready),
-    .arid        (axi.arid),
-    .rvalid      (axi.rvalid),
-    .rready      (axi.rready),
-    .rid         (axi.rid),
-    .rresp       (axi.rresp),
-    .rlast       (axi.rlast),
-    .awvalid     (axi.awvalid),
-    .awready     (axi.awready),
-    .wvalid      (axi.wvalid),
-    .bvalid      (axi.bvalid),
-    .bready      (axi.bready),
-    .bresp       (axi.bresp),
+    .axi         (axi),
     .irq_overflow(irq_overflow),
     .irq_error   (irq_error)
 );
