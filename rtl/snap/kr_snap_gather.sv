@@ -107,6 +107,33 @@ module kr_snap_gather
   endfunction
 
   // ==========================================================================
+  // Detection input register
+  // ==========================================================================
+
+  // Detections enter through a register slice, and the commit check is made on
+  // its output. This keeps i_det and i_commit_rbins off o_det_ready, which
+  // would otherwise be a path from port to port.
+  logic held_valid;
+  det_t held_det;
+  logic held_room;
+  logic det_take;
+
+  kr_skid #(
+      .WIDTH($bits(det_t))
+  ) u_det_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n && !i_abort),
+      .i_valid(i_det_valid && i_active),
+      .o_ready(held_room),
+      .i_data (i_det),
+      .o_valid(held_valid),
+      .i_ready(det_take),
+      .o_data (held_det)
+  );
+
+  assign o_det_ready = i_active && held_room;
+
+  // ==========================================================================
   // Detection queue, two entries
   // ==========================================================================
 
@@ -133,7 +160,7 @@ module kr_snap_gather
   end
 
   always_ff @(posedge i_clk) begin
-    if (queue_push) queue_r[queue_wr_r] <= i_det;
+    if (queue_push) queue_r[queue_wr_r] <= held_det;
   end
 
   // ==========================================================================
@@ -158,14 +185,12 @@ module kr_snap_gather
   logic                           draining_r;
   logic                           req_fire;
   logic                           req_last;
-  logic                           det_take;
   logic       [OUTSTANDING_W-1:0] outstanding_r;
   logic                           rdata_fire;
   logic                           unused_err;
 
-  assign det_take = i_active && !draining_r && (req_state_r == REQ_IDLE) && i_det_valid &&
-      (queue_count_r != 2'd2) && (i_det.eof || (i_commit_rbins > COMMIT_W'(i_det.rbin)));
-  assign o_det_ready = det_take;
+  assign det_take = i_active && !draining_r && (req_state_r == REQ_IDLE) && held_valid &&
+      (queue_count_r != 2'd2) && (held_det.eof || (i_commit_rbins > COMMIT_W'(held_det.rbin)));
   assign queue_push = det_take;
   assign req_fire = o_rreq_valid && i_rreq_ready;
   assign req_last = req_cube_r && (req_index_r == bin_count - 2'd1) &&
@@ -176,7 +201,7 @@ module kr_snap_gather
       req_state_r <= REQ_IDLE;
     end else begin
       case (req_state_r)
-        REQ_IDLE: if (det_take && !i_det.eof) req_state_r <= REQ_CALC;
+        REQ_IDLE: if (det_take && !held_det.eof) req_state_r <= REQ_CALC;
         REQ_CALC: req_state_r <= i_abort ? REQ_IDLE : REQ_SUM;
         REQ_SUM:  req_state_r <= i_abort ? REQ_IDLE : REQ_PAGE;
         REQ_PAGE: req_state_r <= i_abort ? REQ_IDLE : REQ_ISSUE;
@@ -204,9 +229,9 @@ module kr_snap_gather
         req_cube_r  <= 1'b0;
         req_index_r <= '0;
         req_tx_r    <= '0;
-        req_rbin_r  <= i_det.rbin;
-        req_dbin_r  <= i_det.dbin;
-        req_ctx_r   <= i_det.ctx;
+        req_rbin_r  <= held_det.rbin;
+        req_dbin_r  <= held_det.dbin;
+        req_ctx_r   <= held_det.ctx;
       end
       REQ_CALC: begin
         req_bin_r   <= bin_of(req_dbin_r, req_index_r, i_dop_avg_en, i_log2_nd);
@@ -511,6 +536,8 @@ module kr_snap_gather
                    o_rreq_valid && !i_rreq_ready |=> o_rreq_valid && $stable(
       o_rreq
   ));
+  a_held_in_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_valid |-> i_active);
   a_queue_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_count_r <= 2'd2);
   a_no_read_underflow :
