@@ -19,7 +19,8 @@ own, which travel with the grid items. The finished grid is streamed to
 Module              Content
 =================== ==========================================================
 kr_snap             Configuration latch, calibration RAMs, abort and idle
-kr_snap_gather      Commit check, read requests, exponent store, channel feed
+kr_snap_gather      Input slice, commit check, read requests, exponent store,
+                    channel feed
 kr_snap_chan        Alignment, phase, CORDIC, calibration and placement
 kr_snap_grid        Two grid banks with their neighbour accumulators,
                     accumulation and the output stream
@@ -278,18 +279,22 @@ with ``det`` copied, ``zero_row``, ``eor`` and ``eod`` set, and zero data
 7 Flow control, abort and reset
 ===============================
 
-``o_det_ready`` is low while the unit has no frame, while two detections are
-already queued and while the head detection waits for its commit count. The
-grid stream leaves through an eight-entry FIFO, and ``o_grid_valid`` and the
-item hold until ``i_grid_ready``. ``o_rdata_ready`` is low outside the exponent
+Detections enter through a two-entry register slice (``kr_skid``), and
+``o_det_ready`` is high while the unit has a frame and the slice has room. The
+commit check and the two-entry detection queue act on the slice output, so a
+detection that waits for its commit count is held in the slice, and
+``o_det_ready`` comes from flops alone. A detection that arrives at an empty
+slice reaches the gather one cycle after it is accepted. The grid stream
+leaves through an eight-entry FIFO, and ``o_grid_valid`` and the item hold
+until ``i_grid_ready``. ``o_rdata_ready`` is low outside the exponent
 and sample phases of a detection, so read data of a prefetched detection waits
 in the AXI manager.
 
 After reset the unit writes zero to both grid banks and their neighbour
 accumulators, which takes 2,048 cycles.
-On ``i_abort`` it drops its queued detections, completes a read request that is
-already presented, accepts and drops every outstanding read beat, empties the
-output FIFO and clears both banks again. A detection of a new frame waits for
+On ``i_abort`` it drops the detections in its input slice and queue, completes
+a read request that is already presented, accepts and drops every outstanding
+read beat, empties the output FIFO and clears both banks again. A detection of a new frame waits for
 the clear to end. ``o_idle`` is high when the unit has no frame, no read is
 outstanding and no request is presented. The clear does not hold it low.
 
