@@ -107,7 +107,7 @@ module kr_snap_gather
   endfunction
 
   // ==========================================================================
-  // Detection input register
+  // Detection input slice
   // ==========================================================================
 
   // Detections enter through a register slice, and the commit check is made on
