@@ -23,6 +23,7 @@ module tb_jac_pe;
   logic                     load_bank;
   logic    [           3:0] load_index;
   jfloat_t                  load_value;
+  logic                     read_valid;
   logic                     read_bank;
   logic    [           4:0] read_index;
   logic    [   ANGLE_W-1:0] theta_lo;
@@ -88,6 +89,7 @@ module tb_jac_pe;
           .i_load_bank     (load_bank),
           .i_load_index    (load_index),
           .i_load_value    (load_value),
+          .i_read_valid    (read_valid),
           .i_read_bank     (read_bank),
           .i_read_index    (read_index),
           .o_read_value    (read_value[index]),
@@ -132,6 +134,7 @@ module tb_jac_pe;
           .i_load_bank     (load_bank),
           .i_load_index    (load_index),
           .i_load_value    (load_value),
+          .i_read_valid    (read_valid),
           .i_read_bank     (read_bank),
           .i_read_index    (read_index),
           .o_read_value    (read_value[index]),
@@ -209,10 +212,14 @@ module tb_jac_pe;
 
   // Register read, V registers from 16 up. The result port holds only the
   // matrix diagonal and V, so other matrix words are read from the links of
-  // bank 0, the bank of every test. Both are combinational, so the value is
-  // taken half a cycle after the index is set.
+  // bank 0, the bank of every test. The PE registers the read request and
+  // its result, so the value is taken two cycles after the request.
   task automatic peek(input int pe, input int register, output jfloat_t value);
+    @(negedge clk);
+    read_valid = 1'b1;
     read_index = 5'(register);
+    @(negedge clk);
+    read_valid = 1'b0;
     @(negedge clk);
     if (register < LOCAL_REGS && register / PE_LOCAL != register % PE_LOCAL) begin
       value = link_matrix[pe][register];
@@ -444,6 +451,7 @@ module tb_jac_pe;
     load_bank      = 1'b0;
     load_index     = '0;
     load_value     = '0;
+    read_valid     = 1'b0;
     read_bank      = 1'b0;
     read_index     = '0;
     theta_lo       = '0;

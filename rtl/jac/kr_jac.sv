@@ -25,7 +25,7 @@ module kr_jac
     output jac_out_t                   o_eig
 );
 
-  localparam int IN_FLIGHT_W = 2;
+  localparam int IN_FLIGHT_W = 3;
   localparam int RESULT_W = $clog2(RESULT_BEATS);
   localparam int TAG_W = 16;
   localparam int OUT_DEPTH = 8;
@@ -127,22 +127,32 @@ module kr_jac
   // Load broadcast
   // ==========================================================================
 
-  logic        load_valid_r;
-  logic        load_bank_q_r;
-  elem_index_t load_index_r;
-  jfloat_t     load_value_r;
+  // The PE enables are decoded before their register, so every PE input of
+  // the load leaves the top from a flop.
+  logic        [PE_SIDE-1:0][PE_SIDE-1:0] load_en_r;
+  logic                                   load_bank_q_r;
+  elem_index_t                            load_index_r;
+  jfloat_t                                load_value_r;
+  elem_index_t                            load_element;
+
+  assign load_element = elem_index_t'(load_count_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      load_valid_r <= 1'b0;
+      load_en_r <= '0;
     end else begin
-      load_valid_r <= load_beat;
+      for (int row = 0; row < PE_SIDE; row++) begin
+        for (int col = 0; col < PE_SIDE; col++) begin
+          load_en_r[row][col] <= load_beat && (load_element.row.pe == PE_INDEX_W'(row)) &&
+                                 (load_element.col.pe == PE_INDEX_W'(col));
+        end
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     load_bank_q_r <= load_bank_r;
-    load_index_r  <= elem_index_t'(load_count_r);
+    load_index_r  <= load_element;
     load_value_r  <= jfloat_t'(i_mat.value);
   end
 
@@ -192,6 +202,7 @@ module kr_jac
   jfloat_t                                 read_value   [PE_SIDE][PE_SIDE];
   logic    [     PE_SIDE-1:0][PE_SIDE-1:0] pe_busy;
 
+  logic                                    read_valid_r;
   logic                                    read_bank_r;
   logic    [READ_INDEX_W-1:0]              read_index_r;
 
@@ -204,7 +215,6 @@ module kr_jac
       localparam int ROW_HELP = (row == PE_SIDE - 1) ? row - 1 : row + 1;
       localparam int COL_HELP = (col == PE_SIDE - 1) ? col - 1 : col + 1;
 
-      logic                     load_en;
       jfloat_t [  PE_LOCAL-1:0] row_from_up;
       jfloat_t [  PE_LOCAL-1:0] row_from_down;
       jfloat_t [2*PE_LOCAL-1:0] col_from_left;
@@ -218,9 +228,6 @@ module kr_jac
       assign col_from_right = (col == PE_SIDE - 1) ? col_last[row][col] : col_first[row][RIGHT];
       assign temp_block = (row == col) ? block0[row][col] : block3[row][row];
 
-      assign load_en = load_valid_r && (load_index_r.row.pe == PE_INDEX_W'(row)) &&
-                       (load_index_r.col.pe == PE_INDEX_W'(col));
-
       kr_jac_pe u_pe (
           .i_clk           (i_clk),
           .i_rst_n         (i_rst_n),
@@ -231,10 +238,11 @@ module kr_jac
           .i_dec_v         (dec_v),
           .i_scale_a       (scale_a),
           .i_scale_v       (scale_v),
-          .i_load_en       (load_en),
+          .i_load_en       (load_en_r[row][col]),
           .i_load_bank     (load_bank_q_r),
           .i_load_index    ({load_index_r.row.local_index, load_index_r.col.local_index}),
           .i_load_value    (load_value_r),
+          .i_read_valid    (read_valid_r),
           .i_read_bank     (read_bank_r),
           .i_read_index    (read_index_r),
           .o_read_value    (read_value[row][col]),
@@ -266,6 +274,20 @@ module kr_jac
   // Result unload
   // ==========================================================================
 
+  // A read passes the request register, the PE input register, the PE result
+  // register and the row select register before it reaches the FIFO input.
+  localparam int STAGE_REQUEST = 0;
+  localparam int STAGE_PE = 1;
+  localparam int STAGE_VALUE = 2;
+  localparam int STAGE_ROW = 3;
+  localparam int READ_STAGES = 4;
+
+  typedef struct packed {
+    jac_out_t  out;
+    pe_index_t pe_row;
+    pe_index_t pe_col;
+  } read_meta_t;
+
   logic                           issue_read;
   logic        [    RESULT_W-1:0] read_count_r;
   logic                           unloading;
@@ -277,10 +299,9 @@ module kr_jac
   mat_index_t                     value_index;
   elem_index_t                    vector_index;
 
-  logic                           read_valid_r;
-  pe_index_t                      read_pe_row_r;
-  pe_index_t                      read_pe_col_r;
-  jac_out_t                       read_meta_r;
+  logic        [ READ_STAGES-1:0] stage_valid_r;
+  read_meta_t                     stage_meta_r    [READ_STAGES];
+  jfloat_t                        row_value_r     [    PE_SIDE];
 
   logic                           fifo_valid_r;
   jac_out_t                       fifo_data_r;
@@ -289,7 +310,15 @@ module kr_jac
   logic        [ IN_FLIGHT_W-1:0] in_flight;
 
   assign unloading = (bank_state_r[unload_bank_r] == BANK_UNLOADING);
-  assign in_flight = IN_FLIGHT_W'(read_valid_r) + IN_FLIGHT_W'(fifo_valid_r);
+  assign read_valid_r = stage_valid_r[STAGE_REQUEST];
+
+  always_comb begin
+    in_flight = IN_FLIGHT_W'(fifo_valid_r);
+    for (int stage = 0; stage < READ_STAGES; stage++) begin
+      in_flight = in_flight + IN_FLIGHT_W'(stage_valid_r[stage]);
+    end
+  end
+
   assign issue_read   = unloading && (read_count_r != RESULT_W'(RESULT_BEATS)) &&
                         (32'(fifo_count) + 32'(in_flight) < OUT_DEPTH);
   assign value_index = mat_index_t'(read_count_r[MAT_INDEX_W-1:0]);
@@ -314,45 +343,60 @@ module kr_jac
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      read_count_r <= '0;
-      read_valid_r <= 1'b0;
-      fifo_valid_r <= 1'b0;
+      read_count_r  <= '0;
+      stage_valid_r <= '0;
+      fifo_valid_r  <= 1'b0;
     end else begin
       if (unload_finish) begin
         read_count_r <= '0;
       end else if (issue_read) begin
         read_count_r <= read_count_r + 1'b1;
       end
-      read_valid_r <= issue_read;
-      fifo_valid_r <= read_valid_r;
+      stage_valid_r <= {stage_valid_r[READ_STAGES-2:0], issue_read};
+      fifo_valid_r  <= stage_valid_r[STAGE_ROW];
     end
   end
 
+  // Request
   always_ff @(posedge i_clk) begin
     if (issue_read) begin
       read_bank_r <= unload_bank_r;
       read_index_r <= read_index_next;
-      read_pe_row_r <= pe_row_next;
-      read_pe_col_r <= pe_col_next;
-      read_meta_r <= '{
-          value: '0,
-          is_vec: (read_count_r >= RESULT_W'(MAT_N)),
-          row: out_row_next,
-          col: out_col_next,
-          last: (read_count_r == RESULT_W'(RESULT_BEATS - 1)),
-          tag: settings_r[unload_bank_r].tag
+      stage_meta_r[STAGE_REQUEST] <= '{
+          out: '{
+              value: '0,
+              is_vec: (read_count_r >= RESULT_W'(MAT_N)),
+              row: out_row_next,
+              col: out_col_next,
+              last: (read_count_r == RESULT_W'(RESULT_BEATS - 1)),
+              tag: settings_r[unload_bank_r].tag
+          },
+          pe_row: pe_row_next,
+          pe_col: pe_col_next
       };
     end
-    fifo_data_r       <= read_meta_r;
-    fifo_data_r.value <= read_value[read_pe_row_r][read_pe_col_r];
+  end
+
+  // PE result, then one of four per row, then the row
+  always_ff @(posedge i_clk) begin
+    for (int stage = 1; stage < READ_STAGES; stage++) begin
+      stage_meta_r[stage] <= stage_meta_r[stage-1];
+    end
+    for (int row = 0; row < PE_SIDE; row++) begin
+      row_value_r[row] <= read_value[row][stage_meta_r[STAGE_VALUE].pe_col];
+    end
+    fifo_data_r       <= stage_meta_r[STAGE_ROW].out;
+    fifo_data_r.value <= row_value_r[stage_meta_r[STAGE_ROW].pe_row];
   end
 
   logic fifo_out_valid;
 
-  assign o_eig_valid   = i_rst_n && fifo_out_valid;
+  assign o_eig_valid = i_rst_n && fifo_out_valid;
 
-  // The bank is free once its last element has left the PE registers
-  assign unload_finish = unloading && (read_count_r == RESULT_W'(RESULT_BEATS)) && !read_valid_r;
+  // The bank is free once its last element has left the PE registers, which
+  // is when its read has passed the PE input register
+  assign unload_finish = unloading && (read_count_r == RESULT_W'(RESULT_BEATS)) &&
+                         !stage_valid_r[STAGE_REQUEST] && !stage_valid_r[STAGE_PE];
 
   kr_fifo #(
       .DEPTH(OUT_DEPTH),
@@ -397,7 +441,10 @@ module kr_jac
                    o_eig_valid && !i_eig_ready |=> $stable(o_eig));
   // verilog_format: on
   a_idle_after_solve :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) seq_done |-> pe_busy == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) seq_done |-> ##1 pe_busy == '0);
+  a_read_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_read |-> ##(READ_STAGES+1)
+                   fifo_valid_r);
 `endif
 
 endmodule

@@ -22,6 +22,7 @@ module kr_jac_pe
     input  logic      [LOCAL_INDEX_W-1:0] i_load_index,
     input  jfloat_t                       i_load_value,
     // Result read from the idle bank
+    input  logic                          i_read_valid,
     input  logic                          i_read_bank,
     input  logic      [ READ_INDEX_W-1:0] i_read_index,
     output jfloat_t                       o_read_value,
@@ -53,6 +54,68 @@ module kr_jac_pe
 
 
   // ==========================================================================
+  // Input registers
+  // ==========================================================================
+
+  // The sequencer broadcast and the load and read requests come from the top
+  // over long wires, so each is registered here before any decode. The whole
+  // broadcast moves by one cycle, which keeps the timing of every operation
+  // against its neighbours and its own results.
+  jbus_t                       bus_r;
+  logic    [        DEC_W-1:0] dec_a_r;
+  logic    [        DEC_W-1:0] dec_v_r;
+  logic    [      ANGLE_W-1:0] scale_a_r;
+  logic    [      ANGLE_W-1:0] scale_v_r;
+  logic                        load_en_r;
+  logic                        load_bank_r;
+  logic    [LOCAL_INDEX_W-1:0] load_index_r;
+  jfloat_t                     load_value_r;
+  logic                        read_valid_r;
+  logic                        read_bank_r;
+  logic    [ READ_INDEX_W-1:0] read_index_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bus_r.valid  <= 1'b0;
+      load_en_r    <= 1'b0;
+      read_valid_r <= 1'b0;
+    end else begin
+      bus_r.valid  <= i_bus.valid;
+      load_en_r    <= i_load_en;
+      read_valid_r <= i_read_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    bus_r.op      <= i_bus.op;
+    bus_r.classes <= i_bus.classes;
+    bus_r.item    <= i_bus.item;
+    bus_r.steps   <= i_bus.steps;
+    bus_r.quad    <= i_bus.quad;
+    bus_r.pattern <= i_bus.pattern;
+    bus_r.angle   <= i_bus.angle;
+    bus_r.dec     <= i_bus.dec;
+    bus_r.bank    <= i_bus.bank;
+    bus_r.sync    <= i_bus.sync;
+    dec_a_r       <= i_dec_a;
+    dec_v_r       <= i_dec_v;
+    scale_a_r     <= i_scale_a;
+    scale_v_r     <= i_scale_v;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_load_en) begin
+      load_bank_r  <= i_load_bank;
+      load_index_r <= i_load_index;
+      load_value_r <= i_load_value;
+    end
+    if (i_read_valid) begin
+      read_bank_r  <= i_read_bank;
+      read_index_r <= i_read_index;
+    end
+  end
+
+  // ==========================================================================
   // Registers
   // ==========================================================================
 
@@ -73,7 +136,7 @@ module kr_jac_pe
   jfloat_t [LOCAL_REGS-1:0] matrix_now;
   jfloat_t [LOCAL_REGS-1:0] vector_now;
 
-  assign bank       = i_bus.bank;
+  assign bank       = bus_r.bank;
   assign matrix_now = bank ? matrix_r[BANK_REGS-1:LOCAL_REGS] : matrix_r[LOCAL_REGS-1:0];
   assign vector_now = bank ? vector_r[BANK_REGS-1:LOCAL_REGS] : vector_r[LOCAL_REGS-1:0];
 
@@ -105,7 +168,7 @@ module kr_jac_pe
 
   logic execute;
 
-  assign execute = i_bus.valid && |(i_bus.classes & my_class);
+  assign execute = bus_r.valid && |(bus_r.classes & my_class);
 
   // Quad element (a, b; c, d) taken as x and y of the item on the bus
   logic    [    ELEMENT_W-1:0] x_element;
@@ -125,32 +188,32 @@ module kr_jac_pe
   endfunction
 
   always_comb begin
-    unique case (i_bus.pattern)
+    unique case (bus_r.pattern)
       PAT_COLS: begin
-        x_element = i_bus.item ? 2'd1 : 2'd0;
-        y_element = i_bus.item ? 2'd3 : 2'd2;
+        x_element = bus_r.item ? 2'd1 : 2'd0;
+        y_element = bus_r.item ? 2'd3 : 2'd2;
       end
       PAT_ROWS: begin
-        x_element = i_bus.item ? 2'd2 : 2'd0;
-        y_element = i_bus.item ? 2'd3 : 2'd1;
+        x_element = bus_r.item ? 2'd2 : 2'd0;
+        y_element = bus_r.item ? 2'd3 : 2'd1;
       end
       PAT_PREP: begin
-        x_element = i_bus.item ? 2'd2 : 2'd3;
-        y_element = i_bus.item ? 2'd1 : 2'd0;
+        x_element = bus_r.item ? 2'd2 : 2'd3;
+        y_element = bus_r.item ? 2'd1 : 2'd0;
       end
       default: begin
-        x_element = i_bus.item ? 2'd0 : 2'd3;
-        y_element = i_bus.item ? 2'd2 : 2'd1;
+        x_element = bus_r.item ? 2'd0 : 2'd3;
+        y_element = bus_r.item ? 2'd2 : 2'd1;
       end
     endcase
 
-    quad_base = {i_bus.quad[1], 1'b0, i_bus.quad[0], 1'b0};
-    if (i_bus.quad == QUAD_TEMP) begin
+    quad_base = {bus_r.quad[1], 1'b0, bus_r.quad[0], 1'b0};
+    if (bus_r.quad == QUAD_TEMP) begin
       space   = SPACE_TEMP;
       x_index = {2'b00, x_element};
       y_index = {2'b00, y_element};
     end else begin
-      space   = i_bus.quad[2] ? SPACE_V : SPACE_A;
+      space   = bus_r.quad[2] ? SPACE_V : SPACE_A;
       x_index = quad_base + element_offset(x_element);
       y_index = quad_base + element_offset(y_element);
     end
@@ -189,11 +252,11 @@ module kr_jac_pe
   jfloat_t                 operand_y;
 
   always_comb begin
-    temp_quad_select = (i_bus.quad == QUAD_TEMP);
+    temp_quad_select = (bus_r.quad == QUAD_TEMP);
     for (int quad = 0; quad < QUADS; quad++) begin
-      quad_hit[quad]           = !temp_quad_select && (i_bus.quad[1:0] == 2'(quad));
-      matrix_quad_select[quad] = quad_hit[quad] && !i_bus.quad[2];
-      vector_quad_select[quad] = quad_hit[quad] && i_bus.quad[2];
+      quad_hit[quad]           = !temp_quad_select && (bus_r.quad[1:0] == 2'(quad));
+      matrix_quad_select[quad] = quad_hit[quad] && !bus_r.quad[2];
+      vector_quad_select[quad] = quad_hit[quad] && bus_r.quad[2];
     end
     for (int element = 0; element < QUAD_REGS; element++) begin
       x_select[element] = (x_element == 2'(element));
@@ -237,7 +300,7 @@ module kr_jac_pe
   logic    [ANGLE_W-1:0] result_z;
   jtag_t                 result_tag;
 
-  assign cordic_valid = execute && is_cordic_op(i_bus.op);
+  assign cordic_valid = execute && is_cordic_op(bus_r.op);
   assign cordic_x = operand_x;
   assign cordic_y = operand_y;
   assign cordic_tag = '{
@@ -245,29 +308,29 @@ module kr_jac_pe
           space: space,
           x_index: x_index,
           y_index: y_index,
-          item: i_bus.item
+          item: bus_r.item
       };
 
   always_comb begin
     cordic_z   = '0;
     cordic_dec = '0;
-    if (i_bus.op == OP_ROT) begin
-      unique case (i_bus.angle)
+    if (bus_r.op == OP_ROT) begin
+      unique case (bus_r.angle)
         ANG_THETA_LO: cordic_z = theta_lo_r;
         ANG_THETA_HI: cordic_z = theta_hi_r;
         ANG_PHI_LO:   cordic_z = phi_lo_r;
         default:      cordic_z = phi_hi_r;
       endcase
-    end else if (i_bus.op == OP_SCALE) begin
-      cordic_z = (i_bus.dec == DEC_V) ? i_scale_v : i_scale_a;
+    end else if (bus_r.op == OP_SCALE) begin
+      cordic_z = (bus_r.dec == DEC_V) ? scale_v_r : scale_a_r;
     end
 
-    if (i_bus.op == OP_SCALE) begin
+    if (bus_r.op == OP_SCALE) begin
       cordic_dec = DEC_W'(1);
-    end else if (i_bus.dec == DEC_A) begin
-      cordic_dec = i_dec_a;
-    end else if (i_bus.dec == DEC_V) begin
-      cordic_dec = i_dec_v;
+    end else if (bus_r.dec == DEC_A) begin
+      cordic_dec = dec_a_r;
+    end else if (bus_r.dec == DEC_V) begin
+      cordic_dec = dec_v_r;
     end
   end
 
@@ -275,8 +338,8 @@ module kr_jac_pe
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(cordic_valid),
-      .i_op   (i_bus.op),
-      .i_steps(i_bus.steps),
+      .i_op   (bus_r.op),
+      .i_steps(bus_r.steps),
       .i_x    (cordic_x),
       .i_y    (cordic_y),
       .i_z    (cordic_z),
@@ -351,8 +414,8 @@ module kr_jac_pe
 
   assign result_write = result_valid && (result_op != OP_VEC);
   assign result_angle = result_valid && (result_op == OP_VEC);
-  assign do_xrow      = execute && (i_bus.op == OP_XROW);
-  assign do_xcol      = execute && (i_bus.op == OP_XCOL);
+  assign do_xrow      = execute && (bus_r.op == OP_XROW);
+  assign do_xcol      = execute && (bus_r.op == OP_XCOL);
 
   // Exchange data, the same for both banks
   jfloat_t [LOCAL_REGS-1:0] matrix_moved;
@@ -365,13 +428,13 @@ module kr_jac_pe
   jfloat_t [BANKS-1:0] vector_port;
   jfloat_t             vector_load_value;
 
-  assign vector_load_value = (is_diag && (i_load_index[3:2] == i_load_index[1:0])) ?
+  assign vector_load_value = (is_diag && (load_index_r[3:2] == load_index_r[1:0])) ?
                              FLOAT_ONE : FLOAT_ZERO;
 
   always_comb begin
     for (int bank_index = 0; bank_index < BANKS; bank_index++) begin
-      load_to_bank[bank_index] = i_load_en && (i_load_bank == 1'(bank_index));
-      matrix_port[bank_index]  = load_to_bank[bank_index] ? i_load_value : result_x;
+      load_to_bank[bank_index] = load_en_r && (load_bank_r == 1'(bank_index));
+      matrix_port[bank_index]  = load_to_bank[bank_index] ? load_value_r : result_x;
       vector_port[bank_index]  = load_to_bank[bank_index] ? vector_load_value : result_x;
     end
   end
@@ -390,7 +453,7 @@ module kr_jac_pe
   logic [  BANK_REGS-1:0] matrix_move_hit;
   logic [  BANK_REGS-1:0] vector_move_hit;
 
-  assign load_word     = {i_load_bank, i_load_index};
+  assign load_word     = {load_bank_r, load_index_r};
   assign x_word        = {result_tag.bank, result_tag.x_index};
   assign y_word        = {result_tag.bank, result_tag.y_index};
   assign result_matrix = result_write && (result_tag.space == SPACE_A);
@@ -398,7 +461,7 @@ module kr_jac_pe
 
   always_comb begin
     for (int word = 0; word < BANK_REGS; word++) begin
-      load_hit[word] = i_load_en && (load_word == BANK_WORD_W'(word));
+      load_hit[word] = load_en_r && (load_word == BANK_WORD_W'(word));
       matrix_x_hit[word] = result_matrix && (x_word == BANK_WORD_W'(word));
       matrix_y_hit[word] = result_matrix && (y_word == BANK_WORD_W'(word));
       vector_x_hit[word] = result_vector && (x_word == BANK_WORD_W'(word));
@@ -454,7 +517,7 @@ module kr_jac_pe
   end
 
   always_ff @(posedge i_clk) begin
-    if (execute && i_bus.op == OP_LDT) begin
+    if (execute && bus_r.op == OP_LDT) begin
       temp_r <= i_temp_block;
     end else if (result_write && result_tag.space == SPACE_TEMP) begin
       temp_r[result_tag.x_index[1:0]] <= result_x;
@@ -477,12 +540,12 @@ module kr_jac_pe
   always_ff @(posedge i_clk) begin
     if (result_angle) solve_z_r[result_tag.item] <= result_z;
 
-    if (execute && i_bus.op == OP_HALF) begin
+    if (execute && bus_r.op == OP_HALF) begin
       theta_r <= angle_diff[ANGLE_W:1];
       phi_r   <= angle_sum[ANGLE_W:1];
     end
 
-    if (execute && i_bus.op == OP_ANG) begin
+    if (execute && bus_r.op == OP_ANG) begin
       theta_lo_r <= i_theta_lo;
       theta_hi_r <= i_theta_hi;
       phi_lo_r   <= i_phi_lo;
@@ -503,24 +566,32 @@ module kr_jac_pe
 
   // Decoded word select. The unload takes only the matrix diagonal and the
   // eigenvectors, so the other matrix words are left off the port.
-  logic [BANK_WORD_W-1:0] read_word;
+  logic    [BANK_WORD_W-1:0] read_word;
+  jfloat_t                   read_value;
+  jfloat_t                   read_value_r;
 
-  assign read_word = {i_read_bank, i_read_index[LOCAL_INDEX_W-1:0]};
+  assign read_word = {read_bank_r, read_index_r[LOCAL_INDEX_W-1:0]};
 
   always_comb begin
     logic diagonal;
     logic matrix_select;
     logic vector_select;
 
-    o_read_value = '0;
+    read_value = '0;
     for (int word = 0; word < BANK_REGS; word++) begin
       diagonal = ((word % LOCAL_REGS) / PE_LOCAL) == (word % PE_LOCAL);
-      matrix_select = diagonal && (read_word == BANK_WORD_W'(word)) && !i_read_index[LOCAL_INDEX_W];
-      vector_select = (read_word == BANK_WORD_W'(word)) && i_read_index[LOCAL_INDEX_W];
-      o_read_value  = o_read_value | ({FLOAT_W{matrix_select}} & matrix_r[word]) |
-                      ({FLOAT_W{vector_select}} & vector_r[word]);
+      matrix_select = diagonal && (read_word == BANK_WORD_W'(word)) && !read_index_r[LOCAL_INDEX_W];
+      vector_select = (read_word == BANK_WORD_W'(word)) && read_index_r[LOCAL_INDEX_W];
+      read_value = read_value | ({FLOAT_W{matrix_select}} & matrix_r[word]) |
+                   ({FLOAT_W{vector_select}} & vector_r[word]);
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (read_valid_r) read_value_r <= read_value;
+  end
+
+  assign o_read_value = read_value_r;
 
   // ==========================================================================
   // Assertions
@@ -528,17 +599,22 @@ module kr_jac_pe
 
 `ifndef SYNTHESIS
   a_sync_drained :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bus.valid && i_bus.sync |-> !o_busy);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bus_r.valid && bus_r.sync |-> !o_busy);
   a_exchange_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) do_xrow || do_xcol |-> !result_valid);
   a_load_other_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_load_en && (o_busy || i_bus.valid) |-> i_load_bank != bank);
+                   load_en_r && (o_busy || bus_r.valid) |-> load_bank_r != bank);
   a_one_exchange :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(do_xrow && do_xcol));
+  a_read_idle_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   read_valid_r |-> !(result_write && result_tag.bank == read_bank_r) &&
+                                    !((do_xrow || do_xcol) && bank == read_bank_r) &&
+                                    !(load_en_r && load_bank_r == read_bank_r));
   a_load_result_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_load_en && result_write |-> i_load_bank != result_tag.bank);
+                   load_en_r && result_write |-> load_bank_r != result_tag.bank);
 `endif
 
 endmodule

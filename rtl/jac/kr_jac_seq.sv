@@ -294,14 +294,25 @@ module kr_jac_seq
   assign scale_a_full = SCALE_BIAS - log_a_r;
   assign scale_v_full = SCALE_BIAS - log_v_r;
 
+  // The correction angles are registered because they fan out to every PE.
+  // They lag L_A and L_V by one cycle, and a SCALE issued right after TRACK
+  // reaches the bus in the cycle that the new angle appears.
+  logic [ANGLE_W-1:0] scale_a_r;
+  logic [ANGLE_W-1:0] scale_v_r;
+
+  always_ff @(posedge i_clk) begin
+    scale_a_r <= scale_a_full[GAIN_W-1:GAIN_FRAC-ANGLE_FRAC];
+    scale_v_r <= scale_v_full[GAIN_W-1:GAIN_FRAC-ANGLE_FRAC];
+  end
+
   logic unused_scale_bits;
 
   assign unused_scale_bits = ^{scale_a_full[GAIN_FRAC-ANGLE_FRAC-1:0],
                                scale_v_full[GAIN_FRAC-ANGLE_FRAC-1:0]};
   assign o_dec_a = dec_a_r;
   assign o_dec_v = dec_v_r;
-  assign o_scale_a = scale_a_full[GAIN_W-1:GAIN_FRAC-ANGLE_FRAC];
-  assign o_scale_v = scale_v_full[GAIN_W-1:GAIN_FRAC-ANGLE_FRAC];
+  assign o_scale_a = scale_a_r;
+  assign o_scale_v = scale_v_r;
 
   // ==========================================================================
   // Assertions
