@@ -307,7 +307,7 @@ Operands     One quad of the active bank or the temporaries. The x and y
              items both come from it.
 Result       A diagonal matrix word or any eigenvector word of either bank,
              by {bank, register}, for the unload. Other matrix words read as
-             0.0.
+             0.0. The request and the word are registered (section 6.6).
 Links        First, third and last rows and columns of the active bank, and
              blocks 0 and 3 for the temporaries
 ============ ================================================================
@@ -341,6 +341,64 @@ i_temp_block        Block 0 of the PE itself on a diagonal PE, block 3 of PE
 With these ties every row of the exchange table of section 6.2 is the same
 inside the PE: new local 0 takes old local 2, new local 1 the up or left
 input, new local 2 the down or right input and new local 3 old local 1.
+
+6.6 PE boundary
+---------------
+
+Every PE is a macro of its own in the layout (section 11), so the signals
+between the top and the PEs are registered on both sides. The sequencer
+broadcast, the load and the result read are registered at the PE input
+before any decode. The broadcast therefore reaches every PE one cycle after
+it leaves the sequencer, and because every PE sees the same delay, each
+operation keeps its timing against its own results and against its
+neighbours.
+
+A result read takes two cycles in the PE, one for the request and one for
+the selected word. The top registers the 4-to-1 column select of each PE row
+and then selects the row into the output FIFO register, so a read reaches
+the FIFO input five cycles after it is issued. The unload counts all five
+stages against the FIFO space, and it frees the bank once its last read has
+passed the PE input register. An assertion in the PE checks that no write
+reaches the bank being read in the cycle of the read.
+
+The boundary is listed below, with the logic between each port and the
+nearest register.
+
+============================== ================================== ==================================
+Ports                          Top side                           PE side
+============================== ================================== ==================================
+i_bus, i_dec_a, i_dec_v,       Sequencer register                 Input register
+i_scale_a, i_scale_v
+i_load_en, i_load_bank,        Register, the enable decoded per   Input register
+i_load_index, i_load_value     PE before it
+i_read_valid, i_read_bank,     Register                           Input register
+i_read_index
+o_read_value                   4-to-1 column select, register     Result register
+o_theta, o_phi                 Wire to the PEs of the row or      Register
+                               column
+i_theta_lo, i_theta_hi,        Wire from the diagonal and helper  Angle registers, loaded by ANG
+i_phi_lo, i_phi_hi             PEs
+o_block0, o_block3             Wire to the PEs of the row         Active-bank select
+i_temp_block                   Wire from the diagonal PE          2-to-1 select, temporaries
+o_row_first, o_row_third,      Wire to the neighbour, or looped   Active-bank select
+o_row_last, o_col_first,       back at the edge
+o_col_third, o_col_last
+i_row_from_up, i_row_from_down Wire from the neighbour            Exchange select of each word
+i_col_from_left,
+i_col_from_right
+o_busy                         Read by assertions only            OR of the CORDIC stage valids
+i_row, i_col                   Tied at the instance               Class decode, static
+============================== ================================== ==================================
+
+The exchange links and the temporary block have no register of their own.
+XROW and XCOL move every word in one cycle from the old words of the
+neighbours, and a register in the link would add a cycle to each exchange,
+which the program would have to wait for. These links join neighbouring PEs
+only, whose pins face each other across one channel, and they start at the
+word registers behind one 2-to-1 select on the registered bank bit. That
+select is the slowest output of the PE in synthesis (+959.5 ps of setup
+slack at the slow corner, ``make synth UNIT=kr_jac_pe``), because the bank
+bit fans out to every link bit.
 
 7 Scale-factor correction
 =========================
@@ -569,16 +627,18 @@ Top         6,659  +511.6, +797.6   \-            \-            \-            \-
 =========== ====== ================ ============= ============= ============= ============= ==========
 
 Both rows count cells after synthesis, the top with its 16 PEs and eight
-register files as one cell each. The abstract generation and the macro
+register files as one cell each. Both runs were made on the RTL before the
+PE boundary was registered (section 6.6), and neither has been repeated. The abstract generation and the macro
 import work, as the top read the PE views, placed the array and built its
 power grid. The top run was stopped in the repair after clock tree
 synthesis, which reached -176.1 ps of setup slack at the slow corner
 (-473.9 ps after placement). The worst paths are the result unload, from the read bank
 register over the whole array, through the combinational result read of a
 PE to ``o_read_value`` and the 16-way select into the output FIFO
-(Karratha-RSP Synthesis, section 9.2). The PE needs a registered read
-request and result before the top can pass. No gate-level run of the routed
-PE or of a hierarchical ``kr_jac`` netlist has been made.
+(Karratha-RSP Synthesis, section 9.2). The read request and the result are
+now registered in the PE and the select in the top (section 6.6), which
+leaves a register at both ends of every wire of that path. No gate-level run
+of the routed PE or of a hierarchical ``kr_jac`` netlist has been made.
 
 12 Area
 =======
@@ -594,20 +654,23 @@ the layout of section 11 hardens, by::
 
 The PE runs are listed below. The first row is PE (1, 2) of the earlier
 design, which took its position as parameters (``PARAMS="ROW 1 COL 2"``).
-The last row is the PE as built, whose result port reads only the diagonal
-matrix words and the eigenvectors. Slack is in picoseconds.
+The third row is the PE whose result port reads only the diagonal matrix
+words and the eigenvectors, and the last row the PE as built, with the
+registered boundary of section 6.6. Slack is in picoseconds.
 
-================================= ====== ========== ======= ===== ======== ========
+================================= ====== ========== ======= ===== ======== =========
 PE                                Cells  Area (um2) Buffers Flops WC setup BC setup
-================================= ====== ========== ======= ===== ======== ========
+================================= ====== ========== ======= ===== ======== =========
 Position as parameters, PE (1, 2) 21,707 3,121      3,188   3,402 +631.6   \-
 Position on ports, edge loopbacks 22,576 3,202.5    3,894   \-    +638.3   +892.2
-As built, result read limited     21,925 3,117.8    3,789   3,402 +670.4   +907.4
-================================= ====== ========== ======= ===== ======== ========
+Result read limited               21,925 3,117.8    3,789   3,402 +670.4   +907.4
+As built, boundary registered     22,112 3,177.9    3,765   3,554 +855.9   +1,187.4
+================================= ====== ========== ======= ===== ======== =========
 
 The banks hold four 2x2 blocks of the matrix and four of the eigenvectors
 twice (64 words of 31 bits), and with temporaries and angles the PE has 2,300
-flops outside the CORDIC (section 6.4). Taking the CORDIC at the 5,075 cells
+flops outside the CORDIC (section 6.4). The boundary registers of section
+6.6 add 152 more. Taking the CORDIC at the 5,075 cells
 per PE of the hierarchical run of section 12.2, about 14,550 cells lie around
 those flops, about 6 per flop. About 3,800 cells are buffers, likely because
 the write selects fan out to 31 bits and the shared write data to 32 or 64
