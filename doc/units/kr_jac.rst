@@ -679,15 +679,26 @@ words.
 12.2 Unit
 ---------
 
-Synthesized with the PE as a black box, the top of ``kr_jac`` has 6,635
-standard cells (991 flops), the eight fakeregfile_128x64 of the microcode RAM
-and the 16 PE boxes, in 3,064 um2 of which 2,247 um2 are register files. It
-is timed with the abstract views of the hardened PE in section 11. A hierarchical
-``kr_jac`` would therefore hold about 16 x 21,925 + 6,635 = 357,435 cells,
-against 332,604 cells (50,164.5 um2, +703.3 ps at the slow corner) in the
-flat run of::
+The flat run of the unit is made by::
 
     make synth UNIT=kr_jac FILELIST=rtl/jac/kr_jac_unit.f
+
+With the registered PE boundary of section 6.6 it has 337,114 cells
+(50,899.5 um2), +638.0 ps of setup slack at the slow corner and +1,283.8 ps
+at the fast one, and +23.4 ps and +12.4 ps of hold slack. The run before
+the boundary was registered had 332,604 cells (50,164.5 um2) and +703.3 ps
+at the slow corner. The worst path of the new run lies inside the CORDIC of
+a PE, whose logic the boundary registers did not change, and the PE
+synthesized alone keeps +855.9 ps, so the lower slack likely comes from the
+mapping of the whole unit.
+
+Synthesized with the PE as a black box, the top of ``kr_jac`` had 6,635
+standard cells (991 flops), the eight fakeregfile_128x64 of the microcode RAM
+and the 16 PE boxes, in 3,064 um2 of which 2,247 um2 are register files,
+before the boundary was registered. It is timed with the abstract views of
+the hardened PE in section 11, and has not been run again, because the PE
+has not been hardened since. A hierarchical ``kr_jac`` of that RTL would
+hold about 16 x 21,925 + 6,635 = 357,435 cells.
 
 A hierarchical synthesis (``BUILD=build/hier SYNTH_HIERARCHICAL=1``) of the
 unit before its PE banks were rebuilt had 525,418 cells and 65,974 um2. Its
