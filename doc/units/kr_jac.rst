@@ -527,12 +527,15 @@ two diagonal blocks of each diagonal PE and every eigenvector block.
 The cycles of the default program were measured in the unit testbench and
 are given below. The interval is the distance between the last result beats of
 two matrices offered back to back, so loading and unloading are overlapped.
+The interval at N = 22 is the largest of ``make jac_full`` with the
+registered PE boundary of section 6.6, and the row at N = 20 was measured
+before it.
 
 =============================================== ==============================
 Quantity                                        Cycles
 =============================================== ==============================
 One step at N = 22                              608 (26N + 36)
-Interval per matrix, N = 22, six sweeps         55,058
+Interval per matrix, N = 22, six sweeps         55,057
 Interval per matrix, N = 20, six sweeps         50,329
 Budget                                          60,000
 =============================================== ==============================
@@ -666,6 +669,10 @@ Position on ports, edge loopbacks 22,576 3,202.5    3,894   \-    +638.3   +892.
 Result read limited               21,925 3,117.8    3,789   3,402 +670.4   +907.4
 As built, boundary registered     22,112 3,177.9    3,765   3,554 +855.9   +1,187.4
 ================================= ====== ========== ======= ===== ======== =========
+
+The netlist of the last row passes ``make gls UNIT=kr_jac_pe``, which runs
+it as PE (1, 2) in ``jac_pe`` (13,120 checks) and leaves reset from an
+unknown state with ``o_busy`` known.
 
 The banks hold four 2x2 blocks of the matrix and four of the eigenvectors
 twice (64 words of 31 bits), and with temporaries and angles the PE has 2,300
