@@ -697,7 +697,10 @@ the boundary was registered had 332,604 cells (50,164.5 um2) and +703.3 ps
 at the slow corner. The worst path of the new run lies inside the CORDIC of
 a PE, whose logic the boundary registers did not change, and the PE
 synthesized alone keeps +855.9 ps, so the lower slack likely comes from the
-mapping of the whole unit.
+mapping of the whole unit. Its netlist leaves reset from an unknown state
+with ``o_mat_ready`` and ``o_eig_valid`` known (``make gls_reset
+UNIT=kr_jac``). The unit test on this netlist (``make gls_test UNIT=kr_jac``)
+has not been run.
 
 Synthesized with the PE as a black box, the top of ``kr_jac`` had 6,635
 standard cells (991 flops), the eight fakeregfile_128x64 of the microcode RAM
