@@ -436,7 +436,10 @@ status record, and fetching continues with the next descriptor.
 
 The block keeps four frame contexts, so at most one frame is armed, one
 acquiring, one waiting for the back end and one processing. A context is taken
-when its descriptor is fetched and freed when its frame retires.
+when its descriptor is fetched and freed when its frame retires. Descriptors
+are fetched while a context is free, so up to four can wait fetched when no
+input arrives, but only the oldest fetched frame is armed, and only when no
+other frame is armed. Its banks are latched from then on (section 3.4).
 
 5.2 Lifecycle
 -------------
@@ -447,7 +450,8 @@ The steps of one frame are given below.
 Step Event                                                        Action
 ==== ============================================================ =====================================================
 1    A context is free, ENABLE is set, and the ring holds an      Descriptor fetched and checked. A passing frame is
-     unfetched descriptor                                         armed and its banks latched.
+     unfetched descriptor                                         armed, and its banks latched, once no other frame
+                                                                  is armed.
 2    Both ports see a chirp start with TX slot 0 after each port  Frame start. A pending commit is copied to the
      has been idle for at least FRAME_GAP cycles                  active bank and captured by the frame.
 3    T x Nd chirps accepted on both ports                         Input of the frame ends. The next armed frame may
