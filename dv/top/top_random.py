@@ -18,7 +18,7 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import top_test as tt  # noqa: E402
-from top_test import bench, frame, kr_scene, layout  # noqa: E402
+from top_test import bench, frame, kr_scene, layout, refine  # noqa: E402
 
 # Largest Nr x Nd x T of one frame, which keeps a case well under a minute
 FRAME_COST = 49152
@@ -359,10 +359,32 @@ def build_case(d):
         case.add("COMPARE %s" % case.zero_words(status_error[1], 16, "status_unwritten"))
     case.finish()
 
+    # A status record that answered SLVERR was never stored, so the point
+    # cloud of its frame is checked without it
+    unstored = "f%d_" % status_error[0] if status_error else None
+
     def check(output):
         fails = status_writes(output, scenes)
-        return fails + tt.refined_cloud(case, prefixes)
+        fails += tt.refined_cloud(case, [p for p in prefixes if p != unstored])
+        if unstored in prefixes:
+            fails += cloud_without_status(case, unstored)
+        return fails
     return case, check
+
+
+def cloud_without_status(case, prefix):
+    """Dumped point cloud of a frame whose status record is not in memory.
+    The records are those with a non-zero NUM_SRC, and the counts of the
+    status record go unchecked."""
+    fft, expects, limit = refine.read_expectation(
+        os.path.join(case.dir, prefix + "expect_refine.json"))
+    words = layout.bytes_to_words(refine.read_dump(os.path.join(case.dir,
+                                                                prefix + "pc_dump.txt")))
+    records = [layout.unpack_record(words[4 * j:4 * j + 4]) for j in range(len(words) // 4)]
+    records = [r for r in records if r["num_src"]]
+    errors, _ = refine.check_point_cloud(records, fft, expects, limit)
+    print("%spoint cloud without its status record: %d records" % (prefix, len(records)))
+    return ["%s%s" % (prefix, text) for text in errors]
 
 
 def summary(name, result):
