@@ -90,7 +90,7 @@ def test_contexts_full(test):
     acquired behind it, and the fifth descriptor is fetched into the context
     that the first frame frees."""
     case = Case(test, "five_frames")
-    first = place(scene_of(201, 9, 6, 1, count=3), 0)
+    first = place(scene_of(201, 8, 6, 1, count=3), 0)
     short = [place(scene_of(202 + k, 7, 5, 1, count=3), k, rwin_bank=1, dwin_bank=1)
              for k in range(1, 5)]
     require(all(list(s.rams[n]) == list(short[0].rams[n]) for s in short for n in s.rams),
