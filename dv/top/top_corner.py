@@ -291,7 +291,25 @@ def test_descriptor_edges(test):
     return out
 
 
+def test_gap_grow(test):
+    """Paced Nr 128 then paced Nr 512 at a gap of exactly 8 x 128 + 64
+    cycles, the flush of the frame before the gap, with TREADY held high."""
+    case = Case(test, "grow")
+    small = place(scene_of(231, 7, 5, 1, pace="paced"), 0)
+    large = place(scene_of(232, 9, 5, 1, pace="paced"), 1, rwin_bank=1)
+    tt.setup(case, [small, large], 2, load=[small, large])
+    results = [case.expect(small), case.expect(large)]
+    case.watch_status()
+    case.stream(tt.joined([(small, None), (large, 8 * small.nr + 64)]))
+    tt.final_checks(case, 2, tt.irq_of(results), discards=0)
+    case.add("NOSTALL")
+    case.compare_all()
+    case.finish()
+    return [(case, lambda output: tt.status_order(case, output))]
+
+
 TESTS = {
+    "gap_grow": test_gap_grow,
     "contexts_full": test_contexts_full,
     "address_edges": test_address_edges,
     "descriptor_edges": test_descriptor_edges,
