@@ -291,6 +291,64 @@ def test_descriptor_edges(test):
     return out
 
 
+def test_fetch_halt(test):
+    """SLVERR on the second of four descriptors, fetched at 400 cycles of
+    read latency so the fetches behind it can be under way. Only the first
+    frame takes a context, it runs to its end, and the ring halts at index 1
+    until software restarts it from there."""
+    case = Case(test, "second")
+    scenes = [place(scene_of(241 + k, 7, 5, 1), k) for k in range(4)]
+    failing = tt.RING_BASE + 64
+    tt.error_window(case, failing, failing + 63, tt.RESP_SLVERR, True, False)
+    case.add("LATENCY 400 64")
+    tt.setup(case, scenes, 4, armed=False)
+    case.poll(tt.REG_STATUS, tt.STATUS_RING_HALTED, tt.STATUS_RING_HALTED, 20000)
+    case.wait(2000)
+    halted = tt.STATUS_RING_HALTED | tt.STATUS_CONTEXTS
+    case.read(tt.REG_STATUS, tt.STATUS_RING_HALTED | (1 << 4), halted)
+    case.read(tt.REG_ERR_STATUS, tt.ERR_VALID | tt.CODE_RD[tt.RESP_SLVERR])
+    case.read(tt.REG_ERR_ADDR_LO, failing)
+    case.read(tt.REG_ERR_RING_INDEX, 1, 0x1FFF)
+    case.read(tt.REG_ERR_FRAME_ID, 0)
+    results = [case.expect(s) for s in scenes]
+    case.watch_status()
+    case.stream(scenes[0].beats)
+    case.add("FRAMES 1 %d" % tt.FRAME_LIMIT)
+    case.wait(200)
+    case.read(tt.REG_STATUS, tt.STATUS_RING_HALTED, halted)
+    case.read(tt.REG_RING_HEAD, 1, 0x1FFF)
+    case.read(tt.REG_FRAME_COUNT, 1)
+    case.add("CYCLE restart")
+
+    # Restart from the failed index
+    case.write(tt.REG_CTRL, 0)
+    case.write(tt.REG_RING_HEAD, 1)
+    case.write(tt.REG_ERR_STATUS, tt.ERR_VALID)
+    case.write(tt.REG_IRQ_STATUS, 0x7)
+    case.write(tt.REG_CTRL, tt.CTRL_ENABLE)
+    case.wait(3000)
+    gap = tt.flush_gap(*scenes)
+    case.stream(tt.joined([(s, gap) for s in scenes[1:]]))
+    tt.final_checks(case, 4, tt.irq_of(results), discards=0)
+    case.compare_all()
+    case.finish()
+
+    def check(output):
+        marks = dict(line.split()[1:3] for line in output.splitlines()
+                     if line.startswith("CYCLE "))
+        restart = int(marks.get("restart", 0))
+        fetches = []
+        for line in output.splitlines():
+            words = line.split()
+            if len(words) > 6 and words[0] == "TRACE" and words[2] == "AR":
+                address = int(words[6], 16)
+                if tt.RING_BASE <= address < tt.RING_BASE + 4 * 64:
+                    fetches.append((int(words[1]), (address - tt.RING_BASE) // 64))
+        print("descriptor reads (cycle, index): %s, restart at %d" % (fetches, restart))
+        return tt.status_order(case, output)
+    return [(case, check)]
+
+
 def test_gap_grow(test):
     """Paced Nr 128 then paced Nr 512 at a gap of exactly 8 x 128 + 64
     cycles, the flush of the frame before the gap, with TREADY held high."""
@@ -309,11 +367,15 @@ def test_gap_grow(test):
 
 
 TESTS = {
+    "fetch_halt": test_fetch_halt,
     "gap_grow": test_gap_grow,
     "contexts_full": test_contexts_full,
     "address_edges": test_address_edges,
     "descriptor_edges": test_descriptor_edges,
 }
+
+# Tests whose checks read the bus trace
+TRACED = ("fetch_halt",)
 
 
 def main():
@@ -327,7 +389,7 @@ def main():
     cases = TESTS[args.test](name)
     if args.write_only:
         return 0
-    fails = bench.run_cases(name, cases, trace=args.trace)
+    fails = bench.run_cases(name, cases, trace=args.trace or args.test in TRACED)
     for text in fails:
         print("FAIL", text)
     print(("FAIL %s" % name) if fails else ("PASS %s" % name))
