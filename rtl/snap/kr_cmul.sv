@@ -19,44 +19,106 @@ module kr_cmul #(
 );
 
   localparam int PROD_W = A_W + B_W;
-  localparam int SPLIT = B_W / 2;
-  localparam int PART_HI_W = PROD_W - SPLIT;
-  localparam int PART_LO_W = A_W + SPLIT + 1;
   localparam int LOW_W = 18;
   localparam int HIGH_W = PROD_W - LOW_W;
   localparam int RND_W = PROD_W + 1 - SHIFT;
+
+  // Both operands split into a signed upper and an unsigned lower half
+  localparam int A_SPLIT = A_W / 2;
+  localparam int B_SPLIT = B_W / 2;
+  localparam int A_UPPER_W = A_W - A_SPLIT;
+  localparam int B_UPPER_W = B_W - B_SPLIT;
+  localparam int HH_W = A_UPPER_W + B_UPPER_W;
+  localparam int HL_W = A_UPPER_W + B_SPLIT + 1;
+  localparam int LH_W = A_SPLIT + 1 + B_UPPER_W;
+  localparam int LL_W = A_SPLIT + B_SPLIT;
+  localparam int BASE = (A_SPLIT < B_SPLIT) ? A_SPLIT : B_SPLIT;
+  localparam int UPPER_PROD_W = PROD_W - BASE;
 
   // ==========================================================================
   // Partial products
   // ==========================================================================
 
-  // Each product is split by the upper and lower bits of b, so no stage holds
-  // a whole 18x18 multiply. The lower part of b is taken unsigned.
-  logic signed [PART_HI_W-1:0] part_rr_hi_r;
-  logic signed [PART_HI_W-1:0] part_ii_hi_r;
-  logic signed [PART_HI_W-1:0] part_ri_hi_r;
-  logic signed [PART_HI_W-1:0] part_ir_hi_r;
-  logic signed [PART_LO_W-1:0] part_rr_lo_r;
-  logic signed [PART_LO_W-1:0] part_ii_lo_r;
-  logic signed [PART_LO_W-1:0] part_ri_lo_r;
-  logic signed [PART_LO_W-1:0] part_ir_lo_r;
+  logic signed [A_UPPER_W-1:0] a_re_hi;
+  logic signed [A_UPPER_W-1:0] a_im_hi;
+  logic signed [B_UPPER_W-1:0] b_re_hi;
+  logic signed [B_UPPER_W-1:0] b_im_hi;
+  logic signed [A_SPLIT:0] a_re_lo;
+  logic signed [A_SPLIT:0] a_im_lo;
+  logic signed [B_SPLIT:0] b_re_lo;
+  logic signed [B_SPLIT:0] b_im_lo;
+
+  assign a_re_hi = i_a_re[A_W-1:A_SPLIT];
+  assign a_im_hi = i_a_im[A_W-1:A_SPLIT];
+  assign b_re_hi = i_b_re[B_W-1:B_SPLIT];
+  assign b_im_hi = i_b_im[B_W-1:B_SPLIT];
+  assign a_re_lo = {1'b0, i_a_re[A_SPLIT-1:0]};
+  assign a_im_lo = {1'b0, i_a_im[A_SPLIT-1:0]};
+  assign b_re_lo = {1'b0, i_b_re[B_SPLIT-1:0]};
+  assign b_im_lo = {1'b0, i_b_im[B_SPLIT-1:0]};
+
+  // Four per product, the first letter naming the half of a and the second
+  // the half of b
+  logic signed [HH_W-1:0] part_rr_hh_r;
+  logic signed [HH_W-1:0] part_ii_hh_r;
+  logic signed [HH_W-1:0] part_ri_hh_r;
+  logic signed [HH_W-1:0] part_ir_hh_r;
+  logic signed [HL_W-1:0] part_rr_hl_r;
+  logic signed [HL_W-1:0] part_ii_hl_r;
+  logic signed [HL_W-1:0] part_ri_hl_r;
+  logic signed [HL_W-1:0] part_ir_hl_r;
+  logic signed [LH_W-1:0] part_rr_lh_r;
+  logic signed [LH_W-1:0] part_ii_lh_r;
+  logic signed [LH_W-1:0] part_ri_lh_r;
+  logic signed [LH_W-1:0] part_ir_lh_r;
+  logic [LL_W-1:0] part_rr_ll_r;
+  logic [LL_W-1:0] part_ii_ll_r;
+  logic [LL_W-1:0] part_ri_ll_r;
+  logic [LL_W-1:0] part_ir_ll_r;
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
-      part_rr_hi_r <= i_a_re * $signed(i_b_re[B_W-1:SPLIT]);
-      part_ii_hi_r <= i_a_im * $signed(i_b_im[B_W-1:SPLIT]);
-      part_ri_hi_r <= i_a_re * $signed(i_b_im[B_W-1:SPLIT]);
-      part_ir_hi_r <= i_a_im * $signed(i_b_re[B_W-1:SPLIT]);
-      part_rr_lo_r <= i_a_re * $signed({1'b0, i_b_re[SPLIT-1:0]});
-      part_ii_lo_r <= i_a_im * $signed({1'b0, i_b_im[SPLIT-1:0]});
-      part_ri_lo_r <= i_a_re * $signed({1'b0, i_b_im[SPLIT-1:0]});
-      part_ir_lo_r <= i_a_im * $signed({1'b0, i_b_re[SPLIT-1:0]});
+      part_rr_hh_r <= a_re_hi * b_re_hi;
+      part_ii_hh_r <= a_im_hi * b_im_hi;
+      part_ri_hh_r <= a_re_hi * b_im_hi;
+      part_ir_hh_r <= a_im_hi * b_re_hi;
+      part_rr_hl_r <= a_re_hi * b_re_lo;
+      part_ii_hl_r <= a_im_hi * b_im_lo;
+      part_ri_hl_r <= a_re_hi * b_im_lo;
+      part_ir_hl_r <= a_im_hi * b_re_lo;
+      part_rr_lh_r <= a_re_lo * b_re_hi;
+      part_ii_lh_r <= a_im_lo * b_im_hi;
+      part_ri_lh_r <= a_re_lo * b_im_hi;
+      part_ir_lh_r <= a_im_lo * b_re_hi;
+      part_rr_ll_r <= i_a_re[A_SPLIT-1:0] * i_b_re[B_SPLIT-1:0];
+      part_ii_ll_r <= i_a_im[A_SPLIT-1:0] * i_b_im[B_SPLIT-1:0];
+      part_ri_ll_r <= i_a_re[A_SPLIT-1:0] * i_b_im[B_SPLIT-1:0];
+      part_ir_ll_r <= i_a_im[A_SPLIT-1:0] * i_b_re[B_SPLIT-1:0];
     end
   end
 
   // ==========================================================================
   // Products
   // ==========================================================================
+
+  // The upper and lower products do not overlap, so they are placed side by
+  // side and only the cross products are added, from bit BASE up
+  function automatic logic [UPPER_PROD_W-1:0] upper_sum(
+      input logic signed [HH_W-1:0] hh, input logic signed [HL_W-1:0] hl,
+      input logic signed [LH_W-1:0] lh, input logic [LL_W-BASE-1:0] ll_upper);
+    return {hh, ll_upper} + (UPPER_PROD_W'(hl) << (A_SPLIT - BASE)) +
+        (UPPER_PROD_W'(lh) << (B_SPLIT - BASE));
+  endfunction
+
+  logic [UPPER_PROD_W-1:0] upper_rr;
+  logic [UPPER_PROD_W-1:0] upper_ii;
+  logic [UPPER_PROD_W-1:0] upper_ri;
+  logic [UPPER_PROD_W-1:0] upper_ir;
+
+  assign upper_rr = upper_sum(part_rr_hh_r, part_rr_hl_r, part_rr_lh_r, part_rr_ll_r[LL_W-1:BASE]);
+  assign upper_ii = upper_sum(part_ii_hh_r, part_ii_hl_r, part_ii_lh_r, part_ii_ll_r[LL_W-1:BASE]);
+  assign upper_ri = upper_sum(part_ri_hh_r, part_ri_hl_r, part_ri_lh_r, part_ri_ll_r[LL_W-1:BASE]);
+  assign upper_ir = upper_sum(part_ir_hh_r, part_ir_hl_r, part_ir_lh_r, part_ir_ll_r[LL_W-1:BASE]);
 
   logic signed [PROD_W-1:0] prod_rr_r;
   logic signed [PROD_W-1:0] prod_ii_r;
@@ -65,10 +127,10 @@ module kr_cmul #(
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
-      prod_rr_r <= {part_rr_hi_r + PART_HI_W'(part_rr_lo_r >>> SPLIT), part_rr_lo_r[SPLIT-1:0]};
-      prod_ii_r <= {part_ii_hi_r + PART_HI_W'(part_ii_lo_r >>> SPLIT), part_ii_lo_r[SPLIT-1:0]};
-      prod_ri_r <= {part_ri_hi_r + PART_HI_W'(part_ri_lo_r >>> SPLIT), part_ri_lo_r[SPLIT-1:0]};
-      prod_ir_r <= {part_ir_hi_r + PART_HI_W'(part_ir_lo_r >>> SPLIT), part_ir_lo_r[SPLIT-1:0]};
+      prod_rr_r <= {upper_rr, part_rr_ll_r[BASE-1:0]};
+      prod_ii_r <= {upper_ii, part_ii_ll_r[BASE-1:0]};
+      prod_ri_r <= {upper_ri, part_ri_ll_r[BASE-1:0]};
+      prod_ir_r <= {upper_ir, part_ir_ll_r[BASE-1:0]};
     end
   end
 
