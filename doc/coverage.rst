@@ -199,7 +199,7 @@ File                        Lines and arms never reached
 =========================== ====================================================
 ``jac/kr_jac_gain_rom.sv``  Gain entries of iteration counts that no test
                             programs
-``snap/kr_cmul.sv``         Two saturation arms (136, 137)
+``snap/kr_cmul.sv``         Two saturation arms (198, 199)
 ``snap/kr_snap_chan.sv``    One arm (126)
 ``cfar/kr_cfar_thresh.sv``  Reciprocal entries of five training-cell counts
                             (58 to 72)

@@ -438,11 +438,11 @@ fixed-twiddle stages lost their multipliers (section 12.3).
 =================== ============ ====== ====== ==========================================
 Submodule           Flops before Flops  Macros Content
 =================== ============ ====== ====== ==========================================
-``u_az.u_sdf``      8,769        4,279  4      Azimuth SDF transform, 128 points. Spans
+``u_az.u_sdf``      8,769        4,583  4      Azimuth SDF transform, 128 points. Spans
                                                64 to 8 on register files, four complex
                                                multipliers
 ``u_az``            318          319    0      Azimuth control and transpose writes
-``u_el.u_sdf``      2,140        1,962  1      Elevation SDF transform, 16 points. Span 8
+``u_el.u_sdf``      2,140        2,038  1      Elevation SDF transform, 16 points. Span 8
                                                on a register file, one complex multiplier
 ``u_el``            610          765    0      Elevation control, output register,
                                                squares, peak search
@@ -452,7 +452,7 @@ Submodule           Flops before Flops  Macros Content
 ``u_transpose_ram`` 5            5      32     Transpose buffers
 ``u_power_ram``     5            5      32     Power buffers
 Top level           201          274    0      Input register, size copies
-Total               14,212       8,926  101
+Total               14,212       9,306  101
 =================== ============ ====== ====== ==========================================
 
 12.2 Estimate
@@ -504,7 +504,7 @@ After this change the worst setup path ran through an 18x18 multiply of
 12.4 Pieces for Layout
 ----------------------
 
-At 102,266 cells the unit is above the about 60,000 cells of one layout run on
+At 104,183 cells the unit is above the about 60,000 cells of one layout run on
 the build machine, and it splits into two pieces below that. The largest is
 the azimuth engine, synthesized alone by::
 
@@ -520,7 +520,9 @@ and it falls 140.1 ps short of the +430.8 ps of section 12.5. Its hold path
 from ``i_grid`` to the span-64 delay-line write data gives -4.6 ps. The rest of the
 unit (elevation engine, post stage, row store, transpose and power buffers)
 has about 44,000 cells by difference and has not been synthesized alone,
-because it is not one module. Neither piece has been laid out.
+because it is not one module. These figures predate the four partial products
+of ``kr_cmul`` (section 12.5), which add 304 flops to the azimuth engine and
+76 to the elevation engine. Neither piece has been laid out.
 
 12.5 Timing Margin
 ------------------
@@ -529,12 +531,12 @@ The layout of the ``kr_jac`` PE lost 430.8 ps of setup slack at the slow
 corner between synthesis and its routed extraction (Karratha-RSP Synthesis,
 section 7), so the unit needs at least +430.8 ps there after synthesis. The
 18x18 multiplies of ``kr_cmul`` first fell far short of it (+122.9 ps). Each
-product of ``kr_cmul`` is now formed from two partial products, by the upper and the
-lower half of the twiddle, which are added in the next stage. This raises the
-latency of ``kr_cmul`` from four to five cycles. The swap stages follow with
-one more register, and the span-4 stage forms its scale by C from two partial
-products, by the upper and the lower byte of C. Each stage of both transforms
-is therefore one cycle longer, the flush of a detection takes La and Le
+product of ``kr_cmul`` was then formed from two partial products, by the upper
+and the lower half of the twiddle, which were added in the next stage. This
+raised the latency of ``kr_cmul`` from four to five cycles. The swap stages
+follow with one more register, and the span-4 stage forms its scale by C from
+two partial products, by the upper and the lower byte of C. Each stage of
+both transforms is therefore one cycle longer, the flush of a detection takes La and Le
 cycles more, and ``afft_interval`` measures 2,224 cycles.
 
 The worst path after the split started at the read bank register of the power
@@ -544,9 +546,23 @@ built in place of a tree, and ended in the local-peak compare of the post
 stage at ``second_r``. The post stage now registers the read data behind the
 multiplexer, which adds one cycle to each detection in the post stage only.
 The partial products of the squares in the elevation engine, 18 bits by 9 and
-by 10 like those of ``kr_cmul``, then came next (+390.0 ps), and each square
-is now formed from three products of 9 bits by 9 (section 9). Neither change
-alters the interval, and every record stays bit-exact to the model.
+by 10 like those ``kr_cmul`` then had, came next (+390.0 ps), and each square
+is now formed from three products of 9 bits by 9 (section 9).
+
+After that, the only endpoints below the margin were partial products of
+``kr_cmul``, an 18-bit sample by the lower half of the twiddle, from
+``half_re_r`` of the span-8 azimuth stage to ``u_twiddle_mul.part_rr_lo_r``
+(+424.8 ps) and the same path in the span-8 elevation stage (+425.1 ps).
+The worst partial product of ``kr_cmul`` had given +413.9 ps in the Split run
+and +390.5 ps in the Read run with no change to the module, so its slack
+depended on how ABC mapped it. ``kr_cmul`` now splits both operands into a signed upper and
+an unsigned lower half and forms each product from four partial products of
+9 bits by 9. The upper and lower products do not overlap, so they are placed
+side by side, and the two cross products are added to them in the next
+stage. The latency of ``kr_cmul`` stays at five cycles.
+
+None of these changes alters the interval, and every record stays bit-exact
+to the model.
 
 The runs of the command of section 12.1 are compared below. Slack is in
 picoseconds, and a dash is a figure that the run did not report.
@@ -558,21 +574,21 @@ Before 96,758  101    39,740     27,609           122.9    \-      1039.8   -1.9
 Split  103,321 101    40,610     27,609           375.8    47.9    1133.9   -1.9
 Read   103,622 101    40,674     27,609           390.0    47.9    1132.3   -1.9
 Square 102,266 101    40,493     27,609           424.8    47.9    1134.8   -1.9
+Cmul   104,183 101    40,795     27,609           477.2    47.9    1126.8   -1.9
 ====== ======= ====== ========== ================ ======== ======= ======== =======
 
 In the table, Split is the run after the multiplies were split, Read the run
-with the registered read data, and Square the unit as built.
+with the registered read data, Square the run with the squares in three
+products, and Cmul the unit as built.
 
-The unit still misses the margin by 6.0 ps. The two endpoints below it are
-partial product registers of ``kr_cmul``, an 18-bit sample by the lower half
-of the twiddle in one stage: from ``half_re_r`` of the span-8 azimuth stage
-to ``u_twiddle_mul.part_rr_lo_r`` (+424.8 ps) and the same path in the span-8
-elevation stage (+425.1 ps). The other partial products of the five
-multipliers have +436.7 ps or more. The worst of them gave +413.9 ps in the
-Split run and +390.5 ps in the Read run, although no ``kr_cmul`` instance
-changed, so their margin depends on how ABC maps them. A fix belongs in
-``kr_cmul``, which ``kr_snap`` shares, by narrower partial products. The
-worst hold path is at the fast corner, from
-``grid_r`` to the write data of the span-64 delay-line register file (48.1 ps
-of clock-to-output against a 50.0 ps hold time), and is left to the hold
-repair after clock tree synthesis.
+The unit now clears the margin by 46.4 ps. Its worst setup path starts at
+one bit of the input register ``grid_r``, which drives 19 loads, and runs
+through a ripple-carry add into the write data of the span-8 azimuth delay
+line (+477.2 ps). The next endpoints are other bits of the azimuth delay-line
+write data (+485.4 ps and more). In ``kr_cmul`` the worst path is now the
+cross-product add of the second stage, from ``part_rr_hl_r`` to
+``prod_rr_r`` of the span-16 azimuth stage (+591.2 ps), and the partial
+products themselves have +687.5 ps or more. The worst hold path is at the
+fast corner, from ``grid_r`` to the write data of the span-64 delay-line
+register file (48.1 ps of clock-to-output against a 50.0 ps hold time), and
+is left to the hold repair after clock tree synthesis.

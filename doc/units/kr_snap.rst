@@ -34,12 +34,14 @@ one before it is streamed out.
 
 A channel token takes 28 cycles from the input of ``kr_snap_chan`` to its
 grid contribution. The calibration coefficient is read two stages ahead of the
-multiply and registered. ``kr_cmul`` forms each product from two partial
-products, by the upper and the lower half of the coefficient, which are added
-in the next stage, so no stage holds a whole multiply. Its latency is five
-cycles. The gather ORs the thermometer codes of the exponents of each beat
-into a register and reads Xmax off that register, so the read data only
-passes the OR tree before its first register.
+multiply and registered. ``kr_cmul`` splits both operands into a signed
+upper and an unsigned lower half and forms each product from four partial
+products of at most 9 bits by 9. The upper and lower products are placed side
+by side and the two cross products are added to them in the next stage, so no
+stage holds a whole multiply. Its latency is five cycles. The gather ORs the
+thermometer codes of the exponents of each beat into a register and reads
+Xmax off that register, so the read data only passes the OR tree before its
+first register.
 
 The RAMs of the unit are listed below. Each sits behind ``kr_ram_1r1w``.
 
