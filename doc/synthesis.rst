@@ -236,9 +236,9 @@ kr_cube    24,040  21     9,344      5,899            920.5    0      1219.1   -
 kr_dfft    376,077 167    196,158    \-               239.9    0      1024.2   -3.2
 kr_cfar    57,236  72     34,026     26,264           433.1    0      1193.8   1.4
 kr_snap    48,353  60     22,636     16,139           430.9    0      788.8    -4.6
-kr_afft    102,266 101    40,493     27,609           424.8    0      1134.8   -1.9
+kr_afft    104,183 101    40,795     27,609           477.2    0      1126.8   -1.9
 kr_cov     48,945  4      7,650      983              650.1    0      1071.9   -2.3
-kr_jac     332,604 8      50,165     2,247            703.3    0      1283.0   12.4
+kr_jac     337,114 8      50,900     2,247            638.0    0      1283.8   12.4
 kr_music   52,919  130    43,195     36,517           484.1    0      1023.0   1.1
 kr_ctl     55,364  67     18,096     10,419           459.6    0      946.1    -5.2
 ========== ======= ====== ========== ================ ======== ====== ======== ====
@@ -321,8 +321,7 @@ kr_dfft    At ND_MAX 64 ``sel_r`` into ``a1_im_r`` of the lane input alignment (
 kr_cfar    Doppler guard size through the guard tap and rank compares (kr_cfar Detection Unit, section 8)
 kr_snap    Port to port, ``i_det`` to ``o_det_ready`` (+430.9 ps), then the calibration coefficient register
            ``u_chan.coef_r`` into a partial product of ``kr_cmul`` (+539.5 ps)
-kr_afft    Sample register of a span-64 azimuth SDF stage into a ``kr_cmul`` partial product of the sample by
-           the lower half of the twiddle (+424.8 ps)
+kr_afft    ``grid_r`` (fanout 19) through a ripple-carry add into the write data of the span-8 azimuth delay line
 kr_cov     ``pair_r`` of the sequencer through the pass-end logic into ``dop_r``
 kr_music   Operand register of a projection unit into its partial products
 kr_ctl     ``head_ready_r`` of the read reorder buffer through the delivery pick to the ``arrived_r`` clear of
@@ -330,10 +329,11 @@ kr_ctl     ``head_ready_r`` of the read reorder buffer through the delivery pick
 ========== ========================================================================================================
 
 None of the timing measures of the RTL changes the arithmetic. ``kr_music``
-and ``kr_cmul`` (in ``kr_snap`` and ``kr_afft``) form every 18x18 product
-over two stages, as two partial products added in the next stage, and so do
-the squares of the ``kr_afft`` elevation engine. ``kr_cov`` forms four 9x9
-partial products and splits its product sum and accumulation at bit 20. ``kr_music`` also registers
+forms every 18x18 product over two stages, as two partial products added in
+the next stage. ``kr_cov`` and ``kr_cmul`` (in ``kr_snap`` and ``kr_afft``)
+form four partial products of at most 9x9 from the signed upper and unsigned
+lower halves of both operands, and the squares of the ``kr_afft`` elevation
+engine three. ``kr_cov`` splits its product sum and accumulation at bit 20. ``kr_music`` also registers
 both operands of each projection unit, loads the first term of a dot sum
 after the add and keeps the noise sum with a sticky carry in place of
 saturation at every step. Each of its eight groups of 16 steering RAM macros
@@ -520,6 +520,16 @@ unit these wires are short. The fix belongs in the RTL, by registering the
 read request at each PE and the result at its output, with the unload
 control taking the added cycles.
 
+That change is now in the RTL (kr_jac Jacobi Eigen-Solver, section 6.6).
+Every PE input from the top is registered at the PE, the result leaves
+the PE from a register, and the top selects it over two registered levels.
+The neighbour exchange links stay combinational, because an exchange moves
+every word in one cycle, and they join adjacent PEs only. The new PE has
+22,112 cells and +855.9 ps of setup slack at the slow corner after
+synthesis (``make synth UNIT=kr_jac_pe FILELIST=rtl/jac/kr_jac_unit.f``).
+Neither it nor the top has been laid out since, so the rows of section 9
+are those of the earlier PE.
+
 9.3 kr_snap
 -----------
 
@@ -578,9 +588,9 @@ cannot run), the ``kr_cfar`` testbench its sweep watch (so the full-rate tests
 fail), and the ``kr_dfft`` testbench its progress trace. A row marked ``part``
 holds one instance, whose netlist is renamed ``<unit>_gate`` and runs beside
 the RTL of the other instances with ``KR_GLS_PART`` defined. The one such row
-is ``kr_jac_pe`` in the PE test, whose netlist in the table is PE (1, 2)
-of the earlier design with its position as parameters (kr_jac Jacobi
-Eigen-Solver, section 12).
+is ``kr_jac_pe`` in the PE test, whose netlist in the table is the PE with
+its position on ports, run as PE (1, 2) (kr_jac Jacobi Eigen-Solver,
+section 12).
 
 The results of ``make gls_synth`` and ``make gls`` are listed below, at
 NR_MAX 512 and ND_MAX 64 where sized. Memory is the largest process of
@@ -592,15 +602,16 @@ Netlist      Cells   Test           Test result                                 
 kr_cube      27,141  cube_layout    Pass, routed netlist, 231,840 of 231,840 beats exact              \-     Pass
 kr_cube      \-      cube_layout    Pass, netlist after clock tree synthesis, 231,840 beats exact     \-     Pass
 kr_cube      24,040  cube_layout    Pass, 231,840 beats exact                                         \-     Pass
-kr_jac_pe    21,707  jac_pe         Pass, 13,120 checks on PEs (0, 0), (1, 2) and (3, 2)              1.5 GB Pass
-kr_snap      48,353  snap_basic     Pass, 1,561 grid items in 4,554 cycles                            0.7 GB Pass
+kr_jac_pe    22,112  jac_pe         Pass, 13,120 checks on PEs (0, 0), (1, 2) and (3, 2)              \-     Pass
+kr_jac       337,114 \-             Not run (Memory of the reset run)                                 3.8 GB Pass
+kr_snap      48,353  snap_basic     Pass, 1,561 grid items in 4,554 cycles, before the input slice    0.7 GB Pass
 kr_cov       48,945  cov_random     Pass, 28 matrices                                                 0.7 GB Pass
 kr_cfar      51,664  cfar_ca        Pass, 207 entries in 40,081 cycles, +345.4 ps after synthesis     1.2 GB Pass
 kr_music     52,919  music_random   Pass, 48 results, at most 5,651 cycles per result                 \-     Pass
 kr_ingress   66,192  ingress_normal Pass, 2 frames, 458,752 samples per lane                          1.3 GB Pass
 kr_ctl       64,597  ctl_ring       Pass, 19 frame results in 6,238 cycles, before the shared write   \-     Pass
                                     stage (section 7)
-kr_afft      103,321 afft_scene     Pass, 7 records in 17,772 cycles                                  1.5 GB Pass
+kr_afft      104,183 afft_scene     Pass, 7 records in 17,773 cycles                                  1.5 GB Pass
 kr_rfft      253,596 rfft_frames    Pass, 3,456 words of 5 frames exact, Nr 128 and 512               3.4 GB Pass
 kr_dfft      500,004 dfft_flush     Stopped in the Verilator build                                    4.7 GB Pass
 ============ ======= ============== ================================================================= ====== =====
@@ -626,8 +637,8 @@ The results above do not cover the following, which were not run.
 * Timing of the register-file macros at their own slow and fast conditions,
   and equivalence checking of the mapped RAM wrappers, which are simulated
   only inside the netlists of section 10.
-* A gate-level run of the whole ``kr_rsp`` or ``kr_jac``, of the PE netlist
-  with its position on ports, of any test but the one per unit of section 10,
+* A gate-level run of the whole ``kr_rsp``, of a ``kr_jac`` test on the
+  whole ``kr_jac`` netlist, of any test but the one per unit of section 10,
   of a routed netlist but that of ``kr_cube``, of the ``kr_dfft`` unit test,
   or with timing, since every check of section 10 is functional with
   zero-delay cells.

@@ -141,9 +141,9 @@ to 8). The whole `kr_rsp` has not been synthesized.
 | kr_dfft, ND_MAX 512 | 322,973 | +115.0 |
 | kr_cfar | 57,236 | +433.1 |
 | kr_snap | 48,353 | +430.9 |
-| kr_afft | 102,266 | +424.8 |
+| kr_afft | 104,183 | +477.2 |
 | kr_cov | 48,945 | +650.1 |
-| kr_jac | 332,604 | +703.3 |
+| kr_jac | 337,114 | +638.0 |
 | kr_music | 52,919 | +484.1 |
 | kr_ctl | 55,364 | +459.6 |
 
