@@ -235,7 +235,7 @@ kr_rfft    253,596 60     73,832     \-               613.5    0      1089.9   -
 kr_cube    24,040  21     9,344      5,899            920.5    0      1219.1   -1.9
 kr_dfft    376,077 167    196,158    \-               239.9    0      1024.2   -3.2
 kr_cfar    57,236  72     34,026     26,264           433.1    0      1193.8   1.4
-kr_snap    48,353  60     22,636     16,139           430.9    0      788.8    -4.6
+kr_snap    49,652  60     22,836     16,139           678.3    0      1153.0   -4.6
 kr_afft    104,183 101    40,795     27,609           477.2    0      1126.8   -1.9
 kr_cov     48,945  4      7,650      983              650.1    0      1071.9   -2.3
 kr_jac     337,114 8      50,900     2,247            638.0    0      1283.8   12.4
@@ -305,8 +305,8 @@ slack and the ``kr_jac`` PE, routed on M2 to M5 only as a hardened block,
 lost 430.8 ps (section 9). A unit that has not been laid out therefore needs
 at least +430.8 ps after synthesis before its layout can be expected to meet
 setup. ``kr_ingress``, ``kr_rfft``, ``kr_cfar``, ``kr_snap``, ``kr_jac``,
-``kr_music``, ``kr_cov`` and ``kr_ctl`` have that margin, and ``kr_afft``
-and ``kr_dfft`` do not. The worst slow-corner paths recorded by
+``kr_afft``, ``kr_music``, ``kr_cov`` and ``kr_ctl`` have that margin, and
+``kr_dfft`` does not. The worst slow-corner paths recorded by
 the runs are listed below.
 
 ========== ========================================================================================================
@@ -319,8 +319,7 @@ kr_dfft    At ND_MAX 64 ``sel_r`` into ``a1_im_r`` of the lane input alignment (
            step before the final twiddle lookup of the SDF core). At ND_MAX 512 the frame's R register through the reader's chirp shift into the address pins
            of the exponent column's register files, driven unbuffered by one gate (+115.0 ps)
 kr_cfar    Doppler guard size through the guard tap and rank compares (kr_cfar Detection Unit, section 8)
-kr_snap    Port to port, ``i_det`` to ``o_det_ready`` (+430.9 ps), then the calibration coefficient register
-           ``u_chan.coef_r`` into a partial product of ``kr_cmul`` (+539.5 ps)
+kr_snap    ``stream_r`` of the grid into the read address pins of a neighbour register file
 kr_afft    ``grid_r`` (fanout 19) through a ripple-carry add into the write data of the span-8 azimuth delay line
 kr_cov     ``pair_r`` of the sequencer through the pass-end logic into ``dop_r``
 kr_music   Operand register of a projection unit into its partial products

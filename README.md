@@ -140,7 +140,7 @@ to 8). The whole `kr_rsp` has not been synthesized.
 | kr_dfft | 376,077 | +239.9 |
 | kr_dfft, ND_MAX 512 | 322,973 | +115.0 |
 | kr_cfar | 57,236 | +433.1 |
-| kr_snap | 48,353 | +430.9 |
+| kr_snap | 49,652 | +678.3 |
 | kr_afft | 104,183 | +477.2 |
 | kr_cov | 48,945 | +650.1 |
 | kr_jac | 337,114 | +638.0 |
@@ -203,7 +203,7 @@ Every failing test, missed target and feature not yet built is listed in
 `dv/known_issues.txt`, one line and a reason each. None of them is a data
 corruption or a hang. In short: only `kr_cube` and the `kr_jac` PE have
 been laid out, the `kr_jac` top misses setup on its result unload path, and
-`kr_snap` missed its layout twice; `kr_afft` and `kr_dfft` have
+`kr_snap` missed its layout twice; `kr_dfft` has
 less setup slack after synthesis than the 430.8 ps that the `kr_jac` PE lost
 in layout; the whole `kr_rsp`
 has not been synthesized or run at gate level; the full-size frame has not been run to its end; and some proofs
