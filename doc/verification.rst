@@ -323,9 +323,12 @@ Plan Review. The control tests (``top_reg_access`` to ``top_stop``) land
 register accesses on the edge of the event they meet, the memory-error tests
 (``top_mem_*``) put error responses on every read and write class, and the
 edge scenes (``top_scene_*``) put input, targets, limits and tuning at their
-extremes. ``top_random_1`` to ``top_random_8`` run one or two frames of random
-legal size and configuration with random latency, stalls, read order and
-TVALID pauses, and by seed an SLVERR or a reset in mid-traffic. Every
+extremes, and the corner tests (``top_contexts_full`` to ``top_fetch_halt``)
+fill all four contexts and put regions, descriptors and fetch errors at their
+limits. ``top_random_1`` to ``top_random_8`` and ``top_random_22`` run one or
+two frames of random legal size and configuration with random latency,
+stalls, read order and TVALID pauses, and by seed an SLVERR or a reset in
+mid-traffic. Every
 completed frame is compared region by region. A frame that fails on an error
 response is checked for its status code, frame ID and error address, and
 every later frame must complete.
@@ -342,6 +345,9 @@ Test                Run by                 Result
 =================== ====================== ==================================================================
 top_random_1 to _8  ``make test``          8 of 8 pass, with three SLVERR cases, three resets, two refined
                                            frames (seeds 3 and 6) and a blanked frame (seed 2)
+top_random_22       ``make test``          Pass, with SLVERR on the status write
+Seeds 9 to 30       ``top_random.py``      22 of 22 pass, after seed 22 showed a fault in the test's check of
+                                           a frame whose status write fails (Top-Level Tests, section 4)
 Default frame       ``make perf``          Pass with 1,024 detections and 64 three-source refinements.
                                            4,451,416 cycles from the last beat to frame done (0.708 per cube
                                            sample), RECORDS 1,024, DROPPED 128, RECORD_OVERFLOW set
