@@ -261,8 +261,8 @@ target, and its figure is the one measured by that target on this release.
      - jac_accuracy solves 16 matrices with a reset in mid-solve and checks
        the cycles per matrix against 60,000. make jac_full runs the accuracy
        set of 1,000 matrices with the same check.
-     - pass, 55,028 cycles per matrix in jac_accuracy. make jac_full:
-       pass, 55,058 cycles per matrix, eigenvalue error 2.68e-6 of the
+     - pass, 55,026 cycles per matrix in jac_accuracy. make jac_full:
+       pass, 55,057 cycles per matrix, eigenvalue error 2.68e-6 of the
        largest and noise-subspace angle 6.89e-5 rad
    * - R12
      - top_input_timeout_last leaves out the last eight sample times of a

@@ -113,7 +113,7 @@ of this release, except where the row says otherwise.
 | Angle FFT interval per detection, 128 x 16 grid | 2,224 cycles | 2,300 | `afft_interval` (`make test`) |
 | Solver eigenvalue error, 1,000 matrices, 40 dB spread, 6 sweeps | 2.68e-6 of the largest (2^-18.5) | 2^-16 | `make jac_full` |
 | Solver noise-subspace angle, same set | 6.89e-5 rad | 1e-3 rad | `make jac_full` |
-| Solver interval per matrix, load and unload overlapped | 55,058 cycles | 60,000 | `make jac_full` |
+| Solver interval per matrix, load and unload overlapped | 55,057 cycles | 60,000 | `make jac_full` |
 | Two targets half a beamwidth apart, 20 dB SNR, 500 trials | 500 resolved, azimuth RMSE 5.559e-4 cycle per element, 1.000 x double precision | 90 %, within 10 % | `make refine_full` |
 | Same pair between two Doppler bins, DOP_AVG_EN clear, 500 trials | 500 resolved, RMSE 8.572e-4 cycle per element, 1.000 x double precision | 90 %, within 10 % | `make refine_avg` |
 | Same pair and trials, DOP_AVG_EN set | 500 resolved, RMSE 5.148e-4 cycle per element, 1.000 x double precision | 90 %, within 10 % | `make refine_avg` |
