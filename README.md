@@ -162,8 +162,10 @@ ABSTRACT=1`): 22,263 cells, every net routed, no DRC violation, +239.6 ps
 setup and +23.9 ps hold at the slow corner, +631.4 ps and +25.1 ps at the
 fast corner, a loss of 430.8 ps of setup slack from synthesis, the largest
 measured. Its abstract views import into the `kr_jac` top (`make pnr
-UNIT=kr_jac FILELIST=rtl/jac/kr_jac_unit.f MACROS=kr_jac_pe`), which misses
-setup after placement on the result unload path and has not been routed.
+UNIT=kr_jac FILELIST=rtl/jac/kr_jac_unit.f MACROS=kr_jac_pe`), which missed
+setup after placement on the result unload path and was not routed. The PE
+boundary has since been registered in the RTL, and neither the new PE nor
+the top has been laid out again.
 `kr_snap` was tried twice and has no routed result: its best run had no
 global-routing overflow and +6.7 ps of setup slack after global routing, and
 its detailed routing did not complete on the build machine. No other unit has
@@ -172,10 +174,12 @@ been laid out (known issues).
 `make gls UNIT=<unit>` runs one of the unit's own tests on its gate-level
 netlist and checks that every control output is known after reset from an
 unknown state. `kr_cube` passes both on its synthesis, post-clock-tree and
-routed netlists, `kr_snap`, `kr_music`, `kr_ingress`, `kr_cov`, `kr_ctl`,
-`kr_afft`, `kr_rfft` and `kr_cfar` (at ND_MAX 64) on their synthesis
-netlists, and one `kr_jac` PE beside the RTL of two other PEs. `kr_dfft`
-passes the reset check only, on the netlist of its earlier RTL.
+routed netlists, `kr_music`, `kr_ingress`, `kr_cov`, `kr_ctl`, `kr_afft`,
+`kr_rfft` and `kr_cfar` (at ND_MAX 64) on their synthesis netlists,
+`kr_snap` on the netlist of its RTL before the registered detection input,
+and one `kr_jac` PE beside the RTL of two other PEs. The whole `kr_jac`
+netlist passes the reset check, and `kr_dfft` passes it only on the netlist
+of its earlier RTL.
 
 ## Verification
 
@@ -202,9 +206,9 @@ or run that covers it (Karratha-RSP Plan Review, section 2).
 Every failing test, missed target and feature not yet built is listed in
 `dv/known_issues.txt`, one line and a reason each. None of them is a data
 corruption or a hang. In short: only `kr_cube` and the `kr_jac` PE have
-been laid out, the `kr_jac` top misses setup on its result unload path, and
-`kr_snap` missed its layout twice; `kr_dfft` has
-less setup slack after synthesis than the 430.8 ps that the `kr_jac` PE lost
-in layout; the whole `kr_rsp`
-has not been synthesized or run at gate level; the full-size frame has not been run to its end; and some proofs
-run at full size only outside CI.
+been laid out, the `kr_jac` top has not been laid out since its PE boundary
+was registered, and `kr_snap` missed its layout twice; `kr_dfft` has less
+setup slack after synthesis than the 430.8 ps that the `kr_jac` PE lost in
+layout; the whole `kr_rsp` has not been synthesized or run at gate level;
+the full-size frame has not been run to its end; and some proofs run at full
+size only outside CI.
