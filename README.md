@@ -117,7 +117,7 @@ of this release, except where the row says otherwise.
 | Two targets half a beamwidth apart, 20 dB SNR, 500 trials | 500 resolved, azimuth RMSE 5.559e-4 cycle per element, 1.000 x double precision | 90 %, within 10 % | `make refine_full` |
 | Same pair between two Doppler bins, DOP_AVG_EN clear, 500 trials | 500 resolved, RMSE 8.572e-4 cycle per element, 1.000 x double precision | 90 %, within 10 % | `make refine_avg` |
 | Same pair and trials, DOP_AVG_EN set | 500 resolved, RMSE 5.148e-4 cycle per element, 1.000 x double precision | 90 %, within 10 % | `make refine_avg` |
-| Refinement interval per detection | 55,003 cycles at most, median 54,998 | 60,000 | `make refine_full` |
+| Refinement interval per detection | 55,004 cycles at most, median 54,998 | 60,000 | `make refine_full` |
 | Ingress at 16 channels x 20 Msps with 5 us write stalls | TREADY never fell, cube exact | lossless | `top_ingress_rate` (`make test`) |
 
 ## Implementation
