@@ -144,33 +144,64 @@ module kr_dfft_reader
   // Read stream position
   // ==========================================================================
 
-  logic                   cons_phase_r;
-  logic [JOB_WORDS_W-1:0] cons_beat_r;
-  logic [   NUM_TX_W-1:0] cons_tx_r;
-  logic [    BLOCK_W-1:0] cons_block_r;
-  logic [JOB_WORDS_W-1:0] cons_last_beat;
-  logic                   cons_last_job;
-  logic [     DBIN_W-1:0] cons_chirp;
-  logic                   cons_half;
-  logic [ LOG2_R_MAX-1:0] cons_rbin;
-  logic                   cons_lane;
-  logic                   take;
-  logic                   first_tile;
-  logic                   lanes_free;
+  logic                  cons_phase_r;
+  logic                  cons_half_r;
+  logic [LOG2_R_MAX-1:0] cons_rbin_r;
+  logic [    DBIN_W-1:0] cons_chirp_r;
+  logic [  NUM_TX_W-1:0] cons_tx_r;
+  logic [   BLOCK_W-1:0] cons_block_r;
+  logic                  cons_half_nxt;
+  logic [LOG2_R_MAX-1:0] cons_rbin_nxt;
+  logic [    DBIN_W-1:0] cons_chirp_nxt;
+  logic                  cons_row_end;
+  logic                  cons_phase_end;
+  logic                  cons_last_job;
+  logic [    DBIN_W-1:0] cons_chirp;
+  logic                  cons_half;
+  logic [LOG2_R_MAX-1:0] cons_rbin;
+  logic                  cons_lane;
+  logic                  take;
+  logic                  first_tile;
+  logic                  lanes_free;
 
-  assign cons_last_beat = cons_phase_r ?
-      12'((1 << (i_log2_nd + 4'(i_log2_r) + 4'd1)) - 1) :
-      12'((1 << (i_log2_nd + 4'd1)) - 1);
+  // Frame constants, registered next to their users. They are current long
+  // before the first read data of a frame returns.
+  logic                  full_tile_r;
+  logic [LOG2_R_MAX-1:0] rbin_last_r;
+  logic [    DBIN_W-1:0] chirp_last_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      full_tile_r  <= 1'b0;
+      rbin_last_r  <= '0;
+      chirp_last_r <= '0;
+    end else begin
+      full_tile_r  <= (i_log2_r == LOG2_R_W'(LOG2_R_MAX));
+      rbin_last_r  <= LOG2_R_MAX'((1 << i_log2_r) - 1);
+      chirp_last_r <= DBIN_W'((1 << i_log2_nd) - 1);
+    end
+  end
+
   assign cons_last_job = (BLOCK_COUNT_W'(cons_block_r) == i_num_blocks - 1'b1) &&
                          (cons_tx_r == i_num_tx - 1'b1);
 
-  // Tile beats run chirp, range bin, RX half
-  assign cons_chirp = cons_phase_r ? 9'(cons_beat_r >> (4'(i_log2_r) + 4'd1)) :
-                                     9'(cons_beat_r >> 1);
-  assign cons_half = cons_beat_r[0];
-  assign cons_rbin = 3'((cons_beat_r >> 1) & ((12'd1 << i_log2_r) - 1'b1));
+  // Tile beats run chirp, range bin, RX half, and exponent beats chirp, half
+  assign cons_row_end = cons_half_r && (!cons_phase_r || cons_rbin_r == rbin_last_r);
+  assign cons_phase_end = cons_row_end && (cons_chirp_r == chirp_last_r);
+
+  always_comb begin
+    cons_half_nxt  = !cons_half_r;
+    cons_rbin_nxt  = cons_rbin_r;
+    cons_chirp_nxt = cons_chirp_r;
+    if (cons_half_r) cons_rbin_nxt = cons_row_end ? '0 : cons_rbin_r + 1'b1;
+    if (cons_row_end) cons_chirp_nxt = cons_phase_end ? '0 : cons_chirp_r + 1'b1;
+  end
+
+  assign cons_chirp = cons_chirp_r;
+  assign cons_half = cons_half_r;
+  assign cons_rbin = cons_rbin_r;
   assign cons_lane = (cons_rbin >> (i_log2_r - 1'b1)) != '0;
-  assign first_tile = cons_phase_r && (cons_beat_r == '0);
+  assign first_tile = cons_phase_r && (cons_chirp_r == '0) && (cons_rbin_r == '0) && !cons_half_r;
 
   // Two beats can be on their way into a lane FIFO
   assign lanes_free = (32'(i_lane_count[0]) <= LANE_DEPTH - 3) &&
@@ -181,14 +212,16 @@ module kr_dfft_reader
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cons_phase_r <= 1'b0;
-      cons_beat_r  <= '0;
+      cons_half_r  <= 1'b0;
+      cons_rbin_r  <= '0;
+      cons_chirp_r <= '0;
       cons_tx_r    <= '0;
       cons_block_r <= '0;
     end else if (take) begin
-      if (cons_beat_r != cons_last_beat) begin
-        cons_beat_r <= cons_beat_r + 1'b1;
-      end else begin
-        cons_beat_r  <= '0;
+      cons_half_r  <= cons_half_nxt;
+      cons_rbin_r  <= cons_rbin_nxt;
+      cons_chirp_r <= cons_chirp_nxt;
+      if (cons_phase_end) begin
         cons_phase_r <= !cons_phase_r;
         if (cons_phase_r) begin
           if (cons_tx_r == i_num_tx - 1'b1) begin
@@ -206,23 +239,10 @@ module kr_dfft_reader
   // Exponent column and block maximum
   // ==========================================================================
 
-  // R is a frame constant. A copy next to its users keeps the size register's
-  // fanout off the column RAM addresses, and it is current long before the
-  // first read data of a frame returns.
-  logic full_tile_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      full_tile_r <= 1'b0;
-    end else begin
-      full_tile_r <= (i_log2_r == LOG2_R_W'(LOG2_R_MAX));
-    end
-  end
-
   logic                  col_wr_en;
-  logic [COL_ADDR_W-1:0] col_wr_addr;
+  logic [COL_ADDR_W-1:0] col_wr_addr_r;
   logic                  col_rd_en;
-  logic [COL_ADDR_W-1:0] col_rd_addr;
+  logic [COL_ADDR_W-1:0] col_rd_addr_r;
   logic [     COL_W-1:0] col_rd_data;
   logic [     COL_W-1:0] col_wr_data;
   logic                  exp_use;
@@ -239,10 +259,21 @@ module kr_dfft_reader
   end
 
   assign col_wr_en = take && !cons_phase_r && exp_use;
-  assign col_wr_addr = full_tile_r ? COL_ADDR_W'({cons_chirp, cons_half}) : COL_ADDR_W'(cons_chirp);
   assign col_rd_en = take && cons_phase_r;
-  assign col_rd_addr = full_tile_r ? COL_ADDR_W'({cons_chirp, cons_rbin[LOG2_R_MAX-1]}) :
-                                            COL_ADDR_W'(cons_chirp);
+
+  // Column addresses of the next beat are formed a cycle ahead, so only a
+  // flop drives the address pins of the register files
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      col_wr_addr_r <= '0;
+      col_rd_addr_r <= '0;
+    end else if (take) begin
+      col_wr_addr_r <= full_tile_r ? COL_ADDR_W'({cons_chirp_nxt, cons_half_nxt}) :
+                                     COL_ADDR_W'(cons_chirp_nxt);
+      col_rd_addr_r <= full_tile_r ? COL_ADDR_W'({cons_chirp_nxt, cons_rbin_nxt[LOG2_R_MAX-1]}) :
+                                     COL_ADDR_W'(cons_chirp_nxt);
+    end
+  end
 
   kr_ram_1r1w #(
       .DEPTH(COL_DEPTH),
@@ -250,10 +281,10 @@ module kr_dfft_reader
   ) u_col_ram (
       .i_clk    (i_clk),
       .i_wr_en  (col_wr_en),
-      .i_wr_addr(col_wr_addr),
+      .i_wr_addr(col_wr_addr_r),
       .i_wr_data(col_wr_data),
       .i_rd_en  (col_rd_en),
-      .i_rd_addr(col_rd_addr),
+      .i_rd_addr(col_rd_addr_r),
       .o_rd_data(col_rd_data)
   );
 
@@ -343,8 +374,8 @@ module kr_dfft_reader
       half_r <= cons_half;
       pair_r <= 2'(cons_rbin >> 1);
       lane_r <= cons_lane;
-      last_r <= cons_last_job && (cons_beat_r == cons_last_beat ||
-                                  cons_beat_r == cons_last_beat - (12'd1 << i_log2_r));
+      last_r <= cons_last_job && cons_half_r && (cons_chirp_r == chirp_last_r) &&
+                (cons_rbin_r == rbin_last_r || cons_rbin_r == (rbin_last_r >> 1));
     end
   end
 
@@ -380,9 +411,20 @@ module kr_dfft_reader
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_outstanding <= OUTSTANDING_W'(RD_OUTSTANDING));
   a_exp_space :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_exp_valid |-> &i_exp_space);
-  a_full_tile_current :
+  a_frame_constants :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   take |-> full_tile_r == (i_log2_r == LOG2_R_W'(LOG2_R_MAX)));
+                   take |-> full_tile_r == (i_log2_r == LOG2_R_W'(LOG2_R_MAX)) &&
+                   rbin_last_r == LOG2_R_MAX'((1 << i_log2_r) - 1) &&
+                   chirp_last_r == DBIN_W'((1 << i_log2_nd) - 1));
+  a_col_wr_addr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   col_wr_en |-> col_wr_addr_r == (full_tile_r ? COL_ADDR_W'({cons_chirp, cons_half}) :
+                                                                 COL_ADDR_W'(cons_chirp)));
+  a_col_rd_addr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   col_rd_en |-> col_rd_addr_r == (full_tile_r ?
+                                                   COL_ADDR_W'({cons_chirp, cons_rbin[LOG2_R_MAX-1]}) :
+                                                   COL_ADDR_W'(cons_chirp)));
   a_one_lane :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(&o_beat_valid));
 `endif
