@@ -103,7 +103,59 @@ module kr_dfft_lane_in
   // Exponent alignment
   // ==========================================================================
 
-  // Stage 1 adds the rounding bias of a right shift, stage 2 shifts
+  // The select stage picks the sample and forms the rounding bias of a right
+  // shift, stage 1 adds the bias and stage 2 shifts
+  logic                       s_valid_r;
+  logic                       s_last_r;
+  logic                       s_left_r;
+  logic        [   EXP_W-1:0] s_amount_r;
+  logic signed [SAMPLE_W-1:0] s_re_r;
+  logic signed [SAMPLE_W-1:0] s_im_r;
+  logic signed [   SUM_W-1:0] s_re_bias_r;
+  logic signed [   SUM_W-1:0] s_im_bias_r;
+  logic        [   WIN_W-1:0] s_win_r;
+
+  // Convergent rounding bias, half an output step less one when the kept
+  // bit is even
+  function automatic logic signed [SUM_W-1:0] round_bias(input logic signed [SAMPLE_W-1:0] value,
+                                                         input logic [EXP_W-1:0] amount);
+    logic signed [SUM_W-1:0] wide;
+    logic        [SUM_W-1:0] half;
+    logic        [SUM_W-1:0] below_half;
+    wide       = SUM_W'(value);
+    half       = SUM_W'(1) << (amount - 1'b1);
+    below_half = ~({SUM_W{1'b1}} << (amount - 1'b1));
+    return $signed(wide[amount] ? half : below_half);
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s_valid_r <= 1'b0;
+    end else if (advance) begin
+      s_valid_r <= beat_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      s_last_r <= in_last;
+      s_win_r  <= beat_win_r;
+      s_re_r   <= in_re;
+      s_im_r   <= in_im;
+      if (in_shift <= EXP_W'(LEFT_MAX)) begin
+        s_left_r    <= 1'b1;
+        s_amount_r  <= EXP_W'(LEFT_MAX) - in_shift;
+        s_re_bias_r <= '0;
+        s_im_bias_r <= '0;
+      end else begin
+        s_left_r    <= 1'b0;
+        s_amount_r  <= in_shift - EXP_W'(LEFT_MAX);
+        s_re_bias_r <= round_bias(in_re, in_shift - EXP_W'(LEFT_MAX));
+        s_im_bias_r <= round_bias(in_im, in_shift - EXP_W'(LEFT_MAX));
+      end
+    end
+  end
+
   logic                    a1_valid_r;
   logic                    a1_last_r;
   logic                    a1_left_r;
@@ -112,38 +164,22 @@ module kr_dfft_lane_in
   logic signed [SUM_W-1:0] a1_im_r;
   logic        [WIN_W-1:0] a1_win_r;
 
-  function automatic logic signed [SUM_W-1:0] add_bias(input logic signed [SAMPLE_W-1:0] value,
-                                                       input logic [EXP_W-1:0] amount);
-    logic signed [SUM_W-1:0] wide;
-    logic signed [SUM_W-1:0] bias;
-    wide = SUM_W'(value);
-    bias = (SUM_W'(1) <<< (amount - 1'b1)) - 1'b1 + SUM_W'(wide[amount]);
-    return wide + bias;
-  endfunction
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       a1_valid_r <= 1'b0;
     end else if (advance) begin
-      a1_valid_r <= beat_valid_r;
+      a1_valid_r <= s_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (advance) begin
-      a1_last_r <= in_last;
-      a1_win_r  <= beat_win_r;
-      if (in_shift <= EXP_W'(LEFT_MAX)) begin
-        a1_left_r   <= 1'b1;
-        a1_amount_r <= EXP_W'(LEFT_MAX) - in_shift;
-        a1_re_r     <= SUM_W'(in_re);
-        a1_im_r     <= SUM_W'(in_im);
-      end else begin
-        a1_left_r   <= 1'b0;
-        a1_amount_r <= in_shift - EXP_W'(LEFT_MAX);
-        a1_re_r     <= add_bias(in_re, in_shift - EXP_W'(LEFT_MAX));
-        a1_im_r     <= add_bias(in_im, in_shift - EXP_W'(LEFT_MAX));
-      end
+      a1_last_r   <= s_last_r;
+      a1_win_r    <= s_win_r;
+      a1_left_r   <= s_left_r;
+      a1_amount_r <= s_amount_r;
+      a1_re_r     <= SUM_W'(s_re_r) + s_re_bias_r;
+      a1_im_r     <= SUM_W'(s_im_r) + s_im_bias_r;
     end
   end
 
