@@ -431,11 +431,15 @@ module kr_dfft_lane_out
   function automatic logic signed [PACK_SUM_W-1:0] pack_bias(input logic signed [FFT_W-1:0] value,
                                                              input logic [DOP_EXP_W-1:0] amount);
     logic signed [PACK_SUM_W-1:0] wide;
-    logic signed [PACK_SUM_W-1:0] bias;
+    logic        [PACK_SUM_W-1:0] half;
+    logic        [PACK_SUM_W-1:0] below_half;
     wide = PACK_SUM_W'(value);
     if (amount == '0) return wide;
-    bias = (PACK_SUM_W'(1) <<< (amount - 1'b1)) - 1'b1 + PACK_SUM_W'(wide[5'(amount)]);
-    return wide + bias;
+    // The bias is one of two decoded masks, so only the final add has a
+    // carry chain
+    half       = PACK_SUM_W'(1) << (amount - 1'b1);
+    below_half = ~({PACK_SUM_W{1'b1}} << (amount - 1'b1));
+    return wide + $signed(wide[5'(amount)] ? half : below_half);
   endfunction
 
   always_ff @(posedge i_clk) begin
