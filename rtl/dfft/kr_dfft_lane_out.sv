@@ -416,30 +416,25 @@ module kr_dfft_lane_out
     end
   end
 
-  // Rounding bias and Doppler exponent X = min(31, E + e_d)
-  localparam int PACK_SUM_W = FFT_W + 1;
+  // Shift with rounding flag and Doppler exponent X = min(31, E + e_d)
+  logic                                          p1_valid_r;
+  logic [BEAT_SAMPLES-1:0][      1:0][FFT_W-1:0] p1_floor_r;
+  logic [BEAT_SAMPLES-1:0][      1:0]            p1_up_r;
+  logic [BEAT_SAMPLES-1:0][EXP_W-1:0]            p1_x_r;
+  logic                                          p1_first_r;
+  logic [   XS_ADDR_W-1:0]                       p1_xs_addr_r;
+  logic                                          p1_last_r;
+  logic                                          p1_last_tx_r;
 
-  logic                                                   p1_valid_r;
-  logic [BEAT_SAMPLES-1:0][          1:0][PACK_SUM_W-1:0] p1_sum_r;
-  logic [BEAT_SAMPLES-1:0][DOP_EXP_W-1:0]                 p1_exp_r;
-  logic [BEAT_SAMPLES-1:0][    EXP_W-1:0]                 p1_x_r;
-  logic                                                   p1_first_r;
-  logic [   XS_ADDR_W-1:0]                                p1_xs_addr_r;
-  logic                                                   p1_last_r;
-  logic                                                   p1_last_tx_r;
-
-  function automatic logic signed [PACK_SUM_W-1:0] pack_bias(input logic signed [FFT_W-1:0] value,
-                                                             input logic [DOP_EXP_W-1:0] amount);
-    logic signed [PACK_SUM_W-1:0] wide;
-    logic        [PACK_SUM_W-1:0] half;
-    logic        [PACK_SUM_W-1:0] below_half;
-    wide = PACK_SUM_W'(value);
-    if (amount == '0) return wide;
-    // The bias is one of two decoded masks, so only the final add has a
-    // carry chain
-    half       = PACK_SUM_W'(1) << (amount - 1'b1);
-    below_half = ~({PACK_SUM_W{1'b1}} << (amount - 1'b1));
-    return wide + $signed(wide[5'(amount)] ? half : below_half);
+  // The value is shifted before it is rounded, so no carry chain follows
+  // the table read. It rounds up where the dropped fraction is over one half,
+  // or exactly one half below an odd result.
+  function automatic logic round_up(input logic signed [FFT_W-1:0] value,
+                                    input logic [DOP_EXP_W-1:0] amount);
+    logic [FFT_W-1:0] below_half;
+    if (amount == '0) return 1'b0;
+    below_half = value & ~({FFT_W{1'b1}} << (amount - 1'b1));
+    return value[5'(amount-1'b1)] && (below_half != '0 || value[5'(amount)]);
   endfunction
 
   always_ff @(posedge i_clk) begin
@@ -466,10 +461,11 @@ module kr_dfft_lane_out
         doppler_exp = et_rd_data[r1_mode_r][DOP_EXP_W*k+:DOP_EXP_W];
         range_exp   = ring_r[r1_slot_r][EXP_W*{r1_word_r[2], r1_word_r[0], 3'(k)}+:EXP_W];
         total       = 6'(range_exp) + 6'(doppler_exp);
-        p1_exp_r[k]    <= doppler_exp;
-        p1_x_r[k]      <= (total > 6'd31) ? 5'd31 : 5'(total);
-        p1_sum_r[k][0] <= pack_bias(buf_rd_data[2*FFT_W*k+:FFT_W], doppler_exp);
-        p1_sum_r[k][1] <= pack_bias(buf_rd_data[2*FFT_W*k+FFT_W+:FFT_W], doppler_exp);
+        p1_x_r[k]        <= (total > 6'd31) ? 5'd31 : 5'(total);
+        p1_floor_r[k][0] <= $signed(buf_rd_data[2*FFT_W*k+:FFT_W]) >>> doppler_exp;
+        p1_floor_r[k][1] <= $signed(buf_rd_data[2*FFT_W*k+FFT_W+:FFT_W]) >>> doppler_exp;
+        p1_up_r[k][0]    <= round_up(buf_rd_data[2*FFT_W*k+:FFT_W], doppler_exp);
+        p1_up_r[k][1]    <= round_up(buf_rd_data[2*FFT_W*k+FFT_W+:FFT_W], doppler_exp);
       end
       p1_first_r <= (r1_bin_r[DGROUP_LOG2-1:0] == '0);
       p1_xs_addr_r <= {r1_bank_r, r1_xs_local};
@@ -478,14 +474,13 @@ module kr_dfft_lane_out
     end
   end
 
-  // Shift and saturate to 16 bits
-  function automatic logic [PACK_W-1:0] pack_value(input logic signed [PACK_SUM_W-1:0] sum,
-                                                   input logic [DOP_EXP_W-1:0] amount);
-    logic signed [PACK_SUM_W-1:0] shifted;
-    shifted = sum >>> amount;
-    if (shifted > PACK_SUM_W'(32767)) return 16'h7fff;
-    if (shifted < -PACK_SUM_W'(32768)) return 16'h8000;
-    return shifted[PACK_W-1:0];
+  // Round and saturate to 16 bits. Only a result in range is incremented,
+  // so the add is 16 bits wide.
+  function automatic logic [PACK_W-1:0] pack_value(input logic signed [FFT_W-1:0] floor_value,
+                                                   input logic up);
+    if (floor_value > FFT_W'(32767) || (floor_value == FFT_W'(32767) && up)) return 16'h7fff;
+    if (floor_value < -FFT_W'(32768)) return 16'h8000;
+    return floor_value[PACK_W-1:0] + PACK_W'(up);
   endfunction
 
   logic                  p2_valid_r;
@@ -502,8 +497,8 @@ module kr_dfft_lane_out
   always_ff @(posedge i_clk) begin
     if (p1_valid_r) begin
       for (int k = 0; k < 8; k++) begin
-        p2_beat_r[32*k+:PACK_W]        <= pack_value(p1_sum_r[k][0], p1_exp_r[k]);
-        p2_beat_r[32*k+PACK_W+:PACK_W] <= pack_value(p1_sum_r[k][1], p1_exp_r[k]);
+        p2_beat_r[32*k+:PACK_W]        <= pack_value(p1_floor_r[k][0], p1_up_r[k][0]);
+        p2_beat_r[32*k+PACK_W+:PACK_W] <= pack_value(p1_floor_r[k][1], p1_up_r[k][1]);
       end
     end
   end
