@@ -81,6 +81,20 @@ word and block counters, and the core fans its stall out to every delay RAM,
 so the slice keeps the two apart. It adds one cycle to the lane and keeps one
 sample per cycle.
 
+The reader counts its place in the read stream as a chirp, a range bin and an
+RX half, against limits (R - 1 and Nd - 1) that it registers once per frame.
+It forms the exponent column addresses of the next beat a cycle ahead, so a
+flop drives the address pins of the column's register files (12 of them at
+ND_MAX 512).
+
+The lane input picks the sample of a beat in a registered select stage, which
+also decodes the rounding bias of a right shift, so the next stage holds only
+the 27-bit add. This stage adds one cycle to the lane. The lane output shifts
+each value by its Doppler exponent before rounding and registers a round-up
+flag beside it. The stage after the block exponent table read therefore has
+no carry chain, and the next stage increments only results that lie within
+16 bits.
+
 The power words of a lane are added in a loop of two cycles per cell,
 because at R = 4 a lane interleaves only two range bins and a cell's next
 word follows two cycles later. The first stage picks the accumulator or the
@@ -393,22 +407,36 @@ dfft_throughput  Rates of section 8, at least 1.95 samples/cycle steady       Pa
 
 Lint is clean with Verilator ``-Wall`` and slang, and Yosys elaborates the
 unit with no latch, undriven net or loop. A full-size frame (Nr 2048, Nd 512,
-T 12) is not simulated in the unit tests. The unit meets the 533 MHz clock
-after synthesis with +239.9 ps at the slow corner at ND_MAX 64 (376,077
-cells, ``make synth UNIT=kr_dfft FILELIST=rtl/dfft/kr_dfft_unit.f
-PARAMS="ND_MAX 64"``, after the register files and SDF changes of section
-10.1) and +115.0 ps at ND_MAX 512 (322,973 cells, the same command with
-``PARAMS="ND_MAX 512"``). A unit that is not laid out whole must show the
-largest setup slack lost in a layout after synthesis (Karratha-RSP
-Synthesis, section 7), and the unit does not. Its worst remaining paths
-are single stages that each hold a product or an add of 25 to 27 bits, which
-ABC maps as a ripple of majority gates: the twiddle partial products, the
-exponent alignment and window products of the lane input, the butterfly
-adds and delay RAM write data of the SDF stages, the power accumulation
-loop and the packing bias of the lane output. At ND_MAX 512 the worst path
-runs from the frame's R register through the chirp shift of the reader into
-the address pins of the exponent column's register files, which one gate
-drives unbuffered.
+T 12) is not simulated in the unit tests.
+
+The synthesis runs of the current RTL are listed below, made by ``make synth
+UNIT=kr_dfft FILELIST=rtl/dfft/kr_dfft_unit.f`` with the PARAMS shown, and
+``BUILD=build/full`` at ND_MAX 512. Slack is in picoseconds, and hold is the
+worst of both corners.
+
+======= ======= ====== ======== ======== ==== ==========================================================
+ND_MAX  Cells   Macros WC setup BC setup Hold Worst setup path at the slow corner
+======= ======= ====== ======== ======== ==== ==========================================================
+64      376,105 167    +427.6   +1,063.7 -3.2 SDF butterfly, ``partner_r`` through the rotation select
+                                              into the 25-bit add of ``bf_im_r``
+512     318,624 224    +184.6   +1,070.5 -2.3 Lane input, ``a2_win_r`` into the 22 x 9 window partial
+                                              product ``w1_re_high_r``
+======= ======= ====== ======== ======== ==== ==========================================================
+
+A unit that is not laid out whole must show the largest setup slack lost in a
+layout after synthesis (Karratha-RSP Synthesis, section 7), and the unit does
+not at either size. At ND_MAX 64 every path below that margin lies in the
+butterfly of the SDF core, and the worst path in the unit's own modules has
++437.9 ps (the window partial products of the lane input). At ND_MAX 512 the
+run before the last change of the lane output had +348.4 ps, its worst paths
+all in the packing bias add after the block exponent table read, which the
+change removed. In that run the window partial products had +434.1 ps and the
+power write data +484.8 ps, and the run of the current RTL maps the same
+unchanged logic at +184.6 and +218.0 ps, so ABC gives these single-stage
+products and adds of 25 to 32 bits a spread of more than 200 ps from one run
+to the next. The worst path of the earlier runs at ND_MAX 512, from the
+frame's R register through the reader's chirp shift into the exponent column
+addresses, is gone.
 
 10 Area
 =======
@@ -485,9 +513,9 @@ Small arrays in flops   516,508 147    212,096    +233.5   +1,006.3 -3.6
 As built                376,077 167    196,158    +239.9   +1,024.2 -3.2
 ======================= ======= ====== ========== ======== ======== ====
 
-The worst setup path of the run as built lies in the lane input, from the
-alignment select ``sel_r`` to ``a1_im_r``. The run at ND_MAX 512 has not been
-repeated after the change.
+The worst setup path of the run as built lay in the lane input, from the
+alignment select ``sel_r`` to ``a1_im_r``, which now has a select stage of its
+own (section 1). Section 9 gives the runs of the current RTL at both sizes.
 
 10.2 Estimate
 -------------
