@@ -233,7 +233,7 @@ Unit       Cells   Macros Area (um2) Macro area (um2) WC setup WC TNS BC setup H
 kr_ingress 66,192  46     23,574     14,607           574.6    0      1255.3   0.9
 kr_rfft    253,596 60     73,832     \-               613.5    0      1089.9   -2.3
 kr_cube    24,040  21     9,344      5,899            920.5    0      1219.1   -1.9
-kr_dfft    376,077 167    196,158    \-               239.9    0      1024.2   -3.2
+kr_dfft    376,105 167    196,048    146,086          427.6    0      1063.7   -3.2
 kr_cfar    57,236  72     34,026     26,264           433.1    0      1193.8   1.4
 kr_snap    49,652  60     22,836     16,139           678.3    0      1153.0   -4.6
 kr_afft    104,183 101    40,795     27,609           477.2    0      1126.8   -1.9
@@ -259,8 +259,7 @@ kr_music   ``make synth UNIT=kr_music FILELIST=rtl/music/kr_music_unit.f``
 kr_ctl     ``make synth UNIT=kr_ctl FILELIST=rtl/ctl/kr_ctl.f``
 ========== =========================================================================================
 
-The ``kr_dfft`` row was measured on the RTL one step before the final
-twiddle lookup of the SDF core. ``kr_cfar`` at ND_MAX 64 is given in kr_cfar Detection Unit, section 8. A
+``kr_cfar`` at ND_MAX 64 is given in kr_cfar Detection Unit, section 8. A
 ``kr_dfft`` run takes about 25 to 50 minutes of wall time on the shared
 machine, with a largest process of 2.3 GB. The few-picosecond hold
 violations at the fast corner are flops or inputs wired straight to a macro
@@ -279,7 +278,7 @@ Unit       Cells   Macros Area (um2) Macro area (um2) WC setup WC TNS BC setup H
 ========== ======= ====== ========== ================ ======== ====== ======== ==== ===========
 kr_rfft    312,328 86     194,797    \-               558.0    0      1055.5   -2.3 NR_MAX 2048
 kr_ingress 67,216  70     30,405     21,348           489.6    0      1219.1   0.9  NR_MAX 2048
-kr_dfft    322,973 224    249,587    \-               115.0    0      1051.2   -2.3 ND_MAX 512
+kr_dfft    318,624 224    252,676    210,735          184.6    0      1070.5   -2.3 ND_MAX 512
 ========== ======= ====== ========== ================ ======== ====== ======== ==== ===========
 
 The ``kr_rfft`` and ``kr_dfft`` runs at full size peaked at 1.4 and 1.8 GB in
@@ -315,9 +314,10 @@ Unit       Worst setup path
 kr_ingress Blanked sample ``u_blank.o_im`` into a window partial product register (``u_win.low_1_r``)
 kr_rfft    At NR_MAX 2048 (+613.5 ps at NR_MAX 512), ``read_count_r`` of the lockstep reader through the lane write check and the
            core stall into the address pins of a delay-line register file (+558.0 ps)
-kr_dfft    At ND_MAX 64 ``sel_r`` into ``a1_im_r`` of the lane input alignment (+239.9 ps, on the RTL one
-           step before the final twiddle lookup of the SDF core). At ND_MAX 512 the frame's R register through the reader's chirp shift into the address pins
-           of the exponent column's register files, driven unbuffered by one gate (+115.0 ps)
+kr_dfft    At ND_MAX 64 ``partner_r`` of the shared SDF butterfly through the rotation select into the 25-bit add
+           of ``bf_im_r`` (+427.6 ps). At ND_MAX 512 the lane input ``a2_win_r`` into a 22x9 window partial
+           product (+184.6 ps), then the power stage ``s1_big_r`` into its RAM write data (+218.0 ps). Both
+           had +434.1 and +484.8 ps in a run one RTL step earlier (+348.4 ps worst) and are unchanged since
 kr_cfar    Doppler guard size through the guard tap and rank compares (kr_cfar Detection Unit, section 8)
 kr_snap    ``stream_r`` of the grid into the read address pins of a neighbour register file
 kr_afft    ``grid_r`` (fanout 19) through a ripple-carry add into the write data of the span-8 azimuth delay line

@@ -137,8 +137,8 @@ to 8). The whole `kr_rsp` has not been synthesized.
 | kr_rfft | 253,596 | +613.5 (`make gls_synth UNIT=kr_rfft`) |
 | kr_rfft, NR_MAX 2048 | 312,328 | +558.0 |
 | kr_cube | 24,040 | +920.5 |
-| kr_dfft | 376,077 | +239.9 |
-| kr_dfft, ND_MAX 512 | 322,973 | +115.0 |
+| kr_dfft | 376,105 | +427.6 |
+| kr_dfft, ND_MAX 512 | 318,624 | +184.6 |
 | kr_cfar | 57,236 | +433.1 |
 | kr_snap | 49,652 | +678.3 |
 | kr_afft | 104,183 | +477.2 |
@@ -146,9 +146,6 @@ to 8). The whole `kr_rsp` has not been synthesized.
 | kr_jac | 337,114 | +638.0 |
 | kr_music | 52,919 | +484.1 |
 | kr_ctl | 55,364 | +459.6 |
-
-The `kr_dfft` row at ND_MAX 64 was measured on the RTL one step before the
-last change to the SDF core that it shares with `kr_rfft`.
 
 `make pnr` runs the same flow through routing, unit by unit, and ends with a
 pass/fail check of routing, DRC and setup and hold at both corners. `kr_cube`
