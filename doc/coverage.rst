@@ -119,8 +119,8 @@ File                       Lines
 -------
 
 The coverage check of this release's ``.ci/run`` (Karratha-RSP Verification
-Model, section 7.4) merged 264 simulation runs and passed with 99.4 % of lines
-(6,598 of 6,640) and 97.7 % of branches (2,830 of 2,897), every unit above
+Model, section 7.4) merged 271 simulation runs and passed with 99.4 % of lines
+(6,702 of 6,741) and 97.7 % of branches (2,853 of 2,919), every unit above
 the 90 % target, and all 36 cover points of the test plan hit.
 
 The figures of sections 2.2 to 2.4 come from the coverage check of an

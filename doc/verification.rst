@@ -352,7 +352,8 @@ Default frame       ``make perf``          Pass with 1,024 detections and 64 thr
                                            4,451,416 cycles from the last beat to frame done (0.708 per cube
                                            sample), RECORDS 1,024, DROPPED 128, RECORD_OVERFLOW set
 top_full_ingress    ``make full``          Pass. No TREADY stall in the 3,519,808 input cycles of the paced
-                                           frame, both frames exact, 1,608 s of CPU, 40 min of wall time
+                                           frame, both frames exact, 1,608 s of CPU, 40 min of wall time,
+                                           on the RTL before the pipeline changes of section 6.4
 full_ingress_short  ``top_large.py``       Pass. First frame Nr 128, paced frame from cycle 1.70 to 5.18
                     on the full build      million with no stall
 top_full_frame      ``make full``          Not run to its end. Stopped at cycle 64,000,000 of about 205
@@ -471,13 +472,17 @@ c_ctl_ram_store_at_arm       tb_ctl        RAM_DATA store in the arm cycle of a 
 
 The suite must fit a CI machine with two cores and a limit of 120 minutes, and
 aims at 30 minutes on eight cores and 100 on two. The ``.ci/run`` of this
-release (clean clone, empty HOME, jobs from ``nproc``, beside a layout on
-three threads) is given below, with the waived mutant M04 reported.
+release (clean clone, empty HOME, jobs from ``nproc``, beside three
+single-thread simulations) is given below, with the waived mutant M04
+reported. Its summed CPU time is above the about 170 minutes that keep a
+two-core run inside the limit with room to spare, and the load beside it
+inflates that figure, so a two-core run is estimated at 90 to 100 minutes
+but has not been made.
 
 ===== ======================== ========= ===========
 Cores Tests                    Wall time CPU, summed
 ===== ======================== ========= ===========
-8     241 passed, 0 failed     24.5 min  148.8 min
+8     246 passed, 0 failed     28.7 min  172.7 min
 ===== ======================== ========= ===========
 
 Its coverage and mutant results are given in Karratha-RSP Code Coverage and
