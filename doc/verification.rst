@@ -349,7 +349,7 @@ top_random_22       ``make test``          Pass, with SLVERR on the status write
 Seeds 9 to 30       ``top_random.py``      22 of 22 pass, after seed 22 showed a fault in the test's check of
                                            a frame whose status write fails (Top-Level Tests, section 4)
 Default frame       ``make perf``          Pass with 1,024 detections and 64 three-source refinements.
-                                           4,451,416 cycles from the last beat to frame done (0.708 per cube
+                                           4,451,453 cycles from the last beat to frame done (0.708 per cube
                                            sample), RECORDS 1,024, DROPPED 128, RECORD_OVERFLOW set
 top_full_ingress    ``make full``          Pass. No TREADY stall in the 3,519,808 input cycles of the paced
                                            frame, both frames exact, 1,608 s of CPU, 40 min of wall time,
