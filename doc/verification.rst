@@ -356,7 +356,7 @@ top_full_ingress    ``make full``          Pass. No TREADY stall in the 3,519,80
                                            on the RTL before the pipeline changes of section 6.4
 full_ingress_short  ``top_large.py``       Pass. First frame Nr 128, paced frame from cycle 1.70 to 5.18
                     on the full build      million with no stall
-top_full_frame      ``make full``          Not run to its end. Stopped at cycle 64,000,000 of about 205
+top_full_frame      ``make full``          Not run to its end. Stopped at cycle 141,000,000 of about 205
                                            million with no assertion or watchdog failure (section 6.4)
 =================== ====================== ==================================================================
 
@@ -374,14 +374,17 @@ second of wall time on one thread, 8,095 at ``-O1``, 2,061 on two threads and
 blocks of the RTL and testbench took 92.2 % of the samples (at most 6.0 % in
 the stream source, 4.5 % in the memory model) and assertion sampling 3.3 %.
 
-The ``top_full_frame`` case is generated and modelled in blocks (993 s of wall
+The ``top_full_frame`` case is generated and modelled in blocks (926 s of wall
 time), and a run is checkpointed with CRIU, as given in Karratha-RSP Top-Level
-Tests, section 5. The last run, on the RTL before the pipeline changes to
-``kr_ingress``, ``kr_snap`` and ``kr_afft``, ran 9,300 to 12,500 cycles per
-second beside layout and synthesis jobs, was checkpointed at 20, 40 and 60
-million cycles and was stopped at cycle 64,000,000, about a third of the
-frame, with no assertion or watchdog failure. At that rate the frame needs
-4.5 to 6 hours, so it has not been compared with the model.
+Tests, section 5. The last run was made on the RTL before this release's
+pipeline changes to ``kr_dfft``, ``kr_snap``, ``kr_cmul``, ``kr_afft``,
+``kr_cov`` and the ``kr_jac`` PE boundary (Karratha-RSP Synthesis, section 7),
+which keep every result bit-exact in the unit and top-level tests. It ran
+11,000 cycles per second of wall time on average (7,500 to 16,500 over a
+million cycles) beside unit synthesis, test and CI jobs, was checkpointed
+every 20 million cycles and was stopped at
+cycle 141,000,000 of about 205 million after 3.5 hours, with no assertion or
+watchdog failure. The frame has therefore not been compared with the model.
 
 7 Test runs
 ===========
