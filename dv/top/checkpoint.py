@@ -16,15 +16,17 @@ meets a process ID in use:
 
 PID is that of the python3 process, as seen from outside the namespace.
 restore starts the tree again from FOLDER/<CYCLE> and prints its new PID,
-for a new watch. The restored run goes on writing its log files from where
-they stood at the dump, and it needs the case folder and the testbench
-binary of the dump, so the full-size build must not be remade while a
-checkpoint may still be used.
+for a new watch. criu restores a file only at the size it had at the dump,
+so restore first copies every log file the run writes to <name>.<CYCLE>
+and cuts it back to that size; the restored run then goes on writing from
+there. It needs the case folder and the testbench binary of the dump, so
+the full-size build must not be remade while a checkpoint may still be used.
 
 Verilator's --savable does not apply here, because the testbench runs with
 --timing, whose coroutines cannot be saved.
 """
 import argparse
+import json
 import os
 import re
 import shutil
@@ -64,6 +66,8 @@ def prune(folder, keep):
 
 def watch(args):
     os.makedirs(args.folder, exist_ok=True)
+    done = [int(name) for name in os.listdir(args.folder) if name.isdigit()]
+    latest = max(done, default=0)
     with open(args.log) as log:
         while True:
             line = log.readline()
@@ -73,19 +77,34 @@ def watch(args):
                     return 0
                 time.sleep(5)
                 continue
-            # A restored run writes its log again from the cycle of its
-            # checkpoint, so cycles that already have one are passed over
+            # The log of a restored run already holds the cycles before its
+            # checkpoint, so only later cycles are dumped
             match = PROGRESS.match(line)
             if match and int(match.group(1)) % args.interval == 0:
                 cycle = int(match.group(1))
-                if os.path.isdir(os.path.join(args.folder, str(cycle))):
+                if cycle <= latest:
                     continue
                 if dump(args.pid, args.folder, cycle):
                     prune(args.folder, args.keep)
 
 
+def written_files(target):
+    """Regular files the dumped tree had open for writing, with their sizes."""
+    proc = subprocess.run(["crit", "show", os.path.join(target, "files.img")],
+                          stdout=subprocess.PIPE, check=True, text=True)
+    for entry in json.loads(proc.stdout)["entries"]:
+        regular = entry.get("reg", {})
+        if "O_WRONLY" in regular.get("flags", "") or "O_RDWR" in regular.get("flags", ""):
+            if regular.get("size") is not None:
+                yield regular["name"], regular["size"]
+
+
 def restore(args):
     target = os.path.join(args.folder, str(args.cycle))
+    for name, size in written_files(target):
+        if os.path.getsize(name) != size:
+            shutil.copyfile(name, "%s.%d" % (name, args.cycle))
+            os.truncate(name, size)
     pidfile = os.path.abspath(os.path.join(target, "restored.pid"))
     if os.path.exists(pidfile):
         os.remove(pidfile)
