@@ -6,11 +6,10 @@ Karratha-RSP Synthesis
 ======
 
 Each unit is synthesized on its own with the stock OpenROAD flow scripts on
-the ASAP7 platform, at reduced size where the unit has a size parameter.
-Yosys reads the RTL through the slang front end, and OpenSTA times the
-netlist at the slow and the fast corner against the 533 MHz clock. The flow
-scripts are taken from ``$FLOW_HOME``, and a run starts from the repository
-root::
+the ASAP7 platform, at reduced size where the unit has a size parameter. Yosys
+reads the RTL through the slang front end, and OpenSTA times the netlist at
+the slow and the fast corner against the 533 MHz clock. The flow scripts are
+taken from ``$FLOW_HOME``, and a run starts from the repository root::
 
     make synth UNIT=kr_cfar FILELIST=rtl/cfar/kr_cfar.f PARAMS="ND_MAX 64"
 
@@ -24,18 +23,18 @@ go to ``kr_paths_<corner>.rpt`` and every failing setup endpoint to
 ``make pnr`` takes the same variables, ``syn/config.mk`` and
 ``syn/constraint.sdc`` and runs the flow on through routing in
 ``$(BUILD)/pnr/<unit>`` with NUM_CORES threads. Its ``make pnr_check``
-extracts the parasitics, times both corners and writes
-``kr_pnr_summary.rpt``, ``kr_pnr_paths_<corner>.rpt`` and ``kr_pnr.v``.
-``syn/pnr_check.py`` then fails the run on an unrouted signal net, a
-detailed-router DRC violation (in the router log and ``5_route_drc.rpt``,
-which must agree), negative setup or hold slack, or an unparsed report.
+extracts the parasitics, times both corners and writes ``kr_pnr_summary.rpt``,
+``kr_pnr_paths_<corner>.rpt`` and ``kr_pnr.v``. ``syn/pnr_check.py`` then
+fails the run on an unrouted signal net, a detailed-router DRC violation (in
+the router log and ``5_route_drc.rpt``, which must agree), negative setup or
+hold slack, or an unparsed report.
 
 2 Settings
 ==========
 
 The flow settings are given below. A make command can override the layout
-settings (section 9.3). The flow defines ``SYNTHESIS``, so assertions are
-not read.
+settings (section 9.3). The flow defines ``SYNTHESIS``, so assertions are not
+read.
 
 ======================== ======================================================
 Setting                  Value
@@ -71,12 +70,12 @@ Driving cell              every input except ``i_clk``              BUFx2 (RVT)
 Load                      every output                              3.9 fF
 ========================= ========================================= ===========
 
-Every port delay is measured from the clock pin of one of the unit's own
-flops (``-reference_pin``), so after clock tree synthesis it carries the
-insertion delay of the tree that the neighbouring units share. From the
-clock port, the inputs would miss hold by that delay, beyond the flow's hold
-repair. The reset input ``i_rst_n`` is a false path in the synthesis report
-only, because its net is not buffered until placement.
+Every port delay is measured from the clock pin of one of the unit's own flops
+(``-reference_pin``), so after clock tree synthesis it carries the insertion
+delay of the tree that the neighbouring units share. From the clock port, the
+inputs would miss hold by that delay, beyond the flow's hold repair. The reset
+input ``i_rst_n`` is a false path in the synthesis report only, because its
+net is not buffered until placement.
 
 4 Corners
 =========
@@ -102,12 +101,12 @@ With ``KR_SYN_FAKERAM`` defined, arrays of up to 4,096 bits (FLOP_MAX_BITS of
 ``kr_ram_1r1w`` and ``kr_fifo``) stay in flops and larger ones are built from
 platform macros, because the flow refuses a larger memory. FLOP_MAX_BITS is
 set to 0, which makes register files, for the ``kr_cov`` element buffer, the
-``kr_ctl`` AXI manager buffers, every SDF delay line of eight words and
-more, and the lane output and power transpose of ``kr_dfft``. In simulation
+``kr_ctl`` AXI manager buffers, every SDF delay line of eight words and more,
+and the lane output and power transpose of ``kr_dfft``. In simulation
 ``kr_ram_macro`` holds ``kr_sram_model`` (``rtl/common/sim``).
 
-The wrappers choose their macro by depth as shown below. Every fakeram has
-the same area per bit, so the padded bits of a tiling stand for its area.
+The wrappers choose their macro by depth as shown below. Every fakeram has the
+same area per bit, so the padded bits of a tiling stand for its area.
 
 =============== ============== ================================== =========================================================
 Wrapper         Array depth    Macro                              Tiling
@@ -140,8 +139,7 @@ Memory                                        Access pattern                    
 ============================================= ===================================================================== ===============
 ``kr_fft_sdf`` delays of 512 words and more   One read and one write per step, both in order through the delay      ``kr_ram_pair``
 ``kr_fft_sdf`` delays below 512 words         As above                                                              ``kr_ram_1r1w``
-``kr_rfft_lane`` reorder buffer               One write in eight cycles in one order, a read per cycle in the other ``kr_ram_1rw``
-``kr_dfft_lane_out`` output buffer            As the reorder buffer                                                 ``kr_ram_1rw``
+``kr_rfft_lane``, ``kr_dfft_lane_out`` buffer One write in eight cycles in one order, a read per cycle in the other ``kr_ram_1rw``
 ``kr_dfft_lane_out`` Doppler exponent store   Writes to one range block while the drain reads the block before it   ``kr_ram_1rw`` x 2
 ``kr_ingress_blank`` delay                    Ring written and read in order                                        ``kr_ram_pair``
 ``kr_ingress`` and ``kr_cube`` FIFOs          In order, 256 words deep                                              ``kr_ram_1r1w``
@@ -150,31 +148,32 @@ Steering RAM, range and Doppler windows       APB loads in any cycle, reads by t
 ``kr_axi_rob`` read buffer                    Beats of different IDs interleave, reads in delivery order            ``kr_ram_1r1w``
 ============================================= ===================================================================== ===============
 
-An SDF delay of 512 words or more is at least 32 words long at run time, so
-a word is in the RAM or a pair register before it is read back. Delays of
-over 4,096 words are split into rows of three fakeram7_2048x39, and every
-port of a deep delay memory is registered. The reorder and output buffers
-step one side in bit-reversed order, so they cannot pair, and their rare
-writes take the port while the reader skips a cycle. The Doppler exponent
-banks are split by range block parity, and a lane writes at most one block
-ahead of the drain, so a read and a write never meet in one bank.
+An SDF delay of 512 words or more is at least 32 words long at run time, so a
+word is in the RAM or a pair register before it is read back. Delays of over
+4,096 words are split into rows of three fakeram7_2048x39, and every port of a
+deep delay memory is registered. The reorder and output buffers step one side
+in bit-reversed order, so they cannot pair, and their rare writes take the
+port while the reader skips a cycle. The Doppler exponent banks are split by
+range block parity, and a lane writes at most one block ahead of the drain, so
+a read and a write never meet in one bank.
 
-The other deep memories stay on ``kr_ram_1r1w``. As pairs, the 256-word
-FIFOs would need as many macros. The configuration RAMs are written over APB
-in any cycle while their readers cannot stall, the read-buffer beats follow
-no pair or parity order, and the accumulators fetch and write back in bursts.
-Constant tables (twiddles, reciprocals, CORDIC constants) are mapped to
-logic by ``syn/rom_map.tcl`` before the memory check.
+The other deep memories stay on ``kr_ram_1r1w``. As pairs, the 256-word FIFOs
+would need as many macros. The configuration RAMs are written over APB in any
+cycle while their readers cannot stall, the read-buffer beats follow no pair
+or parity order, and the accumulators fetch and write back in bursts (at Nd 64
+each accumulator bank is two register files). Constant tables (twiddles,
+reciprocals, CORDIC constants) are mapped to logic by ``syn/rom_map.tcl``
+before the memory check.
 
 6 Results
 =========
 
-The results below are from synthesis only, with no wire delay, and nets
-that ABC left unbuffered drive their whole load from one gate. Area is the
-sum of cell and macro footprints, and cells include macros. Units without a
-size parameter run at full size. Slack is in picoseconds, TNS is the total
-negative setup slack at the slow corner, Hold the worst of both corners, and
-a dash a figure the run did not report.
+The results below are from synthesis only, with no wire delay, and nets that
+ABC left unbuffered drive their whole load from one gate. Area is the sum of
+cell and macro footprints, and cells include macros. Units without a size
+parameter run at full size. Slack is in picoseconds, TNS is the total negative
+setup slack at the slow corner, Hold the worst of both corners, and a dash a
+figure the run did not report.
 
 ========== =============== ========== ======= ====== ========== ================ ======== ====== ======== ====
 Unit       File list       PARAMS     Cells   Macros Area (um2) Macro area (um2) WC setup WC TNS BC setup Hold
@@ -192,16 +191,16 @@ kr_music   kr_music_unit.f \-         52,919  130    43,195     36,517          
 kr_ctl     kr_ctl.f        \-         55,364  67     18,096     10,419           459.6    0      946.1    -5.2
 ========== =============== ========== ======= ====== ========== ================ ======== ====== ======== ====
 
-Each row was measured by ``make synth`` with the file list from the unit's
-RTL folder and the PARAMS of the row (for example ``make synth UNIT=kr_dfft
+Each row was measured by ``make synth`` with the file list from the unit's RTL
+folder and the PARAMS of the row (for example ``make synth UNIT=kr_dfft
 FILELIST=rtl/dfft/kr_dfft_unit.f PARAMS="ND_MAX 64"``), ``kr_cfar`` with
 ``SYNTH_HIERARCHICAL=1``. ``kr_rfft`` was measured by ``make gls_synth
 UNIT=kr_rfft``, the same synthesis. ``kr_cfar`` at ND_MAX 64 is given in
 kr_cfar Detection Unit, section 8. The ``kr_dfft`` run takes about 25 to 50
-minutes of wall time on the shared machine, with a largest process of
-2.3 GB. The small hold violations are flops or inputs wired straight to a
-macro pin with a 50 ps hold time, which hold buffering after clock tree
-synthesis removes (section 9.1).
+minutes of wall time on the shared machine, with a largest process of 2.3 GB.
+The small hold violations are flops or inputs wired straight to a macro pin
+with a 50 ps hold time, which hold buffering after clock tree synthesis
+removes (section 9.1).
 
 6.1 Full Size
 -------------
@@ -217,19 +216,19 @@ kr_ingress 67,216  70     30,405     21,348           489.6    0      1219.1   0
 kr_dfft    318,624 224    252,676    210,735          184.6    0      1070.5   -2.3 ND_MAX 512
 ========== ======= ====== ========== ================ ======== ====== ======== ==== ===========
 
-The ``kr_rfft`` and ``kr_dfft`` runs peaked at 1.4 and 1.8 GB in Yosys
-(about 400 MB per 100,000 cells) and 1.7 and 2.3 GB in their largest
-process, and took 84 and 25 to 44 minutes of wall time on the shared machine.
+The ``kr_rfft`` and ``kr_dfft`` runs peaked at 1.4 and 1.8 GB in Yosys (about
+400 MB per 100,000 cells) and 1.7 and 2.3 GB in their largest process, and
+took 84 and 25 to 44 minutes of wall time on the shared machine.
 
 6.2 Whole Block
 ---------------
 
 ``kr_rsp`` has not been synthesized. The unit cell counts of sections 6 and
-6.1 at full size sum to about 1.6 million cells without glue logic. At 397
-to 460 MB per 100,000 cells that needs 6.4 to 7.4 GB in Yosys, and as the
-``kr_rfft`` run of section 6.1 spent four fifths of its CPU time in
-single-threaded ABC, about three hours there. It needs the build machine
-with no other large job.
+6.1 at full size sum to about 1.6 million cells without glue logic. At 397 to
+460 MB per 100,000 cells that needs 6.4 to 7.4 GB in Yosys, and about three
+hours in single-threaded ABC, which took four fifths of the CPU time of the
+``kr_rfft`` run of section 6.1. It needs the build machine with no other large
+job.
 
 7 Timing Paths
 ==============
@@ -237,10 +236,10 @@ with no other large job.
 Every unit meets setup at the sizes of sections 6 and 6.1. Between synthesis
 and routed extraction at the slow corner, ``kr_cube`` lost 351 ps of setup
 slack and the earlier ``kr_jac`` PE, routed on M2 to M5 only as a hardened
-block, lost 430.8 ps (section 9). A unit that has not been laid out
-therefore needs at least +430.8 ps after synthesis. All units but
-``kr_dfft`` have that margin. The worst slow-corner path of each unit in the
-runs of sections 6 and 6.1 is listed below.
+block, lost 430.8 ps (section 9). A unit that has not been laid out therefore
+needs at least +430.8 ps after synthesis. All units but ``kr_dfft`` have that
+margin. The worst slow-corner path of each unit in the runs of sections 6 and
+6.1 is listed below.
 
 ========== ========================================================================================================
 Unit       Worst setup path
@@ -260,17 +259,22 @@ kr_ctl     ``head_ready_r`` of the read reorder buffer through the delivery pick
            the picked ID, over one unbuffered net of fanout 23 (661 ps)
 ========== ========================================================================================================
 
-The timing measures of the RTL leave the arithmetic unchanged. The wide
-products of ``kr_cov``, ``kr_music``, ``kr_cmul`` (in ``kr_snap`` and
-``kr_afft``) and the ``kr_afft`` elevation squares are split into partial
-products added in a later stage. RAM ports of ``kr_snap``, ``kr_music`` and
-``kr_ingress`` are registered beside their macros, decisions of ``kr_ctl``
-and of the ``kr_ingress`` blanking are prepared a cycle ahead, the
-``kr_dfft`` power loop takes two cycles, and the ``kr_jac`` PE boundary is
-registered (section 9.2). The unit documents give the details, for example
-kr_cov Covariance Unit, section 6, kr_music MUSIC Unit, section 5.3, kr_afft
-Angle FFT Unit, section 12.5, kr_ctl Control Unit, section 9.4, kr_ingress,
-section 9, and kr_dfft Doppler Unit, section 1.
+The timing measures of the RTL leave the arithmetic unchanged, and the unit
+documents give their details. ``kr_music`` forms every 18x18 product as two
+partial products added in the next stage. ``kr_cov`` and ``kr_cmul`` (in
+``kr_snap`` and ``kr_afft``) form four partial products of at most 9x9 from
+the signed upper and unsigned lower operand halves, the ``kr_afft`` elevation
+squares three, and ``kr_cov`` splits its product sum and accumulation at bit
+20. Each of the eight groups of 16 steering RAM macros of ``kr_music``
+registers its own load and read address, ``kr_snap`` registers its grid read
+data and its neighbour RAM write port (48 macros of load), and each
+``kr_ingress`` delay line counts its own ring pointers. ``kr_afft`` registers
+the twiddle before the multiply, ``kr_snap`` reads its calibration coefficient
+two stages ahead, and ``kr_ctl`` and the ``kr_ingress`` blanking prepare their
+decisions a cycle ahead. The ``kr_dfft`` power loop takes two cycles, because
+at R 4 a lane interleaves only two range bins and one more register would
+halve the rate at Nd 512. The ``kr_jac`` PE boundary is registered (section
+9.2).
 
 8 Area
 ======
@@ -280,26 +284,23 @@ BUILD=build/hier SYNTH_HIERARCHICAL=1``, which keeps every module above 1,000
 gate equivalents unoptimized across its boundary and reports the cells, area,
 flops (``DFFHQx*``) and macros of each module in ``synth_stat.txt``. The
 breakdowns, with their estimates and the largest piece of each unit for one
-layout run, are given in the following unit documents: kr_rfft Range FFT
-Unit, section 6 (NR_MAX 2048), kr_dfft Doppler Unit, section 10 (ND_MAX
-512), kr_cfar Detection Unit, section 8 (ND_MAX 512), kr_afft Angle FFT
-Unit, section 12 (flops and macros only), kr_cov Covariance Unit, section
-10, kr_jac Jacobi Eigen-Solver, section 12, and kr_ctl Control Unit,
-section 9.
+layout run, are given in the following unit documents: kr_rfft Range FFT Unit,
+section 6 (NR_MAX 2048), kr_dfft Doppler Unit, section 10 (ND_MAX 512),
+kr_cfar Detection Unit, section 8 (ND_MAX 512), kr_afft Angle FFT Unit,
+section 12 (flops and macros only), kr_cov Covariance Unit, section 10, kr_jac
+Jacobi Eigen-Solver, section 12, and kr_ctl Control Unit, section 9.
 
 9 Layout
 ========
 
 ``make pnr`` stops at once when the file system of BUILD has less than 20 GB
-free (``KR_FREE_GB``). After its check it deletes its intermediate
-``.odb``, ``.def``, ``.rtlil``, ``.guide``, ``.mod`` and ``.gds`` files.
-
-The layout runs are listed below. Cells are counted after synthesis, with
-macros, the PE macros of the ``kr_jac`` top as one cell each. Slack is the
-worst in ps, after synthesis (setup only) and after routed extraction. Time
-is the wall time of the command and Memory its largest process. The
-``kr_jac`` rows are of the PE before its boundary was registered (section
-9.2).
+free (``KR_FREE_GB``), and after its check it deletes its intermediate
+``.odb``, ``.def``, ``.rtlil``, ``.guide``, ``.mod`` and ``.gds`` files. The
+layout runs are listed below. Cells are counted after synthesis, with macros,
+the PE macros of the ``kr_jac`` top as one cell each. Slack is the worst in
+ps, after synthesis (setup only) and after routed extraction. Time is the wall
+time of the command and Memory its largest process. The ``kr_jac`` rows are of
+the PE before its boundary was registered (section 9.2).
 
 ===================== ====== ========= ========= ======== ======= ======== ======= ======== === ========== =======
 Unit                  Cells  Synthesis Synthesis WC setup WC hold BC setup BC hold Unrouted DRC Time       Memory
@@ -349,25 +350,23 @@ its ports, so one PE, laid out with ``ABSTRACT=1``, serves all 16 instances.
 It routes on M2 to M5 at 30 % utilisation, and its pins
 (``syn/kr_jac_pe_pins.tcl``) face the neighbours they connect to. The top
 (``MACROS=kr_jac_pe``) routes up to M7 at 60 % utilisation, puts M6 straps
-onto the M5 supply pins of the PEs (``syn/pdn_blocks.tcl``) and places them
-in array order with 12 um channels (``syn/kr_jac_macros.tcl``).
+onto the M5 supply pins of the PEs (``syn/pdn_blocks.tcl``) and places them in
+array order with 12 um channels (``syn/kr_jac_macros.tcl``).
 
-The current PE registers every input from the top and drives its result from
-a register, and the top selects the result over two registered levels
-(kr_jac Jacobi Eigen-Solver, section 6.6). It has 22,112 cells and +855.9 ps
-of setup slack at the slow corner after synthesis (``make synth
-UNIT=kr_jac_pe FILELIST=rtl/jac/kr_jac_unit.f``). Neither it nor the top has
-been laid out.
+The current PE registers every input from the top and drives its result from a
+register, and the top selects the result over two registered levels (kr_jac
+Jacobi Eigen-Solver, section 6.6). It has 22,112 cells and +855.9 ps of setup
+slack at the slow corner after synthesis (``make synth UNIT=kr_jac_pe
+FILELIST=rtl/jac/kr_jac_unit.f``). Neither it nor the top has been laid out.
 
-The earlier PE, whose result read was combinational, passed ``make
-pnr_check`` with 22,263 cells on a floorplan 105.9 um square. The top with
-that PE was stopped in the repair after clock tree synthesis, at -473.9 ps
-of setup slack at the slow corner after placement and -176.1 ps at the stop.
-Its worst paths run from ``read_bank_r``, which fans out to all 16 PEs,
-through the combinational result read of a PE (``i_read_bank`` to
-``o_read_value``) and the 16-way select into the output FIFO register
-``fifo_data_r``. The current PE puts a register at both ends of every wire
-of that path.
+The earlier PE, whose result read was combinational, passed ``make pnr_check``
+with 22,263 cells on a floorplan 105.9 um square. The top with that PE was
+stopped in the repair after clock tree synthesis, at -473.9 ps of setup slack
+at the slow corner after placement and -176.1 ps at the stop. Its worst paths
+run from ``read_bank_r``, which fans out to all 16 PEs, through the
+combinational result read of a PE (``i_read_bank`` to ``o_read_value``) and
+the 16-way select into the output FIFO register ``fifo_data_r``. The current
+PE puts a register at both ends of every wire of that path.
 
 9.3 kr_snap
 -----------
@@ -381,11 +380,11 @@ lowers the utilisation and widens the macro halos::
     make pnr UNIT=kr_snap FILELIST=rtl/snap/kr_snap_unit.f CORE_UTILIZATION=30 MACRO_PLACE_HALO="6 6"
 
 On a floorplan 278.1 um square it reached +0.8 ps of setup slack at the slow
-corner after clock tree synthesis, on a path through the calibration
-multiply, and +6.7 ps after global routing, with no overflow and 862,739 um
-of wire. Detailed routing on four threads was killed by the out-of-memory
-killer at 20 GB in its first iteration, and a run on two threads was stopped
-before it ended.
+corner after clock tree synthesis, on a path through the calibration multiply,
+and +6.7 ps after global routing, with no overflow and 862,739 um of wire.
+Detailed routing on four threads was killed by the out-of-memory killer at 20
+GB in its first iteration, and a run on two threads was stopped before it
+ended.
 
 10 Gate-Level Simulation
 ========================
@@ -403,17 +402,17 @@ else on ``1_2_yosys.v``, or on ``NETLIST=<file>``.
   word unknown, inputs at 0 and ready inputs at 1 (``dv/gls/reset_tb.py``).
   After 16 cycles of reset the control outputs must be known for 64 cycles.
 
-In the macro models of ``dv/gls`` a register-file read meeting a write
-returns the old word, a fakeram read after a write returns unknown data, and
-an unknown enable or address makes the array unknown. Under ``KR_GLS`` the
+In the macro models of ``dv/gls`` a register-file read meeting a write returns
+the old word, a fakeram read after a write returns unknown data, and an
+unknown enable or address makes the array unknown. Under ``KR_GLS`` the
 testbenches drop what needs RTL names, so the ``kr_cube`` ECC tests,
-``rfft_gap`` and the full-rate ``kr_cfar`` tests cannot pass on a netlist.
-The row ``kr_jac_pe`` (marked ``part``) runs PE (1, 2) as a netlist beside
-the RTL of the others (kr_jac Jacobi Eigen-Solver, section 12).
+``rfft_gap`` and the full-rate ``kr_cfar`` tests cannot pass on a netlist. The
+``part`` row ``kr_jac_pe`` runs PE (1, 2) as a netlist beside the RTL of the
+others (kr_jac Jacobi Eigen-Solver, section 12).
 
-The results are listed below, at NR_MAX 512 and ND_MAX 64 where sized.
-Memory is the largest process of ``make gls_test``, for ``kr_jac`` that of
-the reset run.
+The results are listed below, at NR_MAX 512 and ND_MAX 64 where sized. Memory
+is the largest process of ``make gls_test``, for ``kr_jac`` that of the reset
+run.
 
 ============ ======= ============== ================================================================= ====== =====
 Netlist      Cells   Test           Test result                                                       Memory Reset
