@@ -216,8 +216,8 @@ kr_ingress 67,216  70     30,405     21,348           489.6    0      1219.1   0
 kr_dfft    318,624 224    252,676    210,735          184.6    0      1070.5   -2.3 ND_MAX 512
 ========== ======= ====== ========== ================ ======== ====== ======== ==== ===========
 
-The ``kr_rfft`` and ``kr_dfft`` runs peaked at 1.4 and 1.8 GB in Yosys (about
-400 MB per 100,000 cells) and 1.7 and 2.3 GB in their largest process, and
+The ``kr_rfft`` and ``kr_dfft`` runs peaked at 1.4 and 1.8 GB in Yosys (450 and
+565 MB per 100,000 cells) and 1.7 and 2.3 GB in their largest process, and
 took 84 and 25 to 44 minutes of wall time on the shared machine.
 
 6.2 Whole Block

@@ -424,9 +424,9 @@ Hold WNS, BC corner  -5.2 ps (input port to write-buffer macro)
 ==================== ===================================================
 
 The hold figure is a pre-placement estimate on an input path. Placement and
-layout were not run. Because kr_cube lost 351 ps of setup slack between
+layout were not run. Because the kr_jac PE lost 430.8 ps of setup slack between
 synthesis and routed extraction, the WC setup slack after synthesis is kept at
-+351 ps or more. The unit is below the about 60,000 cells of one layout
++430.8 ps or more (Karratha-RSP Synthesis, section 7). The unit is below the about 60,000 cells of one layout
 run on the build machine.
 
 9 Area
