@@ -5,87 +5,51 @@ Karratha-RSP Verification Model
 1 Reference model
 =================
 
-1.1 Structure
--------------
-
-The reference model is the Python package ``kr_model`` in ``dv/model``. It
-needs NumPy only and is imported with ``PYTHONPATH=dv/model``. It is written
-from Karratha-RSP Interface, Karratha-RSP Microarchitecture and Karratha-RSP
-Data Path, with one module and entry function per unit, and every unit
-testbench takes its expected values from it. ``frame.run_frame`` chains the
-units and returns the expected memory image and status record of one frame. The
-model is bit-exact through ``kr_afft`` and its refinement requests. The records
-of the refinement path come from the double-precision algorithm of
-``dv/refine/refine_double.py`` and are compared within tolerances (section
-1.3). Arrays are integer NumPy arrays (complex ones hold integer I and Q), the
-descriptor a dict of the interface field names in lower case, and the tuning
-bank a dict keyed by register name.
+The reference model is the Python package ``kr_model`` in ``dv/model``, which
+needs NumPy only (``PYTHONPATH=dv/model``). It is written from Karratha-RSP
+Interface, Karratha-RSP Microarchitecture and Karratha-RSP Data Path, with one
+module and entry function per unit, and gives the expected values of every unit
+testbench. ``frame.run_frame`` chains the units and returns the expected memory
+image and status record of one frame. It is bit-exact through ``kr_afft`` and
+its refinement requests, and the refined records come from the double-precision
+algorithm of ``dv/refine/refine_double.py`` (section 1).
 
 A frame whose descriptor fails its checks, or whose input ends with an input
-error, is not processed. Its expected image holds the status record and, for an
-input error, the cube rows and exponent entries of the chirps that were
-delivered, including the zero-filled one. The ECC counts of the status record
-are zero unless a test that injects staging RAM errors passes its counts to
-``run_frame`` as ``ecc``. An uncorrected error gives status ECC_UNCORR and an
-unprocessed frame whose image holds the status record only, because the spoiled
-word is known to the test alone.
+error, is not processed. Its image holds the status record and, after an input
+error, the cube rows and exponent entries of the delivered chirps. A test that
+injects staging RAM errors passes their counts to ``run_frame`` as ``ecc``, and
+an uncorrected error leaves only the status record (ECC_UNCORR), because the
+spoiled word is known to the test alone.
 
-1.2 Independent checks
-----------------------
+A detection marked by the refinement rule of ``kr_afft`` is sent for refinement
+when REFINE_EN is set and fewer than REFINE_LIMIT detections were sent before
+it, and is otherwise written as its FFT point with REFINE_REQUESTED and
+REFINE_SKIPPED set. The FFT points and request beats are bit-exact (kr_afft
+Angle FFT Unit, section 7). The expected sources come from the exact integer
+covariance of kr_cov Covariance Unit in double precision, numpy.linalg.eigh in
+place of the solver and the steps of kr_music MUSIC Unit, with STEER from the
+frame's bank or the ideal table. Because the solver is not exact, the model
+gives the source counts and minima that the bounds below allow.
 
-Every bit-exact function with an independent counterpart is checked against
-it. The SDF core is checked against numpy.fft (within n LSB plus 2^-15 of the
-peak) and bit for bit against a per-sample loop, the angle FFT against
-numpy.fft (within L LSB for inputs up to 2^17), and the twiddle table by
-rotating its quarter wave by -j. The lane data path, blanking, Doppler pass,
-snapshot grid and CFAR are checked against per-sample, per-channel or per-cell
-loops, blanking also against the scene's burst times, and the grid phase of a
-target must step by its spatial frequency once the TDM-MIMO Doppler phase is
-removed. Power words are checked with Python integers of unlimited width, the
-CORDIC against complex rotation with its gain (below 4 LSB), interpolation
-against the parabolic offset in floating point, and the cube layout against
-the interface address formula (every address exactly once). Frames are checked
-against scene truth and, on strong cells, the double-precision map, and
-refinement against the azimuths of coherent pairs and numpy.fft of each
-request row.
+==================== ==================== ===========================================================================================
+Quantity             Value                Rule
+==================== ==================== ===========================================================================================
+Eigenvalue error     2^-16 of the largest Added to and taken from every eigenvalue before its key is formed
+Noise-subspace angle 1e-3 rad             Moves the root of each spectrum point by at most the angle times sqrt(L/2), plus a
+                                          fixed-point floor
+Spectrum floor       2^-16                Added to the error of every spectrum point
+Minimum                                   Sure when both steps exceed the error of their two points, possible when neither is below
+                                          minus it
+Azimuth              64 LSB modulo 2^16   Refined AZIMUTH against the double-precision value of the same minimum
+==================== ==================== ===========================================================================================
 
-1.3 Refinement path
--------------------
-
-A detection marked by the refinement rule of ``kr_afft`` is sent for
-refinement when REFINE_EN is set and fewer than REFINE_LIMIT detections were
-sent before it. Every other detection is written as its FFT point, with
-REFINE_REQUESTED and REFINE_SKIPPED set when it is marked. The model keeps the
-FFT points bit for bit, in detection order, and the beats of each request
-(kr_afft Angle FFT Unit, section 7): the M = min(32, Naz) elements of grid row
-e0 for Doppler bin n, and those of bins n-1 and n+1 when DOP_AVG_EN is set.
-The expected sources come from the exact integer covariance of kr_cov
-Covariance Unit in double precision, numpy.linalg.eigh in place of the solver,
-and the steps of kr_music MUSIC Unit, with STEER from the frame's bank or else
-the ideal table. Because the solver is not exact, the model also gives
-the source counts and minima that the bounds below allow.
-
-==================== ============================================================================ =====================
-Quantity             Rule                                                                         Value
-==================== ============================================================================ =====================
-Eigenvalue error     Added to and taken from every eigenvalue before its key is formed, and       2^-16 of the largest
-                     every model order that keys within these bounds can give is allowed
-Noise-subspace angle Moves the root of each spectrum point by at most the angle times sqrt(L/2),  1e-3 rad
-                     plus a fixed-point floor
-Spectrum floor       Added to the error of every spectrum point                                   2^-16
-Minimum              Sure when both steps exceed the error of their two points, possible when
-                     neither falls below minus it
-Azimuth              Refined AZIMUTH against the double-precision value of the same minimum       64 LSB modulo 2^16
-==================== ============================================================================ =====================
-
-The first two figures are the accuracy limits of the solver (kr_jac Jacobi
-Eigen-Solver, section 10.2), and the azimuth tolerance is that of the
-``kr_refine`` tests (kr_refine Angle Refinement Path, section 8). They hold
-for the default JAC_CTRL only, and a frame with fewer iterations or sweeps is
-checked with ``solver_bound`` clear, which drops the source count and azimuth
-checks. Refined records land in completion order, so such a frame has no
-expected point-cloud region, and ``frame.check_point_cloud`` checks it as
-follows.
+Every model order that the eigenvalue keys can give within these bounds is
+allowed. The first two values are the accuracy limits of kr_jac Jacobi
+Eigen-Solver, section 10.2, and the azimuth tolerance is that of kr_refine
+Angle Refinement Path, section 8. They hold for the default JAC_CTRL only, and
+``solver_bound`` clear drops the source count and azimuth checks for other
+settings. Refined records land in completion order, so
+``frame.check_point_cloud`` checks them by the rules below.
 
 * A record with REFINE_SKIPPED set, or REFINE_REQUESTED clear, equals one FFT
   point exactly, and these appear once each and in detection order.
@@ -103,53 +67,52 @@ follows.
 2 Scene generator
 =================
 
-2.1 Signal
-----------
-
-The scene generator is the package ``kr_scene`` in ``dv/scene``, imported with
-``PYTHONPATH=dv/model:dv/scene``. It makes one frame of point targets, complex
-noise, DC offsets and interfering-radar bursts. A sample (chirp k, RX x,
-sample time s) is the sum of the target tones, the RX's DC offset, the noise
-and the bursts, rounded and saturated to 16 bits. A target at range bin f_r,
-Doppler bin f_d and spatial frequencies u_az and u_el contributes::
+The scene generator is the package ``kr_scene`` in ``dv/scene``
+(``PYTHONPATH=dv/model:dv/scene``). A sample (chirp k, RX x, sample time s) is
+the sum of the target tones, the DC offset of the RX, complex noise and
+interfering-radar bursts, rounded and saturated to 16 bits. A target at range
+bin f_r, Doppler bin f_d and spatial frequencies u_az and u_el contributes::
 
   A g(v) exp(j 2 pi (f_r s / Nr + f_d k / (T Nd) + u_az az(v) + u_el el(v)) + j phi)
 
 where v = 16 (k mod T) + x is the virtual channel, g(v) its gain and (az(v),
-el(v)) its grid cell, so each TX slot carries its own TDM-MIMO Doppler phase.
-A complex tone at 0 dBFS has I and Q peaks of 32768 LSB, and noise is white
-Gaussian with the given rms in LSB in each of I and Q. The parameters and
-defaults are the sizes (log2_nr 7, log2_nd 5, num_tx 2), targets (range,
-Doppler, azimuth, elevation, level and phase), noise_rms (4.0), dc (one or 16
-complex offsets, 0), bursts (start sample, length, level, sweep rate), gains
-(unit, random or 192 values), the window and dwindow shapes (hann, rect,
-blackman, or max with every word 0x3FFFF), pace (burst or paced), chirp_gap
-(16 idle cycles), lead_gap (FRAME_GAP + 8) and seed (1). A burst starts at
-sample k Nr + s of the frame and may run on into the next chirp. Paced sample
-times are 533 / 20 cycles apart, each sending group 0 then group 1 on both
-ports, and in burst mode the beats of a chirp follow back to back.
+el(v)) its grid cell, so each TX slot carries its own TDM-MIMO Doppler phase. A
+complex tone at 0 dBFS has I and Q peaks of 32768 LSB, and noise is white
+Gaussian with its rms in LSB in each of I and Q. The parameters set sizes,
+targets, noise, DC offsets, bursts (from sample k Nr + s), channel gains (unit,
+random or 192 values), window shapes (hann, rect, blackman, or max with every
+word 0x3FFFF), pacing, gaps and seed. They default to log2_nr 7, log2_nd 5,
+num_tx 2, noise_rms 4.0, no DC, chirp_gap 16 idle cycles, lead_gap
+FRAME_GAP + 8 and seed 1. Paced sample times are 533 / 20 cycles apart, each
+sending groups 0 and 1 on both ports, and bursts send a chirp back to back.
 
-2.2 Corner-case scenes
-----------------------
+The virtual array lies on a half-wavelength grid with the 16 RX on one row at
+azimuth 0 to 15. Virtual channel 16 t + x is placed at azimuth cell 16 t + x
+and elevation 0 for TX slots 0 to 7, and at azimuth cell 56 + x and elevation t
+- 7 for TX slots 8 to 11. The CAL RAM holds this map and the inverse of each
+gain in Q1.14, with unused channels disabled and LOG2_NAZ and LOG2_NEL at the
+smallest grid that holds the rest. With REFINE_EN set the scene also loads
+STEER with the ideal table of the subarray length (kr_music MUSIC Unit, section
+3) and UCODE with ``rtl/jac/ucode/jacobi.jas``.
 
-The presets of ``kr_scene.preset``, listed below, cover the corner cases of
-the requirements. Descriptor and tuning values given to one add to its own.
+The presets of ``kr_scene.preset``, listed below, cover the corner cases of the
+requirements. Descriptor and tuning values given to a preset add to its own.
 
-============= ========================================================================================
+============= =========================================================================================================
 Preset        Content
-============= ========================================================================================
+============= =========================================================================================================
 noise         4 LSB rms noise only
 targets       Five random targets from -40 to -20 dBFS, random channel gains
 tone_noise    A -1 dBFS tone on 4 LSB rms noise
-dc_edge       A DC offset of (1200, -900) LSB plus a -0.5 dBFS tone halfway between range bins 8g + 7
-              and 8g + 8, on the edge of two range exponent groups and of two range-bin pairs
-coherent_pair Two coherent equal-power targets in one cell, 1/32 cycle per element apart (half a
-              16-element beamwidth), 20 dB per-channel SNR
+dc_edge       A DC offset of (1200, -900) LSB plus a -0.5 dBFS tone halfway between range bins 8g + 7 and 8g + 8,
+              on the edge of two range exponent groups and of two range-bin pairs
+coherent_pair Two coherent equal-power targets in one cell, 1/32 cycle per element apart (half a 16-element
+              beamwidth), 20 dB per-channel SNR
 interference  Two targets and three bursts, one across chirps 2 and 3, INTF_THRESH 8000, INTF_TAPER 8
-refine        Two coherent equal-power pairs 1/32 cycle per element apart in two cells and one single
-              target, at -30 dBFS and 20 dB SNR per channel, REFINE_EN set, REFINE_LIMIT 1, REFINE_THRESH
-              0x0180, ORDER_THRESH 0x0680, MUSIC_STEP 1. The pairs are marked only at T of 4 or more.
-============= ========================================================================================
+refine        Two coherent equal-power pairs 1/32 cycle per element apart in two cells and one single target, at
+              -30 dBFS and 20 dB SNR per channel, REFINE_EN set, REFINE_LIMIT 1, REFINE_THRESH 0x0180,
+              ORDER_THRESH 0x0680, MUSIC_STEP 1. The pairs are marked only at T of 4 or more.
+============= =========================================================================================================
 
 ``kr_scene.inject_fault`` applies the input faults below, with the status that
 the model gives for a fault at chirp 3 of a frame of 64 chirps.
@@ -165,28 +128,11 @@ group         Sample time 5 sends group 1 twice                GROUP_SEQ    3
 timeout_last  Last 8 sample times of the frame left out        TIMEOUT_LAST 63
 ============= ================================================ ============ =====
 
-2.3 Virtual array
------------------
-
-The array lies on a half-wavelength grid with the 16 RX on one row at azimuth
-0 to 15. Virtual channel 16 t + x lies at azimuth cell 16 t + x of a row of
-128 elements at elevation 0 for TX slots 0 to 7, and at azimuth cell 56 + x
-and elevation cell t - 7 for TX slots 8 to 11. The CAL RAM map follows, with
-the inverse of each gain in Q1.14, channels past T or outside the grid
-disabled, and LOG2_NAZ and LOG2_NEL at the smallest grid that holds them.
-With REFINE_EN set the scene also loads STEER with the ideal table of the
-subarray length (kr_music MUSIC Unit, section 3) and UCODE with the
-default solver program from ``rtl/jac/ucode/jacobi.jas``.
-
 3 Files
 =======
 
-3.1 Formats
------------
-
-The testbenches read the plain text files listed below. Values are
-hexadecimal unless stated, and packed words list their fields from the most
-significant end.
+The testbenches read the plain text files listed below, with values in
+hexadecimal unless stated and packed fields from the most significant end.
 
 =============== ==============================================================
 File            Format
@@ -199,38 +145,29 @@ apb.txt         One APB write per line: W, offset, data
 commands.txt    Command script of the top-level testbench
 =============== ==============================================================
 
-A top-level case is written by the command below. Its ``commands.txt`` loads
-the descriptors into the ring at 0x1000, programs the ring, tuning bank and
-RAM banks, starts both streams, waits for every frame to retire and both
-streams to drain, and checks every expected region (PROC_CYCLES masked),
-FRAME_COUNT and RING_HEAD (the number of frames), IRQ_STATUS and the
-interrupt outputs (DONE, OVERFLOW after an overflow, ERROR after a failed
-frame), and DISCARD_COUNT (chirp starts on port 0 after the last frame's
-input, unchecked when an earlier frame left chirps that may meet an armed
-frame). ::
+A top-level case is written by the command below. Its ``commands.txt`` programs
+the ring at 0x1000, the tuning bank and the RAM banks, starts both streams,
+waits for every frame to retire and then checks every expected region
+(PROC_CYCLES masked), FRAME_COUNT, RING_HEAD, IRQ_STATUS, the interrupt outputs
+and DISCARD_COUNT. DISCARD_COUNT is not checked when an earlier frame left
+chirps that may meet an armed frame. ::
 
   PYTHONPATH=dv/model:dv/scene python3 -m kr_scene.cli PRESET --seed N --out DIR --expect
 
-With ``--frames N`` seeds N0 to N0 + N - 1 run back to back as frame IDs 0
-to N - 1 with shared sizes, tuning and RAMs, frame i with its regions 4 GB x
-i above the default bases, its expect files prefixed ``fi_``, and its first
-beat max(FRAME_GAP, 8 Nr + 64) + 16 idle cycles after the previous frame. A
-frame with a refined detection dumps its point cloud (RECORD_LIMIT x 4 words)
-and status record instead, which ``python3 -m kr_model.refine DIR
-[PREFIX...]`` checks against ``expect_refine.json``. With ``--fault`` the
-first frame carries an input fault of section 2.2, except the missing chirp
-with more than one frame, whose late chirp would start the next armed frame.
+With ``--frames N`` consecutive seeds run back to back as frame IDs from 0 with
+shared sizes, tuning and RAMs. Frame i has its regions 4 GB x i above the
+default bases, expect files prefixed ``fi_`` and its first beat max(FRAME_GAP,
+8 Nr + 64) + 16 idle cycles after the previous frame. A frame with a refined
+detection dumps its point cloud (RECORD_LIMIT x 4 words) and status record,
+which ``python3 -m kr_model.refine DIR [PREFIX...]`` checks against
+``expect_refine.json``. With ``--fault`` the first frame carries an input fault
+of section 2, except a missing chirp before another frame.
 
-3.2 Unit vectors
-----------------
-
-Unit vectors are written into the testbench's build folder by the command
-below. ::
+Unit vectors are written into the build folder of the testbench by the command
+below. Every unit except sdf gets ``descriptor.hex``, ``tuning.txt``,
+``rwin.hex``, ``dwin.hex`` and ``cal.hex`` besides its own files. ::
 
   PYTHONPATH=dv/model:dv/scene python3 -m kr_model.cli UNIT --seed N --out DIR
-
-Every unit except sdf gets ``descriptor.hex``, ``tuning.txt``, ``rwin.hex``,
-``dwin.hex`` and ``cal.hex``, and its own files are given below.
 
 ======= ================================ ==========================================================================
 Unit    Inputs                           Expected
@@ -254,24 +191,23 @@ frame   stream0.txt, stream1.txt,        expect files of every region
 4 Precision
 ===========
 
-The precision figures compare the model's fixed-point power map with a
-double-precision computation of the same frame, from the same 16-bit samples
-and quantised window coefficients. The double map is scaled to power-word units
-by the fixed scaling of the chain (4 fraction bits after the window,
-2^-(log2 Nr - 3) in the range core, 2^6 in the Doppler alignment and
-2^-(log2 Nd - 1) in the Doppler core), so no gain is fitted, and DC removal,
-which is not part of the transform chain, is off (DC_SHIFT 0). The noise floor
-change, 10 log10 of the mean fixed-point over the mean double power on the
-noise cells (where the targets alone are at least 20 dB below the noise power
-per cell), must lie within 0.1 dB either way, because a fall shows noise
-rounded away. The strongest non-target bin (outside 5 range by 5 Doppler bins
-around each target peak, Doppler wrapping) and the strongest floor bin (on the
-noise cells, to catch a spur below the sidelobes) must each be within 1 dB of
-the double figure. The scenes are 4 LSB rms noise alone and a tone at -60, -40,
--20 and -1 dBFS on it, with 12 TX slots and Hann windows. The figures of
-``model_precision_128`` (Nr 128, Nd 32) and ``model_precision_512`` (Nr 512,
-Nd 64), both run by ``make test``, are given below in dB. Both targets are
-met.
+The precision figures compare the fixed-point power map of the model with a
+double-precision map of the same 16-bit samples and quantised window
+coefficients. The double map is scaled by the fixed scaling of the chain (4
+fraction bits after the window, 2^-(log2 Nr - 3) in the range core, 2^6 in the
+Doppler alignment and 2^-(log2 Nd - 1) in the Doppler core), so no gain is
+fitted, and DC removal is off (DC_SHIFT 0). The scenes are 4 LSB rms noise
+alone and with a tone at -60, -40, -20 and -1 dBFS, at T 12 with Hann windows.
+
+The floor change, 10 log10 of the mean fixed-point over the mean double power
+on the noise cells (where the targets alone are at least 20 dB below the noise
+power per cell), must lie within 0.1 dB either way, because a fall shows noise
+rounded away. The largest non-target bin (outside 5 range by 5 Doppler bins
+around each target peak, Doppler wrapping) and the peak floor bin (on the noise
+cells, to catch a spur below the sidelobes) must each be within 1 dB of the
+double figure. The figures of ``model_precision_128`` (Nr 128, Nd 32) and
+``model_precision_512`` (Nr 512, Nd 64), both run by ``make test``, are given
+below in dB, and both targets are met.
 
 ========== ========== =========== ========== ========== =========== ==========
 Tone dBFS  128 floor  128 largest 128 peak   512 floor  512 largest 512 peak
@@ -286,19 +222,31 @@ none       +0.006     +0.004      +0.004     +0.006     +0.006      +0.006
 5 Self-checks
 =============
 
-The model's own tests are the entries of ``dv/model/tests.txt``, run by
-``make test``. ``model_fft`` and ``model_units`` make the checks of section 1.2,
-``model_layout`` checks the packing of descriptors, regions and records, and
-``model_frame`` the scene targets, corner cases, input faults, CFG_ERROR and
-ECC counts. ``model_precision_128`` and ``_512`` measure section 4, and
+The self-checks of the model are the entries of ``dv/model/tests.txt``, run by
+``make test``. ``model_fft`` checks the SDF core against numpy.fft (within n
+LSB plus 2^-15 of the peak) and bit for bit against a per-sample loop, the
+angle FFT against numpy.fft (within L LSB for inputs up to 2^17), and the
+twiddle table by rotating its quarter wave by -j. ``model_units`` checks the
+lane data path, Doppler pass, snapshot grid and CFAR against per-sample,
+per-channel or per-cell loops, power words against Python integers of unlimited
+width, the CORDIC against complex rotation with its gain (below 4 LSB), and
+interpolation against the parabolic offset in floating point. The grid phase of
+a target must step by its spatial frequency once the TDM-MIMO Doppler phase is
+removed. ``model_layout`` checks the packing of descriptors, regions and
+records, and the cube layout against the interface address formula (every
+address once). ``model_frame`` checks targets against scene truth, strong cells
+against the double map, corner cases, input faults, CFG_ERROR and ECC counts.
+
+``model_blanking`` checks seven thresholds and tapers against a per-sample loop
+and the burst times of the scene, with bursts inside chirp 5 and across chirps
+8 and 9. ``model_precision_128`` and ``_512`` measure section 4, and
 ``model_cli`` checks the unit files and a two-frame paced scene.
-``model_blanking`` checks seven thresholds and tapers against a per-sample
-loop, with bursts inside chirp 5 and across chirps 8 and 9. ``model_refine``
-checks the budget, request beats and azimuths of six refine scenes within
-1/128 cycle per element of the truth, and ``model_refine_rtl`` runs six (T 4
-and 8, Nd 64) through the kr_refine testbench at 30 % back-pressure, where the
-RTL gave the double-precision source count for all 12 requests and every
-azimuth within 0.5 LSB. ``model_top_blanking`` (interference, seed 1, T 2) and
+``model_refine`` checks the budget, the request beats (against numpy.fft of
+each row) and the azimuths of six refine scenes within 1/128 cycle per element
+of the truth. ``model_refine_rtl`` runs six (T 4 and 8, Nd 64) through the
+kr_refine testbench at 30 % back-pressure, and the RTL gives the
+double-precision source count for all 12 requests and every azimuth within 0.5
+LSB. ``model_top_blanking`` (interference, seed 1, T 2) and
 ``model_top_refine`` (refine, seed 2, T 4) use the top-level build.
 
 6 Top-level tests
@@ -307,38 +255,33 @@ azimuth within 0.5 LSB. ``model_top_blanking`` (interference, seed 1, T 2) and
 6.1 Testbench
 -------------
 
-The top-level testbench ``tb_kr_rsp`` instantiates ``kr_rsp`` with an
-AXI4-Stream source per port, APB tasks and an AXI4 memory model with set
-latency, random stalls, out-of-order read return and injected error responses
-(by address window, after a count of matching bursts, or on single read
-beats). Tests in ``make test`` share one build at NR_MAX 512 and ND_MAX 64.
-The cases and commands are described in Karratha-RSP Top-Level Tests,
-sections 2 to 5.
+The top-level testbench ``tb_kr_rsp`` drives ``kr_rsp`` with an AXI4-Stream
+source per port, APB tasks and an AXI4 memory model with set latency, random
+stalls, out-of-order read return and injected error responses (by address
+window, after a count of matching bursts, or on single read beats). Tests in
+``make test`` share one build at NR_MAX 512 and ND_MAX 64. Karratha-RSP
+Top-Level Tests, sections 2 to 5, gives the cases and commands.
 
 6.2 Test groups
 ---------------
 
 The directed tests give one test per feature or per finding of Karratha-RSP
-Plan Review. The control tests (``top_reg_access`` to ``top_stop``) land
+Plan Review. The control tests (``top_reg_access`` to ``top_stop``) place
 register accesses on the edge of the event they meet, the memory-error tests
-(``top_mem_*``) put error responses on every read and write class, and the
-edge scenes (``top_scene_*``) put input, targets, limits and tuning at their
-extremes, and the corner tests (``top_contexts_full`` to ``top_fetch_halt``)
-fill all four contexts and put regions, descriptors and fetch errors at their
-limits. ``top_random_1`` to ``top_random_8`` and ``top_random_22`` run one or
-two frames of random legal size and configuration with random latency,
-stalls, read order and TVALID pauses, and by seed an SLVERR or a reset in
-mid-traffic. Every
-completed frame is compared region by region. A frame that fails on an error
-response is checked for its status code, frame ID and error address, and
-every later frame must complete.
+(``top_mem_*``) answer every read and write class with errors, and the edge and
+corner tests (``top_scene_*``, ``top_contexts_full`` to ``top_fetch_halt``)
+take input, tuning, contexts, regions and descriptors to their limits.
+``top_random_1`` to ``_8`` and ``top_random_22`` run one or two random frames
+with random latency, stalls, read order and TVALID pauses, and by seed an
+SLVERR or a reset in mid-traffic (Karratha-RSP Top-Level Tests, section 4).
+Completed frames are compared region by region, a failed frame is checked for
+its status code, frame ID and error address, and later frames must complete.
 
 6.3 Results
 -----------
 
-The results of the random cases and of the runs outside CI are given below.
-The directed tests and their figures are given in Karratha-RSP Top-Level
-Tests, section 3.
+The results of the random cases and of the runs outside CI are given below, and
+those of the directed tests in Karratha-RSP Top-Level Tests, section 3.
 
 =================== ====================== ==================================================================
 Test                Run by                 Result
@@ -346,8 +289,7 @@ Test                Run by                 Result
 top_random_1 to _8  ``make test``          8 of 8 pass, with three SLVERR cases, three resets, two refined
                                            frames (seeds 3 and 6) and a blanked frame (seed 2)
 top_random_22       ``make test``          Pass, with SLVERR on the status write
-Seeds 9 to 30       ``top_random.py``      22 of 22 pass, after seed 22 showed a fault in the test's check of
-                                           a frame whose status write fails (Top-Level Tests, section 4)
+Seeds 9 to 30       ``top_random.py``      22 of 22 pass (Top-Level Tests, section 4)
 Default frame       ``make perf``          Pass with 1,024 detections and 64 three-source refinements.
                                            4,451,453 cycles from the last beat to frame done (0.708 per cube
                                            sample), RECORDS 1,024, DROPPED 128, RECORD_OVERFLOW set
@@ -366,13 +308,10 @@ top_full_frame      ``make full``          Not run to its end. Stopped at cycle 
 ``make full`` builds ``tb_kr_rsp`` at NR_MAX 2048 and ND_MAX 512 in
 ``build/top/full`` without coverage, on one thread, at ``-O2`` with
 ``--x-assign fast``, ``--x-initial unique`` and assertions on, and runs
-``top_full_ingress`` and ``top_full_frame``, each logging a PROGRESS line with
-its rate every million cycles. The build takes 518 s of wall time and 299 s of
-CPU. On ``full_ingress_short`` with eight loaded cores it ran 11,755 cycles per
-second of wall time on one thread, 8,095 at ``-O1``, 2,061 on two threads and
-1,826 on four. In a ``perf record`` profile of ``top_full_frame`` the always
-blocks of the RTL and testbench took 92.2 % of the samples (at most 6.0 % in
-the stream source, 4.5 % in the memory model) and assertion sampling 3.3 %.
+``top_full_ingress`` and ``top_full_frame``. The build takes 518 s of wall time
+and 299 s of CPU. With ``python3 dv/top/top_large.py full_ingress_short`` on
+eight loaded cores it ran 11,755 cycles per second of wall time, against 8,095
+when built at ``-O1``, 2,061 on two threads and 1,826 on four.
 
 The ``top_full_frame`` case is generated and modelled in blocks (926 s of wall
 time), and a run is checkpointed with CRIU, as given in Karratha-RSP Top-Level
@@ -381,10 +320,10 @@ pipeline changes to ``kr_dfft``, ``kr_snap``, ``kr_cmul``, ``kr_afft``,
 ``kr_cov`` and the ``kr_jac`` PE boundary (Karratha-RSP Synthesis, section 7),
 which keep every result bit-exact in the unit and top-level tests. It ran
 11,000 cycles per second of wall time on average (7,500 to 16,500 over a
-million cycles) beside unit synthesis, test and CI jobs, was checkpointed
-every 20 million cycles and was stopped at
-cycle 141,000,000 of about 205 million after 3.5 hours, with no assertion or
-watchdog failure. The frame has therefore not been compared with the model.
+million cycles) beside unit synthesis, test and CI jobs, was checkpointed every
+20 million cycles and was stopped at cycle 141,000,000 of about 205 million
+after 3.5 hours, with no assertion or watchdog failure. The frame has therefore
+not been compared with the model.
 
 7 Test runs
 ===========
@@ -392,42 +331,33 @@ watchdog failure. The frame has therefore not been compared with the model.
 7.1 Test list
 -------------
 
-``make test`` runs ``dv/run.py``, which starts every entry of the
+``make test`` runs ``dv/run.py``, which starts the entries of the
 ``dv/*/tests.txt`` lists in parallel and ends with "N passed, N failed". An
-entry (``name | command``) passes when the command exits 0, prints a line
-starting with PASS, and reports no failed assertion and no ``%Error``. Entries
-below an ``[after]`` line, such as the coverage check, wait for all others.
-Each test runs in its own process session with a 1,800 s timeout and NumPy on
-one thread, and its wall and CPU time (``wait4``) are printed and kept in
-``build/logs/summary.tsv``. The entry with the longest chain of CPU time starts
-first, by the times of ``dv/costs.tsv`` (written by ``--save-costs``), else of
-the summary, else the median, so a stale row costs only time.
+entry (``name | command``) passes when the command exits 0 within 1,800 s,
+prints a line starting with PASS, and reports no failed assertion and no
+``%Error``. Entries below an ``[after]`` line, such as the coverage check, wait
+for all others. Times are kept in ``build/logs/summary.tsv``.
 
 7.2 Testbench builds
 --------------------
 
 Every Verilator testbench is built by ``dv/build_tb.sh`` into ``build/sim``
 under a file lock, once per testbench, file list and option set, and only when
-a source has changed. The tests of one testbench choose their case by
-plusargs and share its model. ``top_build`` builds the top-level model for the
-other top-level tests, and ``tb_ctl`` is built once per test define. Per-cycle
-code is compiled at ``-O1`` for the testbenches listed in ``dv/build_tb.sh``
-and at ``-O0`` for the rest, and run-once code at ``-O0``. Models carry line,
-branch and user coverage points (``--coverage-line --coverage-user``), and
-each simulation writes its own database into ``build/coverage/dat``, so pass
-or fail and coverage come from the same runs. Mutant copies set
-``KR_COVERAGE=0`` and write no coverage data.
+a source has changed. The tests of one testbench share its model and choose
+their case by plusargs. Models carry line, branch and user coverage points
+(``--coverage-line --coverage-user``), and each simulation writes its own
+database into ``build/coverage/dat``, so pass or fail and coverage come from
+the same runs. Mutant copies set ``KR_COVERAGE=0`` and write none.
 
 7.3 Cover points
 ----------------
 
-The cover points of the test plan are given below. Each is a named cover
-property in a module bound into the testbench, or in ``kr_ctl`` for the
-register events that meet in one edge, and ``dv/coverage/report.py``
-reads its hit count from the merged database. A point never hit fails the
-coverage check unless ``dv/known_issues.txt`` lists it as ``cover: NAME |
-test that should hit it``. The last column names the test meant to hit it,
-and a new point needs a row here.
+The cover points of the test plan are given below, and a new point needs a row
+here. Each is a named cover property in a module bound into the testbench, or
+in ``kr_ctl`` for register events that meet in one edge.
+``dv/coverage/report.py`` reads its hit count from the merged database, and a
+point never hit fails the coverage check unless ``dv/known_issues.txt`` lists
+it as ``cover: NAME | test that should hit it``.
 
 ============================ ============= ========================================================= =======================
 Cover points                 Testbench     Event                                                     Test
@@ -476,11 +406,9 @@ c_ctl_ram_store_at_arm       tb_ctl        RAM_DATA store in the arm cycle of a 
 The suite must fit a CI machine with two cores and a limit of 120 minutes, and
 aims at 30 minutes on eight cores and 100 on two. The ``.ci/run`` of this
 release (clean clone, empty HOME, jobs from ``nproc``, beside three
-single-thread simulations) is given below, with the waived mutant M04
-reported. Its summed CPU time is above the about 170 minutes that keep a
-two-core run inside the limit with room to spare, and the load beside it
-inflates that figure, so a two-core run is estimated at 90 to 100 minutes
-but has not been made.
+single-thread simulations) is given below with the waived mutant M04 reported,
+and its coverage and mutants in Karratha-RSP Code Coverage and Karratha-RSP
+Mutation Run.
 
 ===== ======================== ========= ===========
 Cores Tests                    Wall time CPU, summed
@@ -488,27 +416,23 @@ Cores Tests                    Wall time CPU, summed
 8     246 passed, 0 failed     28.7 min  172.7 min
 ===== ======================== ========= ===========
 
-Its coverage and mutant results are given in Karratha-RSP Code Coverage and
-Karratha-RSP Mutation Run.
+A ``.ci/run`` on two cores (``taskset -c 0,1``) was not made. Its summed CPU
+time is above the about 170 minutes that keep a two-core run inside the limit
+with room to spare, but the load beside it inflates that figure, so a two-core
+run is estimated at 90 to 100 minutes.
 
 8 Limits
 ========
 
 The model does not cover the following.
 
-* The solver, replaced by numpy.linalg.eigh, so refined records are checked
-  within the bounds of section 1.3, and their order and the records dropped
-  from a full point cloud are not predicted. Where signal eigenvalues lie more
-  than about 48 dB above the noise every model order up to three is allowed,
-  so the refine preset avoids that level.
+* The solver, which numpy.linalg.eigh replaces (section 1), and with it the
+  order of refined records and the records dropped from a full point cloud.
+  Above about 48 dB of signal eigenvalue over the noise every model order up to
+  three is allowed, so the refine preset avoids that level.
 * SECDED, blanking in the double-precision chain, timing figures such as
-  PROC_CYCLES, a lane FIFO full when a chirp timeout would be flagged, and
-  frame sequences, which are modelled one frame at a time from an idle input
-  (resets and aborts are checked by the testbenches that drive them).
-* A long last chirp, which is not reported, as Karratha-RSP Interface,
-  section 5.3, states.
-
-A ``.ci/run`` on two cores (``taskset -c 0,1``) was not made for this
-release, so the two-core aim of section 7.4 is not measured. Full-size builds
-at ``-O3``, on one and on two threads, were stopped after 70 to 80 minutes of
-C++ compilation without a model.
+  PROC_CYCLES, and a lane FIFO full when a chirp timeout would be flagged.
+* Frame sequences, which are modelled one frame at a time from an idle input,
+  and resets and aborts, which the testbenches that drive them check.
+* A long last chirp, which is not reported, as Karratha-RSP Interface, section
+  5.3, states.
