@@ -15,70 +15,56 @@ Each property lives in a module bound into the RTL module it observes, so the
 proof and the simulation see the same signals (the AXI property modules read
 only ports and are instantiated by their harnesses). Every property is written
 twice, as a clocked ``assert property`` of one expression for the proof and as
-concurrent SVA for the tests of section 6. The files lie in ``formal/ctl`` and
-``formal/cube``, one set per module: ``<module>_props.sv``, a harness with its
-environment and harness lemmas (``<module>_formal.sv``), a bind file and a
-SymbiYosys file.
+concurrent SVA for the tests of section 6. ``formal/ctl`` and ``formal/cube``
+hold per module ``<module>_props.sv``, a harness with its environment and
+harness lemmas (``<module>_formal.sv``), a bind file and a SymbiYosys file.
 
 ``make test`` runs the proofs of ``dv/formal/tests.txt`` beside the other
 tests, ``make formal`` runs them in turn with logs in ``build/formal``, and
-``make formal_full`` runs the slower proofs of section 5.2 outside CI. A run
-that returns anything but PASS fails its target, including on a counterexample,
-an engine error or the SymbiYosys timeout of 1,500 s (well above the unloaded
-run times, because CI runs the proofs beside the simulations).
+``make formal_full`` runs the slower proofs of section 5.2. Any result but PASS
+fails the target, including the SymbiYosys timeout of 1,500 s, which is well
+above the unloaded run times because CI runs the proofs beside the simulations.
 
 2 Shadow and active banks
 =========================
 
-2.1 Harness
------------
+The register file and the scheduler are proved apart. The register file sees
+the outputs of the scheduler free except for two guarantees, which the
+scheduler is proved to give, and the ``descriptor`` task of the scheduler
+(``KR_FORMAL_DESCRIPTOR`` defined) proves ``f_descriptor_stable`` and its
+``control`` task the rest. Memories are flattened into registers (``--nomem``),
+because the solvers stall on context copies kept as arrays. Reset is asserted
+in the first cycle and is free after it, so every property also holds across
+resets in mid-operation. Other inputs are free except as constrained below.
 
-The register file is proved with the scheduler's outputs free except for two
-guarantees, which the scheduler is proved to give, because one harness with
-both modules does not close within 10 minutes. The scheduler's ``descriptor``
-task (``KR_FORMAL_DESCRIPTOR`` defined) proves only ``f_descriptor_stable``,
-and its ``control`` task the rest. Every memory is flattened into registers
-(``--nomem``), because the solvers stall on the register file's context copies
-kept as arrays. Reset is asserted in the first cycle and is free after it, so
-every property also holds across resets in mid-operation, and every other input
-is free in every cycle except as constrained below.
-
-============================= =====================================================================================
+============================= ========================================================================================================================
 Assumption                    Statement
-============================= =====================================================================================
-APB4 phases                   PENABLE only with PSEL, and only in the cycle after a setup or a wait cycle. A setup
-                              cycle is followed by an access, held with its transfer unchanged while PREADY is low.
+============================= ========================================================================================================================
+APB4 phases                   PENABLE only with PSEL, and only in the cycle after a setup or a wait cycle. A setup cycle is followed by an access,
+                              held with its transfer unchanged while PREADY is low.
 Frame start (scheduler)       ``i_frame_start`` only while ``o_arm_valid`` is high, naming ``o_arm_ctx``.
 Descriptor (scheduler)        ``i_desc_valid`` only while ``o_ctx_free`` is high.
-Status response (scheduler)   ``i_bresp_valid`` only for a status burst with its address and last beat accepted
-                              and no response yet.
-Start context (register file) ``i_frame_start`` never names a context whose ``i_ctx_started`` bit is set (the
-                              guarantee ``f_start_not_started``).
-Started bit (register file)   An ``i_ctx_started`` bit rises only in the cycle after a frame start of its context
-                              (the guarantee ``f_started_at_start``).
-============================= =====================================================================================
-
-2.2 Properties
---------------
+Status response (scheduler)   ``i_bresp_valid`` only for a status burst with its address and last beat accepted and no response yet.
+Start context (register file) ``i_frame_start`` never names a context whose ``i_ctx_started`` bit is set (guarantee ``f_start_not_started``).
+Started bit (register file)   An ``i_ctx_started`` bit rises only in the cycle after a start of its context (guarantee ``f_started_at_start``).
+============================= ========================================================================================================================
 
 The properties are listed below. A write is an APB write completed without
 PSLVERR, and a swap is a frame start while COMMIT_PENDING is set. A bank
 property compares a value with its value one cycle earlier and is not checked
 after a cycle in reset. "Each context" marks a property written per context.
 
-======================= =============================================================================================
+======================= ===============================================================================================================
 Property                Statement
-======================= =============================================================================================
+======================= ===============================================================================================================
 f_swap_copies_shadow    After a swap the active bank equals the shadow bank as it stood before that cycle's write.
 f_active_only_at_swap   The active bank changes only after a swap.
-f_shadow_write          After a write the shadow bank equals the old one with the written field (decoded from the
-                        register map) replaced, also in a frame-start cycle.
+f_shadow_write          After a write, also in a frame-start cycle, the shadow bank equals the old one with the written field replaced.
 f_shadow_hold           The shadow bank changes only after a write.
 f_commit_sets_pending   After a write of 1 to SHADOW_COMMIT.COMMIT, COMMIT_PENDING is set, also at a frame start.
 f_start_clears_pending  After a frame start without a commit write, COMMIT_PENDING is clear.
 f_pending_hold          COMMIT_PENDING changes only after a frame start or a commit write.
-f_start_captures_active After a frame start, the tuning fields of the starting context equal the active bank after
-                        the swap, and its descriptor fields are zero.
+f_start_captures_active After a frame start the starting context holds the active bank after the swap and zero descriptor fields.
 f_context_stable        The tuning fields of a context hold while its started bit stays set (each context).
 f_idle_follows_active   A context that has not started shows the active bank (each context).
 f_start_not_started     A frame start from the scheduler never names a started context.
@@ -86,185 +72,157 @@ f_started_at_start      A started bit of the scheduler rises only in the cycle a
 f_started_is_busy       A started context of the scheduler is busy (each context).
 f_desc_into_free        The scheduler takes a descriptor only into a context that is not busy.
 f_descriptor_stable     The descriptor fields of a context in the scheduler hold while it stays busy (each context).
-======================= =============================================================================================
+======================= ===============================================================================================================
 
 A write in the frame-start cycle therefore reaches the shadow bank but neither
-the active bank nor the starting context.
-
-The scheduler tasks close by k-induction at depth 2 only with three harness
-lemmas. ``f_ring`` holds the context count at 4 or below, with the allocation
-pointer at the retire pointer plus the count. ``f_context`` keeps the state
-codes legal, the busy contexts exactly those within the count from the retire
-pointer, and the started bits and STATUS state in agreement. ``f_status`` ties
-the harness counts of open status addresses and last beats to the scheduler.
+the active bank nor the starting context. The scheduler tasks close by
+k-induction at depth 2 only with three harness lemmas. ``f_ring`` holds the
+context count at 4 or below, with the allocation pointer at the retire pointer
+plus the count. ``f_context`` keeps the state codes legal, the busy contexts
+exactly those within the count from the retire pointer, and the started bits
+and STATUS state in agreement. ``f_status`` ties the harness counts of open
+status addresses and last beats to the scheduler.
 
 3 Exactly-once cube addressing
 ==============================
 
-3.1 Harness
------------
-
 The proof runs on ``kr_cube_pipe``, which turns range-bin words into cube row
 requests and range exponent requests. A tracked cell (range bin, chirp, TX
 slot) is held in registers that keep their starting value, so the solver
-chooses it, and coordinates outside the frame are folded into it (bin and
-chirp masked to the frame size, a TX slot of T or more taken as 0). Its
-address is computed from the layout formula of the interface specification,
-and every row request whose byte range holds it is counted, which covers every
-RX of the cell. The count is checked and cleared at the frame's last exponent
-request, which carries eof. A frame closed early by eof leaves its later cells
-unwritten by design and is not checked for completeness.
+chooses it, and coordinates outside the frame are folded into it (bin and chirp
+masked to the frame size, a TX slot of T or more taken as 0). Every row request
+whose byte range holds the address of the cell, from the interface layout
+formula, is counted, which covers every RX. The count is checked and cleared at
+the last exponent request of the frame, which carries eof. A frame closed early
+by eof leaves its later cells unwritten by design and is not checked.
 
 The ``cells`` tasks check the count with fixed pages, added alike to the cell
 address and to every request address, and the ``regions`` tasks check the
-region bounds with free pages. The ``_t5`` to ``_t12`` tasks fix T, so that
-the row index (bin / R) x T + t is a product by a constant. The proof covers
-the addresses that enter the request FIFO, whose room reservation and data
-order are left to the unit's own assertions and tests. Words arrive with
-random gaps, the FIFOs apply random back-pressure, reset is free after the
-first cycle, and every other input is free except as stated below.
+region bounds with free pages. The ``_t5`` to ``_t12`` tasks fix T, so that the
+row index (bin / R) x T + t is a product by a constant. The room reservation
+and data order of the request FIFO are left to the unit tests. Words arrive
+with random gaps, the FIFOs apply random back-pressure, reset is free after the
+first cycle, and other inputs are free except as stated below.
 
-============== =====================================================================================================
+============== =======================================================================================================================================
 Assumption     Statement
-============== =====================================================================================================
-Frame size     Every context has the task's LOG2_NR, LOG2_ND and NUM_TX range: 7, 5 and 1 to 12 (Nr 128, Nd 32, R 8,
-               the smallest frame that the descriptor checks accept), or 11, 9 and 1 to 4 in the ``_full`` tasks
-               (Nr 2048, Nd 512, R 4), with NUM_TX fixed in the ``_t`` tasks. Other fields are free, except the
-               pages in the ``cells`` tasks (CUBE_PAGE 0x1000, REXP_PAGE 0x2000).
-End of frame   An accepted word carries eof exactly when it is the last word of the frame (bin Nr-1, TX slot T-1,
-               chirp Nd-1), as the unit's input contract requires.
-Address space  The cube and range exponent regions of every context end at or below 2^40. The pipeline adds
-               pages modulo 2^40 and the descriptor checks accept a region that wraps to zero, so without this
-               the proof finds a range exponent request at 0x800 for a REXP_PAGE of 0xFFFFFFF.
-============== =====================================================================================================
+============== =======================================================================================================================================
+Frame size     Every context has the task's LOG2_NR, LOG2_ND and NUM_TX range: 7, 5 and 1 to 12 (Nr 128, Nd 32, R 8, the smallest frame that the
+               descriptor checks accept), or 11, 9 and 1 to 4 in the ``_full`` tasks (Nr 2048, Nd 512, R 4), with NUM_TX fixed in the ``_t`` tasks.
+               Other fields are free, except the pages in the ``cells`` tasks (CUBE_PAGE 0x1000, REXP_PAGE 0x2000).
+End of frame   An accepted word carries eof exactly when it is the last word of the frame (bin Nr-1, TX slot T-1, chirp Nd-1), as the unit's input
+               contract requires.
+Address space  The cube and range exponent regions of every context end at or below 2^40. The pipeline adds pages modulo 2^40 and the descriptor
+               checks accept a region that wraps to zero, so without this the proof finds an exponent request at 0x800 for REXP_PAGE 0xFFFFFFF.
+============== =======================================================================================================================================
 
-3.2 Properties
---------------
+The addressing properties are listed below. A word position is (chirp, TX slot,
+range bin) in that order, the stages are the registered steps A, B and C of the
+address pipeline, and the counters hold its next word.
 
-The addressing properties are listed below. A word position is (chirp, TX
-slot, range bin) in that order, the stages are the registered steps A, B and C
-of the address pipeline, and the counters hold its next word.
-
-=================== =================================================================================================
+=================== ===============================================================================================================
 Property            Statement
-=================== =================================================================================================
+=================== ===============================================================================================================
 f_cell_once         A row request never holds the tracked cell a second time in one frame.
 f_cell_written      At the end of a frame the tracked cell has been held by exactly one row request.
 f_row_in_region     Every row request lies inside the cube region, CUBE_PAGE x 4096 plus Nr x Nd x T x 64 bytes.
-f_exp_in_region     Every exponent request lies inside the range exponent region, REXP_PAGE x 4096 plus Nr / 8 x Nd x
-                    T x 64 bytes.
+f_exp_in_region     Every exponent request lies inside the range exponent region, REXP_PAGE x 4096 plus Nr / 8 x Nd x T x 64 bytes.
 f_one_request       A row request and an exponent request are never pushed in the same cycle.
-=================== =================================================================================================
+=================== ===============================================================================================================
 
 The induction needs the lemmas below.
 
-=================== =================================================================================================
+=================== ==============================================================================================================================
 Lemma               Statement
-=================== =================================================================================================
+=================== ==============================================================================================================================
 f_counters_idle     The counters are zero while no frame is open.
 f_counters_in_frame The counters lie inside the frame while one is open.
 f_block_slot        The held row index is (bin - 1) / R x T + TX slot for every bin but a chirp's first.
-f_stage_a, _b, _c   Each valid stage holds the layout formula's values for its position, and the next younger stage,
-                    or the counters, hold the next position.
+f_stage_a, _b, _c   Each valid stage holds the layout values of its position, and the next younger stage or the counters the next one.
 f_exp_request       A pending exponent request holds its group's address and eof flag, with stage C empty.
 f_config_idle       The pipeline is empty and no frame is open while a context is taken or loaded.
 f_never_short       No frame is closed early (this follows from the eof assumption).
-f_count             The count is 1 exactly when the cell's row is older than every position in the pipeline, or when
-                    the frame's last exponent request is pending.
-f_config_held       The latched sizes, pages and limits are those the environment allows (a harness
-                    lemma).
-=================== =================================================================================================
+f_count             The count is 1 exactly when the row of the cell is older than every pipeline position or the last exponent request is pending.
+f_config_held       The latched sizes, pages and limits are those the environment allows (a harness lemma).
+=================== ==============================================================================================================================
 
 4 AXI manager and read reorder buffer
 =====================================
 
-4.1 Harness
------------
-
 The reorder proofs run on ``kr_axi_rob`` alone, with bursts of up to 4 beats,
-1-bit data and output buffers of 2 beats set by its parameters. The ID proof
-has three clients and 4 IDs, the bounded order proof two clients and 4 IDs,
-and the delivery proofs two clients and 2 IDs, repeated at 4 IDs with bursts
-of up to 2 beats (``_4id_2beat``) and of 4 beats (``_4id``). A tracked client
-and beat index keep their starting value, and the tracked request is that
-client's allocation in the cycle that the free input ``i_track`` chooses. The
-beats still owed to the client at allocation, plus the beat index, give the
-tracked beat's delivery position. Its data and error flag are recorded when it
-arrives, so a lost, duplicated or reordered beat is delivered at that position
-with data that the solver can make differ. The delivery clock starts once the
-tracked beat and every beat ahead of it for its client have arrived, and a
-second counter counts the cycles since the last delivery to that client.
+1-bit data and output buffers of 2 beats. The ID proof has three clients and 4
+IDs, the bounded order proof two clients and 4 IDs, and the delivery proofs two
+clients and 2 IDs, repeated at 4 IDs with bursts of up to 2 beats
+(``_4id_2beat``) and 4 beats (``_4id``). A tracked client and beat index keep
+their starting value, and the tracked request is the allocation of that client
+in the cycle that the free input ``i_track`` chooses. Its delivery position is
+the beats still owed to the client at allocation plus the beat index. Its data
+and error flag are recorded when it arrives, so a lost, duplicated or reordered
+beat is delivered at that position with data that the solver can make differ.
+The delivery clock starts once the tracked beat and every beat ahead of it for
+its client have arrived, and a second counter runs from the last delivery.
 
 The manager proofs run on ``kr_axi_mgr`` with RD_ID_W 2 (4 read IDs), RD_LIMIT
-1 for each read client, WR_MAX 2 and WR_BUF_BEATS 4. The write proof tracks
-the address handshake chosen by ``i_track`` and the data beats ahead of it,
-the ID proof one ID held from the start, and the stop proof the cycles since
-STOP. Reset is asserted in the first cycle and is free after it, and every
-other input is free except as constrained below.
+1 per read client, WR_MAX 2 and WR_BUF_BEATS 4. The write proof tracks the
+address handshake chosen by ``i_track`` and the data beats ahead of it, the ID
+proof one ID held from the start, and the stop proof the cycles since STOP.
+Reset is free after the first cycle, and other inputs as constrained below.
 
-=============== ====================================================================================================
+=============== ======================================================================================================================================
 Assumption      Statement
-=============== ====================================================================================================
+=============== ======================================================================================================================================
 Allocation      ``i_alloc`` of ``kr_axi_rob`` only while an ID is offered, by a client that exists.
 Burst lengths   Every read and write request of ``kr_axi_mgr`` has a length field of at most 1.
-Read beats      A beat arrives only for an ID whose address has been accepted and that still owes beats, and
-                RLAST is set on its last beat.
+Read beats      A beat arrives only for an ID whose address has been accepted and that still owes beats, and RLAST is set on its last beat.
 Write responses BVALID only for a burst whose last data beat has been sent and that has no response yet, with BID 0.
-Client stall    In the time proofs of ``kr_axi_rob``, a valid beat at the tracked client is taken within 2 cycles
-                (READY_STALL).
+Client stall    In the time proofs of ``kr_axi_rob``, a valid beat at the tracked client is taken within 2 cycles (READY_STALL).
 Stop held       Once set, STOP of ``kr_axi_mgr`` stays set until reset.
-Response bound  While STOP is set in ``kr_axi_mgr``, ARREADY, AWREADY and WREADY are low for at most 2 cycles in
-                a row while their valid is high, RVALID and BVALID while a beat or response is owed, and a client's
-                read data ready likewise.
-=============== ====================================================================================================
-
-4.2 Properties
---------------
+Response bound  While STOP is set in ``kr_axi_mgr``, ARREADY, AWREADY and WREADY are low for at most 2 cycles in a row while their valid is high,
+                RVALID and BVALID while a beat or response is owed, and a client's read data ready likewise.
+=============== ======================================================================================================================================
 
 The properties are listed below.
 
-=================== =================================================================================================
+=================== ==================================================================================================================================
 Property            Statement
-=================== =================================================================================================
-f_in_order          The beat that the tracked client receives at the tracked position has arrived, carries the
-                    tracked data and error flag, and is flagged last exactly when it is the burst's last beat.
+=================== ==================================================================================================================================
+f_in_order          The beat that the tracked client receives at the tracked position has arrived, carries the tracked data and error flag, and is
+                    flagged last exactly when it is the burst's last beat.
 f_none_extra        No client receives a beat while it is owed none.
-f_progress          While the delivery clock runs, the tracked client gets a beat at least every 8 cycles
-                    (READY_STALL + 6).
-f_delivered_in_time The tracked beat is delivered fewer than 80 cycles after its clock starts (8 for it and each of
-                    the at most 9 beats ahead).
+f_progress          While the delivery clock runs, the tracked client gets a beat at least every 8 cycles (READY_STALL + 6).
+f_delivered_in_time The tracked beat is delivered fewer than 80 cycles after its clock starts (8 for it and each of the at most 9 beats ahead).
 f_id_kept           ``kr_axi_rob`` never offers the tracked request's ID while a beat of it is still to arrive.
 f_id_unique         ``kr_axi_mgr`` never presents an ARID whose earlier burst has not returned its RLAST beat.
 f_rready            RREADY is high whenever reset is not asserted.
 f_w_after_aw        No write data beat is sent before its address handshake.
 f_burst_length      The tracked burst carries exactly AWLEN + 1 data beats, with WLAST on the last.
 f_stop_idle         After STOP has been held for 24 cycles, AXI_IDLE is set.
-=================== =================================================================================================
+=================== ==================================================================================================================================
 
 The lemmas are listed below. ``ids`` proves the first five and ``read`` the
 first four, the delivery tasks the first eight, the time tasks also
 ``f_before`` and ``f_timing``, and ``write`` the last two.
 
-=================== =================================================================================================
+=================== ==================================================================================================================================
 Lemma               Statement
-=================== =================================================================================================
+=================== ==================================================================================================================================
 f_id_accounting     A free ID owes no beats, and an allocated ID's arrived and owed beats are its length plus one.
 f_queued            Every allocated ID sits in exactly one queue position, of its own client.
 f_heads             Each client queue holds at most 4 entries, and its head registers match the ID table.
 f_tracked           The tracked request stays allocated with its length and count until its beats are in.
 f_round_robin       The round-robin pointer names a client that exists.
-f_buffers           Each output buffer holds at most 2 beats with the one in flight, its pointers in step, and its
-                    launched-beat count and room flag match those beats.
+f_buffers           Each output buffer holds at most 2 beats with the one in flight, its pointers in step, and its launched-beat count and room flag
+                    match those beats.
 f_account           The beats owed to each client equal its launched beats plus its queued beats.
-f_position          The tracked beat's delivery position matches the beats launched and queued ahead of it, and its
-                    data and error flag are held until it is delivered.
+f_position          The tracked beat's delivery position matches the beats launched and queued ahead of it, and its data and error flag are held until
+                    it is delivered.
 f_before            The delivery clock waits for exactly the queued requests ahead that still owe beats.
-f_timing            The delivery clock and the cycles since the last delivery stay within 8 cycles for each beat
-                    ahead, counted from the stage of the oldest launched beat.
-f_write_queue       The open W bursts are those of the data queue, less a newest burst whose address is still
-                    presented with its AWLEN and no beat sent, with at most WR_MAX outstanding.
+f_timing            The delivery clock and the cycles since the last delivery stay within 8 cycles for each beat ahead, counted from the stage of the
+                    oldest launched beat.
+f_write_queue       The open W bursts are those of the data queue, less a newest burst whose address is still presented with its AWLEN and no beat
+                    sent, with at most WR_MAX outstanding.
 f_tracked_burst     The tracked burst sits in the data queue at its position with its length.
-=================== =================================================================================================
+=================== ==================================================================================================================================
 
 5 Results
 =========
@@ -275,9 +233,9 @@ f_tracked_burst     The tracked burst sits in the data queue at its position wit
 The proof tests of ``dv/formal/tests.txt``, run by ``make test`` and
 ``make formal``, are given below. A k-induction proof is unbounded, and a
 bounded one holds for every trace of the stated length from reset. The CPU
-column is the user and system time with the solvers that ``python3 dv/run.py
-NAME`` reports for one test, or for the ``_4id_2beat`` tests the time that
-SymbiYosys reports, at a load average of 15 to 38 on 8 cores.
+column is the user and system time with the solvers that
+``python3 dv/run.py NAME`` reports for one test, or for the ``_4id_2beat``
+tests the time that SymbiYosys reports, at a load average of 15 to 38.
 
 ========================================== ======================== ================ ================================================ =====
 Test                                       Properties               Engine           Result                                           CPU
@@ -306,110 +264,104 @@ formal_kr_axi_mgr_stop_cover               f_stop_draining (cover)  smtbmc boole
 
 The tests other than the two ``_4id_2beat`` runs took 322 s of CPU time
 together. ``make formal``, which runs all 20, took 436 s of CPU time and 12.4
-minutes of wall time at a load average of about 15, and no run used over
-190 MB.
+minutes of wall time at a load average of about 15, with no run above 190 MB.
 
 5.2 Proofs outside CI
 ---------------------
 
 The SymbiYosys tasks below are run by ``make formal_full``, outside CI because
-together they take 1,308 s of CPU time, three times that of ``make formal``.
+they take 1,308 s of CPU time together, three times that of ``make formal``.
 The CPU column is the process time that SymbiYosys reports, at a load average
-of 12 to 16, and no run used more than 60 MB. The 4-ID order proof uses yices
-because boolector gives no result within 15 minutes.
+of 12 to 16, and no run used over 60 MB. The 4-ID order proof uses yices, as
+boolector gives no result in 15 minutes.
 
 ====================== ======================== ============ ================================================ =====
 Task                   Properties               Engine       Result                                           CPU
 ====================== ======================== ============ ================================================ =====
-``cells_full_t5``      Count                    smtbmc yices k-induction, depth 6, Nr 2048, Nd 512, T 5           63 s
-``cells_full_t6``      Count                    smtbmc yices As above, T 6                                        30 s
-``cells_full_t7``      Count                    smtbmc yices As above, T 7                                        82 s
-``cells_full_t8``      Count                    smtbmc yices As above, T 8                                        6 s
-``cells_full_t9``      Count                    smtbmc yices As above, T 9                                        72 s
-``cells_full_t10``     Count                    smtbmc yices As above, T 10                                       52 s
-``cells_full_t11``     Count                    smtbmc yices As above, T 11                                       128 s
-``cells_full_t12``     Count                    smtbmc yices As above, T 12                                       38 s
-``regions_full_t1_12`` Regions                  smtbmc yices k-induction, depth 6, Nr 2048, Nd 512, T 1 to 12     270 s
-``delivery_order_4id`` f_in_order, f_none_extra smtbmc yices k-induction, depth 2, 2 clients, 4 IDs               205 s
-``delivery_time_4id``  Both time bounds         smtbmc yices k-induction, depth 2, 2 clients, 4 IDs               362 s
+``cells_full_t5``      Count                    smtbmc yices k-induction, depth 6, Nr 2048, Nd 512, T 5       63 s
+``cells_full_t6``      Count                    smtbmc yices As above, T 6                                    30 s
+``cells_full_t7``      Count                    smtbmc yices As above, T 7                                    82 s
+``cells_full_t8``      Count                    smtbmc yices As above, T 8                                    6 s
+``cells_full_t9``      Count                    smtbmc yices As above, T 9                                    72 s
+``cells_full_t10``     Count                    smtbmc yices As above, T 10                                   52 s
+``cells_full_t11``     Count                    smtbmc yices As above, T 11                                   128 s
+``cells_full_t12``     Count                    smtbmc yices As above, T 12                                   38 s
+``regions_full_t1_12`` Regions                  smtbmc yices k-induction, depth 6, Nr 2048, Nd 512, T 1 to 12 270 s
+``delivery_order_4id`` f_in_order, f_none_extra smtbmc yices k-induction, depth 2, 2 clients, 4 IDs           205 s
+``delivery_time_4id``  Both time bounds         smtbmc yices k-induction, depth 2, 2 clients, 4 IDs           362 s
 ====================== ======================== ============ ================================================ =====
 
 5.3 Fault checks
 ----------------
 
-One-line faults were applied to copies of the RTL, which are not part of the
-repository, to check that the proofs can fail. The results are given below.
+To check that the proofs can fail, one-line faults were applied to copies of
+the RTL outside the repository. The results are given below, and every proof
+failure is in the induction step except that of ``order``.
 
-================ ================================================== ========================================= ==============================
-Module           Fault                                              Proof fails                               Simulation
-================ ================================================== ========================================= ==============================
-``kr_ctl_regs``  A commit in a frame-start cycle is taken by it     ``prove`` on ``f_commit_sets_pending``    ``formal_sva_ctl_regs`` fails
-``kr_ctl_sched`` A descriptor is loaded into the context before the ``descriptor`` on ``f_descriptor_stable`` Not run
-                 allocation pointer
-``kr_cube_pipe`` The chirp is left out of the row index             ``cells`` on ``f_stage_b``                Not run
-``kr_cube_pipe`` The row index steps by 1, not T, within a chirp    ``cells`` on ``f_block_slot``             ``formal_sva_cube_pipe`` fails
-``kr_axi_rob``   An arriving beat is left out of the head's count   ``ids`` on ``f_heads``                    Not run
-``kr_axi_rob``   Every beat is read from the burst's first word     ``order`` at step 9 on ``f_in_order``,    Both manager tests and
-                                                                    ``delivery_order`` on ``f_position``      ``formal_sva_ctl_ring`` fail
-``kr_axi_rob``   The round robin starts from client 0 every cycle   ``delivery_time`` on ``f_timing``         The same three tests pass
-================ ================================================== ========================================= ==============================
-
-Every proof failure above is in the induction step, except that of ``order``.
+================ ========================================= ============================== ============================================================
+Module           Proof fails                               Simulation                     Fault
+================ ========================================= ============================== ============================================================
+``kr_ctl_regs``  ``prove`` on ``f_commit_sets_pending``    ``formal_sva_ctl_regs`` fails  A commit in a frame-start cycle is taken by it
+``kr_ctl_sched`` ``descriptor`` on ``f_descriptor_stable`` Not run                        A descriptor is loaded into the context before the
+                                                                                          allocation pointer
+``kr_cube_pipe`` ``cells`` on ``f_stage_b``                Not run                        The chirp is left out of the row index
+``kr_cube_pipe`` ``cells`` on ``f_block_slot``             ``formal_sva_cube_pipe`` fails The row index steps by 1, not T, within a chirp
+``kr_axi_rob``   ``ids`` on ``f_heads``                    Not run                        An arriving beat is left out of the head's count
+``kr_axi_rob``   ``order`` at step 9 on ``f_in_order``,    Both manager tests and         Every beat is read from the burst's first word
+                 ``delivery_order`` on ``f_position``      ``formal_sva_ctl_ring`` fail
+``kr_axi_rob``   ``delivery_time`` on ``f_timing``         The same three tests pass      The round robin starts from client 0 every cycle
+================ ========================================= ============================== ============================================================
 
 6 Simulation
 ============
 
-The simulation forms run in the tests below, from ``dv/formal/tests.txt``.
-The ``kr_ctl`` tests bind both bank property modules into a testbench of that
-unit, and ``formal_sva_ctl_ring`` adds the reorder and manager properties, as
-do the manager tests in the AXI manager testbench. The cube test drives
-``kr_cube_pipe`` alone (``dv/formal/tb_cube_pipe_sva.sv``). Every property and
-lemma of sections 2.2, 3.2 and 4.2 is checked in every cycle, except the
-harness lemmas, and the tracked cell or ID comes from the random initial state.
+The simulation forms run in the tests of ``dv/formal/tests.txt`` listed below,
+all in ``make test``. The ``kr_ctl`` tests bind both bank property modules into
+a testbench of that unit, and ``formal_sva_ctl_ring`` and the AXI manager tests
+add the reorder and manager properties. The cube test drives ``kr_cube_pipe``
+alone (``dv/formal/tb_cube_pipe_sva.sv``). Every property and lemma of sections
+2 to 4 except the harness lemmas is checked in every cycle, with the tracked
+cell or ID from the random initial state.
 
 Where the reorder properties are bound, TRACK_ANY is set and ``i_track`` tied
-high, because a client drawn at random may issue no read in a test. The
-tracked request is then the first allocation of any client after the last
-tracked beat, with the beat index stepping by one up to the burst's last beat.
-The delivery bounds use READY_STALL 16 and the manager's sizes (3 clients, 32
-IDs, 16-beat bursts, output buffers of 8), so a beat is due at least every 23
-cycles and the tracked beat within 11,960 cycles. A beat whose client holds
-ready low for more than 16 cycles is not checked. The stop bound is 2,000
-cycles, because the memory model answers after 1 us. The tests, all in
-``make test``, are given below with the tracked beats checked in each. A test
-that delivers none fails (cover ``c_tracked_delivered``).
+high, because a client drawn at random may issue no read. The tracked request
+is then the first allocation of any client after the last tracked beat, with
+the beat index stepping by one up to the last beat of the burst. The delivery
+bounds use READY_STALL 16 and the sizes of the manager (3 clients, 32 IDs,
+16-beat bursts, output buffers of 8), so a beat is due at least every 23 cycles
+and the tracked beat within 11,960 cycles, and a beat whose client holds ready
+low for more than 16 cycles is not checked. The stop bound is 2,000 cycles,
+because the memory model answers after 1 us. A test that delivers no tracked
+beat fails (cover ``c_tracked_delivered``).
 
-======================== ======================================================================================= ===== ======
-Test                     Stimulus                                                                                Beats Result
-======================== ======================================================================================= ===== ======
-formal_sva_ctl_regs      The register test, with a shadow write and a commit in the frame-start cycle, reset           Pass
-                         values and accesses right after reset
-formal_sva_ctl_ring      22 frames through the ring with error frames, reset in mid-traffic and CTRL.STOP        23    Pass
-formal_sva_cube_pipe     Eight frames over four contexts (Nr 128, Nd 32 and 512, T 1 to 3), random gaps and            Pass
-                         back-pressure, one frame closed early by eof and one cut by a reset. Seven end, with
-                         101,068 row requests.
-formal_sva_axi_mgr_order 781 read and 693 write bursts with out-of-order return, error responses and STOP        28    Pass
-formal_sva_axi_mgr_bw    One client holding all 32 read IDs at 1 us latency with out-of-order return             38    Pass
-======================== ======================================================================================= ===== ======
+======================== ===== ====== ================================================================================================================
+Test                     Beats Result Stimulus
+======================== ===== ====== ================================================================================================================
+formal_sva_ctl_regs            Pass   Register test, shadow write and commit in the frame-start cycle, reset values and accesses right after reset
+formal_sva_ctl_ring      23    Pass   22 frames through the ring with error frames, reset in mid-traffic and CTRL.STOP
+formal_sva_cube_pipe           Pass   Eight frames over four contexts (Nr 128, Nd 32 and 512, T 1 to 3), random gaps and back-pressure, one frame
+                                      closed early by eof and one cut by a reset. Seven end, with 101,068 row requests.
+formal_sva_axi_mgr_order 28    Pass   781 read and 693 write bursts with out-of-order return, error responses and STOP
+formal_sva_axi_mgr_bw    38    Pass   One client holding all 32 read IDs at 1 us latency with out-of-order return
+======================== ===== ====== ================================================================================================================
 
 7 Not proved
 ============
 
-The following are not proved, or are proved only in the weaker form stated.
+The following are not proved, or only in the weaker form stated.
 
-* At Nr 2048 and Nd 512, CI proves the cube properties only for T 1 to 4.
-  With T free above 4 the row index is a product of two variables and the
-  induction gives no result, so T 5 to 12 are proved only by
-  ``make formal_full``. Other frame sizes are covered by simulation only.
-* CI proves delivery order and time with 4-beat bursts only at 2 IDs, and at
-  4 IDs only for bursts of up to 2 beats. At 4 IDs with 4-beat bursts, CI
-  bounds order to 14 cycles, and both are proved only by ``make formal_full``.
+* At Nr 2048 and Nd 512, CI proves the cube properties only for T 1 to 4. With
+  T free above 4 the row index is a product of two variables and the induction
+  gives no result, so T 5 to 12 are proved by ``make formal_full`` only. Other
+  frame sizes are covered by simulation only.
+* CI proves delivery order and time with 4-beat bursts only at 2 IDs, and at 4
+  IDs only for bursts of up to 2 beats. At 4 IDs with 4-beat bursts, CI bounds
+  order to 14 cycles, and both are proved only by ``make formal_full``.
 * The delivery bounds run from the arrival of the tracked beat and of every
   beat ahead of it. A bound from its own arrival would need a bound on late
   returns of earlier bursts, which the proof does not assume.
 * The stop bound is a bounded proof of depth 29, so it covers only a STOP
   raised within 4 cycles of reset, with little traffic outstanding. Induction
   would need a bound on the remaining work of every read and write in flight,
-  which no lemma gives. Without one, abc pdr gave no unbounded result in 15
-  minutes, abc bmc3 none for steps 29 to 32 in 7 minutes, and smtbmc with
-  boolector reached step 28 in 6 minutes.
+  which no lemma gives.
+
