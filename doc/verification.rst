@@ -156,12 +156,12 @@ chirps that may meet an armed frame. ::
 
 With ``--frames N`` consecutive seeds run back to back as frame IDs from 0 with
 shared sizes, tuning and RAMs. Frame i has its regions 4 GB x i above the
-default bases, expect files prefixed ``fi_`` and its first beat max(FRAME_GAP,
-8 Nr + 64) + 16 idle cycles after the previous frame. A frame with a refined
-detection dumps its point cloud (RECORD_LIMIT x 4 words) and status record,
-which ``python3 -m kr_model.refine DIR [PREFIX...]`` checks against
-``expect_refine.json``. With ``--fault`` the first frame carries an input fault
-of section 2, except a missing chirp before another frame.
+default bases, expect files prefixed ``fi_`` and its first beat
+max(FRAME_GAP, 8 Nr + 64) + 16 idle cycles after the previous frame. A frame
+with a refined detection dumps its point cloud (RECORD_LIMIT x 4 words) and
+status record, which ``python3 -m kr_model.refine DIR [PREFIX...]`` checks
+against ``expect_refine.json``. With ``--fault`` the first frame carries an
+input fault of section 2, except a missing chirp before another frame.
 
 Unit vectors are written into the build folder of the testbench by the command
 below. Every unit except sdf gets ``descriptor.hex``, ``tuning.txt``,
