@@ -422,21 +422,23 @@ kr_cube      \-      cube_layout    Pass, netlist after clock tree synthesis, 23
 kr_cube      24,040  cube_layout    Pass, 231,840 beats exact                                         \-     Pass
 kr_jac_pe    22,112  jac_pe         Pass, 13,120 checks on PEs (0, 0), (1, 2) and (3, 2)              \-     Pass
 kr_jac       337,114 \-             Not run                                                           3.8 GB Pass
-kr_snap      48,353  snap_basic     Pass, 1,561 grid items in 4,554 cycles, RTL before the registered 0.7 GB Pass
-                                    detection input
+kr_snap      49,652  snap_basic     Pass, 1,561 grid items in 4,541 cycles                            0.7 GB Pass
 kr_cov       48,945  cov_random     Pass, 28 matrices                                                 0.7 GB Pass
-kr_cfar      51,664  cfar_ca        Pass, 207 entries in 40,081 cycles, +345.4 ps after synthesis     1.2 GB Pass
-kr_music     52,919  music_random   Pass, 48 results, at most 5,651 cycles per result                 \-     Pass
+kr_cfar      51,664  cfar_ca        Pass, 207 entries in 40,081 cycles, +345.4 ps after synthesis     0.7 GB Pass
+kr_music     52,919  music_random   Pass, 48 results, at most 5,651 cycles per result                 0.7 GB Pass
 kr_ingress   66,192  ingress_normal Pass, 2 frames, 458,752 samples per lane                          1.3 GB Pass
-kr_ctl       64,597  ctl_ring       Pass, 19 frame results in 6,238 cycles, RTL before the shared     \-     Pass
-                                    write stage of the AXI manager
+kr_ctl       55,364  ctl_ring       Pass, 19 frame results in 6,238 cycles                            0.6 GB Pass
 kr_afft      104,183 afft_scene     Pass, 7 records in 17,773 cycles                                  1.5 GB Pass
 kr_rfft      253,596 rfft_frames    Pass, 3,456 words of 5 frames exact, Nr 128 and 512               3.4 GB Pass
 kr_dfft      500,004 dfft_flush     Earlier RTL, stopped in the Verilator build                       4.7 GB Pass
 ============ ======= ============== ================================================================= ====== =====
 
 The ``kr_cube`` netlist after clock tree synthesis holds the tree and 1,046
-hold buffers. The ``dfft_flush`` run was stopped after 45 minutes with
+hold buffers. With the testbench's random stalls a netlist can take a few
+cycles more or less than the RTL (``snap_basic`` 4,541 against 4,575),
+because Verilator orders the blocks that share the random generator
+differently. With stalls off the cycle counts are equal (3,908 and 40,073 for
+``snap_basic`` and ``cfar_ca``). The ``dfft_flush`` run was stopped after 45 minutes with
 Verilator still elaborating at 4.7 GB. A ``make gls_test`` took 3 to 22
 minutes and a reset run under a minute.
 
