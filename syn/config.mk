@@ -22,6 +22,9 @@ export SYNTH_CANONICALIZE_TCL = $(KR_SYN_DIR)/rom_map.tcl
 export NUM_CORES              = 2
 export ADDER_MAP_FILE         =
 
+# Yosys sizes its thread pools by the machine's cores unless limited
+export YOSYS_MAX_THREADS      = $(NUM_CORES)
+
 # ----------------------------------------------------------------------------
 # RAM macros
 # ----------------------------------------------------------------------------
