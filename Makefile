@@ -55,7 +55,8 @@ elab:
 
 synth:
 	$(MAKE) -f syn/synth.mk synth BUILD=$(BUILD) UNIT=$(UNIT) \
-	  FILELIST="$(FILELIST)" PARAMS="$(PARAMS)" MACROS="$(MACROS)"
+	  FILELIST="$(FILELIST)" PARAMS="$(PARAMS)" MACROS="$(MACROS)" \
+	  $(if $(HIER),HIER=$(HIER))
 
 # ----------------------------------------------------------------------------
 # Unit layout and its check (make pnr UNIT=kr_cube FILELIST=rtl/cube/kr_cube.f)

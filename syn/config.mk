@@ -26,6 +26,21 @@ export ADDER_MAP_FILE         =
 export YOSYS_MAX_THREADS      = $(NUM_CORES)
 
 # ----------------------------------------------------------------------------
+# Hierarchical synthesis
+# ----------------------------------------------------------------------------
+
+# With HIER=1 each module above SYNTH_MINIMUM_KEEP_SIZE gate equivalents
+# stays a module and is mapped once. slang normally elaborates a copy of a
+# module per instance, so instance caching is turned on to give identical
+# instances one module. Instance caching is experimental in the slang front
+# end.
+ifeq ($(KR_HIER),1)
+export SYNTH_HIERARCHICAL     = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 10000
+export SYNTH_SLANG_ARGS       = --disable-instance-caching=false
+endif
+
+# ----------------------------------------------------------------------------
 # RAM macros
 # ----------------------------------------------------------------------------
 

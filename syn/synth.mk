@@ -4,6 +4,7 @@
 
 PARAMS    ?=
 MACROS    ?=
+HIER      ?=
 BUILD     ?= build
 FLOW_HOME ?= /opt/orfs/flow
 
@@ -26,6 +27,7 @@ export KR_SOURCES
 export KR_SYN_DIR
 export KR_PARAMS     = $(PARAMS)
 export KR_BLOCKS     = $(MACROS)
+export KR_HIER       = $(HIER)
 export KR_BLOCK_HOME = $(abspath $(BUILD)/pnr)
 export TMPDIR        = /tmp
 
@@ -45,7 +47,7 @@ ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
 .PHONY: synth
 synth:
 	@test -n "$(UNIT)" -a -n "$(FILELIST)" || \
-	  { echo "usage: make synth UNIT=<top> FILELIST=<.f> [PARAMS=\"NAME VALUE\"] [MACROS=<units>]"; exit 1; }
+	  { echo "usage: make synth UNIT=<top> FILELIST=<.f> [PARAMS=\"NAME VALUE\"] [MACROS=<units>] [HIER=1]"; exit 1; }
 	@$(KR_VIEW_CHECK)
 	$(ORFS) clean_synth
 	$(ORFS) synth
