@@ -20,6 +20,16 @@ and BUILD the build folder (default ``build``). A run starts clean in
 go to ``kr_paths_<corner>.rpt`` and every failing setup endpoint to
 ``kr_failing_<corner>.rpt`` under ``reports/asap7/<unit>/base``.
 
+With ``HIER=1`` every module estimated above 10,000 gate equivalents
+(SYNTH_MINIMUM_KEEP_SIZE) is kept as a module and mapped by an ABC run of its
+own, and smaller modules are flattened into the module above them. The slang
+front end then elaborates instances of one module with equal parameters into
+one module (instance caching, an experimental option of slang), so a module
+instantiated N times is mapped once. OpenROAD links the netlist flat, so the
+timing runs through module boundaries and the cells and area count every
+instance. Logic is not optimized across a kept boundary, so constant ports
+such as the position of a ``kr_jac`` PE remain logic of the shared module.
+
 ``make pnr`` takes the same variables, ``syn/config.mk`` and
 ``syn/constraint.sdc`` and runs the flow on through routing in
 ``$(BUILD)/pnr/<unit>`` with NUM_CORES threads. Its ``make pnr_check``
@@ -45,7 +55,10 @@ VERILOG_DEFINES          ``-D KR_SYN_FAKERAM``
 SYNTH_CANONICALIZE_TCL   ``syn/rom_map.tcl``
 ADDER_MAP_FILE           empty
 Cell library             RVT standard cells
-NUM_CORES                2
+NUM_CORES                2, and YOSYS_MAX_THREADS the same
+SYNTH_HIERARCHICAL       1 with ``HIER=1`` (and the breakdowns of section 8)
+SYNTH_MINIMUM_KEEP_SIZE  10,000 with ``HIER=1``
+SYNTH_SLANG_ARGS         ``--disable-instance-caching=false`` with ``HIER=1``
 CORE_UTILIZATION         40 %
 CORE_ASPECT_RATIO        1
 CORE_MARGIN              2 um
@@ -223,12 +236,48 @@ took 84 and 25 to 44 minutes of wall time on the shared machine.
 6.2 Whole Block
 ---------------
 
-``kr_rsp`` has not been synthesized. The unit cell counts of sections 6 and
-6.1 at full size sum to about 1.6 million cells without glue logic. At 397 to
-460 MB per 100,000 cells that needs 6.4 to 7.4 GB in Yosys, and about three
-hours in single-threaded ABC, which took four fifths of the CPU time of the
-``kr_rfft`` run of section 6.1. It needs the build machine with no other large
-job.
+``kr_rsp`` has not been synthesized. The run is made hierarchically::
+
+    make synth UNIT=kr_rsp FILELIST=rtl/kr_rsp.f PARAMS="NR_MAX 2048 ND_MAX 512" HIER=1
+
+Its front end alone (read, hierarchy and constant tables) elaborates the
+1,603 module instances into 227 modules, with 37,831 of the 107,194
+word-level cells, in 15 s and 200 MB. The modules shared most are the
+``kr_jac`` PE (16 instances), the twiddle multiplier with its table (18) and
+the lanes of ``kr_rfft`` and ``kr_dfft``. The unit figures of sections 6 and
+6.1 sum to 1.43 million cells, of which about 0.73 to 0.77 million remain for
+Yosys to map once shared modules are counted once, so Yosys needs an estimated
+3.0 to 3.6 GB and 50 to 100 minutes. OpenROAD reads the netlist flat, and its
+timing report, scaled from ``kr_jac``, needs 7.7 to 8.6 GB, so the run needs
+about 9 GB free.
+
+6.3 Hierarchical Runs
+---------------------
+
+``kr_jac`` was synthesized flat and with ``HIER=1``, as compared below. The
+hierarchical netlist keeps the top (6,723 cells), one PE for all 16 instances
+(22,340 cells) and the microcode RAM (444 cells and eight register files).
+
+========================== ================== ==================
+Figure                     Flat               ``HIER=1``
+========================== ================== ==================
+Cells                      337,114            364,607
+Area (um2)                 50,899.5           54,488.3
+WC setup, hold (ps)        +638.0, +23.4      +933.5, +23.4
+BC setup, hold (ps)        +1283.8, +12.4     +1313.9, +13.0
+Yosys wall time, memory    29 min, 1.32 GB    2 min, 0.23 GB
+Whole ``make synth``       31 min 49 s        3 min 57 s
+========================== ================== ==================
+
+The hierarchical PE has 228 cells more than the PE synthesized alone (22,112),
+because its position ports stay logic. The flat run's worst path, inside a
+PE's CORDIC from ``la_step_r`` to ``lb_scale_try_r``, has +945.9 ps in the
+hierarchical run, where ABC maps the PE alone. The hierarchical run's worst
+path goes from the microcode RAM's read data through the sequencer decode
+into ``u_seq.drain_r``, and a path from one PE through the column exchange
+into the next has +1,249.3 ps, so the timing crosses the kept boundaries. The
+PE of that netlist, renamed ``kr_jac_pe``, passes ``make gls_test
+UNIT=kr_jac_pe NETLIST=<file>`` (13,120 checks).
 
 7 Timing Paths
 ==============
