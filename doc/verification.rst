@@ -294,8 +294,8 @@ Default frame       ``make perf``          Pass with 1,024 detections and 64 thr
                                            4,451,453 cycles from the last beat to frame done (0.708 per cube
                                            sample), RECORDS 1,024, DROPPED 128, RECORD_OVERFLOW set
 top_full_ingress    ``make full``          Pass. No TREADY stall in the 3,519,808 input cycles of the paced
-                                           frame, both frames exact, 1,608 s of CPU, 40 min of wall time,
-                                           on the RTL before the pipeline changes of section 6.4
+                                           frame, both frames exact, 1,388 s of simulator CPU, 47.5 min of
+                                           wall time
 full_ingress_short  ``top_large.py``       Pass. First frame Nr 128, paced frame from cycle 1.70 to 5.18
                     on the full build      million with no stall
 top_full_frame      ``make full``          Not run to its end. Stopped at cycle 141,000,000 of about 205

@@ -102,7 +102,7 @@ of this release, except where the row says otherwise.
 | Processing after the last chirp, Nr 128, Nd 32, T 12, 5 targets | 0.523 cycles per cube sample | 1.05 cycles per sample plus 2,500 per detection | `top_e2e` (`make test`) |
 | Processing after the last chirp, default frame (Nr 512, Nd 64, T 12, 1,024 detections, 64 refined), 1 us latency, 10 % stalls | 4,451,453 cycles (0.708 per cube sample) | 13.3 million | `make perf` |
 | Record limit with 1,152 records from 64 three-source refinements | RECORDS 1,024, DROPPED 128, RECORD_OVERFLOW and overflow interrupt set, nothing written past the region | stop at RECORD_LIMIT 1,024 | `make perf` |
-| Ingress at Nd 512, 16 channels x 20 Msps, beside the Doppler pass of the frame before | no TREADY stall in 3,519,808 input cycles, both frames exact, on the RTL before this release's pipeline changes to `kr_dfft`, `kr_snap`, `kr_afft`, `kr_cov` and `kr_jac` | lossless | `make full` (`top_full_ingress`) |
+| Ingress at Nd 512, 16 channels x 20 Msps, beside the Doppler pass of the frame before | no TREADY stall in 3,519,808 input cycles, both frames exact | lossless | `make full` (`top_full_ingress`) |
 | Full-size frame, Nr 2048, Nd 512, T 12 | not run to its end: stopped at cycle 141,000,000 of about 205 million, no assertion or watchdog failure, on the RTL before this release's pipeline changes (known issues) | bit-exact to the model | `make full` (`top_large.py full_frame --written`) |
 | Simulation rate of the full-size build (C++ -O2) | 11,755 cycles per wall second (19,391 per CPU second) on one thread, 2,061 on two, 1,826 on four, on eight loaded cores | | `top_large.py full_ingress_short` on the `make full` build |
 | Random top-level cases (sizes, CFAR, angle, refinement, banks, latency, stalls, SLVERR, reset) | 9 of 9 seeds pass in CI, and seeds 9 to 30 pass outside it | every output equal to the model | `top_random_1` to `top_random_8` and `top_random_22` (`make test`), `dv/top/top_random.py SEED` |
