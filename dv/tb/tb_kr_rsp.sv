@@ -487,6 +487,13 @@ module tb_kr_rsp;
             errors++;
           end
         end
+        // Write whose response is left to the test
+        "WA": begin
+          longint issued = cycle;
+          void'($fscanf(file, "%h %h", a, d));
+          u_apb.write(a[15:0], d, slverr);
+          $display("EVENT write_result %h %0d %0d %0d", a[15:0], slverr, issued, cycle);
+        end
         "R": begin
           void'($fscanf(file, "%h %h %h", a, d, m));
           u_apb.read_ok(a[15:0], seen);
