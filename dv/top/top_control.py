@@ -1054,6 +1054,246 @@ def test_ring_sweep(test):
     return [(case, check)]
 
 
+# Shifts of a timed RAM_DATA write, taken at the end of its first access
+# cycle, from the frame-start edge of the frame ahead of the one that names
+# the written bank. The frame behind is armed only once that start has
+# passed, so the sweep reaches past the start.
+ARM_SHIFTS = (-2, -1, 0, 1, 2, 3, 4, 5, 6)
+ARM_WORD = 5
+ARM_DUMP_WORDS = 128
+
+
+def test_ram_arm(test):
+    """RAM_DATA writes to an RWIN bank swept over the edge in which the frame
+    that names the bank is armed. Each write is either stored, and then seen
+    by that frame, or refused with ADDRESS unchanged."""
+    base = scene_of(292, 7, 5, 1, tuning=dict(CHIRP_TIMEOUT=600), dc=complex(1500, -800))
+    old_word = base.rams["rwin"][ARM_WORD]
+    new_word = old_word ^ 0x20000
+    rwin_new = list(base.rams["rwin"])
+    rwin_new[ARM_WORD] = new_word
+
+    def pair(index):
+        """Frame on bank 0 of every RAM, then one frame on RWIN bank 1."""
+        dc_shift = base.tuning["DC_SHIFT"]
+        banked = dataclasses.replace(base, desc=dict(base.desc, rwin_bank=1))
+        return short_frame(base, index, dc_shift), short_frame(banked, index + 1, dc_shift)
+
+    # The RWIN word must show in the cube rows of the second frame, and the
+    # status record must not depend on it
+    _, probe = pair(0)
+    results = {}
+    for name, words in (("old", base.rams["rwin"]), ("new", rwin_new)):
+        scene = dataclasses.replace(probe, rams=dict(probe.rams, rwin=words))
+        results[name] = frame.run_scene(scene)
+    rows = {name: tuple(np.frombuffer(r.regions["cube"][1], dtype=np.uint32)
+                        [:ARM_DUMP_WORDS].tolist()) for name, r in results.items()}
+    if rows["old"] == rows["new"]:
+        raise SystemExit("FAIL RWIN word %d does not change the cube rows" % ARM_WORD)
+    if results["old"].regions["status"][1] != results["new"].regions["status"][1]:
+        raise SystemExit("FAIL RWIN word %d changes the status record" % ARM_WORD)
+    if results["old"].status["status"] != layout.STATUS_CODES["MISSING"]:
+        raise SystemExit("FAIL the model gives status %#x for a one-chirp frame" %
+                         results["old"].status["status"])
+
+    case = Case(test, "arm_edge")
+    scenes = []
+    for point in range(len(ARM_SHIFTS)):
+        scenes += pair(2 * point)
+    log2_entries = (len(scenes) - 1).bit_length()
+    case.ring(scenes, log2_entries)
+    case.tuning(scenes[0])
+    case.rams(scenes[0])
+    control = tt.RAM_IDS["rwin"] | (1 << 3)
+    case.write(tt.REG_RAM_CTRL, control)
+    for word in base.rams["rwin"]:
+        case.write(tt.REG_RAM_DATA, int(word))
+    for first, second in zip(scenes[0::2], scenes[1::2]):
+        case.expect(first)
+        result = frame.run_scene(second)
+        case.expect(second, dataclasses.replace(result, regions={
+            "status": result.regions["status"]}))
+    case.watch_status()
+    case.start(len(scenes))
+    case.poll(tt.REG_STATUS, 1 << 4, 1 << 4, 20000)
+
+    sent = 0
+    for point, shift in enumerate(ARM_SHIFTS):
+        first, second = scenes[2 * point], scenes[2 * point + 1]
+
+        # Old word back in bank 1, which no frame holds now
+        case.write(tt.REG_RAM_CTRL, control | (ARM_WORD << 16))
+        case.write(tt.REG_RAM_DATA, old_word)
+        case.write(tt.REG_RAM_CTRL, control | (ARM_WORD << 16))
+
+        # New word written around the first frame's start
+        case.add("CYCLE stream_%d" % point)
+        case.stream(first.beats)
+        case.wait(STREAM_LEAD + STREAM_DELAY + START_LATENCY + shift - APB_EDGES)
+        case.add("CYCLE write_%d" % point)
+        case.add("WA %03x %08x" % (tt.REG_RAM_DATA, new_word))
+        case.add("SENT %d 5000" % (sent + SENT_BEAT))
+        sent += len(first.beats[0])
+        case.add("SHOW %03x" % tt.REG_RAM_CTRL)
+        case.add("FRAMES %d %d" % (2 * point + 1, tt.FRAME_LIMIT))
+
+        # Second frame shows the word it read
+        case.stream(second.beats)
+        sent += len(second.beats[0])
+        case.add("FRAMES %d %d" % (2 * point + 2, tt.FRAME_LIMIT))
+    final_results = [r for _, r, _ in case.frames]
+    tt.final_checks(case, len(scenes), tt.irq_of(final_results), discards=0)
+    case.compare_all()
+    for point in range(len(ARM_SHIFTS)):
+        case.add("DUMP %x %d cube_%d.txt" % (bases(scenes[2 * point + 1])["cube"],
+                                             ARM_DUMP_WORDS, point))
+    case.finish()
+
+    def check(output):
+        fails = tt.status_order(case, output)
+        marks = cycle_marks(output)
+        written = bench.events(output, "write_result")
+        shown = [int(fields[1], 16) for fields in bench.events(output, "register")]
+        if len(written) != len(ARM_SHIFTS) or len(shown) != len(ARM_SHIFTS):
+            return fails + ["%d RAM_DATA writes and %d RAM_CTRL reads shown for %d points" % (
+                len(written), len(shown), len(ARM_SHIFTS))]
+        print("RAM_DATA write of RWIN bank 1 word %d around the frame-start edge" % ARM_WORD)
+        print("shift  start   access end  PSLVERR  ADDRESS  word read by the frame")
+        stored = []
+        beats = 0
+        for point, shift in enumerate(ARM_SHIFTS):
+            names = ("stream_%d" % point, "sent_%d" % (beats + SENT_BEAT))
+            beats += len(scenes[2 * point].beats[0]) + len(scenes[2 * point + 1].beats[0])
+            if any(n not in marks for n in names):
+                fails.append("point %+d: missing CYCLE marks" % shift)
+                continue
+            aimed = marks[names[0]] + STREAM_LEAD + STREAM_DELAY + START_LATENCY
+            start = marks[names[1]] - (SENT_BEAT - 1) - SENT_DELAY + START_LATENCY
+            slverr, issued = int(written[point][1]), int(written[point][2])
+            end = issued + APB_EDGES
+            address = (shown[point] >> 16) & 0x3FFF
+            words = tuple(bench.dumped_words(os.path.join(case.dir, "cube_%d.txt" % point)))
+            read = [name for name, row in rows.items() if row == words]
+            read = read[0] if read else "neither"
+            print("%+5d  %6d  %10d  %7d  %7d  %s" % (shift, start, end, slverr, address, read))
+            if start != aimed:
+                fails.append("point %+d: frame start at edge %d, aimed at %d" % (
+                    shift, start, aimed))
+            if end - start != shift:
+                fails.append("point %+d: write ended its first access cycle %d edges from "
+                             "the start" % (shift, end - start))
+            wanted = (ARM_WORD, "old") if slverr else (ARM_WORD + 1, "new")
+            if (address, read) != wanted:
+                fails.append("point %+d: PSLVERR %d with ADDRESS %d and the %s word read, "
+                             "expected ADDRESS %d and the %s word" % (
+                                 shift, slverr, address, read, wanted[0], wanted[1]))
+            stored.append(not slverr)
+        if stored and stored != sorted(stored, reverse=True):
+            fails.append("stored and refused writes interleave over the sweep: %s" % stored)
+        if stored and (all(stored) or not any(stored)):
+            fails.append("every write of the sweep was %s, so the arm edge was not reached" %
+                         ("stored" if all(stored) else "refused"))
+        return fails
+    return [(case, check)]
+
+
+RESIZE_REFUSED = (0, 13, 15)
+
+
+def test_ring_resize(test):
+    """RING_SIZE written on a halted ring: refused while ENABLE is set and for
+    sizes outside 1 to 12, and otherwise taken with RING_HEAD, RING_TAIL and
+    the fetch index set to zero and RING_HALTED cleared. The next frame is
+    fetched from index 0."""
+    case = Case(test, "halted")
+    scenes = [tiny(300 + k, k) for k in range(3)]
+    failing_slot = tt.RING_BASE + 64
+    tt.error_window(case, failing_slot, failing_slot + 63, tt.RESP_SLVERR, True, False)
+    tt.setup(case, scenes[:2], 2)
+    case.poll(tt.REG_STATUS, tt.STATUS_RING_HALTED, tt.STATUS_RING_HALTED, 20000)
+    results = [case.expect(scenes[0])]
+    case.add("WATCH %x" % bases(scenes[0])["status"])
+    case.stream(scenes[0].beats)
+    case.add("FRAMES 1 %d" % tt.FRAME_LIMIT)
+    case.wait(200)
+    case.read(tt.REG_STATUS, tt.STATUS_AXI_IDLE | tt.STATUS_RING_HALTED, STATUS_LOW)
+    case.read(tt.REG_RING_HEAD, 1, INDEX_MASK)
+    case.read(tt.REG_RING_TAIL, 2, INDEX_MASK)
+    case.read(tt.REG_ERR_RING_INDEX, 1, INDEX_MASK)
+
+    # Refused with ENABLE set, and for sizes outside 1 to 12 once stopped
+    case.refused(tt.REG_RING_SIZE, 3)
+    case.write(tt.REG_CTRL, 0)
+    for size in RESIZE_REFUSED:
+        case.refused(tt.REG_RING_SIZE, size)
+    case.read(tt.REG_RING_SIZE, 2, 0xF)
+    case.read(tt.REG_RING_HEAD, 1, INDEX_MASK)
+    case.read(tt.REG_RING_TAIL, 2, INDEX_MASK)
+    case.read(tt.REG_STATUS, tt.STATUS_AXI_IDLE | tt.STATUS_RING_HALTED, STATUS_LOW)
+
+    # Largest size, then the size of the next frame's ring
+    case.add("CYCLE resize")
+    case.write(tt.REG_RING_SIZE, 12)
+    case.read(tt.REG_RING_SIZE, 12, 0xF)
+    case.read(tt.REG_RING_HEAD, 0, INDEX_MASK)
+    case.read(tt.REG_RING_TAIL, 0, INDEX_MASK)
+    case.read(tt.REG_STATUS, tt.STATUS_AXI_IDLE, STATUS_LOW)
+    case.write(tt.REG_RING_TAIL, 2)
+    case.write(tt.REG_RING_SIZE, 3)
+    case.read(tt.REG_RING_SIZE, 3, 0xF)
+    case.read(tt.REG_RING_HEAD, 0, INDEX_MASK)
+    case.read(tt.REG_RING_TAIL, 0, INDEX_MASK)
+
+    # Index 1 still holds the descriptor whose fetch failed, which now reads
+    # without error, so a fetch from the old index takes the wrong frame
+    slot_file(case, scenes[2:], 3, 0)
+    case.write(tt.REG_ERR_STATUS, tt.ERR_VALID)
+    case.write(tt.REG_IRQ_STATUS, 0x7)
+    case.write(tt.REG_CTRL, tt.CTRL_ENABLE)
+    case.write(tt.REG_RING_TAIL, 1)
+    case.wait(3000)
+    results.append(case.expect(scenes[2]))
+    case.add("WATCH %x" % bases(scenes[2])["status"])
+    case.stream(tt.joined([(scenes[2], tt.flush_gap(*scenes))]))
+    case.add("FRAMES 2 %d" % tt.FRAME_LIMIT)
+    case.add("DRAIN %d" % tt.FRAME_LIMIT)
+    case.wait(200)
+    case.read(tt.REG_STATUS, tt.STATUS_AXI_IDLE, STATUS_LOW)
+    case.read(tt.REG_FRAME_COUNT, 2)
+    case.read(tt.REG_RING_HEAD, 1, INDEX_MASK)
+    case.read(tt.REG_RING_TAIL, 1, INDEX_MASK)
+    case.read(tt.REG_IRQ_STATUS, tt.irq_of(results[1:]), 0x7)
+    case.add("IRQ %x" % tt.irq_of(results[1:]))
+    case.read(tt.REG_ERR_STATUS, 0, tt.ERR_VALID)
+    case.read(tt.REG_DISCARD_COUNT, 0)
+    case.compare_all()
+    case.finish()
+
+    def check(output):
+        fails = tt.status_order(case, output)
+        resize = cycle_marks(output).get("resize")
+        fetches = []
+        for line in output.splitlines():
+            words = line.split()
+            if len(words) > 6 and words[0] == "TRACE" and words[2] == "AR":
+                address = int(words[6], 16)
+                if tt.RING_BASE <= address < tt.RING_BASE + 8 * 64:
+                    fetches.append((int(words[1]), (address - tt.RING_BASE) // 64))
+        print("descriptor reads (cycle, index): %s, resize at %s" % (fetches, resize))
+        if resize is None:
+            return fails + ["missing CYCLE mark"]
+        before = [index for cycle, index in fetches if cycle < resize]
+        after = [index for cycle, index in fetches if cycle > resize]
+        if before != [0, 1]:
+            fails.append("descriptor reads before the resize at indices %s, expected [0, 1]"
+                         % before)
+        if after != [0]:
+            fails.append("descriptor reads after the resize at indices %s, expected [0]"
+                         % after)
+        return fails
+    return [(case, check)]
+
+
 TRACE_LINE = re.compile(r"TRACE (\d+) (AR|R|AW|W|B)\b(.*)")
 
 
@@ -1150,7 +1390,12 @@ TESTS = {
     "ring_race": test_ring_race,
     "ring_sweep": test_ring_sweep,
     "stop": test_stop,
+    "ram_arm": test_ram_arm,
+    "ring_resize": test_ring_resize,
 }
+
+# Tests whose checks read the bus trace
+TRACED = ("stop", "ring_resize")
 
 
 def main():
@@ -1159,7 +1404,7 @@ def main():
     args = parser.parse_args()
     name = "top_" + args.test
     cases = TESTS[args.test](name)
-    fails = bench.run_cases(name, cases, trace=args.test == "stop")
+    fails = bench.run_cases(name, cases, trace=args.test in TRACED)
     for text in fails:
         print("FAIL", text)
     print(("FAIL %s" % name) if fails else ("PASS %s" % name))
