@@ -266,16 +266,17 @@ Top-Level Tests, sections 2 to 5, gives the cases and commands.
 ---------------
 
 The directed tests give one test per feature or per finding of Karratha-RSP
-Plan Review. The control tests (``top_reg_access`` to ``top_stop``) place
-register accesses on the edge of the event they meet, the memory-error tests
-(``top_mem_*``) answer every read and write class with errors, and the edge and
-corner tests (``top_scene_*``, ``top_contexts_full`` to ``top_fetch_halt``)
-take input, tuning, contexts, regions and descriptors to their limits.
-``top_random_1`` to ``_8`` and ``top_random_22`` run one or two random frames
-with random latency, stalls, read order and TVALID pauses, and by seed an
-SLVERR or a reset in mid-traffic (Karratha-RSP Top-Level Tests, section 4).
-Completed frames are compared region by region, a failed frame is checked for
-its status code, frame ID and error address, and later frames must complete.
+Plan Review. The control tests (``top_reg_access`` to ``top_ring_resize``)
+place register accesses on the edge of the event they meet, the memory-error
+tests (``top_mem_*``) answer every read and write class with errors, and the
+edge and corner tests (``top_scene_*``, ``top_contexts_full`` to
+``top_fetch_halt``) take input, tuning, contexts, regions and descriptors to
+their limits. ``top_random_1`` to ``_8`` and ``top_random_22`` run one or two
+random frames with random latency, stalls, read order and TVALID pauses, and by
+seed an SLVERR or a reset in mid-traffic (Karratha-RSP Top-Level Tests, section
+4). Completed frames are compared region by region, a failed frame is checked
+for its status code, frame ID and error address, and later frames must
+complete.
 
 6.3 Results
 -----------
@@ -290,6 +291,8 @@ top_random_1 to _8  ``make test``          8 of 8 pass, with three SLVERR cases,
                                            frames (seeds 3 and 6) and a blanked frame (seed 2)
 top_random_22       ``make test``          Pass, with SLVERR on the status write
 Seeds 9 to 30       ``top_random.py``      22 of 22 pass (Top-Level Tests, section 4)
+Seeds 31 to 60      ``top_random.py``      28 of 30 pass. Seeds 41 and 53 fail with STATUS.AXI_IDLE low for
+                                           50,000 cycles after CTRL.STOP in the back end (known issues)
 Default frame       ``make perf``          Pass with 1,024 detections and 64 three-source refinements.
                                            4,451,453 cycles from the last beat to frame done (0.708 per cube
                                            sample), RECORDS 1,024, DROPPED 128, RECORD_OVERFLOW set
