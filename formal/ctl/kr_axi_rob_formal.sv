@@ -37,7 +37,7 @@ module kr_axi_rob_formal
   logic                               free_valid;
   logic [       ID_W-1:0]             free_id;
   logic [NUM_CLIENTS-1:0][    ID_W:0] client_slots;
-  logic                               all_free;
+  logic                               reads_arrived;
   logic                               release_valid;
   logic [       ID_W-1:0]             release_id;
   logic [NUM_CLIENTS-1:0]             rdata_valid;
@@ -56,27 +56,27 @@ module kr_axi_rob_formal
       .LEN_W      (LEN_W),
       .DATA_W     (DATA_W)
   ) u_rob (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .o_free_valid  (free_valid),
-      .o_free_id     (free_id),
-      .i_alloc       (i_alloc),
-      .i_alloc_client(i_alloc_client),
-      .i_alloc_len   (i_alloc_len),
-      .o_client_slots(client_slots),
-      .o_all_free    (all_free),
-      .i_beat_valid  (i_beat_valid),
-      .i_beat_id     (i_beat_id),
-      .i_beat_data   (i_beat_data),
-      .i_beat_err    (i_beat_err),
-      .i_beat_last   (beat_last),
-      .o_release     (release_valid),
-      .o_release_id  (release_id),
-      .o_rdata_valid (rdata_valid),
-      .i_rdata_ready (i_rdata_ready),
-      .o_rdata_data  (rdata_data),
-      .o_rdata_last  (rdata_last),
-      .o_rdata_err   (rdata_err)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .o_free_valid   (free_valid),
+      .o_free_id      (free_id),
+      .i_alloc        (i_alloc),
+      .i_alloc_client (i_alloc_client),
+      .i_alloc_len    (i_alloc_len),
+      .o_client_slots (client_slots),
+      .o_reads_arrived(reads_arrived),
+      .i_beat_valid   (i_beat_valid),
+      .i_beat_id      (i_beat_id),
+      .i_beat_data    (i_beat_data),
+      .i_beat_err     (i_beat_err),
+      .i_beat_last    (beat_last),
+      .o_release      (release_valid),
+      .o_release_id   (release_id),
+      .o_rdata_valid  (rdata_valid),
+      .i_rdata_ready  (i_rdata_ready),
+      .o_rdata_data   (rdata_data),
+      .o_rdata_last   (rdata_last),
+      .o_rdata_err    (rdata_err)
   );
 
   kr_axi_rob_props #(
@@ -110,7 +110,7 @@ module kr_axi_rob_formal
   // Outputs outside the proved properties
   logic unused_outputs;
 
-  assign unused_outputs = ^{client_slots, all_free, release_valid, release_id};
+  assign unused_outputs = ^{client_slots, reads_arrived, release_valid, release_id};
 
   // ==========================================================================
   // Environment

@@ -124,7 +124,7 @@ module kr_axi_mgr
   logic                               free_valid;
   logic [    RD_ID_W-1:0]             free_id;
   logic [     NUM_RD-1:0][SLOT_W-1:0] client_slots;
-  logic                               rob_all_free;
+  logic                               rob_reads_arrived;
   logic                               release_id;
   logic [    RD_ID_W-1:0]             release_id_num;
   logic [     NUM_RD-1:0]             rd_eligible;
@@ -136,7 +136,7 @@ module kr_axi_mgr
   logic [   AXI_ID_W-1:0]             arid_r;
   logic [ AXI_ADDR_W-1:0]             araddr_r;
   logic [BURST_LEN_W-1:0]             arlen_r;
-  logic [      CTX_W-1:0]             id_ctx_r       [NUM_IDS];
+  logic [      CTX_W-1:0]             id_ctx_r          [NUM_IDS];
 
   assign ar_free = !arvalid_r || i_axi_arready;
 
@@ -259,27 +259,27 @@ module kr_axi_mgr
       .NUM_CLIENTS(NUM_RD),
       .ID_W       (RD_ID_W)
   ) u_rob (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .o_free_valid  (free_valid),
-      .o_free_id     (free_id),
-      .i_alloc       (rd_grant),
-      .i_alloc_client(rd_pick),
-      .i_alloc_len   (i_rreq[rd_pick].len),
-      .o_client_slots(client_slots),
-      .o_all_free    (rob_all_free),
-      .i_beat_valid  (rbeat_valid_r),
-      .i_beat_id     (rbeat_id_r),
-      .i_beat_data   (rbeat_data_r),
-      .i_beat_err    (rbeat_resp_r[1]),
-      .i_beat_last   (rbeat_last_r),
-      .o_release     (release_id),
-      .o_release_id  (release_id_num),
-      .o_rdata_valid (o_rdata_valid),
-      .i_rdata_ready (i_rdata_ready),
-      .o_rdata_data  (rob_data),
-      .o_rdata_last  (rob_last),
-      .o_rdata_err   (rob_err)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .o_free_valid   (free_valid),
+      .o_free_id      (free_id),
+      .i_alloc        (rd_grant),
+      .i_alloc_client (rd_pick),
+      .i_alloc_len    (i_rreq[rd_pick].len),
+      .o_client_slots (client_slots),
+      .o_reads_arrived(rob_reads_arrived),
+      .i_beat_valid   (rbeat_valid_r),
+      .i_beat_id      (rbeat_id_r),
+      .i_beat_data    (rbeat_data_r),
+      .i_beat_err     (rbeat_resp_r[1]),
+      .i_beat_last    (rbeat_last_r),
+      .o_release      (release_id),
+      .o_release_id   (release_id_num),
+      .o_rdata_valid  (o_rdata_valid),
+      .i_rdata_ready  (i_rdata_ready),
+      .o_rdata_data   (rob_data),
+      .o_rdata_last   (rob_last),
+      .o_rdata_err    (rob_err)
   );
 
   always_comb begin
@@ -672,7 +672,9 @@ module kr_axi_mgr
     end
   end
 
-  assign o_axi_idle = rob_all_free && (wr_out_r == '0) && !wburst_valid && !arvalid_r && !awvalid_r;
+  // Read data still held for a client is not outstanding on the bus, so a
+  // client stalled behind a stopped write path cannot hold AXI_IDLE low
+  assign o_axi_idle = rob_reads_arrived && (wr_out_r == '0) && !wburst_valid && !arvalid_r && !awvalid_r;
 
   // ==========================================================================
   // Assertions

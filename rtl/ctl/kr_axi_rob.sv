@@ -22,7 +22,7 @@ module kr_axi_rob
     input  logic [   CLIENT_W-1:0]             i_alloc_client,
     input  logic [      LEN_W-1:0]             i_alloc_len,
     output logic [NUM_CLIENTS-1:0][SLOT_W-1:0] o_client_slots,
-    output logic                               o_all_free,
+    output logic                               o_reads_arrived,
     // Registered read data beat
     input  logic                               i_beat_valid,
     input  logic [       ID_W-1:0]             i_beat_id,
@@ -55,6 +55,7 @@ module kr_axi_rob
   // ==========================================================================
 
   logic [    NUM_IDS-1:0]             free_r;
+  logic [    NUM_IDS-1:0]             pending_r;
   logic [   CLIENT_W-1:0]             id_client_r[NUM_IDS];
   logic [      LEN_W-1:0]             id_len_r   [NUM_IDS];
   logic [     BEAT_W-1:0]             arrived_r  [NUM_IDS];
@@ -72,8 +73,9 @@ module kr_axi_rob
     end
   end
 
-  assign o_all_free     = &free_r;
-  assign o_client_slots = slots_r;
+  // Every read burst has its last beat, though its data may wait for a client
+  assign o_reads_arrived = (pending_r == '0);
+  assign o_client_slots  = slots_r;
 
   // ==========================================================================
   // Reorder RAM write
@@ -230,6 +232,7 @@ module kr_axi_rob
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       free_r          <= '1;
+      pending_r       <= '0;
       slots_r         <= '0;
       inflight_r      <= '0;
       inflight_last_r <= 1'b0;
@@ -251,11 +254,13 @@ module kr_axi_rob
       // keeps the 32-way count read off the path from the beat ID.
       for (int id = 0; id < NUM_IDS; id++) begin
         if (i_beat_valid && (i_beat_id == ID_W'(id))) arrived_r[id] <= arrived_r[id] + 1'b1;
+        if (i_beat_valid && i_beat_last && (i_beat_id == ID_W'(id))) pending_r[id] <= 1'b0;
       end
 
       // Allocation
       if (i_alloc) begin
-        free_r[o_free_id] <= 1'b0;
+        free_r[o_free_id]    <= 1'b0;
+        pending_r[o_free_id] <= 1'b1;
         queue_wr_r[i_alloc_client] <= queue_wr_r[i_alloc_client] + 1'b1;
       end
 
@@ -354,6 +359,10 @@ module kr_axi_rob
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> o_free_valid);
   a_beat_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_beat_valid |-> !free_r[i_beat_id]);
+  a_beat_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_beat_valid |-> pending_r[i_beat_id]);
+  a_pending_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pending_r & free_r) == '0);
   a_beat_in_burst :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_beat_valid |-> arrived_r[i_beat_id] <= {1'b0, id_len_r[i_beat_id]});
