@@ -59,10 +59,12 @@ module kr_fft_bf_stage
   logic [       POS_W-1:0] new_delay_mask;
   logic [       POS_W-1:0] new_half_bit;
   logic [       POS_W-1:0] preset;
+  logic                    new_partner;
 
   assign new_delay_log2 = 5'(SPAN_LOG2) + 5'(i_log2_ch);
   assign new_delay_mask = POS_W'((32'd1 << new_delay_log2) - 32'd1);
   assign new_half_bit = POS_W'(32'd1 << new_delay_log2);
+  assign new_partner = IS_BF2 && (i_log2_n > 4'(SPAN_LOG2 + 1));
 
   // The first input after a restart is block position -(N - 2L) x C, so each
   // stage starts its own sub-block on its first input.
@@ -82,7 +84,7 @@ module kr_fft_bf_stage
       half_bit_r   <= '0;
     end else if (i_restart) begin
       active_r     <= i_log2_n > 4'(SPAN_LOG2);
-      partner_r    <= IS_BF2 && (i_log2_n > 4'(SPAN_LOG2 + 1));
+      partner_r    <= new_partner;
       scaled_r     <= 5'(i_log2_n) > 5'(SPAN_LOG2 + UNSCALED);
       delay_log2_r <= new_delay_log2;
       delay_mask_r <= new_delay_mask;
@@ -98,34 +100,39 @@ module kr_fft_bf_stage
   logic        [ POS_W-1:0] pos_r;
   logic        [ POS_W-1:0] pos_next;
   logic        [       1:0] pos_shifted_r;
-  logic        [       1:0] pos_shifted;
+  logic        [       1:0] preset_shifted;
+  logic        [       1:0] next_shifted;
   logic                     second_half;
-  logic                     rotate;
+  logic                     rotate_r;
   logic        [WORD_W-1:0] write_word;
   logic        [WORD_W-1:0] read_word;
   logic signed [ RAW_W-1:0] held_re;
   logic signed [ RAW_W-1:0] held_im;
   logic        [USER_W-1:0] held_user;
 
-  assign step        = i_run && i_valid && active_r;
-  assign pos_next    = pos_r + POS_W'(1);
-  assign pos_shifted = pos_shifted_r;
-  assign second_half = pos_shifted[0];
-  assign rotate      = partner_r && pos_shifted[1] && pos_shifted[0];
+  assign step           = i_run && i_valid && active_r;
+  assign pos_next       = pos_r + POS_W'(1);
+  assign second_half    = pos_shifted_r[0];
+  assign preset_shifted = {|(preset & (new_half_bit << 1)), |(preset & new_half_bit)};
+  assign next_shifted   = {|(pos_next & (half_bit_r << 1)), |(pos_next & half_bit_r)};
 
   // The two position bits at the delay are taken through a one-hot mask and
   // registered with the position, which keeps both the shifter and the mask
-  // off the butterfly add.
+  // off the butterfly add. The -j rotation of the last quarter is decoded
+  // from them a step ahead, so the add sees its select straight from a flop.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pos_r         <= '0;
       pos_shifted_r <= '0;
+      rotate_r      <= 1'b0;
     end else if (i_restart) begin
       pos_r         <= preset;
-      pos_shifted_r <= {|(preset & (new_half_bit << 1)), |(preset & new_half_bit)};
+      pos_shifted_r <= preset_shifted;
+      rotate_r      <= new_partner && (&preset_shifted);
     end else if (step) begin
       pos_r         <= pos_next;
-      pos_shifted_r <= {|(pos_next & (half_bit_r << 1)), |(pos_next & half_bit_r)};
+      pos_shifted_r <= next_shifted;
+      rotate_r      <= partner_r && (&next_shifted);
     end
   end
 
@@ -181,7 +188,7 @@ module kr_fft_bf_stage
 
   // Multiply by -j: (re, im) becomes (im, -re)
   always_comb begin
-    if (rotate) begin
+    if (rotate_r) begin
       sum_re  = held_re + in_im;
       sum_im  = held_im - in_re;
       diff_re = held_re - in_im;
@@ -225,7 +232,7 @@ module kr_fft_bf_stage
 
     // The output leaves one delay behind the input, so its quarter is one less
     assign q = Q_W'(pos_r >> log2_ch_r);
-    assign quarter = pos_shifted[1:0] - 2'd1;
+    assign quarter = pos_shifted_r - 2'd1;
     assign factor = {quarter[0], quarter[1] && partner_r};
     assign exponent = (factor[0] ? EXPONENT_W'(q) : '0) + (factor[1] ? EXPONENT_W'({q, 1'b0}) : '0);
 
@@ -329,6 +336,9 @@ module kr_fft_bf_stage
   a_position_bits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    pos_shifted_r == {|(pos_r & (half_bit_r << 1)), |(pos_r & half_bit_r)});
+  a_rotate_decode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   rotate_r == (partner_r && (&pos_shifted_r)));
 `endif
 
 endmodule
