@@ -27,10 +27,12 @@ module kr_dfft_lane_in
 
   localparam int ALIGN_W = 22;
   localparam int SUM_W = 27;
-  localparam int PROD_W = ALIGN_W + 10;
+  localparam int SPLIT_W = ALIGN_W / 2;
+  localparam int LOW_W = SPLIT_W + WIN_W;
+  localparam int HIGH_W = ALIGN_W - SPLIT_W + WIN_W;
   localparam int LEFT_MAX = 6;
   localparam int WIN_HALF = WIN_W / 2;
-  localparam int FLAGS_W = 2;
+  localparam int PART_W = SPLIT_W + WIN_HALF;
 
   // ==========================================================================
   // Lane FIFO and serializer
@@ -215,13 +217,32 @@ module kr_dfft_lane_in
   // Window multiply
   // ==========================================================================
 
-  // The 22 x 18 product is split into two 22 x 9 partial products
+  // The 22 x 18 product is formed from four partial products of at most
+  // 11 x 9, from the signed upper and unsigned lower half of the sample
+  logic        [        SPLIT_W-1:0] a2_re_low;
+  logic        [        SPLIT_W-1:0] a2_im_low;
+  logic signed [ALIGN_W-SPLIT_W-1:0] a2_re_high;
+  logic signed [ALIGN_W-SPLIT_W-1:0] a2_im_high;
+  logic        [       WIN_HALF-1:0] a2_win_low;
+  logic        [       WIN_HALF-1:0] a2_win_high;
+
+  assign a2_re_low   = a2_re_r[SPLIT_W-1:0];
+  assign a2_im_low   = a2_im_r[SPLIT_W-1:0];
+  assign a2_re_high  = a2_re_r[ALIGN_W-1:SPLIT_W];
+  assign a2_im_high  = a2_im_r[ALIGN_W-1:SPLIT_W];
+  assign a2_win_low  = a2_win_r[WIN_HALF-1:0];
+  assign a2_win_high = a2_win_r[WIN_W-1:WIN_HALF];
+
   logic                     w1_valid_r;
   logic                     w1_last_r;
-  logic signed [PROD_W-1:0] w1_re_low_r;
-  logic signed [PROD_W-1:0] w1_re_high_r;
-  logic signed [PROD_W-1:0] w1_im_low_r;
-  logic signed [PROD_W-1:0] w1_im_high_r;
+  logic        [PART_W-1:0] w1_re_low_low_r;
+  logic        [PART_W-1:0] w1_re_low_high_r;
+  logic signed [PART_W-1:0] w1_re_high_low_r;
+  logic signed [PART_W-1:0] w1_re_high_high_r;
+  logic        [PART_W-1:0] w1_im_low_low_r;
+  logic        [PART_W-1:0] w1_im_low_high_r;
+  logic signed [PART_W-1:0] w1_im_high_low_r;
+  logic signed [PART_W-1:0] w1_im_high_high_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -233,21 +254,25 @@ module kr_dfft_lane_in
 
   always_ff @(posedge i_clk) begin
     if (advance) begin
-      w1_last_r    <= a2_last_r;
-      w1_re_low_r  <= PROD_W'(a2_re_r) * PROD_W'($signed({1'b0, a2_win_r[WIN_HALF-1:0]}));
-      w1_re_high_r <= PROD_W'(a2_re_r) * PROD_W'($signed({1'b0, a2_win_r[WIN_W-1:WIN_HALF]}));
-      w1_im_low_r  <= PROD_W'(a2_im_r) * PROD_W'($signed({1'b0, a2_win_r[WIN_HALF-1:0]}));
-      w1_im_high_r <= PROD_W'(a2_im_r) * PROD_W'($signed({1'b0, a2_win_r[WIN_W-1:WIN_HALF]}));
+      w1_last_r         <= a2_last_r;
+      w1_re_low_low_r   <= a2_re_low * a2_win_low;
+      w1_re_low_high_r  <= a2_re_low * a2_win_high;
+      w1_re_high_low_r  <= a2_re_high * $signed({1'b0, a2_win_low});
+      w1_re_high_high_r <= a2_re_high * $signed({1'b0, a2_win_high});
+      w1_im_low_low_r   <= a2_im_low * a2_win_low;
+      w1_im_low_high_r  <= a2_im_low * a2_win_high;
+      w1_im_high_low_r  <= a2_im_high * $signed({1'b0, a2_win_low});
+      w1_im_high_high_r <= a2_im_high * $signed({1'b0, a2_win_high});
     end
   end
 
-  // Fraction bits of high x 2^9 + low
+  // Window products of each sample half
   logic                     w2_valid_r;
   logic                     w2_last_r;
-  logic        [WIN_FRAC:0] w2_re_frac_r;
-  logic        [WIN_FRAC:0] w2_im_frac_r;
-  logic signed [ FFT_W-1:0] w2_re_top_r;
-  logic signed [ FFT_W-1:0] w2_im_top_r;
+  logic        [ LOW_W-1:0] w2_re_low_r;
+  logic        [ LOW_W-1:0] w2_im_low_r;
+  logic signed [HIGH_W-1:0] w2_re_high_r;
+  logic signed [HIGH_W-1:0] w2_im_high_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -259,27 +284,22 @@ module kr_dfft_lane_in
 
   always_ff @(posedge i_clk) begin
     if (advance) begin
-      w2_last_r <= w1_last_r;
-      w2_re_frac_r <= (WIN_FRAC + 1)'(w1_re_low_r[WIN_FRAC-1:0]) +
-                      {1'b0, w1_re_high_r[WIN_FRAC-WIN_HALF-1:0], WIN_HALF'(0)};
-      w2_im_frac_r <= (WIN_FRAC + 1)'(w1_im_low_r[WIN_FRAC-1:0]) +
-                      {1'b0, w1_im_high_r[WIN_FRAC-WIN_HALF-1:0], WIN_HALF'(0)};
-      w2_re_top_r  <= FFT_W'(w1_re_high_r >>> (WIN_FRAC - WIN_HALF)) + FFT_W'(w1_re_low_r >>> WIN_FRAC);
-      w2_im_top_r  <= FFT_W'(w1_im_high_r >>> (WIN_FRAC - WIN_HALF)) + FFT_W'(w1_im_low_r >>> WIN_FRAC);
+      w2_last_r    <= w1_last_r;
+      w2_re_low_r  <= LOW_W'(w1_re_low_low_r) + (LOW_W'(w1_re_low_high_r) << WIN_HALF);
+      w2_im_low_r  <= LOW_W'(w1_im_low_low_r) + (LOW_W'(w1_im_low_high_r) << WIN_HALF);
+      w2_re_high_r <= HIGH_W'(w1_re_high_low_r) + (HIGH_W'(w1_re_high_high_r) <<< WIN_HALF);
+      w2_im_high_r <= HIGH_W'(w1_im_high_low_r) + (HIGH_W'(w1_im_high_high_r) <<< WIN_HALF);
     end
   end
 
-  // Floor of the product over 2^17 and the rounding flags
-  logic                      w3_valid_r;
-  logic                      w3_last_r;
-  logic signed [  FFT_W-1:0] w3_re_r;
-  logic signed [  FFT_W-1:0] w3_im_r;
-  logic        [FLAGS_W-1:0] w3_re_flags_r;
-  logic        [FLAGS_W-1:0] w3_im_flags_r;
-
-  function automatic logic [FLAGS_W-1:0] half_flags(input logic [WIN_FRAC-1:0] frac);
-    return {frac > WIN_FRAC'(1) << (WIN_FRAC - 1), frac == WIN_FRAC'(1) << (WIN_FRAC - 1)};
-  endfunction
+  // Fraction bits of high x 2^11 + low, and the floor of the product over
+  // 2^17 without the fraction carry
+  logic                     w3_valid_r;
+  logic                     w3_last_r;
+  logic        [WIN_FRAC:0] w3_re_frac_r;
+  logic        [WIN_FRAC:0] w3_im_frac_r;
+  logic signed [ FFT_W-1:0] w3_re_top_r;
+  logic signed [ FFT_W-1:0] w3_im_top_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -291,18 +311,29 @@ module kr_dfft_lane_in
 
   always_ff @(posedge i_clk) begin
     if (advance) begin
-      w3_last_r     <= w2_last_r;
-      w3_re_r       <= w2_re_top_r + FFT_W'(w2_re_frac_r[WIN_FRAC]);
-      w3_im_r       <= w2_im_top_r + FFT_W'(w2_im_frac_r[WIN_FRAC]);
-      w3_re_flags_r <= half_flags(w2_re_frac_r[WIN_FRAC-1:0]);
-      w3_im_flags_r <= half_flags(w2_im_frac_r[WIN_FRAC-1:0]);
+      w3_last_r <= w2_last_r;
+      w3_re_frac_r <= (WIN_FRAC + 1)'(w2_re_low_r[WIN_FRAC-1:0]) +
+                      {1'b0, w2_re_high_r[WIN_FRAC-SPLIT_W-1:0], SPLIT_W'(0)};
+      w3_im_frac_r <= (WIN_FRAC + 1)'(w2_im_low_r[WIN_FRAC-1:0]) +
+                      {1'b0, w2_im_high_r[WIN_FRAC-SPLIT_W-1:0], SPLIT_W'(0)};
+      w3_re_top_r  <= FFT_W'(w2_re_high_r >>> (WIN_FRAC - SPLIT_W)) + FFT_W'(w2_re_low_r >> WIN_FRAC);
+      w3_im_top_r  <= FFT_W'(w2_im_high_r >>> (WIN_FRAC - SPLIT_W)) + FFT_W'(w2_im_low_r >> WIN_FRAC);
     end
   end
 
-  // Convergent rounding, which never leaves 24 bits
-  function automatic logic signed [FFT_W-1:0] round_up(input logic signed [FFT_W-1:0] value,
-                                                       input logic [FLAGS_W-1:0] flags);
-    return value + FFT_W'(flags[1] || (flags[0] && value[0]));
+  // Fraction carry and convergent rounding in one add, which never leaves
+  // 24 bits
+  function automatic logic signed [FFT_W-1:0] round_up(input logic signed [FFT_W-1:0] top,
+                                                       input logic [WIN_FRAC:0] frac);
+    logic [WIN_FRAC-1:0] half;
+    logic                carry;
+    logic                odd;
+    logic                up;
+    half  = WIN_FRAC'(1) << (WIN_FRAC - 1);
+    carry = frac[WIN_FRAC];
+    odd   = top[0] ^ carry;
+    up    = (frac[WIN_FRAC-1:0] > half) || (frac[WIN_FRAC-1:0] == half && odd);
+    return top + FFT_W'(2'(carry) + 2'(up));
   endfunction
 
   logic                    out_last_r;
@@ -320,8 +351,8 @@ module kr_dfft_lane_in
   always_ff @(posedge i_clk) begin
     if (advance) begin
       out_last_r <= w3_last_r;
-      out_re_r   <= round_up(w3_re_r, w3_re_flags_r);
-      out_im_r   <= round_up(w3_im_r, w3_im_flags_r);
+      out_re_r   <= round_up(w3_re_top_r, w3_re_frac_r);
+      out_im_r   <= round_up(w3_im_top_r, w3_im_frac_r);
     end
   end
 
