@@ -89,11 +89,18 @@ ND_MAX 512).
 
 The lane input picks the sample of a beat in a registered select stage, which
 also decodes the rounding bias of a right shift, so the next stage holds only
-the 27-bit add. This stage adds one cycle to the lane. The lane output shifts
-each value by its Doppler exponent before rounding and registers a round-up
-flag beside it. The stage after the block exponent table read therefore has
-no carry chain, and the next stage increments only results that lie within
-16 bits.
+the 27-bit add. This stage adds one cycle to the lane. The window product
+takes three stages. The first forms four partial products of at most 11 x 9
+bits from the signed upper and unsigned lower halves of the aligned sample and
+of the window word, the second adds them into the products of each sample
+half, and the third forms the fraction bits and the floor of the product over
+2^17. The output register then adds the fraction carry and the convergent
+rounding increment in one add, so the lane keeps its latency.
+
+The lane output shifts each value by its Doppler exponent before rounding and
+registers a round-up flag beside it. The stage after the block exponent table
+read therefore has no carry chain, and the next stage increments only results
+that lie within 16 bits.
 
 The power words of a lane are added in a loop of two cycles per cell,
 because at R = 4 a lane interleaves only two range bins and a cell's next

@@ -65,9 +65,11 @@ a signed upper and an unsigned lower 9 bits, and so is the twiddle. The second
 stage adds these to two 18x10 products and the 7x18 product, and the third
 adds the twiddle halves. Synthesis maps carry chains as ripples, so an 18x10
 product with its chain left too little of the cycle at the slow corner. The
-multiplier takes its bypass data into its output register, and each butterfly
-stage registers the two position bits at its delay with its position, so that
-neither select lies in front of a butterfly add.
+multiplier takes its bypass data into its output register. Each butterfly
+stage registers the two position bits at its delay with its position and
+decodes the -j rotation of the last quarter from the next position into a
+register of its own, so that no select is decoded in front of a butterfly
+add.
 
 2 Parameters and ports
 ======================
