@@ -424,26 +424,21 @@ worst of both corners.
 ======= ======= ====== ======== ======== ==== ==========================================================
 ND_MAX  Cells   Macros WC setup BC setup Hold Worst setup path at the slow corner
 ======= ======= ====== ======== ======== ==== ==========================================================
-64      376,105 167    +427.6   +1,063.7 -3.2 SDF butterfly, ``partner_r`` through the rotation select
-                                              into the 25-bit add of ``bf_im_r``
-512     318,624 224    +184.6   +1,070.5 -2.3 Lane input, ``a2_win_r`` into the 22 x 9 window partial
-                                              product ``w1_re_high_r``
+64      378,213 167    +534.3   +1,060.9 -3.2 Twiddle product ``o_result`` of the stage 6 multiplier into
+                                              the 25-bit butterfly add of ``bf_re_r`` in stage 5
+512     322,458 224    +556.1   +1,106.2 -2.3 ``o_exp_blocks_out`` of the drain through the add and compare
+                                              of ``exp_bank_free`` in the lane output into the chip
+                                              enables of its buffer macros, ten on one unbuffered gate
 ======= ======= ====== ======== ======== ==== ==========================================================
 
 A unit that is not laid out whole must show the largest setup slack lost in a
-layout after synthesis (Karratha-RSP Synthesis, section 7), and the unit does
-not at either size. At ND_MAX 64 every path below that margin lies in the
-butterfly of the SDF core, and the worst path in the unit's own modules has
-+437.9 ps (the window partial products of the lane input). At ND_MAX 512 the
-run before the last change of the lane output had +348.4 ps, its worst paths
-all in the packing bias add after the block exponent table read, which the
-change removed. In that run the window partial products had +434.1 ps and the
-power write data +484.8 ps, and the run of the current RTL maps the same
-unchanged logic at +184.6 and +218.0 ps, so ABC gives these single-stage
-products and adds of 25 to 32 bits a spread of more than 200 ps from one run
-to the next. The worst path of the earlier runs at ND_MAX 512, from the
-frame's R register through the reader's chirp shift into the exponent column
-addresses, is gone.
+layout after synthesis (Karratha-RSP Synthesis, section 7), and the unit
+meets that margin at both sizes. The runs before the registered rotation
+select and the split window product had +427.6 ps at ND_MAX 64, on the
+rotation select of the butterfly, and +184.6 ps at ND_MAX 512, on a 22 x 9
+window partial product of the lane input. ABC gave the same unchanged
+products and adds of 25 to 32 bits a spread of more than 200 ps between runs,
+so a later run of the same logic can land closer to the margin.
 
 10 Area
 =======
