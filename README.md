@@ -135,11 +135,11 @@ to 8). The whole `kr_rsp` has not been synthesized.
 |---|---|---|
 | kr_ingress | 66,192 | +574.6 |
 | kr_ingress, NR_MAX 2048 | 67,216 | +489.6 |
-| kr_rfft | 253,596 | +613.5 (`make gls_synth UNIT=kr_rfft`) |
+| kr_rfft | 254,499 | +632.6 |
 | kr_rfft, NR_MAX 2048 | 312,328 | +558.0 |
 | kr_cube | 24,040 | +920.5 |
-| kr_dfft | 376,105 | +427.6 |
-| kr_dfft, ND_MAX 512 | 318,624 | +184.6 |
+| kr_dfft | 378,213 | +534.3 |
+| kr_dfft, ND_MAX 512 | 322,458 | +556.1 |
 | kr_cfar | 57,236 | +433.1 |
 | kr_snap | 49,652 | +678.3 |
 | kr_afft | 104,183 | +477.2 |
@@ -205,8 +205,6 @@ Every failing test, missed target and feature not yet built is listed in
 `dv/known_issues.txt`, one line and a reason each. None of them is a data
 corruption or a hang. In short: only `kr_cube` and the `kr_jac` PE have
 been laid out, the `kr_jac` top has not been laid out since its PE boundary
-was registered, and `kr_snap` missed its layout twice; `kr_dfft` has less
-setup slack after synthesis than the 430.8 ps that the `kr_jac` PE lost in
-layout; the whole `kr_rsp` has not been synthesized or run at gate level;
-the full-size frame has not been run to its end; and some proofs run at full
-size only outside CI.
+was registered, and `kr_snap` missed its layout twice; the whole `kr_rsp`
+has not been synthesized or run at gate level; the full-size frame has not
+been run to its end; and some proofs run at full size only outside CI.
