@@ -192,9 +192,9 @@ figure the run did not report.
 Unit       File list       PARAMS     Cells   Macros Area (um2) Macro area (um2) WC setup WC TNS BC setup Hold
 ========== =============== ========== ======= ====== ========== ================ ======== ====== ======== ====
 kr_ingress kr_ingress.f    NR_MAX 512 66,192  46     23,574     14,607           574.6    0      1255.3   0.9
-kr_rfft    kr_rfft.f       NR_MAX 512 253,596 60     73,832     \-               613.5    0      1089.9   -2.3
+kr_rfft    kr_rfft.f       NR_MAX 512 254,499 60     75,180     \-               632.6    0      1063.4   -2.3
 kr_cube    kr_cube.f       \-         24,040  21     9,344      5,899            920.5    0      1219.1   -1.9
-kr_dfft    kr_dfft_unit.f  ND_MAX 64  376,105 167    196,048    146,086          427.6    0      1063.7   -3.2
+kr_dfft    kr_dfft_unit.f  ND_MAX 64  378,213 167    196,328    146,086          534.3    0      1060.9   -3.2
 kr_cfar    kr_cfar.f       ND_MAX 512 57,236  72     34,026     26,264           433.1    0      1193.8   1.4
 kr_snap    kr_snap_unit.f  \-         49,652  60     22,836     16,139           678.3    0      1153.0   -4.6
 kr_afft    kr_afft_unit.f  \-         104,183 101    40,795     27,609           477.2    0      1126.8   -1.9
@@ -207,8 +207,7 @@ kr_ctl     kr_ctl.f        \-         55,364  67     18,096     10,419          
 Each row was measured by ``make synth`` with the file list from the unit's RTL
 folder and the PARAMS of the row (for example ``make synth UNIT=kr_dfft
 FILELIST=rtl/dfft/kr_dfft_unit.f PARAMS="ND_MAX 64"``), ``kr_cfar`` with
-``SYNTH_HIERARCHICAL=1``. ``kr_rfft`` was measured by ``make gls_synth
-UNIT=kr_rfft``, the same synthesis. ``kr_cfar`` at ND_MAX 64 is given in
+``SYNTH_HIERARCHICAL=1``. ``kr_cfar`` at ND_MAX 64 is given in
 kr_cfar Detection Unit, section 8. The ``kr_dfft`` run takes about 25 to 50
 minutes of wall time on the shared machine, with a largest process of 2.3 GB.
 The small hold violations are flops or inputs wired straight to a macro pin
@@ -219,14 +218,17 @@ removes (section 9.1).
 -------------
 
 The sized units at full size are listed below, each from ``make synth`` with
-the file list of section 6, ``kr_dfft`` with ``BUILD=build/full``.
+the file list of section 6, ``kr_dfft`` with ``BUILD=build/full``. The
+``kr_rfft`` row is of the RTL before the SDF butterfly registered its rotation
+select (section 7), which adds one register and leaves the rest of the core
+unchanged.
 
 ========== ======= ====== ========== ================ ======== ====== ======== ==== ===========
 Unit       Cells   Macros Area (um2) Macro area (um2) WC setup WC TNS BC setup Hold PARAMS
 ========== ======= ====== ========== ================ ======== ====== ======== ==== ===========
 kr_rfft    312,328 86     194,797    \-               558.0    0      1055.5   -2.3 NR_MAX 2048
 kr_ingress 67,216  70     30,405     21,348           489.6    0      1219.1   0.9  NR_MAX 2048
-kr_dfft    318,624 224    252,676    210,735          184.6    0      1070.5   -2.3 ND_MAX 512
+kr_dfft    322,458 224    253,200    210,735          556.1    0      1106.2   -2.3 ND_MAX 512
 ========== ======= ====== ========== ================ ======== ====== ======== ==== ===========
 
 The ``kr_rfft`` and ``kr_dfft`` runs peaked at 1.4 and 1.8 GB in Yosys (450 and
@@ -286,19 +288,19 @@ Every unit meets setup at the sizes of sections 6 and 6.1. Between synthesis
 and routed extraction at the slow corner, ``kr_cube`` lost 351 ps of setup
 slack and the earlier ``kr_jac`` PE, routed on M2 to M5 only as a hardened
 block, lost 430.8 ps (section 9). A unit that has not been laid out therefore
-needs at least +430.8 ps after synthesis. All units but ``kr_dfft`` have that
-margin. The worst slow-corner path of each unit in the runs of sections 6 and
+needs at least +430.8 ps after synthesis, and every unit has that margin. The worst slow-corner path of each unit in the runs of sections 6 and
 6.1 is listed below.
 
 ========== ========================================================================================================
 Unit       Worst setup path
 ========== ========================================================================================================
 kr_ingress Blanked sample ``u_blank.o_im`` into a window partial product register (``u_win.low_1_r``)
-kr_rfft    At NR_MAX 2048 (+613.5 ps at NR_MAX 512), ``read_count_r`` of the lockstep reader through the lane write check and the
+kr_rfft    At NR_MAX 512 the context configuration input into the address pins of the stage-8 delay-line macro
+           (+632.6 ps). At NR_MAX 2048 ``read_count_r`` of the lockstep reader through the lane write check and the
            core stall into the address pins of a delay-line register file (+558.0 ps)
-kr_dfft    At ND_MAX 64 ``partner_r`` of the shared SDF butterfly through the rotation select into the 25-bit add
-           of ``bf_im_r`` (+427.6 ps). At ND_MAX 512 the lane input ``a2_win_r`` into a 22x9 window partial
-           product (+184.6 ps), then the power stage ``s1_big_r`` into its RAM write data (+218.0 ps)
+kr_dfft    At ND_MAX 64 the stage-6 twiddle product into the butterfly add of stage 5 (``bf_re_r``, +534.3 ps). At
+           ND_MAX 512 the drain's block exponent count through the bank-free compare of ``kr_dfft_lane_out``
+           into the enables of 10 lane output buffer macros, on one unbuffered NAND2x1 (+556.1 ps)
 kr_cfar    Doppler guard size through the guard tap and rank compares (kr_cfar Detection Unit, section 8)
 kr_snap    ``stream_r`` of the grid into the read address pins of a neighbour register file
 kr_afft    ``grid_r`` (fanout 19) through a ripple-carry add into the write data of the span-8 azimuth delay line
@@ -320,7 +322,9 @@ data and its neighbour RAM write port (48 macros of load), and each
 ``kr_ingress`` delay line counts its own ring pointers. ``kr_afft`` registers
 the twiddle before the multiply, ``kr_snap`` reads its calibration coefficient
 two stages ahead, and ``kr_ctl`` and the ``kr_ingress`` blanking prepare their
-decisions a cycle ahead. The ``kr_dfft`` power loop takes two cycles, because
+decisions a cycle ahead. The SDF butterfly registers its rotation select a step ahead, and the
+``kr_dfft`` lane input forms its window product from four partial products
+of at most 11x9. The ``kr_dfft`` power loop takes two cycles, because
 at R 4 a lane interleaves only two range bins and one more register would
 halve the rate at Nd 512. The ``kr_jac`` PE boundary is registered (section
 9.2).
@@ -478,7 +482,7 @@ kr_music     52,919  music_random   Pass, 48 results, at most 5,651 cycles per r
 kr_ingress   66,192  ingress_normal Pass, 2 frames, 458,752 samples per lane                          1.3 GB Pass
 kr_ctl       55,364  ctl_ring       Pass, 19 frame results in 6,238 cycles                            0.6 GB Pass
 kr_afft      104,183 afft_scene     Pass, 7 records in 17,773 cycles                                  1.5 GB Pass
-kr_rfft      253,596 rfft_frames    Pass, 3,456 words of 5 frames exact, Nr 128 and 512               3.4 GB Pass
+kr_rfft      253,596 rfft_frames    Pass, 3,456 words exact, RTL before the registered rotation select 3.4 GB Pass
 kr_dfft      500,004 dfft_flush     Earlier RTL, stopped in the Verilator build                       4.7 GB Pass
 ============ ======= ============== ================================================================= ====== =====
 
@@ -508,5 +512,5 @@ The results above do not cover the following, which were not run.
 * A gate-level run of the whole ``kr_rsp``, of a ``kr_jac`` test on the
   whole ``kr_jac`` netlist, of any test but the one per unit of section 10,
   of a routed netlist but that of ``kr_cube``, of the ``kr_dfft`` unit test,
-  of the current ``kr_snap``, ``kr_ctl`` and ``kr_dfft`` RTL, or with timing,
+  of the current ``kr_rfft`` and ``kr_dfft`` RTL, or with timing,
   since every check of section 10 is functional with zero-delay cells.

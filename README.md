@@ -136,7 +136,7 @@ to 8). The whole `kr_rsp` has not been synthesized.
 | kr_ingress | 66,192 | +574.6 |
 | kr_ingress, NR_MAX 2048 | 67,216 | +489.6 |
 | kr_rfft | 254,499 | +632.6 |
-| kr_rfft, NR_MAX 2048 | 312,328 | +558.0 |
+| kr_rfft, NR_MAX 2048 | 312,328 | +558.0 (RTL before the registered butterfly rotation select) |
 | kr_cube | 24,040 | +920.5 |
 | kr_dfft | 378,213 | +534.3 |
 | kr_dfft, ND_MAX 512 | 322,458 | +556.1 |
@@ -173,8 +173,9 @@ been laid out (known issues).
 netlist and checks that every control output is known after reset from an
 unknown state. `kr_cube` passes both on its synthesis, post-clock-tree and
 routed netlists, `kr_music`, `kr_ingress`, `kr_cov`, `kr_ctl`, `kr_afft`,
-`kr_rfft`, `kr_snap` and `kr_cfar` (at ND_MAX 64) on their synthesis
-netlists, and one `kr_jac` PE beside the RTL of two other PEs. The whole `kr_jac`
+`kr_snap` and `kr_cfar` (at ND_MAX 64) on their synthesis netlists,
+`kr_rfft` on the netlist of its RTL before the SDF butterfly registered its
+rotation select, and one `kr_jac` PE beside the RTL of two other PEs. The whole `kr_jac`
 netlist passes the reset check, and `kr_dfft` passes it only on the netlist
 of its earlier RTL.
 
