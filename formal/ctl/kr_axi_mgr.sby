@@ -29,8 +29,8 @@ stop_cover: smtbmc --nomem boolector
 read: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_READ --top kr_axi_mgr_formal -f formal/ctl/kr_axi_mgr.f
 write: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_WRITE --top kr_axi_mgr_formal -f formal/ctl/kr_axi_mgr.f
 write_cover: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_WRITE --top kr_axi_mgr_formal -f formal/ctl/kr_axi_mgr.f
-stop: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_STOP -G STOP_BOUND=24 --top kr_axi_mgr_formal -f formal/ctl/kr_axi_mgr.f
-stop_cover: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_STOP --top kr_axi_mgr_formal -f formal/ctl/kr_axi_mgr.f
+stop: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_STOP -G STOP_BOUND=24 -G OUT_DEPTH=2 -G RD_LEN_LIMIT=2 --top kr_axi_mgr_formal -f formal/ctl/kr_axi_mgr.f
+stop_cover: read_slang -D FORMAL -D SYNTHESIS -D KR_FORMAL_STOP -G OUT_DEPTH=2 -G RD_LEN_LIMIT=2 --top kr_axi_mgr_formal -f formal/ctl/kr_axi_mgr.f
 prep -top kr_axi_mgr_formal
 
 [files]

@@ -5,16 +5,18 @@
 module kr_axi_mgr_formal
   import kr_pkg::*;
 #(
-    parameter  int NUM_RD     = 3,
-    parameter  int NUM_WR     = 4,
-    parameter  int WR_MAX     = 2,
-    parameter  int BUF_BEATS  = 4,
-    parameter  int LEN_LIMIT  = 1,
-    parameter  int LATENCY    = 2,
-    parameter  int STOP_BOUND = 30,
-    parameter  int RD_ID_W    = 2,
-    localparam int CLIENT_W   = 2,
-    localparam int WAIT_W     = 4
+    parameter  int NUM_RD       = 3,
+    parameter  int NUM_WR       = 4,
+    parameter  int WR_MAX       = 2,
+    parameter  int BUF_BEATS    = 4,
+    parameter  int WR_LEN_LIMIT = 1,
+    parameter  int RD_LEN_LIMIT = 1,
+    parameter  int OUT_DEPTH    = 8,
+    parameter  int LATENCY      = 2,
+    parameter  int STOP_BOUND   = 30,
+    parameter  int RD_ID_W      = 2,
+    localparam int CLIENT_W     = 2,
+    localparam int WAIT_W       = 4
 ) (
     input logic                        i_clk,
     input logic                        i_rst_n,
@@ -170,6 +172,9 @@ module kr_axi_mgr_formal
       .i_axi_rlast    (rlast)
   );
 
+  // Client buffer depth of the reorder buffer, lowered in the stop tasks
+  defparam u_mgr.u_rob.OUT_DEPTH = OUT_DEPTH;
+
   kr_axi_mgr_props #(
       .STOP_BOUND(STOP_BOUND),
       .COUNT_W   (8)
@@ -197,26 +202,25 @@ module kr_axi_mgr_formal
   // Outputs outside the proved properties
   logic unused_outputs;
 
-  assign unused_outputs = ^{ctx_busy, rreq_ready, rdata, wreq_ready, wdata_ready, bresp_valid,
-                            bresp, rd_err_valid, rd_err_client, rd_err_ctx, rd_err_resp,
-                            rd_err_addr, wr_err_valid, wr_err_client, wr_err_ctx, wr_err_resp,
-                            wr_err_addr, awid, awaddr, awsize, awburst, awcache, awprot, wdata,
-                            wstrb, bready, araddr, arsize, arburst, arcache, arprot};
+  assign unused_outputs = ^{ctx_busy, rreq_ready, rdata_valid, rdata, wreq_ready, wdata_ready,
+                            bresp_valid, bresp, rd_err_valid, rd_err_client, rd_err_ctx,
+                            rd_err_resp, rd_err_addr, wr_err_valid, wr_err_client, wr_err_ctx,
+                            wr_err_resp, wr_err_addr, awid, awaddr, awsize, awburst, awcache,
+                            awprot, wdata, wstrb, bready, araddr, arsize, arburst, arcache, arprot};
 
   // ==========================================================================
   // Subordinate model
   // ==========================================================================
 
-  logic                            first_r = 1'b1;
-  logic                            stop_r;
-  logic [BURSTS_W-1:0]             b_owed_r;
-  logic                            r_owed;
-  logic [  WAIT_W-1:0]             ar_wait_r;
-  logic [  WAIT_W-1:0]             aw_wait_r;
-  logic [  WAIT_W-1:0]             w_wait_r;
-  logic [  WAIT_W-1:0]             r_wait_r;
-  logic [  WAIT_W-1:0]             b_wait_r;
-  logic [  NUM_RD-1:0][WAIT_W-1:0] client_wait_r;
+  logic                first_r = 1'b1;
+  logic                stop_r;
+  logic [BURSTS_W-1:0] b_owed_r;
+  logic                r_owed;
+  logic [  WAIT_W-1:0] ar_wait_r;
+  logic [  WAIT_W-1:0] aw_wait_r;
+  logic [  WAIT_W-1:0] w_wait_r;
+  logic [  WAIT_W-1:0] r_wait_r;
+  logic [  WAIT_W-1:0] b_wait_r;
 
   assign r_owed = (owed_r != '0);
 
@@ -242,19 +246,15 @@ module kr_axi_mgr_formal
     if (!i_rst_n) begin
       ar_wait_r <= '0;
       aw_wait_r <= '0;
-      w_wait_r <= '0;
-      r_wait_r <= '0;
-      b_wait_r <= '0;
-      client_wait_r <= '0;
+      w_wait_r  <= '0;
+      r_wait_r  <= '0;
+      b_wait_r  <= '0;
     end else begin
       ar_wait_r <= (arvalid && !i_axi_arready) ? ar_wait_r + 1'b1 : '0;
       aw_wait_r <= (awvalid && !i_axi_awready) ? aw_wait_r + 1'b1 : '0;
       w_wait_r  <= (wvalid && !i_axi_wready) ? w_wait_r + 1'b1 : '0;
       r_wait_r  <= (r_owed && !i_axi_rvalid) ? r_wait_r + 1'b1 : '0;
       b_wait_r  <= ((b_owed_r != '0) && !i_axi_bvalid) ? b_wait_r + 1'b1 : '0;
-      for (int c = 0; c < NUM_RD; c++) begin
-        client_wait_r[c] <= (rdata_valid[c] && !i_rdata_ready[c]) ? client_wait_r[c] + 1'b1 : '0;
-      end
     end
   end
 
@@ -265,11 +265,11 @@ module kr_axi_mgr_formal
   // Burst lengths of the reduced proof
   for (genvar c = 0; c < NUM_RD; c++) begin : g_read_client
     e_read_len :
-    assume property (@(posedge i_clk) !i_rreq_valid[c] || (int'(i_rreq[c].len) <= LEN_LIMIT));
+    assume property (@(posedge i_clk) !i_rreq_valid[c] || (int'(i_rreq[c].len) <= RD_LEN_LIMIT));
   end
   for (genvar c = 0; c < NUM_WR; c++) begin : g_write_client
     e_write_len :
-    assume property (@(posedge i_clk) !i_wreq_valid[c] || (int'(i_wreq[c].len) <= LEN_LIMIT));
+    assume property (@(posedge i_clk) !i_wreq_valid[c] || (int'(i_wreq[c].len) <= WR_LEN_LIMIT));
   end
 
   // Read beats only for IDs with beats owed, RLAST on the last
@@ -285,7 +285,9 @@ module kr_axi_mgr_formal
   e_stop_held :
   assume property (@(posedge i_clk) first_r || !i_rst_n || !stop_r || i_stop);
 
-  // While stopped, every channel and client answers within LATENCY cycles
+  // While stopped, every channel answers within LATENCY cycles. Read data
+  // ready of the clients stays free, because a client blocked behind the
+  // stopped write path can hold it low for good.
   e_ar_answer :
   assume property (@(posedge i_clk) !i_stop || (ar_wait_r < WAIT_W'(LATENCY)) || i_axi_arready);
   e_aw_answer :
@@ -296,11 +298,6 @@ module kr_axi_mgr_formal
   assume property (@(posedge i_clk) !i_stop || (r_wait_r < WAIT_W'(LATENCY)) || i_axi_rvalid);
   e_b_answer :
   assume property (@(posedge i_clk) !i_stop || (b_wait_r < WAIT_W'(LATENCY)) || i_axi_bvalid);
-  for (genvar c = 0; c < NUM_RD; c++) begin : g_client_answer
-    e_client_answer :
-    assume property (@(posedge i_clk) !i_stop || (client_wait_r[c] < WAIT_W'(LATENCY)) ||
-                     i_rdata_ready[c]);
-  end
 
   // ==========================================================================
   // Induction lemmas
