@@ -166,19 +166,28 @@ The manager proofs run on ``kr_axi_mgr`` with RD_ID_W 2 (4 read IDs), RD_LIMIT
 1 per read client, WR_MAX 2 and WR_BUF_BEATS 4. The write proof tracks the
 address handshake chosen by ``i_track`` and the data beats ahead of it, the ID
 proof one ID held from the start, and the stop proof the cycles since STOP.
+
+The stop tasks set the client output buffers of the reorder buffer to 2 beats
+(OUT_DEPTH 2) and allow read bursts of 3 beats. A client that holds its read
+data ready low then leaves the last beat of its burst in the reorder buffer
+within the proof depth. With the 8-beat buffers of the block, every burst of
+the reduced proof fits in its client buffer before step 29, and a manager
+whose AXI_IDLE waits for read data to leave the reorder buffer passes (section
+5.3).
 Reset is free after the first cycle, and other inputs as constrained below.
 
 =============== ======================================================================================================================================
 Assumption      Statement
 =============== ======================================================================================================================================
 Allocation      ``i_alloc`` of ``kr_axi_rob`` only while an ID is offered, by a client that exists.
-Burst lengths   Every read and write request of ``kr_axi_mgr`` has a length field of at most 1.
+Burst lengths   Every read and write request of ``kr_axi_mgr`` has a length field of at most 1, except reads in the stop tasks (at most 2).
 Read beats      A beat arrives only for an ID whose address has been accepted and that still owes beats, and RLAST is set on its last beat.
 Write responses BVALID only for a burst whose last data beat has been sent and that has no response yet, with BID 0.
-Client stall    In the time proofs of ``kr_axi_rob``, a valid beat at the tracked client is taken within 2 cycles (READY_STALL).
+Client stall    In the time proofs of ``kr_axi_rob``, a valid beat at the tracked client is taken within 2 cycles (READY_STALL). The
+                clients of ``kr_axi_mgr`` are free to hold their read data ready low forever.
 Stop held       Once set, STOP of ``kr_axi_mgr`` stays set until reset.
 Response bound  While STOP is set in ``kr_axi_mgr``, ARREADY, AWREADY and WREADY are low for at most 2 cycles in a row while their valid is high,
-                RVALID and BVALID while a beat or response is owed, and a client's read data ready likewise.
+                and RVALID and BVALID while a beat or response is owed.
 =============== ======================================================================================================================================
 
 The properties are listed below.
@@ -255,16 +264,19 @@ formal_kr_axi_rob_delivery_order_4id_2beat f_in_order, f_none_extra smtbmc boole
 formal_kr_axi_rob_delivery_time_4id_2beat  Both time bounds         smtbmc boolector k-induction, depth 2, 2 clients, 4 IDs, 2 beats  59 s
 formal_kr_axi_rob_order                    f_in_order, f_none_extra abc bmc3         Bounded, 14 cycles, 2 clients, 4 IDs             11 s
 formal_kr_axi_rob_order_cover              f_tracked_delivered      smtbmc bitwuzla  Reached in 9 cycles                              7 s
-formal_kr_axi_mgr_read                     f_rready, f_id_unique    smtbmc boolector k-induction, depth 4                             21 s
-formal_kr_axi_mgr_write                    Write bursts             smtbmc yices     k-induction, depth 4                             4 s
+formal_kr_axi_mgr_read                     f_rready, f_id_unique    smtbmc boolector k-induction, depth 4                             17 s
+formal_kr_axi_mgr_write                    Write bursts             smtbmc yices     k-induction, depth 4                             3 s
 formal_kr_axi_mgr_write_cover              f_burst_seen (cover)     smtbmc boolector Reached in 7 cycles                              5 s
-formal_kr_axi_mgr_stop                     f_stop_idle              abc bmc3         Bounded, 29 cycles                               14 s
-formal_kr_axi_mgr_stop_cover               f_stop_draining (cover)  smtbmc boolector Reached in 16 cycles                             13 s
+formal_kr_axi_mgr_stop                     f_stop_idle              abc bmc3         Bounded, 29 cycles                               7 s
+formal_kr_axi_mgr_stop_cover               f_stop_draining (cover)  smtbmc boolector Reached in 15 cycles                             9 s
 ========================================== ======================== ================ ================================================ =====
 
-The tests other than the two ``_4id_2beat`` runs took 322 s of CPU time
-together. ``make formal``, which runs all 20, took 436 s of CPU time and 12.4
-minutes of wall time at a load average of about 15, with no run above 190 MB.
+The five ``kr_axi_mgr`` rows come from a later run of those tests alone
+(``python3 dv/run.py --jobs 2``) at a load average of about 9, and the totals
+below from the run before it. The tests other than the two ``_4id_2beat`` runs
+took 322 s of CPU time together. ``make formal``, which runs all 20, took 436 s
+of CPU time and 12.4 minutes of wall time at a load average of about 15, with
+no run above 190 MB.
 
 5.2 Proofs outside CI
 ---------------------
@@ -296,7 +308,10 @@ Task                   Properties               Engine       Result             
 
 To check that the proofs can fail, one-line faults were applied to copies of
 the RTL outside the repository. The results are given below, and every proof
-failure is in the induction step except that of ``order``.
+failure is in the induction step except those of the bounded ``order`` and
+``stop`` proofs. The ``stop`` run ends in ERROR rather than FAIL, because
+SymbiYosys cannot convert the bmc3 counterexample of this harness into a trace,
+so its trace was taken from a rerun with smtbmc and boolector (41 s).
 
 ================ ========================================= ============================== ============================================================
 Module           Proof fails                               Simulation                     Fault
@@ -310,6 +325,8 @@ Module           Proof fails                               Simulation           
 ``kr_axi_rob``   ``order`` at step 9 on ``f_in_order``,    Both manager tests and         Every beat is read from the burst's first word
                  ``delivery_order`` on ``f_position``      ``formal_sva_ctl_ring`` fail
 ``kr_axi_rob``   ``delivery_time`` on ``f_timing``         The same three tests pass      The round robin starts from client 0 every cycle
+``kr_axi_mgr``   ``stop`` at step 27 on ``f_stop_idle``    Not run                        AXI_IDLE waits for every read ID to be freed, which needs
+                                                                                          room in its client buffer, not only for every last beat
 ================ ========================================= ============================== ============================================================
 
 6 Simulation
@@ -361,7 +378,7 @@ The following are not proved, or only in the weaker form stated.
   beat ahead of it. A bound from its own arrival would need a bound on late
   returns of earlier bursts, which the proof does not assume.
 * The stop bound is a bounded proof of depth 29, so it covers only a STOP
-  raised within 4 cycles of reset, with little traffic outstanding. Induction
-  would need a bound on the remaining work of every read and write in flight,
-  which no lemma gives.
+  raised within 4 cycles of reset, with little traffic outstanding, and client
+  buffers of 2 beats, not 8. Induction would need a bound on the remaining work
+  of every read and write in flight, which no lemma gives.
 
