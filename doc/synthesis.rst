@@ -238,9 +238,15 @@ took 84 and 25 to 44 minutes of wall time on the shared machine.
 6.2 Whole Block
 ---------------
 
-``kr_rsp`` has not been synthesized. The run is made hierarchically::
+``kr_rsp`` has no synthesis result. The run is made hierarchically::
 
     make synth UNIT=kr_rsp FILELIST=rtl/kr_rsp.f PARAMS="NR_MAX 2048 ND_MAX 512" HIER=1
+
+Its one run so far ended when Yosys 0.69 stopped with a segmentation fault
+in the ``opt_clean`` pass after technology mapping, 9 min 45 s into the Yosys
+step at a peak of 2.28 GB, before ABC. Whether instance caching causes the
+fault has not been found out. The next run sets ``SYNTH_SLANG_ARGS=`` to
+turn caching off, at the cost of one module per instance.
 
 Its front end alone (read, hierarchy and constant tables) elaborates the
 1,603 module instances into 227 modules, with 37,831 of the 107,194
