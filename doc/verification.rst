@@ -291,8 +291,9 @@ top_random_1 to _8  ``make test``          8 of 8 pass, with three SLVERR cases,
                                            frames (seeds 3 and 6) and a blanked frame (seed 2)
 top_random_22       ``make test``          Pass, with SLVERR on the status write
 Seeds 9 to 30       ``top_random.py``      22 of 22 pass (Top-Level Tests, section 4)
-Seeds 31 to 60      ``top_random.py``      28 of 30 pass. Seeds 41 and 53 fail with STATUS.AXI_IDLE low for
-                                           50,000 cycles after CTRL.STOP in the back end (known issues)
+Seeds 31 to 60      ``top_random.py``      30 of 30 pass. Seeds 41 and 53 failed with STATUS.AXI_IDLE low
+                                           after CTRL.STOP in the back end before the AXI manager fix,
+                                           and now pass. ``top_stop_points`` covers the case in CI
 Default frame       ``make perf``          Pass with 1,024 detections and 64 three-source refinements.
                                            4,451,453 cycles from the last beat to frame done (0.708 per cube
                                            sample), RECORDS 1,024, DROPPED 128, RECORD_OVERFLOW set

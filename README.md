@@ -105,7 +105,7 @@ of this release, except where the row says otherwise.
 | Ingress at Nd 512, 16 channels x 20 Msps, beside the Doppler pass of the frame before | no TREADY stall in 3,519,808 input cycles, both frames exact | lossless | `make full` (`top_full_ingress`) |
 | Full-size frame, Nr 2048, Nd 512, T 12 | not run to its end: stopped at cycle 141,000,000 of about 205 million, no assertion or watchdog failure, on the RTL before this release's pipeline changes (known issues) | bit-exact to the model | `make full` (`top_large.py full_frame --written`) |
 | Simulation rate of the full-size build (C++ -O2) | 11,755 cycles per wall second (19,391 per CPU second) on one thread, 2,061 on two, 1,826 on four, on eight loaded cores | | `top_large.py full_ingress_short` on the `make full` build |
-| Random top-level cases (sizes, CFAR, angle, refinement, banks, latency, stalls, SLVERR, reset) | 9 of 9 seeds pass in CI, and outside it seeds 9 to 60 pass except 41 and 53, which fail (known issues) | every output equal to the model | `top_random_1` to `top_random_8` and `top_random_22` (`make test`), `dv/top/top_random.py SEED` |
+| Random top-level cases (sizes, CFAR, angle, refinement, banks, latency, stalls, SLVERR, reset) | 9 of 9 seeds pass in CI, and seeds 9 to 60 pass outside it (41 and 53 failed with AXI_IDLE low after CTRL.STOP before the AXI manager fix and now pass) | every output equal to the model | `top_random_1` to `top_random_8` and `top_random_22` (`make test`), `dv/top/top_random.py SEED` |
 | Power-map noise floor against double precision, -1 dBFS tone on 4 LSB rms noise | +0.0016 dB | at most 0.1 dB | `top_precision` (`make test`) |
 | Strongest non-target bin against double precision | -0.0001 dB | within 1 dB | `top_precision` (`make test`) |
 | Noise floor, DC plus -0.5 dBFS tone at the block-exponent edge | -0.0002 dB | at most 0.1 dB | `top_precision` (`make test`) |
@@ -202,10 +202,7 @@ or run that covers it (Karratha-RSP Plan Review, section 2).
 
 Every failing test, missed target and feature not yet built is listed in
 `dv/known_issues.txt`, one line and a reason each. None of them is a data
-corruption. One is a hang of the procedure that stops the AXI manager before
-a reset: in random seed 41, STATUS.AXI_IDLE stays low after CTRL.STOP in
-the back end although nothing is outstanding on the bus, and seed 53 shows
-the same symptom. Also, in short: only `kr_cube` and the `kr_jac` PE have
+corruption or a hang. In short: only `kr_cube` and the `kr_jac` PE have
 been laid out, the `kr_jac` top has not been laid out since its PE boundary
 was registered, and `kr_snap` missed its layout twice; `kr_dfft` has less
 setup slack after synthesis than the 430.8 ps that the `kr_jac` PE lost in
