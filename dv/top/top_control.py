@@ -1379,6 +1379,208 @@ def test_stop(test):
     return [(case, check)]
 
 
+# ============================================================================
+# Stop points
+# ============================================================================
+
+# Memory of random seed 41, with in-order read return
+STOP_LATENCY = (417, 650)
+STOP_STALL = 30
+STOP_HOLD = 3000
+BURST_BEATS = 16
+READS_MAX, WRITES_MAX = 32, 16
+TILE_BYTES = 512
+IDLE_SLACK = 16
+AWAIT_LIMIT = 400_000
+
+# A beat takes 1.43 cycles on average at 30 % stalls, so two cycles a beat
+# leave a wide margin. The memory model moves one burst at a time on each
+# data channel, so the beats outstanding add up.
+CYCLES_PER_BEAT = 2
+
+
+def idle_bound(beats):
+    """Cycles from STOP to AXI_IDLE with `beats` still to move on the data
+    channels. Every burst outstanding at STOP was issued before it, so its
+    response is due within the latency. The beats left, and the write burst
+    that may still be sent, follow at the memory model's beat rate, and one
+    poll read ends it."""
+    return max(STOP_LATENCY) + CYCLES_PER_BEAT * (beats + BURST_BEATS) + IDLE_SLACK
+
+
+# Poll limit at the most the interface lets be outstanding
+IDLE_LIMIT = idle_bound((READS_MAX + WRITES_MAX) * BURST_BEATS)
+
+
+def bus_state(output):
+    """Per handshake of the trace: (cycle, kind, reads and writes awaiting
+    their last response, beats still to move) after it."""
+    reads = writes = read_beats = write_beats = 0
+    out = []
+    for line in output.splitlines():
+        found = TRACE_LINE.match(line)
+        if not found:
+            continue
+        cycle, kind, rest = int(found.group(1)), found.group(2), found.group(3)
+        if kind in ("AR", "AW"):
+            beats = int(re.search(r"len (\d+)", rest).group(1)) + 1
+        if kind == "AR":
+            reads += 1
+            read_beats += beats
+        elif kind == "R":
+            read_beats -= 1
+            reads -= "last 1" in rest
+        elif kind == "AW":
+            writes += 1
+            write_beats += beats
+        elif kind == "W":
+            write_beats -= 1
+        elif kind == "B":
+            writes -= 1
+        out.append((cycle, kind, reads, writes, read_beats + max(write_beats, 0)))
+    return out
+
+
+def stop_at(case, label, read, address, resume=True):
+    """CTRL.STOP right after the read or write address handshake at
+    `address`. AXI_IDLE must be low at once and rise within the poll limit.
+    STOP is held, then cleared."""
+    case.add("AWAIT %d %x %d" % (int(read), address, AWAIT_LIMIT))
+    case.write(tt.REG_CTRL, tt.CTRL_ENABLE | tt.CTRL_STOP)
+    case.add("CYCLE stop_%s" % label)
+    case.read(tt.REG_STATUS, 0, tt.STATUS_AXI_IDLE)
+    case.poll(tt.REG_STATUS, tt.STATUS_AXI_IDLE, tt.STATUS_AXI_IDLE, IDLE_LIMIT)
+    case.add("CYCLE idle_%s" % label)
+    if not resume:
+        return
+    case.wait(STOP_HOLD)
+    case.read(tt.REG_STATUS, tt.STATUS_AXI_IDLE, tt.STATUS_AXI_IDLE)
+    case.add("CYCLE resume_%s" % label)
+    case.write(tt.REG_CTRL, tt.CTRL_ENABLE)
+
+
+def stop_checks(output, points, end_label="resume"):
+    """Trace checks of each (label, kinds that must be outstanding) point:
+    the aimed traffic is outstanding at STOP, no address is accepted until
+    STOP clears, AXI_IDLE comes within the bound of what was outstanding and
+    at most IDLE_SLACK cycles after the last response."""
+    marks = cycle_marks(output)
+    trace = bus_state(output)
+    fails = []
+    for label, needed in points:
+        names = ["stop_" + label, "idle_" + label, "%s_%s" % (end_label, label)]
+        if any(n not in marks for n in names):
+            fails.append("%s: missing CYCLE marks" % label)
+            continue
+        stop, idle, end = (marks[n] for n in names)
+        before = [t for t in trace if t[0] <= stop]
+        reads, writes, beats = before[-1][2:] if before else (0, 0, 0)
+        responses = [t for t in trace if stop < t[0] <= idle and t[1] in ("R", "B")]
+        last = max([stop] + [t[0] for t in responses])
+        bound = idle_bound(beats)
+        print("%s: STOP at %d with %d reads, %d writes and %d beats outstanding, last "
+              "response at %d, AXI_IDLE read at %d (%d cycles, bound %d), %s at %d"
+              % (label, stop, reads, writes, beats, last, idle, idle - stop, bound, end_label,
+                 end))
+        if "read" in needed and not reads:
+            fails.append("%s: no read outstanding at STOP" % label)
+        if "write" in needed and not writes:
+            fails.append("%s: no write outstanding at STOP" % label)
+        issued = [t for t in trace if stop + 2 < t[0] <= end and t[1] in ("AR", "AW")]
+        if issued:
+            fails.append("%s: %d addresses accepted while stopped, first at %d" % (
+                label, len(issued), issued[0][0]))
+        ended = [t for t in trace if t[0] <= idle]
+        if ended and (ended[-1][2] or ended[-1][3]):
+            fails.append("%s: AXI_IDLE read at %d with %d reads and %d writes outstanding"
+                         % (label, idle, ended[-1][2], ended[-1][3]))
+        if idle - stop > bound:
+            fails.append("%s: AXI_IDLE %d cycles after STOP, bound %d" % (
+                label, idle - stop, bound))
+        if idle - last > IDLE_SLACK:
+            fails.append("%s: AXI_IDLE %d cycles after the last response, more than %d" % (
+                label, idle - last, IDLE_SLACK))
+    return fails
+
+
+def stopped_memory(case):
+    case.add("LATENCY %d %d" % STOP_LATENCY)
+    case.add("STALL %d" % STOP_STALL)
+    case.add("INORDER")
+
+
+def tiles_of(scene):
+    return scene.nr * scene.nd * scene.num_tx * 64 // TILE_BYTES
+
+
+def writeback_tile(scene):
+    """Middle tile of the first range block, whose Doppler write-back comes
+    before any block is committed."""
+    per_block = scene.num_tx * scene.nd * min(8, 2048 // scene.nd) // 8
+    return bases(scene)["cube"] + TILE_BYTES * (per_block // 2)
+
+
+def test_stop_points(test):
+    """CTRL.STOP in acquisition, in the Doppler pass with write-backs
+    pending, on a snapshot gather, on the point-cloud write and on the
+    status write of one frame, and STOP before a reset in the Doppler pass,
+    then a new frame."""
+    out = []
+
+    # One frame stopped at five points
+    case = Case(test, "points")
+    scene = tiny(366, 0)
+    result = frame.run_scene(scene)
+    first = result.records[0]
+    region = bases(scene)
+    entry = region["dexp"] + int(layout.dexp_offset(first["range"],
+                                                    (first["doppler"] % scene.nd) // 8,
+                                                    scene.nd))
+    stopped_memory(case)
+    tt.setup(case, [scene], 1)
+    case.expect(scene, result)
+    case.stream(scene.beats)
+    case.poll(tt.REG_STATUS, tt.STATUS_ACQUIRING, tt.STATUS_ACQUIRING)
+    stop_at(case, "acquire", False, region["cube"] + TILE_BYTES * (tiles_of(scene) // 2))
+    case.poll(tt.REG_STATUS, tt.STATUS_PROCESSING, tt.STATUS_PROCESSING)
+    stop_at(case, "doppler", False, writeback_tile(scene))
+    stop_at(case, "gather", True, entry)
+    stop_at(case, "records", False, region["pc"])
+    stop_at(case, "status", False, region["status"])
+    tt.final_checks(case, 1, tt.irq_of([result]), discards=0)
+    case.compare_all()
+    case.finish()
+    points = (("acquire", ("write",)), ("doppler", ("write",)), ("gather", ("read",)),
+              ("records", ("write",)), ("status", ("write",)))
+    out.append((case, lambda output: stop_checks(output, points)))
+
+    # Stop, AXI_IDLE and reset in the Doppler pass, then a new frame
+    case = Case(test, "reset")
+    old = tiny(362, 0)
+    new = tiny(363, 1)
+    stopped_memory(case)
+    tt.setup(case, [old], 1)
+    case.stream(old.beats)
+    case.poll(tt.REG_STATUS, tt.STATUS_PROCESSING, tt.STATUS_PROCESSING)
+    stop_at(case, "doppler", False, writeback_tile(old), resume=False)
+    case.add("CYCLE reset_doppler")
+    case.add("FLUSH")
+    case.add("RESETAPB 16 0 %03x %08x ffffffff" % (tt.REG_ID, tt.ID_VALUE))
+    case.read(tt.REG_STATUS, tt.STATUS_AXI_IDLE, 0xFF)
+    case.read(tt.REG_FRAME_COUNT, 0)
+    case.read(tt.REG_RING_HEAD, 0, INDEX_MASK)
+    case.read(tt.REG_IRQ_STATUS, 0, 0x7)
+    tt.setup(case, [new], 1)
+    result = case.expect(new)
+    case.stream(new.beats)
+    tt.final_checks(case, 1, tt.irq_of([result]), discards=0)
+    case.compare_all()
+    case.finish()
+    out.append((case, lambda output: stop_checks(output, (("doppler", ("read", "write")),),
+                                                 "reset")))
+    return out
+
+
 TESTS = {
     "reg_access": test_reg_access,
     "irq_w1c": test_irq_w1c,
@@ -1392,10 +1594,11 @@ TESTS = {
     "stop": test_stop,
     "ram_arm": test_ram_arm,
     "ring_resize": test_ring_resize,
+    "stop_points": test_stop_points,
 }
 
 # Tests whose checks read the bus trace
-TRACED = ("stop", "ring_resize")
+TRACED = ("stop", "ring_resize", "stop_points")
 
 
 def main():
