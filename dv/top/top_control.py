@@ -1392,6 +1392,7 @@ READS_MAX, WRITES_MAX = 32, 16
 TILE_BYTES = 512
 IDLE_SLACK = 16
 AWAIT_LIMIT = 400_000
+REFINE_BUDGET = 60_000
 
 # A beat takes 1.43 cycles on average at 30 % stalls, so two cycles a beat
 # leave a wide margin. The memory model moves one burst at a time on each
@@ -1581,6 +1582,46 @@ def test_stop_points(test):
     return out
 
 
+def test_stop_refine(test):
+    """CTRL.STOP 10,000 cycles after the gather of a frame's one refined
+    detection, while it is solved, at the memory of top_stop_points. The
+    frame must retire within the processing budget and compare."""
+    case = Case(test, "refine")
+    scene = tiny(366, 0, refine_en=1, refine_limit=1)
+    scene = dataclasses.replace(scene, tuning=dict(scene.tuning, REFINE_THRESH=0xFFFF))
+    result = frame.run_scene(scene)
+    if len(result.refined) != 1:
+        raise SystemExit("FAIL the scene refines %d detections" % len(result.refined))
+    refined = result.refined[0].fields
+    entry = bases(scene)["dexp"] + int(layout.dexp_offset(
+        refined["range"], (refined["doppler"] % scene.nd) // 8, scene.nd))
+    budget = int(tt.BUDGET_PER_SAMPLE * scene.nr * scene.nd * scene.num_tx
+                 + tt.BUDGET_PER_DETECTION * (len(result.records) + 1) + REFINE_BUDGET)
+    stopped_memory(case)
+    tt.setup(case, [scene], 1)
+    case.expect(scene, result)
+    case.stream(scene.beats)
+    case.poll(tt.REG_STATUS, tt.STATUS_PROCESSING, tt.STATUS_PROCESSING)
+    case.add("AWAIT 1 %x %d" % (entry, AWAIT_LIMIT))
+    case.wait(10000)
+    case.write(tt.REG_CTRL, tt.CTRL_ENABLE | tt.CTRL_STOP)
+    case.add("CYCLE stop_refine")
+    case.poll(tt.REG_STATUS, tt.STATUS_AXI_IDLE, tt.STATUS_AXI_IDLE, IDLE_LIMIT)
+    case.add("CYCLE idle_refine")
+    case.wait(STOP_HOLD)
+    case.add("CYCLE resume_refine")
+    case.write(tt.REG_CTRL, tt.CTRL_ENABLE)
+
+    # The budget counts from the last beat, which came before the gather
+    tt.final_checks(case, 1, tt.irq_of([result]), discards=0,
+                    limit=budget + 2 * STOP_HOLD)
+    prefixes = tt.dump_refined(case)
+    case.compare_all()
+    case.finish()
+    return [(case, lambda output: (stop_checks(output, (("refine", ()),))
+                                   + tt.refined_cloud(case, prefixes)))]
+
+
 TESTS = {
     "reg_access": test_reg_access,
     "irq_w1c": test_irq_w1c,
@@ -1595,10 +1636,11 @@ TESTS = {
     "ram_arm": test_ram_arm,
     "ring_resize": test_ring_resize,
     "stop_points": test_stop_points,
+    "stop_refine": test_stop_refine,
 }
 
 # Tests whose checks read the bus trace
-TRACED = ("stop", "ring_resize", "stop_points")
+TRACED = ("stop", "ring_resize", "stop_points", "stop_refine")
 
 
 def main():
