@@ -292,10 +292,15 @@ UNIT=kr_jac_pe NETLIST=<file>`` (13,120 checks).
 
 Every unit meets setup at the sizes of sections 6 and 6.1. Between synthesis
 and routed extraction at the slow corner, ``kr_cube`` lost 351 ps of setup
-slack and the earlier ``kr_jac`` PE, routed on M2 to M5 only as a hardened
-block, lost 430.8 ps (section 9). A unit that has not been laid out therefore
-needs at least +430.8 ps after synthesis, and every unit has that margin. The worst slow-corner path of each unit in the runs of sections 6 and
-6.1 is listed below.
+slack, the earlier ``kr_jac`` PE 430.8 ps and the current PE 533.0 ps, the
+last two routed on M2 to M5 only as hardened blocks (section 9). A unit that
+has not been laid out therefore needs at least +533.0 ps after synthesis.
+``kr_rfft``, ``kr_dfft``, ``kr_snap``, ``kr_cov``, ``kr_jac`` and
+``kr_ingress`` at NR_MAX 512 have that margin, and ``kr_ingress`` at NR_MAX
+2048 (+489.6 ps), ``kr_cfar`` (+433.1 ps), ``kr_afft`` (+477.2 ps),
+``kr_music`` (+484.1 ps) and ``kr_ctl`` (+459.6 ps) do not. The worst
+slow-corner path of each unit in the runs of sections 6 and 6.1 is listed
+below.
 
 ========== ========================================================================================================
 Unit       Worst setup path
@@ -358,14 +363,15 @@ free (``KR_FREE_GB``), and after its check it deletes its intermediate
 layout runs are listed below. Cells are counted after synthesis, with macros,
 the PE macros of the ``kr_jac`` top as one cell each. Slack is the worst in
 ps, after synthesis (setup only) and after routed extraction. Time is the wall
-time of the command and Memory its largest process. The ``kr_jac`` rows are of
-the PE before its boundary was registered (section 9.2).
+time of the command and Memory its largest process. The rows marked earlier
+PE are of the PE before its boundary was registered (section 9.2).
 
 ===================== ====== ========= ========= ======== ======= ======== ======= ======== === ========== =======
 Unit                  Cells  Synthesis Synthesis WC setup WC hold BC setup BC hold Unrouted DRC Time       Memory
                              WC        BC
 ===================== ====== ========= ========= ======== ======= ======== ======= ======== === ========== =======
 kr_cube               24,040 920.5     1219.1    569.5    61.5    1006.5   7.9     0        0   \-         12.4 GB
+kr_jac_pe             22,112 855.9     1187.4    322.9    17.3    877.5    21.7    0        0   2 h 44 min 11.2 GB
 kr_jac_pe, earlier PE 21,925 670.4     907.4     239.6    23.9    631.4    25.1    0        0   3 h 10 min 10.8 GB
 kr_jac, earlier PE    6,659  511.6     797.6     \-       \-      \-       \-      \-       \-  34 min     2.0 GB
 ===================== ====== ========= ========= ======== ======= ======== ======= ======== === ========== =======
@@ -376,6 +382,7 @@ The command of each row is given below.
 Unit                  Command
 ===================== ===========================================================================================
 kr_cube               ``make pnr UNIT=kr_cube FILELIST=rtl/cube/kr_cube.f NUM_CORES=3``
+kr_jac_pe             ``make pnr UNIT=kr_jac_pe FILELIST=rtl/jac/kr_jac_unit.f ABSTRACT=1 NUM_CORES=4``
 kr_jac_pe, earlier PE ``make pnr UNIT=kr_jac_pe FILELIST=rtl/jac/kr_jac_unit.f ABSTRACT=1 NUM_CORES=3``
 kr_jac, earlier PE    ``make pnr UNIT=kr_jac FILELIST=rtl/jac/kr_jac_unit.f MACROS=kr_jac_pe NUM_CORES=3``
 ===================== ===========================================================================================
@@ -414,9 +421,19 @@ array order with 12 um channels (``syn/kr_jac_macros.tcl``).
 
 The current PE registers every input from the top and drives its result from a
 register, and the top selects the result over two registered levels (kr_jac
-Jacobi Eigen-Solver, section 6.6). It has 22,112 cells and +855.9 ps of setup
-slack at the slow corner after synthesis (``make synth UNIT=kr_jac_pe
-FILELIST=rtl/jac/kr_jac_unit.f``). Neither it nor the top has been laid out.
+Jacobi Eigen-Solver, section 6.6). It passes ``make pnr_check`` with 22,609
+cells on a floorplan 102.7 um square (31.6 % utilisation), 343,203 vias and
+no antenna violation. Its worst setup path, after synthesis (+855.9 ps) and
+after extraction (+322.9 ps), starts at the position port ``i_col``, goes
+through the position decode and fans out to 157 ``matrix_r`` flops, which
+placement drives through four buffer stages. The PE therefore lost 533.0 ps
+of setup slack in layout, the largest loss measured. In ``kr_jac`` the
+position ports are tied to constants, so that path carries no transition
+there. With ``set_false_path -from`` the position ports on the routed
+database, the worst setup slack is +448.0 ps at the slow corner (into the
+output ``o_col_third``) and +945.3 ps at the fast corner. The routed netlist
+passes ``make gls UNIT=kr_jac_pe`` (section 10). The top has not been laid
+out with this PE.
 
 The earlier PE, whose result read was combinational, passed ``make pnr_check``
 with 22,263 cells on a floorplan 105.9 um square. The top with that PE was
@@ -479,6 +496,7 @@ Netlist      Cells   Test           Test result                                 
 kr_cube      27,141  cube_layout    Pass, routed netlist, 231,840 of 231,840 beats exact              \-     Pass
 kr_cube      \-      cube_layout    Pass, netlist after clock tree synthesis, 231,840 beats exact     \-     Pass
 kr_cube      24,040  cube_layout    Pass, 231,840 beats exact                                         \-     Pass
+kr_jac_pe    22,609  jac_pe         Pass, routed netlist, 13,120 checks                               0.4 GB Pass
 kr_jac_pe    22,112  jac_pe         Pass, 13,120 checks on PEs (0, 0), (1, 2) and (3, 2)              \-     Pass
 kr_jac       337,114 \-             Not run                                                           3.8 GB Pass
 kr_snap      49,652  snap_basic     Pass, 1,561 grid items in 4,541 cycles                            0.7 GB Pass
@@ -506,7 +524,7 @@ minutes and a reset run under a minute.
 
 The results above do not cover the following, which were not run.
 
-* Layout of any unit but ``kr_cube`` and the earlier ``kr_jac`` PE, routing
+* Layout of any unit but ``kr_cube`` and the ``kr_jac`` PE, routing
   of the ``kr_jac`` top and detailed routing of ``kr_snap``. ``kr_cov``,
   ``kr_snap``, ``kr_music``, ``kr_ctl`` and ``kr_cfar`` fit one layout run
   here (about 60,000 cells), as do pieces of ``kr_rfft`` and ``kr_afft``
@@ -517,6 +535,7 @@ The results above do not cover the following, which were not run.
   and equivalence checking of the mapped RAM wrappers.
 * A gate-level run of the whole ``kr_rsp``, of a ``kr_jac`` test on the
   whole ``kr_jac`` netlist, of any test but the one per unit of section 10,
-  of a routed netlist but that of ``kr_cube``, of the ``kr_dfft`` unit test,
-  of the current ``kr_rfft`` and ``kr_dfft`` RTL, or with timing,
-  since every check of section 10 is functional with zero-delay cells.
+  of a routed netlist but those of ``kr_cube`` and the ``kr_jac`` PE, of
+  the ``kr_dfft`` unit test, of the current ``kr_rfft`` and ``kr_dfft`` RTL,
+  or with timing, since every check of section 10 is functional with
+  zero-delay cells.

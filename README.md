@@ -156,14 +156,14 @@ every net routed, no DRC violation, and after extraction +569.5 ps setup and
 fast corner. It lost 351 ps of setup slack between synthesis and extraction.
 The `kr_jac` PE passes it as a hardened block, routed on M2 to M5 for the
 parent's grid (`make pnr UNIT=kr_jac_pe FILELIST=rtl/jac/kr_jac_unit.f
-ABSTRACT=1`): 22,263 cells, every net routed, no DRC violation, +239.6 ps
-setup and +23.9 ps hold at the slow corner, +631.4 ps and +25.1 ps at the
-fast corner, a loss of 430.8 ps of setup slack from synthesis, the largest
-measured. Its abstract views import into the `kr_jac` top (`make pnr
-UNIT=kr_jac FILELIST=rtl/jac/kr_jac_unit.f MACROS=kr_jac_pe`), which missed
-setup after placement on the result unload path and was not routed. The PE
-boundary has since been registered in the RTL, and neither the new PE nor
-the top has been laid out again.
+ABSTRACT=1`): 22,609 cells, every net routed, no DRC violation, +322.9 ps
+setup and +17.3 ps hold at the slow corner, +877.5 ps and +21.7 ps at the
+fast corner, and its routed netlist passes `make gls UNIT=kr_jac_pe`. It lost
+533.0 ps of setup slack from synthesis, the largest loss measured, on a path
+from its position ports, which `kr_jac` ties to constants, through a decode
+of fanout 157. The `kr_jac` top has not been laid out with this PE; the top
+with the PE before its boundary was registered missed setup after placement
+on the result unload path and was not routed.
 `kr_snap` was tried twice and has no routed result: its best run had no
 global-routing overflow and +6.7 ps of setup slack after global routing, and
 its detailed routing did not complete on the build machine. No other unit has
@@ -207,6 +207,8 @@ corruption. One is a hang: a small frame with one refined detection (in
 range bin 0 in both scenes tried) never writes its point cloud or status,
 with or without CTRL.STOP (`top_stop_refine`). Also, in short: only `kr_cube` and the `kr_jac` PE have
 been laid out, the `kr_jac` top has not been laid out since its PE boundary
-was registered, and `kr_snap` missed its layout twice; the whole `kr_rsp`
+was registered, and `kr_snap` missed its layout twice; `kr_ingress` at
+NR_MAX 2048, `kr_cfar`, `kr_afft`, `kr_music` and `kr_ctl` have less setup
+slack after synthesis than the 533.0 ps that the PE lost in layout; the whole `kr_rsp`
 has not been synthesized or run at gate level; the full-size frame has not
 been run to its end; and some proofs run at full size only outside CI.
