@@ -516,7 +516,7 @@ The worst setup path runs from the input ``i_log2_naz`` through the bypass
 multiplexer of the span-4 stage and the butterfly difference of the span-2
 stage into its delay-line flops. Inside ``kr_afft`` that input comes from a
 register, but as a piece of its own the engine sees the port's input delay,
-and it falls 140.1 ps short of the +430.8 ps of section 12.5. Its hold path
+and it falls 242.3 ps short of the +533.0 ps of section 12.5. Its hold path
 from ``i_grid`` to the span-64 delay-line write data gives -4.6 ps. The rest of the
 unit (elevation engine, post stage, row store, transpose and power buffers)
 has about 44,000 cells by difference and has not been synthesized alone,
@@ -527,9 +527,11 @@ of ``kr_cmul`` (section 12.5), which add 304 flops to the azimuth engine and
 12.5 Timing Margin
 ------------------
 
-The layout of the ``kr_jac`` PE lost 430.8 ps of setup slack at the slow
+The layout of the ``kr_jac`` PE lost 533.0 ps of setup slack at the slow
 corner between synthesis and its routed extraction (Karratha-RSP Synthesis,
-section 7), so the unit needs at least +430.8 ps there after synthesis. The
+section 7), so the unit needs at least +533.0 ps there after synthesis, and
+at +477.2 ps it is 55.8 ps short. The steps below were taken against the
+430.8 ps that the earlier PE lost. The
 18x18 multiplies of ``kr_cmul`` first fell far short of it (+122.9 ps). Each
 product of ``kr_cmul`` was then formed from two partial products, by the upper
 and the lower half of the twiddle, which were added in the next stage. This

@@ -319,7 +319,7 @@ one unit. Splitting each product on its second operand alone, into an 18x10
 and an 18x9 partial product, gave 48,694 cells and +386.7 ps, with the worst
 path through the 18x10 partial product. The four 9x9 partial products and the
 split at bit 20 of section 6 give 48,945 cells and +650.1 ps, which is
-above the +430.8 ps that Karratha-RSP Synthesis, section 7, asks of a unit
+above the +533.0 ps that Karratha-RSP Synthesis, section 7, asks of a unit
 before layout. The worst setup path now lies in the pass sequencer, from ``pair_r``
 through the four next-pair steps and the end of the pass into ``dop_r``. The
 next are ``drain_r`` (+660.4 ps), ``sub_r`` (+673.2 ps) and the product

@@ -424,9 +424,10 @@ Hold WNS, BC corner  -5.2 ps (input port to write-buffer macro)
 ==================== ===================================================
 
 The hold figure is a pre-placement estimate on an input path. Placement and
-layout were not run. Because the kr_jac PE lost 430.8 ps of setup slack between
-synthesis and routed extraction, the WC setup slack after synthesis is kept at
-+430.8 ps or more (Karratha-RSP Synthesis, section 7). The unit is below the about 60,000 cells of one layout
+layout were not run. Because the kr_jac PE lost 533.0 ps of setup slack between
+synthesis and routed extraction, a unit not laid out needs +533.0 ps or more
+after synthesis (Karratha-RSP Synthesis, section 7), and kr_ctl is 73.4 ps
+short of it. The unit is below the about 60,000 cells of one layout
 run on the build machine.
 
 9 Area

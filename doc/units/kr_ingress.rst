@@ -382,7 +382,7 @@ Karratha-RSP Synthesis, sections 2 to 4. The commands are given below.
 
 The slack is taken after synthesis with an ideal clock and on data pins only,
 because the reset is not buffered until placement. A unit that has not been
-laid out must show at least +430.8 ps of setup slack at the slow corner after
+laid out must show at least +533.0 ps of setup slack at the slow corner after
 synthesis (Karratha-RSP Synthesis, section 7). Placement and routing of
 ``kr_ingress`` have not been run. The results are listed below, with slack in
 picoseconds.

@@ -318,7 +318,7 @@ a core (17,069 cells). None of them has been laid out.
 7 Timing
 ========
 
-Every unit that has not been laid out needs at least +430.8 ps of setup slack
+Every unit that has not been laid out needs at least +533.0 ps of setup slack
 at the slow corner after synthesis (Karratha-RSP Synthesis, section 7). The
 flat runs at full size before and after the changes of this section are
 compared below, both made by::
