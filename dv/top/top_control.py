@@ -1588,7 +1588,10 @@ def test_stop_refine(test):
     frame must retire within the processing budget and compare."""
     case = Case(test, "refine")
     scene = tiny(366, 0, refine_en=1, refine_limit=1)
-    scene = dataclasses.replace(scene, tuning=dict(scene.tuning, REFINE_THRESH=0xFFFF))
+    # The descriptor turns refinement on after the scene is made, so its
+    # STEER and UCODE banks are added here
+    scene = dataclasses.replace(scene, tuning=dict(scene.tuning, REFINE_THRESH=0xFFFF),
+                                rams=dict(scene.rams, **kr_scene.scene.refine_rams(scene.desc)))
     result = frame.run_scene(scene)
     if len(result.refined) != 1:
         raise SystemExit("FAIL the scene refines %d detections" % len(result.refined))

@@ -199,6 +199,10 @@ module kr_jac_seq
               end
               default: ;
             endcase
+
+            // A program without END, such as a bank that was never loaded,
+            // ends after the last word of its bank, so the solve is bounded
+            if (pc_r == '1 && !branch) state_r <= SEQ_DRAIN;
           end
         end
         default: begin
@@ -328,6 +332,9 @@ module kr_jac_seq
                    cordic_issue && word.op != OP_ADDSUB |-> steps >= STEP_W'(4));
   a_known_op :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> word.op <= OP_TRACK);
+  a_end_of_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   issue && (pc_r == '1) && !branch |=> state_r == SEQ_DRAIN);
   a_loop_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    issue && word.op == OP_LOOP |-> loop_count_r == '0);
