@@ -259,7 +259,10 @@ A descriptor names one bank of each RAM. A bank is latched from the cycle
 after its frame is armed until the cycle after that frame retires, and
 RAM_DATA writes to a latched bank are refused (section 3.6). A write whose
 access phase starts in the cycle the frame is armed is still stored. Software must therefore finish loading a bank before
-it advances RING_TAIL over a descriptor that uses it. The window coefficients
+it advances RING_TAIL over a descriptor that uses it. A frame with REFINE_EN
+whose STEER or UCODE bank does not hold a valid table or program still
+retires, because the solver ends every program after word 511 at the latest,
+but its refined records are undefined. The window coefficients
 are indexed by sample number, so a frame uses words 0 to Nr-1 of RWIN and 0 to
 Nd-1 of DWIN.
 

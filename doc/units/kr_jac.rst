@@ -90,7 +90,9 @@ holding matrices, ``o_mat_ready`` is low.
 
 A loaded bank is solved as soon as the sequencer is idle, in load order. The
 solve runs the program of the chosen microcode bank from word 0 to its END
-instruction. The default program (section 8) runs 15 steps per sweep, so six
+instruction. A program that reaches word 511 without END or a taken ENDL
+ends after that word, so a bank that was never loaded still ends its solve
+in bounded time, with undefined results. The default program (section 8) runs 15 steps per sweep, so six
 sweeps are 90 steps, followed by the final scale correction.
 
 3.3 Result unload
@@ -573,6 +575,9 @@ jac_accuracy     16 random matrices back to back with random input gaps and
                  every matrix again without reloading the microcode.
 jac_reset_unload As jac_accuracy with four matrices and the reset in the
                  middle of the first result unload
+jac_no_end       Four matrices on banks that hold 512 one-cycle WAIT words
+                 and no END. Every result must return whole, with the
+                 interval within the budget (section 3.2)
 ================ ==============================================================
 
 10.2 Accuracy

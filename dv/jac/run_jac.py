@@ -20,6 +20,8 @@ EIG_TOL = 2.0 ** -16
 ANGLE_TOL = 1e-3
 BUDGET = 60000
 SPREAD_DB = 40.0
+UCODE_DEPTH = 512
+WAIT_ONE = 1 << 18
 
 
 # ============================================================================
@@ -58,8 +60,13 @@ def run(args):
     build = os.path.join(os.path.abspath(args.out_root), args.name)
     os.makedirs(build, exist_ok=True)
     ucode = os.path.join(build, "jacobi.hex")
-    subprocess.run([sys.executable, os.path.join(ROOT, "rtl/jac/ucode/jasm.py"),
-                    os.path.join(ROOT, "rtl/jac/ucode/jacobi.jas"), ucode], check=True)
+    if args.no_end:
+        # A whole bank of one-cycle WAIT words and no END
+        with open(ucode, "w") as handle:
+            handle.write("%08x\n" % WAIT_ONE * UCODE_DEPTH)
+    else:
+        subprocess.run([sys.executable, os.path.join(ROOT, "rtl/jac/ucode/jasm.py"),
+                        os.path.join(ROOT, "rtl/jac/ucode/jacobi.jas"), ucode], check=True)
 
     rng = np.random.default_rng(args.seed)
     matrices = []
@@ -114,6 +121,9 @@ def check(out, matrices, args):
             if last:
                 last_cycle[tag] = cycle
 
+    if args.no_end:
+        return check_bounded(results, last_cycle, len(matrices))
+
     failures = 0
     worst_eig = 0.0
     worst_angle = 0.0
@@ -157,6 +167,21 @@ def check(out, matrices, args):
     return 0
 
 
+def check_bounded(results, last_cycle, count):
+    """Every matrix returns its whole result within the interval budget."""
+    complete = [tag for tag in range(count)
+                if tag in results and results[tag]["beats"] == SIZE + SIZE * SIZE]
+    intervals = [last_cycle[tag + 1] - last_cycle[tag] for tag in range(count - 1)
+                 if tag in last_cycle and tag + 1 in last_cycle]
+    print("program without END: %d of %d results complete, cycles per matrix %s"
+          % (len(complete), count, max(intervals) if intervals else "-"))
+    if len(complete) != count or not intervals or max(intervals) >= BUDGET:
+        print("FAIL a solve did not end in bounded time")
+        return 1
+    print("PASS jac program without END, %d matrices" % count)
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=8)
@@ -165,6 +190,8 @@ def main():
     parser.add_argument("--sweeps", type=int, default=6)
     parser.add_argument("--reset-at", type=int, default=0)
     parser.add_argument("--name", default="accuracy")
+    parser.add_argument("--no-end", action="store_true",
+                        help="load a program without END and check only that every solve ends")
     parser.add_argument("--out-root", default=os.path.join(ROOT, "build", "jac"),
                         help="folder that receives the folder of each test")
     return run(parser.parse_args())
