@@ -203,9 +203,7 @@ or run that covers it (Karratha-RSP Plan Review, section 2).
 
 Every failing test, missed target and feature not yet built is listed in
 `dv/known_issues.txt`, one line and a reason each. None of them is a data
-corruption. One is a hang: a small frame with one refined detection (in
-range bin 0 in both scenes tried) never writes its point cloud or status,
-with or without CTRL.STOP (`top_stop_refine`). Also, in short: only `kr_cube` and the `kr_jac` PE have
+corruption or hang. In short: only `kr_cube` and the `kr_jac` PE have
 been laid out, the `kr_jac` top has not been laid out since its PE boundary
 was registered, and `kr_snap` missed its layout twice; the whole `kr_rsp`
 has not been synthesized or run at gate level; the full-size frame has not
