@@ -91,7 +91,7 @@ holding matrices, ``o_mat_ready`` is low.
 A loaded bank is solved as soon as the sequencer is idle, in load order. The
 solve runs the program of the chosen microcode bank from word 0 to its END
 instruction. A program that reaches word 511 without END or a taken ENDL
-ends after that word, so a bank that was never loaded still ends its solve
+ends after that word as if an END with SYNC followed it, so a bank that was never loaded still ends its solve
 in bounded time, with undefined results. The default program (section 8) runs 15 steps per sweep, so six
 sweeps are 90 steps, followed by the final scale correction.
 

@@ -79,6 +79,7 @@ module kr_jac_seq
   logic       [UCODE_ADDR_W-1:0] loop_start_r;
   logic       [      LOOP_W-1:0] loop_count_r;
   logic                          second_item_r;
+  logic                          bank_end_r;
   jbus_t                         bus_r;
 
   logic       [      LOOP_W-1:0] sweeps_wide;
@@ -116,7 +117,8 @@ module kr_jac_seq
     end
   end
 
-  assign issue = (state_r == SEQ_RUN) && (hold_r == '0) && !(word.sync && (drain_r != '0));
+  assign issue = (state_r == SEQ_RUN) && (hold_r == '0) && !(word.sync && (drain_r != '0)) &&
+                 !bank_end_r;
 
   always_comb begin
     unique case (word.op)
@@ -162,6 +164,7 @@ module kr_jac_seq
       loop_start_r  <= '0;
       loop_count_r  <= '0;
       second_item_r <= 1'b0;
+      bank_end_r    <= 1'b0;
     end else begin
       drain_r <= drain_count_down;
       if (hold_r != '0) hold_r <= hold_r - 1'b1;
@@ -176,12 +179,16 @@ module kr_jac_seq
             sweep_steps_r <= sweeps_wide * LOOP_W'(STEPS_PER_SWEEP);
             pc_r          <= '0;
             loop_count_r  <= '0;
+            bank_end_r    <= 1'b0;
           end
         end
         SEQ_FETCH: begin
           state_r <= SEQ_RUN;
         end
         SEQ_RUN: begin
+          // Implied END with SYNC after the last word of the bank
+          if (bank_end_r && hold_r == '0 && drain_r == '0) state_r <= SEQ_DRAIN;
+
           if (issue) begin
             pc_r   <= next_pc;
             hold_r <= duration_less_one;
@@ -202,7 +209,7 @@ module kr_jac_seq
 
             // A program without END, such as a bank that was never loaded,
             // ends after the last word of its bank, so the solve is bounded
-            if (pc_r == '1 && !branch) state_r <= SEQ_DRAIN;
+            if (pc_r == '1 && !branch && word.op != OP_END) bank_end_r <= 1'b1;
           end
         end
         default: begin
@@ -334,7 +341,7 @@ module kr_jac_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> word.op <= OP_TRACK);
   a_end_of_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   issue && (pc_r == '1) && !branch |=> state_r == SEQ_DRAIN);
+                   issue && (pc_r == '1) && !branch |=> bank_end_r || state_r == SEQ_DRAIN);
   a_loop_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    issue && word.op == OP_LOOP |-> loop_count_r == '0);
