@@ -302,8 +302,9 @@ top_full_ingress    ``make full``          Pass. No TREADY stall in the 3,519,80
                                            wall time
 full_ingress_short  ``top_large.py``       Pass. First frame Nr 128, paced frame from cycle 1.70 to 5.18
                     on the full build      million with no stall
-top_full_frame      ``make full``          Not run to its end. Stopped at cycle 141,000,000 of about 205
-                                           million with no assertion or watchdog failure (section 6.4)
+top_full_frame      ``make full``          Pass on the RTL before this release's last changes, every word of
+                                           cube, exponents, power map, point cloud and status exact, frame
+                                           done 100,789,812 cycles after the last beat (section 6.4)
 =================== ====================== ==================================================================
 
 6.4 Full-size runs
@@ -319,15 +320,18 @@ when built at ``-O1``, 2,061 on two threads and 1,826 on four.
 
 The ``top_full_frame`` case is generated and modelled in blocks (926 s of wall
 time), and a run is checkpointed with CRIU, as given in Karratha-RSP Top-Level
-Tests, section 5. The last run was made on the RTL before this release's
+Tests, section 5. The passing run was made on the RTL before this release's
 pipeline changes to ``kr_dfft``, ``kr_snap``, ``kr_cmul``, ``kr_afft``,
-``kr_cov`` and the ``kr_jac`` PE boundary (Karratha-RSP Synthesis, section 7),
-which keep every result bit-exact in the unit and top-level tests. It ran
-11,000 cycles per second of wall time on average (7,500 to 16,500 over a
-million cycles) beside unit synthesis, test and CI jobs, was checkpointed every
-20 million cycles and was stopped at cycle 141,000,000 of about 205 million
-after 3.5 hours, with no assertion or watchdog failure. The frame has therefore
-not been compared with the model.
+``kr_cov``, the SDF butterfly and the ``kr_jac`` PE boundary (Karratha-RSP
+Synthesis, section 7), which keep every result bit-exact in the unit and
+top-level tests, and before the fixes to AXI_IDLE and to the end of a
+``kr_jac`` program. Its last beat came at cycle 160,122,233 and frame done at
+cycle 260,912,045, 0.50 cycles per cube sample after the last beat. It ran
+7,500 to 16,500 cycles per second of wall time beside layout, synthesis, test
+and CI jobs, used 11,174 s of simulator CPU and 2.3 GB, was stopped at cycle
+141,000,000 and was resumed from its dump at cycle 140,000,000. A run on this
+release's RTL has been started in the same way and is checkpointed every 20
+million cycles.
 
 7 Test runs
 ===========
