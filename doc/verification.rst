@@ -330,8 +330,9 @@ cycle 260,912,045, 0.50 cycles per cube sample after the last beat. It ran
 7,500 to 16,500 cycles per second of wall time beside layout, synthesis, test
 and CI jobs, used 11,174 s of simulator CPU and 2.3 GB, was stopped at cycle
 141,000,000 and was resumed from its dump at cycle 140,000,000. A run on this
-release's RTL has been started in the same way and is checkpointed every 20
-million cycles.
+release's RTL but for the ``kr_jac`` end-of-bank fix, which this frame never
+reaches because it refines no detection, has been started in the same way and
+is checkpointed every 20 million cycles.
 
 7 Test runs
 ===========
