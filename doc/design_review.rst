@@ -284,8 +284,13 @@ target, and its figure is the one measured by that target on this release.
        together in mid-traffic. Each case then runs a frame from ring index 0.
        top_stop sets STOP with cube writes and with Doppler reads
        outstanding, and top_mem_stop with erroneous bursts outstanding.
-       ctl_axi_order checks that STOP holds back addresses on the manager
-       testbench.
+       top_stop_points sets STOP during acquisition, a Doppler write-back,
+       a gather read and the point-cloud and status writes, with read data
+       held for a stalled client, and checks AXI_IDLE against a bound from
+       the memory latency; top_stop_refine stops a refinement.
+       formal_kr_axi_mgr_stop proves the STOP to AXI_IDLE bound with read
+       clients free to hold their ready low. ctl_axi_order checks that STOP
+       holds back addresses on the manager testbench.
      - pass
    * - R15
      - The tests of R2. Their -1 dBFS tone moves in Doppler, so packing
