@@ -506,7 +506,7 @@ kr_music     52,919  music_random   Pass, 48 results, at most 5,651 cycles per r
 kr_ingress   66,192  ingress_normal Pass, 2 frames, 458,752 samples per lane                          1.3 GB Pass
 kr_ctl       55,364  ctl_ring       Pass, 19 frame results in 6,238 cycles                            0.6 GB Pass
 kr_afft      104,183 afft_scene     Pass, 7 records in 17,773 cycles                                  1.5 GB Pass
-kr_rfft      253,596 rfft_frames    Pass, 3,456 words exact, RTL before registered rotation select    3.4 GB Pass
+kr_rfft      254,499 rfft_frames    Pass, 3,456 words of 5 frames exact, Nr 128 and 512               3.4 GB Pass
 kr_dfft      500,004 dfft_flush     Earlier RTL, stopped in the Verilator build                       4.7 GB Pass
 ============ ======= ============== ================================================================= ====== =====
 
@@ -536,6 +536,6 @@ The results above do not cover the following, which were not run.
 * A gate-level run of the whole ``kr_rsp``, of a ``kr_jac`` test on the
   whole ``kr_jac`` netlist, of any test but the one per unit of section 10,
   of a routed netlist but those of ``kr_cube`` and the ``kr_jac`` PE, of
-  the ``kr_dfft`` unit test, of the current ``kr_rfft`` and ``kr_dfft`` RTL,
+  the ``kr_dfft`` unit test, of the current ``kr_dfft`` RTL,
   or with timing, since every check of section 10 is functional with
   zero-delay cells.

@@ -173,9 +173,8 @@ been laid out (known issues).
 netlist and checks that every control output is known after reset from an
 unknown state. `kr_cube` passes both on its synthesis, post-clock-tree and
 routed netlists, `kr_music`, `kr_ingress`, `kr_cov`, `kr_ctl`, `kr_afft`,
-`kr_snap` and `kr_cfar` (at ND_MAX 64) on their synthesis netlists,
-`kr_rfft` on the netlist of its RTL before the SDF butterfly registered its
-rotation select, and the routed `kr_jac` PE beside the RTL of two other PEs. The whole `kr_jac`
+`kr_rfft`, `kr_snap` and `kr_cfar` (at ND_MAX 64) on their synthesis
+netlists, and the routed `kr_jac` PE beside the RTL of two other PEs. The whole `kr_jac`
 netlist passes the reset check, and `kr_dfft` passes it only on the netlist
 of its earlier RTL.
 
