@@ -119,8 +119,8 @@ File                       Lines
 -------
 
 The coverage check of this release's ``.ci/run`` (Karratha-RSP Verification
-Model, section 7.4) merged 271 simulation runs and passed with 99.4 % of lines
-(6,702 of 6,741) and 97.7 % of branches (2,853 of 2,919), every unit above
+Model, section 7.4) merged 277 simulation runs and passed with 99.4 % of lines
+(6,722 of 6,761) and 97.7 % of branches (2,859 of 2,925), every unit above
 the 90 % target, and all 36 cover points of the test plan hit.
 
 The figures of sections 2.2 to 2.4 come from the coverage check of an

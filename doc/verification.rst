@@ -414,15 +414,15 @@ c_ctl_ram_store_at_arm       tb_ctl        RAM_DATA store in the arm cycle of a 
 
 The suite must fit a CI machine with two cores and a limit of 120 minutes, and
 aims at 30 minutes on eight cores and 100 on two. The ``.ci/run`` of this
-release (clean clone, empty HOME, jobs from ``nproc``, beside three
-single-thread simulations) is given below with the waived mutant M04 reported,
+release (clean clone, empty HOME, jobs from ``nproc``, beside a full-size
+simulation, a solver run and a gate-level run) is given below with the waived mutant M04 reported,
 and its coverage and mutants in Karratha-RSP Code Coverage and Karratha-RSP
 Mutation Run.
 
 ===== ======================== ========= ===========
 Cores Tests                    Wall time CPU, summed
 ===== ======================== ========= ===========
-8     246 passed, 0 failed     28.7 min  172.7 min
+8     251 passed, 0 failed     29.5 min  177.6 min
 ===== ======================== ========= ===========
 
 A ``.ci/run`` on two cores (``taskset -c 0,1``) was not made. Its summed CPU

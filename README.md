@@ -87,10 +87,12 @@ are Verilator, slang, Yosys, SymbiYosys, eqy and Python 3 with NumPy, and
 `.ci/run` checks for them and installs NumPy if it is missing.
 
 The `.ci/run` of this release, on a clean clone with an empty HOME, ended
-with 246 passed, 0 failed, in 28.7 minutes on eight cores that it shared
-with a full-size simulation, a default-frame run and a refinement run, and
-172.7 minutes of summed CPU time, or 86 minutes per core on two cores (a
-two-core run was not made).
+with 251 passed, 0 failed, in 29.5 minutes on eight cores that it shared
+with a full-size simulation, a solver run and a gate-level run, and 177.6
+minutes of summed CPU time. That is above the about 170 minutes that keep a
+two-core machine well inside CI's 120 minutes, partly because of the load
+beside it, and is about 89 minutes per core on two cores (a two-core run was
+not made).
 
 ## Measured results
 
