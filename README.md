@@ -211,5 +211,6 @@ NR_MAX 2048, `kr_cfar`, `kr_afft`, `kr_music` and `kr_ctl` have less setup
 slack after synthesis than the 533.0 ps that the PE lost in layout; the whole `kr_rsp`
 has not been synthesized or run at gate level; the full-size frame passed
 on the RTL before this release's last changes, and its run on this release's
-RTL is checkpointed but not finished; and some proofs run at full size only
-outside CI.
+RTL is checkpointed but not finished; some proofs run at full size only
+outside CI; and the summed CPU time of this release's CI run, taken beside
+other jobs, was 177.6 minutes, above the about 170 aimed at.
