@@ -97,7 +97,9 @@ not made).
 ## Measured results
 
 The figures below were measured by the named make target or test on the RTL
-of this release, except where the row says otherwise.
+of this release, except where the row says otherwise. The `make jac_full`,
+`make refine_full` and `make refine_avg` figures are of the RTL before the
+`kr_jac` end-of-bank change, which the built-in microcode never reaches.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
