@@ -56,7 +56,7 @@ elab:
 synth:
 	$(MAKE) -f syn/synth.mk synth BUILD=$(BUILD) UNIT=$(UNIT) \
 	  FILELIST="$(FILELIST)" PARAMS="$(PARAMS)" MACROS="$(MACROS)" \
-	  $(if $(HIER),HIER=$(HIER))
+	  $(if $(HIER),HIER=$(HIER)) $(if $(CACHE),CACHE=$(CACHE))
 
 # ----------------------------------------------------------------------------
 # Unit layout and its check (make pnr UNIT=kr_cube FILELIST=rtl/cube/kr_cube.f)

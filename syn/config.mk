@@ -33,11 +33,13 @@ export YOSYS_MAX_THREADS      = $(NUM_CORES)
 # stays a module and is mapped once. slang normally elaborates a copy of a
 # module per instance, so instance caching is turned on to give identical
 # instances one module. Instance caching is experimental in the slang front
-# end.
+# end, and CACHE=0 turns it off.
 ifeq ($(KR_HIER),1)
 export SYNTH_HIERARCHICAL     = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 10000
+ifneq ($(KR_CACHE),0)
 export SYNTH_SLANG_ARGS       = --disable-instance-caching=false
+endif
 endif
 
 # ----------------------------------------------------------------------------

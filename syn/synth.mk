@@ -5,6 +5,7 @@
 PARAMS    ?=
 MACROS    ?=
 HIER      ?=
+CACHE     ?=
 BUILD     ?= build
 FLOW_HOME ?= /opt/orfs/flow
 
@@ -28,6 +29,7 @@ export KR_SYN_DIR
 export KR_PARAMS     = $(PARAMS)
 export KR_BLOCKS     = $(MACROS)
 export KR_HIER       = $(HIER)
+export KR_CACHE      = $(CACHE)
 export KR_BLOCK_HOME = $(abspath $(BUILD)/pnr)
 export TMPDIR        = /tmp
 
@@ -47,7 +49,7 @@ ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
 .PHONY: synth
 synth:
 	@test -n "$(UNIT)" -a -n "$(FILELIST)" || \
-	  { echo "usage: make synth UNIT=<top> FILELIST=<.f> [PARAMS=\"NAME VALUE\"] [MACROS=<units>] [HIER=1]"; exit 1; }
+	  { echo "usage: make synth UNIT=<top> FILELIST=<.f> [PARAMS=\"NAME VALUE\"] [MACROS=<units>] [HIER=1 [CACHE=0]]"; exit 1; }
 	@$(KR_VIEW_CHECK)
 	$(ORFS) clean_synth
 	$(ORFS) synth
