@@ -110,6 +110,13 @@ package kr_pkg;
     CFAR_OS = 2'd3
   } cfar_type_e;
 
+  // Stored cube mantissa width M of I and of Q (descriptor CUBE_MANT)
+  typedef enum logic [1:0] {
+    MANT_16 = 2'd0,
+    MANT_12 = 2'd1,
+    MANT_8  = 2'd2
+  } cube_mant_e;
+
   // Frame status codes, written in the status record
   typedef enum logic [7:0] {
     ST_OK           = 8'h00,
@@ -188,6 +195,7 @@ package kr_pkg;
     logic                       pmap_en;
     logic                       refine_en;
     logic                       dop_avg_en;
+    cube_mant_e                 cube_mant;
     // CFAR
     cfar_type_e                 cfar_type_d;
     cfar_type_e                 cfar_type_r;
@@ -432,6 +440,24 @@ package kr_pkg;
     if (shift == 0) return value;
     bias = (64'sd1 <<< (shift - 1)) - 64'sd1 + ((value >>> shift) & 64'sd1);
     return (value + bias) >>> shift;
+  endfunction
+
+  // Mantissa bits M of a cube mode
+  function automatic int mant_bits(input cube_mant_e mode);
+    case (mode)
+      MANT_12: return 12;
+      MANT_8:  return 8;
+      default: return 16;
+    endcase
+  endfunction
+
+  // Shift from a stored (m, e) to the 16-bit mantissa of the same value:
+  // e16 = e - shift, v16 = m << shift, shift = min(e, 16 - M)
+  function automatic logic [EXP_W-1:0] expand_shift(input cube_mant_e mode,
+                                                    input logic [EXP_W-1:0] exponent);
+    logic [EXP_W-1:0] spare;
+    spare = EXP_W'(PACK_W - mant_bits(mode));
+    return (exponent < spare) ? exponent : spare;
   endfunction
 
   // ==========================================================================

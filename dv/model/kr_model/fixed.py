@@ -106,6 +106,31 @@ def block_pack(values, width=16, axis=None):
     return round_sat(v, e, width), np.squeeze(e, axis=axis)
 
 
+# Mantissa width M of each CUBE_MANT code; code 3 fails the descriptor checks
+CUBE_MANT_BITS = {0: 16, 1: 12, 2: 8}
+
+
+def mant_bits(code):
+    """Mantissa width M of a CUBE_MANT code."""
+    return CUBE_MANT_BITS[int(code)]
+
+
+def expand(mantissa, exponent, width):
+    """16-bit mantissa and exponent of the value m x 2^e stored at M = width.
+
+    e16 = max(0, e - (16 - M)) and v16 = m x 2^(e - e16), which fits 16 bits.
+    Returns (v16, e16), arrays broadcast from the inputs.
+    """
+    m = _as_int(mantissa)
+    e = _as_int(exponent)
+    shift = np.minimum(e, 16 - width)
+    v16 = m << shift
+    e16 = e - shift
+    if v16.ndim == 0:
+        return int(v16), int(e16)
+    return v16, e16
+
+
 def to_unsigned(value, width):
     """Two's complement bit pattern of a signed value."""
     v = _as_int(value)
