@@ -154,7 +154,7 @@ register returns the shadow value.
 Offset  Name             Access Fields
 ======= ================ ====== ==========================================================
 0x000   ID               RO     [31:0] 0x4B525350
-0x004   VERSION          RO     [31:0] 0x00010000
+0x004   VERSION          RO     [31:0] 0x00010100
 0x008   CTRL             RW     [0] ENABLE, [1] STOP
 0x00C   STATUS           RO     [0] AXI_IDLE, [1] RING_HALTED, [2] ACQUIRING,
                                 [3] PROCESSING, [7:4] CONTEXTS_BUSY, [8] COMMIT_PENDING
@@ -413,6 +413,8 @@ Word  Bits    Field          Meaning
 3     19      CAL_BANK
 3     20      STEER_BANK
 3     21      UCODE_BANK
+3     23:22   CUBE_MANT      Stored cube mantissa width M of I and of Q: 0 for 16 bits,
+                             1 for 12 bits, 2 for 8 bits (section 6.2)
 4     27:0    CUBE_PAGE      Cube base address bits 39:12
 5     27:0    REXP_PAGE      Range exponent table base
 6     27:0    DEXP_PAGE      Doppler exponent table base
@@ -425,8 +427,9 @@ Word  Bits    Field          Meaning
 ----------
 
 A descriptor fails its checks when any field is outside the range given above,
-when a reserved bit (word 0 bit 31, word 1 bit 31, word 2 bits 31:22, word 3
-bits 31:22, words 4 to 9 bits 31:28, words 10 to 15) is set, or when
+when CUBE_MANT is 3, when a reserved bit (word 0 bit 31, word 1 bit 31, word 2
+bits 31:22, word 3 bits 31:24, words 4 to 9 bits 31:28, words 10 to 15) is set,
+or when
 2 x (TRAIN_D + GUARD_D) + 1 exceeds Nd. A failing descriptor is not armed. It
 becomes a frame with status CFG_ERROR that retires in ring order with its own
 status record, and fetching continues with the next descriptor.
@@ -566,7 +569,7 @@ below with their sizes in bytes.
 ================== ================================ ========================================
 Region             Size                             Content
 ================== ================================ ========================================
-Cube               Nr x Nd x T x 64                 Range, then Doppler, spectra of 16 RX
+Cube               Nr x Nd x T x 4M                 Range, then Doppler, spectra of 16 RX
 Range exponents    (Nr / 8) x Nd x T x 64           Block exponents of the range FFT
 Doppler exponents  Nr x (Nd / 8) x 256              Block exponents of the Doppler FFT
 Power map          Nr x Nd x 4                      Non-coherent power, when PMAP_EN is set
@@ -577,24 +580,70 @@ Status             64                               Status record
 6.2 Cube
 --------
 
-A cube sample is one 32-bit word, I in bits 15:0 and Q in bits 31:16, both
-two's complement. The cube is stored as 512-byte tiles of C chirps by R range
-bins by 16 RX with R = min(8, 2048 / Nd) and C = 8 / R. Within a tile the order
-is chirp, then range bin, then RX. Tiles are ordered by range block, then TX
-slot, then chirp block. The byte address of range bin r, chirp n of TX slot t
-and RX x is::
+The cube holds every sample as a mantissa m of I and of Q with M bits each,
+where M is the frame's CUBE_MANT width (16, 12 or 8). A sample is 2M bits, I
+in bits M-1:0 and Q in bits 2M-1:M, both two's complement. An element is the
+16 RX samples of one chirp and one range bin, RX 0 first from bit 0, so it is
+32M bits or 4M bytes (64, 48 or 32). At M = 16 a sample is one 32-bit word,
+I in bits 15:0 and Q in bits 31:16, which is the format of release 1.0.
 
-  CUBE + (((r / R) x T + t) x (Nd / C) + n / C) x 512
-       + ((n mod C) x R + r mod R) x 64 + x x 4
+The cube is stored as tiles of C chirps by R range bins with R = min(8, 2048 /
+Nd) and C = 8 / R. A tile holds 8 elements in the order chirp, then range bin,
+and is 32M bytes, M beats of 32 bytes. Tiles are ordered by range block, then
+TX slot, then chirp block, with no gap between them. The byte address of the
+element of range bin r, chirp n and TX slot t is::
 
-After the Doppler pass the same address holds Doppler bin n instead of chirp n,
-with bins in natural order (bin 0 is zero velocity).
+  CUBE + (((r / R) x T + t) x (Nd / C) + n / C) x 32M
+       + ((n mod C) x R + r mod R) x 4M
+
+and RX x starts at bit 2M x x of the element. After the Doppler pass the same
+address holds Doppler bin n instead of chirp n, with bins in natural order
+(bin 0 is zero velocity).
+
+A cube row is the R elements of one chirp in one tile, R x 4M bytes. Every row,
+every half row that one Doppler lane owns and every job region (the Nd x R
+elements of one range block and one TX slot) starts and ends on a beat, so no
+cube write uses byte strobes. A job region is a multiple of 4 KB at every M
+and size, so every job starts 4 KB aligned.
+
+No burst crosses a 4 KB boundary. The cube writer writes each row as one burst,
+or as two bursts split at the boundary when the row crosses one, which happens
+only at M = 12. The Doppler pass reads and writes each job region as 16-beat
+bursts in ascending address order. A snapshot gather reads the one or two beats
+that hold an element as one burst, or as two single-beat bursts when the
+boundary falls between them, and finds the element at byte 0 or 16 of its
+first beat.
+
+The cube writer's bursts per second at 16 channels x 20 Msps, and the write
+slots they hold at 1 us write latency, are given below. They include 2.5
+million exponent entries per second. At M = 12, 2 rows in every 32 (R = 8) or
+in every 64 (R = 4) are cut in two.
+
+=== ====== =========== =============== ==================
+R   M      Row (bytes) Bursts per us   Write slots at 1 us
+=== ====== =========== =============== ==================
+8   16     512         5.0             5.0
+8   12     384         5.16            5.2
+8   8      256         5.0             5.0
+4   16     256         7.5             7.5
+4   12     192         7.66            7.7
+4   8      128         7.5             7.5
+=== ====== =========== =============== ==================
+
+With strict write priority for the cube writer, a Doppler write-back of an
+overlapping frame keeps the other slots of the 16. The worst pairing is an
+acquiring frame at Nd = 512 and M = 12 beside a Doppler pass at M = 16, which
+keeps 8.3 slots, enough for 1.95 samples per cycle instead of 2. At 1 us write
+latency a Doppler pass must reach 1.95 samples per cycle in steady state beside
+any acquiring frame within the input rate above, and 2 samples per cycle at
+every M with no acquiring frame beside it.
 
 6.3 Exponent tables
 -------------------
 
 One range exponent byte covers one chirp, one RX and one pair of range bins
-(2p and 2p+1). Bits 4:0 hold the exponent and bits 7:5 are zero. A 64-byte
+(2p and 2p+1). Bits 4:0 hold the exponent e of the pair's stored mantissas
+(section 7.2) and bits 7:5 are zero. A 64-byte
 entry covers one chirp and one group of eight range bins, byte 16q + x holding
 pair q of the group (q = 0 to 3) for RX x. Entries are ordered TX slot, then
 range group, then chirp, so the entry of chirp n, TX slot t and range group g
@@ -603,7 +652,8 @@ is at::
   REXP + ((t x (Nr / 8) + g) x Nd + n) x 64
 
 One Doppler exponent byte covers one range bin, one virtual channel and one
-group of eight Doppler bins. A 256-byte entry covers one range bin and one
+group of eight Doppler bins, and holds the exponent X of the group's stored
+mantissas (section 7.3). A 256-byte entry covers one range bin and one
 Doppler group, byte 16t + x holding TX slot t and RX x, and bytes 192 to 255
 are zero. The entry of range bin r and Doppler group h is at::
 
@@ -714,10 +764,21 @@ fit its width saturates.
 7.2 Block exponents
 -------------------
 
-A block of two's complement values v is packed to 16 bits with the exponent
-e = max(0, b - 16), where b is the largest number of bits that any value of the
-block needs (the smallest b with -2^(b-1) <= v < 2^(b-1)). Each value is stored
-as round(v, e), saturated to 16 bits.
+A block of two's complement values v is packed to M bits with the exponent
+e = max(0, b - M), where b is the largest number of bits that any value of the
+block needs (the smallest b with -2^(b-1) <= v < 2^(b-1)) and M is the frame's
+CUBE_MANT width. Each value is stored as round(v, e), saturated to M bits. A
+block of at most M bits is therefore stored exactly. The exponent of a range
+block is at most 24 - M, so it fits its 5-bit field at every M.
+
+A reader expands a stored mantissa m with exponent e to a 16-bit mantissa v16
+and exponent e16 of the same value before any arithmetic::
+
+  e16 = max(0, e - (16 - M))
+  v16 = m x 2^(e - e16)
+
+v16 always fits 16 bits, and at M = 16 it equals m. For a range block, e16 is
+the exponent that packing to 16 bits would give.
 
 7.3 Spectra in memory
 ---------------------
@@ -726,6 +787,9 @@ A range spectrum sample in the cube stands for the value m x 2^e of the range
 FFT output of section 8, where m is the stored I or Q and e its range exponent.
 A Doppler spectrum sample stands for m x 2^X, where X is its Doppler exponent,
 in units of 2^-6 of the range FFT output scaled by the Doppler FFT (section 8).
+Both are packed at the frame's M as section 7.2 gives, and the power word is
+formed from the Doppler output before it is packed, so M changes the power map
+only through the stored range spectrum.
 
 7.4 Power word
 --------------
