@@ -44,7 +44,23 @@ SKIP = re.compile(r"^\s*(//|logic|input|output|parameter|localparam|typedef|impo
                   r"endmodule|assert|assume|cover|a_|c_|`|\.|\)|\(|for\b)")
 
 
-def candidates(exclude):
+def changed_lines(base):
+    """Lines of rtl/ added or changed since commit base, as {path: set of numbers}."""
+    diff = subprocess.run(["git", "-C", ROOT, "diff", "-U0", base, "--", "rtl"], text=True,
+                          check=True, stdout=subprocess.PIPE).stdout
+    changed = {}
+    path = None
+    for line in diff.splitlines():
+        if line.startswith("+++ "):
+            path = line[6:] if line.startswith("+++ b/") else None
+        elif line.startswith("@@") and path:
+            added = line.split()[2][1:].split(",")
+            start, count = int(added[0]), int(added[1]) if len(added) > 1 else 1
+            changed.setdefault(path, set()).update(range(start, start + count))
+    return changed
+
+
+def candidates(exclude, only=None):
     lines = []
     for unit in UNITS:
         for path in sorted(glob.glob(os.path.join(ROOT, "rtl", unit, "*.sv"))):
@@ -60,6 +76,8 @@ def candidates(exclude):
                         in_checks = False
                         continue
                     if in_checks or SKIP.match(text) or not text.strip():
+                        continue
+                    if only is not None and number not in only.get(rel, ()):
                         continue
                     code = text.split("//", 1)[0]
                     if any(re.search(p, code) for _, p, _ in OPERATORS):
@@ -106,8 +124,11 @@ def main():
     parser.add_argument("--seed", type=int, default=20261220)
     parser.add_argument("--exclude", nargs="*", default=[],
                         help="RTL files left out of the draw, relative to the root")
+    parser.add_argument("--changed-since", metavar="COMMIT",
+                        help="draw only from lines added or changed since COMMIT")
     args = parser.parse_args()
 
+    only = changed_lines(args.changed_since) if args.changed_since else None
     rows = read_table()
     taken = {(r[1], r[2]) for r in rows}
     need_control = args.total // 2 - sum(1 for r in rows if r[3] == "control")
@@ -116,7 +137,7 @@ def main():
     with open(os.path.join(ROOT, "build", "mutant_seed"), "wb") as handle:
         handle.write(random.Random(args.seed).randbytes(1 << 16))
     drawn = subprocess.run(["shuf", "--random-source", os.path.join(ROOT, "build", "mutant_seed")],
-                           input="\n".join(candidates(set(args.exclude))), text=True, check=True,
+                           input="\n".join(candidates(set(args.exclude), only)), text=True, check=True,
                            stdout=subprocess.PIPE).stdout.split()
     pick = random.Random(args.seed)
     next_id = 1 + max([int(r[0][1:]) for r in rows] or [0])
