@@ -14,6 +14,8 @@ use these axis orders:
 """
 import numpy as np
 
+from .fixed import mant_bits
+
 # ============================================================================
 # Descriptor
 # ============================================================================
@@ -45,6 +47,7 @@ DESCRIPTOR_FIELDS = (
     ("cal_bank", 3, 19, 1),
     ("steer_bank", 3, 20, 1),
     ("ucode_bank", 3, 21, 1),
+    ("cube_mant", 3, 22, 2),
     ("cube_page", 4, 0, 28),
     ("rexp_page", 5, 0, 28),
     ("dexp_page", 6, 0, 28),
@@ -57,7 +60,7 @@ DESCRIPTOR_WORDS = 16
 
 # Bits that must be zero, per word
 RESERVED_MASK = (
-    0x80000000, 0x80000000, 0xFFC00000, 0xFFC00000,
+    0x80000000, 0x80000000, 0xFFC00000, 0xFF000000,
     0xF0000000, 0xF0000000, 0xF0000000, 0xF0000000,
     0xF0000000, 0xF0000000,
     0xFFFFFFFF, 0xFFFFFFFF, 0xFFFFFFFF, 0xFFFFFFFF, 0xFFFFFFFF, 0xFFFFFFFF,
@@ -119,6 +122,7 @@ def check_descriptor(words):
         ("refine_limit", 0, d["det_limit"]), ("record_limit", 1, 1024),
         ("log2_naz", 3, 7), ("log2_nel", 0, 4),
         ("rank_d", 0, 2 * d["train_d"] - 1), ("rank_r", 0, 2 * d["train_r"] - 1),
+        ("cube_mant", 0, 2),
     )
     for name, low, high in ranges:
         if not low <= d[name] <= high:
@@ -137,6 +141,11 @@ def frame_sizes(desc):
     return nr, nd, desc["num_tx"], r_tile, 8 // r_tile
 
 
+def frame_mant(desc):
+    """Mantissa width M of a descriptor dict (16 when the field is absent)."""
+    return mant_bits(desc.get("cube_mant", 0))
+
+
 def region_bases(desc):
     """Byte base address of each region."""
     return {
@@ -153,7 +162,7 @@ def region_sizes(desc):
     """Byte size of each region."""
     nr, nd, t, _, _ = frame_sizes(desc)
     return {
-        "cube": nr * nd * t * 64,
+        "cube": nr * nd * t * 4 * frame_mant(desc),
         "rexp": (nr // 8) * nd * t * 64,
         "dexp": nr * (nd // 8) * 256,
         "pmap": nr * nd * 4,
@@ -166,15 +175,23 @@ def region_sizes(desc):
 # Addresses
 # ============================================================================
 
-def cube_offset(r, n, t, x, nd, num_tx):
-    """Byte offset in the cube of range bin r, chirp (or Doppler bin) n,
-    TX slot t and RX x. Works element-wise on arrays."""
+def element_offset(r, n, t, nd, num_tx, mant=16):
+    """Byte offset in the cube of the 16-RX element of range bin r, chirp (or
+    Doppler bin) n and TX slot t, with M = mant. Works element-wise on
+    arrays."""
     r_tile = min(8, 2048 // nd)
     c_tile = 8 // r_tile
     r = np.asarray(r)
     n = np.asarray(n)
     tile = ((r // r_tile) * num_tx + t) * (nd // c_tile) + n // c_tile
-    return tile * 512 + ((n % c_tile) * r_tile + r % r_tile) * 64 + np.asarray(x) * 4
+    return tile * (32 * mant) + ((n % c_tile) * r_tile + r % r_tile) * (4 * mant)
+
+
+def cube_offset(r, n, t, x, nd, num_tx, mant=16):
+    """Byte offset in the cube of the sample of RX x (2M bits, so x x M / 4
+    bytes into its element). Works element-wise on arrays."""
+    return (element_offset(r, n, t, nd, num_tx, mant)
+            + np.asarray(x) * (mant // 4))
 
 
 def rexp_offset(t, n, g, nd, nr):
@@ -198,42 +215,52 @@ def pmap_offset(r, n, nd):
 # Region images
 # ============================================================================
 
-def _words_iq(words):
-    w = np.asarray(words, dtype=np.int64)
-    re = ((w & 0xFFFF) ^ 0x8000) - 0x8000
-    im = (((w >> 16) & 0xFFFF) ^ 0x8000) - 0x8000
-    return re + 1j * im
+def cube_image(iq, mant=16):
+    """Cube region bytes from ``iq[t, n, r, x]`` (M-bit I and Q)."""
+    return cube_image_iq(np.real(iq), np.imag(iq), mant).tobytes()
 
 
-def cube_image(iq):
-    """Cube region bytes from ``iq[t, n, r, x]`` (16-bit I and Q)."""
-    return cube_image_iq(np.real(iq), np.imag(iq)).tobytes()
+def cube_image_iq(re, im, mant=16):
+    """Cube region as a uint8 array from I and Q ``[t, n, r, x]``.
 
-
-def cube_image_iq(re, im):
-    """Cube region as a uint8 array from I and Q ``[t, n, r, x]``. Tiles run
+    Only the low M bits of each value are kept. A sample is I in bits M-1:0
+    and Q in bits 2M-1:M, an element is 16 samples RX 0 first, tiles run
     range block, TX slot, chirp block, and inside a tile chirp, range bin,
     RX, as cube_offset gives."""
     num_tx, nd, nr, nrx = np.shape(re)
     assert nrx == 16
     r_tile = min(8, 2048 // nd)
     c_tile = 8 // r_tile
+    mask = (1 << mant) - 1
     words = np.empty((num_tx, nd, nr, nrx), dtype=np.uint32)
     for t in range(num_tx):
-        words[t] = ((np.asarray(re[t]).astype(np.int64) & 0xFFFF)
-                    | ((np.asarray(im[t]).astype(np.int64) & 0xFFFF) << 16))
+        words[t] = ((np.asarray(re[t]).astype(np.int64) & mask)
+                    | ((np.asarray(im[t]).astype(np.int64) & mask) << mant))
     tiles = words.reshape(num_tx, nd // c_tile, c_tile, nr // r_tile, r_tile, nrx)
     del words
-    return np.ascontiguousarray(tiles.transpose(3, 0, 1, 2, 4, 5)).reshape(-1).view(np.uint8)
+    ordered = np.ascontiguousarray(tiles.transpose(3, 0, 1, 2, 4, 5)).reshape(-1)
+    if mant == 16:
+        return ordered.view(np.uint8)
+    # Keep the 2M / 8 low bytes of each little-endian sample word
+    samples = ordered.view(np.uint8).reshape(-1, 4)[:, :mant // 4]
+    return np.ascontiguousarray(samples).reshape(-1)
 
 
-def cube_from_image(data, nr, nd, num_tx):
-    """``iq[t, n, r, x]`` (complex, integer valued) from cube region bytes."""
-    words = np.frombuffer(bytes(data), dtype=np.uint32)
+def cube_from_image(data, nr, nd, num_tx, mant=16):
+    """``iq[t, n, r, x]`` (complex, integer valued) from cube region bytes
+    at M = mant, mantissas sign-extended from M bits."""
+    raw = np.frombuffer(bytes(data), dtype=np.uint8)
     t, n, r, x = np.meshgrid(np.arange(num_tx), np.arange(nd), np.arange(nr),
                              np.arange(16), indexing="ij")
-    offsets = cube_offset(r, n, t, x, nd, num_tx) // 4
-    return _words_iq(words[offsets])
+    offsets = cube_offset(r, n, t, x, nd, num_tx, mant)
+    sample = np.zeros(offsets.shape, dtype=np.int64)
+    for byte in range(mant // 4):
+        sample |= raw[offsets + byte].astype(np.int64) << (8 * byte)
+    mask = (1 << mant) - 1
+    sign = 1 << (mant - 1)
+    re = ((sample & mask) ^ sign) - sign
+    im = (((sample >> mant) & mask) ^ sign) - sign
+    return re + 1j * im
 
 
 def rexp_image(rexp):

@@ -31,7 +31,7 @@ expect(layout.check_descriptor(layout.pack_descriptor(base)) == [], "default fai
 bad_values = dict(log2_nr=(6, 12), log2_nd=(4, 10), num_tx=(0, 13),
                   train_d=(0, 17), guard_d=(9,), train_r=(0, 9), guard_r=(5,),
                   det_limit=(0, 1025), record_limit=(0, 1025), log2_naz=(2,),
-                  log2_nel=(5,), rank_d=(16,), rank_r=(8,))
+                  log2_nel=(5,), rank_d=(16,), rank_r=(8,), cube_mant=(3,))
 for name, values in bad_values.items():
     for value in values:
         desc = dict(base, **{name: value})
@@ -51,6 +51,17 @@ for word, mask in enumerate(layout.RESERVED_MASK):
     words[word] |= bit
     expect(layout.check_descriptor(words) != [], "reserved bit of word %d" % word)
 
+for code in (1, 2):
+    desc = dict(base, cube_mant=code)
+    expect(layout.check_descriptor(layout.pack_descriptor(desc)) == [],
+           "cube_mant = %d fails" % code)
+words = layout.pack_descriptor(dict(base, cube_mant=2))
+expect(words[3] >> 22 & 3 == 2, "cube_mant not at word 3 bits 23:22")
+for bit in range(24, 32):
+    words = layout.pack_descriptor(base)
+    words[3] |= 1 << bit
+    expect(layout.check_descriptor(words) != [], "word 3 bit %d not reserved" % bit)
+
 # Cube address against the interface formula
 for nd in (32, 64, 128, 256, 512):
     r_tile = min(8, 2048 // nd)
@@ -61,6 +72,43 @@ for nd in (32, 64, 128, 256, 512):
         ref = (((r // r_tile) * 12 + t) * (nd // c_tile) + n // c_tile) * 512 \
             + ((n % c_tile) * r_tile + r % r_tile) * 64 + x * 4
         expect(int(layout.cube_offset(r, n, t, x, nd, 12)) == ref, "cube offset")
+        for mant in (16, 12, 8):
+            element = (((r // r_tile) * 12 + t) * (nd // c_tile) + n // c_tile) \
+                * 32 * mant + ((n % c_tile) * r_tile + r % r_tile) * 4 * mant
+            expect(int(layout.element_offset(r, n, t, nd, 12, mant)) == element,
+                   "element offset at M %d" % mant)
+            expect(int(layout.cube_offset(r, n, t, x, nd, 12, mant))
+                   == element + 2 * mant * x // 8, "cube offset at M %d" % mant)
+
+# Compressed cube images: sizes, bit positions, round trip, exactly-once bytes
+for mant in (16, 12, 8):
+    for nr, nd, num_tx in ((128, 32, 2), (128, 512, 1)):
+        top = 1 << (mant - 1)
+        iq = rng.integers(-top, top, (num_tx, nd, nr, 16)) \
+            + 1j * rng.integers(-top, top, (num_tx, nd, nr, 16))
+        image = layout.cube_image(iq, mant)
+        desc = dict(base, log2_nr=nr.bit_length() - 1, log2_nd=nd.bit_length() - 1,
+                    num_tx=num_tx, cube_mant={16: 0, 12: 1, 8: 2}[mant])
+        expect(len(image) == layout.region_sizes(desc)["cube"]
+               == nr * nd * num_tx * 4 * mant, "cube size at M %d" % mant)
+        expect(np.array_equal(layout.cube_from_image(image, nr, nd, num_tx, mant), iq),
+               "cube round trip at M %d, Nd %d" % (mant, nd))
+        t, n, r = num_tx - 1, nd - 3, nr - 5
+        start = int(layout.element_offset(r, n, t, nd, num_tx, mant))
+        bits = int.from_bytes(image[start:start + 4 * mant], "little")
+        for x in range(16):
+            sample = bits >> (2 * mant * x)
+            value_i = int(np.real(iq[t, n, r, x])) & ((1 << mant) - 1)
+            value_q = int(np.imag(iq[t, n, r, x])) & ((1 << mant) - 1)
+            expect(sample & ((1 << mant) - 1) == value_i
+                   and (sample >> mant) & ((1 << mant) - 1) == value_q,
+                   "sample bits of RX %d at M %d" % (x, mant))
+        t, n, r, x = np.meshgrid(np.arange(num_tx), np.arange(nd), np.arange(nr),
+                                 np.arange(16), indexing="ij")
+        offsets = layout.cube_offset(r, n, t, x, nd, num_tx, mant).ravel()
+        expect(np.array_equal(np.sort(offsets),
+                              np.arange(0, nr * nd * num_tx * 4 * mant, mant // 4)),
+               "cube samples not exactly once at M %d" % mant)
 
 # Region images: round trip and exactly-once coverage
 for nr, nd, num_tx in ((128, 32, 1), (128, 32, 3), (256, 512, 2), (2048, 32, 1)):
