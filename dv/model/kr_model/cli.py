@@ -126,7 +126,8 @@ def write_sdf(args):
 def write_unit(args):
     import kr_scene
     scene = kr_scene.preset(args.preset, seed=args.seed, log2_nr=args.log2_nr,
-                            log2_nd=args.log2_nd, num_tx=args.tx)
+                            log2_nd=args.log2_nd, num_tx=args.tx,
+                            desc={"cube_mant": args.cube_mant})
     if args.fault:
         import dataclasses
         scene = dataclasses.replace(scene, beats=kr_scene.inject_fault(
@@ -157,7 +158,8 @@ def write_unit(args):
         frame.write_expected(scene, out, _only(result, ("cube_range", "rexp")))
     if unit == "dfft" and processed:
         _mem_file(out, "mem_init.txt", [
-            (bases["cube"], layout.cube_image(result.range_cube)),
+            (bases["cube"], layout.cube_image(result.range_cube,
+                                              layout.frame_mant(scene.desc))),
             (bases["rexp"], layout.rexp_image(result.rexp))])
         frame.write_expected(scene, out, _only(result, ("cube", "dexp", "pmap")))
         vectors.write_words(os.path.join(out, "power.hex"), result.doppler.power, 32)
@@ -173,7 +175,8 @@ def write_unit(args):
         vectors.write_words(os.path.join(out, "grid.hex"), _grid_words(items), 127)
     if unit == "snap" and processed:
         _mem_file(out, "mem_init.txt", [
-            (bases["cube"], layout.cube_image(result.doppler.cube)),
+            (bases["cube"], layout.cube_image(result.doppler.cube,
+                                              layout.frame_mant(scene.desc))),
             (bases["dexp"], layout.dexp_image(result.doppler.dexp))])
     if unit == "afft" and processed:
         vectors.write_words(os.path.join(out, "records.hex"),
@@ -193,7 +196,8 @@ def _only(result, names):
     for name in names:
         if name == "cube_range":
             base = result.regions["cube"][0]
-            regions["cube"] = (base, layout.cube_image(result.range_cube), 0xFFFFFFFF)
+            image = layout.cube_image(result.range_cube, layout.frame_mant(result.desc))
+            regions["cube"] = (base, image, 0xFFFFFFFF)
         elif name in result.regions:
             regions[name] = result.regions[name]
     part.regions = regions
@@ -213,6 +217,8 @@ def main(argv=None):
     parser.add_argument("--tx", type=int, default=2)
     parser.add_argument("--fault", default=None)
     parser.add_argument("--fault-chirp", type=int, default=3)
+    parser.add_argument("--cube-mant", type=int, choices=(0, 1, 2), default=0,
+                        help="CUBE_MANT code (M = 16, 12, 8)")
     parser.add_argument("--log2-n", type=int, default=7, help="sdf: points")
     parser.add_argument("--log2-ch", type=int, default=3, help="sdf: channels")
     parser.add_argument("--unscaled", type=int, default=3, help="sdf: unscaled stages")

@@ -3,10 +3,15 @@
 # ============================================================================
 """Bit-exact model of kr_dfft.
 
-Input is the range cube ``cube[t, c, r, x]`` (complex, 16-bit I and Q
+Input is the range cube ``cube[t, c, r, x]`` (complex, M-bit I and Q
 mantissas, chirp c) with its range exponents ``rexp[t, c, p, x]``. Output
 is the Doppler cube ``cube[t, n, r, x]`` in place, the Doppler exponents
 ``dexp[r, h, t, x]`` and the power words ``power[r, n]``.
+
+M is the frame's CUBE_MANT width. Each stored range pair is expanded to a
+16-bit mantissa and exponent of the same value before alignment, and each
+Doppler group is packed to M bits against the same transform output as at
+M = 16. Power comes from the transform output and does not depend on M.
 """
 import dataclasses
 
@@ -14,7 +19,8 @@ import numpy as np
 
 from . import power as pw
 from .fft import DFFT_UNSCALED, FFT_W, fft_natural
-from .fixed import block_pack, round_conv, saturate
+from .fixed import block_pack, expand, round_conv, saturate
+from .layout import frame_mant
 
 ALIGN_FRAC = 6
 WIN_FRAC = 17
@@ -24,11 +30,26 @@ DEXP_MAX = 31
 @dataclasses.dataclass
 class DopplerResult:
     """Outputs of the Doppler pass and its intermediate values."""
-    cube: np.ndarray      # [t, n, r, x] complex, 16-bit mantissas
+    cube: np.ndarray      # [t, n, r, x] complex, M-bit mantissas
     dexp: np.ndarray      # [r, h, t, x]
     power: np.ndarray     # [r, n] power words
     y: np.ndarray         # [t, n, r, x] complex, 24-bit transform output
     range_max: np.ndarray  # [t, r, x] E of each job, range bin and RX
+
+
+def expand_range(cube, rexp, mant):
+    """16-bit I and Q ``[t, c, r, x]`` and exponents ``[t, c, p, x]`` of a
+    range cube stored at M = mant (the identity at M = 16)."""
+    m_re = np.asarray(np.real(cube)).astype(np.int64)
+    m_im = np.asarray(np.imag(cube)).astype(np.int64)
+    e = np.asarray(rexp, dtype=np.int64) & 0x1F
+    if mant == 16:
+        return m_re, m_im, e
+    e_bin = np.repeat(e, 2, axis=2)
+    v_re, _ = expand(m_re, e_bin, mant)
+    v_im, _ = expand(m_im, e_bin, mant)
+    _, e16 = expand(0, e, mant)
+    return v_re, v_im, e16
 
 
 def align(cube, rexp):
@@ -55,7 +76,9 @@ def doppler(cube, rexp, dwin, desc):
     """
     num_tx, nd, nr, _ = np.shape(cube)
     log2_nd = desc["log2_nd"]
-    a_re, a_im, big_e = align(cube, rexp)
+    mant = frame_mant(desc)
+    v_re, v_im, e16 = expand_range(cube, rexp, mant)
+    a_re, a_im, big_e = align(v_re + 1j * v_im, e16)
     w = (np.asarray(dwin[:nd], dtype=np.int64) & 0x3FFFF)[None, :, None, None]
     v_re = saturate(round_conv(a_re * w, WIN_FRAC), FFT_W)
     v_im = saturate(round_conv(a_im * w, WIN_FRAC), FFT_W)
@@ -70,7 +93,7 @@ def doppler(cube, rexp, dwin, desc):
     groups = nd // 8
     block = np.stack([y_re, y_im], axis=-1).reshape(num_tx, groups, 8, nr, 16, 2)
     block = block.transpose(0, 1, 3, 4, 2, 5).reshape(num_tx, groups, nr, 16, 16)
-    packed, e_d = block_pack(block, 16, axis=-1)  # e_d [t, h, r, x]
+    packed, e_d = block_pack(block, mant, axis=-1)  # e_d [t, h, r, x]
     packed = packed.reshape(num_tx, groups, nr, 16, 8, 2).transpose(0, 1, 4, 2, 3, 5)
     packed = packed.reshape(num_tx, nd, nr, 16, 2)
     out_cube = packed[..., 0] + 1j * packed[..., 1]

@@ -18,7 +18,7 @@ from .layout import STATUS_CODES
 
 # Frames above LEAN_SAMPLES cube samples run by blocks: chirps of about
 # LEAN_BLOCK samples through the front end, LEAN_RANGE range bins through the
-# Doppler pass, and the cube held as 16-bit I and Q
+# Doppler pass, and the cube held as 16-bit I and Q mantissas
 LEAN_SAMPLES = 1 << 25
 LEAN_BLOCK = 1 << 21
 LEAN_RANGE = 32
@@ -79,7 +79,8 @@ def lean_front_end(port_beats, desc, tuning, rwin):
         lane_re, lane_im, count = ingress.lane_block(x_re, x_im, filled, desc, tuning, rwin,
                                                      state)
         blanked += count
-        m_re, m_im, exponent = rfft.range_block(lane_re, lane_im, desc["log2_nr"])
+        m_re, m_im, exponent = rfft.range_block(lane_re, lane_im, desc["log2_nr"],
+                                                layout.frame_mant(desc))
         rows = slice(first // num_tx, last // num_tx)
         shape = (last // num_tx - first // num_tx, num_tx, 16)
         cube.re[:, rows] = m_re.reshape(shape + (nr,)).transpose(1, 0, 3, 2)
@@ -161,7 +162,7 @@ def run_frame(port_beats, desc, tuning, rams, ctx=0, ecc=(0, 0), lean=None):
     if frame_input is None:
         raise ValueError("no frame starts in the given beats")
     lane = ingress.lane_datapath(frame_input, desc, tuning, rams["rwin"])
-    range_result = rfft.range_fft(lane, desc["log2_nr"])
+    range_result = rfft.range_fft(lane, desc["log2_nr"], layout.frame_mant(desc))
     cube, rexp = rfft.to_cube(range_result, num_tx, nd)
     result.frame_input = frame_input
     result.lane = lane
@@ -237,10 +238,11 @@ def _back_end(result, dop, rams, desc, tuning, ctx, bases):
                   refined=len(refined), list_overflow=det.overflow,
                   record_overflow=int(total > limit))
 
+    mant = layout.frame_mant(desc)
     if isinstance(dop.cube, IQCube):
-        image = layout.cube_image_iq(dop.cube.re, dop.cube.im)
+        image = layout.cube_image_iq(dop.cube.re, dop.cube.im, mant)
     else:
-        image = layout.cube_image(dop.cube)
+        image = layout.cube_image(dop.cube, mant)
     result.regions["cube"] = (bases["cube"], image, 0xFFFFFFFF)
     result.regions["rexp"] = (bases["rexp"], layout.rexp_image(rexp), 0xFFFFFFFF)
     result.regions["dexp"] = (bases["dexp"], layout.dexp_image(dop.dexp), 0xFFFFFFFF)
@@ -300,13 +302,15 @@ def check_point_cloud(result, data, status=None):
 
 def _partial_cube(cube, written, base, desc):
     """(base, bytes, masks) of a cube where only `written[t, n]` chirps were
-    written. Unwritten words get a zero mask."""
+    written. Unwritten words get a zero mask. An element is M whole words at
+    every M."""
     nr, nd, num_tx, _, _ = layout.frame_sizes(desc)
-    image = layout.cube_image(cube)
-    t, n, r, x = np.meshgrid(np.arange(num_tx), np.arange(nd), np.arange(nr),
-                             np.arange(16), indexing="ij")
-    offsets = layout.cube_offset(r, n, t, x, nd, num_tx) // 4
-    mask = np.zeros(nr * nd * num_tx * 16, dtype=np.uint64)
+    mant = layout.frame_mant(desc)
+    image = layout.cube_image(cube, mant)
+    t, n, r, word = np.meshgrid(np.arange(num_tx), np.arange(nd), np.arange(nr),
+                                np.arange(mant), indexing="ij")
+    offsets = layout.element_offset(r, n, t, nd, num_tx, mant) // 4 + word
+    mask = np.zeros(nr * nd * num_tx * mant, dtype=np.uint64)
     mask[offsets.ravel()] = np.where(written[t, n].ravel(), 0xFFFFFFFF, 0)
     return base, image, mask
 

@@ -5,11 +5,14 @@
 
 Inputs are the Doppler cube ``cube[t, n, r, x]`` (complex, integer I and Q
 mantissas), the Doppler exponents ``dexp[r, h, t, x]``, the 384 words of the
-CAL bank and the descriptor dict.
+CAL bank and the descriptor dict. Mantissas stored at M bits (the frame's
+CUBE_MANT) are expanded against their table exponent to a 16-bit mantissa
+and exponent of the same value before any arithmetic.
 """
 import numpy as np
 
-from .fixed import bits_needed, round_conv, to_signed
+from .fixed import bits_needed, expand, round_conv, to_signed
+from .layout import frame_mant
 
 RECIP = {1: 65536, 2: 32768, 3: 21845, 4: 16384, 5: 13107, 6: 10923,
          7: 9362, 8: 8192, 9: 7282, 10: 6554, 11: 5958, 12: 5461}
@@ -112,7 +115,8 @@ def snap_detection(cube, dexp, cal, desc, rbin, dbin):
 
     # Common exponent
     exps = np.array([dexp[rbin, b // 8, :num_tx, :] for b in bins])  # [i, t, x]
-    exps = exps & 0x1F
+    stored = exps & 0x1F
+    _, exps = expand(0, stored, frame_mant(desc))
     xmax = int(exps.max())
 
     # Channels in order bin, t, x
@@ -121,8 +125,10 @@ def snap_detection(cube, dexp, cal, desc, rbin, dbin):
     i_idx = np.repeat(np.arange(nbins), num_tx * 16)
     b_idx = np.array(bins)[i_idx]
     samples = cube[t_idx, b_idx, rbin, x_idx]
-    m_re = np.real(samples).astype(np.int64)
-    m_im = np.imag(samples).astype(np.int64)
+    m_re, _ = expand(np.real(samples).astype(np.int64), stored[i_idx, t_idx, x_idx],
+                     frame_mant(desc))
+    m_im, _ = expand(np.imag(samples).astype(np.int64), stored[i_idx, t_idx, x_idx],
+                     frame_mant(desc))
     shift = xmax - exps[i_idx, t_idx, x_idx]
     a_re = round_conv(4 * m_re, shift)
     a_im = round_conv(4 * m_im, shift)

@@ -161,6 +161,8 @@ def main():
     parser.add_argument("--tx", type=int, default=2)
     parser.add_argument("--pace", choices=("burst", "paced"), default="burst")
     parser.add_argument("--pmap", action="store_true", help="set PMAP_EN")
+    parser.add_argument("--cube-mant", type=int, choices=(0, 1, 2), default=0,
+                        help="CUBE_MANT code (M = 16, 12, 8)")
     parser.add_argument("--fault", choices=FAULTS, default=None,
                         help="input fault in the first frame")
     parser.add_argument("--fault-chirp", type=int, default=3)
@@ -176,7 +178,7 @@ def main():
     for index in range(args.frames):
         scene = preset(args.preset, seed=args.seed + index, log2_nr=args.log2_nr,
                        log2_nd=args.log2_nd, num_tx=args.tx, pace=args.pace,
-                       desc={"pmap_en": int(args.pmap)})
+                       desc={"pmap_en": int(args.pmap), "cube_mant": args.cube_mant})
         if args.fault and index == 0:
             scene = dataclasses.replace(scene, beats=inject_fault(scene, args.fault,
                                                                   args.fault_chirp))
