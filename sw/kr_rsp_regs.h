@@ -45,7 +45,7 @@
 #define KR_RAM_DATA          0x104u
 
 #define KR_ID_VALUE          0x4B525350u
-#define KR_VERSION_VALUE     0x00010000u
+#define KR_VERSION_VALUE     0x00010100u
 
 /* ==========================================================================
  * Register fields
@@ -185,6 +185,12 @@
 #define KR_DESC3_CAL_BANK            (1u << 19)
 #define KR_DESC3_STEER_BANK          (1u << 20)
 #define KR_DESC3_UCODE_BANK          (1u << 21)
+#define KR_DESC3_CUBE_MANT_SHIFT     22
+#define KR_DESC3_CUBE_MANT_MASK      (0x3u << 22)
+
+#define KR_CUBE_MANT_16              0u
+#define KR_CUBE_MANT_12              1u
+#define KR_CUBE_MANT_8               2u
 
 /* Words 4 to 9 hold 4 KB page numbers, bits 39:12 of each region base */
 #define KR_DESC_PAGE_MASK            0x0FFFFFFFu

@@ -151,12 +151,18 @@ REFINE_LIMIT                above DET_LIMIT
 RECORD_LIMIT                0 or above 1024
 LOG2_NAZ                    below 3 or above 7
 LOG2_NEL                    above 4
+CUBE_MANT                   3
 Doppler window              2 x (TRAIN_D + GUARD_D) + 1 above Nd
 Reserved bits               any set (interface specification section 4.2)
 =========================== ====================================================
 
 A passing descriptor takes a context in state FETCHED. A failing one takes a
 context in state DONE with status CFG_ERROR and is never armed.
+
+CUBE_MANT is copied into the ``cube_mant`` field of the context's frame
+configuration, where ``kr_rfft``, ``kr_cube``, ``kr_dfft`` and ``kr_snap`` read
+it by the context of each word they handle. The AXI manager does not see the
+mode, because every client keeps its bursts within 16 beats and a 4 KB page.
 
 4 Frame contexts
 ================
@@ -392,14 +398,17 @@ ctl_regs        Reset values, the refused writes of the interface             Pa
                 start, RING_TAIL writes with a RING_HEAD step in the edge
                 that ends their setup phase (refused, because the step is not
                 seen) and their access phase (taken with the step).
-ctl_ring        22 frames: normal frames, CFG_ERROR frames for eight field    Pass
-                faults retiring in ring order behind an older frame, record
-                limit, 300 records across a 4 KB page, list overflow, input
-                error, cube write SLVERR with o_acq_abort, Doppler read
-                SLVERR with o_proc_abort, ECC error, status write SLVERR,
-                descriptor fetch DECERR with halt and restart, status record
-                and point record contents, interrupts, CTRL.STOP with
-                AXI_IDLE in mid-traffic, reset in mid-traffic.
+ctl_ring        26 frames: normal frames, CFG_ERROR frames for ten field      Pass
+                faults retiring in ring order behind an older frame
+                (CUBE_MANT 3 and reserved bits 24 and 31 of word 3 among
+                them), CUBE_MANT 0, 1 and 2 in the armed context's frame
+                configuration, record limit, 300 records across a 4 KB
+                page, list overflow, input error, cube write SLVERR with
+                o_acq_abort, Doppler read SLVERR with o_proc_abort, ECC
+                error, status write SLVERR, descriptor fetch DECERR with
+                halt and restart, status record and point record contents,
+                interrupts, CTRL.STOP with AXI_IDLE in mid-traffic, reset in
+                mid-traffic.
 =============== ============================================================= ========
 
 The testbenches play the other units with simple models, so the handshakes

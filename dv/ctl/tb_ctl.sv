@@ -6,7 +6,7 @@ module tb_ctl;
   import kr_pkg::*;
 
   localparam int CLK_HALF_PS = 938;
-  localparam int NUM_FRAMES = 24;
+  localparam int NUM_FRAMES = 26;
 
   // Register offsets
   localparam logic [15:0] R_ID = 16'h000;
@@ -325,6 +325,7 @@ module tb_ctl;
     int         idle_tail;
     int         detections;
     bit         det_overflow;
+    cube_mant_e cube_mant;
   } plan_t;
 
   plan_t   plan                [NUM_FRAMES];
@@ -370,6 +371,7 @@ module tb_ctl;
     plan[f].idle_tail    = 8;
     plan[f].detections   = 5;
     plan[f].det_overflow = 0;
+    plan[f].cube_mant    = cube_mant_e'(f % 3);
   endfunction
 
   // Builds the descriptor of frame f in ring slot s
@@ -382,7 +384,7 @@ module tb_ctl;
     word[0] = {1'b0, 1'b0, 1'b0, 1'b0, 4'd2, 4'd5, 4'd7, 16'(f + 16'h100)};
     word[1] = {1'b0, 5'd3, 6'd3, 3'd2, 4'd4, 4'd2, 5'd4, 2'd0, 2'd0};
     word[2] = {10'd0, 11'd4, 11'd64};
-    word[3] = {10'd0, 4'd0, rwin_bank, 3'd0, 3'd3, 11'(plan[f].record_limit)};
+    word[3] = {8'd0, plan[f].cube_mant, 4'd0, rwin_bank, 3'd0, 3'd3, 11'(plan[f].record_limit)};
     word[3][20] = steer_bank;
     word[4] = {4'd0, cube_page(f)};
     word[5] = {4'd0, 28'h05000};
@@ -390,7 +392,8 @@ module tb_ctl;
     word[7] = {4'd0, 28'h07000};
     word[8] = {4'd0, pc_page(f)};
     word[9] = {4'd0, status_page(f)};
-    // Field faults; 6 is the largest Doppler window that fits Nd = 32
+    // Field faults; 6 is the largest Doppler window that fits Nd = 32, and
+    // 9 is the CUBE_MANT code that no mode has
     case (plan[f].cfg_fault)
       1: word[0][19:16] = 4'd6;
       2: word[12] = 32'h0000_0100;
@@ -400,6 +403,9 @@ module tb_ctl;
       6: word[1][12:4] = {4'd0, 5'd15};
       7: word[0][27:24] = 4'd13;
       8: word[4][28] = 1'b1;
+      9: word[3][23:22] = 2'd3;
+      10: word[3][24] = 1'b1;
+      11: word[3][31] = 1'b1;
       default: ;
     endcase
     base = {RING_PAGE, 12'h000} + AXI_ADDR_W'(slot) * 64;
@@ -468,6 +474,10 @@ module tb_ctl;
       if (!auto_units || !arm_valid) continue;
       ctx = arm_ctx;
       f   = frame_of(ctx);
+      if (ctx_cfg[ctx].cube_mant != plan[f].cube_mant) begin
+        fail($sformatf("frame %0d: cube_mant %0d, expected %0d", f, ctx_cfg[ctx].cube_mant,
+                       plan[f].cube_mant));
+      end
       cycles(5);
       frame_start     = 1'b1;
       frame_start_ctx = ctx;
@@ -844,13 +854,24 @@ module tb_ctl;
     wait_frames(19, 20000);
     for (int f = 14; f < 22; f++) check_frame(f);
 
+    // Word 3: CUBE_MANT code 3 and reserved bits 24 and 31 fail, code 2 passes
+    plan[25].cube_mant = MANT_8;
+    for (int f = 22; f < 26; f++) begin
+      plan[f].cfg_fault = (f < 25) ? f - 13 : 0;
+      plan[f].cfg_error = (f < 25);
+      put_descriptor((f - 3) % 8, f);
+    end
+    wr(R_RING_TAIL, 32'd7);
+    wait_frames(23, 20000);
+    for (int f = 22; f < 26; f++) check_frame(f);
+
     // Reset in mid-traffic, then one frame again
     mem.clear_errors();
-    put_descriptor(3, 11);
-    put_descriptor(4, 12);
+    put_descriptor(7, 11);
+    put_descriptor(0, 12);
     plan[11].records    = 30;
     plan[11].proc_delay = 50;
-    wr(R_RING_TAIL, 32'd5);
+    wr(R_RING_TAIL, 32'd9);
     wr(R_CTRL, 32'h1);
     cycles(700);
     do_reset();
@@ -1170,7 +1191,7 @@ module tb_ctl;
 
     // Reset values
     expect_reg(R_ID, 32'h4B52_5350);
-    expect_reg(R_VERSION, 32'h0001_0000);
+    expect_reg(R_VERSION, 32'h0001_0100);
     expect_reg(R_CTRL, 32'h0);
     expect_reg(R_STATUS, 32'h1);
     expect_reg(R_RING_SIZE, 32'h1);

@@ -80,6 +80,7 @@ package kr_ctl_pkg;
   } desc_word2_t;
 
   typedef struct packed {
+    cube_mant_e       cube_mant;
     logic             ucode_bank;
     logic             steer_bank;
     logic             cal_bank;

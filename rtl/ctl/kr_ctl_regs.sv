@@ -103,7 +103,7 @@ module kr_ctl_regs
   localparam logic [APB_ADDR_W-1:0] ADDR_RAM_DATA = 16'h104;
 
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4B52_5350;
-  localparam logic [APB_DATA_W-1:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [APB_DATA_W-1:0] VERSION_VALUE = 32'h0001_0100;
   localparam int JAC_ITER_MIN = 4;
   localparam int JAC_ITER_MAX = 27;
   localparam int IRQ_DONE = 0;

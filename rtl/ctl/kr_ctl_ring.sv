@@ -199,6 +199,7 @@ module kr_ctl_ring
     cfg.cal_bank     = word3.cal_bank;
     cfg.steer_bank   = word3.steer_bank;
     cfg.ucode_bank   = word3.ucode_bank;
+    cfg.cube_mant    = word3.cube_mant;
     cfg.cube_page    = word_r[4][PAGE_W-1:0];
     cfg.rexp_page    = word_r[5][PAGE_W-1:0];
     cfg.dexp_page    = word_r[6][PAGE_W-1:0];
@@ -209,7 +210,7 @@ module kr_ctl_ring
 
   always_comb begin
     reserved_ok = !word_r[0][31] && !word_r[1][31] && (word_r[2][31:22] == '0) &&
-                  (word_r[3][31:22] == '0);
+                  (word_r[3][31:24] == '0);
     for (int w = 4; w < 10; w++) begin
       if (word_r[w][31:PAGE_W] != '0) reserved_ok = 1'b0;
     end
@@ -236,6 +237,7 @@ module kr_ctl_ring
     if (cfg.log2_naz < 3'd3) fields_ok = 1'b0;
     if (cfg.log2_nel > 3'd4) fields_ok = 1'b0;
     if (!window_ok) fields_ok = 1'b0;
+    if (word3.cube_mant > MANT_8) fields_ok = 1'b0;
   end
 
   // ==========================================================================
