@@ -475,8 +475,9 @@ module tb_ctl;
       ctx = arm_ctx;
       f   = frame_of(ctx);
       if (ctx_cfg[ctx].cube_mant != plan[f].cube_mant) begin
-        fail($sformatf("frame %0d: cube_mant %0d, expected %0d", f, ctx_cfg[ctx].cube_mant,
-                       plan[f].cube_mant));
+        fail($sformatf(
+             "frame %0d: cube_mant %0d, expected %0d", f, ctx_cfg[ctx].cube_mant, plan[f].cube_mant
+             ));
       end
       cycles(5);
       frame_start     = 1'b1;

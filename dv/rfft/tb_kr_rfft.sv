@@ -79,9 +79,9 @@ module tb_kr_rfft;
     cycle <= cycle + 1;
     if (rst_n && u_dut.g_lane[0].u_lane.take) begin
       if (u_dut.g_lane[0].u_lane.smp.eof) eof_cycle <= cycle;
-      if (u_dut.g_lane[0].u_lane.smp.sop && u_dut.g_lane[0].u_lane.smp.chirp == 0 &&
-          eof_cycle >= 0) begin
-        $fwrite(out_file, "B %0d\n", cycle - eof_cycle);
+      if (u_dut.g_lane[0].u_lane.smp.sop && u_dut.g_lane[0].u_lane.smp.chirp == 0) begin
+        if (eof_cycle >= 0) $fwrite(out_file, "B %0d\n", cycle - eof_cycle);
+        $fwrite(out_file, "S %0d\n", u_dut.g_lane[0].u_lane.smp.ctx);
       end
     end
   end
@@ -170,6 +170,7 @@ module tb_kr_rfft;
     int in_file;
     int ctx;
     int log2_nr;
+    int mant_code;
     int first;
     int stop[NPORT];
     int idle;
@@ -190,8 +191,9 @@ module tb_kr_rfft;
     ) == 1) begin
       item = '{default: 0, value: '{default: 0}};
       if (command == "C") begin
-        void'($fscanf(in_file, "%d %d", ctx, log2_nr));
-        ctx_cfg[ctx].log2_nr = 4'(log2_nr);
+        void'($fscanf(in_file, "%d %d %d", ctx, log2_nr, mant_code));
+        ctx_cfg[ctx].log2_nr   = 4'(log2_nr);
+        ctx_cfg[ctx].cube_mant = cube_mant_e'(mant_code);
       end else if (command == "G") begin
         item.kind = 1;
         void'($fscanf(in_file, "%d", item.value[0][0]));

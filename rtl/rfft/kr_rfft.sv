@@ -158,18 +158,19 @@ module kr_rfft
   kr_rfft_pack #(
       .BIN_W(ADDR_W)
   ) u_pack (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(fetch_valid_r),
-      .i_data ({lane_rd_data[1], lane_rd_data[0]}),
-      .i_bin  (fetch_bin_r),
-      .i_tx   (fetch_tx_r),
-      .i_chirp(fetch_chirp_r),
-      .i_eop  (fetch_eop_r),
-      .i_eof  (fetch_eof_r),
-      .i_ctx  (fetch_ctx_r),
-      .o_valid(pack_valid),
-      .o_word (pack_word)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_ctx_cfg(i_ctx_cfg),
+      .i_valid  (fetch_valid_r),
+      .i_data   ({lane_rd_data[1], lane_rd_data[0]}),
+      .i_bin    (fetch_bin_r),
+      .i_tx     (fetch_tx_r),
+      .i_chirp  (fetch_chirp_r),
+      .i_eop    (fetch_eop_r),
+      .i_eof    (fetch_eof_r),
+      .i_ctx    (fetch_ctx_r),
+      .o_valid  (pack_valid),
+      .o_word   (pack_word)
   );
 
   // ==========================================================================

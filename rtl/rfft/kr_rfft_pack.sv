@@ -1,5 +1,5 @@
 // ============================================================================
-// kr_rfft_pack.sv : pair block exponents and 16-bit packing
+// kr_rfft_pack.sv : pair block exponents and M-bit packing
 // ============================================================================
 
 module kr_rfft_pack
@@ -10,6 +10,7 @@ module kr_rfft_pack
 ) (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
+    input  frame_cfg_t [       NCTX-1:0] i_ctx_cfg,
     // One range bin of 16 RX, natural order
     input  logic                         i_valid,
     input  logic       [NRX*2*FFT_W-1:0] i_data,
@@ -26,7 +27,7 @@ module kr_rfft_pack
 
   localparam int SMP_W = 2 * FFT_W;
   localparam int MAG_W = FFT_W - 1;
-  localparam int SHIFT_W = 4;
+  localparam int SHIFT_W = EXP_W;
   localparam int SUM_W = FFT_W + 1;
   localparam int NVAL = 2 * 2 * NRX;
   localparam int INDEX_W = $clog2(FFT_W);
@@ -66,6 +67,7 @@ module kr_rfft_pack
   logic                      mag_eop_r;
   logic                      mag_eof_r;
   logic        [  CTX_W-1:0] mag_ctx_r;
+  cube_mant_e                mag_mode_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -95,6 +97,7 @@ module kr_rfft_pack
       mag_eop_r   <= i_eop;
       mag_eof_r   <= i_eof;
       mag_ctx_r   <= i_ctx;
+      mag_mode_r  <= i_ctx_cfg[i_ctx].cube_mant;
     end
   end
 
@@ -111,14 +114,32 @@ module kr_rfft_pack
   logic                      exp_eop_r;
   logic                      exp_eof_r;
   logic        [  CTX_W-1:0] exp_ctx_r;
+  cube_mant_e                exp_mode_r;
 
-  function automatic logic [SHIFT_W-1:0] exponent_of(input logic [MAG_W-1:0] ones);
+  // e = max(0, b - width), with b the highest set bit index plus 2
+  function automatic logic [SHIFT_W-1:0] exponent_of(input logic [MAG_W-1:0] ones, input int width);
     logic [SHIFT_W-1:0] result;
     result = '0;
-    for (int bit_index = PACK_W - 1; bit_index < MAG_W; bit_index++) begin
-      if (ones[bit_index]) result = SHIFT_W'(bit_index - PACK_W + 2);
+    for (int bit_index = width - 1; bit_index < MAG_W; bit_index++) begin
+      if (ones[bit_index]) result = SHIFT_W'(bit_index - width + 2);
     end
     return result;
+  endfunction
+
+  // One encoder per mode, so the registered mode only drives the final select
+  function automatic logic [SHIFT_W-1:0] mode_exponent(input logic [MAG_W-1:0] ones,
+                                                       input cube_mant_e mode);
+    logic [SHIFT_W-1:0] exponent_16;
+    logic [SHIFT_W-1:0] exponent_12;
+    logic [SHIFT_W-1:0] exponent_8;
+    exponent_16 = exponent_of(ones, 16);
+    exponent_12 = exponent_of(ones, 12);
+    exponent_8  = exponent_of(ones, 8);
+    case (mode)
+      MANT_12: return exponent_12;
+      MANT_8:  return exponent_8;
+      default: return exponent_16;
+    endcase
   endfunction
 
   always_ff @(posedge i_clk) begin
@@ -132,7 +153,7 @@ module kr_rfft_pack
   always_ff @(posedge i_clk) begin
     if (mag_valid_r) begin
       for (int rx = 0; rx < NRX; rx++) begin
-        exp_r[rx] <= exponent_of(mag_r[rx]);
+        exp_r[rx] <= mode_exponent(mag_r[rx], mag_mode_r);
       end
       exp_value_r <= mag_value_r;
       exp_bin_r   <= mag_bin_r;
@@ -141,6 +162,7 @@ module kr_rfft_pack
       exp_eop_r   <= mag_eop_r;
       exp_eof_r   <= mag_eof_r;
       exp_ctx_r   <= mag_ctx_r;
+      exp_mode_r  <= mag_mode_r;
     end
   end
 
@@ -157,6 +179,7 @@ module kr_rfft_pack
   logic                      sum_eop_r;
   logic                      sum_eof_r;
   logic        [  CTX_W-1:0] sum_ctx_r;
+  cube_mant_e                sum_mode_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -189,6 +212,7 @@ module kr_rfft_pack
       sum_eop_r   <= exp_eop_r;
       sum_eof_r   <= exp_eof_r;
       sum_ctx_r   <= exp_ctx_r;
+      sum_mode_r  <= exp_mode_r;
     end
   end
 
@@ -196,13 +220,29 @@ module kr_rfft_pack
   // Shift, saturate and serialise the pair
   // ==========================================================================
 
-  function automatic logic [PACK_W-1:0] shrink(input logic signed [SUM_W-1:0] sum,
-                                               input logic [SHIFT_W-1:0] shift);
-    logic signed [SUM_W-1:0] shifted;
-    shifted = sum >>> shift;
-    if (shifted > SUM_W'((1 << (PACK_W - 1)) - 1)) return PACK_W'((1 << (PACK_W - 1)) - 1);
-    if (shifted < -SUM_W'(1 << (PACK_W - 1))) return PACK_W'(-(1 << (PACK_W - 1)));
-    return PACK_W'(shifted);
+  // Saturate to width bits, sign-extended to the 16-bit field
+  function automatic logic [PACK_W-1:0] clamp(input logic signed [SUM_W-1:0] value,
+                                              input int width);
+    if (value > SUM_W'((1 << (width - 1)) - 1)) return PACK_W'((1 << (width - 1)) - 1);
+    if (value < -SUM_W'(1 << (width - 1))) return PACK_W'(-(1 << (width - 1)));
+    return PACK_W'(value);
+  endfunction
+
+  function automatic logic [PACK_W-1:0] shrink(
+      input logic signed [SUM_W-1:0] sum, input logic [SHIFT_W-1:0] shift, input cube_mant_e mode);
+    logic signed [ SUM_W-1:0] shifted;
+    logic        [PACK_W-1:0] clamp_16;
+    logic        [PACK_W-1:0] clamp_12;
+    logic        [PACK_W-1:0] clamp_8;
+    shifted  = sum >>> shift;
+    clamp_16 = clamp(shifted, 16);
+    clamp_12 = clamp(shifted, 12);
+    clamp_8  = clamp(shifted, 8);
+    case (mode)
+      MANT_12: return clamp_12;
+      MANT_8:  return clamp_8;
+      default: return clamp_16;
+    endcase
   endfunction
 
   rbin_word_t even_word;
@@ -217,9 +257,13 @@ module kr_rfft_pack
     for (int rx = 0; rx < NRX; rx++) begin
       even_word.rexp[rx] = EXP_W'(sum_exp_r[rx]);
       odd_word.rexp[rx] = EXP_W'(sum_exp_r[rx]);
-      even_word.iq[rx] = {shrink(sum_r[4*rx+1], sum_exp_r[rx]), shrink(sum_r[4*rx], sum_exp_r[rx])};
+      even_word.iq[rx] = {
+        shrink(sum_r[4*rx+1], sum_exp_r[rx], sum_mode_r),
+        shrink(sum_r[4*rx], sum_exp_r[rx], sum_mode_r)
+      };
       odd_word.iq[rx] = {
-        shrink(sum_r[4*rx+3], sum_exp_r[rx]), shrink(sum_r[4*rx+2], sum_exp_r[rx])
+        shrink(sum_r[4*rx+3], sum_exp_r[rx], sum_mode_r),
+        shrink(sum_r[4*rx+2], sum_exp_r[rx], sum_mode_r)
       };
     end
     even_word.bin   = WORD_BIN_W'({sum_bin_r[BIN_W-1:1], 1'b0});
@@ -265,6 +309,8 @@ module kr_rfft_pack
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sum_valid_r |-> !hold_valid_r);
   a_eop_on_odd :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && i_eop |-> i_bin[0]);
+  a_mode_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mag_valid_r |-> mag_mode_r != 2'd3);
 `endif
 
 endmodule
