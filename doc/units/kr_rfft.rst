@@ -9,7 +9,7 @@ kr_rfft Range FFT Unit
 core with 8 interleaved channels (LOG2_N_MAX = 11, UNSCALED = 3), a writer that
 gathers the 8 channels of one bin into a 384-bit word, and a reorder buffer of
 ``NR_MAX`` such words. A shared reader takes both buffers in lockstep in natural
-bin order, finds the block exponents, packs the samples to 16 bits and writes
+bin order, finds the block exponents, packs the samples to M bits and writes
 one ``rbin_word_t`` per range bin into a 16-entry output FIFO towards
 ``kr_cube``.
 
@@ -26,7 +26,7 @@ Module       Content
 ============ ===========================================================
 kr_rfft      Lanes, lockstep reader, output FIFO
 kr_rfft_lane Input register, flush, core, chirp tags, writer, reorder RAM
-kr_rfft_pack Pair exponents and 16-bit packing
+kr_rfft_pack Pair exponents and M-bit packing
 kr_fft_sdf   FFT core (Karratha-RSP Data Path, kr_fft_sdf section)
 ============ ===========================================================
 
@@ -40,7 +40,7 @@ Port             Dir Description
 ================ === ===================================================
 i_clk            in  Clock
 i_rst_n          in  Synchronous reset, active low
-i_ctx_cfg        in  Frame contexts, only ``log2_nr`` is used
+i_ctx_cfg        in  Frame contexts, only ``log2_nr`` and ``cube_mant`` are used
 i_smp_valid[1:0] in  Lane sample valid
 o_smp_ready[1:0] out Lane sample ready
 i_smp[1:0]       in  ``lane_smp_t`` per lane, 8 channels per sample time
@@ -65,10 +65,20 @@ UNSCALED = 3. The result of bin k is therefore the DFT scaled by
 
 Range bins are taken in pairs (2p, 2p+1). For every RX the four values I and Q
 of both bins form one block of the interface specification (section 7.2). The
-exponent is e = max(0, b - 16), where b is the largest number of bits any of
-the four values needs, so e is at most 8 for 24-bit data. Each value is stored
-as round(v, e), saturated to 16 bits. Both words of the pair carry the same
-16 exponents in ``rexp``.
+mantissa width M is 16, 12 or 8 bits, from ``i_ctx_cfg[ctx].cube_mant`` of the
+pair's own context. The exponent is e = max(0, b - M), where b is the largest
+number of bits any of the four values needs, so e is at most 24 - M for 24-bit
+data and a block of at most M bits is stored exactly. Each value is stored as
+round(v, e), convergently rounded and saturated to M bits. Both words of the
+pair carry the same 16 exponents in ``rexp``. At M = 16 the words are those of
+the uncompressed format.
+
+The mode is read when a pair enters the pack and travels with it through the
+three pack stages. The reorder buffer can still hold the last chirp of one
+frame while the first chirps of the next frame, which may have another M,
+enter the lanes, and each pair is packed at the M of its own frame. The
+exponent search and the saturation are built once per mode, and the
+registered mode only selects among them.
 
 3.3 Output word
 ---------------
@@ -78,8 +88,9 @@ The fields of the output word are filled as follows.
 =========== =================================================================
 Field       Content
 =========== =================================================================
-iq[x]       {Q, I} of RX x, I in bits 15:0. RX 0 to 7 come from lane 0 and
-            RX 8 to 15 from lane 1.
+iq[x]       {Q, I} of RX x, I in bits 15:0, each an M-bit mantissa
+            sign-extended to 16 bits. RX 0 to 7 come from lane 0 and RX 8 to
+            15 from lane 1.
 rexp[x]     Pair exponent of RX x
 bin         Range bin, 0 to Nr-1
 tx, chirp   From the chirp's input samples
@@ -152,20 +163,34 @@ the same tags, which an assertion checks.
 
 The unit test drives both lanes, each with its own random input gaps, and
 applies random back-pressure at the output. Expected words come from the
-reference model (``kr_model.rfft``), and a NumPy model of sections 3.1 to 3.3
-built on the core model of this directory must agree with it. The tests and
-their results are listed below. In rfft_gap the lane takes the new frame's
-first sample 16,444 cycles (8 x Nr + 60) after the last sample of the Nr 2048
-frame, against the limit of 8 x Nr + 64.
+transform of the reference model (``kr_model.rfft``), packed at the frame's M
+by ``fixed.block_pack``, and a NumPy model of sections 3.1 to 3.3 built on the
+core model of this directory must agree with it. At M = 16 the packed words
+must also equal the model's own. The edge chirps of the M = 12 and 8 tests are
+impulses whose transform is the same in every bin, with amplitudes chosen on
+the core model so that pair blocks round up past the largest M-bit mantissa,
+need exactly M bits, need M + 1 bits, or hold -2^(M-1+e). A test fails when
+its stimulus reaches no block that saturates or no block of exactly M bits.
+In rfft_gap the lane takes the new frame's first sample 16,444 cycles
+(8 x Nr + 60) after the last sample of the Nr 2048 frame, against the limit of
+8 x Nr + 64. The tests and their results are listed below.
 
-=========== ==================================================================== ======
-Test        Content                                                              Result
-=========== ==================================================================== ======
-rfft_frames Nr 128 and 512, random and tone chirps, idle input after some frames pass
-rfft_change Nr 2048 tone frame, then Nr 128 and Nr 2048 without a gap            pass
-rfft_gap    Nr 2048 frame followed at once by an Nr 128 frame, no stalls         pass
-rfft_reset  Reset in the middle of an Nr 512 chirp, then Nr 128 and 512 frames   pass
-=========== ==================================================================== ======
+================ ==================================================================== ======
+Test             Content                                                              Result
+================ ==================================================================== ======
+rfft_frames      Nr 128 and 512, random and tone chirps, idle input after some frames pass
+rfft_change      Nr 2048 tone frame, then Nr 128 and Nr 2048 without a gap            pass
+rfft_gap         Nr 2048 frame followed at once by an Nr 128 frame, no stalls         pass
+rfft_reset       Reset in the middle of an Nr 512 chirp, then Nr 128 and 512 frames   pass
+rfft_mant        Nr 128, 256 and 512 frames at M = 12 and 8 with edge, noise, tone    pass
+                 and random chirps, idle input between frames. 2,885 pair blocks
+                 saturate at M = 8 and 1,664 at M = 12, and 576 and 640 need
+                 exactly M bits.
+rfft_mant_change Frames at the minimum gap with M 12, 8, 8, 12 (Nr 2048, 128, 2048,   pass
+                 128). All 2,048 words of each Nr 2048 frame's last chirp leave
+                 after the next frame's first sample, at 12 then 8 bits and at 8
+                 then 12.
+================ ==================================================================== ======
 
 6 Area
 ======
@@ -309,9 +334,11 @@ default (BIN_W 11) by::
 
     make synth UNIT=kr_rfft_pack FILELIST=rtl/rfft/kr_rfft.f
 
-It has 49,711 cells, 6,993 flops, no macros and 6,611.0 um2, with +1,034.0 ps
-setup and +69.1 ps hold at the slow corner and +1,358.3 ps and +48.8 ps at
-the fast corner. The next largest modules are a twiddle multiplier with its
+It has 62,102 cells, 7,191 flops, no macros and 7,920.4 um2, with +797.4 ps
+setup and +69.1 ps hold at the slow corner and +1,353.5 ps and +47.9 ps at
+the fast corner. Its worst path runs from the pair exponent to the rounding
+add. The three mantissa widths added 12,391 cells and 1,309 um2 to the
+49,711 cells and 6,611.0 um2 (+1,034.0 ps) of the 16-bit pack. The next largest modules are a twiddle multiplier with its
 table (about 16,400 cells plus its pipeline registers) and delay memory 3 of
 a core (17,069 cells). None of them has been laid out.
 
