@@ -33,13 +33,14 @@ module kr_cube
   // Address pipeline
   // ==========================================================================
 
-  logic         stage_push;
-  stage_entry_t stage_in;
-  logic         stage_ready;
-  logic         req_push;
-  req_entry_t   req_in;
-  logic         req_ready;
-  logic         req_room;
+  logic                       stage_push;
+  stage_entry_t               stage_in;
+  logic         [AHEAD_W-1:0] stage_ahead;
+  logic                       stage_ready;
+  logic                       req_push;
+  req_entry_t                 req_in;
+  logic                       req_ready;
+  logic                       req_room;
 
   kr_cube_pipe u_pipe (
       .i_clk        (i_clk),
@@ -50,6 +51,7 @@ module kr_cube
       .i_word       (i_word),
       .o_stage_push (stage_push),
       .o_stage_entry(stage_in),
+      .o_stage_ahead(stage_ahead),
       .i_stage_ready(stage_ready),
       .o_req_push   (req_push),
       .o_req_entry  (req_in),
@@ -78,6 +80,7 @@ module kr_cube
       .i_rst_n     (i_rst_n),
       .i_push      (stage_push),
       .i_entry     (stage_in),
+      .i_ahead     (stage_ahead),
       .o_ready     (stage_ready),
       .o_valid     (stage_valid),
       .i_pop       (stage_pop),

@@ -12,7 +12,7 @@ package kr_cube_pkg;
 
   localparam int STAGE_DEPTH = 256;
   localparam int REQ_DEPTH = 128;
-  localparam int REQ_RESERVE = 8;
+  localparam int REQ_RESERVE = 10;
   localparam int ENTRY_W = 2 * AXI_DATA_W;
   localparam int BIN_W = RBIN_W;
   localparam int CHIRP_W = LOG2_ND_MAX;
@@ -24,6 +24,16 @@ package kr_cube_pkg;
   localparam int OWED_W = 12;
   localparam int FIFO_COUNT_W = $clog2(STAGE_DEPTH + 1);
   localparam int STAGE_COUNT_W = $clog2(STAGE_DEPTH + 4);
+
+  // Packing at M bits: elements of 2, 3 or 4 quarter entries
+  localparam int ENTRY_QUARTERS = 4;
+  localparam int QUARTER_W = ENTRY_W / ENTRY_QUARTERS;
+  localparam int HOLD_W = ENTRY_W - QUARTER_W;
+  localparam int QUARTER_COUNT_W = 3;
+  localparam int ROW_ENTRY_W = 4;
+  localparam int AHEAD_W = 2;
+  localparam int ROW_SCALED_W = ROW_UNIT_W + 3;
+  localparam int PAGE_ENTRIES = 4096 * 8 / ENTRY_W;
 
   // SECDED codewords of a staging entry
   localparam int ECC_WORDS = 8;

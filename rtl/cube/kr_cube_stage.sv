@@ -11,6 +11,7 @@ module kr_cube_stage
     // Write side
     input  logic                             i_push,
     input  stage_entry_t                     i_entry,
+    input  logic         [      AHEAD_W-1:0] i_ahead,
     output logic                             o_ready,
     // Read side, corrected
     output logic                             o_valid,
@@ -47,10 +48,15 @@ module kr_cube_stage
     );
   end
 
-  // The entry reaches the RAM a cycle after it is accepted, so room is kept
-  // for the one in the encoder register.
-  assign o_ready = ((STAGE_COUNT_W'(fifo_count) + STAGE_COUNT_W'(enc_valid_r)) <
+  // The entry reaches the RAM a cycle after it is pushed, so room is kept
+  // for the one in the encoder register. Room is also kept for the entries
+  // still in the packer, which cannot stall.
+  logic room;
+
+  assign room    = ((STAGE_COUNT_W'(fifo_count) + STAGE_COUNT_W'(enc_valid_r)) <
                     STAGE_COUNT_W'(STAGE_DEPTH));
+  assign o_ready = ((STAGE_COUNT_W'(fifo_count) + STAGE_COUNT_W'(enc_valid_r) +
+                     STAGE_COUNT_W'(i_ahead)) < STAGE_COUNT_W'(STAGE_DEPTH));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -207,7 +213,7 @@ module kr_cube_stage
   a_fifo_room :
   assert property (@(posedge i_clk) !i_rst_n || !enc_valid_r || fifo_ready);
   a_push_room :
-  assert property (@(posedge i_clk) !i_rst_n || !i_push || o_ready);
+  assert property (@(posedge i_clk) !i_rst_n || !i_push || room);
   a_pop_valid :
   assert property (@(posedge i_clk) !i_rst_n || !i_pop || d2_valid_r);
   a_head_hold :
