@@ -14,6 +14,9 @@ module tb_kr_cube;
   rbin_word_t             word;
   logic                   wreq_valid;
   logic                   wreq_ready;
+  logic                   mem_wreq_ready;
+  logic                   mem_wdata_ready;
+  logic                   stall;
   mem_req_t               wreq;
   logic                   wdata_valid;
   logic                   wdata_ready;
@@ -54,11 +57,16 @@ module tb_kr_cube;
   // ==========================================================================
 
   int         word_pct;
+  int         word_period;
+  int         max_wait;
+  int         stall_cycles;
+  int         stall_period;
   int         aw_pct;
   int         w_pct;
   int         bdelay_max;
   int         errors;
   string      dir;
+  longint     cycle;
 
   // ==========================================================================
   // Word source
@@ -75,6 +83,7 @@ module tb_kr_cube;
     int                            num_tx;
     int                            cube_page;
     int                            rexp_page;
+    int                            mant;
     int                            eof;
     int                            eop;
     int                            bin;
@@ -86,13 +95,14 @@ module tb_kr_cube;
 
     file = $fopen({dir, "/cfg.txt"}, "r");
     while ($fscanf(
-        file, "%d %d %d %d %h %h\n", ctx, log2_nr, log2_nd, num_tx, cube_page, rexp_page
-    ) == 6) begin
+        file, "%d %d %d %d %h %h %d\n", ctx, log2_nr, log2_nd, num_tx, cube_page, rexp_page, mant
+    ) == 7) begin
       ctx_cfg[ctx].log2_nr   = 4'(log2_nr);
       ctx_cfg[ctx].log2_nd   = 4'(log2_nd);
       ctx_cfg[ctx].num_tx    = 4'(num_tx);
       ctx_cfg[ctx].cube_page = PAGE_W'(cube_page);
       ctx_cfg[ctx].rexp_page = PAGE_W'(rexp_page);
+      ctx_cfg[ctx].cube_mant = cube_mant_e'(mant);
     end
     $fclose(file);
 
@@ -116,21 +126,32 @@ module tb_kr_cube;
     $fclose(file);
   endtask
 
-  int accepted;
-  int reset_after;
-  bit reset_request;
+  int     accepted;
+  int     reset_after;
+  bit     reset_request;
+  longint word_due;
+  longint word_wait_max;
 
+  // With a word period the words follow a fixed schedule, and the wait of
+  // each word behind its slot is measured
   always @(posedge clk) begin
     if (!rst_n) begin
       word_valid <= 1'b0;
+      word_due = cycle;
     end else begin
       if (word_valid && word_ready) begin
         void'(words.pop_front());
         accepted++;
         if (accepted == reset_after) reset_request = 1'b1;
+        if (word_period > 0) begin
+          if (cycle - word_due > word_wait_max) word_wait_max = cycle - word_due;
+          word_due += word_period;
+        end
       end
       if (!word_valid || word_ready) begin
-        if (words.size() > 0 && $urandom_range(99) < word_pct) begin
+        if (words.size() > 0 && ((word_period > 0) ? (cycle + 1 >= word_due) : ($urandom_range(
+                99
+            ) < word_pct))) begin
           word_valid <= 1'b1;
           word       <= words[0];
         end else begin
@@ -144,14 +165,13 @@ module tb_kr_cube;
   // Memory responder
   // ==========================================================================
 
-  longint cycle;
-  logic   rst_prev;
-  int     done_count;
-  int     burst_count;
-  int     expected_corr     [NCTX];
-  int     expected_uncorr   [NCTX];
-  int     reported_corr;
-  int     reported_uncorr;
+  logic rst_prev;
+  int   done_count;
+  int   burst_count;
+  int   expected_corr   [NCTX];
+  int   expected_uncorr [NCTX];
+  int   reported_corr;
+  int   reported_uncorr;
 
   kr_tb_wr_mem u_mem (
       .i_clk        (clk),
@@ -160,20 +180,36 @@ module tb_kr_cube;
       .i_aw_pct     (aw_pct),
       .i_w_pct      (w_pct),
       .i_bdelay_max (bdelay_max),
-      .i_wreq_valid (wreq_valid),
-      .o_wreq_ready (wreq_ready),
+      .i_wreq_valid (wreq_valid && !stall),
+      .o_wreq_ready (mem_wreq_ready),
       .i_wreq       (wreq),
-      .i_wdata_valid(wdata_valid),
-      .o_wdata_ready(wdata_ready),
+      .i_wdata_valid(wdata_valid && !stall),
+      .o_wdata_ready(mem_wdata_ready),
       .i_wdata      (wdata),
       .o_bresp_valid(bresp_valid),
       .o_bresp      (bresp)
   );
 
+  // Write stalls: both channels held for stall_cycles in every stall_period
+  assign stall       = (stall_cycles > 0) && ((cycle % longint'(stall_period)) < stall_cycles);
+  assign wreq_ready  = mem_wreq_ready && !stall;
+  assign wdata_ready = mem_wdata_ready && !stall;
+
+  int stage_peak;
+
   always @(posedge clk) begin
     cycle++;
     rst_prev <= rst_n;
   end
+
+  int cut_rows;
+
+`ifndef KR_GLS
+  always @(posedge clk) begin
+    if (rst_n && int'(u_dut.stage_count) > stage_peak) stage_peak = int'(u_dut.stage_count);
+    if (rst_n && u_dut.u_pipe.piece_valid_r) cut_rows++;
+  end
+`endif
 
   // Outputs in reset and frame completions
   always @(posedge clk) begin
@@ -302,6 +338,10 @@ module tb_kr_cube;
 
     if (!$value$plusargs("dir=%s", dir)) dir = ".";
     if (!$value$plusargs("word_pct=%d", word_pct)) word_pct = 70;
+    if (!$value$plusargs("word_period=%d", word_period)) word_period = 0;
+    if (!$value$plusargs("max_wait=%d", max_wait)) max_wait = -1;
+    if (!$value$plusargs("stall_cycles=%d", stall_cycles)) stall_cycles = 0;
+    if (!$value$plusargs("stall_period=%d", stall_period)) stall_period = 1;
     if (!$value$plusargs("aw_pct=%d", aw_pct)) aw_pct = 60;
     if (!$value$plusargs("w_pct=%d", w_pct)) w_pct = 70;
     if (!$value$plusargs("bdelay=%d", bdelay_max)) bdelay_max = 200;
@@ -326,6 +366,9 @@ module tb_kr_cube;
 
     errors        = 0;
     accepted      = 0;
+    word_wait_max = 0;
+    stage_peak    = 0;
+    cut_rows      = 0;
     reset_request = 1'b0;
     cycle         = 0;
     done_count    = 0;
@@ -403,6 +446,21 @@ module tb_kr_cube;
     file = $fopen({dir, "/inject.txt"}, "w");
     $fwrite(file, "%0d %0d %0d\n", injected_single, injected_double, double_data_flips);
     $fclose(file);
+
+    if (word_period > 0) begin
+      $display("tb_kr_cube: longest word wait %0d cycles, staging peak %0d entries", word_wait_max,
+               stage_peak);
+      if (max_wait >= 0 && word_wait_max > longint'(max_wait)) begin
+        $display("ERROR a word waited %0d cycles, more than %0d", word_wait_max, max_wait);
+        errors++;
+      end
+    end
+
+`ifndef KR_GLS
+    file = $fopen({dir, "/cuts.txt"}, "w");
+    $fwrite(file, "%0d\n", cut_rows);
+    $fclose(file);
+`endif
 
     u_mem.dump({dir, "/memory.txt"});
     errors += u_mem.errors;
