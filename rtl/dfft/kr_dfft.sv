@@ -75,6 +75,7 @@ module kr_dfft
   logic       [       PAGE_W-1:0] dexp_page_r;
   logic       [       PAGE_W-1:0] pmap_page_r;
   logic       [        CTX_W-1:0] ctx_r;
+  cube_mant_e                     mant_r;
   logic       [OUTSTANDING_W-1:0] rd_outstanding_r;
   logic                           work_rst_n;
   logic                           run;
@@ -153,6 +154,16 @@ module kr_dfft
 
   assign o_commit_rbins = clear_r ? '0 : RBIN_COUNT_W'(commit_blocks) << log2_r_r;
 
+  // The mantissa width is read from the processing frame's own context,
+  // which holds it until the frame retires
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mant_r <= MANT_16;
+    end else begin
+      mant_r <= i_ctx_cfg[ctx_r].cube_mant;
+    end
+  end
+
   // ==========================================================================
   // Read data routing and outstanding reads
   // ==========================================================================
@@ -203,6 +214,7 @@ module kr_dfft
       .i_cube_page     (cube_page_r),
       .i_rexp_page     (rexp_page_r),
       .i_ctx           (ctx_r),
+      .i_mant          (mant_r),
       .i_ram_wr_valid  (i_ram_wr_valid),
       .i_ram_wr        (i_ram_wr),
       .i_rd_outstanding(rd_outstanding_r),
@@ -253,6 +265,7 @@ module kr_dfft
         .i_log2_nd         (log2_nd_r),
         .i_log2_r          (log2_r_r),
         .i_num_tx          (num_tx_r),
+        .i_mant            (mant_r),
         .i_beat_valid      (beat_valid[lane]),
         .i_beat            (beat),
         .o_count           (lane_count[lane]),
@@ -343,6 +356,7 @@ module kr_dfft
       .i_dexp_page    (dexp_page_r),
       .i_pmap_page    (pmap_page_r),
       .i_ctx          (ctx_r),
+      .i_mant         (mant_r),
       .i_lane_valid   (lane_beat_valid),
       .o_lane_ready   (lane_beat_ready),
       .i_lane_beat    (lane_beat),

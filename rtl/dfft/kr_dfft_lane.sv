@@ -17,6 +17,7 @@ module kr_dfft_lane
     input  logic [         LOG2_SIZE_W-1:0] i_log2_nd,
     input  logic [            LOG2_R_W-1:0] i_log2_r,
     input  logic [            NUM_TX_W-1:0] i_num_tx,
+    input  cube_mant_e                      i_mant,
     // Beats and job exponents from the reader
     input  logic                            i_beat_valid,
     input  logic [              BEAT_W-1:0] i_beat,
@@ -169,6 +170,7 @@ module kr_dfft_lane
       .i_log2_nd         (i_log2_nd),
       .i_log2_r          (i_log2_r),
       .i_num_tx          (i_num_tx),
+      .i_mant            (i_mant),
       .i_exp_valid       (i_exp_valid),
       .i_exp             (i_exp),
       .o_exp_space       (o_exp_space),

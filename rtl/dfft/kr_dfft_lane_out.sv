@@ -15,6 +15,7 @@ module kr_dfft_lane_out
     input  logic        [  LOG2_SIZE_W-1:0] i_log2_nd,
     input  logic        [     LOG2_R_W-1:0] i_log2_r,
     input  logic        [     NUM_TX_W-1:0] i_num_tx,
+    input  cube_mant_e                      i_mant,
     // Job exponents from the reader
     input  logic                            i_exp_valid,
     input  logic        [    JOB_EXP_W-1:0] i_exp,
@@ -39,7 +40,7 @@ module kr_dfft_lane_out
     output logic                            o_pw_last_tx,
     output logic                            o_pw_bank,
     output logic                            o_pw_job_end,
-    // Packed beats, one half tile row each
+    // Half elements, M-bit values sign-extended in 16-bit fields
     output logic                            o_beat_valid,
     input  logic                            i_beat_ready,
     output logic        [   AXI_DATA_W-1:0] o_beat,
@@ -81,17 +82,38 @@ module kr_dfft_lane_out
     return mirrored >> (LOG2_SIZE_W'(DBIN_W) - width);
   endfunction
 
-  // Exponent of a 24-bit value packed to 16 bits, max(0, bits - 16)
-  function automatic logic [DOP_EXP_W-1:0] value_exp(input logic signed [FFT_W-1:0] value);
+  // Exponent of a 24-bit value packed to M bits, max(0, bits - M)
+  function automatic logic [DOP_EXP_W-1:0] value_exp(input logic signed [FFT_W-1:0] value,
+                                                     input int width);
     logic [FFT_W-2:0] magnitude;
     logic [DOP_EXP_W-1:0] exponent;
     magnitude = value[FFT_W-1] ? ~value[FFT_W-2:0] : value[FFT_W-2:0];
     exponent  = '0;
-    for (int b = PACK_W - 1; b < FFT_W - 1; b++) begin
-      if (magnitude[b]) exponent = DOP_EXP_W'(b - (PACK_W - 2));
+    for (int b = width - 1; b < FFT_W - 1; b++) begin
+      if (magnitude[b]) exponent = DOP_EXP_W'(b - (width - 2));
     end
     return exponent;
   endfunction
+
+  function automatic logic [DOP_EXP_W-1:0] mant_exp(input logic signed [FFT_W-1:0] value,
+                                                    input cube_mant_e mode);
+    case (mode)
+      MANT_12: return value_exp(value, 12);
+      MANT_8:  return value_exp(value, 8);
+      default: return value_exp(value, PACK_W);
+    endcase
+  endfunction
+
+  // Mantissa width, registered next to its users
+  cube_mant_e mant_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mant_r <= MANT_16;
+    end else begin
+      mant_r <= i_mant;
+    end
+  end
 
   // ==========================================================================
   // Job exponent ring
@@ -159,7 +181,8 @@ module kr_dfft_lane_out
   assign word_done      = take_data && (i_ch[BEAT_SEL_W-1:0] == '1);
   assign job_done       = take_data && (15'(wr_count_r) == job_len - 1'b1);
 
-  assign sample_exp     = (value_exp(i_re) > value_exp(i_im)) ? value_exp(i_re) : value_exp(i_im);
+  assign sample_exp     = (mant_exp(i_re, mant_r) > mant_exp(i_im, mant_r)) ?
+                          mant_exp(i_re, mant_r) : mant_exp(i_im, mant_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -474,13 +497,26 @@ module kr_dfft_lane_out
     end
   end
 
-  // Round and saturate to 16 bits. Only a result in range is incremented,
-  // so the add is 16 bits wide.
+  // Round and saturate to M bits, sign-extended to 16. Only a result in
+  // range is incremented, so the add is 16 bits wide.
   function automatic logic [PACK_W-1:0] pack_value(input logic signed [FFT_W-1:0] floor_value,
-                                                   input logic up);
-    if (floor_value > FFT_W'(32767) || (floor_value == FFT_W'(32767) && up)) return 16'h7fff;
-    if (floor_value < -FFT_W'(32768)) return 16'h8000;
+                                                   input logic up, input int width);
+    logic signed [FFT_W-1:0] top;
+    logic signed [FFT_W-1:0] bottom;
+    top    = FFT_W'((1 << (width - 1)) - 1);
+    bottom = FFT_W'(-(1 << (width - 1)));
+    if (floor_value > top || (floor_value == top && up)) return PACK_W'(top);
+    if (floor_value < bottom) return PACK_W'(bottom);
     return floor_value[PACK_W-1:0] + PACK_W'(up);
+  endfunction
+
+  function automatic logic [PACK_W-1:0] mant_pack(input logic signed [FFT_W-1:0] floor_value,
+                                                  input logic up, input cube_mant_e mode);
+    case (mode)
+      MANT_12: return pack_value(floor_value, up, 12);
+      MANT_8:  return pack_value(floor_value, up, 8);
+      default: return pack_value(floor_value, up, PACK_W);
+    endcase
   endfunction
 
   logic                  p2_valid_r;
@@ -497,8 +533,8 @@ module kr_dfft_lane_out
   always_ff @(posedge i_clk) begin
     if (p1_valid_r) begin
       for (int k = 0; k < 8; k++) begin
-        p2_beat_r[32*k+:PACK_W]        <= pack_value(p1_floor_r[k][0], p1_up_r[k][0]);
-        p2_beat_r[32*k+PACK_W+:PACK_W] <= pack_value(p1_floor_r[k][1], p1_up_r[k][1]);
+        p2_beat_r[32*k+:PACK_W]        <= mant_pack(p1_floor_r[k][0], p1_up_r[k][0], mant_r);
+        p2_beat_r[32*k+PACK_W+:PACK_W] <= mant_pack(p1_floor_r[k][1], p1_up_r[k][1], mant_r);
       end
     end
   end

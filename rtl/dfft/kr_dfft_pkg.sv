@@ -44,8 +44,9 @@ package kr_dfft_pkg;
   localparam int PAIR_W = $clog2(2 * JOB_PAIRS);
   localparam int JOB_EXP_W = JOB_PAIRS * NRX * EXP_W;
 
-  // Doppler shift of a 24-bit value packed to 16 bits
-  localparam int DOP_EXP_W = $clog2(FFT_W - PACK_W + 1);
+  // Doppler shift of a 24-bit value packed to the narrowest mantissa
+  localparam int MANT_MIN = 8;
+  localparam int DOP_EXP_W = $clog2(FFT_W - MANT_MIN + 1);
 
   // Doppler exponent store, 256 entries per TX slot and a block parity bit
   localparam int XS_TX_LOG2 = 8;
@@ -66,7 +67,34 @@ package kr_dfft_pkg;
   // Byte offset within a region the size of a full cube
   localparam int REGION_W = $clog2(NR_MAX * ND_MAX * NTX_MAX * NRX * (2 * PACK_W / 8));
 
-  // Jobs of a frame, one per range block and TX slot
-  localparam int JOB_INDEX_W = BLOCK_W + NUM_TX_W - 1;
+  // Bursts of 512 bytes that a full cube holds
+  localparam int CUBE_BURST_W = REGION_W - 9;
+
+  // ==========================================================================
+  // Compressed elements
+  // ==========================================================================
+
+  // Half an element (8 RX of M-bit I and Q) is 2, 3 or 4 words of 64 bits
+  localparam int GEAR_WORD_W = 64;
+  localparam int WORDS_PER_BEAT = AXI_DATA_W / GEAR_WORD_W;
+  localparam int GEAR_PTR_W = $clog2(WORDS_PER_BEAT);
+  localparam int HALF_WORDS_W = GEAR_PTR_W + 1;
+
+  function automatic logic [HALF_WORDS_W-1:0] half_words(input cube_mant_e mode);
+    return HALF_WORDS_W'(mant_bits(mode) / 4);
+  endfunction
+
+  // Tile bursts of one job less one, Nd x R x M / 128 - 1
+  function automatic logic [LOG2_ND_R-3:0] job_bursts_last(input logic [LOG2_SIZE_W-1:0] log2_nd,
+                                                           input logic [LOG2_R_W-1:0] log2_r,
+                                                           input cube_mant_e mode);
+    logic [LOG2_SIZE_W:0] log2_cols;
+    log2_cols = (LOG2_SIZE_W + 1)'(log2_nd) + (LOG2_SIZE_W + 1)'(log2_r);
+    case (mode)
+      MANT_12: return (LOG2_ND_R - 2)'((1 << (log2_cols - 4)) + (1 << (log2_cols - 5)) - 1);
+      MANT_8:  return (LOG2_ND_R - 2)'((1 << (log2_cols - 4)) - 1);
+      default: return (LOG2_ND_R - 2)'((1 << (log2_cols - 3)) - 1);
+    endcase
+  endfunction
 
 endpackage

@@ -22,7 +22,8 @@ module kr_dfft_writer
     input  logic       [               PAGE_W-1:0]                 i_dexp_page,
     input  logic       [               PAGE_W-1:0]                 i_pmap_page,
     input  logic       [                CTX_W-1:0]                 i_ctx,
-    // Lane beats, merged into tile rows
+    input  cube_mant_e                                             i_mant,
+    // Lane half elements, merged into rows
     input  logic       [                NLANE-1:0]                 i_lane_valid,
     output logic       [                NLANE-1:0]                 o_lane_ready,
     input  logic       [                NLANE-1:0][AXI_DATA_W-1:0] i_lane_beat,
@@ -63,22 +64,116 @@ module kr_dfft_writer
   // Tile rows from the two lanes
   // ==========================================================================
 
-  // A row of one Doppler bin is R beats of lane 0, then R beats of lane 1
+  // A row of one Doppler bin is R half elements of lane 0, then R of lane 1
   logic [MERGE_W-1:0] merge_r;
   logic               merge_lane;
   logic               tile_in_valid;
   logic               tile_in_ready;
+  logic               tile_take;
 
   assign merge_lane    = (merge_r >> i_log2_r) != '0;
   assign tile_in_valid = i_lane_valid[merge_lane];
   assign o_lane_ready  = {tile_in_ready && merge_lane, tile_in_ready && !merge_lane};
+  assign tile_take     = tile_in_valid && tile_in_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       merge_r <= '0;
-    end else if (tile_in_valid && tile_in_ready) begin
+    end else if (tile_take) begin
       merge_r <= (merge_r == MERGE_W'((2 << i_log2_r) - 1)) ? '0 : merge_r + 1'b1;
     end
+  end
+
+  // ==========================================================================
+  // Packing to M bits
+  // ==========================================================================
+
+  // Frame constants, registered next to their users
+  cube_mant_e                    mant_r;
+  logic       [HALF_WORDS_W-1:0] half_words_r;
+  logic       [ TILE_BURST_W-1:0] tile_last_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mant_r       <= MANT_16;
+      half_words_r <= HALF_WORDS_W'(WORDS_PER_BEAT);
+      tile_last_r  <= '0;
+    end else begin
+      mant_r       <= i_mant;
+      half_words_r <= half_words(i_mant);
+      tile_last_r  <= TILE_BURST_W'(job_bursts_last(i_log2_nd, i_log2_r, i_mant));
+    end
+  end
+
+  // Each sample keeps the low M bits of I and of Q, RX 0 from bit 0
+  logic                  narrow_valid_r;
+  logic [AXI_DATA_W-1:0] narrow_r;
+  logic [AXI_DATA_W-1:0] narrow;
+  logic [AXI_DATA_W-1:0] lane_half;
+
+  assign lane_half = i_lane_beat[merge_lane];
+
+  always_comb begin
+    narrow = '0;
+    for (int k = 0; k < BEAT_SAMPLES; k++) begin
+      case (mant_r)
+        MANT_12: begin
+          narrow[24*k+:12]    = lane_half[32*k+:12];
+          narrow[24*k+12+:12] = lane_half[32*k+16+:12];
+        end
+        MANT_8: begin
+          narrow[16*k+:8]   = lane_half[32*k+:8];
+          narrow[16*k+8+:8] = lane_half[32*k+16+:8];
+        end
+        default: narrow[32*k+:32] = lane_half[32*k+:32];
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      narrow_valid_r <= 1'b0;
+    end else begin
+      narrow_valid_r <= tile_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (tile_take) narrow_r <= narrow;
+  end
+
+  // Half elements are laid end to end in words of 64 bits. A half row of a
+  // lane is whole beats, so no beat holds data of both lanes.
+  logic [  GEAR_PTR_W-1:0] pack_ptr_r;
+  logic [  AXI_DATA_W-1:0] pack_cur_r;
+  logic                    pack_valid_r;
+  logic [  AXI_DATA_W-1:0] pack_beat_r;
+  logic [HALF_WORDS_W-1:0] pack_sum;
+  logic                    pack_full;
+  logic [2*AXI_DATA_W-1:0] pack_window;
+
+  assign pack_sum    = HALF_WORDS_W'(pack_ptr_r) + half_words_r;
+  assign pack_full   = pack_sum >= HALF_WORDS_W'(WORDS_PER_BEAT);
+  assign pack_window = {AXI_DATA_W'(0), pack_cur_r} |
+                       ((2 * AXI_DATA_W)'(narrow_r) << (GEAR_WORD_W * pack_ptr_r));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pack_ptr_r   <= '0;
+      pack_cur_r   <= '0;
+      pack_valid_r <= 1'b0;
+    end else begin
+      pack_valid_r <= narrow_valid_r && pack_full;
+      if (narrow_valid_r) begin
+        pack_ptr_r <= pack_sum[GEAR_PTR_W-1:0];
+        pack_cur_r <= pack_full ? pack_window[2*AXI_DATA_W-1:AXI_DATA_W] :
+                                  pack_window[AXI_DATA_W-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (narrow_valid_r && pack_full) pack_beat_r <= pack_window[AXI_DATA_W-1:0];
   end
 
   // ==========================================================================
@@ -93,9 +188,10 @@ module kr_dfft_writer
   logic [NSRC-1:0][ AXI_DATA_W-1:0] src_data;
   logic [NSRC-1:0][OUT_COUNT_W-1:0] src_count;
 
-  assign src_in_valid  = {i_pmap_valid, i_dexp_valid, tile_in_valid};
-  assign src_in_data   = {i_pmap_beat, i_dexp_beat, i_lane_beat[merge_lane]};
-  assign tile_in_ready = src_in_ready[SRC_TILE];
+  assign src_in_valid  = {i_pmap_valid, i_dexp_valid, pack_valid_r};
+  assign src_in_data   = {i_pmap_beat, i_dexp_beat, pack_beat_r};
+  // Two beats can be on their way from the lanes into the tile FIFO
+  assign tile_in_ready = src_count[SRC_TILE] <= OUT_COUNT_W'(OUT_DEPTH - 3);
   assign o_pmap_count  = src_count[SRC_PMAP];
   assign o_dexp_count  = src_count[SRC_DEXP];
 
@@ -120,7 +216,7 @@ module kr_dfft_writer
   // Burst addresses per source
   // ==========================================================================
 
-  logic [JOB_INDEX_W-1:0] tile_job_r;
+  logic [CUBE_BURST_W-1:0] tile_total_r;
   logic [TILE_BURST_W-1:0] tile_burst_r;
   logic [NUM_TX_W-1:0] tile_tx_r;
   logic [BLOCK_COUNT_W-1:0] tile_blocks_r;
@@ -133,7 +229,7 @@ module kr_dfft_writer
   logic [DEXP_BURST_W-1:0] dexp_last;
   logic [PMAP_BURST_W-1:0] pmap_last;
 
-  assign tile_last = TILE_BURST_W'((1 << (4'(i_log2_nd) + 4'(i_log2_r) - 4'd3)) - 1);
+  assign tile_last = tile_last_r;
   assign dexp_last = DEXP_BURST_W'((1 << (4'(i_log2_nd) + 4'(i_log2_r) - 4'd4)) - 1);
   assign pmap_last = PMAP_BURST_W'((1 << (4'(i_log2_nd) + 4'(i_log2_r) - 4'd7)) - 1);
 
@@ -141,9 +237,10 @@ module kr_dfft_writer
   logic [NSRC-1:0][PAGE_W-1:0] src_page;
   logic [NSRC-1:0][BLOCK_COUNT_W-1:0] src_block;
 
-  // The burst index stays below the block stride, so no adder is needed
-  assign src_offset[SRC_TILE] = (REGION_W'(tile_job_r) << (5'(i_log2_nd) + 5'(i_log2_r) + 5'd6)) |
-                                (REGION_W'(tile_burst_r) << 9);
+  // Tile bursts of the frame are one ascending run of 512-byte steps, and
+  // for the other sources the burst index stays below the block stride, so
+  // no adder is needed
+  assign src_offset[SRC_TILE] = REGION_W'(tile_total_r) << 9;
   assign src_offset[SRC_DEXP] = (REGION_W'(dexp_blocks_r) << (5'(i_log2_nd) + 5'(i_log2_r) + 5'd5)) |
                                 (REGION_W'(dexp_burst_r) << 9);
   assign src_offset[SRC_PMAP] = (REGION_W'(pmap_blocks_r) << (5'(i_log2_nd) + 5'(i_log2_r) + 5'd2)) |
@@ -195,7 +292,7 @@ module kr_dfft_writer
       sending_r     <= 1'b0;
       send_src_r    <= '0;
       send_beat_r   <= '0;
-      tile_job_r    <= '0;
+      tile_total_r  <= '0;
       tile_burst_r  <= '0;
       tile_tx_r     <= '0;
       tile_blocks_r <= '0;
@@ -224,9 +321,9 @@ module kr_dfft_writer
           end
           default: begin
             tile_burst_r <= tile_burst_r + 1'b1;
+            tile_total_r <= tile_total_r + 1'b1;
             if (tile_burst_r == tile_last) begin
               tile_burst_r <= '0;
-              tile_job_r   <= tile_job_r + 1'b1;
               if (tile_tx_r == i_num_tx - 1'b1) begin
                 tile_tx_r     <= '0;
                 tile_blocks_r <= tile_blocks_r + 1'b1;
@@ -280,7 +377,7 @@ module kr_dfft_writer
   // ==========================================================================
 
   // Responses return in request order, so a FIFO of block tags names the
-  // block of each response. With 32 tags in flight and at least 48 bursts per
+  // block of each response. With 32 tags in flight and at least 32 bursts per
   // range block, no two blocks four apart can be outstanding together.
   logic                                      tag_valid;
   logic [        TAG_W-1:0]                  tag_head;
@@ -331,6 +428,29 @@ module kr_dfft_writer
 
   // Assertions
 `ifndef SYNTHESIS
+  // First half element of a lane's half row, and counts within a job
+  logic narrow_first_r;
+  int   job_halves_r;
+  int   job_beats_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      narrow_first_r <= 1'b0;
+      job_halves_r   <= 0;
+      job_beats_r    <= 0;
+    end else begin
+      narrow_first_r <= tile_take && (merge_r & MERGE_W'((1 << i_log2_r) - 1)) == '0;
+      if (tile_take) begin
+        job_halves_r <= job_halves_r + 1;
+        if (job_halves_r == (2 << (int'(i_log2_nd) + int'(i_log2_r))) - 1) job_halves_r <= 0;
+      end
+      if (pack_valid_r) begin
+        job_beats_r <= job_beats_r + 1;
+        if (job_beats_r == BURST_MAX * (int'(tile_last_r) + 1) - 1) job_beats_r <= 0;
+      end
+    end
+  end
+
   a_wreq_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_wreq_valid && !i_wreq_ready |=> o_wreq_valid && $stable(
@@ -346,6 +466,18 @@ module kr_dfft_writer
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pmap_valid |-> src_in_ready[SRC_PMAP]);
   a_dexp_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dexp_valid |-> src_in_ready[SRC_DEXP]);
+  a_tile_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pack_valid_r |-> src_in_ready[SRC_TILE]);
+  a_wreq_in_page :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_wreq_valid |-> o_wreq.addr[8:0] == '0 && o_wreq.len == BURST_LEN_W'(BURST_MAX - 1));
+  a_half_row_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   narrow_valid_r && narrow_first_r |-> pack_ptr_r == '0);
+  a_job_beats :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   tile_take && job_halves_r == (2 << (int'(i_log2_nd) + int'(i_log2_r))) - 1 |->
+                   ##2 pack_valid_r && job_beats_r == BURST_MAX * (int'(tile_last_r) + 1) - 1);
 `endif
 
 endmodule
