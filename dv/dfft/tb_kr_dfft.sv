@@ -8,6 +8,7 @@ module tb_kr_dfft;
   localparam int MEM_BEATS_LOG2 = 19;
   localparam int MEM_BEATS = 1 << MEM_BEATS_LOG2;
   localparam int CTX = 1;
+  localparam int CTX_NEXT = 2;
   localparam longint TIMEOUT = 64'd4_000_000;
 
   // ==========================================================================
@@ -23,6 +24,11 @@ module tb_kr_dfft;
   int unsigned                 log2_nd = 5;
   int unsigned                 num_tx = 2;
   int unsigned                 pmap_en = 1;
+  int unsigned                 cube_mant = 0;
+  int unsigned                 next_mant = 0;
+  int unsigned                 frames = 1;
+  int unsigned                 frame_ctx = CTX;
+  int unsigned                 mant_bits_now = 16;
   int unsigned                 dwin_bank = 1;
   int unsigned                 seed = 1;
   int unsigned                 read_latency = 64;
@@ -38,6 +44,7 @@ module tb_kr_dfft;
   longint unsigned             rexp_page = 0;
   longint unsigned             dexp_page = 0;
   longint unsigned             pmap_page = 0;
+  longint unsigned             next_page_offset = 0;
   int unsigned                 dump_beats = 1;
   string                       mem_file;
   string                       dwin_file;
@@ -79,7 +86,7 @@ module tb_kr_dfft;
       .i_rst_n       (rst_n),
       .i_ctx_cfg     (ctx_cfg),
       .i_start       (start),
-      .i_start_ctx   (CTX_W'(CTX)),
+      .i_start_ctx   (CTX_W'(frame_ctx)),
       .i_abort       (abort),
       .o_idle        (idle),
       .i_ram_wr_valid(ram_wr_valid),
@@ -152,7 +159,7 @@ module tb_kr_dfft;
       open = reads_open;
       if (rreq_valid && rreq_ready) begin
         burst_t entry;
-        if (rreq.addr[8:0] != '0 || rreq.len != 4'hf || rreq.ctx != CTX_W'(CTX)) begin
+        if (rreq.addr[8:0] != '0 || rreq.len != 4'hf || rreq.ctx != CTX_W'(frame_ctx)) begin
           $display("ERROR read request %h len %0d ctx %0d", rreq.addr, rreq.len, rreq.ctx);
           errors++;
         end
@@ -186,10 +193,11 @@ module tb_kr_dfft;
     end
   end
 
-  // Steady rate over the middle 80 percent of the cube reads
+  // Steady rate over the middle 80 percent of the cube reads, M / 8 beats
+  // per chirp, range bin and TX slot
   always @(posedge clk) begin
     longint total;
-    total = longint'(1 << (log2_nr + log2_nd)) * num_tx * 2;
+    total = longint'(1 << (log2_nr + log2_nd)) * num_tx * mant_bits_now / 8;
     if (start) begin
       cube_beats <= 0;
     end else if (rdata_valid && rdata_ready && rdata_cube) begin
@@ -236,7 +244,7 @@ module tb_kr_dfft;
       return int'(offset / (longint'(1 << log2_nd) * 32 * r_tile));
     end
     offset = longint'(addr) - (cube_page << 12);
-    return int'(offset / (longint'(1 << log2_nd) * 64 * r_tile * num_tx));
+    return int'(offset / (longint'(1 << log2_nd) * 4 * mant_bits_now * r_tile * num_tx));
   endfunction
 
   always @(posedge clk) begin
@@ -257,7 +265,7 @@ module tb_kr_dfft;
       if (wreq_valid && wreq_ready) begin
         burst_t entry;
         int     block;
-        if (wreq.addr[8:0] != '0 || wreq.len != 4'hf || wreq.ctx != CTX_W'(CTX)) begin
+        if (wreq.addr[8:0] != '0 || wreq.len != 4'hf || wreq.ctx != CTX_W'(frame_ctx)) begin
           $display("ERROR write request %h len %0d", wreq.addr, wreq.len);
           errors++;
         end
@@ -311,7 +319,7 @@ module tb_kr_dfft;
         block_open[block] = block_open[block] - 1;
         bresp_valid <= 1'b1;
         bresp.err   <= 1'b0;
-        bresp.ctx   <= CTX_W'(CTX);
+        bresp.ctx   <= CTX_W'(frame_ctx);
         open--;
       end
       writes_open <= open;
@@ -397,6 +405,13 @@ module tb_kr_dfft;
     start <= 1'b0;
   endtask
 
+  task automatic check_commit();
+    if (commit_rbins != 12'(1 << log2_nr)) begin
+      $display("ERROR commit count %0d at the end", commit_rbins);
+      errors++;
+    end
+  endtask
+
   task automatic wait_idle(output longint cycles);
     longint begin_cycle;
     begin_cycle = cycle;
@@ -420,6 +435,10 @@ module tb_kr_dfft;
     void'($value$plusargs("log2_nd=%d", log2_nd));
     void'($value$plusargs("num_tx=%d", num_tx));
     void'($value$plusargs("pmap_en=%d", pmap_en));
+    void'($value$plusargs("cube_mant=%d", cube_mant));
+    void'($value$plusargs("next_mant=%d", next_mant));
+    void'($value$plusargs("frames=%d", frames));
+    void'($value$plusargs("next_page_offset=%h", next_page_offset));
     void'($value$plusargs("dwin_bank=%d", dwin_bank));
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("read_latency=%d", read_latency));
@@ -442,13 +461,15 @@ module tb_kr_dfft;
     void'($value$plusargs("out=%s", out_dir));
     void'($urandom(seed));
 
-    // Contexts other than CTX hold values that must not be used
+    // Contexts other than CTX and CTX_NEXT hold values that must not be
+    // used, and CTX_NEXT holds the second frame at its own regions and M
     cfg = '0;
     cfg.log2_nr   = 4'(log2_nr);
     cfg.log2_nd   = 4'(log2_nd);
     cfg.num_tx    = 4'(num_tx);
     cfg.pmap_en   = pmap_en[0];
     cfg.dwin_bank = dwin_bank[0];
+    cfg.cube_mant = cube_mant_e'(cube_mant);
     cfg.cube_page = PAGE_W'(cube_page);
     cfg.rexp_page = PAGE_W'(rexp_page);
     cfg.dexp_page = PAGE_W'(dexp_page);
@@ -457,9 +478,19 @@ module tb_kr_dfft;
       ctx_cfg[c] = cfg;
       if (c != CTX) begin
         ctx_cfg[c].log2_nd   = 4'd9;
+        ctx_cfg[c].cube_mant = cube_mant_e'((cube_mant + 1) % 3);
         ctx_cfg[c].cube_page = ~PAGE_W'(cube_page);
       end
     end
+    if (frames > 1) begin
+      ctx_cfg[CTX_NEXT] = cfg;
+      ctx_cfg[CTX_NEXT].cube_mant = cube_mant_e'(next_mant);
+      ctx_cfg[CTX_NEXT].cube_page = PAGE_W'(cube_page + next_page_offset);
+      ctx_cfg[CTX_NEXT].rexp_page = PAGE_W'(rexp_page + next_page_offset);
+      ctx_cfg[CTX_NEXT].dexp_page = PAGE_W'(dexp_page + next_page_offset);
+      ctx_cfg[CTX_NEXT].pmap_page = PAGE_W'(pmap_page + next_page_offset);
+    end
+    mant_bits_now = mant_bits(cube_mant_e'(cube_mant));
 
     start        = 1'b0;
     abort        = 1'b0;
@@ -505,9 +536,24 @@ module tb_kr_dfft;
     wait_idle(cycles);
     $fclose(pw_file);
     pw_file = 0;
-    if (commit_rbins != 12'(1 << log2_nr)) begin
-      $display("ERROR commit count %0d at the end", commit_rbins);
-      errors++;
+    check_commit();
+
+    // A second frame of another context and M, started in the first cycle
+    // after the unit is idle
+    if (frames > 1) begin
+      $display("frame cycles %0d samples %0d", cycles, (1 << (log2_nr + log2_nd)) * num_tx * 16);
+      frame_ctx     = CTX_NEXT;
+      mant_bits_now = mant_bits(cube_mant_e'(next_mant));
+      cube_page     = cube_page + next_page_offset;
+      rexp_page     = rexp_page + next_page_offset;
+      dexp_page     = dexp_page + next_page_offset;
+      pmap_page     = pmap_page + next_page_offset;
+      pw_file = $fopen({out_dir, "/power_next.txt"}, "w");
+      start_frame();
+      wait_idle(cycles);
+      $fclose(pw_file);
+      pw_file = 0;
+      check_commit();
     end
     repeat (16) @(posedge clk);
     $writememh({out_dir, "/mem_out.hex"}, mem, 0, dump_beats - 1);

@@ -14,9 +14,11 @@ import numpy as np
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 
-from kr_model import dfft, layout, rfft  # noqa: E402
+from kr_model import dfft, fixed, layout, rfft  # noqa: E402
 
 CTX = 1
+CTX_NEXT = 2
+MANT_CODE = {16: 0, 12: 1, 8: 2}
 TOP = "tb_kr_dfft"
 FILELIST = "dv/dfft/tb_kr_dfft.f"
 HIGH_PAGE = 0x5A << 20
@@ -60,18 +62,29 @@ def build_once(build, always=False):
 
 
 def parse_case(text):
-    """log2_nr,log2_nd,num_tx,pmap_en[,abort=N][,reset=N]"""
+    """log2_nr,log2_nd,num_tx,pmap_en[,mant=M][,next=M][,abort=N][,reset=N]
+
+    mant is the frame's mantissa width (16, 12 or 8), and next runs a second
+    frame of the same size at that width right after the first."""
     fields = text.split(",")
     case = dict(log2_nr=int(fields[0]), log2_nd=int(fields[1]), num_tx=int(fields[2]),
-                pmap_en=int(fields[3]), abort_at=0, reset_at=0)
+                pmap_en=int(fields[3]), mant=16, next=0, abort_at=0, reset_at=0)
     for extra in fields[4:]:
         key, value = extra.split("=")
-        case[key + "_at"] = int(value)
+        if key in ("mant", "next"):
+            case[key] = int(value)
+        else:
+            case[key + "_at"] = int(value)
+    for key in ("mant", "next"):
+        assert case[key] in MANT_CODE or (key == "next" and case[key] == 0), text
     return case
 
 
-def make_cube(rng, log2_nr, log2_nd, num_tx):
-    """Range cube from random lane samples through the range model."""
+def make_cube(rng, log2_nr, log2_nd, num_tx, mant=16):
+    """Range cube at M = mant from random lane samples through the range
+    model: mantissas ``cube[t, n, r, x]`` and exponents ``rexp[t, n, p, x]``
+    of each pair of range bins, packed as the interface specification
+    (section 7.2) gives."""
     nr, nd = 1 << log2_nr, 1 << log2_nd
     chirps = nd * num_tx
     scale = 2.0 ** rng.uniform(2, 17, size=(chirps, 16, 1))
@@ -81,7 +94,53 @@ def make_cube(rng, log2_nr, log2_nd, num_tx):
     lane = np.clip(np.round((noise + tone) * scale), -(1 << 19), (1 << 19) - 1)
     result = rfft.range_fft(np.real(lane).astype(np.int64) + 1j * np.imag(lane).astype(np.int64),
                             log2_nr)
-    return rfft.to_cube(result, num_tx, nd)
+    if mant == 16:
+        return rfft.to_cube(result, num_tx, nd)
+    y_re = np.real(result.y).astype(np.int64)
+    y_im = np.imag(result.y).astype(np.int64)
+    block = np.stack([y_re, y_im], axis=-1).reshape(chirps, 16, nr // 2, 4)
+    packed, exponent = fixed.block_pack(block, mant, axis=-1)
+    packed = packed.reshape(chirps, 16, nr, 2)
+    cube = np.zeros((num_tx, nd, nr, 16), dtype=complex)
+    rexp = np.zeros((num_tx, nd, nr // 2, 16), dtype=np.int64)
+    for k in range(chirps):
+        t, n = k % num_tx, k // num_tx
+        cube[t, n] = (packed[k, ..., 0] + 1j * packed[k, ..., 1]).T
+        rexp[t, n] = exponent[k].T
+    return cube, rexp
+
+
+def doppler_at(cube, rexp, dwin, desc, mant):
+    """Doppler pass of a cube stored at M = mant.
+
+    Each stored (m, e) is expanded to (v16, e16), the unit model runs on the
+    expanded cube, and its transform output is packed to M bits per group of
+    eight Doppler bins, with the Doppler exponent min(31, E + e_d)."""
+    expect = dfft.doppler(*expand_cube(cube, rexp, mant), dwin, desc)
+    if mant == 16:
+        return expect.cube, expect.dexp, expect.power
+    num_tx, nd, nr, _ = np.shape(cube)
+    groups = nd // 8
+    y_re = np.real(expect.y).astype(np.int64)
+    y_im = np.imag(expect.y).astype(np.int64)
+    block = np.stack([y_re, y_im], axis=-1).reshape(num_tx, groups, 8, nr, 16, 2)
+    block = block.transpose(0, 1, 3, 4, 2, 5).reshape(num_tx, groups, nr, 16, 16)
+    packed, e_d = fixed.block_pack(block, mant, axis=-1)
+    packed = packed.reshape(num_tx, groups, nr, 16, 8, 2).transpose(0, 1, 4, 2, 3, 5)
+    packed = packed.reshape(num_tx, nd, nr, 16, 2)
+    out_cube = packed[..., 0] + 1j * packed[..., 1]
+    dexp = np.minimum(dfft.DEXP_MAX, expect.range_max[:, None, :, :] + e_d).transpose(2, 1, 0, 3)
+    return out_cube, dexp, expect.power
+
+
+def expand_cube(cube, rexp, mant):
+    """16-bit mantissas and exponents of a cube stored at M = mant."""
+    rexp = np.asarray(rexp, dtype=np.int64)
+    e_bin = np.repeat(rexp, 2, axis=2)
+    v_re, _ = fixed.expand(np.real(cube).astype(np.int64), e_bin, mant)
+    v_im, _ = fixed.expand(np.imag(cube).astype(np.int64), e_bin, mant)
+    _, e16 = fixed.expand(np.zeros_like(rexp), rexp, mant)
+    return v_re + 1j * v_im, e16
 
 
 def place(regions):
@@ -125,28 +184,80 @@ def compare(name, got, want):
     return 1
 
 
+def frame_data(rng, case, mant):
+    """Stored cube and expected results of one frame at M = mant."""
+    log2_nr, log2_nd, num_tx = case["log2_nr"], case["log2_nd"], case["num_tx"]
+    cube, rexp = make_cube(rng, log2_nr, log2_nd, num_tx, mant)
+    return dict(mant=mant, cube=cube, rexp=rexp,
+                cube_bytes=layout.cube_image(cube, mant=mant),
+                rexp_bytes=layout.rexp_image(rexp))
+
+
+def check_frame(name, image, offsets, frame, case, dwin, work, ctx, power_file):
+    """Compare one frame's regions and power stream with the model."""
+    nr, nd = 1 << case["log2_nr"], 1 << case["log2_nd"]
+    desc = dict(log2_nr=case["log2_nr"], log2_nd=case["log2_nd"], num_tx=case["num_tx"],
+                pmap_en=case["pmap_en"])
+    out_cube, dexp, power = doppler_at(frame["cube"], frame["rexp"], dwin, desc, frame["mant"])
+    dexp_size = nr * (nd // 8) * 256
+    pmap_size = nr * nd * 4
+    cube_size = len(frame["cube_bytes"])
+    rexp_size = len(frame["rexp_bytes"])
+    failures = 0
+    failures += compare(name + "cube", image[offsets[0]:offsets[0] + cube_size],
+                        layout.cube_image(out_cube, mant=frame["mant"]))
+    failures += compare(name + "range exponents", image[offsets[1]:offsets[1] + rexp_size],
+                        frame["rexp_bytes"])
+    failures += compare(name + "Doppler exponents", image[offsets[2]:offsets[2] + dexp_size],
+                        layout.dexp_image(dexp))
+    want_pmap = layout.pmap_image(power) if case["pmap_en"] else bytes([FILL]) * pmap_size
+    failures += compare(name + "power map", image[offsets[3]:offsets[3] + pmap_size], want_pmap)
+
+    got_stream = []
+    with open(os.path.join(work, power_file)) as handle:
+        for line in handle:
+            word, rbin, dbin, eor, eof, ctx_got = line.split()
+            got_stream.append((int(word, 16), int(rbin), int(dbin), int(eor), int(eof),
+                               int(ctx_got)))
+    want_stream = [(i["power"], i["rbin"], i["dbin"], i["eor"], i["eof"], i["ctx"])
+                   for i in dfft.power_stream(power, ctx=ctx)]
+    if got_stream != want_stream:
+        first = next((k for k, (g, w) in enumerate(zip(got_stream, want_stream)) if g != w),
+                     min(len(got_stream), len(want_stream)))
+        print("MISMATCH %spower stream: %d words, want %d, first difference at %d"
+              % (name, len(got_stream), len(want_stream), first))
+        failures += 1
+    return failures
+
+
 def run_case(index, case, args, build, binary):
     rng = np.random.default_rng(args.seed * 1000 + index)
     log2_nr, log2_nd, num_tx = case["log2_nr"], case["log2_nd"], case["num_tx"]
     nr, nd = 1 << log2_nr, 1 << log2_nd
-    cube, rexp = make_cube(rng, log2_nr, log2_nd, num_tx)
+    frames = [frame_data(rng, case, case["mant"])]
     dwin = rng.integers(0, 1 << 18, size=512)
-    desc = dict(log2_nr=log2_nr, log2_nd=log2_nd, num_tx=num_tx, pmap_en=case["pmap_en"])
-    expect = dfft.doppler(cube, rexp, dwin, desc)
+    if case["next"]:
+        frames.append(frame_data(rng, case, case["next"]))
 
-    cube_bytes = layout.cube_image(cube)
-    rexp_bytes = layout.rexp_image(rexp)
+    # Regions of a second frame sit one page step above those of the first
     dexp_size = nr * (nd // 8) * 256
     pmap_size = nr * nd * 4
-    offsets, top = place([len(cube_bytes), len(rexp_bytes), dexp_size, pmap_size])
+    cube_size = max(len(f["cube_bytes"]) for f in frames)
+    rexp_size = len(frames[0]["rexp_bytes"])
+    offsets, top = place([cube_size, rexp_size, dexp_size, pmap_size])
+    assert top * len(frames) <= MEM_BYTES
     fill_dexp = bytes([FILL]) * dexp_size
     fill_pmap = bytes([FILL]) * pmap_size
+    chunks = []
+    for k, frame in enumerate(frames):
+        base = [off + k * top for off in offsets]
+        chunks += [(base[0], frame["cube_bytes"]), (base[1], frame["rexp_bytes"]),
+                   (base[2], fill_dexp), (base[3], fill_pmap)]
 
     work = os.path.join(build, "case%d" % index)
     os.makedirs(work, exist_ok=True)
     mem_path = os.path.join(work, "mem_in.hex")
-    write_image(mem_path, [(offsets[0], cube_bytes), (offsets[1], rexp_bytes),
-                           (offsets[2], fill_dexp), (offsets[3], fill_pmap)])
+    write_image(mem_path, chunks)
     dwin_path = os.path.join(work, "dwin.hex")
     with open(dwin_path, "w") as handle:
         for word in dwin:
@@ -155,6 +266,9 @@ def run_case(index, case, args, build, binary):
     pages = [HIGH_PAGE + off // 4096 for off in offsets]
     plus = ["+log2_nr=%d" % log2_nr, "+log2_nd=%d" % log2_nd, "+num_tx=%d" % num_tx,
             "+pmap_en=%d" % case["pmap_en"], "+dwin_bank=%d" % (index % 2),
+            "+cube_mant=%d" % MANT_CODE[case["mant"]], "+frames=%d" % len(frames),
+            "+next_mant=%d" % MANT_CODE.get(case["next"], 0),
+            "+next_page_offset=%x" % (top // 4096),
             "+seed=%d" % (args.seed + index), "+read_latency=%d" % args.latency,
             "+rreq_stall=%d" % args.stall, "+rdata_gap=%d" % args.stall,
             "+wreq_stall=%d" % args.stall, "+wdata_stall=%d" % args.stall,
@@ -162,8 +276,8 @@ def run_case(index, case, args, build, binary):
             "+abort_at=%d" % case["abort_at"], "+reset_at=%d" % case["reset_at"],
             "+cube_page=%x" % pages[0], "+rexp_page=%x" % pages[1],
             "+dexp_page=%x" % pages[2], "+pmap_page=%x" % pages[3],
-            "+dump_beats=%d" % (top // 32), "+mem=%s" % mem_path, "+dwin=%s" % dwin_path,
-            "+out=%s" % work] + args.plusarg
+            "+dump_beats=%d" % (top * len(frames) // 32), "+mem=%s" % mem_path,
+            "+dwin=%s" % dwin_path, "+out=%s" % work] + args.plusarg
     command = [os.path.join(binary, "obj", "V" + TOP), "+verilator+rand+reset+2",
                "+verilator+seed+%d" % (args.seed + index)] + plus
     proc = subprocess.run(command, cwd=build, stdout=subprocess.PIPE,
@@ -171,8 +285,9 @@ def run_case(index, case, args, build, binary):
     log = proc.stdout
     with open(os.path.join(work, "sim.log"), "w") as handle:
         handle.write(log)
-    label = "case %d (Nr %d, Nd %d, T %d, pmap %d%s%s)" % (
-        index, nr, nd, num_tx, case["pmap_en"],
+    label = "case %d (Nr %d, Nd %d, T %d, pmap %d, M %d%s%s%s)" % (
+        index, nr, nd, num_tx, case["pmap_en"], case["mant"],
+        ", then M %d" % case["next"] if case["next"] else "",
         ", abort" if case["abort_at"] else "", ", reset" if case["reset_at"] else "")
     if proc.returncode != 0 or "TB errors 0" not in log:
         print("FAIL %s: simulation failed" % label)
@@ -180,29 +295,12 @@ def run_case(index, case, args, build, binary):
         return 1, None
 
     failures = 0
-    image = read_image(os.path.join(work, "mem_out.hex"), top)
-    failures += compare("cube", image[offsets[0]:offsets[0] + len(cube_bytes)],
-                        layout.cube_image(expect.cube))
-    failures += compare("range exponents", image[offsets[1]:offsets[1] + len(rexp_bytes)],
-                        rexp_bytes)
-    failures += compare("Doppler exponents", image[offsets[2]:offsets[2] + dexp_size],
-                        layout.dexp_image(expect.dexp))
-    want_pmap = layout.pmap_image(expect.power) if case["pmap_en"] else fill_pmap
-    failures += compare("power map", image[offsets[3]:offsets[3] + pmap_size], want_pmap)
-
-    got_stream = []
-    with open(os.path.join(work, "power.txt")) as handle:
-        for line in handle:
-            word, rbin, dbin, eor, eof, ctx = line.split()
-            got_stream.append((int(word, 16), int(rbin), int(dbin), int(eor), int(eof), int(ctx)))
-    want_stream = [(i["power"], i["rbin"], i["dbin"], i["eor"], i["eof"], i["ctx"])
-                   for i in dfft.power_stream(expect.power, ctx=CTX)]
-    if got_stream != want_stream:
-        first = next((k for k, (g, w) in enumerate(zip(got_stream, want_stream)) if g != w),
-                     min(len(got_stream), len(want_stream)))
-        print("MISMATCH power stream: %d words, want %d, first difference at %d"
-              % (len(got_stream), len(want_stream), first))
-        failures += 1
+    image = read_image(os.path.join(work, "mem_out.hex"), top * len(frames))
+    for k, frame in enumerate(frames):
+        name = "frame %d " % k if len(frames) > 1 else ""
+        failures += check_frame(name, image, [off + k * top for off in offsets], frame, case,
+                                dwin, work, CTX if k == 0 else CTX_NEXT,
+                                "power.txt" if k == 0 else "power_next.txt")
 
     figures = {}
     for line in log.splitlines():
