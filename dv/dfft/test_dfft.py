@@ -14,7 +14,7 @@ import numpy as np
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 
-from kr_model import dfft, fixed, layout, rfft  # noqa: E402
+from kr_model import dfft, layout, rfft  # noqa: E402
 
 CTX = 1
 CTX_NEXT = 2
@@ -82,9 +82,7 @@ def parse_case(text):
 
 def make_cube(rng, log2_nr, log2_nd, num_tx, mant=16):
     """Range cube at M = mant from random lane samples through the range
-    model: mantissas ``cube[t, n, r, x]`` and exponents ``rexp[t, n, p, x]``
-    of each pair of range bins, packed as the interface specification
-    (section 7.2) gives."""
+    model."""
     nr, nd = 1 << log2_nr, 1 << log2_nd
     chirps = nd * num_tx
     scale = 2.0 ** rng.uniform(2, 17, size=(chirps, 16, 1))
@@ -93,54 +91,8 @@ def make_cube(rng, log2_nr, log2_nd, num_tx, mant=16):
     tone = np.exp(2j * np.pi * bins * np.arange(nr) / nr) * rng.uniform(0, 4, size=(chirps, 16, 1))
     lane = np.clip(np.round((noise + tone) * scale), -(1 << 19), (1 << 19) - 1)
     result = rfft.range_fft(np.real(lane).astype(np.int64) + 1j * np.imag(lane).astype(np.int64),
-                            log2_nr)
-    if mant == 16:
-        return rfft.to_cube(result, num_tx, nd)
-    y_re = np.real(result.y).astype(np.int64)
-    y_im = np.imag(result.y).astype(np.int64)
-    block = np.stack([y_re, y_im], axis=-1).reshape(chirps, 16, nr // 2, 4)
-    packed, exponent = fixed.block_pack(block, mant, axis=-1)
-    packed = packed.reshape(chirps, 16, nr, 2)
-    cube = np.zeros((num_tx, nd, nr, 16), dtype=complex)
-    rexp = np.zeros((num_tx, nd, nr // 2, 16), dtype=np.int64)
-    for k in range(chirps):
-        t, n = k % num_tx, k // num_tx
-        cube[t, n] = (packed[k, ..., 0] + 1j * packed[k, ..., 1]).T
-        rexp[t, n] = exponent[k].T
-    return cube, rexp
-
-
-def doppler_at(cube, rexp, dwin, desc, mant):
-    """Doppler pass of a cube stored at M = mant.
-
-    Each stored (m, e) is expanded to (v16, e16), the unit model runs on the
-    expanded cube, and its transform output is packed to M bits per group of
-    eight Doppler bins, with the Doppler exponent min(31, E + e_d)."""
-    expect = dfft.doppler(*expand_cube(cube, rexp, mant), dwin, desc)
-    if mant == 16:
-        return expect.cube, expect.dexp, expect.power
-    num_tx, nd, nr, _ = np.shape(cube)
-    groups = nd // 8
-    y_re = np.real(expect.y).astype(np.int64)
-    y_im = np.imag(expect.y).astype(np.int64)
-    block = np.stack([y_re, y_im], axis=-1).reshape(num_tx, groups, 8, nr, 16, 2)
-    block = block.transpose(0, 1, 3, 4, 2, 5).reshape(num_tx, groups, nr, 16, 16)
-    packed, e_d = fixed.block_pack(block, mant, axis=-1)
-    packed = packed.reshape(num_tx, groups, nr, 16, 8, 2).transpose(0, 1, 4, 2, 3, 5)
-    packed = packed.reshape(num_tx, nd, nr, 16, 2)
-    out_cube = packed[..., 0] + 1j * packed[..., 1]
-    dexp = np.minimum(dfft.DEXP_MAX, expect.range_max[:, None, :, :] + e_d).transpose(2, 1, 0, 3)
-    return out_cube, dexp, expect.power
-
-
-def expand_cube(cube, rexp, mant):
-    """16-bit mantissas and exponents of a cube stored at M = mant."""
-    rexp = np.asarray(rexp, dtype=np.int64)
-    e_bin = np.repeat(rexp, 2, axis=2)
-    v_re, _ = fixed.expand(np.real(cube).astype(np.int64), e_bin, mant)
-    v_im, _ = fixed.expand(np.imag(cube).astype(np.int64), e_bin, mant)
-    _, e16 = fixed.expand(np.zeros_like(rexp), rexp, mant)
-    return v_re + 1j * v_im, e16
+                            log2_nr, mant)
+    return rfft.to_cube(result, num_tx, nd)
 
 
 def place(regions):
@@ -197,8 +149,9 @@ def check_frame(name, image, offsets, frame, case, dwin, work, ctx, power_file):
     """Compare one frame's regions and power stream with the model."""
     nr, nd = 1 << case["log2_nr"], 1 << case["log2_nd"]
     desc = dict(log2_nr=case["log2_nr"], log2_nd=case["log2_nd"], num_tx=case["num_tx"],
-                pmap_en=case["pmap_en"])
-    out_cube, dexp, power = doppler_at(frame["cube"], frame["rexp"], dwin, desc, frame["mant"])
+                pmap_en=case["pmap_en"], cube_mant=MANT_CODE[frame["mant"]])
+    expect = dfft.doppler(frame["cube"], frame["rexp"], dwin, desc)
+    out_cube, dexp, power = expect.cube, expect.dexp, expect.power
     dexp_size = nr * (nd // 8) * 256
     pmap_size = nr * nd * 4
     cube_size = len(frame["cube_bytes"])
