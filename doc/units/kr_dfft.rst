@@ -55,12 +55,32 @@ Doppler window         1         1024 x 18      18      Two banks of 512 words
 Lane FIFO              2         256 x 315      161     Beats with shifts and window
 SDF core               2         see the core   \-      Delay memories
 Output buffer          2         2048 x 384     1573    One job per lane
-Block exponent table   4         256 x 32       32      Two banks per lane
+Block exponent table   4         256 x 40       40      Two banks per lane
 Doppler exponent store 4         3072 x 40      492     One range block per bank
 Power transpose        2         128 x 32       8       Two Doppler bins per lane
 Power accumulator      4         1024 x 32      131     Two range blocks per lane
 Beat and write FIFOs   5         16 to 32 x 256 33      Lane beats, three sources
 ====================== ========= ============== ======= ==========================
+
+The cube is stored with M = 16, 12 or 8 mantissa bits of I and of Q (the
+frame's CUBE_MANT width, interface section 6.2), and the lanes see the same
+16-bit samples at every M. The reader passes the tile beats of a job through a
+gearbox that holds two beats as eight words of 64 bits and picks half an
+element (8 RX, M / 4 words) at a read pointer, so each pick is a 4:1 word mux.
+The half element is unpacked in the next stage, with its stored range
+exponents and job maxima, and expanded in the stage after that (section 5.1),
+which forms the lane beat of today's 16-bit format. The three stages are not
+stalled, so a half element is picked only while both lane FIFOs have room for
+four more beats. Once the last tile burst of a job is in, the reader takes no
+read data until the gearbox is empty, because the next job's exponent beats
+rewrite the exponent column and the block maxima.
+
+The lane output rounds and saturates each Doppler group to M bits and keeps
+the result sign-extended in 16-bit fields. The writer merges the half elements
+of both lanes in address order, keeps the low M bits of I and Q of every
+sample in one stage, and lays the half elements end to end in 64-bit words in
+the next, so at M = 16 both stages pass the beat through. A half row of a lane
+is R x M / 16 beats, so no beat holds data of both lanes.
 
 The output buffer of a lane has a registered write port, so a word is written
 in the cycle after it is complete, which is still before the read of the next
@@ -82,7 +102,8 @@ so the slice keeps the two apart. It adds one cycle to the lane and keeps one
 sample per cycle.
 
 The reader counts its place in the read stream as a chirp, a range bin and an
-RX half, against limits (R - 1 and Nd - 1) that it registers once per frame.
+RX half (exponent beats as they are taken, tile data as half elements leave
+the gearbox), against limits (R - 1 and Nd - 1) that it registers once per frame.
 It forms the exponent column addresses of the next beat a cycle ahead, so a
 flop drives the address pins of the column's register files (12 of them at
 ND_MAX 512).
@@ -158,6 +179,10 @@ dexp_page    Doppler exponent table base
 pmap_page    Power map base
 ============ ====================================================================
 
+The mantissa width M is not latched. It is read from ``cube_mant`` of the
+processing frame's context, through one register, for as long as the frame
+runs, because that context holds it until the frame retires.
+
 The Doppler window RAM (RAM_DWIN) has two banks of 512 18-bit words. A load bus
 word with ``ram`` equal to RAM_DWIN writes bits 17:0 of ``data`` at
 ``addr[8:0]`` of ``bank``, and words at addresses from 512 up are ignored.
@@ -179,11 +204,13 @@ Order Content                          First address                   Bursts
 ===== ================================ =============================== ========
 1     Range exponent entries of chirps REXP + (t x Nr/8 + g) x Nd x 64 Nd / 8
       0 to Nd-1 (interface 6.3)
-2     Cube tiles of the job            CUBE + (b x T + t) x Nd x R x   Nd R / 8
-      (interface 6.2)                  64
+2     Cube tiles of the job            CUBE + (b x T + t) x Nd x R x   Nd R M /
+      (interface 6.2)                  4M                              128
 ===== ================================ =============================== ========
 
-For R = 4 a job uses only pairs q = 0 and 1 (even block) or 2 and 3 (odd
+The job regions of a frame follow each other in job order, so the tile
+bursts of a frame form one ascending run of 512-byte steps at every M and no
+burst crosses a 4 KB boundary. For R = 4 a job uses only pairs q = 0 and 1 (even block) or 2 and 3 (odd
 block) of each entry. Read data flagged ``err`` is processed as it arrives.
 
 4.2 Writes
@@ -196,7 +223,7 @@ against the range block that issued the burst.
 ================ ================================ ====================== ==========
 Source           Content                          Addresses              Bursts
 ================ ================================ ====================== ==========
-Tiles            Doppler spectra of a job         Same as its cube reads Nd R / 8
+Tiles            Doppler spectra of a job         Same as its cube reads Nd R M / 128
 Doppler exp.     Entries of a range block         DEXP + b x R x Nd x 32 R Nd / 16
 Power map        Power words of a range block     PMAP + b x R x Nd x 4  R Nd / 128
 ================ ================================ ====================== ==========
@@ -216,9 +243,10 @@ stated.
 5.1 Exponent alignment
 ----------------------
 
-Let m be a stored 16-bit I or Q value of range bin r, RX x and chirp c, and
-e_c the range exponent byte (bits 4:0) of the pair holding r for chirp c and
-RX x. Over the job's Nd chirps::
+Each stored I or Q mantissa of M bits and the range exponent byte (bits
+4:0) of its pair are first expanded to a 16-bit mantissa m and exponent e_c
+of the same value (interface section 7.2), for range bin r, RX x and chirp
+c. At M = 16 both are the stored values. Over the job's Nd chirps::
 
   E = max_c e_c
   d = E - e_c
@@ -250,16 +278,17 @@ for Doppler bin n is written y below.
 ------------------------------------
 
 For every range bin, RX, TX slot and group h of eight Doppler bins (bins 8h to
-8h+7) the block exponent e_d of the 16 values Re y and Im y is found as in the
-interface specification (section 7.2). Each value is stored as
-sat16(round(y, e_d)) at the cube address of Doppler bin n. The Doppler exponent
-written to the table is::
+8h+7) the block exponent e_d = max(0, b - M) of the 16 values Re y and Im y
+is found as in the interface specification (section 7.2). Each value is
+stored as round(y, e_d), saturated to M bits, at the cube address of Doppler
+bin n. The Doppler exponent written to the table is::
 
   X = min(31, E + e_d)
 
 in bits 4:0 of byte 16t + x of the entry of range bin r and group h. Bits 7:5
-and bytes 16T to 255 of every entry are zero. Note that kr_rfft never writes a
-range exponent above 8, so the limit of 31 does not act on a valid cube.
+and bytes 16T to 255 of every entry are zero. Note that an expanded range
+exponent is never above 8 and e_d never above 24 - M, so the limit of 31 does
+not act on a valid cube.
 
 5.5 Channel power
 -----------------
@@ -356,24 +385,29 @@ cleared and ``o_idle`` rises. An abort while idle has no effect.
 8 Performance
 =============
 
-The read stream carries 2R tile beats and two exponent beats per chirp of a
-job, and the lanes need one tile beat every 4 cycles. The reader keeps up to 24
+The read stream carries R x M / 8 tile beats and two exponent beats per chirp
+of a job, and the lanes need one half element every 4 cycles, which is one
+tile beat every 4 cycles at M = 16 and fewer at smaller M. The reader keeps up to 24
 bursts outstanding, so exponent entries arrive at 0.72 beats per cycle or more
 against 1 us of read latency. Each lane FIFO holds 256 beats, which keeps the
 lanes running while the exponent entries of the next job arrive (1024 beats at
-Nd = 512). The write side needs one tile beat every 4 cycles plus the exponent
-and power-map entries of each block, well below one beat per cycle.
+Nd = 512). The write side needs at most one tile beat every 4 cycles plus the
+exponent and power-map entries of each block, well below one beat per cycle.
 
 The rate measured by the unit tests is given below, taken over the middle 80
 percent of the cube reads with 533 cycles of read latency and write response
 delay and no other stalls.
 
-========================= ======================= ========================
-Frame                     Whole frame             Steady state
-========================= ======================= ========================
-Nr 128, Nd 64, T 8        1.969 samples/cycle     1.999 samples/cycle
-Nr 128, Nd 512, T 2       1.944 samples/cycle     2.000 samples/cycle
-========================= ======================= ========================
+========================= ==== ======================= ========================
+Frame                     M    Whole frame             Steady state
+========================= ==== ======================= ========================
+Nr 128, Nd 64, T 8        16   1.968 samples/cycle     1.998 samples/cycle
+Nr 128, Nd 64, T 8        12   1.969 samples/cycle     1.998 samples/cycle
+Nr 128, Nd 64, T 8        8    1.969 samples/cycle     1.998 samples/cycle
+Nr 128, Nd 512, T 2       16   1.943 samples/cycle     2.000 samples/cycle
+Nr 128, Nd 512, T 2       12   1.945 samples/cycle     2.000 samples/cycle
+Nr 128, Nd 512, T 2       8    1.945 samples/cycle     2.000 samples/cycle
+========================= ==== ======================= ========================
 
 The whole-frame figure includes the first job's read latency and the flush of
 Nd x C_L samples at the end.
@@ -385,14 +419,15 @@ The testbench (``dv/dfft``) connects the unit to a memory responder on its
 client ports. The responder returns read data in request order after a set
 latency with random gaps, stalls requests and write data at random, and
 returns write responses after a random delay. The power stream is taken with
-random back-pressure. Cubes come from random chirps through the range model,
-with chirp amplitudes spread over 15 octaves so that both alignment cases
+random back-pressure. Cubes come from random chirps through the range model
+at the case's M, with chirp amplitudes spread over 15 octaves so that both alignment cases
 occur, and the window words are random over the full 18 bits. Tiles, range and
 Doppler exponent tables, the power map and the power stream are compared bit
 for bit with the reference model. The testbench also checks that every range
 block is committed only after all of its write responses, that the commit count
-reaches Nr, and that no transfer is offered while reset is asserted. The tests
-are listed below.
+reaches Nr, and that no transfer is offered while reset is asserted. Contexts
+other than the frame's own hold another M and other sizes. The tests are
+listed below, at M = 16 unless stated.
 
 ================ ============================================================ ======
 Test             Content                                                      Result
@@ -410,13 +445,27 @@ dfft_flush       T = 1 with 50 to 70 percent stalls and write responses       Pa
                  meet back-pressure
 dfft_sizes       Nr 2048 with Nd 32, Nr 128 with Nd 256, Nr 512 with Nd 128   Pass
 dfft_throughput  Rates of section 8, at least 1.95 samples/cycle steady       Pass
+dfft_m12         Nd 32, 64 and 512 at M = 12                                  Pass
+dfft_m8          Nd 32, 64 and 512 at M = 8                                   Pass
+dfft_mant_switch Two frames of different contexts back to back, M = 12 then   Pass
+                 8, 8 then 12 and 16 then 8
+dfft_reset_m8    Reset and abort cases of dfft_reset and dfft_abort at M = 8  Pass
+dfft_throughput_ Rates of section 8 at M = 12 and at M = 8, at least 1.95     Pass
+m12, _m8         samples/cycle steady
 ================ ============================================================ ======
+
+The reader asserts that every read request is a 512-byte aligned 16-beat
+burst, that a job takes exactly 16 beats per tile burst and sends 2 x Nd x R
+half elements, and that its gearbox is empty at the end of every job. The
+writer asserts the same burst form for writes, that each job's half elements
+give exactly its tile bursts' beats, and that every half row of a lane starts
+on a beat.
 
 Lint is clean with Verilator ``-Wall`` and slang, and Yosys elaborates the
 unit with no latch, undriven net or loop. A full-size frame (Nr 2048, Nd 512,
 T 12) is not simulated in the unit tests.
 
-The synthesis runs of the current RTL are listed below, made by ``make synth
+The synthesis runs of the RTL before cube compression are listed below, made by ``make synth
 UNIT=kr_dfft FILELIST=rtl/dfft/kr_dfft_unit.f`` with the PARAMS shown, and
 ``BUILD=build/full`` at ND_MAX 512. Slack is in picoseconds, and hold is the
 worst of both corners.
