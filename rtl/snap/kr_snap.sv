@@ -54,6 +54,13 @@ module kr_snap
   logic                         unused_cfg;
 
   assign cfg = i_ctx_cfg[i_start_ctx];
+
+  // The cube format of each detection is taken from its own context
+  cube_mant_e [NCTX-1:0] ctx_mant;
+
+  always_comb begin
+    for (int ctx = 0; ctx < NCTX; ctx++) ctx_mant[ctx] = i_ctx_cfg[ctx].cube_mant;
+  end
   assign unused_cfg = ^cfg;
 
   assign eof_sent = o_grid_valid && i_grid_ready && o_grid.det.eof;
@@ -157,6 +164,7 @@ module kr_snap
       .i_dop_avg_en  (dop_avg_en_r),
       .i_cube_page   (cube_page_r),
       .i_dexp_page   (dexp_page_r),
+      .i_ctx_mant    (ctx_mant),
       .i_det_valid   (i_det_valid),
       .o_det_ready   (o_det_ready),
       .i_det         (i_det),

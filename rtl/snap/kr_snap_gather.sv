@@ -18,6 +18,7 @@ module kr_snap_gather
     input  logic                          i_dop_avg_en,
     input  logic        [     PAGE_W-1:0] i_cube_page,
     input  logic        [     PAGE_W-1:0] i_dexp_page,
+    input  cube_mant_e  [       NCTX-1:0] i_ctx_mant,
     // Detections
     input  logic                          i_det_valid,
     output logic                          o_det_ready,
@@ -51,14 +52,19 @@ module kr_snap_gather
 );
 
   localparam int OUTSTANDING_W = 7;
-  localparam int BEAT_CH = 8;
   localparam int EXP_BEAT_W = 32 * EXP_W;
   localparam int EXP_ADDR_W = 5;
+  localparam int ELEM_CH = 16;
+  localparam int ELEM_W = ELEM_CH * 2 * SAMPLE_W;
+  localparam int OFFSET_W = 30;
+  localparam int TILE_W = OFFSET_W - 3;
+  localparam int GAP_W = EXP_W + 1;
 
   typedef enum logic [2:0] {
     REQ_IDLE,
     REQ_CALC,
     REQ_SUM,
+    REQ_SCALE,
     REQ_PAGE,
     REQ_ISSUE
   } req_state_e;
@@ -175,53 +181,70 @@ module kr_snap_gather
   logic       [       DBIN_W-1:0] req_dbin_r;
   logic       [       DBIN_W-1:0] req_bin_r;
   logic       [             14:0] req_block_r;
-  logic       [             29:0] req_offset_r;
+  logic       [     OFFSET_W-1:0] req_element_r;
+  logic       [     OFFSET_W-1:0] req_offset_r;
   logic       [        CTX_W-1:0] req_ctx_r;
+  cube_mant_e                     req_mant_r;
+  logic                           req_cut_r;
+  logic                           req_second_r;
+  logic       [       PAGE_W-1:0] req_next_page_r;
   logic       [             14:0] tile_row;
-  logic       [             29:0] tile;
+  logic       [       TILE_W-1:0] tile;
   logic       [              2:0] tile_slot;
-  logic       [             29:0] cube_offset;
-  logic       [             29:0] exp_offset;
+  logic       [     OFFSET_W-1:0] exp_offset;
+  logic       [       PAGE_W-1:0] req_base_page;
+  logic                           req_cut;
+  logic                           req_more;
   logic                           draining_r;
   logic                           req_fire;
   logic                           req_last;
   logic       [OUTSTANDING_W-1:0] outstanding_r;
   logic                           rdata_fire;
   logic                           unused_err;
+  logic                           unused_offset;
 
   assign det_take = i_active && !draining_r && (req_state_r == REQ_IDLE) && held_valid &&
       (queue_count_r != 2'd2) && (held_det.eof || (i_commit_rbins > COMMIT_W'(held_det.rbin)));
   assign queue_push = det_take;
   assign req_fire = o_rreq_valid && i_rreq_ready;
+  assign req_more = req_cut_r && !req_second_r;
   assign req_last = req_cube_r && (req_index_r == bin_count - 2'd1) &&
-      (req_tx_r == i_num_tx - TX_W'(1));
+      (req_tx_r == i_num_tx - TX_W'(1)) && !req_more;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       req_state_r <= REQ_IDLE;
     end else begin
       case (req_state_r)
-        REQ_IDLE: if (det_take && !held_det.eof) req_state_r <= REQ_CALC;
-        REQ_CALC: req_state_r <= i_abort ? REQ_IDLE : REQ_SUM;
-        REQ_SUM:  req_state_r <= i_abort ? REQ_IDLE : REQ_PAGE;
-        REQ_PAGE: req_state_r <= i_abort ? REQ_IDLE : REQ_ISSUE;
+        REQ_IDLE:  if (det_take && !held_det.eof) req_state_r <= REQ_CALC;
+        REQ_CALC:  req_state_r <= i_abort ? REQ_IDLE : REQ_SUM;
+        REQ_SUM:   req_state_r <= i_abort ? REQ_IDLE : REQ_SCALE;
+        REQ_SCALE: req_state_r <= i_abort ? REQ_IDLE : REQ_PAGE;
+        REQ_PAGE:  req_state_r <= i_abort ? REQ_IDLE : REQ_ISSUE;
         REQ_ISSUE: begin
-          if (req_fire) req_state_r <= (req_last || draining_r || i_abort) ? REQ_IDLE : REQ_CALC;
+          if (req_fire && (draining_r || i_abort || !req_more)) begin
+            req_state_r <= (req_last || draining_r || i_abort) ? REQ_IDLE : REQ_CALC;
+          end
         end
-        default:  req_state_r <= REQ_IDLE;
+        default:   req_state_r <= REQ_IDLE;
       endcase
     end
   end
 
-  // Offsets within the cube and the Doppler exponent table
+  // Element index within the cube and offset within the Doppler exponent table
   always_comb begin
     tile_row = req_block_r + 15'(req_tx_r);
-    tile = (30'(tile_row) << (i_log2_nd - 4'(log2_c_chirps))) | 30'(req_bin_r >> log2_c_chirps);
-    tile_slot   = 3'(((req_bin_r & ((9'd1 << log2_c_chirps) - 9'd1)) << log2_r_rows) |
-                     9'(req_rbin_r & ((11'd1 << log2_r_rows) - 11'd1)));
-    cube_offset = (tile << 9) | (30'(tile_slot) << 6);
-    exp_offset = ((30'(req_rbin_r) << (i_log2_nd - 4'd3)) | 30'(req_bin_r >> 3)) << 8;
+    tile = (TILE_W'(tile_row) << (i_log2_nd - 4'(log2_c_chirps))) |
+        TILE_W'(req_bin_r >> log2_c_chirps);
+    tile_slot = 3'(((req_bin_r & ((9'd1 << log2_c_chirps) - 9'd1)) << log2_r_rows) |
+                   9'(req_rbin_r & ((11'd1 << log2_r_rows) - 11'd1)));
+    exp_offset = ((OFFSET_W'(req_rbin_r) << (i_log2_nd - 4'd3)) | OFFSET_W'(req_bin_r >> 3)) << 8;
   end
+
+  // An element of 48 bytes whose first beat ends a 4 KB page is read as two
+  // single-beat bursts, so no burst crosses the page.
+  assign req_base_page = req_cube_r ? i_cube_page : i_dexp_page;
+  assign req_cut = req_cube_r && (req_mant_r == MANT_12) && (&req_offset_r[11:5]);
 
   always_ff @(posedge i_clk) begin
     case (req_state_r)
@@ -232,23 +255,43 @@ module kr_snap_gather
         req_rbin_r  <= held_det.rbin;
         req_dbin_r  <= held_det.dbin;
         req_ctx_r   <= held_det.ctx;
+        req_mant_r  <= i_ctx_mant[held_det.ctx];
       end
       REQ_CALC: begin
         req_bin_r   <= bin_of(req_dbin_r, req_index_r, i_dop_avg_en, i_log2_nd);
         req_block_r <= 15'(req_rbin_r >> log2_r_rows) * 15'(i_num_tx);
       end
       REQ_SUM: begin
-        req_offset_r <= req_cube_r ? cube_offset : exp_offset;
+        req_element_r <= {tile, tile_slot};
+        req_offset_r  <= exp_offset;
+      end
+      REQ_SCALE: begin
+        if (req_cube_r) begin
+          case (req_mant_r)
+            MANT_12: req_offset_r <= (req_element_r + (req_element_r << 1)) << 4;
+            MANT_8:  req_offset_r <= req_element_r << 5;
+            default: req_offset_r <= req_element_r << 6;
+          endcase
+        end
       end
       REQ_PAGE: begin
-        o_rreq.addr <= {
-          (req_cube_r ? i_cube_page : i_dexp_page) + PAGE_W'(req_offset_r[29:12]),
-          req_offset_r[11:0]
-        };
-        o_rreq.len <= req_cube_r ? BURST_LEN_W'(1) : BURST_LEN_W'(exp_beats - 4'd1);
+        o_rreq.addr     <= {req_base_page + PAGE_W'(req_offset_r[29:12]), req_offset_r[11:5], 5'd0};
+        req_next_page_r <= req_base_page + PAGE_W'(req_offset_r[29:12]) + PAGE_W'(1);
+        req_cut_r       <= req_cut;
+        req_second_r    <= 1'b0;
+        if (!req_cube_r) begin
+          o_rreq.len <= BURST_LEN_W'(exp_beats - 4'd1);
+        end else if (req_cut || (req_mant_r == MANT_8)) begin
+          o_rreq.len <= BURST_LEN_W'(0);
+        end else begin
+          o_rreq.len <= BURST_LEN_W'(1);
+        end
       end
       REQ_ISSUE: begin
-        if (req_fire) begin
+        if (req_fire && req_more) begin
+          o_rreq.addr  <= {req_next_page_r, 12'd0};
+          req_second_r <= 1'b1;
+        end else if (req_fire) begin
           if (!req_cube_r) begin
             if (req_index_r == bin_count - 2'd1) begin
               req_cube_r  <= 1'b1;
@@ -278,6 +321,7 @@ module kr_snap_gather
   // Beats flagged with an error are used as they are
   assign rdata_fire   = i_rdata_valid && o_rdata_ready;
   assign unused_err   = i_rdata.err;
+  assign unused_offset = ^req_offset_r[4:0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -306,7 +350,12 @@ module kr_snap_gather
   logic        [           1:0] data_index_r;
   logic        [      TX_W-1:0] data_tx_r;
   logic                         data_half_r;
+  cube_mant_e                   data_mant_r;
+  logic                         data_split_r;
+  logic        [     EXP_W-1:0] data_spare_r;
+  logic                         data_two_beat;
   logic        [          31:0] xmax_code_r;
+  logic        [          31:0] xmax_code;
   logic        [     EXP_W-1:0] xmax;
   logic                         exp_wr_en;
   logic        [EXP_ADDR_W-1:0] exp_wr_addr;
@@ -314,7 +363,6 @@ module kr_snap_gather
   logic        [EXP_ADDR_W-1:0] exp_rd_addr;
   logic        [EXP_BEAT_W-1:0] exp_wr_data;
   logic        [EXP_BEAT_W-1:0] exp_rd_data;
-  logic                         beat_take;
   logic                         cube_done;
 
   kr_ram_1r1w #(
@@ -345,45 +393,85 @@ module kr_snap_gather
     end
   end
 
+  // Expanded exponents are max(0, X - (16 - M)), so the code of their maximum
+  // is the stored code shifted down by 16 - M.
+  assign xmax_code = xmax_code_r >> data_spare_r;
+
   always_comb begin
-    xmax[4] = xmax_code_r[15];
-    xmax[3] = xmax_code_r[{xmax[4], 4'd7}];
-    xmax[2] = xmax_code_r[{xmax[4:3], 3'd3}];
-    xmax[1] = xmax_code_r[{xmax[4:2], 2'd1}];
-    xmax[0] = xmax_code_r[{xmax[4:1], 1'd0}];
+    xmax[4] = xmax_code[15];
+    xmax[3] = xmax_code[{xmax[4], 4'd7}];
+    xmax[2] = xmax_code[{xmax[4:3], 3'd3}];
+    xmax[1] = xmax_code[{xmax[4:2], 2'd1}];
+    xmax[0] = xmax_code[{xmax[4:1], 1'd0}];
   end
 
   assign exp_wr_en   = (data_state_r == DATA_EXP) && rdata_fire;
   assign exp_wr_addr = {data_index_r, data_tx_r[2:0]};
 
   // ==========================================================================
-  // Beat serializer
+  // Element assembly
   // ==========================================================================
 
-  logic                         beat_valid_r;
-  logic        [AXI_DATA_W-1:0] beat_r;
-  logic        [           2:0] beat_chan_r;
-  logic        [      TX_W-1:0] beat_tx_r;
-  logic                         beat_half_r;
-  logic                         beat_last_r;
-  logic signed [ DOPPLER_W-1:0] beat_doppler_r;
-  logic        [ DOP_ROW_W-1:0] beat_row_r;
-  logic                         beat_end;
-  logic                         beat_final;
-  logic        [     EXP_W-1:0] chan_exp;
-  logic        [           4:0] exp_byte;
+  // Elements of 64 and 48 bytes take two beats and the first is held in
+  // lead_r. An element of 48 bytes starts at byte 16 of its first beat for an
+  // odd range bin.
+  logic                        lead_take;
+  logic                        final_take;
+  logic                        beat_fire;
+  logic                        final_fire;
+  logic                        beat_final;
+  logic [    AXI_DATA_W-1:0]   lead_r;
+  logic [        ELEM_W-1:0]   element;
+  logic                        elem_valid_r;
+  logic [        ELEM_W-1:0]   elem_r;
+  logic [          RX_W-1:0]   elem_chan_r;
+  logic [          TX_W-1:0]   elem_tx_r;
+  logic                        elem_last_r;
+  logic signed [DOPPLER_W-1:0] elem_doppler_r;
+  logic [     DOP_ROW_W-1:0]   elem_row_r;
+  logic                        elem_end;
+  logic [         EXP_W-1:0]   chan_exp;
+  logic [          RX_W:0]     exp_byte;
 
-  assign beat_end = beat_valid_r && (beat_chan_r == 3'(BEAT_CH - 1));
-  assign beat_final = data_half_r && (data_tx_r == i_num_tx - TX_W'(1)) &&
-      (data_index_r == bin_count - 2'd1);
-  assign beat_take = (data_state_r == DATA_CUBE) && !cube_done && (!beat_valid_r || beat_end);
-  assign exp_rd_en = beat_take && i_rdata_valid;
+  assign data_two_beat = (data_mant_r != MANT_8);
+  assign elem_end = elem_valid_r && (elem_chan_r == RX_W'(ELEM_CH - 1));
+  assign lead_take = (data_state_r == DATA_CUBE) && !cube_done && data_two_beat && !data_half_r;
+  assign final_take = (data_state_r == DATA_CUBE) && !cube_done &&
+      (!data_two_beat || data_half_r) && (!elem_valid_r || elem_end);
+  assign beat_fire = (lead_take || final_take) && i_rdata_valid;
+  assign final_fire = final_take && i_rdata_valid;
+  assign beat_final = (data_tx_r == i_num_tx - TX_W'(1)) && (data_index_r == bin_count - 2'd1);
+  assign exp_rd_en = final_fire;
   assign exp_rd_addr = {data_index_r, data_tx_r[3:1]};
+
+  // Samples of RX 0 to 15 as 16-bit I and Q, sign-extended from M bits
+  always_comb begin
+    logic [2*AXI_DATA_W-1:0] pair;
+    pair = {i_rdata.data, lead_r};
+    for (int rx = 0; rx < ELEM_CH; rx++) begin
+      case (data_mant_r)
+        MANT_12: begin
+          if (data_split_r) begin
+            element[rx*32+:SAMPLE_W] = SAMPLE_W'($signed(pair[128+24*rx+:12]));
+            element[rx*32+SAMPLE_W+:SAMPLE_W] = SAMPLE_W'($signed(pair[140+24*rx+:12]));
+          end else begin
+            element[rx*32+:SAMPLE_W] = SAMPLE_W'($signed(pair[24*rx+:12]));
+            element[rx*32+SAMPLE_W+:SAMPLE_W] = SAMPLE_W'($signed(pair[12+24*rx+:12]));
+          end
+        end
+        MANT_8: begin
+          element[rx*32+:SAMPLE_W] = SAMPLE_W'($signed(i_rdata.data[16*rx+:8]));
+          element[rx*32+SAMPLE_W+:SAMPLE_W] = SAMPLE_W'($signed(i_rdata.data[8+16*rx+:8]));
+        end
+        default: element[rx*32+:32] = pair[rx*32+:32];
+      endcase
+    end
+  end
 
   always_comb begin
     case (data_state_r)
       DATA_EXP:  o_rdata_ready = 1'b1;
-      DATA_CUBE: o_rdata_ready = beat_take;
+      DATA_CUBE: o_rdata_ready = lead_take || final_take;
       default:   o_rdata_ready = draining_r;
     endcase
     if (draining_r) o_rdata_ready = 1'b1;
@@ -393,7 +481,7 @@ module kr_snap_gather
     if (!i_rst_n || i_abort) begin
       data_state_r <= DATA_IDLE;
       bank_r       <= 1'b0;
-      beat_valid_r <= 1'b0;
+      elem_valid_r <= 1'b0;
       cube_done    <= 1'b0;
     end else begin
       case (data_state_r)
@@ -417,8 +505,8 @@ module kr_snap_gather
           cube_done    <= 1'b0;
         end
         DATA_CUBE: begin
-          if (beat_take && i_rdata_valid && beat_final) cube_done <= 1'b1;
-          if (beat_end && beat_last_r) begin
+          if (final_fire && beat_final) cube_done <= 1'b1;
+          if (elem_end && elem_last_r) begin
             data_state_r <= DATA_IDLE;
             bank_r       <= !bank_r;
           end
@@ -426,15 +514,15 @@ module kr_snap_gather
         default: data_state_r <= DATA_IDLE;
       endcase
 
-      if (beat_take && i_rdata_valid) begin
-        beat_valid_r <= 1'b1;
-      end else if (beat_end) begin
-        beat_valid_r <= 1'b0;
+      if (final_fire) begin
+        elem_valid_r <= 1'b1;
+      end else if (elem_end) begin
+        elem_valid_r <= 1'b0;
       end
     end
   end
 
-  // Counters of the beat being received
+  // Counters of the element being received
   always_ff @(posedge i_clk) begin
     case (data_state_r)
       DATA_IDLE: begin
@@ -442,6 +530,9 @@ module kr_snap_gather
         data_tx_r    <= '0;
         data_half_r  <= 1'b0;
         xmax_code_r  <= '0;
+        data_mant_r  <= i_ctx_mant[head.ctx];
+        data_split_r <= (i_ctx_mant[head.ctx] == MANT_12) && head.rbin[0];
+        data_spare_r <= EXP_W'(PACK_W - mant_bits(i_ctx_mant[head.ctx]));
       end
       DATA_EXP: begin
         if (rdata_fire) begin
@@ -455,15 +546,13 @@ module kr_snap_gather
         end
       end
       DATA_CUBE: begin
-        if (beat_take && i_rdata_valid) begin
-          data_half_r <= !data_half_r;
-          if (data_half_r) begin
-            if (data_tx_r == i_num_tx - TX_W'(1)) begin
-              data_tx_r    <= '0;
-              data_index_r <= data_index_r + 2'd1;
-            end else begin
-              data_tx_r <= data_tx_r + TX_W'(1);
-            end
+        if (beat_fire && data_two_beat) data_half_r <= !data_half_r;
+        if (final_fire) begin
+          if (data_tx_r == i_num_tx - TX_W'(1)) begin
+            data_tx_r    <= '0;
+            data_index_r <= data_index_r + 2'd1;
+          end else begin
+            data_tx_r <= data_tx_r + TX_W'(1);
           end
         end
       end
@@ -472,58 +561,101 @@ module kr_snap_gather
   end
 
   always_ff @(posedge i_clk) begin
-    if (beat_take && i_rdata_valid) begin
-      beat_r <= i_rdata.data;
-      beat_chan_r <= '0;
-      beat_tx_r <= data_tx_r;
-      beat_half_r <= data_half_r;
-      beat_last_r <= beat_final;
-      beat_doppler_r <= signed_bin(
+    if (lead_take && i_rdata_valid) lead_r <= i_rdata.data;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (final_fire) begin
+      elem_r <= element;
+      elem_chan_r <= '0;
+      elem_tx_r <= data_tx_r;
+      elem_last_r <= beat_final;
+      elem_doppler_r <= signed_bin(
           bin_of(head.dbin, data_index_r, i_dop_avg_en, i_log2_nd), i_log2_nd
       );
-      beat_row_r <= dop_row_of(data_index_r, i_dop_avg_en);
-    end else if (beat_valid_r) begin
-      beat_chan_r <= beat_chan_r + 3'd1;
+      elem_row_r <= dop_row_of(data_index_r, i_dop_avg_en);
+    end else if (elem_valid_r) begin
+      elem_chan_r <= elem_chan_r + RX_W'(1);
     end
   end
 
   assign queue_pop = ((data_state_r == DATA_IDLE) && !draining_r && (queue_count_r != '0) &&
                       i_bank_free[bank_r] && head.eof) ||
-      ((data_state_r == DATA_CUBE) && beat_end && beat_last_r);
+      ((data_state_r == DATA_CUBE) && elem_end && elem_last_r);
 
   // ==========================================================================
   // Grid start and channel tokens
   // ==========================================================================
 
-  assign exp_byte = {beat_tx_r[0], beat_half_r, beat_chan_r};
+  // Tokens are picked from the element and registered with their stored
+  // exponent, then expanded to 16-bit mantissas in a second stage, which
+  // keeps the expansion off the exponent RAM read path.
+  logic                        pick_valid_r;
+  logic                        pick_last_r;
+  logic                        pick_skip_r;
+  logic                        pick_bank_r;
+  logic        [DOP_ROW_W-1:0] pick_row_r;
+  logic signed [DOPPLER_W-1:0] pick_doppler_r;
+  logic        [     TX_W-1:0] pick_tx_r;
+  logic        [     RX_W-1:0] pick_rx_r;
+  logic signed [ SAMPLE_W-1:0] pick_re_r;
+  logic signed [ SAMPLE_W-1:0] pick_im_r;
+  logic        [    EXP_W-1:0] pick_exp_r;
+  logic        [    EXP_W-1:0] pick_spare_r;
+  logic signed [    GAP_W-1:0] pick_gap_r;
+  logic        [    EXP_W-1:0] spread;
+  logic signed [    GAP_W-1:0] expanded_shift;
+
+  assign exp_byte = {elem_tx_r[0], elem_chan_r};
   assign chan_exp = exp_rd_data[exp_byte*EXP_W+:EXP_W];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
-      o_start     <= 1'b0;
-      o_tok_valid <= 1'b0;
+      o_start      <= 1'b0;
+      pick_valid_r <= 1'b0;
+      o_tok_valid  <= 1'b0;
     end else begin
       o_start <= ((data_state_r == DATA_IDLE) && !draining_r && (queue_count_r != '0) &&
                   i_bank_free[bank_r]) && head.eof || (data_state_r == DATA_START);
-      o_tok_valid <= beat_valid_r || ((data_state_r == DATA_IDLE) && !draining_r &&
-                                      (queue_count_r != '0) && i_bank_free[bank_r] && head.eof);
+      pick_valid_r <= elem_valid_r || ((data_state_r == DATA_IDLE) && !draining_r &&
+                                       (queue_count_r != '0) && i_bank_free[bank_r] && head.eof);
+      o_tok_valid <= pick_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    o_start_bank  <= bank_r;
-    o_start_det   <= head;
-    o_start_xmax  <= xmax;
-    o_tok_last    <= beat_valid_r ? (beat_end && beat_last_r) : 1'b1;
-    o_tok_skip    <= !beat_valid_r;
-    o_tok_bank    <= bank_r;
-    o_tok_row     <= beat_row_r;
-    o_tok_doppler <= beat_doppler_r;
-    o_tok_tx      <= beat_tx_r;
-    o_tok_rx      <= {beat_half_r, beat_chan_r};
-    o_tok_re      <= beat_r[beat_chan_r*32+:SAMPLE_W];
-    o_tok_im      <= beat_r[beat_chan_r*32+SAMPLE_W+:SAMPLE_W];
-    o_tok_shift   <= xmax - chan_exp;
+    o_start_bank   <= bank_r;
+    o_start_det    <= head;
+    o_start_xmax   <= xmax;
+    pick_last_r    <= elem_valid_r ? (elem_end && elem_last_r) : 1'b1;
+    pick_skip_r    <= !elem_valid_r;
+    pick_bank_r    <= bank_r;
+    pick_row_r     <= elem_row_r;
+    pick_doppler_r <= elem_doppler_r;
+    pick_tx_r      <= elem_tx_r;
+    pick_rx_r      <= elem_chan_r;
+    pick_re_r      <= elem_r[elem_chan_r*32+:SAMPLE_W];
+    pick_im_r      <= elem_r[elem_chan_r*32+SAMPLE_W+:SAMPLE_W];
+    pick_exp_r     <= chan_exp;
+    pick_spare_r   <= data_spare_r;
+    pick_gap_r     <= $signed({1'b0, xmax}) - $signed({1'b0, chan_exp});
+  end
+
+  // Expansion: shift = min(X, 16 - M), v16 = m << shift, X16 = X - shift
+  assign spread = (pick_exp_r < pick_spare_r) ? pick_exp_r : pick_spare_r;
+  assign expanded_shift = pick_gap_r + $signed({1'b0, spread});
+
+  always_ff @(posedge i_clk) begin
+    o_tok_last    <= pick_last_r;
+    o_tok_skip    <= pick_skip_r;
+    o_tok_bank    <= pick_bank_r;
+    o_tok_row     <= pick_row_r;
+    o_tok_doppler <= pick_doppler_r;
+    o_tok_tx      <= pick_tx_r;
+    o_tok_rx      <= pick_rx_r;
+    o_tok_re      <= pick_re_r <<< spread;
+    o_tok_im      <= pick_im_r <<< spread;
+    o_tok_shift   <= SHIFT_W'(expanded_shift);
   end
 
   // ==========================================================================
@@ -544,7 +676,14 @@ module kr_snap_gather
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    rdata_fire && i_rdata.last |-> outstanding_r != '0 || req_fire);
   a_shift_positive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_valid_r |-> chan_exp <= xmax);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   pick_valid_r && !pick_skip_r |-> expanded_shift >= 0);
+  a_rreq_in_page :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_rreq_valid |-> (8'(o_rreq.addr[11:5]) + 8'(o_rreq.len)) < 8'd128);
+  a_spread_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   pick_valid_r |-> spread <= EXP_W'(PACK_W - 8));
 `endif
 
 endmodule
