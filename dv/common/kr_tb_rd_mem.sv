@@ -22,8 +22,10 @@ module kr_tb_rd_mem
   // ==========================================================================
 
   logic [255:0] memory          [longint];
+  bit           error_bursts    [longint];
   int           unmapped = 0;
   int           outstanding = 0;
+  int           error_beats = 0;
 
   // Lines of "beat_address data" in hex, the address in 32-byte beats
   task automatic load(input string path);
@@ -33,6 +35,17 @@ module kr_tb_rd_mem
 
     fd = $fopen(path, "r");
     while ($fscanf(fd, "%h %h", addr, data) == 2) memory[addr] = data;
+    $fclose(fd);
+  endtask
+
+  // Lines of burst start addresses in hex whose beats return SLVERR
+  task automatic load_errors(input string path);
+    int     fd;
+    longint addr;
+
+    fd = $fopen(path, "r");
+    if (fd == 0) return;
+    while ($fscanf(fd, "%h", addr) == 1) error_bursts[addr] = 1'b1;
     $fclose(fd);
   endtask
 
@@ -93,12 +106,14 @@ module kr_tb_rd_mem
         o_rdata.data = {8{32'hdead_beef}};
       end
       o_rdata.last = (beat == int'(pending[0].len));
+      o_rdata.err  = error_bursts.exists(longint'(pending[0].addr));
     end
   end
 
   always @(posedge i_clk) begin
     if (o_rdata_valid && i_rdata_ready) begin
       if (!memory.exists(longint'(pending[0].addr >> 5) + beat)) unmapped++;
+      if (o_rdata.err) error_beats++;
     end
   end
 

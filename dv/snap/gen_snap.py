@@ -2,9 +2,13 @@
 # ============================================================================
 # gen_snap.py : stimulus and expected grid items for the kr_snap testbench
 # ============================================================================
-"""Writes cfg.txt, cal.txt, mem.txt, dets.txt and expected.txt into a folder.
+"""Writes cfg.txt, cal.txt, mem.txt, dets.txt, reqs.txt, errs.txt and
+expected.txt into a folder.
 
-Expected items come from kr_model.snap (dv/model), the reference model.
+Expected items come from kr_model.snap (dv/model), the reference model, run
+on the cube expanded to 16-bit mantissas by kr_model.fixed.expand. Element
+addresses and read bursts follow the interface specification (cube format
+and 4 KB rule).
 """
 import argparse
 import os
@@ -16,7 +20,8 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 
 from kr_model import snap  # noqa: E402
-from kr_model.layout import cube_offset, dexp_offset  # noqa: E402
+from kr_model.fixed import expand  # noqa: E402
+from kr_model.layout import dexp_offset  # noqa: E402
 
 CASES = {
     # name: (T, log2_nd, dop_avg_en, log2_naz, log2_nel, detections)
@@ -27,12 +32,69 @@ CASES = {
     "collide": (12, 6, 1, 6, 3, 6),
     "partial": (4, 6, 1, 6, 1, 4),
     "narrow": (2, 5, 1, 4, 2, 6),
+    "cross": (4, 6, 1, 5, 2, 4),
 }
 # Cases whose map puts runs of three consecutive channels on one cell
 RUN_CASES = {"collide"}
 NR_USED = 24
 CUBE_PAGE = 0x00100
 DEXP_PAGE = 0x08000
+# Cube base of the page-crossing case, so the second piece carries into bit 16
+CROSS_PAGE = 0x0FFFF
+MANT_CODE = {16: 0, 12: 1, 8: 2}
+PAGE = 4096
+BEAT = 32
+
+
+def element_address(base, r, n, t, nd, num_tx, mant):
+    """Byte address of the element of range bin r, Doppler bin n, TX slot t
+    in a cube of M = mant bits."""
+    r_tile = min(8, 2048 // nd)
+    c_tile = 8 // r_tile
+    tile = ((r // r_tile) * num_tx + t) * (nd // c_tile) + n // c_tile
+    return base + tile * 32 * mant + ((n % c_tile) * r_tile + r % r_tile) * 4 * mant
+
+
+def element_bursts(addr, mant):
+    """Read bursts (address, len) that carry the element at addr."""
+    first = addr - addr % BEAT
+    beats = (addr % BEAT + 4 * mant + BEAT - 1) // BEAT
+    if beats == 2 and first % PAGE == PAGE - BEAT:
+        return [(first, 0), (first + BEAT, 0)]
+    return [(first, beats - 1)]
+
+
+def element_bytes(samples, mant):
+    """Packed element: RX x at bit 2Mx, I in the low M bits, Q above."""
+    mask = (1 << mant) - 1
+    value = 0
+    for x, s in enumerate(samples):
+        value |= ((int(s.real) & mask) | ((int(s.imag) & mask) << mant)) << (2 * mant * x)
+    return value.to_bytes(4 * mant, "little")
+
+
+def shrink(values, mant):
+    """Values that need more than M bits, shifted down to M bits."""
+    if mant == 16:
+        return values
+    re = np.real(values).astype(np.int64)
+    im = np.imag(values).astype(np.int64)
+    limit = 1 << (mant - 1)
+    re = np.where((re < -limit) | (re >= limit), re >> (16 - mant), re)
+    im = np.where((im < -limit) | (im >= limit), im >> (16 - mant), im)
+    return re + 1j * im
+
+
+def cross_detections(nd, rng):
+    """Detections whose elements start 32 bytes before a 4 KB boundary at
+    M = 12 and R = 8: element index 170 (offset 0, range bin 2 mod 8) and 85
+    (offset 16, range bin 5 mod 8) modulo 256, so every TX slot of the bin is
+    cut. The centre bin is cut in the first two and a neighbour bin in the
+    last two."""
+    cells = [(2, 21), (13, 10), (10, 20), (21, 11)]
+    return [dict(rbin=r, dbin=n % nd, index=index, power=int(rng.integers(1, 1 << 32)),
+                 noise=int(rng.integers(1, 1 << 32)))
+            for index, (r, n) in enumerate(cells)]
 
 
 def cal_bank(rng, num_tx, naz, nel, collide, runs=False):
@@ -89,7 +151,11 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--case", default="basic", choices=sorted(CASES))
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--mant", type=int, default=16, choices=sorted(MANT_CODE))
+    parser.add_argument("--err-cut", action="store_true",
+                        help="error response on the second burst of the first cut element")
     args = parser.parse_args()
+    mant = args.mant
     rng = np.random.default_rng(args.seed)
     num_tx, log2_nd, avg, la, le, ndet = CASES[args.case]
     nd = 1 << log2_nd
@@ -132,35 +198,73 @@ def main():
     if args.case == "partial":
         partial_cube(rng, cube, dexp, dets, nd)
 
-    # Memory image of every beat read
+    # Page-crossing detections, placed where every TX slot of a bin is cut
+    cube_page = CUBE_PAGE
+    if args.case == "cross":
+        dets = cross_detections(nd, rng)
+        cube_page = CROSS_PAGE
+
+    # Stored mantissas and exponents of M bits, 24 - M at most
+    if mant != 16:
+        cube = shrink(cube, mant)
+        dexp = np.minimum(dexp, 24 - mant)
+
+    # Memory image of every beat read, and the read bursts in request order
     mem = {}
-    cube_base = CUBE_PAGE << 12
+    reqs = []
+    cube_base = cube_page << 12
     dexp_base = DEXP_PAGE << 12
+
+    # Bytes of a beat outside the elements read come from a generator of their
+    # own, which keeps the stimulus of the 16-bit cases as it was
+    fill = np.random.default_rng(args.seed + 1000)
+
+    def beat_of(addr):
+        beat = addr >> 5
+        if beat not in mem:
+            mem[beat] = bytearray(fill.integers(0, 256, size=BEAT, dtype=np.uint8).tobytes())
+        return mem[beat]
+
     for det in dets:
         r = det["rbin"]
         bins = [(det["dbin"] + d) % nd for d in ((-1, 0, 1) if avg else (0,))]
         for b in bins:
             entry = dexp_base + dexp_offset(r, b // 8, nd)
+            reqs.append((entry, (num_tx + 1) // 2 - 1, det["index"]))
             data = bytearray(rng.integers(0, 256, size=256, dtype=np.uint8).tobytes())
             for t in range(num_tx):
                 for x in range(16):
                     data[16 * t + x] = (int(dexp[r, b // 8, t, x]) & 0x1F) | (int(rng.integers(0, 8)) << 5)
             for beat in range(8):
-                mem[(entry >> 5) + beat] = int.from_bytes(data[32 * beat:32 * beat + 32], "little")
+                mem[(entry >> 5) + beat] = data[32 * beat:32 * beat + 32]
+        for b in bins:
             for t in range(num_tx):
-                base = cube_base + int(cube_offset(r, b, t, 0, nd, num_tx))
-                for beat in range(2):
-                    value = 0
-                    for k in range(8):
-                        s = cube[t, b, r, 8 * beat + k]
-                        word = (int(s.real) & 0xFFFF) | ((int(s.imag) & 0xFFFF) << 16)
-                        value |= word << (32 * k)
-                    mem[(base >> 5) + beat] = value
+                addr = element_address(cube_base, r, b, t, nd, num_tx, mant)
+                for burst in element_bursts(addr, mant):
+                    reqs.append(burst + (det["index"],))
+                for k, value in enumerate(element_bytes(cube[t, b, r, :], mant)):
+                    beat_of(addr + k)[(addr + k) % BEAT] = value
 
-    # Expected items
+    # An error response on the second burst of the first cut element
+    errs = []
+    if args.err_cut:
+        for first, second in zip(reqs, reqs[1:]):
+            if first[1] == 0 and second[0] == first[0] + BEAT and second[0] % PAGE == 0:
+                errs.append(second[0])
+                break
+        assert errs, "no cut element to carry the error"
+
+    # Expected items, from the cube expanded to 16-bit mantissas
+    exp_cells = np.transpose(dexp, (2, 1, 0, 3))  # [t, h, r, x]
+    exp_full = np.repeat(exp_cells, 8, axis=1)[:, :nd]  # [t, n, r, x]
+    re16, e16 = expand(np.real(cube).astype(np.int64), exp_full, mant)
+    im16, _ = expand(np.imag(cube).astype(np.int64), exp_full, mant)
+    cube16 = re16 + 1j * im16
+    dexp16 = np.transpose(e16[:, ::8], (2, 1, 0, 3))  # [r, h, t, x]
     expected = []
     for det in dets:
-        items, _ = snap.snap_detection(cube, dexp, banks[use_bank], desc, det["rbin"], det["dbin"])
+        items, _ = snap.snap_detection(cube16, dexp16, banks[use_bank], desc, det["rbin"],
+                                       det["dbin"])
         for item in items:
             item.update(det=det, eof=0)
         expected.extend(items)
@@ -169,15 +273,22 @@ def main():
     expected.append(eof)
 
     with open(os.path.join(args.out, "cfg.txt"), "w") as handle:
-        handle.write("%d %d %d %d %d %d %x %x %d\n" % (num_tx, log2_nd, avg, la, le, use_bank,
-                                                       CUBE_PAGE, DEXP_PAGE, NR_USED))
+        handle.write("%d %d %d %d %d %d %x %x %d %d\n" % (num_tx, log2_nd, avg, la, le, use_bank,
+                                                          cube_page, DEXP_PAGE, NR_USED,
+                                                          MANT_CODE[mant]))
     with open(os.path.join(args.out, "cal.txt"), "w") as handle:
         for bank in banks:
             for word in bank:
                 handle.write("%08x\n" % (int(word) & 0xFFFFFFFF))
     with open(os.path.join(args.out, "mem.txt"), "w") as handle:
         for addr in sorted(mem):
-            handle.write("%x %064x\n" % (addr, mem[addr]))
+            handle.write("%x %064x\n" % (addr, int.from_bytes(mem[addr], "little")))
+    with open(os.path.join(args.out, "reqs.txt"), "w") as handle:
+        for addr, length, index in reqs:
+            handle.write("%x %d %d\n" % (addr, length, index))
+    with open(os.path.join(args.out, "errs.txt"), "w") as handle:
+        for addr in errs:
+            handle.write("%x\n" % addr)
     with open(os.path.join(args.out, "dets.txt"), "w") as handle:
         for det in dets:
             handle.write("%d %d %d %08x %08x 0\n" % (det["rbin"], det["dbin"], det["index"],
@@ -190,7 +301,10 @@ def main():
                 item["re"], item["im"], item["lo_re"], item["lo_im"], item["hi_re"],
                 item["hi_im"], item["az"], item["el"], item["zero_row"], item["eor"],
                 item["eod"], item["exp"], det["rbin"], det["dbin"], det["index"], item["eof"]))
-    print("wrote %d detections, %d items, %d beats" % (ndet, len(expected), len(mem)))
+    cuts = sum(1 for first, second in zip(reqs, reqs[1:])
+               if second[0] == first[0] + BEAT and second[0] % PAGE == 0 and first[1] == 0)
+    print("wrote %d detections, %d items, %d beats, %d requests, %d cut elements, M %d"
+          % (ndet, len(expected), len(mem), len(reqs), cuts, mant))
 
 
 if __name__ == "__main__":

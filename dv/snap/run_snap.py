@@ -18,11 +18,14 @@ def main():
     parser.add_argument("name")
     parser.add_argument("--case", default="basic")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--mant", type=int, default=16)
+    parser.add_argument("--err-cut", action="store_true")
     parser.add_argument("--plus", action="append", default=[])
     args = parser.parse_args()
     build = os.path.join(ROOT, "build", "angle", args.name)
     subprocess.run([sys.executable, os.path.join(ROOT, "dv", "snap", "gen_snap.py"),
-                    "--out", build, "--case", args.case, "--seed", str(args.seed)],
+                    "--out", build, "--case", args.case, "--seed", str(args.seed),
+                    "--mant", str(args.mant)] + (["--err-cut"] if args.err_cut else []),
                    check=True)
     output, failure = simulate.run(build, "tb_kr_snap", "dv/snap/tb_kr_snap.f",
                                    ["+verilator+seed+%d" % args.seed]

@@ -105,7 +105,19 @@ module tb_kr_snap;
   int    cube_page;
   int    dexp_page;
   int    nr_used;
+  int    mant_code;
   item_t expected  [$];
+
+  // Read bursts in request order and the detection that issues each
+  typedef struct {
+    longint addr;
+    int     len;
+    int     index;
+  } burst_t;
+
+  burst_t bursts         [$];
+  int     bursts_through [$];
+  int     error_expected = 0;
 
   task automatic load_vectors();
     int fd;
@@ -115,7 +127,7 @@ module tb_kr_snap;
     fd = $fopen("cfg.txt", "r");
     code = $fscanf(
         fd,
-        "%d %d %d %d %d %d %h %h %d",
+        "%d %d %d %d %d %d %h %h %d %d",
         num_tx,
         log2_nd,
         avg,
@@ -124,11 +136,25 @@ module tb_kr_snap;
         use_bank,
         cube_page,
         dexp_page,
-        nr_used
+        nr_used,
+        mant_code
     );
     $fclose(fd);
     u_src.load("dets.txt", "cal.txt");
     u_mem.load("mem.txt");
+    u_mem.load_errors("errs.txt");
+
+    // Requests through the end of each detection, for the prefetch check
+    fd = $fopen("reqs.txt", "r");
+    while (read_fields(
+        fd, "hdd", v
+    )) begin
+      bursts.push_back('{longint'(v[0]), v[1], v[2]});
+      while (bursts_through.size() <= v[2]) bursts_through.push_back(0);
+      bursts_through[v[2]] = bursts.size();
+      if (u_mem.error_bursts.exists(longint'(v[0]))) error_expected += v[1] + 1;
+    end
+    $fclose(fd);
 
     fd = $fopen("expected.txt", "r");
     while (read_fields(
@@ -154,6 +180,7 @@ module tb_kr_snap;
     cfg.cal_bank   = use_bank[0];
     cfg.cube_page  = PAGE_W'(cube_page);
     cfg.dexp_page  = PAGE_W'(dexp_page);
+    cfg.cube_mant  = cube_mant_e'(mant_code);
     cfg.frame_id   = 16'(ctx);
     return cfg;
   endfunction
@@ -202,12 +229,37 @@ module tb_kr_snap;
   int   requests = 0;
   int   prefetched = 0;
 
-  // Requests of the next detection that went out before this one's last item
+  // Every burst against the expected list, and inside one 4 KB page
   always @(posedge clk) begin
-    if (rst_n && rreq_valid && rreq_ready) requests++;
+    if (rst_n && rreq_valid && rreq_ready) begin
+      if (int'(rreq.addr[11:0]) + 32 * (int'(rreq.len) + 1) > 4096) begin
+        $display("ERROR burst at %h of %0d beats crosses 4 KB", rreq.addr, int'(rreq.len) + 1);
+        errors++;
+      end
+      if (requests >= bursts.size()) begin
+        $display("ERROR extra burst at %h", rreq.addr);
+        errors++;
+      end else if (longint'(rreq.addr) != bursts[requests].addr ||
+                   int'(rreq.len) != bursts[requests].len) begin
+        if (errors < 10) begin
+          $display("ERROR burst %0d at %h len %0d, expected %h len %0d", requests, rreq.addr,
+                   rreq.len, bursts[requests].addr, bursts[requests].len);
+        end
+        errors++;
+      end
+      requests++;
+    end
+  end
+
+  // Requests of the next detection that went out before this one's last item
+  function automatic int through(input int index);
+    return bursts_through[index];
+  endfunction
+
+  always @(posedge clk) begin
     if (rst_n && grid_valid && grid_ready && grid.eod && !grid.det.eof &&
         int'(grid.det.index) < u_src.dets.size() - 2 &&
-        requests > (int'(grid.det.index) + 1) * (avg ? 3 : 1) * (num_tx + 1)) begin
+        requests > through(int'(grid.det.index))) begin
       prefetched++;
     end
   end
@@ -315,12 +367,18 @@ module tb_kr_snap;
       $display("ERROR %0d beats read from unmapped addresses", u_mem.unmapped);
       errors++;
     end
+    if (abort_at == 0 && reset_at == 0 && u_mem.error_beats != error_expected) begin
+      $display("ERROR %0d beats returned SLVERR, expected %0d", u_mem.error_beats,
+               error_expected);
+      errors++;
+    end
     if (u_mem.outstanding != 0) begin
       $display("ERROR %0d reads still outstanding", u_mem.outstanding);
       errors++;
     end
     $display("requests of the next detection issued early for %0d of %0d detections", prefetched,
              u_src.dets.size() - 2);
+    $display("%0d bursts, %0d beats with SLVERR", requests, u_mem.error_beats);
     if (abort_at == 0 && reset_at == 0 && u_src.dets.size() > 3 && prefetched == 0) begin
       $display("ERROR no detection was prefetched");
       errors++;
