@@ -115,8 +115,8 @@ module tb_kr_snap;
     int     index;
   } burst_t;
 
-  burst_t bursts         [$];
-  int     bursts_through [$];
+  burst_t bursts             [$];
+  int     bursts_through     [$];
   int     error_expected = 0;
 
   task automatic load_vectors();
@@ -259,7 +259,9 @@ module tb_kr_snap;
   always @(posedge clk) begin
     if (rst_n && grid_valid && grid_ready && grid.eod && !grid.det.eof &&
         int'(grid.det.index) < u_src.dets.size() - 2 &&
-        requests > through(int'(grid.det.index))) begin
+        requests > through(
+            int'(grid.det.index)
+        )) begin
       prefetched++;
     end
   end
@@ -368,8 +370,7 @@ module tb_kr_snap;
       errors++;
     end
     if (abort_at == 0 && reset_at == 0 && u_mem.error_beats != error_expected) begin
-      $display("ERROR %0d beats returned SLVERR, expected %0d", u_mem.error_beats,
-               error_expected);
+      $display("ERROR %0d beats returned SLVERR, expected %0d", u_mem.error_beats, error_expected);
       errors++;
     end
     if (u_mem.outstanding != 0) begin

@@ -63,7 +63,7 @@ module kr_snap
   end
   assign unused_cfg = ^cfg;
 
-  assign eof_sent = o_grid_valid && i_grid_ready && o_grid.det.eof;
+  assign eof_sent   = o_grid_valid && i_grid_ready && o_grid.det.eof;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -312,15 +312,15 @@ module kr_snap_gather
   end
 
   assign o_rreq_valid = (req_state_r == REQ_ISSUE);
-  assign o_rreq.ctx   = req_ctx_r;
+  assign o_rreq.ctx = req_ctx_r;
 
   // ==========================================================================
   // Outstanding reads and drain
   // ==========================================================================
 
   // Beats flagged with an error are used as they are
-  assign rdata_fire   = i_rdata_valid && o_rdata_ready;
-  assign unused_err   = i_rdata.err;
+  assign rdata_fire = i_rdata_valid && o_rdata_ready;
+  assign unused_err = i_rdata.err;
   assign unused_offset = ^req_offset_r[4:0];
 
   always_ff @(posedge i_clk) begin
@@ -415,23 +415,23 @@ module kr_snap_gather
   // Elements of 64 and 48 bytes take two beats and the first is held in
   // lead_r. An element of 48 bytes starts at byte 16 of its first beat for an
   // odd range bin.
-  logic                        lead_take;
-  logic                        final_take;
-  logic                        beat_fire;
-  logic                        final_fire;
-  logic                        beat_final;
-  logic [    AXI_DATA_W-1:0]   lead_r;
-  logic [        ELEM_W-1:0]   element;
-  logic                        elem_valid_r;
-  logic [        ELEM_W-1:0]   elem_r;
-  logic [          RX_W-1:0]   elem_chan_r;
-  logic [          TX_W-1:0]   elem_tx_r;
-  logic                        elem_last_r;
-  logic signed [DOPPLER_W-1:0] elem_doppler_r;
-  logic [     DOP_ROW_W-1:0]   elem_row_r;
-  logic                        elem_end;
-  logic [         EXP_W-1:0]   chan_exp;
-  logic [          RX_W:0]     exp_byte;
+  logic                         lead_take;
+  logic                         final_take;
+  logic                         beat_fire;
+  logic                         final_fire;
+  logic                         beat_final;
+  logic        [AXI_DATA_W-1:0] lead_r;
+  logic        [    ELEM_W-1:0] element;
+  logic                         elem_valid_r;
+  logic        [    ELEM_W-1:0] elem_r;
+  logic        [      RX_W-1:0] elem_chan_r;
+  logic        [      TX_W-1:0] elem_tx_r;
+  logic                         elem_last_r;
+  logic signed [ DOPPLER_W-1:0] elem_doppler_r;
+  logic        [ DOP_ROW_W-1:0] elem_row_r;
+  logic                         elem_end;
+  logic        [     EXP_W-1:0] chan_exp;
+  logic        [        RX_W:0] exp_byte;
 
   assign data_two_beat = (data_mant_r != MANT_8);
   assign elem_end = elem_valid_r && (elem_chan_r == RX_W'(ELEM_CH - 1));
