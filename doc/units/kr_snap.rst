@@ -7,7 +7,8 @@ kr_snap Snapshot Unit
 
 ``kr_snap`` turns each detection of the list into a calibrated snapshot on the
 virtual grid. For every detection it reads the cell's 192 channel samples and
-their Doppler exponents from the cube, aligns them to one exponent, removes the
+their Doppler exponents from the cube, expands the stored mantissas to 16 bits,
+aligns them to one exponent, removes the
 TDM-MIMO Doppler phase of each TX slot on a pipelined CORDIC rotator,
 multiplies by the channel calibration and adds the result into the grid cell
 named by the channel map. With Doppler averaging the two neighbouring Doppler
@@ -20,7 +21,7 @@ Module              Content
 =================== ==========================================================
 kr_snap             Configuration latch, calibration RAMs, abort and idle
 kr_snap_gather      Input slice, commit check, read requests, exponent store,
-                    channel feed
+                    element assembly, expansion, channel feed
 kr_snap_chan        Alignment, phase, CORDIC, calibration and placement
 kr_snap_grid        Two grid banks with their neighbour accumulators,
                     accumulation and the output stream
@@ -42,7 +43,9 @@ by side and the two cross products are added to them in the next stage, so no
 stage holds a whole multiply. Its latency is five cycles. The gather ORs the
 thermometer codes of the exponents of each beat into a register and reads
 Xmax off that register, so the read data only passes the OR tree before its
-first register.
+first register. The gather registers each channel with its stored exponent
+and expands it in the next stage, so the expansion is off the exponent RAM
+read path.
 
 The RAMs of the unit are listed below. Each sits behind ``kr_ram_1r1w``.
 
@@ -62,7 +65,9 @@ Output FIFO         8 x 226      Grid items
 ===============
 
 The unit latches ``i_ctx_cfg[i_start_ctx]`` on ``i_start`` and uses the fields
-below until the list's ``eof`` element has been passed on.
+below until the list's ``eof`` element has been passed on. The cube format is
+the exception. It is read for each detection from ``i_ctx_cfg[ctx]``, where
+ctx is the detection's own context.
 
 ============ ================================================================
 Field        Use
@@ -75,6 +80,8 @@ log2_nel     Grid height Nel = 2^log2_nel
 cal_bank     CAL RAM bank
 cube_page    Cube base
 dexp_page    Doppler exponent table base
+cube_mant    Stored mantissa width M (16, 12 or 8), from the detection's
+             context
 ============ ================================================================
 
 The CAL RAM is written from the load bus whenever ``ram`` is RAM_CAL. Word 2v
@@ -98,19 +105,32 @@ arrives.
 Order Request                                  Address              Beats
 ===== ======================================== ==================== ===========
 1     Doppler exponent entry of each bin i     Interface, 6.3       ceil(T / 2)
-2     Cube samples of each bin i and TX slot   Interface, 6.2, with 2
-      t, bin major, then t = 0 to T-1          x = 0
+2     Cube element of each bin i and TX slot   Interface, 6.2,      1 or 2
+      t, bin major, then t = 0 to T-1          rounded down to a
+                                               beat
 ===== ======================================== ==================== ===========
+
+An element is 4M bytes. At M = 16 it is the two beats of one burst, and at
+M = 8 one beat. At M = 12 it is 48 bytes at byte 0 of its first beat for an
+even range bin and at byte 16 for an odd one, so it always takes two beats.
+When the first of those beats is the last beat of a 4 KB page, the element is
+read as two single-beat bursts, the second at the start of the next page, so
+no request crosses the page. An element therefore costs at most one extra
+request.
 
 Requests of the next detection may be issued as soon as the current
 detection's requests are all accepted. Read data is taken in request order.
 Beat j of an exponent entry holds TX slots 2j and 2j+1, byte 16(t mod 2) + x
-for RX x. Beat 0 of a cube burst holds RX 0 to 7 and beat 1 holds RX 8 to 15,
-RX x at bytes 4(x mod 8) to 4(x mod 8) + 3, I in the low half.
+for RX x. The beats of an element are joined in address order, and RX x is
+found at bit 2Mx of the element, I in its low M bits and Q in the next M bits.
+The first beat of a two-beat element is held while the element before it is
+still being fed to the channel pipeline.
 
-Only bits 4:0 of an exponent byte are used. The common exponent Xmax is the
-largest exponent of TX slots 0 to T-1 over every RX and every gathered bin.
-Read data with ``err`` set is processed as it arrives.
+Only bits 4:0 of an exponent byte are used. Each stored exponent X stands for
+the expanded exponent X16 = max(0, X - (16 - M)) of section 4.1. The common
+exponent Xmax is the largest X16 of TX slots 0 to T-1 over every RX and every
+gathered bin. Read data with ``err`` set is processed as it arrives, whichever
+burst of an element carries it.
 
 4 Channel arithmetic
 ====================
@@ -124,12 +144,19 @@ round(v, s). The shifts written >>> are arithmetic shifts that drop bits
 4.1 Alignment
 -------------
 
-The stored 16-bit I and Q mantissas m, with Doppler exponent X, become 18-bit
-values::
+The stored M-bit I and Q mantissas m, with Doppler exponent X, are first
+expanded to 16-bit mantissas of the same value (Interface, section 7.2)::
 
-  a = round(4 m, Xmax - X)
+  k   = min(X, 16 - M)
+  v16 = m x 2^k
+  X16 = X - k
 
-The shift is 0 to 31 and the result never needs saturation.
+They then become 18-bit values::
+
+  a = round(4 v16, Xmax - X16)
+
+The shift is 0 to 31 and the result never needs saturation. At M = 16, k is
+zero, so v16 = m and X16 = X.
 
 4.2 Doppler phase
 -----------------
@@ -217,9 +244,9 @@ cell, in channel order. Every cell starts a detection at zero.
 
 With Doppler averaging the channels of bin n-1 are added into the n-1
 accumulator and those of bin n+1 into the n+1 accumulator, also with w = q.
-Each neighbour accumulator holds the cells with az < M of every elevation row,
-where M = min(32, Naz). A neighbour channel is placed by the rules of section
-5.1 and is also skipped when its azimuth cell is M or more. The neighbour bins
+Each neighbour accumulator holds the cells with az < W of every elevation row,
+where W = min(32, Naz). A neighbour channel is placed by the rules of section
+5.1 and is also skipped when its azimuth cell is W or more. The neighbour bins
 do not change the centre grid, so the angle FFT always sees bin n alone.
 Without Doppler averaging nothing is written to the neighbour accumulators.
 
@@ -244,7 +271,8 @@ over both I and Q and over every partial sum (the smallest B with
 -2^(B-1) <= v < 2^(B-1)). B is 0 when nothing is written. The grid and both
 neighbour rows are sent with the one shift s = max(0, B - 17), each cell as
 round(v, s), so the three rows share one scale. The largest output magnitude
-is therefore 2^16. The exponent field of every item is EXP = Xmax + s.
+is therefore 2^16. The exponent field of every item is EXP = Xmax + s, with
+Xmax the expanded exponent of section 3.
 
 6.2 Order
 ---------
@@ -262,7 +290,7 @@ Field        Content
 ============ =========================================================
 re, im       Scaled centre-grid cell value, 18 bits
 lo_re, lo_im Scaled cell value of the n-1 accumulator, 18 bits. Zero
-             when az is M or more, in a ``zero_row`` item, and in
+             when az is W or more, in a ``zero_row`` item, and in
              every item of a detection without Doppler averaging
 hi_re, hi_im Scaled cell value of the n+1 accumulator, zero as for
              lo_re and lo_im
@@ -308,31 +336,46 @@ range bin every 25 cycles and an in-order read model with random latency of 6
 to 60 cycles, random request stalls and random gaps before a beat is first
 offered. A beat once offered stays until it is taken. It applies random
 back-pressure on the grid stream and compares every item with the reference
-model (kr_model.snap). Address errors are caught by the read model, which
-holds only the beats the detections need. The testbench also checks that the
-read requests of the next detection are issued before the last grid item of
-the current one. The tests are listed below.
+model (kr_model.snap), run on the cube expanded by kr_model.fixed.expand. The
+read model holds only the beats the detections need, and every request is
+compared, in order, with the list of bursts that the interface specification
+gives, including the split of page-crossing elements. No request may cross
+4 KB. The read model can return SLVERR on the bursts that start at listed
+addresses, and the testbench checks the count of such beats. The testbench
+also checks that the read requests of the next detection are issued before
+the last grid item of the current one. The tests are listed below.
 
-============ ================================================================
-Test         Content
-============ ================================================================
-snap_basic   T = 12, Nd = 64, 64 x 8 grid, disabled and off-grid channels
-snap_avg     Doppler averaging, T = 3, Nd = 512 (R = 4), full 128 x 16 grid,
-             bins 0 and Nd-1, summed channels
-snap_small   T = 1, Nd = 128, 8 x 1 grid, 60 % back-pressure
-snap_abort   Abort in mid-traffic, then the whole list in a new frame
-snap_reset   Reset in mid-traffic, a detection offered from the first cycle
-             after reset, then the whole list
-snap_collide Doppler averaging, T = 12, 64 x 8 grid, runs of three
-             consecutive channels mapped to one cell, 30 % back-pressure
-snap_partial Doppler averaging, T = 4, 64 x 2 grid, a weak centre bin and
-             neighbour channels that cancel within each cell, so that only
-             neighbour partial sums set the shift (s = 2)
-snap_narrow  Doppler averaging, T = 2, 16 x 4 grid, so M = 16, with one
-             channel on azimuth 17, 40 % back-pressure
-chain_scene  kr_snap and kr_afft on a scene, see the kr_afft section
-============ ================================================================
+============== ================================================================
+Test           Content
+============== ================================================================
+snap_basic     T = 12, Nd = 64, 64 x 8 grid, disabled and off-grid channels
+snap_avg       Doppler averaging, T = 3, Nd = 512 (R = 4), full 128 x 16 grid,
+               bins 0 and Nd-1, summed channels
+snap_small     T = 1, Nd = 128, 8 x 1 grid, 60 % back-pressure
+snap_abort     Abort in mid-traffic, then the whole list in a new frame
+snap_reset     Reset in mid-traffic, a detection offered from the first cycle
+               after reset, then the whole list
+snap_collide   Doppler averaging, T = 12, 64 x 8 grid, runs of three
+               consecutive channels mapped to one cell, 30 % back-pressure
+snap_partial   Doppler averaging, T = 4, 64 x 2 grid, a weak centre bin and
+               neighbour channels that cancel within each cell, so that only
+               neighbour partial sums set the shift (s = 2)
+snap_narrow    Doppler averaging, T = 2, 16 x 4 grid, so W = 16, with one
+               channel on azimuth 17, 40 % back-pressure
+snap_basic_m12 snap_basic at M = 12
+snap_basic_m8  snap_basic at M = 8
+snap_avg_m12   snap_avg at M = 12
+snap_avg_m8    snap_avg at M = 8
+snap_cross     M = 12, Doppler averaging, T = 4, Nd = 64, cube base 0xFFFF000,
+               every element of four of the gathered bins read as two
+               single-beat bursts across 4 KB, at byte offsets 0 and 16,
+               30 % back-pressure
+snap_cross_err snap_cross with SLVERR on the second burst of the first cut
+               element
+snap_reset_m8  snap_reset at M = 8
+chain_scene    kr_snap and kr_afft on a scene, see the kr_afft section
+============== ================================================================
 
 Every test passes, and in every test the requests of each next detection went
-out before the last item of the one before it. Each test takes about one
-minute on a loaded machine, most of it in the Verilator build.
+out before the last item of the one before it. Each test takes about 20 to 30
+seconds of CPU, most of it in the Verilator build.
