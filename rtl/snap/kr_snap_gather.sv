@@ -59,6 +59,7 @@ module kr_snap_gather
   localparam int OFFSET_W = 30;
   localparam int TILE_W = OFFSET_W - 3;
   localparam int GAP_W = EXP_W + 1;
+  localparam int SPREAD_W = 4;
 
   typedef enum logic [2:0] {
     REQ_IDLE,
@@ -352,7 +353,7 @@ module kr_snap_gather
   logic                         data_half_r;
   cube_mant_e                   data_mant_r;
   logic                         data_split_r;
-  logic        [     EXP_W-1:0] data_spare_r;
+  logic        [  SPREAD_W-1:0] data_spare_r;
   logic                         data_two_beat;
   logic        [          31:0] xmax_code_r;
   logic        [          31:0] xmax_code;
@@ -395,7 +396,13 @@ module kr_snap_gather
 
   // Expanded exponents are max(0, X - (16 - M)), so the code of their maximum
   // is the stored code shifted down by 16 - M.
-  assign xmax_code = xmax_code_r >> data_spare_r;
+  always_comb begin
+    case (data_mant_r)
+      MANT_12: xmax_code = xmax_code_r >> (PACK_W - 12);
+      MANT_8:  xmax_code = xmax_code_r >> (PACK_W - 8);
+      default: xmax_code = xmax_code_r;
+    endcase
+  end
 
   always_comb begin
     xmax[4] = xmax_code[15];
@@ -532,7 +539,7 @@ module kr_snap_gather
         xmax_code_r  <= '0;
         data_mant_r  <= i_ctx_mant[head.ctx];
         data_split_r <= (i_ctx_mant[head.ctx] == MANT_12) && head.rbin[0];
-        data_spare_r <= EXP_W'(PACK_W - mant_bits(i_ctx_mant[head.ctx]));
+        data_spare_r <= SPREAD_W'(PACK_W - mant_bits(i_ctx_mant[head.ctx]));
       end
       DATA_EXP: begin
         if (rdata_fire) begin
@@ -601,9 +608,9 @@ module kr_snap_gather
   logic signed [ SAMPLE_W-1:0] pick_re_r;
   logic signed [ SAMPLE_W-1:0] pick_im_r;
   logic        [    EXP_W-1:0] pick_exp_r;
-  logic        [    EXP_W-1:0] pick_spare_r;
+  logic        [ SPREAD_W-1:0] pick_spare_r;
   logic signed [    GAP_W-1:0] pick_gap_r;
-  logic        [    EXP_W-1:0] spread;
+  logic        [ SPREAD_W-1:0] spread;
   logic signed [    GAP_W-1:0] expanded_shift;
 
   assign exp_byte = {elem_tx_r[0], elem_chan_r};
@@ -642,7 +649,7 @@ module kr_snap_gather
   end
 
   // Expansion: shift = min(X, 16 - M), v16 = m << shift, X16 = X - shift
-  assign spread = (pick_exp_r < pick_spare_r) ? pick_exp_r : pick_spare_r;
+  assign spread = (pick_exp_r < EXP_W'(pick_spare_r)) ? SPREAD_W'(pick_exp_r) : pick_spare_r;
   assign expanded_shift = pick_gap_r + $signed({1'b0, spread});
 
   always_ff @(posedge i_clk) begin
@@ -683,7 +690,7 @@ module kr_snap_gather
                    o_rreq_valid |-> (8'(o_rreq.addr[11:5]) + 8'(o_rreq.len)) < 8'd128);
   a_spread_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   pick_valid_r |-> spread <= EXP_W'(PACK_W - 8));
+                   pick_valid_r |-> spread <= SPREAD_W'(PACK_W - 8));
 `endif
 
 endmodule
