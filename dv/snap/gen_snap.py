@@ -5,10 +5,9 @@
 """Writes cfg.txt, cal.txt, mem.txt, dets.txt, reqs.txt, errs.txt and
 expected.txt into a folder.
 
-Expected items come from kr_model.snap (dv/model), the reference model, run
-on the cube expanded to 16-bit mantissas by kr_model.fixed.expand. Element
-addresses and read bursts follow the interface specification (cube format
-and 4 KB rule).
+Expected items come from kr_model.snap (dv/model), the reference model, and
+element addresses from kr_model.layout. The read bursts of an element follow
+the 4 KB rule of the interface specification.
 """
 import argparse
 import os
@@ -20,8 +19,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 
 from kr_model import snap  # noqa: E402
-from kr_model.fixed import expand  # noqa: E402
-from kr_model.layout import dexp_offset  # noqa: E402
+from kr_model.layout import dexp_offset, element_offset  # noqa: E402
 
 CASES = {
     # name: (T, log2_nd, dop_avg_en, log2_naz, log2_nel, detections)
@@ -44,15 +42,6 @@ CROSS_PAGE = 0x0FFFF
 MANT_CODE = {16: 0, 12: 1, 8: 2}
 PAGE = 4096
 BEAT = 32
-
-
-def element_address(base, r, n, t, nd, num_tx, mant):
-    """Byte address of the element of range bin r, Doppler bin n, TX slot t
-    in a cube of M = mant bits."""
-    r_tile = min(8, 2048 // nd)
-    c_tile = 8 // r_tile
-    tile = ((r // r_tile) * num_tx + t) * (nd // c_tile) + n // c_tile
-    return base + tile * 32 * mant + ((n % c_tile) * r_tile + r % r_tile) * 4 * mant
 
 
 def element_bursts(addr, mant):
@@ -159,7 +148,8 @@ def main():
     rng = np.random.default_rng(args.seed)
     num_tx, log2_nd, avg, la, le, ndet = CASES[args.case]
     nd = 1 << log2_nd
-    desc = dict(num_tx=num_tx, log2_nd=log2_nd, dop_avg_en=avg, log2_naz=la, log2_nel=le)
+    desc = dict(num_tx=num_tx, log2_nd=log2_nd, dop_avg_en=avg, log2_naz=la, log2_nel=le,
+                cube_mant=MANT_CODE[mant])
     os.makedirs(args.out, exist_ok=True)
 
     # Doppler cube and exponents, only the range bins the test touches
@@ -239,7 +229,7 @@ def main():
                 mem[(entry >> 5) + beat] = data[32 * beat:32 * beat + 32]
         for b in bins:
             for t in range(num_tx):
-                addr = element_address(cube_base, r, b, t, nd, num_tx, mant)
+                addr = cube_base + int(element_offset(r, b, t, nd, num_tx, mant))
                 for burst in element_bursts(addr, mant):
                     reqs.append(burst + (det["index"],))
                 for k, value in enumerate(element_bytes(cube[t, b, r, :], mant)):
@@ -254,17 +244,10 @@ def main():
                 break
         assert errs, "no cut element to carry the error"
 
-    # Expected items, from the cube expanded to 16-bit mantissas
-    exp_cells = np.transpose(dexp, (2, 1, 0, 3))  # [t, h, r, x]
-    exp_full = np.repeat(exp_cells, 8, axis=1)[:, :nd]  # [t, n, r, x]
-    re16, e16 = expand(np.real(cube).astype(np.int64), exp_full, mant)
-    im16, _ = expand(np.imag(cube).astype(np.int64), exp_full, mant)
-    cube16 = re16 + 1j * im16
-    dexp16 = np.transpose(e16[:, ::8], (2, 1, 0, 3))  # [r, h, t, x]
+    # Expected items
     expected = []
     for det in dets:
-        items, _ = snap.snap_detection(cube16, dexp16, banks[use_bank], desc, det["rbin"],
-                                       det["dbin"])
+        items, _ = snap.snap_detection(cube, dexp, banks[use_bank], desc, det["rbin"], det["dbin"])
         for item in items:
             item.update(det=det, eof=0)
         expected.extend(items)
