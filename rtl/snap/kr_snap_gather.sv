@@ -54,8 +54,8 @@ module kr_snap_gather
   localparam int OUTSTANDING_W = 7;
   localparam int EXP_BEAT_W = 32 * EXP_W;
   localparam int EXP_ADDR_W = 5;
-  localparam int ELEM_CH = 16;
-  localparam int ELEM_W = ELEM_CH * 2 * SAMPLE_W;
+  localparam int ELEMENT_CH = 16;
+  localparam int ELEMENT_W = ELEMENT_CH * 2 * SAMPLE_W;
   localparam int OFFSET_W = 30;
   localparam int TILE_W = OFFSET_W - 3;
   localparam int GAP_W = EXP_W + 1;
@@ -428,23 +428,23 @@ module kr_snap_gather
   logic                         final_fire;
   logic                         beat_final;
   logic        [AXI_DATA_W-1:0] lead_r;
-  logic        [    ELEM_W-1:0] element;
-  logic                         elem_valid_r;
-  logic        [    ELEM_W-1:0] elem_r;
-  logic        [      RX_W-1:0] elem_chan_r;
-  logic        [      TX_W-1:0] elem_tx_r;
-  logic                         elem_last_r;
-  logic signed [ DOPPLER_W-1:0] elem_doppler_r;
-  logic        [ DOP_ROW_W-1:0] elem_row_r;
-  logic                         elem_end;
+  logic        [ ELEMENT_W-1:0] unpacked;
+  logic                         element_valid_r;
+  logic        [ ELEMENT_W-1:0] element_r;
+  logic        [      RX_W-1:0] element_chan_r;
+  logic        [      TX_W-1:0] element_tx_r;
+  logic                         element_last_r;
+  logic signed [ DOPPLER_W-1:0] element_doppler_r;
+  logic        [ DOP_ROW_W-1:0] element_row_r;
+  logic                         element_end;
   logic        [     EXP_W-1:0] chan_exp;
   logic        [        RX_W:0] exp_byte;
 
   assign data_two_beat = (data_mant_r != MANT_8);
-  assign elem_end = elem_valid_r && (elem_chan_r == RX_W'(ELEM_CH - 1));
+  assign element_end = element_valid_r && (element_chan_r == RX_W'(ELEMENT_CH - 1));
   assign lead_take = (data_state_r == DATA_CUBE) && !cube_done && data_two_beat && !data_half_r;
   assign final_take = (data_state_r == DATA_CUBE) && !cube_done &&
-      (!data_two_beat || data_half_r) && (!elem_valid_r || elem_end);
+      (!data_two_beat || data_half_r) && (!element_valid_r || element_end);
   assign beat_fire = (lead_take || final_take) && i_rdata_valid;
   assign final_fire = final_take && i_rdata_valid;
   assign beat_final = (data_tx_r == i_num_tx - TX_W'(1)) && (data_index_r == bin_count - 2'd1);
@@ -455,22 +455,22 @@ module kr_snap_gather
   always_comb begin
     logic [2*AXI_DATA_W-1:0] pair;
     pair = {i_rdata.data, lead_r};
-    for (int rx = 0; rx < ELEM_CH; rx++) begin
+    for (int rx = 0; rx < ELEMENT_CH; rx++) begin
       case (data_mant_r)
         MANT_12: begin
           if (data_split_r) begin
-            element[rx*32+:SAMPLE_W] = SAMPLE_W'($signed(pair[128+24*rx+:12]));
-            element[rx*32+SAMPLE_W+:SAMPLE_W] = SAMPLE_W'($signed(pair[140+24*rx+:12]));
+            unpacked[rx*32+:SAMPLE_W] = SAMPLE_W'($signed(pair[128+24*rx+:12]));
+            unpacked[rx*32+SAMPLE_W+:SAMPLE_W] = SAMPLE_W'($signed(pair[140+24*rx+:12]));
           end else begin
-            element[rx*32+:SAMPLE_W] = SAMPLE_W'($signed(pair[24*rx+:12]));
-            element[rx*32+SAMPLE_W+:SAMPLE_W] = SAMPLE_W'($signed(pair[12+24*rx+:12]));
+            unpacked[rx*32+:SAMPLE_W] = SAMPLE_W'($signed(pair[24*rx+:12]));
+            unpacked[rx*32+SAMPLE_W+:SAMPLE_W] = SAMPLE_W'($signed(pair[12+24*rx+:12]));
           end
         end
         MANT_8: begin
-          element[rx*32+:SAMPLE_W] = SAMPLE_W'($signed(i_rdata.data[16*rx+:8]));
-          element[rx*32+SAMPLE_W+:SAMPLE_W] = SAMPLE_W'($signed(i_rdata.data[8+16*rx+:8]));
+          unpacked[rx*32+:SAMPLE_W] = SAMPLE_W'($signed(i_rdata.data[16*rx+:8]));
+          unpacked[rx*32+SAMPLE_W+:SAMPLE_W] = SAMPLE_W'($signed(i_rdata.data[8+16*rx+:8]));
         end
-        default: element[rx*32+:32] = pair[rx*32+:32];
+        default: unpacked[rx*32+:32] = pair[rx*32+:32];
       endcase
     end
   end
@@ -486,10 +486,10 @@ module kr_snap_gather
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
-      data_state_r <= DATA_IDLE;
-      bank_r       <= 1'b0;
-      elem_valid_r <= 1'b0;
-      cube_done    <= 1'b0;
+      data_state_r    <= DATA_IDLE;
+      bank_r          <= 1'b0;
+      element_valid_r <= 1'b0;
+      cube_done       <= 1'b0;
     end else begin
       case (data_state_r)
         DATA_IDLE: begin
@@ -513,7 +513,7 @@ module kr_snap_gather
         end
         DATA_CUBE: begin
           if (final_fire && beat_final) cube_done <= 1'b1;
-          if (elem_end && elem_last_r) begin
+          if (element_end && element_last_r) begin
             data_state_r <= DATA_IDLE;
             bank_r       <= !bank_r;
           end
@@ -522,9 +522,9 @@ module kr_snap_gather
       endcase
 
       if (final_fire) begin
-        elem_valid_r <= 1'b1;
-      end else if (elem_end) begin
-        elem_valid_r <= 1'b0;
+        element_valid_r <= 1'b1;
+      end else if (element_end) begin
+        element_valid_r <= 1'b0;
       end
     end
   end
@@ -573,22 +573,22 @@ module kr_snap_gather
 
   always_ff @(posedge i_clk) begin
     if (final_fire) begin
-      elem_r <= element;
-      elem_chan_r <= '0;
-      elem_tx_r <= data_tx_r;
-      elem_last_r <= beat_final;
-      elem_doppler_r <= signed_bin(
+      element_r <= unpacked;
+      element_chan_r <= '0;
+      element_tx_r <= data_tx_r;
+      element_last_r <= beat_final;
+      element_doppler_r <= signed_bin(
           bin_of(head.dbin, data_index_r, i_dop_avg_en, i_log2_nd), i_log2_nd
       );
-      elem_row_r <= dop_row_of(data_index_r, i_dop_avg_en);
-    end else if (elem_valid_r) begin
-      elem_chan_r <= elem_chan_r + RX_W'(1);
+      element_row_r <= dop_row_of(data_index_r, i_dop_avg_en);
+    end else if (element_valid_r) begin
+      element_chan_r <= element_chan_r + RX_W'(1);
     end
   end
 
   assign queue_pop = ((data_state_r == DATA_IDLE) && !draining_r && (queue_count_r != '0) &&
                       i_bank_free[bank_r] && head.eof) ||
-      ((data_state_r == DATA_CUBE) && elem_end && elem_last_r);
+      ((data_state_r == DATA_CUBE) && element_end && element_last_r);
 
   // ==========================================================================
   // Grid start and channel tokens
@@ -613,7 +613,7 @@ module kr_snap_gather
   logic        [ SPREAD_W-1:0] spread;
   logic signed [    GAP_W-1:0] expanded_shift;
 
-  assign exp_byte = {elem_tx_r[0], elem_chan_r};
+  assign exp_byte = {element_tx_r[0], element_chan_r};
   assign chan_exp = exp_rd_data[exp_byte*EXP_W+:EXP_W];
 
   always_ff @(posedge i_clk) begin
@@ -624,7 +624,7 @@ module kr_snap_gather
     end else begin
       o_start <= ((data_state_r == DATA_IDLE) && !draining_r && (queue_count_r != '0) &&
                   i_bank_free[bank_r]) && head.eof || (data_state_r == DATA_START);
-      pick_valid_r <= elem_valid_r || ((data_state_r == DATA_IDLE) && !draining_r &&
+      pick_valid_r <= element_valid_r || ((data_state_r == DATA_IDLE) && !draining_r &&
                                        (queue_count_r != '0) && i_bank_free[bank_r] && head.eof);
       o_tok_valid <= pick_valid_r;
     end
@@ -634,15 +634,15 @@ module kr_snap_gather
     o_start_bank   <= bank_r;
     o_start_det    <= head;
     o_start_xmax   <= xmax;
-    pick_last_r    <= elem_valid_r ? (elem_end && elem_last_r) : 1'b1;
-    pick_skip_r    <= !elem_valid_r;
+    pick_last_r    <= element_valid_r ? (element_end && element_last_r) : 1'b1;
+    pick_skip_r    <= !element_valid_r;
     pick_bank_r    <= bank_r;
-    pick_row_r     <= elem_row_r;
-    pick_doppler_r <= elem_doppler_r;
-    pick_tx_r      <= elem_tx_r;
-    pick_rx_r      <= elem_chan_r;
-    pick_re_r      <= elem_r[elem_chan_r*32+:SAMPLE_W];
-    pick_im_r      <= elem_r[elem_chan_r*32+SAMPLE_W+:SAMPLE_W];
+    pick_row_r     <= element_row_r;
+    pick_doppler_r <= element_doppler_r;
+    pick_tx_r      <= element_tx_r;
+    pick_rx_r      <= element_chan_r;
+    pick_re_r      <= element_r[element_chan_r*32+:SAMPLE_W];
+    pick_im_r      <= element_r[element_chan_r*32+SAMPLE_W+:SAMPLE_W];
     pick_exp_r     <= chan_exp;
     pick_spare_r   <= data_spare_r;
     pick_gap_r     <= $signed({1'b0, xmax}) - $signed({1'b0, chan_exp});
