@@ -194,8 +194,15 @@ class Draw:
     after: object = None         # scene run after the reset
 
 
+def with_mant(scene, code):
+    return dataclasses.replace(scene, desc=dict(scene.desc, cube_mant=code))
+
+
 def draw(seed):
     rng = np.random.default_rng(seed + 7000)
+    # CUBE_MANT of each frame comes from a stream of its own, so the rest of
+    # the draw is the same as before compression existed
+    mant_rng = np.random.default_rng(seed + 11000)
     count = int(rng.choice([1, 2]))
     budget = FRAME_COST
     scenes = [draw_frame(rng, seed * 16, budget)]
@@ -206,7 +213,8 @@ def draw(seed):
             second = draw_frame(rng, seed * 16 + 1, left)
             scenes.append(shared_banks(scenes[0], second))
     scenes = [with_pauses(s, rng) if rng.random() < 0.6 else s for s in scenes]
-    scenes = [tt.place(s, k) for k, s in enumerate(scenes)]
+    scenes = [tt.place(with_mant(s, int(mant_rng.integers(0, 3))), k)
+              for k, s in enumerate(scenes)]
     result = Draw(seed=seed, scenes=scenes,
                   latency=(int(rng.integers(16, 700)), int(rng.integers(16, 700))),
                   stall=int(rng.choice([0, 5, 15, 30])), in_order=bool(rng.random() < 0.2),
@@ -221,7 +229,7 @@ def draw(seed):
         span = int(sum(first.beats[0].gap) + len(first.beats[0]))
         result.reset = (int(rng.integers(span // 8, span + span // 2)), (seed // 3) % 2 == 1)
         after = draw_frame(rng, seed * 16 + 2, 128 * 64 * 4)
-        result.after = tt.place(after, len(scenes))
+        result.after = tt.place(with_mant(after, int(mant_rng.integers(0, 3))), len(scenes))
     return result
 
 
@@ -233,11 +241,11 @@ def describe(d):
         desc = s.desc
         lines.append(
             "  frame %d: Nr %d Nd %d T %d, CFAR %d/%d train %d/%d guard %d/%d rank %d/%d, "
-            "grid %dx%d, pmap %d, dop_avg %d, det_limit %d, record_limit %d, refine %d/%d, "
-            "banks %s" % (
+            "M %d, grid %dx%d, pmap %d, dop_avg %d, det_limit %d, record_limit %d, "
+            "refine %d/%d, banks %s" % (
                 k, s.nr, s.nd, s.num_tx, desc["cfar_type_d"], desc["cfar_type_r"],
                 desc["train_d"], desc["train_r"], desc["guard_d"], desc["guard_r"],
-                desc["rank_d"], desc["rank_r"], 1 << desc["log2_naz"], 1 << desc["log2_nel"],
+                desc["rank_d"], desc["rank_r"], layout.frame_mant(desc), 1 << desc["log2_naz"], 1 << desc["log2_nel"],
                 desc["pmap_en"], desc["dop_avg_en"], desc["det_limit"], desc["record_limit"],
                 desc["refine_en"], desc["refine_limit"],
                 "".join(str(desc[tt.RAM_BANK_FIELD[n]]) for n in BANKED)))
@@ -254,13 +262,25 @@ def describe(d):
 # Case
 # ============================================================================
 
-def error_address(kind, scene, rng):
-    """First address of the injected error window of one frame."""
+def error_window(kind, scene, rng):
+    """First and last address of the injected error window of one frame.
+
+    A cube write window is one cube row (R elements), which is the start of
+    a write burst at every M. A Doppler read window is 512 bytes at a
+    multiple of 512, one 16-beat read burst at every M, because job regions
+    start 4 KB aligned."""
     base = tt.bases(scene)
-    if kind in ("cube_write", "doppler_read"):
-        tiles = scene.nr * scene.nd * scene.num_tx * 64 // 512
-        return base["cube"] + 512 * int(rng.integers(0, tiles))
-    return base["pc" if kind == "pc_write" else "status"]
+    size = layout.region_sizes(scene.desc)["cube"]
+    if kind == "cube_write":
+        row = min(8, 2048 // scene.nd) * 4 * layout.frame_mant(scene.desc)
+        address = base["cube"] + row * int(rng.integers(0, size // row))
+        return address, address + max(row, 512) - 1
+    if kind == "doppler_read":
+        address = base["cube"] + 512 * int(rng.integers(0, size // 512))
+        return address, address + 511
+    if kind == "pc_write":
+        return base["pc"], base["pc"] + 511
+    return base["status"], base["status"] + 63
 
 
 def failed_status(scene, code, address):
@@ -300,8 +320,7 @@ def build_case(d):
             kind = "status_write"
         if result.status["status"] != 0:
             kind = "status_write"
-        address = error_address(kind, scene, rng)
-        high = address + (511 if kind in ("cube_write", "doppler_read", "pc_write") else 63)
+        address, high = error_window(kind, scene, rng)
         on_read = kind == "doppler_read"
         tt.error_window(case, address, high, tt.RESP_SLVERR, on_read, not on_read)
         if kind == "status_write":

@@ -1031,8 +1031,75 @@ def test_refine_avg(test):
     return [(case, lambda output: status_order(case, output) + refined_cloud(case, prefixes))]
 
 
+def crossing_cells(nd, num_tx, mant, nr=128):
+    """Cells (range bin, Doppler bin) whose element straddles a 4 KB
+    boundary in some TX slot, away from the range edges and the Doppler
+    centre."""
+    cells = []
+    for t in range(num_tx):
+        for rbin in range(16, nr - 16):
+            bins = np.arange(nd)
+            start = layout.element_offset(rbin, bins, t, nd, num_tx, mant) % PAGE_BYTES
+            for dbin in bins[start > PAGE_BYTES - 4 * mant]:
+                signed = int(dbin) if dbin < nd // 2 else int(dbin) - nd
+                if 4 <= abs(signed) <= nd // 2 - 4:
+                    cells.append((rbin, signed))
+    return cells
+
+
+def mant_case(test, code, log2_nd, num_tx, seed):
+    """One frame at CUBE_MANT code, Nr 128, targets on 4 LSB rms noise, with
+    a further target on a cell whose element straddles a 4 KB boundary
+    where the layout has one."""
+    nd = 1 << log2_nd
+    mant = {1: 12, 2: 8}[code]
+    case = Case(test, "nd%d" % nd)
+    tones = targets(seed, 4, 128, nd, low=-40.0, high=-15.0)
+    cells = crossing_cells(nd, num_tx, mant)
+    if cells:
+        rbin, dbin = cells[len(cells) // 2]
+        tones.append(kr_scene.Target(range=float(rbin), doppler=float(dbin), azimuth=0.15,
+                                     level=-24.0, phase=0.7))
+    scene = place(kr_scene.make_scene(log2_nr=7, log2_nd=log2_nd, num_tx=num_tx, targets=tones,
+                                      noise_rms=4.0, gains="random", seed=seed,
+                                      desc={"pmap_en": 1, "cube_mant": code,
+                                            "dop_avg_en": int(nd == 512)}), 0)
+    case.add("LATENCY %d %d" % (LATENCY_1US, LATENCY_1US))
+    setup(case, [scene], 1)
+    result = case.expect(scene)
+    nr = scene.nr
+    row = min(8, 2048 // nd) * 4 * mant
+    cut = sum(1 for start in range(0, nr * nd * num_tx * 4 * mant, row)
+              if start // PAGE_BYTES != (start + row - 1) // PAGE_BYTES)
+    print("model frame M %d, Nr %d, Nd %d, T %d: %d records, %d cube rows cut at 4 KB" % (
+        mant, nr, nd, num_tx, len(result.records), cut))
+    if cells:
+        found = any(r["range"] == rbin and r["doppler"] == dbin for r in result.records)
+        print("element of cell (%d, %d) straddles 4 KB, detected by the model: %s" % (
+            rbin, dbin, found))
+        if not found:
+            raise SystemExit("FAIL the model does not detect the straddling cell")
+    case.stream(scene.beats)
+    final_checks(case, 1, irq_of([result]), discards=0)
+    case.compare_all()
+    case.finish()
+    return case, None
+
+
+def test_mant(test, code, log2_nd):
+    """End-to-end frame at CUBE_MANT code, at Nd 64 (R 8) or Nd 512 (R 4):
+    every cube word, both exponent tables, the power map, the point cloud
+    and the status record against the model."""
+    num_tx = 3 if log2_nd == 6 else 1
+    return [mant_case(test, code, log2_nd, num_tx, 10 * log2_nd + code)]
+
+
 TESTS = {
     "e2e": test_e2e,
+    "mant12_nd64": lambda test: test_mant(test, 1, 6),
+    "mant12_nd512": lambda test: test_mant(test, 1, 9),
+    "mant8_nd64": lambda test: test_mant(test, 2, 6),
+    "mant8_nd512": lambda test: test_mant(test, 2, 9),
     "frames": test_frames,
     "overlap": test_overlap,
     "overflow": test_overflow,
