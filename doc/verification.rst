@@ -14,6 +14,16 @@ image and status record of one frame. It is bit-exact through ``kr_afft`` and
 its refinement requests, and the refined records come from the double-precision
 algorithm of ``dv/refine/refine_double.py`` (section 1).
 
+The model packs the cube at the frame's CUBE_MANT width M as Karratha-RSP
+Interface, section 7.2, gives. ``rfft`` packs each range-bin pair to M bits
+with e = max(0, b - M), and the range exponent table holds e. ``dfft`` expands
+every stored pair to a 16-bit mantissa and exponent before alignment, packs
+each Doppler group of its transform output to M bits, and forms power from the
+transform output as at M = 16. ``snap`` expands the stored Doppler elements
+against their table exponents before the common exponent is taken. ``layout``
+gives the cube address, element offset, image and region size at every M. At
+M = 16 every output equals that of release 1.0 bit for bit.
+
 A frame whose descriptor fails its checks, or whose input ends with an input
 error, is not processed. Its image holds the status record and, after an input
 error, the cube rows and exponent entries of the delivered chirps. A test that
@@ -234,8 +244,17 @@ interpolation against the parabolic offset in floating point. The grid phase of
 a target must step by its spatial frequency once the TDM-MIMO Doppler phase is
 removed. ``model_layout`` checks the packing of descriptors, regions and
 records, and the cube layout against the interface address formula (every
-address once). ``model_frame`` checks targets against scene truth, strong cells
-against the double map, corner cases, input faults, CFG_ERROR and ECC counts.
+address once), at M = 16, 12 and 8 (sample bit positions, every sample byte
+once, CUBE_MANT 3 and word 3 bits 31:24 failing the checks). ``model_frame``
+checks targets against scene truth, strong cells against the double map,
+corner cases, input faults, CFG_ERROR and ECC counts. ``model_compress``
+compares four frames at M = 16 (Nd 32 and 512, T 1 to 4, with power map and
+Doppler averaging) with digests of the release 1.0 model, checks packing and
+expansion of blocks of 1 to 24 bits at every M, and runs noise and target
+frames at M = 12 and 8. In these every range pair and Doppler group of at most
+M bits is stored exactly, every larger one is rounded to M bits, the expanded
+range exponents equal those of the same frame at M = 16, and ``snap`` on the
+stored cube equals ``snap`` on a cube expanded independently.
 
 ``model_blanking`` checks seven thresholds and tapers against a per-sample loop
 and the burst times of the scene, with bursts inside chirp 5 and across chirps
@@ -276,7 +295,22 @@ random frames with random latency, stalls, read order and TVALID pauses, and by
 seed an SLVERR or a reset in mid-traffic (Karratha-RSP Top-Level Tests, section
 4). Completed frames are compared region by region, a failed frame is checked
 for its status code, frame ID and error address, and later frames must
-complete.
+complete. Each random frame takes its CUBE_MANT from a random stream of its own,
+so the rest of every seed's draw is that of release 1.0. An SLVERR window on a
+cube write starts at a cube row, and one on a Doppler read at a 512-byte
+burst, at every M.
+
+``top_mant12_nd64``, ``top_mant12_nd512``, ``top_mant8_nd64`` and
+``top_mant8_nd512`` run one frame each at M = 12 or 8 (Nr 128, T 3 at Nd 64,
+T 1 with Doppler averaging at Nd 512) with targets on 4 LSB rms noise, and
+compare every cube word, both exponent tables, the power map, the point cloud
+and the status record with the model. At M = 12 a further target is placed on
+a cell whose element straddles a 4 KB boundary, so its snapshot is gathered in
+two bursts, and cube rows are cut at 4 KB (1 in 16 rows at Nd 64, 1 in 32 at
+Nd 512). ``top_mant_change`` runs three frames at M = 12, 8 and 12 (Nr 128,
+Nd 32, T 2) with the minimum gap of 8 Nr + 64 cycles between them, so the last
+chirp of one frame is packed and written after the next frame starts, and
+compares all three with the model.
 
 6.3 Results
 -----------
