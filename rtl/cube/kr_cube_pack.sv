@@ -64,7 +64,7 @@ module kr_cube_pack
   logic                       p1_exp_r;
   logic                       p1_row_last_r;
   logic [          CTX_W-1:0] p1_ctx_r;
-  logic [QUARTER_COUNT_W-1:0] p1_units_r;
+  logic [QUARTER_COUNT_W-1:0] p1_quarters_r;
   logic [        ENTRY_W-1:0] p1_data_r;
 
   always_ff @(posedge i_clk) begin
@@ -80,7 +80,7 @@ module kr_cube_pack
       p1_exp_r      <= i_exp;
       p1_row_last_r <= i_row_last || i_exp;
       p1_ctx_r      <= i_ctx;
-      p1_units_r    <= quarters;
+      p1_quarters_r <= quarters;
       p1_data_r     <= narrow;
     end
   end
@@ -108,7 +108,7 @@ module kr_cube_pack
     endcase
   end
 
-  assign total = fill_r + p1_units_r;
+  assign total = fill_r + p1_quarters_r;
   assign emit  = p1_valid_r && (total >= QUARTER_COUNT_W'(ENTRY_QUARTERS));
 
   logic                   p2_valid_r;

@@ -52,8 +52,8 @@ module kr_cube_pipe
   logic                         pipe_empty;
   logic                         exp_pending_r;
 
-  // Words go straight into the staging FIFO, and the request FIFO keeps room
-  // for the requests of the words still in the address pipeline.
+  // Words go straight into the packer, and the request FIFO keeps room for
+  // the requests of the words still in the address pipeline.
   assign o_word_ready = i_stage_ready && i_req_room && !exp_pending_r &&
                         (frame_open_r || (pipe_empty && cfg_loaded_r));
   assign accept = i_word_valid && o_word_ready;
@@ -187,6 +187,8 @@ module kr_cube_pipe
   logic [    ENTRY_W-1:0]                     exp_data;
   logic                                       row_cut_r;
   logic [ROW_ENTRY_W-1:0]                     row_cut_entry_r;
+  logic                                       pack_valid;
+  logic [    ENTRY_W-1:0]                     pack_data;
   logic                                       pack_busy;
   logic                                       pack_exp_busy;
 
@@ -220,12 +222,15 @@ module kr_cube_pipe
     end
   end
 
+  assign pack_valid = accept || exp_push;
+  assign pack_data  = exp_pending_r ? exp_data : i_word.iq;
+
   kr_cube_pack u_pack (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_valid    (accept || exp_push),
+      .i_valid    (pack_valid),
       .i_exp      (exp_pending_r),
-      .i_data     (exp_pending_r ? exp_data : i_word.iq),
+      .i_data     (pack_data),
       .i_row_last (row_last),
       .i_ctx      (ctx_r),
       .i_mant     (mant_r),
