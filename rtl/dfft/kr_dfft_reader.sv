@@ -370,7 +370,7 @@ module kr_dfft_reader
     end
   end
 
-  assign col_wr_en = take_exp && exp_use;
+  assign col_wr_en = take && !cons_phase_r && exp_use;
   assign col_rd_en = emit;
 
   // Column addresses of the next beat are formed a cycle ahead, so only a

@@ -79,7 +79,7 @@ module kr_dfft_writer
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       merge_r <= '0;
-    end else if (tile_take) begin
+    end else if (tile_in_valid && tile_in_ready) begin
       merge_r <= (merge_r == MERGE_W'((2 << i_log2_r) - 1)) ? '0 : merge_r + 1'b1;
     end
   end
