@@ -395,6 +395,10 @@ module kr_dfft
   ) |-> o_commit_rbins >= $past(
       o_commit_rbins
   ));
+  a_mant_code :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) run |-> mant_r != cube_mant_e'(2'd3));
+  a_mant_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) run && $past(run) |-> $stable(mant_r));
   a_idle_nothing_out :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_idle |-> rd_outstanding_r == '0 && !o_wreq_valid && !o_rreq_valid);

@@ -652,6 +652,19 @@ module kr_dfft_lane_out
 
   // Assertions
 `ifndef SYNTHESIS
+  // Every packed I and Q is an M-bit value sign-extended to 16 bits
+  function automatic logic fits_mant(input logic [AXI_DATA_W-1:0] beat, input cube_mant_e mode);
+    for (int v = 0; v < 2 * BEAT_SAMPLES; v++) begin
+      logic signed [PACK_W-1:0] value;
+      value = $signed(beat[PACK_W*v+:PACK_W]);
+      if (value > $signed(PACK_W'((1 << (mant_bits(mode) - 1)) - 1)) ||
+          value < -$signed(PACK_W'(1 << (mant_bits(mode) - 1)))) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
   a_bin_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take_data |-> i_bin == wr_bin);
   a_channel_order :
@@ -672,6 +685,8 @@ module kr_dfft_lane_out
   )) : 12'(rd_bin)) << i_log2_r) | 12'(rd_word_in_bin)));
   a_one_buffer_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(buf_wr_en && rd_issue));
+  a_packed_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p2_valid_r |-> fits_mant(p2_beat_r, mant_r));
   a_banks_differ :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    word_done && rd_issue |-> wr_mode_r != rd_mode_r);
