@@ -480,6 +480,22 @@ ND_MAX  Cells   Macros WC setup BC setup Hold Worst setup path at the slow corne
                                               enables of its buffer macros, ten on one unbuffered gate
 ======= ======= ====== ======== ======== ==== ==========================================================
 
+With cube compression the reader and the writer were synthesized alone
+(``make synth UNIT=kr_dfft_reader FILELIST=rtl/dfft/kr_dfft_unit.f
+PARAMS="ND_MAX 64"`` and ``make synth UNIT=kr_dfft_writer
+FILELIST=rtl/dfft/kr_dfft_unit.f``). They are listed below. Their worst paths
+start at input ports, which carry the flow's external delay, and no path
+through the gearbox, the expansion or the packing is among them. The lane
+output and the whole unit have not been synthesized since the change.
+
+============== ======= ====== ======== ======== ==== ===============================================
+Module         Cells   Macros WC setup BC setup Hold Worst setup path at the slow corner
+============== ======= ====== ======== ======== ==== ===============================================
+kr_dfft_reader 27,335  3      +712.3   +970.3   -3.2 ``i_log2_nr`` into the read request address
+kr_dfft_writer 16,479  18     +649.8   +895.1   -5.2 ``i_log2_r`` through the merge lane select to
+                                                     ``o_lane_ready``
+============== ======= ====== ======== ======== ==== ===============================================
+
 A unit that is not laid out whole must show the largest setup slack lost in a
 layout after synthesis (Karratha-RSP Synthesis, section 7), and the unit
 meets that margin at both sizes. The runs before the registered rotation
