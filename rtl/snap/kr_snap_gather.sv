@@ -60,6 +60,9 @@ module kr_snap_gather
   localparam int TILE_W = OFFSET_W - 3;
   localparam int GAP_W = EXP_W + 1;
   localparam int SPREAD_W = 4;
+  localparam int MANT12_W = 12;
+  localparam int MANT8_W = 8;
+  localparam int SPLIT_BITS = AXI_DATA_W / 2;
 
   typedef enum logic [2:0] {
     REQ_IDLE,
@@ -455,22 +458,21 @@ module kr_snap_gather
   always_comb begin
     logic [2*AXI_DATA_W-1:0] pair;
     pair = {i_rdata.data, lead_r};
+    if (data_split_r) pair = pair >> SPLIT_BITS;
     for (int rx = 0; rx < ELEMENT_CH; rx++) begin
       case (data_mant_r)
         MANT_12: begin
-          if (data_split_r) begin
-            unpacked[rx*32+:SAMPLE_W] = SAMPLE_W'($signed(pair[128+24*rx+:12]));
-            unpacked[rx*32+SAMPLE_W+:SAMPLE_W] = SAMPLE_W'($signed(pair[140+24*rx+:12]));
-          end else begin
-            unpacked[rx*32+:SAMPLE_W] = SAMPLE_W'($signed(pair[24*rx+:12]));
-            unpacked[rx*32+SAMPLE_W+:SAMPLE_W] = SAMPLE_W'($signed(pair[12+24*rx+:12]));
-          end
+          unpacked[rx*2*SAMPLE_W+:SAMPLE_W] = SAMPLE_W'($signed(pair[rx*2*MANT12_W+:MANT12_W]));
+          unpacked[rx*2*SAMPLE_W+SAMPLE_W+:SAMPLE_W] =
+              SAMPLE_W'($signed(pair[rx*2*MANT12_W+MANT12_W+:MANT12_W]));
         end
         MANT_8: begin
-          unpacked[rx*32+:SAMPLE_W] = SAMPLE_W'($signed(i_rdata.data[16*rx+:8]));
-          unpacked[rx*32+SAMPLE_W+:SAMPLE_W] = SAMPLE_W'($signed(i_rdata.data[8+16*rx+:8]));
+          unpacked[rx*2*SAMPLE_W+:SAMPLE_W] =
+              SAMPLE_W'($signed(i_rdata.data[rx*2*MANT8_W+:MANT8_W]));
+          unpacked[rx*2*SAMPLE_W+SAMPLE_W+:SAMPLE_W] =
+              SAMPLE_W'($signed(i_rdata.data[rx*2*MANT8_W+MANT8_W+:MANT8_W]));
         end
-        default: unpacked[rx*32+:32] = pair[rx*32+:32];
+        default: unpacked[rx*2*SAMPLE_W+:2*SAMPLE_W] = pair[rx*2*SAMPLE_W+:2*SAMPLE_W];
       endcase
     end
   end
