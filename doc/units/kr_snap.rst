@@ -8,10 +8,9 @@ kr_snap Snapshot Unit
 ``kr_snap`` turns each detection of the list into a calibrated snapshot on the
 virtual grid. For every detection it reads the cell's 192 channel samples and
 their Doppler exponents from the cube, expands the stored mantissas to 16 bits,
-aligns them to one exponent, removes the
-TDM-MIMO Doppler phase of each TX slot on a pipelined CORDIC rotator,
-multiplies by the channel calibration and adds the result into the grid cell
-named by the channel map. With Doppler averaging the two neighbouring Doppler
+aligns them to one exponent, removes the TDM-MIMO Doppler phase of each TX slot
+on a pipelined CORDIC rotator, multiplies by the channel calibration and adds
+the result into the grid cell named by the channel map. With Doppler averaging the two neighbouring Doppler
 bins are gathered as well and accumulated into two neighbour rows of their
 own, which travel with the grid items. The finished grid is streamed to
 ``kr_afft`` row by row. The unit is built from the modules listed below.
@@ -145,7 +144,7 @@ round(v, s). The shifts written >>> are arithmetic shifts that drop bits
 -------------
 
 The stored M-bit I and Q mantissas m, with Doppler exponent X, are first
-expanded to 16-bit mantissas of the same value (Interface, section 7.2)::
+expanded to 16-bit mantissas of the same value (Interface, 7.2)::
 
   k   = min(X, 16 - M)
   v16 = m x 2^k
