@@ -278,7 +278,9 @@ The top-level testbench ``tb_kr_rsp`` drives ``kr_rsp`` with an AXI4-Stream
 source per port, APB tasks and an AXI4 memory model with set latency, random
 stalls, out-of-order read return and injected error responses (by address
 window, after a count of matching bursts, or on single read beats). Tests in
-``make test`` share one build at NR_MAX 512 and ND_MAX 64. Karratha-RSP
+``make test`` share one build at NR_MAX 512 and ND_MAX 64, except the two
+Nd 512 tests of section 6.2, which share a build at NR_MAX 512 and ND_MAX 512
+without coverage points. Karratha-RSP
 Top-Level Tests, sections 2 to 5, gives the cases and commands.
 
 6.2 Test groups

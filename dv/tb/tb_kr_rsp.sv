@@ -12,6 +12,9 @@ module tb_kr_rsp;
 `ifdef KR_FULL_SIZE
   localparam int NR_MAX = 2048;
   localparam int ND_MAX = 512;
+`elsif KR_ND512
+  localparam int NR_MAX = 512;
+  localparam int ND_MAX = 512;
 `else
   localparam int NR_MAX = 512;
   localparam int ND_MAX = 64;

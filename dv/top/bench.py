@@ -37,11 +37,12 @@ class Variant:
         return os.path.join(self.folder, "obj", "Vtb_kr_rsp")
 
 
-# Shared build of the tests and make perf, full-size build of make full. The
-# full-size build carries no coverage points, because no CI test runs it. It
-# runs on one thread, because two and four threads ran four to six times
-# slower on the shared machine.
+# Shared build of the tests and make perf, an ND_MAX 512 build of the Nd 512
+# tests, and the full-size build of make full. The full-size build carries no
+# coverage points, because no CI test runs it. It runs on one thread, because
+# two and four threads ran four to six times slower on the shared machine.
 SHARED = Variant("tb")
+ND512 = Variant("nd512", ("+define+KR_ND512",), coverage=False)
 FULL = Variant("full", ("--threads", "1", "--x-assign", "fast", "+define+KR_FULL_SIZE"),
                coverage=False, optimise="-O2")
 

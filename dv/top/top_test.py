@@ -1052,7 +1052,7 @@ def mant_case(test, code, log2_nd, num_tx, seed):
     a further target on a cell whose element straddles a 4 KB boundary
     where the layout has one."""
     nd = 1 << log2_nd
-    mant = {1: 12, 2: 8}[code]
+    mant = layout.mant_bits(code)
     case = Case(test, "nd%d" % nd)
     tones = targets(seed, 4, 128, nd, low=-40.0, high=-15.0)
     cells = crossing_cells(nd, num_tx, mant)
@@ -1092,6 +1092,10 @@ def test_mant(test, code, log2_nd):
     and the status record against the model."""
     num_tx = 3 if log2_nd == 6 else 1
     return [mant_case(test, code, log2_nd, num_tx, 10 * log2_nd + code)]
+
+
+# Tests whose frames need the ND_MAX 512 build
+ND512_TESTS = ("mant12_nd512", "mant8_nd512")
 
 
 def test_mant_change(test):
@@ -1148,7 +1152,8 @@ def main():
     args = parser.parse_args()
     name = "top_" + args.test
     cases = TESTS[args.test](name)
-    fails = bench.run_cases(name, cases, trace=args.trace)
+    variant = bench.ND512 if args.test in ND512_TESTS else bench.SHARED
+    fails = bench.run_cases(name, cases, trace=args.trace, variant=variant)
     for text in fails:
         print("FAIL", text)
     print(("FAIL %s" % name) if fails else ("PASS %s" % name))
