@@ -334,6 +334,61 @@ release's RTL but for the ``kr_jac`` end-of-bank fix, which this frame never
 reaches because it refines no detection, has been started in the same way and
 is checkpointed every 20 million cycles.
 
+6.5 Cube compression
+--------------------
+
+The tests of ``dv/top/top_compress.py`` run frames at M = 12 and 8 (CUBE_MANT
+1 and 2) on the shared build, with Nr 128 and one or two TX slots. Their
+expected memory comes from the model at the frame's M. Two checks are made
+apart from the model. The packing of a range block is repeated from the
+model's 24-bit range FFT output with the model's block packing at width
+M, and cube images are decoded bit by bit from the format of Karratha-RSP
+Interface, section 6.2. Bursts, cut rows and snapshot reads are taken from
+the same section and compared with the bus trace. The tests are listed below.
+
+==================== ===========================================================
+Test                 Stimulus and checks
+==================== ===========================================================
+top_mant_noise       Plan review finding C1. Two frames of 4 LSB rms noise, M 8
+                     and then M 12, T 2, with the power map. The read latency is
+                     2,000 cycles, so the range cube and exponents are dumped
+                     when each frame starts processing, before its first
+                     write-back. The dumped cube must equal the repeated
+                     packing, and every sample of a block of at most M bits must
+                     equal the range FFT output. Every region is compared
+top_mant_switch      Plan review finding C2. Paced frames at M 12, 8 and 12 (Nd
+                     32, T 1), each starting 8 x Nr + 64 idle cycles after the
+                     last beat of the one before. TREADY never falls, every
+                     region is compared, and each frame's input starts before the
+                     frame ahead of it retires
+top_mant_boundary    Two frames at M 12 (T 2, rectangular window, DC removal off).
+                     The first holds DC at the positive rail, so range bin 0 of
+                     every chirp and RX packs to the saturation value. The
+                     second holds a target at range bin 37 and Doppler bin 10,
+                     whose elements start 16 bytes below a 4 KB boundary. Every
+                     region is compared, no burst crosses 4 KB, every cut row is
+                     seen as its two bursts, and every snapshot element as one
+                     two-beat burst or two single-beat bursts at a boundary
+top_mant_slverr      SLVERR on the second burst of the first cut row of an M 12
+                     frame. WR_SLVERR with that burst's start address, records in
+                     ring order, and the next M 12 frame compares
+top_mant_reset       Reset of an M 8 frame after CTRL.STOP and STATUS.AXI_IDLE,
+                     once half way through its input and once 3,000 cycles into
+                     its Doppler pass. VERSION is read in the first cycle after
+                     reset, and a new M 8 frame is then set up and compared
+top_mant_overlap     Plan review finding C5 at reduced size. A paced M 12 frame
+                     (Nd 32) is acquired during the Doppler pass of an M 16
+                     frame (Nd 64) at 1 us latency. TREADY never falls in the
+                     paced frame, both frames compare, and the pass rate from the
+                     write-back of the second job to that of the last must reach
+                     the 1.95 samples per cycle of Karratha-RSP Interface,
+                     section 6.2
+==================== ===========================================================
+
+``python3 dv/top/top_compress.py overlap_full`` runs top_mant_overlap at Nd
+512 in both frames on the full-size build, the worst pairing of the
+interface specification. It runs outside CI.
+
 7 Test runs
 ===========
 
