@@ -24,6 +24,7 @@ import bench  # noqa: E402
 import kr_scene  # noqa: E402
 from kr_model import fixed, frame, layout  # noqa: E402
 from top_memory import dump_status, failed, finish, status_check, window  # noqa: E402
+from top_review import status_writes  # noqa: E402
 
 # ============================================================================
 # Constants
@@ -493,7 +494,7 @@ def overlap_case(test, name, log2_nd, backlog, limit):
     job_bytes = nd * r_tile * 4 * mant_of(first)
     jobs = first.nr // r_tile * num_tx
     job_bases = [bases(first)["cube"] + j * job_bytes for j in range(jobs)]
-    for address in (job_bases[1], job_bases[-1]):
+    for address in job_bases:
         case.add("WATCH %x" % address)
     gap = tt.flush_gap(first, second) + backlog
     case.stream(tt.joined([(first, None), (second, gap)]))
@@ -506,7 +507,7 @@ def overlap_case(test, name, log2_nd, backlog, limit):
     job_samples = nd * r_tile * 16
 
     def check(output):
-        fails = tt.status_order(case, output)
+        fails = status_writes(case, output)
         times = {}
         for address, cycle in bench.events(output, "write"):
             times.setdefault(int(address, 16), []).append(int(cycle))
@@ -514,12 +515,15 @@ def overlap_case(test, name, log2_nd, backlog, limit):
         marks = dict(line.split()[1:3] for line in output.splitlines()
                      if line.startswith("CYCLE "))
         sent = marks.get("sent_%d" % len(first.beats[0]))
-        if any(len(times.get(a, [])) < 2 for a in (job_bases[1], job_bases[-1])) or \
-                not last or sent is None:
+        if any(len(times.get(a, [])) < 2 for a in job_bases) or not last or sent is None:
             return fails + ["missing write events of the watched jobs"]
 
         # The second write at a job base is its write-back
-        start, end = times[job_bases[1]][1], times[job_bases[-1]][1]
+        starts = [times[a][1] for a in job_bases]
+        steps = np.diff(starts)
+        print("cycles from one job's write-back to the next: %d to %d, %d samples a job" % (
+            steps.min(), steps.max(), job_samples))
+        start, end = starts[1], starts[-1]
         rate = (jobs - 2) * job_samples / (end - start)
         paced_start, paced_end = int(sent) + gap, int(last[0][0])
         inside = max(0, min(end, paced_end) - max(start, paced_start)) / (end - start)
