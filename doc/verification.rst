@@ -389,6 +389,32 @@ top_mant_overlap     Plan review finding C5 at reduced size. A paced M 12 frame
 512 in both frames on the full-size build, the worst pairing of the
 interface specification. It runs outside CI.
 
+The results below were measured on the first RTL with compression in
+``kr_rfft``, ``kr_cube``, ``kr_dfft``, ``kr_snap`` and ``kr_ctl``, one test at
+a time beside other jobs. The CPU column is the simulator's own time.
+``overlap_full`` has not been run.
+
+================== ========================================================= =======
+Test               Result                                                    CPU (s)
+================== ========================================================= =======
+top_mant_noise     Pass. Range cube and exponents equal to the packing at M   51
+                   8 and 12. At M 8, 5 of 65,536 blocks need 9 bits, and
+                   every other sample holds its uncompressed value. At M 12
+                   every block is exact
+top_mant_switch    Pass. Each frame's input starts about 38,500 cycles        67
+                   before the frame ahead of it retires
+top_mant_boundary  Pass. 2,048 range values at the saturation, 128 cut rows,  34
+                   2 snapshot elements across a boundary, no burst across
+                   4 KB
+top_mant_slverr    Pass. WR_SLVERR at the start of the second burst           20
+top_mant_reset     Pass in both cases                                         62
+top_mant_overlap   Fail. No TREADY stall and both frames exact, but the pass  43
+                   runs at 1.481 samples per cycle (4,099 to 6,892 cycles a
+                   job of 8,192 samples) against 1.95. With the acquiring
+                   frame at M 16 the release RTL gives 1.502, and the same
+                   pass alone 1.999
+================== ========================================================= =======
+
 7 Test runs
 ===========
 
