@@ -9,6 +9,7 @@ after a source change links a new file, so a model that is running is never
 overwritten.
 """
 import dataclasses
+import fcntl
 import os
 import subprocess
 import sys
@@ -49,7 +50,15 @@ FULL = Variant("full", ("--threads", "1", "--x-assign", "fast", "+define+KR_FULL
 
 def build(variant):
     """Shared build of dv/build_tb.sh. Verilator skips it when no source has
-    changed since the last one."""
+    changed since the last one. Tests of one variant that start together
+    take turns on its folder."""
+    os.makedirs(variant.folder, exist_ok=True)
+    with open(os.path.join(variant.folder, "build.lock"), "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        _build(variant)
+
+
+def _build(variant):
     log = os.path.join(variant.folder, "build.log")
     start = time.time()
     env = dict(os.environ)
