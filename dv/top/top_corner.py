@@ -225,10 +225,12 @@ FAULTS = (
     ("record_limit_1025", dict(record_limit=1025), None),
     ("log2_naz_2", dict(log2_naz=2), None),
     ("log2_nel_5", dict(log2_nel=5), None),
+    ("cube_mant_3", dict(cube_mant=3), None),
     ("reserved_w0", {}, (0, 31)),
     ("reserved_w1", {}, (1, 31)),
     ("reserved_w2", {}, (2, 22)),
     ("reserved_w3", {}, (3, 31)),
+    ("reserved_w3_24", {}, (3, 24)),
     ("reserved_w5", {}, (5, 28)),
     ("reserved_w15", {}, (15, 0)),
 )
