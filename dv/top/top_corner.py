@@ -238,7 +238,7 @@ FAULTS = (
 # Legal values at the ends of their ranges, for the frame behind the faults
 EDGE_FIELDS = dict(frame_id=0xFFFF, train_d=11, guard_d=4, rank_d=21, train_r=8, guard_r=4,
                    rank_r=15, det_limit=1024, refine_en=1, refine_limit=1024,
-                   record_limit=1024, log2_naz=7, log2_nel=4)
+                   record_limit=1024, log2_naz=7, log2_nel=4, cube_mant=2)
 
 
 def test_descriptor_edges(test):
