@@ -630,6 +630,15 @@ R   M      Row (bytes) Bursts per us   Write slots at 1 us
 4   8      128         7.5             7.5
 === ====== =========== =============== ==================
 
+The cut rows are not spread evenly. A row's place in the 4 KB pattern depends
+only on its chirp, so at M = 12 every row of a cut chirp is cut, and while the
+T chirps of such a chirp index arrive the writer needs 7.5 slots (R = 8) or
+12.5 slots (R = 4). That lasts up to T chirp times, about 1.2 ms at Nr = 2048
+and T = 12, for 2 in every 32 (R = 8) or 64 (R = 4) chirp indices. Strict
+priority gives the writer every slot that frees, so it catches up within one
+write latency, which its staging FIFO absorbs, and the Doppler write-back of
+an overlapping frame slows for that time.
+
 With strict write priority for the cube writer, a Doppler write-back of an
 overlapping frame keeps the other slots of the 16. The worst pairing is an
 acquiring frame at Nd = 512 and M = 12 beside a Doppler pass at M = 16, which
