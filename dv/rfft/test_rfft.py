@@ -299,8 +299,8 @@ def compare(plan, path):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--kind", choices=["frames", "change", "gap", "reset", "mant", "mant_change"],
-                        default="frames")
+    parser.add_argument("--kind", default="frames",
+                        choices=["frames", "change", "gap", "reset", "mant", "mant_change"])
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--gap", type=int, default=0)
     parser.add_argument("--stall", type=int, default=0)
