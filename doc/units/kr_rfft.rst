@@ -380,3 +380,22 @@ the fast corner, from the write-enable register of the register files of
 memories 3 and 4 to the macro pin (50 ps hold time), and are left to the hold
 repair after clock tree synthesis.
 
+
+The packing at M was checked by a flat run at NR_MAX 512, made by::
+
+    make synth UNIT=kr_rfft FILELIST=rtl/rfft/kr_rfft.f PARAMS="NR_MAX 512"
+
+The run before the change is the unit's row of Karratha-RSP Synthesis
+(section 6). Both are compared below.
+
+=================================== ======= ====== ========== ======== ======== ====
+Run                                 Cells   Macros Area (um2) WC setup BC setup Hold
+=================================== ======= ====== ========== ======== ======== ====
+16-bit packing                      254,499 60     75,180     +632.6   +1,063.4 -2.3
+Packing at M = 16, 12 and 8         269,798 60     76,774     +596.2   +1,088.8 -2.3
+=================================== ======= ====== ========== ======== ======== ====
+
+The worst setup paths of the later run lie in the SDF cores (the stage-8
+butterfly add of lane 0 and a stage-3 output into a memory 2 write register),
+which the change did not touch, and none of the three worst runs through the
+pack. The full-size run has not been repeated.
