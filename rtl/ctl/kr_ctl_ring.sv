@@ -299,6 +299,9 @@ module kr_ctl_ring
                    i_ring_restart |-> state_r == FETCH_IDLE && !desc_valid_r && !fetch_err_r);
   a_fetch_not_at_tail :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rreq_valid |-> i_ctx_free);
+  a_mode_checked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_desc_valid && o_desc_ok |-> o_desc_cfg.cube_mant != 2'd3);
 
   // A fetch is decided with ENABLE set, even when ENABLE clears in that edge
   a_fetch_start_enabled :
