@@ -309,10 +309,8 @@ compare every cube word, both exponent tables, the power map, the point cloud
 and the status record with the model. At M = 12 a further target is placed on
 a cell whose element straddles a 4 KB boundary, so its snapshot is gathered in
 two bursts, and cube rows are cut at 4 KB (1 in 16 rows at Nd 64, 1 in 32 at
-Nd 512). ``top_mant_change`` runs three frames at M = 12, 8 and 12 (Nr 128,
-Nd 32, T 2) with the minimum gap of 8 Nr + 64 cycles between them, so the last
-chirp of one frame is packed and written after the next frame starts, and
-compares all three with the model.
+Nd 512). A change of M at the minimum frame gap is
+covered by ``top_mant_switch`` (section 6.5).
 
 6.3 Results
 -----------

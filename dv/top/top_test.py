@@ -1098,27 +1098,8 @@ def test_mant(test, code, log2_nd):
 ND512_TESTS = ("mant12_nd512", "mant8_nd512")
 
 
-def test_mant_change(test):
-    """CUBE_MANT 12, 8 and 12 again in frames at the minimum gap, so the
-    last chirp of each frame is still packed and written after the next
-    frame starts."""
-    case = Case(test, "m12_m8_m12")
-    scenes = [place(scene_of(51 + index, 7, 5, 2), index, cube_mant=code, pmap_en=1)
-              for index, code in enumerate((1, 2, 1))]
-    setup(case, scenes, 3)
-    results = [case.expect(s) for s in scenes]
-    case.watch_status()
-    gap = 8 * scenes[0].nr + 64
-    case.stream(joined([(scenes[0], None), (scenes[1], gap), (scenes[2], gap)]))
-    final_checks(case, 3, irq_of(results), discards=0)
-    case.compare_all()
-    case.finish()
-    return [(case, lambda output: status_order(case, output))]
-
-
 TESTS = {
     "e2e": test_e2e,
-    "mant_change": test_mant_change,
     "mant12_nd64": lambda test: test_mant(test, 1, 6),
     "mant12_nd512": lambda test: test_mant(test, 1, 9),
     "mant8_nd64": lambda test: test_mant(test, 2, 6),
