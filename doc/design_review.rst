@@ -7,7 +7,9 @@ Karratha-RSP Plan Review
 
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and a second set of cases was found later by reading
-the plan. Each finding below held for the plan, and the plan or the
+the plan. Rows C1 to C5 come from the review of the cube compression plan
+against the specification of release 1.0, and C6 from the design of its cube
+writer. Each finding below held for the plan, and the plan or the
 specification was changed as the fix column says. The last column names the
 tests and the make targets outside CI that cover the case, and section 2 gives
 what each of them exercises and its state on the design.
@@ -151,6 +153,62 @@ what each of them exercises and its state on the design.
        group form one 64-byte entry, so the number of writes is unchanged.
      - top_precision, top_precision_512, model_precision_128,
        model_precision_512
+   * - C1
+     - Cube compression with e = max(0, b - 16) and rounding at bit 16 - M:
+       with 4 LSB rms input noise every range block needs about 7 bits, so at
+       M = 8 every noise sample and every target below about 2 LSB is stored
+       as 0 (46 % of samples at M = 12).
+     - data loss
+     - The exponent is chosen against M, e = max(0, b - M), so blocks of up to
+       M bits are stored exactly. Readers expand (m, e) to a 16-bit mantissa
+       and exponent of the same value.
+     - top_mant_noise, rfft_mant, make refine_mant
+   * - C2
+     - Frame A at M = 12 and frame B at M = 8 at the minimum gap:
+       ``kr_rfft``'s reorder buffer still drains A's last chirp after B's frame
+       start, so a unit that latches M at frame start packs that chirp with
+       B's M while ``kr_cube`` stores it with A's.
+     - data corruption
+     - M is taken from the context of each word packed or unpacked.
+     - top_mant_switch, rfft_mant_change, cube_mixed_mant, dfft_mant_switch
+   * - C3
+     - At Nd 512 (R = 4) and M = 10 a row is 5 beats, and one beat holds the
+       tail of a bin of lane 0 and the head of a bin of lane 1, so the two
+       Doppler lanes overwrite 16 bytes of each other per chirp.
+     - data corruption
+     - M = 10 is dropped. At M = 8, 12 and 16 every half row is whole beats,
+       and the Doppler writer packs both lanes in address order.
+     - top_mant12_nd512, top_mant8_nd512, dfft_m12, dfft_m8
+   * - C4
+     - The exactly-once proof counted the requests that hold a cell's first
+       byte. At M = 12 a row cut at a 4 KB boundary whose second piece is
+       issued at a wrong address leaves RX 5 to 15 of an element unwritten
+       while every cell start is still covered once.
+     - sign-off gap
+     - Exactly-once is proved over beats on the request stream after the cut,
+       at M = 8, 12 and 16.
+     - formal_kr_cube_pipe_beats, formal_sva_cube_pipe, cube_cut_m12
+   * - C5
+     - The plan claimed fewer cube bursts under compression. Rows and exponent
+       entries stay one burst each, and cuts add bursts, so at Nd 512 and
+       M = 12 the acquiring frame needs more write slots than at M = 16, and a
+       rule of cutting at every 512 bytes would have left an overlapping
+       Doppler write-back too few.
+     - budget
+     - Bursts are cut only at 4 KB boundaries. The specification gives the
+       write slots per M and the Doppler pass rate beside an acquiring frame
+       (Karratha-RSP Interface, section 6.2).
+     - top_mant_overlap, make mant_overlap_full
+   * - C6
+     - At M = 12 a row's place in the 4 KB pattern depends only on its chirp,
+       so every row of 2 in 32 (R = 8) or 2 in 64 (R = 4) chirp indices is
+       cut, and while those chirps arrive the cube writer needs 7.5 or 12.5
+       write slots instead of the mean of 5.2 or 7.7.
+     - budget
+     - None in the design. The specification states the peak beside the mean,
+       and the Doppler pass rate beside an acquiring frame is averaged over
+       the frame.
+     - cube_cut_m12, top_mant_boundary
 
 2 Coverage
 ==========
@@ -297,6 +355,44 @@ target, and its figure is the one measured by that target on this release.
        noise spread over the Doppler bins of its range bins would raise the
        measured noise floor.
      - pass, figures as for R2
+   * - C1
+     - top_mant_noise runs frames of 4 LSB rms noise at M = 8 and 12, checks
+       every stored sample of a block of at most M bits against its
+       uncompressed value and every cube word against the model. rfft_mant
+       packs 4 LSB noise and blocks of exactly M bits on the ``kr_rfft``
+       testbench. make refine_mant runs the two-target trials with the
+       snapshot taken through the cube at M = 12 and 8.
+     - pass; refine_mant figures in Karratha-RSP Verification Model
+   * - C2
+     - top_mant_switch runs frames at M = 12, 8 and 12 at exactly
+       8 x Nr + 64 cycles apart and compares all three. rfft_mant_change
+       packs the last chirp of each frame after the next one starts, in both
+       directions, and failed on a copy that took M from the newest frame
+       start. cube_mixed_mant and dfft_mant_switch run frames of different M
+       back to back on the unit testbenches.
+     - pass
+   * - C3
+     - top_mant12_nd512 and top_mant8_nd512 run an Nd 512 frame (R = 4) at
+       M = 12 and 8 on the ND_MAX 512 build and compare every cube word after
+       the Doppler pass. dfft_m12 and dfft_m8 include Nd 512.
+     - pass
+   * - C4
+     - formal_kr_cube_pipe_beats proves, for a symbolic beat of the region
+       and a symbolic cube base, that exactly one request of the cut stream
+       writes it, at M = 8, 12 and 16, and that no request crosses 4 KB or
+       leaves the region. formal_sva_cube_pipe runs the same properties in
+       simulation. cube_cut_m12 writes frames whose rows cross 4 KB.
+     - see Karratha-RSP Formal Proofs
+   * - C5
+     - top_mant_overlap acquires an M = 12 frame at 16 channels x 20 Msps
+       beside an M = 16 Doppler pass at 1 us latency and measures the pass
+       rate. make mant_overlap_full runs the pairing at Nd 512 on the
+       full-size build.
+     - see known issues
+   * - C6
+     - cube_cut_m12 counts the cut rows against the model's addresses, and
+       top_mant_boundary checks 128 cut rows as two bursts each.
+     - pass
 
 3 Limits
 ========
