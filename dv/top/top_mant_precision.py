@@ -2,7 +2,7 @@
 # ============================================================================
 # top_mant_precision.py : power-map precision at each cube mantissa width
 # ============================================================================
-"""Usage: python3 dv/top/top_mant_precision.py {model,rtl} [--sizes 128,512]
+"""Usage: python3 dv/top/top_mant_precision.py {model,rtl} [--sizes 128,512] [--widths 16,12,8]
 
 Noise-floor rise and strongest non-target bin of the precision scenes
 (-1 dBFS tone on 4 LSB rms noise, DC plus a -0.5 dBFS tone at the range
@@ -11,7 +11,8 @@ exponent edge) at M = 16, 12 and 8, against double precision.
 model  runs the reference model. The range cube is packed at M and
        expanded before the Doppler pass, as kr_rfft and kr_dfft do. The
        power word is formed before the Doppler write-back rounding, so the
-       range packing is the only place where M reaches the map.
+       range packing is the only place where M reaches the map. Each map is
+       also checked against the model's own frame at that CUBE_MANT.
 rtl    runs the frames on the top-level testbench build with CUBE_MANT set,
        compares every region with the model and takes the figures from the
        dumped power map.
@@ -34,7 +35,6 @@ from kr_model import dfft, double, fixed, frame, rfft  # noqa: E402
 
 # CUBE_MANT code of each mantissa width
 MANT_CODE = {16: 0, 12: 1, 8: 2}
-WIDTHS = (16, 12, 8)
 SCENES = ("tone_noise", "dc_edge")
 
 # Scene sizes as the M = 16 precision tests run them: (log2 Nr, log2 Nd, T)
@@ -85,7 +85,7 @@ def model_power(scene, base, width):
     return dfft.doppler(cube, rexp, scene.rams["dwin"], desc).power
 
 
-def run_model(sizes):
+def run_model(sizes, widths):
     rows = []
     for nr in sizes:
         for name in SCENES:
@@ -97,11 +97,14 @@ def run_model(sizes):
             if (not np.array_equal(mantissa, base.range_result.mantissa)
                     or not np.array_equal(exponent, base.range_result.exponent)):
                 sys.exit("FAIL range packing at M = 16 differs from the model")
-            for width in WIDTHS:
+            for width in widths:
                 start = time.process_time()
                 power = model_power(scene, base, width)
-                if width == 16 and not np.array_equal(power, base.doppler.power):
-                    sys.exit("FAIL power at M = 16 differs from the model")
+
+                # The model's own frame at this CUBE_MANT gives the same map
+                own = base if width == 16 else frame.run_scene(scene_at(name, nr, width))
+                if not np.array_equal(power, own.doppler.power):
+                    sys.exit("FAIL power at M = %d differs from the model's frame" % width)
                 rise, strongest, peak, cells = double.precision_figures(scene, power)
                 rows.append((name, nr, width, rise, strongest, peak, cells,
                              time.process_time() - start))
@@ -112,13 +115,13 @@ def run_model(sizes):
 # RTL
 # ============================================================================
 
-def rtl_cases(test, sizes):
+def rtl_cases(test, sizes, widths):
     """Top-level cases of every scene, size and width, each checking every
     region against the model and dumping the power map."""
     out = []
     for nr in sizes:
         for name in SCENES:
-            for width in WIDTHS:
+            for width in widths:
                 case = Case(test, "%s_%d_m%d" % (name, nr, width))
                 scene = place(scene_at(name, nr, width), 0)
                 tt.setup(case, [scene], 1)
@@ -161,16 +164,18 @@ def main():
                                      formatter_class=argparse.RawDescriptionHelpFormatter)
     parser.add_argument("source", choices=("model", "rtl"))
     parser.add_argument("--sizes", default="128,512", help="range sizes, from 128 and 512")
+    parser.add_argument("--widths", default="16,12,8", help="mantissa widths, from 16, 12 and 8")
     args = parser.parse_args()
     sizes = [int(text) for text in args.sizes.split(",")]
+    widths = [int(text) for text in args.widths.split(",")]
     start = time.process_time()
     if args.source == "model":
-        print_rows(run_model(sizes))
+        print_rows(run_model(sizes, widths))
         print("model CPU time %.1f s" % (time.process_time() - start))
         print("PASS top_mant_precision model")
         return 0
     name = "top_mant_precision"
-    fails = bench.run_cases(name, rtl_cases(name, sizes))
+    fails = bench.run_cases(name, rtl_cases(name, sizes, widths))
     for text in fails:
         print("FAIL", text)
     print(("FAIL %s" % name) if fails else ("PASS %s" % name))
