@@ -21,6 +21,9 @@ noise). The snapshot of a trial is formed as follows:
 5. The bit-exact kr_snap model: TX-slot Doppler phase, unit calibration,
    virtual channel v on azimuth element v.
 
+Steps 3 to 5 are also run as the model's own Doppler pass and kr_snap at
+that CUBE_MANT on the stored cube, and must give the same cube and grid.
+
 All widths run as frames of one kr_refine simulation. The double-precision
 model runs on the same snapshot (as make refine_full compares) and on the
 double-precision snapshot of the same trial (no rounding or packing, scaled
@@ -55,6 +58,9 @@ WIN_ONE = float(1 << 17)
 CAL_ONE = 0x7FFF
 MAP_PLACED = 1 << 15
 CAL_WORDS = 384
+
+# CUBE_MANT code of each mantissa width
+MANT_CODE = {16: 0, 12: 1, 8: 2}
 
 # Refinement frame: subarray of the 32-element row, threshold and step
 FRAME_CFG = (LOG2_NAZ, 0, rr.THRESH, 1)
@@ -144,16 +150,20 @@ def trial_scene(rng):
 
 
 def pack_range(y, width):
-    """Range cube stored at M = width and expanded: complex mantissas
-    ``[t, c, r, x]`` and exponents ``[t, c, 1, x]``."""
+    """Range cube stored at M = width: the expanded complex mantissas
+    ``[t, c, r, x]`` and exponents ``[t, c, 1, x]``, then the stored ones."""
     re = np.round(y.real).astype(np.int64)
     im = np.round(y.imag).astype(np.int64)
     block = np.stack([re, im], axis=-1).transpose(0, 1, 3, 2, 4).reshape(
         NUM_TX, ND, NUM_RX, 4)
     packed, exponent = fixed.block_pack(block, width, axis=-1)
     value, exponent16 = fixed.expand(packed, exponent[..., None], width)
-    value = value.reshape(NUM_TX, ND, NUM_RX, 2, 2).transpose(0, 1, 3, 2, 4)
-    return value[..., 0] + 1j * value[..., 1], exponent16[..., 0][:, :, None, :]
+
+    def cube(words):
+        words = words.reshape(NUM_TX, ND, NUM_RX, 2, 2).transpose(0, 1, 3, 2, 4)
+        return words[..., 0] + 1j * words[..., 1]
+    return (cube(value), exponent16[..., 0][:, :, None, :], cube(packed),
+            exponent[:, :, None, :])
 
 
 def pack_doppler(result, width):
@@ -174,12 +184,14 @@ def pack_doppler(result, width):
 
 def snapshot(y, width, rbin, dbin):
     """Grid row of the cell (32 complex integers) and its exponent."""
-    cube, rexp = pack_range(y, width)
+    cube, rexp, stored, stored_exp = pack_range(y, width)
     result = dfft.doppler(cube, rexp, DWIN_WORDS, DESC)
     mant, dexp = pack_doppler(result, width)
-    if width == 16 and (not np.array_equal(mant, result.cube)
-                        or not np.array_equal(dexp, result.dexp)):
-        sys.exit("FAIL Doppler packing at M = 16 differs from the model")
+
+    # The model's own Doppler pass on the stored cube stores the same
+    own = dfft.doppler(stored, stored_exp, DWIN_WORDS, dict(DESC, cube_mant=MANT_CODE[width]))
+    if not np.array_equal(mant, own.cube) or not np.array_equal(dexp, own.dexp):
+        sys.exit("FAIL Doppler cube at M = %d differs from the model" % width)
 
     # kr_snap expands each element against its table exponent
     value, exponent = fixed.expand(np.real(mant).astype(np.int64), dexp.transpose(2, 1, 0, 3)
@@ -189,6 +201,10 @@ def snapshot(y, width, rbin, dbin):
     table = exponent[:, ::8].transpose(2, 1, 0, 3)
     items, _ = snap.snap_detection(value + 1j * value_im, table, CAL, DESC, rbin, dbin)
     row = np.array([item["re"] + 1j * item["im"] for item in items[:ELEMENTS]])
+    own, _ = snap.snap_detection(mant, dexp, CAL, dict(DESC, cube_mant=MANT_CODE[width]),
+                                 rbin, dbin)
+    if own[:ELEMENTS] != items[:ELEMENTS]:
+        sys.exit("FAIL snapshot at M = %d differs from the model" % width)
     return row, items[0]["exp"]
 
 
