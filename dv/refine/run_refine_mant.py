@@ -146,7 +146,8 @@ def trial_scene(rng):
     other = signal * RESPONSE[offset]
     pair = [own, other] if upper == 0 else [other, own]
     y = np.stack([pair[0] + low, pair[1] + high], axis=2) * RANGE_SCALE
-    return y, freqs, upper, dbin, doppler
+    noise = np.stack([low, high], axis=2) * RANGE_SCALE
+    return y, noise, freqs, upper, dbin, doppler
 
 
 def pack_range(y, width):
@@ -210,14 +211,13 @@ def snapshot(y, width, rbin, dbin):
 
 def double_snapshot(y, rbin, dbin, doppler, exponent):
     """Snapshot of the unrounded range output in double precision, at the
-    grid scale of a snapshot with the given exponent."""
+    grid scale of a snapshot with the given exponent, not rounded."""
     cell = y[:, :, rbin, :]
     spectrum = np.sum(cell * DWIN[None, :, None]
                       * np.exp(-2j * np.pi * dbin * np.arange(ND) / ND)[None, :, None], axis=1)
     phase = np.exp(-2j * np.pi * doppler * np.arange(NUM_TX) / (NUM_TX * ND))
     values = (spectrum * phase[:, None]).reshape(-1) * DOPPLER_SCALE
-    grid = values * CORDIC_GAIN * (CAL_ONE / 32768.0) / 2.0 ** exponent
-    return np.round(grid.real) + 1j * np.round(grid.imag)
+    return values * CORDIC_GAIN * (CAL_ONE / 32768.0) / 2.0 ** exponent
 
 
 def fft_az(row):
@@ -249,6 +249,33 @@ def double_stats(rows, truths):
 # Run
 # ============================================================================
 
+def simulate(build, seed, requests):
+    """Build and run tb_kr_refine on build/frames.txt. Returns its CPU
+    seconds, or None when the run fails."""
+    for length in (16, 8):
+        subprocess.run([sys.executable, os.path.join(ROOT, "dv", "music", "gen_steer.py"),
+                        "--length", str(length), "--out",
+                        os.path.join(build, "steer%d.hex" % length)], check=True)
+    ucode = os.path.join(build, "jacobi.hex")
+    subprocess.run([sys.executable, os.path.join(ROOT, "rtl", "jac", "ucode", "jasm.py"),
+                    os.path.join(ROOT, "rtl", "jac", "ucode", "jacobi.jas"), ucode], check=True)
+    before = os.times()
+    proc = subprocess.run([os.path.join(ROOT, "dv", "sim.sh"), build, "tb_kr_refine",
+                           "dv/refine/tb_kr_refine.f", "+verilator+seed+%d" % seed,
+                           "+ucode=" + ucode, "+max_cycles=%d" % (200000 + 120000 * requests)],
+                          cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                          env=dict(os.environ, KR_COVERAGE="0", KR_SIM_OPT="-O2"))
+    after = os.times()
+    sys.stdout.write(proc.stdout[-2000:])
+    cpu = (after.children_user + after.children_system - before.children_user
+           - before.children_system)
+    print("build and simulation: %.1f s CPU" % cpu)
+    if not (proc.returncode == 0 and "DONE" in proc.stdout and "%Error" not in proc.stdout
+            and "FAIL" not in proc.stdout):
+        return None
+    return cpu
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__,
                                      formatter_class=argparse.RawDescriptionHelpFormatter)
@@ -256,6 +283,8 @@ def main():
     parser.add_argument("--seed", type=int, default=700)
     parser.add_argument("--widths", default="16,12,8")
     parser.add_argument("--name", default="mant")
+    parser.add_argument("--report-only", action="store_true",
+                        help="figures of the frames complete in an earlier run's got.txt")
     args = parser.parse_args()
     widths = [int(text) for text in args.widths.split(",")]
     build = os.path.join(ROOT, "build", "refine", "refine", args.name)
@@ -267,54 +296,47 @@ def main():
     fields = np.random.default_rng(args.seed + 1)
     rows = {width: [] for width in widths}
     doubles, truths, exact = [], [], {width: 0 for width in widths}
+    error = {width: 0.0 for width in widths}
+    noise_power = 0.0
     for _ in range(args.trials):
-        y, freqs, rbin, dbin, doppler = trial_scene(rng)
+        y, noise, freqs, rbin, dbin, doppler = trial_scene(rng)
         truths.append(freqs)
-        scale = None
+        exponents = {}
         for width in widths:
-            row, exponent = snapshot(y, width, rbin, dbin)
+            row, exponents[width] = snapshot(y, width, rbin, dbin)
             rows[width].append(row)
-            scale = exponent if scale is None else scale
-        doubles.append(double_snapshot(y, rbin, dbin, doppler, scale))
+        scale = exponents[widths[0]]
+        ideal = double_snapshot(y, rbin, dbin, doppler, scale)
+        doubles.append(np.round(ideal.real) + 1j * np.round(ideal.imag))
+        noise_power += np.sum(np.abs(double_snapshot(noise, rbin, dbin, doppler, scale)) ** 2)
         for width in widths:
             exact[width] += np.array_equal(rows[width][-1], rows[widths[0]][-1])
+            gain = 2.0 ** (exponents[width] - scale)
+            error[width] += np.sum(np.abs(rows[width][-1] * gain - ideal) ** 2)
     frames = []
     for width in widths:
         reqs = [rr.request(fields, row[None, :], fft_az(row), index)
                 for index, row in enumerate(rows[width])]
         frames.append((FRAME_CFG, reqs, rr.fft_items(fields, 4, 900), truths))
-    rr.write_frames(os.path.join(build, "frames.txt"), frames)
+    if not args.report_only:
+        rr.write_frames(os.path.join(build, "frames.txt"), frames)
     print("snapshots of %d trials at M = %s: %.1f s CPU" % (
         args.trials, ", ".join(str(w) for w in widths), time.process_time() - start))
     for width in widths[1:]:
         print("M = %d: %d of %d snapshots equal to those of M = %d" % (
             width, exact[width], args.trials, widths[0]))
+    for width in widths:
+        print("M = %d: snapshot error against the double-precision snapshot %.1f dB "
+              "below the thermal noise" % (width, 10 * np.log10(noise_power / error[width])))
 
     # kr_refine simulation as run_refine.py runs it, built at -O2 without
     # coverage points because the run is long and outside the coverage merge
-    for length in (16, 8):
-        subprocess.run([sys.executable, os.path.join(ROOT, "dv", "music", "gen_steer.py"),
-                        "--length", str(length), "--out",
-                        os.path.join(build, "steer%d.hex" % length)], check=True)
-    ucode = os.path.join(build, "jacobi.hex")
-    subprocess.run([sys.executable, os.path.join(ROOT, "rtl", "jac", "ucode", "jasm.py"),
-                    os.path.join(ROOT, "rtl", "jac", "ucode", "jacobi.jas"), ucode], check=True)
-    before = os.times()
-    proc = subprocess.run([os.path.join(ROOT, "dv", "sim.sh"), build, "tb_kr_refine",
-                           "dv/refine/tb_kr_refine.f", "+verilator+seed+%d" % args.seed,
-                           "+ucode=" + ucode,
-                           "+max_cycles=%d" % (200000 + 120000 * args.trials * len(widths))],
-                          cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                          env=dict(os.environ, KR_COVERAGE="0", KR_SIM_OPT="-O2"))
-    after = os.times()
-    sys.stdout.write(proc.stdout[-2000:])
-    print("build and simulation: %.1f s CPU" % (after.children_user + after.children_system
-                                                 - before.children_user
-                                                 - before.children_system))
-    if not (proc.returncode == 0 and "DONE" in proc.stdout and "%Error" not in proc.stdout
-            and "FAIL" not in proc.stdout):
-        print("FAIL simulation")
-        return 1
+    sim_cpu = 0.0
+    if not args.report_only:
+        sim_cpu = simulate(build, args.seed, args.trials * len(widths))
+        if sim_cpu is None:
+            print("FAIL simulation")
+            return 1
 
     # Figures per width
     got = rr.parse(os.path.join(build, "got.txt"))
@@ -323,6 +345,9 @@ def main():
     print("double precision on the double-precision snapshot: resolved %d of %d, azimuth "
           "RMSE %.3e cycle/element" % (dp_count, args.trials, rr.rmse(dp_errors)))
     for index, width in enumerate(widths):
+        if args.report_only and not any(o[1] for o in got.get(index, [])):
+            print("M %d: frame not complete" % width)
+            continue
         frame_ok, stats = rr.check([frames[index]], {0: got.get(index, [])}, "pair")
         ok = ok and frame_ok
         same_count, same_errors = double_stats(rows[width], truths)
@@ -334,9 +359,7 @@ def main():
                   rr.rmse(stats["err_hw"]) / rr.rmse(stats["err_dp"]),
                   rr.rmse(stats["err_hw"]) / rr.rmse(dp_errors), same_count,
                   rr.rmse(same_errors), stats["count_diff"], stats["worst_lsb"]))
-    print("total CPU %.1f s" % (time.process_time() + after.children_user
-                                + after.children_system - before.children_user
-                                - before.children_system))
+    print("total CPU %.1f s" % (time.process_time() + sim_cpu))
     print("PASS" if ok else "FAIL")
     return 0 if ok else 1
 
