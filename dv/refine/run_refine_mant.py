@@ -301,16 +301,17 @@ def main():
     for _ in range(args.trials):
         y, noise, freqs, rbin, dbin, doppler = trial_scene(rng)
         truths.append(freqs)
+        # The double-precision snapshot takes the scale of the M = 16 one
         exponents = {}
+        plain, scale = snapshot(y, 16, rbin, dbin)
         for width in widths:
             row, exponents[width] = snapshot(y, width, rbin, dbin)
             rows[width].append(row)
-        scale = exponents[widths[0]]
         ideal = double_snapshot(y, rbin, dbin, doppler, scale)
         doubles.append(np.round(ideal.real) + 1j * np.round(ideal.imag))
         noise_power += np.sum(np.abs(double_snapshot(noise, rbin, dbin, doppler, scale)) ** 2)
         for width in widths:
-            exact[width] += np.array_equal(rows[width][-1], rows[widths[0]][-1])
+            exact[width] += np.array_equal(rows[width][-1], plain)
             gain = 2.0 ** (exponents[width] - scale)
             error[width] += np.sum(np.abs(rows[width][-1] * gain - ideal) ** 2)
     frames = []
@@ -322,9 +323,9 @@ def main():
         rr.write_frames(os.path.join(build, "frames.txt"), frames)
     print("snapshots of %d trials at M = %s: %.1f s CPU" % (
         args.trials, ", ".join(str(w) for w in widths), time.process_time() - start))
-    for width in widths[1:]:
-        print("M = %d: %d of %d snapshots equal to those of M = %d" % (
-            width, exact[width], args.trials, widths[0]))
+    for width in widths:
+        print("M = %d: %d of %d snapshots equal to those of M = 16" % (
+            width, exact[width], args.trials))
     for width in widths:
         print("M = %d: snapshot error against the double-precision snapshot %.1f dB "
               "below the thermal noise" % (width, 10 * np.log10(noise_power / error[width])))
