@@ -346,12 +346,15 @@ def main():
     print("double precision on the double-precision snapshot: resolved %d of %d, azimuth "
           "RMSE %.3e cycle/element" % (dp_count, args.trials, rr.rmse(dp_errors)))
     for index, width in enumerate(widths):
+        same_count, same_errors = double_stats(rows[width], truths)
         if args.report_only and not any(o[1] for o in got.get(index, [])):
-            print("M %d: frame not complete" % width)
+            print("M %d: no complete kr_refine frame; double precision on the snapshot resolved "
+                  "%d of %d, RMSE %.3e cycle/element" % (width, same_count, args.trials,
+                                                         rr.rmse(same_errors)))
+            ok = False
             continue
         frame_ok, stats = rr.check([frames[index]], {0: got.get(index, [])}, "pair")
         ok = ok and frame_ok
-        same_count, same_errors = double_stats(rows[width], truths)
         print("RESULT M %d: kr_refine resolved %d of %d, azimuth RMSE %.3e cycle/element "
               "(%.3f x double precision on the same snapshot, %.3f x on the double-precision "
               "snapshot); double precision on the same snapshot resolved %d, RMSE %.3e; "
