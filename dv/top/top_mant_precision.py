@@ -12,7 +12,8 @@ model  runs the reference model. The range cube is packed at M and
        expanded before the Doppler pass, as kr_rfft and kr_dfft do. The
        power word is formed before the Doppler write-back rounding, so the
        range packing is the only place where M reaches the map. Each map is
-       also checked against the model's own frame at that CUBE_MANT.
+       also checked against the model's own frame at that CUBE_MANT. The
+       share of range blocks stored exactly (at most M bits) is printed.
 rtl    runs the frames on the top-level testbench build with CUBE_MANT set,
        compares every region with the model and takes the figures from the
        dumped power map.
@@ -72,6 +73,14 @@ def range_at(y, width):
     return value[..., 0] + 1j * value[..., 1], exponent16[..., 0]
 
 
+def exact_share(y, width):
+    """Share of range blocks of at most `width` bits, which are stored exactly."""
+    nchirp, nrx, nr = y.shape
+    block = np.stack([np.real(y).astype(np.int64), np.imag(y).astype(np.int64)],
+                     axis=-1).reshape(nchirp, nrx, nr // 2, 4)
+    return float(np.mean(fixed.bits_needed(block).max(axis=-1) <= width))
+
+
 def model_power(scene, base, width):
     """Power words of a scene whose range cube is stored at M = width.
     `base` is the scene's M = 16 frame result, whose transform output is
@@ -107,6 +116,7 @@ def run_model(sizes, widths):
                     sys.exit("FAIL power at M = %d differs from the model's frame" % width)
                 rise, strongest, peak, cells = double.precision_figures(scene, power)
                 rows.append((name, nr, width, rise, strongest, peak, cells,
+                             exact_share(base.range_result.y, width),
                              time.process_time() - start))
     return rows
 
@@ -152,11 +162,12 @@ def rtl_cases(test, sizes, widths):
 # ============================================================================
 
 def print_rows(rows):
-    print("%-11s %-5s %-3s %-11s %-14s %-14s %-7s %s" % (
-        "scene", "Nr", "M", "floor dB", "strongest dB", "floor peak dB", "cells", "CPU s"))
-    for name, nr, width, rise, strongest, peak, cells, cpu in rows:
-        print("%-11s %-5d %-3d %+-11.4f %+-14.4f %+-14.4f %-7d %.1f" % (
-            name, nr, width, rise, strongest, peak, cells, cpu))
+    print("%-11s %-5s %-3s %-11s %-14s %-14s %-7s %-9s %s" % (
+        "scene", "Nr", "M", "floor dB", "strongest dB", "floor peak dB", "cells",
+        "exact %", "CPU s"))
+    for name, nr, width, rise, strongest, peak, cells, share, cpu in rows:
+        print("%-11s %-5d %-3d %+-11.4f %+-14.4f %+-14.4f %-7d %-9.1f %.1f" % (
+            name, nr, width, rise, strongest, peak, cells, 100 * share, cpu))
 
 
 def main():
