@@ -11,7 +11,8 @@ YOSYS     ?= yosys
 # Shipped builds: top and file list
 BUILDS    := kr_rsp:rtl/kr_rsp.f
 
-.PHONY: all lint test elab synth pnr pnr_check gls gls_synth gls_test gls_reset jac_full refine_full refine_avg precision_512 perf full clean
+.PHONY: all lint test elab synth pnr pnr_check gls gls_synth gls_test gls_reset jac_full refine_full refine_avg precision_512 perf full \
+        full_mant mant_overlap_full precision_mant refine_mant clean
 
 all: lint test elab
 
@@ -108,6 +109,28 @@ perf:
 full:
 	python3 -u dv/top/top_large.py full_ingress
 	python3 -u dv/top/top_large.py full_frame
+
+# The full-size frame with its cube stored at M = 8
+full_mant:
+	python3 -u dv/top/top_large.py full_frame_m8
+
+# Design review C5 at Nd 512: an acquiring M = 12 frame beside an M = 16
+# Doppler pass on the full-size build
+mant_overlap_full:
+	python3 -u dv/top/top_compress.py overlap_full
+
+# ----------------------------------------------------------------------------
+# Cube compression characterisation at M = 16, 12 and 8 (outside CI)
+# ----------------------------------------------------------------------------
+
+# Precision scenes on the model, then on the top-level RTL
+precision_mant:
+	python3 dv/top/top_mant_precision.py model
+	python3 dv/top/top_mant_precision.py rtl
+
+# Two targets half a beamwidth apart, 500 trials, snapshot through the cube
+refine_mant:
+	python3 dv/refine/run_refine_mant.py --trials 500 --seed 700
 
 # ----------------------------------------------------------------------------
 # Coverage of rtl/ by the unit and top-level tests

@@ -23,6 +23,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import top_test as tt  # noqa: E402
 from top_test import bench, frame, kr_scene, layout  # noqa: E402
+from kr_model import fixed  # noqa: E402
 
 # Processing budget of the requirements
 BUDGET_FRAME = 13_300_000
@@ -190,17 +191,19 @@ def test_perf(estimate=False):
 # make full
 # ============================================================================
 
-def test_full_frame(estimate=False, written=False):
-    """Nr 2048, Nd 512, T 12 with targets on noise, checked as top_e2e."""
+def test_full_frame(estimate=False, written=False, mant=0):
+    """Nr 2048, Nd 512, T 12 with targets on noise, checked as top_e2e, with
+    the cube stored at CUBE_MANT code mant."""
     test = "top_full_frame"
+    name = "frame" if mant == 0 else "frame_m%d" % fixed.mant_bits(mant)
     if written:
-        return bench.run_cases(test, [(written_case(test, "frame"), None)],
+        return bench.run_cases(test, [(written_case(test, name), None)],
                                variant=bench.FULL, watchdog=FULL_FRAME_LIMIT,
                                progress=FULL_PROGRESS)
-    case = tt.Case(test, "frame")
+    case = tt.Case(test, name)
     scene = timed("scene", lambda: tt.place(kr_scene.preset(
         "targets", seed=1, log2_nr=11, log2_nd=9, num_tx=12, product=True,
-        desc={"pmap_en": 1}), 0))
+        desc={"pmap_en": 1, "cube_mant": mant}), 0))
     result = timed("model", frame.run_scene, scene)
     print("model: %d detections, %d listed" % (result.status["detections"],
                                                result.status["listed"]), flush=True)
@@ -266,7 +269,8 @@ def test_full_ingress_short(estimate=False):
 
 
 TESTS = {"perf": test_perf, "full_frame": test_full_frame, "full_ingress": test_full_ingress,
-         "full_ingress_short": test_full_ingress_short}
+         "full_ingress_short": test_full_ingress_short,
+         "full_frame_m8": lambda estimate: test_full_frame(estimate, mant=2)}
 
 
 def main():
@@ -280,9 +284,9 @@ def main():
     args = parser.parse_args()
     start = time.time()
     if args.written:
-        if args.test != "full_frame":
+        if args.test not in ("full_frame", "full_frame_m8"):
             parser.error("--written runs full_frame only, whose check needs no model result")
-        fails = test_full_frame(written=True)
+        fails = test_full_frame(written=True, mant=2 if args.test == "full_frame_m8" else 0)
     else:
         fails = TESTS[args.test](args.estimate)
     if args.estimate:
