@@ -229,6 +229,72 @@ none       +0.006     +0.004      +0.004     +0.006     +0.006      +0.006
 -1         +0.002     0.000       +0.009     +0.005     0.000       +0.019
 ========== ========== =========== ========== ========== =========== ==========
 
+4.1 Compressed cubes
+--------------------
+
+The precision and resolution targets apply to the uncompressed cube (CUBE_MANT
+0, M = 16). At M = 12 and 8 the same figures are measured as characterisation
+and carry no limit.
+
+Compression reaches the power map only through the stored range spectrum,
+because the power word is formed from the Doppler output before it is packed.
+``make precision_mant`` runs the scenes of ``top_precision`` (Nr 128, Nd 32, T
+12) and ``precision_512`` (Nr 512, Nd 32, T 4), the -1 dBFS tone on 4 LSB rms
+noise and DC plus a -0.5 dBFS tone at the range exponent edge (seed 5, DC_SHIFT
+0), at each M. It runs the reference model first, whose map at each M must equal
+the model's own frame at that CUBE_MANT bit for bit, and then the top-level
+testbench, where every region is compared with the model and the figures are
+taken from the dumped power map. The figures below are in dB against the
+double-precision map, as in section 4. They come from the model. The top-level
+run gave the same M = 16 figures on the RTL and has not been run at M = 12 or 8.
+
+========== ====== === ========== ============ =========== ============
+Scene      Nr     M   Floor      Largest      Floor peak  Exact blocks
+========== ====== === ========== ============ =========== ============
+tone       128    16  +0.0016    -0.0001      -0.0019     95.3 %
+tone       128    12  +0.0019    -0.0002      -0.0019     89.2 %
+tone       128    8   +0.0519    +0.0264      +3.6174     74.8 %
+DC edge    128    16  -0.0002    -0.0003      -0.0002     90.6 %
+DC edge    128    12  +0.0007    -0.0004      -0.0003     85.5 %
+DC edge    128    8   +0.2438    -0.0142      -0.0139     69.2 %
+tone       512    16  +0.0056    -0.0001      +0.0332     98.8 %
+tone       512    12  +0.0056    -0.0009      +0.0332     97.3 %
+tone       512    8   +0.0129    +0.0224      +0.4142     93.9 %
+DC edge    512    16  -0.0003    -0.0004      -0.0004     97.7 %
+DC edge    512    12  0.0000     -0.0002      -0.0002     96.4 %
+DC edge    512    8   +0.0467    -0.0140      -0.0140     92.5 %
+========== ====== === ========== ============ =========== ============
+
+The last column is the share of range blocks of at most M bits, which are
+stored exactly. The others hold the tone, the DC and their window sidelobes,
+and their rounding noise spreads over every Doppler bin of those range bins.
+That is why the peak floor bin of the Nr 128 tone scene rises by 3.6 dB at
+M = 8 while the mean floor moves by 0.05 dB.
+
+``make refine_mant`` runs the two-target trials of ``make refine_full`` (500
+trials, two equal-power targets 1/32 cycle per element apart at 20 dB
+per-channel SNR, seed 700) with the snapshot taken through the cube at each M.
+For each trial the range FFT output of the cell's range-bin pair is formed in
+double precision for every chirp and virtual channel (T 2, Nr 512, Nd 64, Hann
+windows, 4 LSB rms input noise) and rounded to integers, then packed at M per
+chirp, RX and pair and expanded, run through the model's Doppler pass, packed
+at M per virtual channel and group of eight Doppler bins, expanded against its
+table exponent and gathered by the model's ``kr_snap``. The grid rows go to
+the ``kr_refine`` testbench as in ``make refine_full``. The RMSE ratio is
+against the double-precision algorithm on the same snapshot, and the last
+column against a snapshot with no rounding or packing, on which double
+precision resolved 500 of 500 with an RMSE of 5.220e-4 cycle per element.
+
+=== ======== ============ ================ =================
+M   Resolved Azimuth RMSE Ratio, same      Ratio, unpacked
+=== ======== ============ ================ =================
+16  500      5.218e-4     1.000            1.000
+12  500      5.216e-4     1.000            0.999
+8   500      5.229e-4     1.000            1.002
+=== ======== ============ ================ =================
+
+Each width takes about 14 minutes of simulator CPU for 500 trials.
+
 5 Self-checks
 =============
 
