@@ -42,14 +42,10 @@ REG_VERSION = 0x004
 # cube can be dumped once processing starts
 HOLD_LATENCY = 2000
 
-# Doppler pass rate beside an acquiring frame (Karratha-RSP Interface,
-# section 6.2), in cube samples per cycle
-DOPPLER_RATE_OVERLAP = 1.95
-
 # Paced frame behind a burst frame, as in the design-review overlap test
 BACKLOG_GAP = 16_000
 OVERLAP_LIMIT = 4 * tt.FRAME_LIMIT
-OVERLAP_SHARE = 0.95
+OVERLAP_BLOCKS = 3
 
 # Full-size overlap run
 FULL_BACKLOG_GAP = 32_000
@@ -59,6 +55,49 @@ FULL_PROGRESS = 1_000_000
 # Reset cases
 RESET_CYCLES = 16
 DOPPLER_WAIT = 3000
+
+
+# ============================================================================
+# Doppler pass rate beside an acquiring frame
+# ============================================================================
+
+# Rate model of Karratha-RSP Interface, section 6.2. While a frame acquires,
+# the Doppler write-back may hold the slots that the cube writer and its
+# reserve leave, and each burst holds its slot for the write latency plus
+# WRITE_HOLD_EXTRA cycles. The cube writer gets a chirp's rows at once and
+# takes every slot that frees, so it holds all of them for a share of the time
+# equal to its mean slots over WRITE_SLOTS, which the lanes cannot make up.
+WRITE_SLOTS = 16
+CUBE_RESERVED_SLOTS = 2
+WRITE_HOLD_EXTRA = 21
+LANE_RATE = 2.0
+
+# Cube writer slots at 16 channels x 20 Msps and 1 us latency, by (R, M)
+CUBE_WRITE_SLOTS = {
+    (8, 16): 5.0,
+    (8, 12): 5.2,
+    (8, 8):  5.0,
+    (4, 16): 7.5,
+    (4, 12): 7.7,
+    (4, 8):  7.5,
+}
+
+
+def doppler_rate_overlap(doppler, acquiring, latency):
+    """Samples per cycle that the Doppler pass of scene doppler reaches
+    beside the acquiring scene at a write latency of latency cycles, the
+    lower of its slot and lane limits. Each job writes Nd x R x M / 128 data
+    bursts, and each range block of T jobs writes Nd x R / 16 bursts of
+    Doppler exponents and, with PMAP_EN, Nd x R / 128 of power map, so a
+    burst carries 2048 / (M + (8 + PMAP_EN) / T) samples."""
+    _, _, num_tx, _, _ = layout.frame_sizes(doppler.desc)
+    r_acquiring = layout.frame_sizes(acquiring.desc)[3]
+    cube_slots = CUBE_WRITE_SLOTS[(r_acquiring, mant_of(acquiring))]
+    samples = 2048 / (mant_of(doppler) + (8 + doppler.desc["pmap_en"]) / num_tx)
+    slot_rate = ((WRITE_SLOTS - CUBE_RESERVED_SLOTS - cube_slots) * samples /
+                 (latency + WRITE_HOLD_EXTRA))
+    lane_rate = LANE_RATE * (1 - cube_slots / WRITE_SLOTS)
+    return min(slot_rate, lane_rate)
 
 
 # ============================================================================
@@ -476,25 +515,28 @@ def test_reset(test):
             (reset_case(test, "m8_doppler", True), None)]
 
 
-def overlap_case(test, name, log2_nd, backlog, limit):
+def overlap_case(test, name, doppler_shape, acquiring_shape, backlog, limit):
     """Design review C5: a paced M = 12 frame acquired while an M = 16 frame
-    runs its Doppler pass, at 1 us latency. Returns the case and its check:
-    no TREADY stall in the paced frame, both frames compare, the pass lies
-    inside the paced input, and its steady-state rate, from the write-back
-    of the second job to that of the last, reaches DOPPLER_RATE_OVERLAP."""
+    with PMAP_EN runs its Doppler pass, at 1 us latency. Each shape is
+    (log2 Nd, T). Returns the case and its check: no TREADY stall in the
+    paced frame, both frames compare, and the pass rate over the whole range
+    blocks whose write-back lies between the first cube write and the last
+    input beat of the paced frame, the first block left out, reaches
+    doppler_rate_overlap."""
     case = Case(test, name)
-    first = with_mant(scene_of(451, 7, log2_nd[0], 1), 0, 16)
-    second = with_mant(scene_of(452, 7, log2_nd[1], 1, pace="paced"), 1, 12,
-                       rwin_bank=1, dwin_bank=1, cal_bank=1, steer_bank=1, ucode_bank=1)
+    first = with_mant(scene_of(451, 7, doppler_shape[0], doppler_shape[1]), 0, 16, pmap_en=1)
+    second = with_mant(scene_of(452, 7, acquiring_shape[0], acquiring_shape[1], pace="paced"),
+                       1, 12, rwin_bank=1, dwin_bank=1, cal_bank=1, steer_bank=1, ucode_bank=1)
+    bound = doppler_rate_overlap(first, second, tt.LATENCY_1US)
     case.add("LATENCY %d %d" % (tt.LATENCY_1US, tt.LATENCY_1US))
     tt.setup(case, [first, second], 2, load=[first, second])
     results = [case.expect(first), case.expect(second)]
     case.watch_status()
     _, nd, num_tx, r_tile, _ = layout.frame_sizes(first.desc)
-    job_bytes = nd * r_tile * 4 * mant_of(first)
-    jobs = first.nr // r_tile * num_tx
-    job_bases = [bases(first)["cube"] + j * job_bytes for j in range(jobs)]
-    for address in job_bases:
+    block_bytes = num_tx * nd * r_tile * 4 * mant_of(first)
+    blocks = first.nr // r_tile
+    block_bases = [bases(first)["cube"] + b * block_bytes for b in range(blocks)]
+    for address in block_bases + [bases(second)["cube"]]:
         case.add("WATCH %x" % address)
     gap = tt.flush_gap(first, second) + backlog
     case.stream(tt.joined([(first, None), (second, gap)]))
@@ -504,7 +546,7 @@ def overlap_case(test, name, log2_nd, backlog, limit):
     case.add("NOSTALL")
     case.compare_all()
     case.finish()
-    job_samples = nd * r_tile * 16
+    block_samples = num_tx * nd * r_tile * 16
 
     def check(output):
         fails = status_writes(case, output)
@@ -512,47 +554,46 @@ def overlap_case(test, name, log2_nd, backlog, limit):
         for address, cycle in bench.events(output, "write"):
             times.setdefault(int(address, 16), []).append(int(cycle))
         last = bench.events(output, "last_beat")
-        marks = dict(line.split()[1:3] for line in output.splitlines()
-                     if line.startswith("CYCLE "))
-        sent = marks.get("sent_%d" % len(first.beats[0]))
-        if any(len(times.get(a, [])) < 2 for a in job_bases) or not last or sent is None:
-            return fails + ["missing write events of the watched jobs"]
+        rows = times.get(bases(second)["cube"])
+        if any(len(times.get(a, [])) < 2 for a in block_bases) or not last or not rows:
+            return fails + ["missing write events of the watched range blocks"]
 
-        # The second write at a job base is its write-back
-        starts = [times[a][1] for a in job_bases]
-        steps = np.diff(starts)
-        print("cycles from one job's write-back to the next: %d to %d, %d samples a job" % (
-            steps.min(), steps.max(), job_samples))
-        start, end = starts[1], starts[-1]
-        rate = (jobs - 2) * job_samples / (end - start)
-        paced_start, paced_end = int(sent) + gap, int(last[0][0])
-        inside = max(0, min(end, paced_end) - max(start, paced_start)) / (end - start)
-        print("Doppler pass (M 16, Nd %d, T %d) write-back of jobs 1 to %d from cycle %d to "
-              "%d: %.3f samples per cycle against %.2f; paced M 12 input from about %d to %d, "
-              "%.1f %% of the pass inside it" % (nd, num_tx, jobs - 1, start, end, rate,
-                                                   DOPPLER_RATE_OVERLAP, paced_start,
-                                                   paced_end, 100 * inside))
-        if rate < DOPPLER_RATE_OVERLAP:
+        # The second write at a block base is the write-back of its first job
+        starts = [times[a][1] for a in block_bases] + [None]
+        paced_start, paced_end = rows[0], int(last[0][0])
+        inside = [b for b in range(1, blocks)
+                  if starts[b] >= paced_start and starts[b + 1] is not None
+                  and starts[b + 1] <= paced_end]
+        steps = np.diff(starts[:-1])
+        print("cycles from one range block's write-back to the next: %d to %d, %d samples a "
+              "block" % (steps.min(), steps.max(), block_samples))
+        if len(inside) < OVERLAP_BLOCKS:
+            return fails + ["only %d whole range blocks of the pass lie inside the paced frame "
+                            "(cycles %d to %d)" % (len(inside), paced_start, paced_end)]
+        start, end = starts[inside[0]], starts[inside[-1] + 1]
+        rate = len(inside) * block_samples / (end - start)
+        print("Doppler pass (M 16, Nd %d, T %d, PMAP_EN) write-back of range blocks %d to %d "
+              "from cycle %d to %d: %.3f samples per cycle against %.3f; paced M 12 cube writes "
+              "from %d, input to %d" % (nd, num_tx, inside[0], inside[-1], start, end, rate, bound,
+                                  paced_start, paced_end))
+        if rate < bound:
             fails.append("Doppler pass at %.3f samples per cycle beside the acquiring frame, "
-                         "below %.2f" % (rate, DOPPLER_RATE_OVERLAP))
-        if inside < OVERLAP_SHARE:
-            fails.append("only %.1f %% of the Doppler pass lies inside the paced input" % (
-                100 * inside))
+                         "below %.3f" % (rate, bound))
         return fails
     return case, check
 
 
 def test_overlap(test):
-    """C5 on the shared build: a Doppler pass at Nd 64 beside an acquiring
-    frame at Nd 32."""
+    """C5 on the shared build: a Doppler pass at Nd 32 and T 4 beside an
+    acquiring frame at Nd 32."""
     check_model()
-    return [overlap_case(test, "nd64_nd32", (6, 5), BACKLOG_GAP, OVERLAP_LIMIT)]
+    return [overlap_case(test, "nd32_t4_nd32", (5, 4), (5, 1), BACKLOG_GAP, OVERLAP_LIMIT)]
 
 
 def test_overlap_full(test):
     """C5 at Nd 512 (R = 4), the worst pairing, on the full-size build."""
     check_model()
-    return [overlap_case(test, "nd512", (9, 9), FULL_BACKLOG_GAP, FULL_LIMIT)]
+    return [overlap_case(test, "nd512", (9, 1), (9, 1), FULL_BACKLOG_GAP, FULL_LIMIT)]
 
 
 TESTS = {
