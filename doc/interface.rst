@@ -639,13 +639,37 @@ priority gives the writer every slot that frees, so it catches up within one
 write latency, which its staging FIFO absorbs, and the Doppler write-back of
 an overlapping frame slows for that time.
 
-With strict write priority for the cube writer, a Doppler write-back of an
-overlapping frame keeps the other slots of the 16. The worst pairing is an
-acquiring frame at Nd = 512 and M = 12 beside a Doppler pass at M = 16, which
-keeps 8.3 slots, enough for 1.95 samples per cycle instead of 2. At 1 us write
-latency a Doppler pass must reach 1.95 samples per cycle in steady state beside
-any acquiring frame within the input rate above, and 2 samples per cycle at
-every M with no acquiring frame beside it.
+While a frame acquires, the cube writer has strict write priority and two of
+the 16 write slots are kept for it, so other write-backs issue only below 14
+outstanding writes. A Doppler pass beside an acquiring frame is therefore
+bound by write slots. Each range block writes, besides its data, its Doppler
+exponent entries and, with PMAP_EN, its power map, which add (8 + PMAP_EN) /
+(M T) to its write traffic, and every write burst holds its slot for the write
+latency L plus about 21 cycles. The cube writer also takes every slot that
+frees while the range FFTs drain a chirp, so the Doppler write-back is held
+back for a share of the time that grows with S_c, the cube writer's slots from
+the table above. Averaged over the acquisition, a Doppler pass at mantissa
+width M with T TX slots and PMAP_EN = P reaches at least::
+
+  rate = min(2, slot limit, lane limit)  samples per cycle
+  slot limit = (14 - S_c) x 2048 / ((L + 21) x (M + (8 + P) / T))
+  lane limit = 2 x (1 - S_c / 16)
+
+and 2 samples per cycle at every M with no acquiring frame beside it. The
+figures at 1 us write latency (L = 533) are given below.
+
+=================================== =========================== ==========
+Acquiring frame                     Doppler pass                Rate
+=================================== =========================== ==========
+Nd 512, M 12 (S_c 7.7)              M 16, T 12, PMAP_EN set     1.04
+Nd 512, M 12 (S_c 7.7)              M 16, T 1, PMAP_EN set      0.93
+Nd up to 256, M 12 (S_c 5.2)        M 16, T 4, PMAP_EN set      1.35
+Nd up to 256, M 16 (S_c 5.0)        M 16, T 12                  1.38
+=================================== =========================== ==========
+
+At the lowest of these rates the default frame still meets the processing
+budget of the requirements, because its Doppler pass then takes about 6.1
+million of its 13.3 million cycles.
 
 6.3 Exponent tables
 -------------------
