@@ -8,8 +8,8 @@ Karratha-RSP Plan Review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and a second set of cases was found later by reading
 the plan. Rows C1 to C5 come from the review of the cube compression plan
-against the specification of release 1.0, and C6 from the design of its cube
-writer. Each finding below held for the plan, and the plan or the
+against the specification of release 1.0, C6 from the design of its cube
+writer and C7 from its overlap test. Each finding below held for the plan, and the plan or the
 specification was changed as the fix column says. The last column names the
 tests and the make targets outside CI that cover the case, and section 2 gives
 what each of them exercises and its state on the design.
@@ -209,6 +209,20 @@ what each of them exercises and its state on the design.
        and the Doppler pass rate beside an acquiring frame is averaged over
        the frame.
      - cube_cut_m12, top_mant_boundary
+   * - C7
+     - The plan gave an overlapping Doppler write-back at least 8.5 write
+       slots and about 1.95 samples per cycle. The write-back issues only
+       below 14 outstanding writes while a frame acquires, a burst holds its
+       slot for the latency plus about 21 cycles, each range block also
+       writes its Doppler exponents and power map, and the cube writer takes
+       every freed slot while a chirp drains. A Doppler pass beside an
+       acquiring frame at 1 us latency measured 1.48 samples per cycle on
+       release 1.0 (T 1).
+     - budget
+     - None in the design. The specification gives the rate beside an
+       acquiring frame as a formula, which keeps the processing budget
+       (Karratha-RSP Interface, section 6.2).
+     - top_mant_overlap, make mant_overlap_full
 
 2 Coverage
 ==========
@@ -385,14 +399,17 @@ target, and its figure is the one measured by that target on this release.
      - see Karratha-RSP Formal Proofs
    * - C5
      - top_mant_overlap acquires an M = 12 frame at 16 channels x 20 Msps
-       beside an M = 16 Doppler pass at 1 us latency and measures the pass
-       rate. make mant_overlap_full runs the pairing at Nd 512 on the
-       full-size build.
-     - see known issues
+       beside an M = 16 Doppler pass (T 4) at 1 us latency and checks the pass
+       rate against the formula of the specification. make
+       mant_overlap_full runs the pairing at Nd 512 on the full-size build.
+     - pass, 1.713 against 1.350 and 1.062 against 0.932 samples per cycle
    * - C6
      - cube_cut_m12 counts the cut rows against the model's addresses, and
        top_mant_boundary checks 128 cut rows as two bursts each.
      - pass
+   * - C7
+     - The tests of C5, whose bound is the specification's formula.
+     - pass, figures as for C5
 
 3 Limits
 ========
