@@ -100,11 +100,11 @@ def read_table():
 # when any of them fails
 UNIT_TESTS = {
     "ingress": "ingress_normal+ingress_errors",
-    "rfft": "rfft_frames+sdf_range_sizes",
-    "cube": "cube_layout+cube_stall",
-    "dfft": "dfft_nd32+dfft_abort",
+    "rfft": "rfft_frames+rfft_mant+sdf_range_sizes",
+    "cube": "cube_layout+cube_layout_m12+cube_cut_m12+cube_stall",
+    "dfft": "dfft_nd32+dfft_m12+dfft_abort",
     "cfar": "cfar_random_1+cfar_os_edges+cfar_overflow",
-    "snap": "snap_basic+snap_abort",
+    "snap": "snap_basic+snap_basic_m12+snap_cross+snap_abort",
     "afft": "afft_scene+afft_refine",
     "cov": "cov_random",
     "jac": "jac_accuracy",
