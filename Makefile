@@ -129,6 +129,7 @@ coverage:
 
 SBY         ?= sby
 FORMAL_RUNS := ctl/kr_ctl_regs:prove ctl/kr_ctl_sched:control ctl/kr_ctl_sched:descriptor \
+               cube/kr_cube_pipe:beats cube/kr_cube_pipe:beats_full \
                cube/kr_cube_pipe:cells cube/kr_cube_pipe:cells_cover \
                cube/kr_cube_pipe:regions cube/kr_cube_pipe:cells_full \
                cube/kr_cube_pipe:regions_full ctl/kr_axi_rob:ids ctl/kr_axi_rob:order \
@@ -140,9 +141,10 @@ FORMAL_RUNS := ctl/kr_ctl_regs:prove ctl/kr_ctl_sched:control ctl/kr_ctl_sched:d
 .PHONY: formal formal_full
 
 # Proofs outside CI, too slow for the formal and test targets: cube
-# addressing at Nr 2048, Nd 512 for T above 4 (the count with one run per T)
+# addressing at Nr 2048, Nd 512 for T above 4 (the counts with one run per T)
 # and the reorder delivery proofs at 4 IDs
-FORMAL_FULL_RUNS := $(foreach t,5 6 7 8 9 10 11 12,cube/kr_cube_pipe:cells_full_t$(t)) \
+FORMAL_FULL_RUNS := $(foreach t,5 6 7 8 9 10 11 12,cube/kr_cube_pipe:beats_full_t$(t)) \
+                    $(foreach t,5 6 7 8 9 10 11 12,cube/kr_cube_pipe:cells_full_t$(t)) \
                     cube/kr_cube_pipe:regions_full_t1_12 \
                     ctl/kr_axi_rob:delivery_order_4id ctl/kr_axi_rob:delivery_time_4id
 
