@@ -87,22 +87,35 @@ status addresses and last beats to the scheduler.
 ==============================
 
 The proof runs on ``kr_cube_pipe``, which turns range-bin words into cube row
-requests and range exponent requests. A tracked cell (range bin, chirp, TX
-slot) is held in registers that keep their starting value, so the solver
-chooses it, and coordinates outside the frame are folded into it (bin and chirp
-masked to the frame size, a TX slot of T or more taken as 0). Every row request
-whose byte range holds the address of the cell, from the interface layout
-formula, is counted, which covers every RX. The count is checked and cleared at
-the last exponent request of the frame, which carries eof. A frame closed early
-by eof leaves its later cells unwritten by design and is not checked.
+requests and range exponent requests. A row is R x M / 8 beats at mantissa
+width M, and a row that runs past a 4 KB boundary leaves stage D as two
+requests, the first up to the boundary and the second from it in the next
+cycle. Every property reads that final request stream. M is the mode of the
+frame's context, which the pipeline reads when it loads the configuration.
 
-The ``cells`` tasks check the count with fixed pages, added alike to the cell
-address and to every request address, and the ``regions`` tasks check the
-region bounds with free pages. The ``_t5`` to ``_t12`` tasks fix T, so that the
-row index (bin / R) x T + t is a product by a constant. The room reservation
-and data order of the request FIFO are left to the unit tests. Words arrive
-with random gaps, the FIFOs apply random back-pressure, reset is free after the
-first cycle, and other inputs are free except as stated below.
+A tracked beat is named by its row (range block, TX slot, chirp) and its place
+in the row, held in registers that keep their starting value, so the solver
+chooses it. Rows follow each other without gaps from the cube base, so every
+beat of the cube region (Nr x Nd x T x 4M bytes) is tracked in some trace.
+Coordinates outside the frame are folded into it (bin and chirp masked to the
+frame size, a TX slot of T or more and a place past the row end taken as 0).
+Every row request that covers the tracked beat is counted, a request of length
+field L covering beats addr / 32 to addr / 32 + L. The count is checked and
+cleared at the last exponent request of the frame, which carries eof. A frame
+closed early by eof leaves its later beats unwritten by design and is not
+checked. Exponent requests are not counted, because the ``regions`` tasks prove
+them inside the range exponent region, which must not overlap the cube region
+(Karratha-RSP Interface, section 6.1).
+
+The ``beats`` tasks check the count at every M with free pages. The ``cells``
+tasks track only the first beat of each element at M = 16 with fixed pages,
+which is the cell proof of the uncompressed format. The ``regions`` tasks check
+the region bounds and the 4 KB rule at every M with free pages. The ``_t5`` to
+``_t12`` tasks fix T, so that the row index (bin / R) x T + t is a product by a
+constant. The room reservation and data order of the request FIFO are left to
+the unit tests. Words arrive with random gaps, the FIFOs apply random
+back-pressure, reset is free after the first cycle, and other inputs are free
+except as stated below.
 
 ============== =======================================================================================================================================
 Assumption     Statement
@@ -110,6 +123,7 @@ Assumption     Statement
 Frame size     Every context has the task's LOG2_NR, LOG2_ND and NUM_TX range: 7, 5 and 1 to 12 (Nr 128, Nd 32, R 8, the smallest frame that the
                descriptor checks accept), or 11, 9 and 1 to 4 in the ``_full`` tasks (Nr 2048, Nd 512, R 4), with NUM_TX fixed in the ``_t`` tasks.
                Other fields are free, except the pages in the ``cells`` tasks (CUBE_PAGE 0x1000, REXP_PAGE 0x2000).
+Mantissa mode  CUBE_MANT of every context is 0, 1 or 2 (M = 16, 12 or 8), free per context, and 0 in the ``cells`` tasks.
 End of frame   An accepted word carries eof exactly when it is the last word of the frame (bin Nr-1, TX slot T-1, chirp Nd-1), as the unit's input
                contract requires.
 Address space  The cube and range exponent regions of every context end at or below 2^40. The pipeline adds pages modulo 2^40 and the descriptor
@@ -117,17 +131,18 @@ Address space  The cube and range exponent regions of every context end at or be
 ============== =======================================================================================================================================
 
 The addressing properties are listed below. A word position is (chirp, TX slot,
-range bin) in that order, the stages are the registered steps A, B and C of the
-address pipeline, and the counters hold its next word.
+range bin) in that order, the stages are the registered steps A, B, S, C and D
+of the address pipeline, and the counters hold its next word.
 
 =================== ===============================================================================================================
 Property            Statement
 =================== ===============================================================================================================
-f_cell_once         A row request never holds the tracked cell a second time in one frame.
-f_cell_written      At the end of a frame the tracked cell has been held by exactly one row request.
-f_row_in_region     Every row request lies inside the cube region, CUBE_PAGE x 4096 plus Nr x Nd x T x 64 bytes.
+f_beat_once         A row request never covers the tracked beat a second time in one frame.
+f_beat_written      At the end of a frame the tracked beat has been covered by exactly one row request.
+f_row_in_region     Every row request lies inside the cube region, CUBE_PAGE x 4096 plus Nr x Nd x T x 4M bytes.
 f_exp_in_region     Every exponent request lies inside the range exponent region, REXP_PAGE x 4096 plus Nr / 8 x Nd x T x 64 bytes.
-f_one_request       A row request and an exponent request are never pushed in the same cycle.
+f_in_page           No request crosses a 4 KB boundary.
+f_one_request       At most one request is pushed in a cycle, a first piece, a second piece or an exponent request.
 =================== ===============================================================================================================
 
 The induction needs the lemmas below.
@@ -138,12 +153,18 @@ Lemma               Statement
 f_counters_idle     The counters are zero while no frame is open.
 f_counters_in_frame The counters lie inside the frame while one is open.
 f_block_slot        The held row index is (bin - 1) / R x T + TX slot for every bin but a chirp's first.
-f_stage_a, _b, _c   Each valid stage holds the layout values of its position, and the next younger stage or the counters the next one.
-f_exp_request       A pending exponent request holds its group's address and eof flag, with stage C empty.
+f_stage_a to _c     Each valid stage of A, B, S and C holds the layout values of its position (row index, row index times R x M / 16, byte
+                    addresses), and the next younger stage or the counters the next position.
+f_stage_d           A row in stage D holds its row address, the length of its first piece, its cut flag, and for a cut row the length and
+                    page of the second piece. The oldest word not yet past stage C is the next position, and no second piece is pending.
+f_piece             A pending second piece holds the next page and the rest of its row, the oldest word lies in the next row, and stage C
+                    holds no row's last word.
+f_exp_request       A pending exponent request holds its group's address and eof flag, and with eof no word of the frame is left before D.
 f_config_idle       The pipeline is empty and no frame is open while a context is taken or loaded.
 f_never_short       No frame is closed early (this follows from the eof assumption).
-f_count             The count is 1 exactly when the row of the cell is older than every pipeline position or the last exponent request is pending.
-f_config_held       The latched sizes, pages and limits are those the environment allows (a harness lemma).
+f_count             The count is 1 exactly when the tracked row is older than every word before stage D, or the last exponent request is
+                    pending, except that it is 0 for the row in stage D and, for a pending second piece, 1 only for a beat of the first.
+f_config_held       The latched sizes, mode, row length, pages and limits are those the environment allows (a harness lemma).
 =================== ==============================================================================================================================
 
 4 AXI manager and read reorder buffer
@@ -338,7 +359,10 @@ a testbench of that unit, and ``formal_sva_ctl_ring`` and the AXI manager tests
 add the reorder and manager properties. The cube test drives ``kr_cube_pipe``
 alone (``dv/formal/tb_cube_pipe_sva.sv``). Every property and lemma of sections
 2 to 4 except the harness lemmas is checked in every cycle, with the tracked
-cell or ID from the random initial state.
+beat or ID from the random initial state. Because one run tracks one beat, the
+cube test also keeps a count per beat of the open frame's cube region, and at
+each full frame's end checks that every beat was covered by exactly one
+request. It also checks every request against its region and the 4 KB rule.
 
 Where the reorder properties are bound, TRACK_ANY is set and ``i_track`` tied
 high, because a client drawn at random may issue no read. The tracked request
@@ -356,8 +380,9 @@ Test                     Beats Result Stimulus
 ======================== ===== ====== ================================================================================================================
 formal_sva_ctl_regs            Pass   Register test, shadow write and commit in the frame-start cycle, reset values and accesses right after reset
 formal_sva_ctl_ring      23    Pass   22 frames through the ring with error frames, reset in mid-traffic and CTRL.STOP
-formal_sva_cube_pipe           Pass   Eight frames over four contexts (Nr 128, Nd 32 and 512, T 1 to 3), random gaps and back-pressure, one frame
-                                      closed early by eof and one cut by a reset. Seven end, with 101,068 row requests.
+formal_sva_cube_pipe           Pass   Nine frames over four contexts (Nr 128, Nd 32 and 512, T 1 to 12), each M at both Nd and a new M in every
+                                      frame, random gaps and back-pressure, one frame closed early by eof and one cut by a reset. Eight end, with
+                                      CUBEREQ row requests, CUTROWS of them second pieces of rows cut at 4 KB.
 formal_sva_axi_mgr_order 28    Pass   781 read and 693 write bursts with out-of-order return, error responses and STOP
 formal_sva_axi_mgr_bw    38    Pass   One client holding all 32 read IDs at 1 us latency with out-of-order return
 ======================== ===== ====== ================================================================================================================
@@ -369,8 +394,12 @@ The following are not proved, or only in the weaker form stated.
 
 * At Nr 2048 and Nd 512, CI proves the cube properties only for T 1 to 4. With
   T free above 4 the row index is a product of two variables and the induction
-  gives no result, so T 5 to 12 are proved by ``make formal_full`` only. Other
-  frame sizes are covered by simulation only.
+  gives no result (the ``beats`` count with T 1 to 12 gave none in 580 s of
+  CPU time), so T 5 to 12 are proved by ``make formal_full`` only. Other frame
+  sizes are covered by simulation only.
+* The cube proofs cover the addresses and lengths of the requests, not the
+  packing of samples into beats or the agreement of staged beats with request
+  lengths, which the unit tests and the unit's own assertions check.
 * CI proves delivery order and time with 4-beat bursts only at 2 IDs, and at 4
   IDs only for bursts of up to 2 beats. At 4 IDs with 4-beat bursts, CI bounds
   order to 14 cycles, and both are proved only by ``make formal_full``.

@@ -17,6 +17,7 @@ bind kr_cube_pipe kr_cube_pipe_props u_address_props (
     .i_log2_nd        (log2_nd_r),
     .i_r8             (r8_r),
     .i_mant           (mant_r),
+    .i_ctx_mant       (i_ctx_cfg[ctx_r].cube_mant),
     .i_cube_page      (cube_page_r),
     .i_rexp_page      (rexp_page_r),
     .i_req_push       (o_req_push),

@@ -20,6 +20,7 @@ module kr_cube_pipe_props
     input logic       [             3:0] i_log2_nd,
     input logic                          i_r8,
     input cube_mant_e                    i_mant,
+    input cube_mant_e                    i_ctx_mant,
     input logic       [      PAGE_W-1:0] i_cube_page,
     input logic       [      PAGE_W-1:0] i_rexp_page,
     // Final request stream
@@ -544,6 +545,20 @@ module kr_cube_pipe_props
   // Properties
   // ==========================================================================
 
+  // Mode read from the captured context in the load cycle
+  logic       load_r;
+  cube_mant_e load_mant_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_r <= 1'b0;
+    end else begin
+      load_r <= i_ctx_taken && !i_cfg_loaded;
+    end
+    load_mant_r <= i_ctx_mant;
+  end
+
+  logic mode_loaded;
   logic beat_once;
   logic beat_written;
   logic row_in_region;
@@ -551,6 +566,7 @@ module kr_cube_pipe_props
   logic in_page;
   logic one_request;
 
+  assign mode_loaded   = !load_r || (i_mant == load_mant_r);
   assign beat_once     = !(i_row_req && covers) || (count_r == '0);
   assign beat_written  = !frame_end || short_r || (count_r == 2'd1);
   assign row_in_region = !i_row_req || ((req_addr >= cube_base) && (req_end <= cube_end));
@@ -595,6 +611,8 @@ module kr_cube_pipe_props
   assert property (@(posedge i_clk) !i_rst_n || l_config_idle);
   f_never_short :
   assert property (@(posedge i_clk) !i_rst_n || !short_r);
+  f_mode_loaded :
+  assert property (@(posedge i_clk) !i_rst_n || mode_loaded);
 
   // The count and the region checks are proved in separate tasks
 `ifdef KR_FORMAL_REGIONS
@@ -647,6 +665,8 @@ module kr_cube_pipe_props
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_push |-> in_page);
   a_one_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) one_request);
+  a_mode_loaded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load_r |-> i_mant == load_mant_r);
 
   a_counters_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) l_counters_idle);
