@@ -95,8 +95,11 @@ frame's context, which the pipeline reads when it loads the configuration.
 
 A tracked beat is named by its row (range block, TX slot, chirp) and its place
 in the row, held in registers that keep their starting value, so the solver
-chooses it. Rows follow each other without gaps from the cube base, so every
-beat of the cube region (Nr x Nd x T x 4M bytes) is tracked in some trace.
+chooses it. The row of range block b, TX slot t and chirp n starts at
+CUBE + ((b x T + t) x Nd + n) x R x 4M, which is the interface formula at bin
+bR because C x R x 4M = 32M. Rows therefore follow each other without gaps
+from the cube base, and every beat of the cube region (Nr x Nd x T x 4M bytes)
+is tracked in some trace.
 Coordinates outside the frame are folded into it (bin and chirp masked to the
 frame size, a TX slot of T or more and a place past the row end taken as 0).
 Every row request that covers the tracked beat is counted, a request of length
@@ -143,6 +146,7 @@ f_row_in_region     Every row request lies inside the cube region, CUBE_PAGE x 4
 f_exp_in_region     Every exponent request lies inside the range exponent region, REXP_PAGE x 4096 plus Nr / 8 x Nd x T x 64 bytes.
 f_in_page           No request crosses a 4 KB boundary.
 f_one_request       At most one request is pushed in a cycle, a first piece, a second piece or an exponent request.
+f_mode_loaded       The latched mode is the CUBE_MANT of the captured context as it stood in the load cycle.
 =================== ===============================================================================================================
 
 The induction needs the lemmas below.
@@ -303,26 +307,36 @@ no run above 190 MB.
 ---------------------
 
 The SymbiYosys tasks below are run by ``make formal_full``, outside CI because
-they take 1,308 s of CPU time together, three times that of ``make formal``.
-The CPU column is the process time that SymbiYosys reports, at a load average
-of 12 to 16, and no run used over 60 MB. The 4-ID order proof uses yices, as
+they take about 1,210 s of CPU time together. The CPU column of the cube tasks
+is the user and system time of SymbiYosys with its solvers, each task run alone
+beside other jobs at a load average of 11 to 16, and that of the reorder tasks
+the process time that SymbiYosys reported in an earlier run at a load average
+of 12 to 16. No run used over 60 MB. The 4-ID order proof uses yices, as
 boolector gives no result in 15 minutes.
 
-====================== ======================== ============ ================================================ =====
-Task                   Properties               Engine       Result                                           CPU
-====================== ======================== ============ ================================================ =====
-``cells_full_t5``      Count                    smtbmc yices k-induction, depth 6, Nr 2048, Nd 512, T 5       63 s
-``cells_full_t6``      Count                    smtbmc yices As above, T 6                                    30 s
-``cells_full_t7``      Count                    smtbmc yices As above, T 7                                    82 s
-``cells_full_t8``      Count                    smtbmc yices As above, T 8                                    6 s
-``cells_full_t9``      Count                    smtbmc yices As above, T 9                                    72 s
-``cells_full_t10``     Count                    smtbmc yices As above, T 10                                   52 s
-``cells_full_t11``     Count                    smtbmc yices As above, T 11                                   128 s
-``cells_full_t12``     Count                    smtbmc yices As above, T 12                                   38 s
-``regions_full_t1_12`` Regions                  smtbmc yices k-induction, depth 6, Nr 2048, Nd 512, T 1 to 12 270 s
-``delivery_order_4id`` f_in_order, f_none_extra smtbmc yices k-induction, depth 2, 2 clients, 4 IDs           205 s
-``delivery_time_4id``  Both time bounds         smtbmc yices k-induction, depth 2, 2 clients, 4 IDs           362 s
-====================== ======================== ============ ================================================ =====
+====================== ======================== =============== ========================================================= =====
+Task                   Properties               Engine          Result                                                    CPU
+====================== ======================== =============== ========================================================= =====
+``beats_full_t5``      Count (beats)            smtbmc bitwuzla k-induction, depth 3, Nr 2048, Nd 512, T 5, every M       40 s
+``beats_full_t6``      Count (beats)            smtbmc bitwuzla As above, T 6                                             47 s
+``beats_full_t7``      Count (beats)            smtbmc bitwuzla As above, T 7                                             62 s
+``beats_full_t8``      Count (beats)            smtbmc bitwuzla As above, T 8                                             26 s
+``beats_full_t9``      Count (beats)            smtbmc bitwuzla As above, T 9                                             86 s
+``beats_full_t10``     Count (beats)            smtbmc bitwuzla As above, T 10                                            60 s
+``beats_full_t11``     Count (beats)            smtbmc bitwuzla As above, T 11                                            153 s
+``beats_full_t12``     Count (beats)            smtbmc bitwuzla As above, T 12                                            46 s
+``regions_full_t1_12`` Regions                  smtbmc bitwuzla k-induction, depth 3, Nr 2048, Nd 512, T 1 to 12, every M 45 s
+``cells_full_t5``      Count (cells)            smtbmc bitwuzla k-induction, depth 3, Nr 2048, Nd 512, T 5, M 16          10 s
+``cells_full_t6``      Count (cells)            smtbmc bitwuzla As above, T 6                                             8 s
+``cells_full_t7``      Count (cells)            smtbmc bitwuzla As above, T 7                                             12 s
+``cells_full_t8``      Count (cells)            smtbmc bitwuzla As above, T 8                                             9 s
+``cells_full_t9``      Count (cells)            smtbmc bitwuzla As above, T 9                                             9 s
+``cells_full_t10``     Count (cells)            smtbmc bitwuzla As above, T 10                                            9 s
+``cells_full_t11``     Count (cells)            smtbmc bitwuzla As above, T 11                                            12 s
+``cells_full_t12``     Count (cells)            smtbmc bitwuzla As above, T 12                                            7 s
+``delivery_order_4id`` f_in_order, f_none_extra smtbmc yices    k-induction, depth 2, 2 clients, 4 IDs                    205 s
+``delivery_time_4id``  Both time bounds         smtbmc yices    k-induction, depth 2, 2 clients, 4 IDs                    362 s
+====================== ======================== =============== ========================================================= =====
 
 5.3 Fault checks
 ----------------
@@ -333,6 +347,9 @@ failure is in the induction step except those of the bounded ``order`` and
 ``stop`` proofs. The ``stop`` run ends in ERROR rather than FAIL, because
 SymbiYosys cannot convert the bmc3 counterexample of this harness into a trace,
 so its trace was taken from a rerun with smtbmc and boolector (41 s).
+With either of the two cut faults the ``cells`` task still passes, because
+rows are never cut at M = 16, and the beat scoreboard of the cube test finds
+beats left unwritten and beats written twice.
 
 ================ ========================================= ============================== ============================================================
 Module           Proof fails                               Simulation                     Fault
@@ -340,8 +357,13 @@ Module           Proof fails                               Simulation           
 ``kr_ctl_regs``  ``prove`` on ``f_commit_sets_pending``    ``formal_sva_ctl_regs`` fails  A commit in a frame-start cycle is taken by it
 ``kr_ctl_sched`` ``descriptor`` on ``f_descriptor_stable`` Not run                        A descriptor is loaded into the context before the
                                                                                           allocation pointer
-``kr_cube_pipe`` ``cells`` on ``f_stage_b``                Not run                        The chirp is left out of the row index
+``kr_cube_pipe`` ``cells`` on ``f_stage_b``                ``formal_sva_cube_pipe`` fails The chirp is left out of the row index
 ``kr_cube_pipe`` ``cells`` on ``f_block_slot``             ``formal_sva_cube_pipe`` fails The row index steps by 1, not T, within a chirp
+``kr_cube_pipe`` ``beats`` on ``f_piece``                  ``formal_sva_cube_pipe`` fails The second piece of a cut row starts one beat after the 4 KB
+                                                                                          boundary
+``kr_cube_pipe`` ``beats`` on ``f_stage_d``                ``formal_sva_cube_pipe`` fails At M = 12 the first piece of a row is one beat short
+``kr_cube_pipe`` ``regions`` on ``f_mode_loaded`` and      Not run                        The mode is read from context 0, not from the captured
+                 ``f_config_held``                                                        context
 ``kr_axi_rob``   ``ids`` on ``f_heads``                    Not run                        An arriving beat is left out of the head's count
 ``kr_axi_rob``   ``order`` at step 9 on ``f_in_order``,    Both manager tests and         Every beat is read from the burst's first word
                  ``delivery_order`` on ``f_position``      ``formal_sva_ctl_ring`` fail
