@@ -48,13 +48,14 @@ module tb_cube_pipe_sva;
   rbin_word_t            word;
   logic                  stage_push;
   stage_entry_t          stage_entry;
+  logic    [AHEAD_W-1:0] stage_ahead;
   logic                  stage_ready = 1'b0;
   logic                  req_push;
   req_entry_t            req_entry;
   logic                  req_room = 1'b0;
   logic                  unused_stage;
 
-  assign unused_stage = ^{stage_push, stage_entry};
+  assign unused_stage = ^{stage_push, stage_entry, stage_ahead};
 
   always #1 clk = !clk;
 
@@ -67,6 +68,7 @@ module tb_cube_pipe_sva;
       .i_word       (word),
       .o_stage_push (stage_push),
       .o_stage_entry(stage_entry),
+      .o_stage_ahead(stage_ahead),
       .i_stage_ready(stage_ready),
       .o_req_push   (req_push),
       .o_req_entry  (req_entry),
@@ -111,10 +113,10 @@ module tb_cube_pipe_sva;
         longint'(frame.num_tx) * longint'(4 * mant_of(frame.mant));
     cube_base = longint'(ctx_cfg[frame.ctx].cube_page) << 12;
     rexp_base = longint'(ctx_cfg[frame.ctx].rexp_page) << 12;
-    rexp_end = rexp_base + region_bytes / mant_of(frame.mant) * 2;
+    rexp_end = rexp_base + region_bytes / longint'(mant_of(frame.mant)) * 2;
     cube_beats = region_bytes / 32;
     row_bytes = ((frame.log2_nd == LOG2_ND_MAX) ? 4 : 8) * 4 * mant_of(frame.mant);
-    beat_writes = new[cube_beats];
+    beat_writes = new[int'(cube_beats)];
     frame_checked = (frame.reset_word < 0) && (frame.chirps == (1 << frame.log2_nd));
   endtask
 
@@ -247,8 +249,8 @@ module tb_cube_pipe_sva;
       $display("FAIL tb_cube_pipe_sva: %0d errors, %0d second pieces of cut rows", errors, cut_rows);
       $fatal(1);
     end
-    $display("PASS tb_cube_pipe_sva: %0d frames, %0d cube requests, %0d cut rows",
-             frame_ends, row_requests, cut_rows);
+    $display("PASS tb_cube_pipe_sva: %0d frames, %0d cube and %0d exponent requests, %0d cut rows",
+             frame_ends, row_requests, exp_requests, cut_rows);
     $finish;
   end
 
