@@ -271,34 +271,39 @@ column is the user and system time with the solvers that
 ``python3 dv/run.py NAME`` reports for one test, or for the ``_4id_2beat``
 tests the time that SymbiYosys reports, at a load average of 15 to 38.
 
-========================================== ======================== ================ ================================================ =====
-Test                                       Properties               Engine           Result                                           CPU
-========================================== ======================== ================ ================================================ =====
-formal_kr_ctl_regs_prove                   Banks (16 asserts)       smtbmc boolector k-induction, depth 2                             10 s
-formal_kr_ctl_sched_control                Contexts (10), lemmas    smtbmc boolector k-induction, depth 2                             5 s
-formal_kr_ctl_sched_descriptor             f_descriptor_stable (4)  smtbmc boolector k-induction, depth 2                             17 s
-formal_kr_cube_pipe_cells                  Count                    smtbmc yices     k-induction, depth 6, Nr 128, Nd 32, T 1 to 12   64 s
-formal_kr_cube_pipe_regions                Regions                  smtbmc yices     k-induction, depth 6, Nr 128, Nd 32, T 1 to 12   19 s
-formal_kr_cube_pipe_cells_full             Count                    smtbmc yices     k-induction, depth 6, Nr 2048, Nd 512, T 1 to 4  59 s
-formal_kr_cube_pipe_regions_full           Regions                  smtbmc yices     k-induction, depth 6, Nr 2048, Nd 512, T 1 to 4  19 s
-formal_kr_cube_pipe_cells_cover            f_frame_checked (cover)  smtbmc bitwuzla  Reached in 24 cycles, Nr 8, Nd 2                 22 s
-formal_kr_axi_rob_ids                      f_id_kept                smtbmc boolector k-induction, depth 4, 3 clients, 4 IDs           16 s
-formal_kr_axi_rob_delivery_order           f_in_order, f_none_extra smtbmc boolector k-induction, depth 2, 2 clients, 2 IDs           8 s
-formal_kr_axi_rob_delivery_time            Both time bounds         smtbmc boolector k-induction, depth 2, 2 clients, 2 IDs           9 s
-formal_kr_axi_rob_delivery_order_4id_2beat f_in_order, f_none_extra smtbmc boolector k-induction, depth 2, 2 clients, 4 IDs, 2 beats  52 s
-formal_kr_axi_rob_delivery_time_4id_2beat  Both time bounds         smtbmc boolector k-induction, depth 2, 2 clients, 4 IDs, 2 beats  59 s
-formal_kr_axi_rob_order                    f_in_order, f_none_extra abc bmc3         Bounded, 14 cycles, 2 clients, 4 IDs             11 s
-formal_kr_axi_rob_order_cover              f_tracked_delivered      smtbmc bitwuzla  Reached in 9 cycles                              7 s
-formal_kr_axi_mgr_read                     f_rready, f_id_unique    smtbmc boolector k-induction, depth 4                             17 s
-formal_kr_axi_mgr_write                    Write bursts             smtbmc yices     k-induction, depth 4                             3 s
-formal_kr_axi_mgr_write_cover              f_burst_seen (cover)     smtbmc boolector Reached in 7 cycles                              5 s
-formal_kr_axi_mgr_stop                     f_stop_idle              abc bmc3         Bounded, 29 cycles                               7 s
-formal_kr_axi_mgr_stop_cover               f_stop_draining (cover)  smtbmc boolector Reached in 15 cycles                             9 s
-========================================== ======================== ================ ================================================ =====
+========================================== ======================== ================ ======================================================== ====
+Test                                       Properties               Engine           Result                                                   CPU
+========================================== ======================== ================ ======================================================== ====
+formal_kr_ctl_regs_prove                   Banks (16 asserts)       smtbmc boolector k-induction, depth 2                                     10 s
+formal_kr_ctl_sched_control                Contexts (10), lemmas    smtbmc boolector k-induction, depth 2                                     5 s
+formal_kr_ctl_sched_descriptor             f_descriptor_stable (4)  smtbmc boolector k-induction, depth 2                                     17 s
+formal_kr_cube_pipe_beats                  Count (beats)            smtbmc bitwuzla  k-induction, depth 3, Nr 128, Nd 32, T 1 to 12, every M  54 s
+formal_kr_cube_pipe_beats_full             Count (beats)            smtbmc bitwuzla  k-induction, depth 3, Nr 2048, Nd 512, T 1 to 4, every M 58 s
+formal_kr_cube_pipe_cells                  Count (cells)            smtbmc bitwuzla  k-induction, depth 3, Nr 128, Nd 32, T 1 to 12, M 16     13 s
+formal_kr_cube_pipe_regions                Regions                  smtbmc bitwuzla  k-induction, depth 3, Nr 128, Nd 32, T 1 to 12, every M  13 s
+formal_kr_cube_pipe_cells_full             Count (cells)            smtbmc bitwuzla  k-induction, depth 3, Nr 2048, Nd 512, T 1 to 4, M 16    10 s
+formal_kr_cube_pipe_regions_full           Regions                  smtbmc bitwuzla  k-induction, depth 3, Nr 2048, Nd 512, T 1 to 4, every M 11 s
+formal_kr_cube_pipe_cells_cover            f_frame_checked (cover)  smtbmc bitwuzla  Reached in 26 cycles, Nr 8, Nd 2, M 16                   39 s
+formal_kr_axi_rob_ids                      f_id_kept                smtbmc boolector k-induction, depth 4, 3 clients, 4 IDs                   16 s
+formal_kr_axi_rob_delivery_order           f_in_order, f_none_extra smtbmc boolector k-induction, depth 2, 2 clients, 2 IDs                   8 s
+formal_kr_axi_rob_delivery_time            Both time bounds         smtbmc boolector k-induction, depth 2, 2 clients, 2 IDs                   9 s
+formal_kr_axi_rob_delivery_order_4id_2beat f_in_order, f_none_extra smtbmc boolector k-induction, depth 2, 2 clients, 4 IDs, 2 beats          52 s
+formal_kr_axi_rob_delivery_time_4id_2beat  Both time bounds         smtbmc boolector k-induction, depth 2, 2 clients, 4 IDs, 2 beats          59 s
+formal_kr_axi_rob_order                    f_in_order, f_none_extra abc bmc3         Bounded, 14 cycles, 2 clients, 4 IDs                     11 s
+formal_kr_axi_rob_order_cover              f_tracked_delivered      smtbmc bitwuzla  Reached in 9 cycles                                      7 s
+formal_kr_axi_mgr_read                     f_rready, f_id_unique    smtbmc boolector k-induction, depth 4                                     17 s
+formal_kr_axi_mgr_write                    Write bursts             smtbmc yices     k-induction, depth 4                                     3 s
+formal_kr_axi_mgr_write_cover              f_burst_seen (cover)     smtbmc boolector Reached in 7 cycles                                      5 s
+formal_kr_axi_mgr_stop                     f_stop_idle              abc bmc3         Bounded, 29 cycles                                       7 s
+formal_kr_axi_mgr_stop_cover               f_stop_draining (cover)  smtbmc boolector Reached in 15 cycles                                     9 s
+========================================== ======================== ================ ======================================================== ====
 
-The five ``kr_axi_mgr`` rows come from a later run of those tests alone
-(``python3 dv/run.py --jobs 2``) at a load average of about 9, and the totals
-below from the run before it. The tests other than the two ``_4id_2beat`` runs
+The seven ``kr_cube_pipe`` rows come from a run of those tests with the cube
+simulation test (``python3 dv/run.py --jobs 2``) on the RTL that cuts rows at
+4 KB, at a load average of 14 to 16, where they took 198 s of CPU time
+together. The five ``kr_axi_mgr`` rows come from a later run of those tests
+alone at a load average of about 9, and the totals below from the run before
+it, with the earlier cube proofs. The tests other than the two ``_4id_2beat`` runs
 took 322 s of CPU time together. ``make formal``, which runs all 20, took 436 s
 of CPU time and 12.4 minutes of wall time at a load average of about 15, with
 no run above 190 MB.
@@ -404,7 +409,7 @@ formal_sva_ctl_regs            Pass   Register test, shadow write and commit in 
 formal_sva_ctl_ring      23    Pass   22 frames through the ring with error frames, reset in mid-traffic and CTRL.STOP
 formal_sva_cube_pipe           Pass   Nine frames over four contexts (Nr 128, Nd 32 and 512, T 1 to 12), each M at both Nd and a new M in every
                                       frame, random gaps and back-pressure, one frame closed early by eof and one cut by a reset. Eight end, with
-                                      CUBEREQ row requests, CUTROWS of them second pieces of rows cut at 4 KB.
+                                      59,372 row requests, 640 of them second pieces of rows cut at 4 KB.
 formal_sva_axi_mgr_order 28    Pass   781 read and 693 write bursts with out-of-order return, error responses and STOP
 formal_sva_axi_mgr_bw    38    Pass   One client holding all 32 read IDs at 1 us latency with out-of-order return
 ======================== ===== ====== ================================================================================================================
@@ -416,9 +421,9 @@ The following are not proved, or only in the weaker form stated.
 
 * At Nr 2048 and Nd 512, CI proves the cube properties only for T 1 to 4. With
   T free above 4 the row index is a product of two variables and the induction
-  gives no result (the ``beats`` count with T 1 to 12 gave none in 580 s of
-  CPU time), so T 5 to 12 are proved by ``make formal_full`` only. Other frame
-  sizes are covered by simulation only.
+  gives no result (a ``beats`` run with T 1 to 12 was stopped after 580 s
+  without one), so T 5 to 12 are proved by ``make formal_full`` only. Other
+  frame sizes are covered by simulation only.
 * The cube proofs cover the addresses and lengths of the requests, not the
   packing of samples into beats or the agreement of staged beats with request
   lengths, which the unit tests and the unit's own assertions check.
