@@ -312,22 +312,22 @@ no run above 190 MB.
 ---------------------
 
 The SymbiYosys tasks below are run by ``make formal_full``, outside CI because
-they take about 1,210 s of CPU time together. The CPU column of the cube tasks
-is the user and system time of SymbiYosys with its solvers, each task run alone
-beside other jobs at a load average of 11 to 16, and that of the reorder tasks
-the process time that SymbiYosys reported in an earlier run at a load average
-of 12 to 16. No run used over 60 MB. The 4-ID order proof uses yices, as
+they take about 1,140 s of CPU time together. The CPU column is the process
+time that SymbiYosys reports, for the cube tasks each run alone beside other
+jobs at a load average of 11 to 16, and for the reorder tasks in an earlier run
+at a load average of 12 to 16. No reorder run used over 60 MB, and the memory
+of the cube runs was not measured. The 4-ID order proof uses yices, as
 boolector gives no result in 15 minutes.
 
 ====================== ======================== =============== ========================================================= =====
 Task                   Properties               Engine          Result                                                    CPU
 ====================== ======================== =============== ========================================================= =====
-``beats_full_t5``      Count (beats)            smtbmc bitwuzla k-induction, depth 3, Nr 2048, Nd 512, T 5, every M       40 s
-``beats_full_t6``      Count (beats)            smtbmc bitwuzla As above, T 6                                             47 s
-``beats_full_t7``      Count (beats)            smtbmc bitwuzla As above, T 7                                             62 s
-``beats_full_t8``      Count (beats)            smtbmc bitwuzla As above, T 8                                             26 s
-``beats_full_t9``      Count (beats)            smtbmc bitwuzla As above, T 9                                             86 s
-``beats_full_t10``     Count (beats)            smtbmc bitwuzla As above, T 10                                            60 s
+``beats_full_t5``      Count (beats)            smtbmc bitwuzla k-induction, depth 3, Nr 2048, Nd 512, T 5, every M       46 s
+``beats_full_t6``      Count (beats)            smtbmc bitwuzla As above, T 6                                             45 s
+``beats_full_t7``      Count (beats)            smtbmc bitwuzla As above, T 7                                             76 s
+``beats_full_t8``      Count (beats)            smtbmc bitwuzla As above, T 8                                             18 s
+``beats_full_t9``      Count (beats)            smtbmc bitwuzla As above, T 9                                             39 s
+``beats_full_t10``     Count (beats)            smtbmc bitwuzla As above, T 10                                            29 s
 ``beats_full_t11``     Count (beats)            smtbmc bitwuzla As above, T 11                                            153 s
 ``beats_full_t12``     Count (beats)            smtbmc bitwuzla As above, T 12                                            46 s
 ``regions_full_t1_12`` Regions                  smtbmc bitwuzla k-induction, depth 3, Nr 2048, Nd 512, T 1 to 12, every M 45 s
