@@ -87,22 +87,38 @@ status addresses and last beats to the scheduler.
 ==============================
 
 The proof runs on ``kr_cube_pipe``, which turns range-bin words into cube row
-requests and range exponent requests. A tracked cell (range bin, chirp, TX
-slot) is held in registers that keep their starting value, so the solver
-chooses it, and coordinates outside the frame are folded into it (bin and chirp
-masked to the frame size, a TX slot of T or more taken as 0). Every row request
-whose byte range holds the address of the cell, from the interface layout
-formula, is counted, which covers every RX. The count is checked and cleared at
-the last exponent request of the frame, which carries eof. A frame closed early
-by eof leaves its later cells unwritten by design and is not checked.
+requests and range exponent requests. A row is R x M / 8 beats at mantissa
+width M, and a row that runs past a 4 KB boundary leaves stage D as two
+requests, the first up to the boundary and the second from it in the next
+cycle. Every property reads that final request stream. M is the mode of the
+frame's context, which the pipeline reads when it loads the configuration.
 
-The ``cells`` tasks check the count with fixed pages, added alike to the cell
-address and to every request address, and the ``regions`` tasks check the
-region bounds with free pages. The ``_t5`` to ``_t12`` tasks fix T, so that the
-row index (bin / R) x T + t is a product by a constant. The room reservation
-and data order of the request FIFO are left to the unit tests. Words arrive
-with random gaps, the FIFOs apply random back-pressure, reset is free after the
-first cycle, and other inputs are free except as stated below.
+A tracked beat is named by its row (range block, TX slot, chirp) and its place
+in the row, held in registers that keep their starting value, so the solver
+chooses it. The row of range block b, TX slot t and chirp n starts at
+CUBE + ((b x T + t) x Nd + n) x R x 4M, which is the interface formula at bin
+bR because C x R x 4M = 32M. Rows therefore follow each other without gaps
+from the cube base, and every beat of the cube region (Nr x Nd x T x 4M bytes)
+is tracked in some trace.
+Coordinates outside the frame are folded into it (bin and chirp masked to the
+frame size, a TX slot of T or more and a place past the row end taken as 0).
+Every row request that covers the tracked beat is counted, a request of length
+field L covering beats addr / 32 to addr / 32 + L. The count is checked and
+cleared at the last exponent request of the frame, which carries eof. A frame
+closed early by eof leaves its later beats unwritten by design and is not
+checked. Exponent requests are not counted, because the ``regions`` tasks prove
+them inside the range exponent region, which must not overlap the cube region
+(Karratha-RSP Interface, section 6.1).
+
+The ``beats`` tasks check the count at every M with free pages. The ``cells``
+tasks track only the first beat of each element at M = 16 with fixed pages,
+which is the cell proof of the uncompressed format. The ``regions`` tasks check
+the region bounds and the 4 KB rule at every M with free pages. The ``_t5`` to
+``_t12`` tasks fix T, so that the row index (bin / R) x T + t is a product by a
+constant. The room reservation and data order of the request FIFO are left to
+the unit tests. Words arrive with random gaps, the FIFOs apply random
+back-pressure, reset is free after the first cycle, and other inputs are free
+except as stated below.
 
 ============== =======================================================================================================================================
 Assumption     Statement
@@ -110,6 +126,7 @@ Assumption     Statement
 Frame size     Every context has the task's LOG2_NR, LOG2_ND and NUM_TX range: 7, 5 and 1 to 12 (Nr 128, Nd 32, R 8, the smallest frame that the
                descriptor checks accept), or 11, 9 and 1 to 4 in the ``_full`` tasks (Nr 2048, Nd 512, R 4), with NUM_TX fixed in the ``_t`` tasks.
                Other fields are free, except the pages in the ``cells`` tasks (CUBE_PAGE 0x1000, REXP_PAGE 0x2000).
+Mantissa mode  CUBE_MANT of every context is 0, 1 or 2 (M = 16, 12 or 8), free per context, and 0 in the ``cells`` tasks.
 End of frame   An accepted word carries eof exactly when it is the last word of the frame (bin Nr-1, TX slot T-1, chirp Nd-1), as the unit's input
                contract requires.
 Address space  The cube and range exponent regions of every context end at or below 2^40. The pipeline adds pages modulo 2^40 and the descriptor
@@ -117,17 +134,19 @@ Address space  The cube and range exponent regions of every context end at or be
 ============== =======================================================================================================================================
 
 The addressing properties are listed below. A word position is (chirp, TX slot,
-range bin) in that order, the stages are the registered steps A, B and C of the
-address pipeline, and the counters hold its next word.
+range bin) in that order, the stages are the registered steps A, B, S, C and D
+of the address pipeline, and the counters hold its next word.
 
 =================== ===============================================================================================================
 Property            Statement
 =================== ===============================================================================================================
-f_cell_once         A row request never holds the tracked cell a second time in one frame.
-f_cell_written      At the end of a frame the tracked cell has been held by exactly one row request.
-f_row_in_region     Every row request lies inside the cube region, CUBE_PAGE x 4096 plus Nr x Nd x T x 64 bytes.
+f_beat_once         A row request never covers the tracked beat a second time in one frame.
+f_beat_written      At the end of a frame the tracked beat has been covered by exactly one row request.
+f_row_in_region     Every row request lies inside the cube region, CUBE_PAGE x 4096 plus Nr x Nd x T x 4M bytes.
 f_exp_in_region     Every exponent request lies inside the range exponent region, REXP_PAGE x 4096 plus Nr / 8 x Nd x T x 64 bytes.
-f_one_request       A row request and an exponent request are never pushed in the same cycle.
+f_in_page           No request crosses a 4 KB boundary.
+f_one_request       At most one request is pushed in a cycle, a first piece, a second piece or an exponent request.
+f_mode_loaded       The latched mode is the CUBE_MANT of the captured context as it stood in the load cycle.
 =================== ===============================================================================================================
 
 The induction needs the lemmas below.
@@ -138,12 +157,18 @@ Lemma               Statement
 f_counters_idle     The counters are zero while no frame is open.
 f_counters_in_frame The counters lie inside the frame while one is open.
 f_block_slot        The held row index is (bin - 1) / R x T + TX slot for every bin but a chirp's first.
-f_stage_a, _b, _c   Each valid stage holds the layout values of its position, and the next younger stage or the counters the next one.
-f_exp_request       A pending exponent request holds its group's address and eof flag, with stage C empty.
+f_stage_a to _c     Each valid stage of A, B, S and C holds the layout values of its position (row index, row index times R x M / 16, byte
+                    addresses), and the next younger stage or the counters the next position.
+f_stage_d           A row in stage D holds its row address, the length of its first piece, its cut flag, and for a cut row the length and
+                    page of the second piece. The oldest word not yet past stage C is the next position, and no second piece is pending.
+f_piece             A pending second piece holds the next page and the rest of its row, the oldest word lies in the next row, and stage C
+                    holds no row's last word.
+f_exp_request       A pending exponent request holds its group's address and eof flag, and with eof no word of the frame is left before D.
 f_config_idle       The pipeline is empty and no frame is open while a context is taken or loaded.
 f_never_short       No frame is closed early (this follows from the eof assumption).
-f_count             The count is 1 exactly when the row of the cell is older than every pipeline position or the last exponent request is pending.
-f_config_held       The latched sizes, pages and limits are those the environment allows (a harness lemma).
+f_count             The count is 1 exactly when the tracked row is older than every word before stage D, or the last exponent request is
+                    pending, except that it is 0 for the row in stage D and, for a pending second piece, 1 only for a beat of the first.
+f_config_held       The latched sizes, mode, row length, pages and limits are those the environment allows (a harness lemma).
 =================== ==============================================================================================================================
 
 4 AXI manager and read reorder buffer
@@ -246,34 +271,39 @@ column is the user and system time with the solvers that
 ``python3 dv/run.py NAME`` reports for one test, or for the ``_4id_2beat``
 tests the time that SymbiYosys reports, at a load average of 15 to 38.
 
-========================================== ======================== ================ ================================================ =====
-Test                                       Properties               Engine           Result                                           CPU
-========================================== ======================== ================ ================================================ =====
-formal_kr_ctl_regs_prove                   Banks (16 asserts)       smtbmc boolector k-induction, depth 2                             10 s
-formal_kr_ctl_sched_control                Contexts (10), lemmas    smtbmc boolector k-induction, depth 2                             5 s
-formal_kr_ctl_sched_descriptor             f_descriptor_stable (4)  smtbmc boolector k-induction, depth 2                             17 s
-formal_kr_cube_pipe_cells                  Count                    smtbmc yices     k-induction, depth 6, Nr 128, Nd 32, T 1 to 12   64 s
-formal_kr_cube_pipe_regions                Regions                  smtbmc yices     k-induction, depth 6, Nr 128, Nd 32, T 1 to 12   19 s
-formal_kr_cube_pipe_cells_full             Count                    smtbmc yices     k-induction, depth 6, Nr 2048, Nd 512, T 1 to 4  59 s
-formal_kr_cube_pipe_regions_full           Regions                  smtbmc yices     k-induction, depth 6, Nr 2048, Nd 512, T 1 to 4  19 s
-formal_kr_cube_pipe_cells_cover            f_frame_checked (cover)  smtbmc bitwuzla  Reached in 24 cycles, Nr 8, Nd 2                 22 s
-formal_kr_axi_rob_ids                      f_id_kept                smtbmc boolector k-induction, depth 4, 3 clients, 4 IDs           16 s
-formal_kr_axi_rob_delivery_order           f_in_order, f_none_extra smtbmc boolector k-induction, depth 2, 2 clients, 2 IDs           8 s
-formal_kr_axi_rob_delivery_time            Both time bounds         smtbmc boolector k-induction, depth 2, 2 clients, 2 IDs           9 s
-formal_kr_axi_rob_delivery_order_4id_2beat f_in_order, f_none_extra smtbmc boolector k-induction, depth 2, 2 clients, 4 IDs, 2 beats  52 s
-formal_kr_axi_rob_delivery_time_4id_2beat  Both time bounds         smtbmc boolector k-induction, depth 2, 2 clients, 4 IDs, 2 beats  59 s
-formal_kr_axi_rob_order                    f_in_order, f_none_extra abc bmc3         Bounded, 14 cycles, 2 clients, 4 IDs             11 s
-formal_kr_axi_rob_order_cover              f_tracked_delivered      smtbmc bitwuzla  Reached in 9 cycles                              7 s
-formal_kr_axi_mgr_read                     f_rready, f_id_unique    smtbmc boolector k-induction, depth 4                             17 s
-formal_kr_axi_mgr_write                    Write bursts             smtbmc yices     k-induction, depth 4                             3 s
-formal_kr_axi_mgr_write_cover              f_burst_seen (cover)     smtbmc boolector Reached in 7 cycles                              5 s
-formal_kr_axi_mgr_stop                     f_stop_idle              abc bmc3         Bounded, 29 cycles                               7 s
-formal_kr_axi_mgr_stop_cover               f_stop_draining (cover)  smtbmc boolector Reached in 15 cycles                             9 s
-========================================== ======================== ================ ================================================ =====
+========================================== ======================== ================ ======================================================== ====
+Test                                       Properties               Engine           Result                                                   CPU
+========================================== ======================== ================ ======================================================== ====
+formal_kr_ctl_regs_prove                   Banks (16 asserts)       smtbmc boolector k-induction, depth 2                                     10 s
+formal_kr_ctl_sched_control                Contexts (10), lemmas    smtbmc boolector k-induction, depth 2                                     5 s
+formal_kr_ctl_sched_descriptor             f_descriptor_stable (4)  smtbmc boolector k-induction, depth 2                                     17 s
+formal_kr_cube_pipe_beats                  Count (beats)            smtbmc bitwuzla  k-induction, depth 3, Nr 128, Nd 32, T 1 to 12, every M  54 s
+formal_kr_cube_pipe_beats_full             Count (beats)            smtbmc bitwuzla  k-induction, depth 3, Nr 2048, Nd 512, T 1 to 4, every M 58 s
+formal_kr_cube_pipe_cells                  Count (cells)            smtbmc bitwuzla  k-induction, depth 3, Nr 128, Nd 32, T 1 to 12, M 16     13 s
+formal_kr_cube_pipe_regions                Regions                  smtbmc bitwuzla  k-induction, depth 3, Nr 128, Nd 32, T 1 to 12, every M  13 s
+formal_kr_cube_pipe_cells_full             Count (cells)            smtbmc bitwuzla  k-induction, depth 3, Nr 2048, Nd 512, T 1 to 4, M 16    10 s
+formal_kr_cube_pipe_regions_full           Regions                  smtbmc bitwuzla  k-induction, depth 3, Nr 2048, Nd 512, T 1 to 4, every M 11 s
+formal_kr_cube_pipe_cells_cover            f_frame_checked (cover)  smtbmc bitwuzla  Reached in 26 cycles, Nr 8, Nd 2, M 16                   39 s
+formal_kr_axi_rob_ids                      f_id_kept                smtbmc boolector k-induction, depth 4, 3 clients, 4 IDs                   16 s
+formal_kr_axi_rob_delivery_order           f_in_order, f_none_extra smtbmc boolector k-induction, depth 2, 2 clients, 2 IDs                   8 s
+formal_kr_axi_rob_delivery_time            Both time bounds         smtbmc boolector k-induction, depth 2, 2 clients, 2 IDs                   9 s
+formal_kr_axi_rob_delivery_order_4id_2beat f_in_order, f_none_extra smtbmc boolector k-induction, depth 2, 2 clients, 4 IDs, 2 beats          52 s
+formal_kr_axi_rob_delivery_time_4id_2beat  Both time bounds         smtbmc boolector k-induction, depth 2, 2 clients, 4 IDs, 2 beats          59 s
+formal_kr_axi_rob_order                    f_in_order, f_none_extra abc bmc3         Bounded, 14 cycles, 2 clients, 4 IDs                     11 s
+formal_kr_axi_rob_order_cover              f_tracked_delivered      smtbmc bitwuzla  Reached in 9 cycles                                      7 s
+formal_kr_axi_mgr_read                     f_rready, f_id_unique    smtbmc boolector k-induction, depth 4                                     17 s
+formal_kr_axi_mgr_write                    Write bursts             smtbmc yices     k-induction, depth 4                                     3 s
+formal_kr_axi_mgr_write_cover              f_burst_seen (cover)     smtbmc boolector Reached in 7 cycles                                      5 s
+formal_kr_axi_mgr_stop                     f_stop_idle              abc bmc3         Bounded, 29 cycles                                       7 s
+formal_kr_axi_mgr_stop_cover               f_stop_draining (cover)  smtbmc boolector Reached in 15 cycles                                     9 s
+========================================== ======================== ================ ======================================================== ====
 
-The five ``kr_axi_mgr`` rows come from a later run of those tests alone
-(``python3 dv/run.py --jobs 2``) at a load average of about 9, and the totals
-below from the run before it. The tests other than the two ``_4id_2beat`` runs
+The seven ``kr_cube_pipe`` rows come from a run of those tests with the cube
+simulation test (``python3 dv/run.py --jobs 2``) on the RTL that cuts rows at
+4 KB, at a load average of 14 to 16, where they took 198 s of CPU time
+together. The five ``kr_axi_mgr`` rows come from a later run of those tests
+alone at a load average of about 9, and the totals below from the run before
+it, with the earlier cube proofs. The tests other than the two ``_4id_2beat`` runs
 took 322 s of CPU time together. ``make formal``, which runs all 20, took 436 s
 of CPU time and 12.4 minutes of wall time at a load average of about 15, with
 no run above 190 MB.
@@ -282,26 +312,36 @@ no run above 190 MB.
 ---------------------
 
 The SymbiYosys tasks below are run by ``make formal_full``, outside CI because
-they take 1,308 s of CPU time together, three times that of ``make formal``.
-The CPU column is the process time that SymbiYosys reports, at a load average
-of 12 to 16, and no run used over 60 MB. The 4-ID order proof uses yices, as
+they take about 1,140 s of CPU time together. The CPU column is the process
+time that SymbiYosys reports, for the cube tasks each run alone beside other
+jobs at a load average of 11 to 16, and for the reorder tasks in an earlier run
+at a load average of 12 to 16. No reorder run used over 60 MB, and the memory
+of the cube runs was not measured. The 4-ID order proof uses yices, as
 boolector gives no result in 15 minutes.
 
-====================== ======================== ============ ================================================ =====
-Task                   Properties               Engine       Result                                           CPU
-====================== ======================== ============ ================================================ =====
-``cells_full_t5``      Count                    smtbmc yices k-induction, depth 6, Nr 2048, Nd 512, T 5       63 s
-``cells_full_t6``      Count                    smtbmc yices As above, T 6                                    30 s
-``cells_full_t7``      Count                    smtbmc yices As above, T 7                                    82 s
-``cells_full_t8``      Count                    smtbmc yices As above, T 8                                    6 s
-``cells_full_t9``      Count                    smtbmc yices As above, T 9                                    72 s
-``cells_full_t10``     Count                    smtbmc yices As above, T 10                                   52 s
-``cells_full_t11``     Count                    smtbmc yices As above, T 11                                   128 s
-``cells_full_t12``     Count                    smtbmc yices As above, T 12                                   38 s
-``regions_full_t1_12`` Regions                  smtbmc yices k-induction, depth 6, Nr 2048, Nd 512, T 1 to 12 270 s
-``delivery_order_4id`` f_in_order, f_none_extra smtbmc yices k-induction, depth 2, 2 clients, 4 IDs           205 s
-``delivery_time_4id``  Both time bounds         smtbmc yices k-induction, depth 2, 2 clients, 4 IDs           362 s
-====================== ======================== ============ ================================================ =====
+====================== ======================== =============== ========================================================= =====
+Task                   Properties               Engine          Result                                                    CPU
+====================== ======================== =============== ========================================================= =====
+``beats_full_t5``      Count (beats)            smtbmc bitwuzla k-induction, depth 3, Nr 2048, Nd 512, T 5, every M       46 s
+``beats_full_t6``      Count (beats)            smtbmc bitwuzla As above, T 6                                             45 s
+``beats_full_t7``      Count (beats)            smtbmc bitwuzla As above, T 7                                             76 s
+``beats_full_t8``      Count (beats)            smtbmc bitwuzla As above, T 8                                             18 s
+``beats_full_t9``      Count (beats)            smtbmc bitwuzla As above, T 9                                             39 s
+``beats_full_t10``     Count (beats)            smtbmc bitwuzla As above, T 10                                            29 s
+``beats_full_t11``     Count (beats)            smtbmc bitwuzla As above, T 11                                            153 s
+``beats_full_t12``     Count (beats)            smtbmc bitwuzla As above, T 12                                            46 s
+``regions_full_t1_12`` Regions                  smtbmc bitwuzla k-induction, depth 3, Nr 2048, Nd 512, T 1 to 12, every M 45 s
+``cells_full_t5``      Count (cells)            smtbmc bitwuzla k-induction, depth 3, Nr 2048, Nd 512, T 5, M 16          10 s
+``cells_full_t6``      Count (cells)            smtbmc bitwuzla As above, T 6                                             8 s
+``cells_full_t7``      Count (cells)            smtbmc bitwuzla As above, T 7                                             12 s
+``cells_full_t8``      Count (cells)            smtbmc bitwuzla As above, T 8                                             9 s
+``cells_full_t9``      Count (cells)            smtbmc bitwuzla As above, T 9                                             9 s
+``cells_full_t10``     Count (cells)            smtbmc bitwuzla As above, T 10                                            9 s
+``cells_full_t11``     Count (cells)            smtbmc bitwuzla As above, T 11                                            12 s
+``cells_full_t12``     Count (cells)            smtbmc bitwuzla As above, T 12                                            7 s
+``delivery_order_4id`` f_in_order, f_none_extra smtbmc yices    k-induction, depth 2, 2 clients, 4 IDs                    205 s
+``delivery_time_4id``  Both time bounds         smtbmc yices    k-induction, depth 2, 2 clients, 4 IDs                    362 s
+====================== ======================== =============== ========================================================= =====
 
 5.3 Fault checks
 ----------------
@@ -312,6 +352,9 @@ failure is in the induction step except those of the bounded ``order`` and
 ``stop`` proofs. The ``stop`` run ends in ERROR rather than FAIL, because
 SymbiYosys cannot convert the bmc3 counterexample of this harness into a trace,
 so its trace was taken from a rerun with smtbmc and boolector (41 s).
+With either of the two cut faults the ``cells`` task still passes, because
+rows are never cut at M = 16, and the beat scoreboard of the cube test finds
+beats left unwritten and beats written twice.
 
 ================ ========================================= ============================== ============================================================
 Module           Proof fails                               Simulation                     Fault
@@ -319,8 +362,13 @@ Module           Proof fails                               Simulation           
 ``kr_ctl_regs``  ``prove`` on ``f_commit_sets_pending``    ``formal_sva_ctl_regs`` fails  A commit in a frame-start cycle is taken by it
 ``kr_ctl_sched`` ``descriptor`` on ``f_descriptor_stable`` Not run                        A descriptor is loaded into the context before the
                                                                                           allocation pointer
-``kr_cube_pipe`` ``cells`` on ``f_stage_b``                Not run                        The chirp is left out of the row index
+``kr_cube_pipe`` ``cells`` on ``f_stage_b``                ``formal_sva_cube_pipe`` fails The chirp is left out of the row index
 ``kr_cube_pipe`` ``cells`` on ``f_block_slot``             ``formal_sva_cube_pipe`` fails The row index steps by 1, not T, within a chirp
+``kr_cube_pipe`` ``beats`` on ``f_piece``                  ``formal_sva_cube_pipe`` fails The second piece of a cut row starts one beat after the 4 KB
+                                                                                          boundary
+``kr_cube_pipe`` ``beats`` on ``f_stage_d``                ``formal_sva_cube_pipe`` fails At M = 12 the first piece of a row is one beat short
+``kr_cube_pipe`` ``regions`` on ``f_mode_loaded`` and      Not run                        The mode is read from context 0, not from the captured
+                 ``f_config_held``                                                        context
 ``kr_axi_rob``   ``ids`` on ``f_heads``                    Not run                        An arriving beat is left out of the head's count
 ``kr_axi_rob``   ``order`` at step 9 on ``f_in_order``,    Both manager tests and         Every beat is read from the burst's first word
                  ``delivery_order`` on ``f_position``      ``formal_sva_ctl_ring`` fail
@@ -338,7 +386,10 @@ a testbench of that unit, and ``formal_sva_ctl_ring`` and the AXI manager tests
 add the reorder and manager properties. The cube test drives ``kr_cube_pipe``
 alone (``dv/formal/tb_cube_pipe_sva.sv``). Every property and lemma of sections
 2 to 4 except the harness lemmas is checked in every cycle, with the tracked
-cell or ID from the random initial state.
+beat or ID from the random initial state. Because one run tracks one beat, the
+cube test also keeps a count per beat of the open frame's cube region, and at
+each full frame's end checks that every beat was covered by exactly one
+request. It also checks every request against its region and the 4 KB rule.
 
 Where the reorder properties are bound, TRACK_ANY is set and ``i_track`` tied
 high, because a client drawn at random may issue no read. The tracked request
@@ -356,8 +407,9 @@ Test                     Beats Result Stimulus
 ======================== ===== ====== ================================================================================================================
 formal_sva_ctl_regs            Pass   Register test, shadow write and commit in the frame-start cycle, reset values and accesses right after reset
 formal_sva_ctl_ring      23    Pass   22 frames through the ring with error frames, reset in mid-traffic and CTRL.STOP
-formal_sva_cube_pipe           Pass   Eight frames over four contexts (Nr 128, Nd 32 and 512, T 1 to 3), random gaps and back-pressure, one frame
-                                      closed early by eof and one cut by a reset. Seven end, with 101,068 row requests.
+formal_sva_cube_pipe           Pass   Nine frames over four contexts (Nr 128, Nd 32 and 512, T 1 to 12), each M at both Nd and a new M in every
+                                      frame, random gaps and back-pressure, one frame closed early by eof and one cut by a reset. Eight end, with
+                                      59,372 row requests, 640 of them second pieces of rows cut at 4 KB.
 formal_sva_axi_mgr_order 28    Pass   781 read and 693 write bursts with out-of-order return, error responses and STOP
 formal_sva_axi_mgr_bw    38    Pass   One client holding all 32 read IDs at 1 us latency with out-of-order return
 ======================== ===== ====== ================================================================================================================
@@ -369,8 +421,12 @@ The following are not proved, or only in the weaker form stated.
 
 * At Nr 2048 and Nd 512, CI proves the cube properties only for T 1 to 4. With
   T free above 4 the row index is a product of two variables and the induction
-  gives no result, so T 5 to 12 are proved by ``make formal_full`` only. Other
+  gives no result (a ``beats`` run with T 1 to 12 was stopped after 580 s
+  without one), so T 5 to 12 are proved by ``make formal_full`` only. Other
   frame sizes are covered by simulation only.
+* The cube proofs cover the addresses and lengths of the requests, not the
+  packing of samples into beats or the agreement of staged beats with request
+  lengths, which the unit tests and the unit's own assertions check.
 * CI proves delivery order and time with 4-beat bursts only at 2 IDs, and at 4
   IDs only for bursts of up to 2 beats. At 4 IDs with 4-beat bursts, CI bounds
   order to 14 cycles, and both are proved only by ``make formal_full``.
