@@ -37,7 +37,7 @@ reason in ``dv/known_issues.txt``.
 2 Table
 =======
 
-The table holds 30 rows, 15 in control logic and 15 in data logic. A row
+The table holds 36 rows, 18 in control logic and 18 in data logic. A row
 leaves it only when it does not build or its line is gone, and later draws
 append rows without drawing the existing ones again. Each new row is committed
 before its first run. The rows that left the table are listed below.
@@ -74,6 +74,15 @@ line of M04 (the reset of the pipeline flag ``first_2_r`` in
 entry flag ``first_r`` of ``kr_cfar_doppler``, which plays the same part in
 the new Doppler window, and it keeps its number, class, operator and tests.
 
+Rows M33 to M38 were drawn on the lines of ``rtl/`` changed for cube
+compression, three in control logic and three in data logic, by the command
+below, and committed before their first run. Each names first the compression
+test of its unit.
+
+.. code-block:: sh
+
+   python3 dv/mutants/draw.py --total 36 --changed-since f286f27
+
 3 Results
 =========
 
@@ -86,21 +95,37 @@ section 8.1) and gave the same outcomes, with M16, M21 and M25 killed by
 ``cfar_random_1``. M10, M13 and M28 were run again in the same way after
 their shorter tests were put first, and each was killed by that test.
 
+Rows M33 to M38 were run with ``python3 dv/run.py mutant_M33 ... mutant_M38``
+on the RTL with cube compression. M33 (the gearbox valid of the ``kr_dfft``
+reader) and M34 (the job length at M = 12) were killed by ``dfft_m12``, and
+M35, M36 and M38 (the read handshake, element valid and two-beat select of
+the ``kr_snap`` gather) by ``snap_basic_m12``.
+
 ================ ===== ==========================================================
 Outcome          Rows  Mutants
 ================ ===== ==========================================================
-Killed           26    Every row not named below
+Killed           31    Every row not named below
 Proved equal     3     M02 (``kr_cmul`` saturation bound), M27 (``kr_fft_bf_stage``
                        saturation cast width), M32 (``kr_cfar`` constant width),
                        all by eqy through ``dv/mutants/equiv.py``
-Waived           1     M04, reset value of a pipeline flag in ``kr_cfar_doppler``
+Waived           2     M04, reset value of a pipeline flag in ``kr_cfar_doppler``
                        whose readers are all qualified by a valid flag that is low
-                       in and after reset (``dv/known_issues.txt``)
+                       in and after reset, and M37, pad bits of the ``kr_cube``
+                       packer's gearbox that are never read (``dv/known_issues.txt``)
 ================ ===== ==========================================================
 
 The outcome of this release's ``.ci/run`` (Karratha-RSP Verification Model,
 section 7.4) is the same: 26 rows killed by their tests, 3 proved equivalent
 by eqy, and M04 reported as its waived known issue.
+
+M37 survives ``cube_layout_m12``, ``cube_cut_m12``, ``cube_layout`` and
+``cube_stall``. With two quarters held, it sets to one the pad bits above the
+incoming element in the packer's combined word. After the shift those bits
+land only in quarters of ``hold_r`` at or above the new fill count, and the
+packer reads ``hold_r`` only below it (the fill count runs 0, 3, 2, 1 at
+M = 12 and stays 0 at M = 8 and 16), so no staged entry can differ. eqy's
+grouped induction at depth 2 does not prove it, because ``hold_r`` differs
+between the two designs, and the row is waived with this reason.
 
 The M27 proof elaborates ``kr_fft_bf_stage`` with SPAN_LOG2 = 4. The mutated
 function does not depend on that parameter. Its 207 partitions are grouped into
