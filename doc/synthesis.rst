@@ -192,11 +192,11 @@ figure the run did not report.
 Unit       File list       PARAMS     Cells   Macros Area (um2) Macro area (um2) WC setup WC TNS BC setup Hold
 ========== =============== ========== ======= ====== ========== ================ ======== ====== ======== ====
 kr_ingress kr_ingress.f    NR_MAX 512 66,192  46     23,574     14,607           574.6    0      1255.3   0.9
-kr_rfft    kr_rfft.f       NR_MAX 512 254,499 60     75,180     \-               632.6    0      1063.4   -2.3
-kr_cube    kr_cube.f       \-         24,040  21     9,344      5,899            920.5    0      1219.1   -1.9
-kr_dfft    kr_dfft_unit.f  ND_MAX 64  378,213 167    196,328    146,086          534.3    0      1060.9   -3.2
+kr_rfft    kr_rfft.f       NR_MAX 512 269,798 60     76,774     41,326           596.2    0      1088.8   -2.3
+kr_cube    kr_cube.f       \-         32,816  21     10,567     5,899            900.0    0      1205.4   -1.9
+kr_dfft    kr_dfft_unit.f  ND_MAX 64  406,860 167    200,126    146,086          593.0    0      1102.3   -3.4
 kr_cfar    kr_cfar.f       ND_MAX 512 57,236  72     34,026     26,264           433.1    0      1193.8   1.4
-kr_snap    kr_snap_unit.f  \-         49,652  60     22,836     16,139           678.3    0      1153.0   -4.6
+kr_snap    kr_snap_unit.f  \-         55,309  60     23,527     16,139           689.5    0      1134.1   -4.6
 kr_afft    kr_afft_unit.f  \-         104,183 101    40,795     27,609           477.2    0      1126.8   -1.9
 kr_cov     kr_cov_unit.f   \-         48,945  4      7,650      983              650.1    0      1071.9   -2.3
 kr_jac     kr_jac_unit.f   \-         337,114 8      50,900     2,247            638.0    0      1283.8   12.4
@@ -207,7 +207,10 @@ kr_ctl     kr_ctl.f        \-         55,364  67     18,096     10,419          
 Each row was measured by ``make synth`` with the file list from the unit's RTL
 folder and the PARAMS of the row (for example ``make synth UNIT=kr_dfft
 FILELIST=rtl/dfft/kr_dfft_unit.f PARAMS="ND_MAX 64"``), ``kr_cfar`` with
-``SYNTH_HIERARCHICAL=1``. ``kr_cfar`` at ND_MAX 64 is given in
+``SYNTH_HIERARCHICAL=1``. The ``kr_rfft``, ``kr_cube``, ``kr_dfft`` and
+``kr_snap`` rows are of their RTL with cube compression, which added 15,299,
+8,776, 28,647 and 5,657 cells to them and left each above the 533.0 ps margin
+of section 7. ``kr_cfar`` at ND_MAX 64 is given in
 kr_cfar Detection Unit, section 8. The ``kr_dfft`` run takes about 25 to 50
 minutes of wall time on the shared machine, with a largest process of 2.3 GB.
 The small hold violations are flops or inputs wired straight to a macro pin
