@@ -1,6 +1,8 @@
 # Karratha-RSP
 
-Release 1.0. Karratha-RSP (`kr_rsp`) is an imaging-radar signal processor for a four-chip
+Release 1.1, in progress: release 1.0 with block-floating-point cube
+compression added (VERSION 0x00010100). What release 1.1 still lacks is in
+the known issues. Karratha-RSP (`kr_rsp`) is an imaging-radar signal processor for a four-chip
 cascaded front end with 12 transmitters and 16 receivers (192 TDM-MIMO virtual
 channels). It takes two AXI4-Stream sample ports, writes the range-transformed
 radar cube to memory over one AXI4 manager, runs the Doppler pass, 2D CFAR,
@@ -33,8 +35,13 @@ APB4 register port.
 - Two channel-interleaved radix-2^2 SDF range FFTs (128 to 2,048 points,
   24-bit paths, 18-bit twiddles, convergent rounding) with a 5-bit block
   exponent per chirp, RX and pair of range bins.
-- Corner-turn cube writer with 512-byte tiles, 16 KB staging FIFO and
+- Corner-turn cube writer with 8-element tiles, 16 KB staging FIFO and
   exactly-once addressing assertions.
+- Block-floating-point cube compression chosen per frame (descriptor field
+  CUBE_MANT): I and Q stored with 16, 12 or 8 mantissa bits against the range
+  and Doppler block exponents, blocks of up to M bits stored exactly, rows cut
+  into two bursts at 4 KB boundaries, and every result bit-exact to the model
+  at every width.
 - Two-lane Doppler pass (32 to 512 points) at 2 samples per cycle with
   exponent alignment, in-place write-back with a block exponent per group of
   eight Doppler bins, and a 32-bit floating-point non-coherent power map.
@@ -124,6 +131,29 @@ of this release, except where the row says otherwise. The `make jac_full`,
 | Same pair and trials, DOP_AVG_EN set | 500 resolved, RMSE 5.148e-4 cycle per element, 1.000 x double precision | 90 %, within 10 % | `make refine_avg` |
 | Refinement interval per detection | 55,004 cycles at most, median 54,998 | 60,000 | `make refine_full` |
 | Ingress at 16 channels x 20 Msps with 5 us write stalls | TREADY never fell, cube exact | lossless | `top_ingress_rate` (`make test`) |
+| End-to-end frames with the cube at M = 12 and 8, Nd 64 and Nd 512 | every cube, exponent, power-map, point-cloud and status word equal to the model | bit-exact to the model | `top_mant12_nd64`, `top_mant12_nd512`, `top_mant8_nd64`, `top_mant8_nd512` (`make test`) |
+| 4 LSB rms noise at M = 8 and 12 | every block of up to M bits stored exactly, cube equal to the model | stored exactly | `top_mant_noise` (`make test`) |
+| Ingress at 16 channels x 20 Msps with 5 us write stalls at M = 12 and 8 | at most 114 and 81 of 256 staging entries used, no input wait over 4 cycles | lossless | `cube_stall_5us_m12`, `cube_stall_5us_m8` (`make test`) |
+| Doppler pass beside an acquiring M = 12 frame at 16 channels x 20 Msps, 1 us latency | 1.713 samples per cycle (Nd 32, T 4); 1.062 at Nd 512, T 1 | 1.350 and 0.932 (Karratha-RSP Interface, section 6.2) | `top_mant_overlap` (`make test`), `make mant_overlap_full` |
+| Doppler pass throughput in steady state at M = 12 and 8 | 1.998 (Nd 64) and 2.000 (Nd 512) samples per cycle at each | 2 | `dfft_throughput_m12`, `dfft_throughput_m8` (`make test`) |
+
+The cube takes Nr x Nd x T x 4M bytes: at Nr 512, Nd 64 and T 12 that is
+24 MiB at M = 16, 18 MiB at M = 12 and 12 MiB at M = 8, and at full size
+(Nr 2048, Nd 512, T 12) 768, 576 and 384 MiB.
+
+The requirements' precision and resolution targets are measured at M = 16,
+the format of release 1.0. The same figures at M = 12 and 8 are given below
+as characterisation, in dB against double precision for the precision scenes
+at Nr 512 (Karratha-RSP Verification Model, section 4.1, also at Nr 128).
+
+| Figure | M = 16 | M = 12 | M = 8 | Measured by |
+|---|---|---|---|---|
+| Noise-floor rise, -1 dBFS tone on 4 LSB rms noise | +0.0056 | +0.0056 | +0.0129 | `make precision_mant` |
+| Strongest non-target bin, same scene | -0.0001 | -0.0009 | +0.0224 | `make precision_mant` |
+| Noise-floor rise, DC plus -0.5 dBFS tone at the exponent edge | -0.0003 | 0.0000 | +0.0467 | `make precision_mant` |
+| Strongest non-target bin, same scene | -0.0004 | -0.0002 | -0.0140 | `make precision_mant` |
+| Two targets half a beamwidth apart, 20 dB SNR, 500 trials, resolved | 500 | 500 | 500 | `make refine_mant` |
+| Azimuth RMSE, same trials (x double precision on the same snapshot) | 5.218e-4 (1.000) | 5.216e-4 (1.000) | 5.229e-4 (1.000) | `make refine_mant` |
 
 ## Implementation
 
@@ -133,19 +163,21 @@ before placement, at NR_MAX 512 and ND_MAX 64 where the unit has a size
 parameter, and `kr_cfar` at ND_MAX 512. The worst setup slack at the slow
 corner is given below. The commands, both corners, area and the area
 breakdowns are in the synthesis document (Karratha-RSP Synthesis, sections 6
-to 8). The whole `kr_rsp` has not been synthesized.
+to 8). The `kr_rfft`, `kr_cube`, `kr_dfft` and `kr_snap` rows are of their
+RTL with cube compression, and the full-size rows of `kr_rfft` and `kr_dfft`
+of their earlier RTL. The whole `kr_rsp` has not been synthesized.
 
 | Unit | Cells | Slow-corner setup slack (ps) |
 |---|---|---|
 | kr_ingress | 66,192 | +574.6 |
 | kr_ingress, NR_MAX 2048 | 67,216 | +489.6 |
-| kr_rfft | 254,499 | +632.6 |
+| kr_rfft | 269,798 | +596.2 |
 | kr_rfft, NR_MAX 2048 | 312,328 | +558.0 (RTL before the registered butterfly rotation select) |
-| kr_cube | 24,040 | +920.5 |
-| kr_dfft | 378,213 | +534.3 |
+| kr_cube | 32,816 | +900.0 |
+| kr_dfft | 406,860 | +593.0 |
 | kr_dfft, ND_MAX 512 | 322,458 | +556.1 |
 | kr_cfar | 57,236 | +433.1 |
-| kr_snap | 49,652 | +678.3 |
+| kr_snap | 55,309 | +689.5 |
 | kr_afft | 104,183 | +477.2 |
 | kr_cov | 48,945 | +650.1 |
 | kr_jac | 337,114 | +638.0 |
@@ -154,7 +186,8 @@ to 8). The whole `kr_rsp` has not been synthesized.
 
 `make pnr` runs the same flow through routing, unit by unit, and ends with a
 pass/fail check of routing, DRC and setup and hold at both corners. `kr_cube`
-passes it (`make pnr UNIT=kr_cube FILELIST=rtl/cube/kr_cube.f`): 27,141 cells,
+passes it on its release 1.0 RTL, before cube compression (`make pnr
+UNIT=kr_cube FILELIST=rtl/cube/kr_cube.f`): 27,141 cells,
 every net routed, no DRC violation, and after extraction +569.5 ps setup and
 +61.5 ps hold at the slow corner, +1006.5 ps setup and +7.9 ps hold at the
 fast corner. It lost 351 ps of setup slack between synthesis and extraction.
@@ -180,19 +213,22 @@ routed netlists, `kr_music`, `kr_ingress`, `kr_cov`, `kr_ctl`, `kr_afft`,
 `kr_rfft`, `kr_snap` and `kr_cfar` (at ND_MAX 64) on their synthesis
 netlists, and the routed `kr_jac` PE beside the RTL of two other PEs. The whole `kr_jac`
 netlist passes the reset check, and `kr_dfft` passes it only on the netlist
-of its earlier RTL.
+of its earlier RTL. The gate-level runs of `kr_cube`, `kr_rfft` and `kr_snap`
+are of their RTL before cube compression.
 
 ## Verification
 
 Formal proofs (SymbiYosys, in `make test` and `make formal`) cover the
 shadow-bank swap and the frame-context rules by induction, exactly-once cube
-addressing and the cube region bound by k-induction (T 1 to 12 at Nr 128,
-Nd 32, and T 1 to 4 at Nr 2048, Nd 512), ID reuse in the read reorder buffer
+addressing over beats at every mantissa width (M 8, 12 and 16), the cube
+region bound and the 4 KB rule on the request stream after rows are cut, by
+k-induction (T 1 to 12 at Nr 128, Nd 32, and T 1 to 4 at Nr 2048, Nd 512), ID reuse in the read reorder buffer
 and the write burst rules by induction, in-order delivery and a delivery
 time bound by k-induction at 2 IDs with 4-beat bursts and at 4 IDs with
 2-beat bursts, the read ID rule by k-induction, and the STOP to AXI_IDLE
 bound as a bounded proof of depth 29. `make formal_full`, outside CI, proves
-exactly-once addressing at Nr 2048, Nd 512 for each T from 5 to 12 and the
+exactly-once addressing over beats and cells at Nr 2048, Nd 512 for each T
+from 5 to 12 and the
 delivery proofs at 4 IDs with 4-beat bursts (Karratha-RSP Formal Proofs,
 section 5). The coverage check of this release's CI run measured 99.4 % of
 lines and 97.7 % of branches of `rtl/` against the 90 % target, with all 36
