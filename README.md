@@ -133,7 +133,7 @@ of this release, except where the row says otherwise. The `make jac_full`,
 | Ingress at 16 channels x 20 Msps with 5 us write stalls | TREADY never fell, cube exact | lossless | `top_ingress_rate` (`make test`) |
 | End-to-end frames with the cube at M = 12 and 8, Nd 64 and Nd 512 | every cube, exponent, power-map, point-cloud and status word equal to the model | bit-exact to the model | `top_mant12_nd64`, `top_mant12_nd512`, `top_mant8_nd64`, `top_mant8_nd512` (`make test`) |
 | 4 LSB rms noise at M = 8 and 12 | every block of up to M bits stored exactly, cube equal to the model | stored exactly | `top_mant_noise` (`make test`) |
-| Ingress at 16 channels x 20 Msps with 5 us write stalls at M = 12 and 8 | at most 114 and 81 of 256 staging entries used, no input wait over 4 cycles | lossless | `cube_stall_5us_m12`, `cube_stall_5us_m8` (`make test`) |
+| Ingress at 16 channels x 20 Msps with 6 us write stalls at M = 12 and 8 | at most 114 and 81 of 256 staging entries used, no input wait over 4 cycles | lossless | `cube_stall_5us_m12`, `cube_stall_5us_m8` (`make test`) |
 | Doppler pass beside an acquiring M = 12 frame at 16 channels x 20 Msps, 1 us latency | 1.713 samples per cycle (Nd 32, T 4); 1.062 at Nd 512, T 1 | 1.350 and 0.932 (Karratha-RSP Interface, section 6.2) | `top_mant_overlap` (`make test`), `make mant_overlap_full` |
 | Doppler pass throughput in steady state at M = 12 and 8 | 1.998 (Nd 64) and 2.000 (Nd 512) samples per cycle at each | 2 | `dfft_throughput_m12`, `dfft_throughput_m8` (`make test`) |
 
