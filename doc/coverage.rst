@@ -102,7 +102,7 @@ File                       Lines
 ========================== ===================================================
 ``cfar/kr_cfar.sv``        123
 ``cov/kr_cov.sv``          436
-``snap/kr_snap_gather.sv`` 186, 400
+``snap/kr_snap_gather.sv`` 233, 523
 ``ctl/kr_ctl_pcw.sv``      164
 ``ctl/kr_ctl_ring.sv``     124
 ``music/kr_music.sv``      606
