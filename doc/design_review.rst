@@ -395,8 +395,10 @@ target, and its figure is the one measured by that target on this release.
        and a symbolic cube base, that exactly one request of the cut stream
        writes it, at M = 8, 12 and 16, and that no request crosses 4 KB or
        leaves the region. formal_sva_cube_pipe runs the same properties in
-       simulation. cube_cut_m12 writes frames whose rows cross 4 KB.
-     - see Karratha-RSP Formal Proofs
+       simulation. cube_cut_m12 writes frames whose rows cross 4 KB. The
+       proof fails on copies of the RTL with the second piece of a cut row one
+       beat late and with the first piece one beat short.
+     - pass
    * - C5
      - top_mant_overlap acquires an M = 12 frame at 16 channels x 20 Msps
        beside an M = 16 Doppler pass (T 4) at 1 us latency and checks the pass
