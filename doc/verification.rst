@@ -603,21 +603,23 @@ c_ctl_ram_store_at_arm       tb_ctl        RAM_DATA store in the arm cycle of a 
 
 The suite must fit a CI machine with two cores and a limit of 120 minutes, and
 aims at 30 minutes on eight cores and 100 on two. The ``.ci/run`` of this
-release (clean clone, empty HOME, jobs from ``nproc``, beside a full-size
-simulation, a solver run and a gate-level run) is given below with the waived mutant M04 reported,
+state with cube compression (clean clone, empty HOME, jobs from ``nproc``,
+beside a whole-block synthesis, two unit syntheses and a top-level precision
+run) is given below with the waived mutants M04 and M37 reported,
 and its coverage and mutants in Karratha-RSP Code Coverage and Karratha-RSP
 Mutation Run.
 
 ===== ======================== ========= ===========
 Cores Tests                    Wall time CPU, summed
 ===== ======================== ========= ===========
-8     251 passed, 0 failed     29.5 min  177.6 min
+8     294 passed, 0 failed     29.1 min  196.8 min
 ===== ======================== ========= ===========
 
 A ``.ci/run`` on two cores (``taskset -c 0,1``) was not made. Its summed CPU
 time is above the about 170 minutes that keep a two-core run inside the limit
-with room to spare, but the load beside it inflates that figure, so a two-core
-run is estimated at 90 to 100 minutes.
+with room to spare, and the load beside it inflates that figure, so a
+two-core run is estimated at 95 to 105 minutes. The cube compression tests
+added about 30 minutes of CPU, 16 of them at the top level.
 
 8 Limits
 ========

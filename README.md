@@ -93,18 +93,18 @@ and checks for latches, loops, undriven and multiply driven nets. The tools
 are Verilator, slang, Yosys, SymbiYosys, eqy and Python 3 with NumPy, and
 `.ci/run` checks for them and installs NumPy if it is missing.
 
-The `.ci/run` of this release, on a clean clone with an empty HOME, ended
-with 251 passed, 0 failed, in 29.5 minutes on eight cores that it shared
-with a full-size simulation, a solver run and a gate-level run, and 177.6
-minutes of summed CPU time. That is above the about 170 minutes that keep a
-two-core machine well inside CI's 120 minutes, partly because of the load
-beside it, and is about 89 minutes per core on two cores (a two-core run was
-not made).
+The `.ci/run` of this state, on a clean clone with an empty HOME, ended
+with 294 passed, 0 failed, in 29.1 minutes on eight cores that it shared
+with a whole-block synthesis, two unit syntheses and a top-level precision
+run, and 196.8 minutes of summed CPU time. That is above the about 170
+minutes that keep a two-core machine well inside CI's 120 minutes, partly
+because of the load beside it, and is about 98 minutes per core on two cores
+(a two-core run was not made).
 
 ## Measured results
 
 The figures below were measured by the named make target or test on the RTL
-of this release, except where the row says otherwise. The `make jac_full`,
+with cube compression, except where the row says otherwise. The `make jac_full`,
 `make refine_full` and `make refine_avg` figures are of the RTL before the
 `kr_jac` end-of-bank change, which the built-in microcode never reaches.
 
@@ -113,8 +113,8 @@ of this release, except where the row says otherwise. The `make jac_full`,
 | Processing after the last chirp, Nr 128, Nd 32, T 12, 5 targets | 0.523 cycles per cube sample | 1.05 cycles per sample plus 2,500 per detection | `top_e2e` (`make test`) |
 | Processing after the last chirp, default frame (Nr 512, Nd 64, T 12, 1,024 detections, 64 refined), 1 us latency, 10 % stalls | 4,451,453 cycles (0.708 per cube sample) | 13.3 million | `make perf` |
 | Record limit with 1,152 records from 64 three-source refinements | RECORDS 1,024, DROPPED 128, RECORD_OVERFLOW and overflow interrupt set, nothing written past the region | stop at RECORD_LIMIT 1,024 | `make perf` |
-| Ingress at Nd 512, 16 channels x 20 Msps, beside the Doppler pass of the frame before | no TREADY stall in 3,519,808 input cycles, both frames exact | lossless | `make full` (`top_full_ingress`) |
-| Full-size frame, Nr 2048, Nd 512, T 12, 15 detections | pass: every cube, exponent, power-map, point-cloud and status word equal to the model; frame done at cycle 260,912,045, 100,789,812 cycles (0.50 per cube sample) after the last beat; 11,174 s of simulator CPU on one thread, resumed once from its CRIU checkpoint at cycle 140,000,000; on the RTL before this release's pipeline changes and fixes (known issues) | bit-exact to the model, 1.05 cycles per sample | `make full` (`top_large.py full_frame --written`, `checkpoint.py`) |
+| Ingress at Nd 512, 16 channels x 20 Msps, beside the Doppler pass of the frame before | no TREADY stall in 3,519,808 input cycles, both frames exact, on release 1.0's RTL before its last changes | lossless | `make full` (`top_full_ingress`) |
+| Full-size frame, Nr 2048, Nd 512, T 12, 15 detections | pass: every cube, exponent, power-map, point-cloud and status word equal to the model; frame done at cycle 260,912,045, 100,789,812 cycles (0.50 per cube sample) after the last beat; 11,174 s of simulator CPU on one thread, resumed once from its CRIU checkpoint at cycle 140,000,000; on release 1.0's RTL before its last pipeline changes and fixes and before cube compression (known issues) | bit-exact to the model, 1.05 cycles per sample | `make full` (`top_large.py full_frame --written`, `checkpoint.py`) |
 | Simulation rate of the full-size build (C++ -O2) | 11,755 cycles per wall second (19,391 per CPU second) on one thread, 2,061 on two, 1,826 on four, on eight loaded cores | | `top_large.py full_ingress_short` on the `make full` build |
 | Random top-level cases (sizes, CFAR, angle, refinement, banks, latency, stalls, SLVERR, reset) | 9 of 9 seeds pass in CI, and seeds 9 to 60 pass outside it (41 and 53 failed with AXI_IDLE low after CTRL.STOP before the AXI manager fix and now pass) | every output equal to the model | `top_random_1` to `top_random_8` and `top_random_22` (`make test`), `dv/top/top_random.py SEED` |
 | Power-map noise floor against double precision, -1 dBFS tone on 4 LSB rms noise | +0.0016 dB | at most 0.1 dB | `top_precision` (`make test`) |
@@ -230,25 +230,29 @@ bound as a bounded proof of depth 29. `make formal_full`, outside CI, proves
 exactly-once addressing over beats and cells at Nr 2048, Nd 512 for each T
 from 5 to 12 and the
 delivery proofs at 4 IDs with 4-beat bursts (Karratha-RSP Formal Proofs,
-section 5). The coverage check of this release's CI run measured 99.4 % of
-lines and 97.7 % of branches of `rtl/` against the 90 % target, with all 36
-cover points of the test plan hit. Of the 30 mutants in
-`dv/mutants/mutants.tsv`, 26 were killed by their tests in that run, 3 are
-proved equivalent by eqy and 1 is waived with its reason (Karratha-RSP
-Mutation Run). Every finding of the plan review names the test
+section 5). The coverage check of this state's CI run measured 99.2 % of
+lines (7,085 of 7,144) and 97.3 % of branches (3,017 of 3,100) of `rtl/`
+against the 90 % target, with all 36 cover points of the test plan hit. Of
+the 36 mutants in `dv/mutants/mutants.tsv`, six of them drawn on the lines
+changed for cube compression, 31 were killed by their tests in that run, 3
+are proved equivalent by eqy and 2 are waived with their reasons
+(Karratha-RSP Mutation Run). Every finding of the plan review names the test
 or run that covers it (Karratha-RSP Plan Review, section 2).
 
 ## Known issues
 
 Every failing test, missed target and feature not yet built is listed in
 `dv/known_issues.txt`, one line and a reason each. None of them is a data
-corruption or hang. In short: only `kr_cube` and the `kr_jac` PE have
-been laid out, the `kr_jac` top has not been laid out since its PE boundary
-was registered, and `kr_snap` missed its layout twice; `kr_ingress` at
-NR_MAX 2048, `kr_cfar`, `kr_afft`, `kr_music` and `kr_ctl` have less setup
-slack after synthesis than the 533.0 ps that the PE lost in layout; the whole `kr_rsp`
-has not been synthesized or run at gate level; the full-size frame passed
-on the RTL before this release's last changes, and its run on this release's
-RTL is checkpointed but not finished; some proofs run at full size only
-outside CI; and the summed CPU time of this release's CI run, taken beside
-other jobs, was 177.6 minutes, above the about 170 aimed at.
+corruption or hang. In short: the full-size frame has not run on the RTL
+with cube compression, at M = 16 or at M = 8, because each run needs about
+6.6 hours of one simulator thread; only `kr_cube` (on its release 1.0 RTL)
+and the `kr_jac` PE have been laid out, the `kr_jac` top has not been laid
+out since its PE boundary was registered, and `kr_snap` missed its layout
+twice; `kr_ingress` at NR_MAX 2048, `kr_cfar`, `kr_afft`, `kr_music` and
+`kr_ctl` have less setup slack after synthesis than the 533.0 ps that the PE
+lost in layout; the whole `kr_rsp` has not been synthesized or run at gate
+level; a Doppler pass beside an acquiring frame runs at the interface
+specification's write-slot formula, well below the plan's early estimate of
+1.95 samples per cycle; some proofs run at full size only outside CI; and
+the summed CPU time of this state's CI run, taken beside other jobs, was
+196.8 minutes, above the about 170 aimed at.
