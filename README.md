@@ -115,7 +115,7 @@ with cube compression, except where the row says otherwise. The `make jac_full`,
 | Record limit with 1,152 records from 64 three-source refinements | RECORDS 1,024, DROPPED 128, RECORD_OVERFLOW and overflow interrupt set, nothing written past the region | stop at RECORD_LIMIT 1,024 | `make perf` |
 | Ingress at Nd 512, 16 channels x 20 Msps, beside the Doppler pass of the frame before | no TREADY stall in 3,519,808 input cycles, both frames exact, on release 1.0's RTL before its last changes | lossless | `make full` (`top_full_ingress`) |
 | Full-size frame, Nr 2048, Nd 512, T 12, 15 detections | pass: every cube, exponent, power-map, point-cloud and status word equal to the model; frame done at cycle 260,912,045, 100,789,812 cycles (0.50 per cube sample) after the last beat; 11,174 s of simulator CPU on one thread, resumed once from its CRIU checkpoint at cycle 140,000,000; on release 1.0's RTL before its last pipeline changes and fixes and before cube compression (known issues) | bit-exact to the model, 1.05 cycles per sample | `make full` (`top_large.py full_frame --written`, `checkpoint.py`) |
-| Simulation rate of the full-size build (C++ -O2) | 11,755 cycles per wall second (19,391 per CPU second) on one thread, 2,061 on two, 1,826 on four, on eight loaded cores | | `top_large.py full_ingress_short` on the `make full` build |
+| Simulation rate of the full-size build (C++ -O2) | 11,755 cycles per wall second (19,391 per CPU second) on one thread, 2,061 on two, 1,826 on four, on eight loaded cores, on release 1.0's RTL | | `top_large.py full_ingress_short` on the `make full` build |
 | Random top-level cases (sizes, CFAR, angle, refinement, banks, latency, stalls, SLVERR, reset) | 9 of 9 seeds pass in CI, and seeds 9 to 60 pass outside it (41 and 53 failed with AXI_IDLE low after CTRL.STOP before the AXI manager fix and now pass) | every output equal to the model | `top_random_1` to `top_random_8` and `top_random_22` (`make test`), `dv/top/top_random.py SEED` |
 | Power-map noise floor against double precision, -1 dBFS tone on 4 LSB rms noise | +0.0016 dB | at most 0.1 dB | `top_precision` (`make test`) |
 | Strongest non-target bin against double precision | -0.0001 dB | within 1 dB | `top_precision` (`make test`) |
