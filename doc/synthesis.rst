@@ -222,16 +222,16 @@ removes (section 9.1).
 
 The sized units at full size are listed below, each from ``make synth`` with
 the file list of section 6, ``kr_dfft`` with ``BUILD=build/full``. The
-``kr_rfft`` row is of the RTL before the SDF butterfly registered its rotation
-select (section 7), which adds one register and leaves the rest of the core
-unchanged.
+``kr_dfft`` row is of its RTL with cube compression. The ``kr_rfft`` row is
+of the RTL before the SDF butterfly registered its rotation select (section 7)
+and before cube compression.
 
 ========== ======= ====== ========== ================ ======== ====== ======== ==== ===========
 Unit       Cells   Macros Area (um2) Macro area (um2) WC setup WC TNS BC setup Hold PARAMS
 ========== ======= ====== ========== ================ ======== ====== ======== ==== ===========
 kr_rfft    312,328 86     194,797    \-               558.0    0      1055.5   -2.3 NR_MAX 2048
 kr_ingress 67,216  70     30,405     21,348           489.6    0      1219.1   0.9  NR_MAX 2048
-kr_dfft    322,458 224    253,200    210,735          556.1    0      1106.2   -2.3 ND_MAX 512
+kr_dfft    342,126 224    255,608    210,735          556.1    0      1084.9   -2.3 ND_MAX 512
 ========== ======= ====== ========== ================ ======== ====== ======== ==== ===========
 
 The ``kr_rfft`` and ``kr_dfft`` runs peaked at 1.4 and 1.8 GB in Yosys (450 and

@@ -245,8 +245,9 @@ noise and DC plus a -0.5 dBFS tone at the range exponent edge (seed 5, DC_SHIFT
 the model's own frame at that CUBE_MANT bit for bit, and then the top-level
 testbench, where every region is compared with the model and the figures are
 taken from the dumped power map. The figures below are in dB against the
-double-precision map, as in section 4. They come from the model. The top-level
-run gave the same M = 16 figures on the RTL and has not been run at M = 12 or 8.
+double-precision map, as in section 4. The top-level run gave the same
+figures as the model at every size and width, with every region of every
+frame equal to the model.
 
 ========== ====== === ========== ============ =========== ============
 Scene      Nr     M   Floor      Largest      Floor peak  Exact blocks

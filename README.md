@@ -164,8 +164,8 @@ parameter, and `kr_cfar` at ND_MAX 512. The worst setup slack at the slow
 corner is given below. The commands, both corners, area and the area
 breakdowns are in the synthesis document (Karratha-RSP Synthesis, sections 6
 to 8). The `kr_rfft`, `kr_cube`, `kr_dfft` and `kr_snap` rows are of their
-RTL with cube compression, and the full-size rows of `kr_rfft` and `kr_dfft`
-of their earlier RTL. The whole `kr_rsp` has not been synthesized.
+RTL with cube compression, as is the full-size row of `kr_dfft`, and the
+full-size row of `kr_rfft` is of its earlier RTL. The whole `kr_rsp` has not been synthesized.
 
 | Unit | Cells | Slow-corner setup slack (ps) |
 |---|---|---|
@@ -175,7 +175,7 @@ of their earlier RTL. The whole `kr_rsp` has not been synthesized.
 | kr_rfft, NR_MAX 2048 | 312,328 | +558.0 (RTL before the registered butterfly rotation select) |
 | kr_cube | 32,816 | +900.0 |
 | kr_dfft | 406,860 | +593.0 |
-| kr_dfft, ND_MAX 512 | 322,458 | +556.1 |
+| kr_dfft, ND_MAX 512 | 342,126 | +556.1 |
 | kr_cfar | 57,236 | +433.1 |
 | kr_snap | 55,309 | +689.5 |
 | kr_afft | 104,183 | +477.2 |
