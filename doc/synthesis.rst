@@ -248,8 +248,12 @@ took 84 and 25 to 44 minutes of wall time on the shared machine.
 Its one run so far ended when Yosys 0.69 stopped with a segmentation fault
 in the ``opt_clean`` pass after technology mapping, 9 min 45 s into the Yosys
 step at a peak of 2.28 GB, before ABC. Whether instance caching causes the
-fault has not been found out. The next run sets ``SYNTH_SLANG_ARGS=`` to
-turn caching off, at the cost of one module per instance.
+fault has not been found out. A second run on the same RTL turned caching off
+(``CACHE=0`` added to the command above), at the cost of one module per
+instance. It passed the ``opt_clean`` step where the first run stopped and
+was still in ABC's mapping of the kept modules, one at a time, after 2 h 40 min
+of wall time (45 min of CPU on the shared machine, 4.5 GB), so it has no
+result either.
 
 Its front end alone (read, hierarchy and constant tables) elaborates the
 1,603 module instances into 227 modules, with 37,831 of the 107,194
