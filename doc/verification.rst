@@ -396,7 +396,7 @@ Seeds 31 to 60      ``top_random.py``      30 of 30 pass. Seeds 41 and 53 failed
                                            after CTRL.STOP in the back end before the AXI manager fix,
                                            and now pass. ``top_stop_points`` covers the case in CI
 Default frame       ``make perf``          Pass with 1,024 detections and 64 three-source refinements.
-                                           4,451,453 cycles from the last beat to frame done (0.708 per cube
+                                           4,451,438 cycles from the last beat to frame done (0.708 per cube
                                            sample), RECORDS 1,024, DROPPED 128, RECORD_OVERFLOW set
 top_full_ingress    ``make full``          Pass. No TREADY stall in the 3,519,808 input cycles of the paced
                                            frame, both frames exact, 1,388 s of simulator CPU, 47.5 min of

@@ -111,7 +111,7 @@ with cube compression, except where the row says otherwise. The `make jac_full`,
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
 | Processing after the last chirp, Nr 128, Nd 32, T 12, 5 targets | 0.523 cycles per cube sample | 1.05 cycles per sample plus 2,500 per detection | `top_e2e` (`make test`) |
-| Processing after the last chirp, default frame (Nr 512, Nd 64, T 12, 1,024 detections, 64 refined), 1 us latency, 10 % stalls | 4,451,453 cycles (0.708 per cube sample) | 13.3 million | `make perf` |
+| Processing after the last chirp, default frame (Nr 512, Nd 64, T 12, 1,024 detections, 64 refined), 1 us latency, 10 % stalls | 4,451,438 cycles (0.708 per cube sample) | 13.3 million | `make perf` |
 | Record limit with 1,152 records from 64 three-source refinements | RECORDS 1,024, DROPPED 128, RECORD_OVERFLOW and overflow interrupt set, nothing written past the region | stop at RECORD_LIMIT 1,024 | `make perf` |
 | Ingress at Nd 512, 16 channels x 20 Msps, beside the Doppler pass of the frame before | no TREADY stall in 3,519,808 input cycles, both frames exact, on release 1.0's RTL before its last changes | lossless | `make full` (`top_full_ingress`) |
 | Full-size frame, Nr 2048, Nd 512, T 12, 15 detections | pass: every cube, exponent, power-map, point-cloud and status word equal to the model; frame done at cycle 260,912,045, 100,789,812 cycles (0.50 per cube sample) after the last beat; 11,174 s of simulator CPU on one thread, resumed once from its CRIU checkpoint at cycle 140,000,000; on release 1.0's RTL before its last pipeline changes and fixes and before cube compression (known issues) | bit-exact to the model, 1.05 cycles per sample | `make full` (`top_large.py full_frame --written`, `checkpoint.py`) |
