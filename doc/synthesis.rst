@@ -241,19 +241,36 @@ took 84 and 25 to 44 minutes of wall time on the shared machine.
 6.2 Whole Block
 ---------------
 
-``kr_rsp`` has no synthesis result. The run is made hierarchically::
+``kr_rsp`` is synthesized hierarchically at full size::
 
     make synth UNIT=kr_rsp FILELIST=rtl/kr_rsp.f PARAMS="NR_MAX 2048 ND_MAX 512" HIER=1
 
 Its one run so far ended when Yosys 0.69 stopped with a segmentation fault
 in the ``opt_clean`` pass after technology mapping, 9 min 45 s into the Yosys
 step at a peak of 2.28 GB, before ABC. Whether instance caching causes the
-fault has not been found out. A second run on the same RTL turned caching off
-(``CACHE=0`` added to the command above), at the cost of one module per
-instance. It passed the ``opt_clean`` step where the first run stopped and
-was still in ABC's mapping of the kept modules, one at a time, after 2 h 40 min
-of wall time (45 min of CPU on the shared machine, 4.5 GB), so it has no
-result either.
+fault has not been found out. A second run on the same RTL, that of release
+1.0 before cube compression, turned caching off (``CACHE=0`` added to the
+command above), at the cost of one module per instance, and completed. Its
+figures are given below.
+
+=================== =========================================
+Figure              ``HIER=1 CACHE=0``, NR_MAX 2048, ND_MAX 512
+=================== =========================================
+Cells               1,552,612 (843 macros)
+Area (um2)          720,086 (macros 511,336)
+WC setup, TNS       +207.0 ps, 0
+WC hold             +15.4 ps
+BC setup, hold      +1005.3 ps, -2.3 ps
+Yosys step          2 h 54 min wall, 117 min CPU, 4.66 GB
+=================== =========================================
+
+The worst setup path starts at ``i_apb_pwdata``, with its 375.2 ps input
+delay, and reaches the steering-vector write registers of ``kr_music``
+through one buffer in ``kr_ctl`` that drives 64 loads (941 ps). The
+configuration RAM write bus is combinational from the APB data port to the
+write registers of the units, and no unit on its own has this load, so the
+unit runs of section 6 do not show it. Registering the bus in ``kr_ctl`` cuts
+the path at the port.
 
 Its front end alone (read, hierarchy and constant tables) elaborates the
 1,603 module instances into 227 modules, with 37,831 of the 107,194

@@ -165,7 +165,13 @@ corner is given below. The commands, both corners, area and the area
 breakdowns are in the synthesis document (Karratha-RSP Synthesis, sections 6
 to 8). The `kr_rfft`, `kr_cube`, `kr_dfft` and `kr_snap` rows are of their
 RTL with cube compression, as is the full-size row of `kr_dfft`, and the
-full-size row of `kr_rfft` is of its earlier RTL. The whole `kr_rsp` has not been synthesized.
+full-size row of `kr_rfft` is of its earlier RTL. The whole `kr_rsp` at full
+size (NR_MAX 2048, ND_MAX 512), synthesized hierarchically on release 1.0's
+RTL (`make synth UNIT=kr_rsp FILELIST=rtl/kr_rsp.f PARAMS="NR_MAX 2048 ND_MAX
+512" HIER=1 CACHE=0`), has 1,552,612 cells and 720,086 um2, with +207.0 ps
+setup at the slow corner and +1005.3 ps at the fast corner, on a path from
+the APB write data through the configuration RAM write bus (Karratha-RSP
+Synthesis, section 6.2).
 
 | Unit | Cells | Slow-corner setup slack (ps) |
 |---|---|---|
@@ -250,8 +256,9 @@ and the `kr_jac` PE have been laid out, the `kr_jac` top has not been laid
 out since its PE boundary was registered, and `kr_snap` missed its layout
 twice; `kr_ingress` at NR_MAX 2048, `kr_cfar`, `kr_afft`, `kr_music` and
 `kr_ctl` have less setup slack after synthesis than the 533.0 ps that the PE
-lost in layout; the whole `kr_rsp` has not been synthesized or run at gate
-level; a Doppler pass beside an acquiring frame runs at the interface
+lost in layout; the whole `kr_rsp` has been synthesized only on release
+1.0's RTL, with +207.0 ps of setup slack on its APB write-data path, and has
+not been run at gate level; a Doppler pass beside an acquiring frame runs at the interface
 specification's write-slot formula, well below the plan's early estimate of
 1.95 samples per cycle; some proofs run at full size only outside CI; and
 the summed CPU time of this state's CI run, taken beside other jobs, was
