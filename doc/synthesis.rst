@@ -319,10 +319,11 @@ and routed extraction at the slow corner, ``kr_cube`` lost 351 ps of setup
 slack, the earlier ``kr_jac`` PE 430.8 ps and the current PE 533.0 ps, the
 last two routed on M2 to M5 only as hardened blocks (section 9). A unit that
 has not been laid out therefore needs at least +533.0 ps after synthesis.
-``kr_rfft``, ``kr_dfft``, ``kr_snap``, ``kr_cov``, ``kr_jac`` and
-``kr_ingress`` at NR_MAX 512 have that margin, and ``kr_ingress`` at NR_MAX
+``kr_rfft``, ``kr_cube``, ``kr_dfft``, ``kr_snap``, ``kr_cov``, ``kr_jac``
+and ``kr_ingress`` at NR_MAX 512 have that margin, also with cube compression, and ``kr_ingress`` at NR_MAX
 2048 (+489.6 ps), ``kr_cfar`` (+433.1 ps), ``kr_afft`` (+477.2 ps),
-``kr_music`` (+484.1 ps) and ``kr_ctl`` (+459.6 ps) do not. The worst
+``kr_music`` (+484.1 ps) and ``kr_ctl`` (+459.6 ps) do not, nor does the
+whole ``kr_rsp`` (+207.0 ps, section 6.2). The worst
 slow-corner path of each unit in the runs of sections 6 and 6.1 is listed
 below.
 
@@ -330,14 +331,14 @@ below.
 Unit       Worst setup path
 ========== ========================================================================================================
 kr_ingress Blanked sample ``u_blank.o_im`` into a window partial product register (``u_win.low_1_r``)
-kr_rfft    At NR_MAX 512 the context configuration input into the address pins of the stage-8 delay-line macro
-           (+632.6 ps). At NR_MAX 2048 ``read_count_r`` of the lockstep reader through the lane write check and the
-           core stall into the address pins of a delay-line register file (+558.0 ps)
-kr_dfft    At ND_MAX 64 the stage-6 twiddle product into the butterfly add of stage 5 (``bf_re_r``, +534.3 ps). At
-           ND_MAX 512 the drain's block exponent count through the bank-free compare of ``kr_dfft_lane_out``
-           into the enables of 10 lane output buffer macros, on one unbuffered NAND2x1 (+556.1 ps)
+kr_rfft    At NR_MAX 512 the stage-8 butterfly read word of lane 0 into its add (``bf_re_r``, +596.2 ps). At
+           NR_MAX 2048 ``read_count_r`` of the lockstep reader through the lane write check and the core stall
+           into the address pins of a delay-line register file (+558.0 ps, earlier RTL)
+kr_dfft    At ND_MAX 64 the drain's block exponent count into the read data register of a lane's block exponent
+           table (+593.0 ps). At ND_MAX 512 the stage-5 butterfly output into the butterfly add of stage 4
+           (``bf_im_r``, +556.1 ps)
 kr_cfar    Doppler guard size through the guard tap and rank compares (kr_cfar Detection Unit, section 8)
-kr_snap    ``stream_r`` of the grid into the read address pins of a neighbour register file
+kr_snap    ``stream_bank_r`` of the grid into a neighbour register file
 kr_afft    ``grid_r`` (fanout 19) through a ripple-carry add into the write data of the span-8 azimuth delay line
 kr_cov     ``pair_r`` of the sequencer through the pass-end logic into ``dop_r``
 kr_music   Operand register of a projection unit into its partial products
