@@ -450,8 +450,8 @@ dfft_m8          Nd 32, 64 and 512 at M = 8                                   Pa
 dfft_mant_switch Two frames of different contexts back to back, M = 12 then   Pass
                  8, 8 then 12 and 16 then 8
 dfft_reset_m8    Reset and abort cases of dfft_reset and dfft_abort at M = 8  Pass
-dfft_throughput_ Rates of section 8 at M = 12 and at M = 8, at least 1.95     Pass
-m12, _m8         samples/cycle steady
+dfft_throughput  With the suffixes ``_m12`` and ``_m8``, the rates of section   Pass
+                 8 at M = 12 and 8, at least 1.95 samples/cycle steady
 ================ ============================================================ ======
 
 The reader asserts that every read request is a 512-byte aligned 16-beat
