@@ -222,14 +222,12 @@ removes (section 9.1).
 
 The sized units at full size are listed below, each from ``make synth`` with
 the file list of section 6, ``kr_dfft`` with ``BUILD=build/full``. The
-``kr_dfft`` row is of its RTL with cube compression. The ``kr_rfft`` row is
-of the RTL before the SDF butterfly registered its rotation select (section 7)
-and before cube compression.
+``kr_rfft`` and ``kr_dfft`` rows are of their RTL with cube compression.
 
 ========== ======= ====== ========== ================ ======== ====== ======== ==== ===========
 Unit       Cells   Macros Area (um2) Macro area (um2) WC setup WC TNS BC setup Hold PARAMS
 ========== ======= ====== ========== ================ ======== ====== ======== ==== ===========
-kr_rfft    312,328 86     194,797    \-               558.0    0      1055.5   -2.3 NR_MAX 2048
+kr_rfft    330,405 86     196,724    153,177          639.0    0      1064.2   -2.3 NR_MAX 2048
 kr_ingress 67,216  70     30,405     21,348           489.6    0      1219.1   0.9  NR_MAX 2048
 kr_dfft    342,126 224    255,608    210,735          556.1    0      1084.9   -2.3 ND_MAX 512
 ========== ======= ====== ========== ================ ======== ====== ======== ==== ===========
@@ -332,8 +330,8 @@ Unit       Worst setup path
 ========== ========================================================================================================
 kr_ingress Blanked sample ``u_blank.o_im`` into a window partial product register (``u_win.low_1_r``)
 kr_rfft    At NR_MAX 512 the stage-8 butterfly read word of lane 0 into its add (``bf_re_r``, +596.2 ps). At
-           NR_MAX 2048 ``read_count_r`` of the lockstep reader through the lane write check and the core stall
-           into the address pins of a delay-line register file (+558.0 ps, earlier RTL)
+           NR_MAX 2048 the context configuration input into the address pins of a delay-line macro of lane 1
+           (+639.0 ps)
 kr_dfft    At ND_MAX 64 the drain's block exponent count into the read data register of a lane's block exponent
            table (+593.0 ps). At ND_MAX 512 the stage-5 butterfly output into the butterfly add of stage 4
            (``bf_im_r``, +556.1 ps)

@@ -360,6 +360,7 @@ Run                                 Cells   Macros Area (um2) WC setup BC setup 
 Memories 2 and 3 in flops,          371,088 72     200,447    +245.5   +1,049.3 -2.3
 18x10 first multiplier stage
 As built                            312,328 86     194,797    +558.0   +1,055.5 -2.3
+With packing at M                   330,405 86     196,724    +639.0   +1,064.2 -2.3
 =================================== ======= ====== ========== ======== ======== ====
 
 In the earlier run the failing endpoints, 430 below +351 ps, all lay in the
@@ -375,7 +376,9 @@ and rfft_gap measures the same 8 x Nr + 60 cycles as before.
 
 The worst setup path of the run as built runs from ``read_count_r`` of the
 lockstep reader through the write check of a lane and the core's stall into
-the address pins of a delay macro of memory 10. The hold violations are at
+the address pins of a delay macro of memory 10. In the run with packing at M
+it runs from the context configuration input into the address pins of a delay
+macro of lane 1. The hold violations are at
 the fast corner, from the write-enable register of the register files of
 memories 3 and 4 to the macro pin (50 ps hold time), and are left to the hold
 repair after clock tree synthesis.

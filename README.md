@@ -164,8 +164,7 @@ parameter, and `kr_cfar` at ND_MAX 512. The worst setup slack at the slow
 corner is given below. The commands, both corners, area and the area
 breakdowns are in the synthesis document (Karratha-RSP Synthesis, sections 6
 to 8). The `kr_rfft`, `kr_cube`, `kr_dfft` and `kr_snap` rows are of their
-RTL with cube compression, as is the full-size row of `kr_dfft`, and the
-full-size row of `kr_rfft` is of its earlier RTL. The whole `kr_rsp` at full
+RTL with cube compression, as are their full-size rows. The whole `kr_rsp` at full
 size (NR_MAX 2048, ND_MAX 512), synthesized hierarchically on release 1.0's
 RTL (`make synth UNIT=kr_rsp FILELIST=rtl/kr_rsp.f PARAMS="NR_MAX 2048 ND_MAX
 512" HIER=1 CACHE=0`), has 1,552,612 cells and 720,086 um2, with +207.0 ps
@@ -178,7 +177,7 @@ Synthesis, section 6.2).
 | kr_ingress | 66,192 | +574.6 |
 | kr_ingress, NR_MAX 2048 | 67,216 | +489.6 |
 | kr_rfft | 269,798 | +596.2 |
-| kr_rfft, NR_MAX 2048 | 312,328 | +558.0 (RTL before the registered butterfly rotation select) |
+| kr_rfft, NR_MAX 2048 | 330,405 | +639.0 |
 | kr_cube | 32,816 | +900.0 |
 | kr_dfft | 406,860 | +593.0 |
 | kr_dfft, ND_MAX 512 | 342,126 | +556.1 |
