@@ -144,22 +144,27 @@ module kr_jac_pe
   // Position
   // ==========================================================================
 
+  // The position ports are tied at the instance, but a hardened PE sees them
+  // as inputs, so the decode is registered next to the ports and its fanout
+  // starts from flops. The registers load in every cycle, reset included.
   logic               is_diag;
   logic               is_help;
-  logic [CLASS_W-1:0] my_class;
-  logic               row_is_first;
-  logic               col_is_first;
+  logic               is_diag_r;
+  logic [CLASS_W-1:0] my_class_r;
+  logic               row_is_first_r;
+  logic               col_is_first_r;
 
   assign is_diag = (i_row == i_col);
   assign is_help = (i_row == PE_EDGE) ? (i_col == i_row - 1'b1) : (i_col == i_row + 1'b1);
-  assign row_is_first = (i_row == '0);
-  assign col_is_first = (i_col == '0);
 
-  always_comb begin
-    my_class              = '0;
-    my_class[CLASS_DIAG]  = is_diag;
-    my_class[CLASS_HELP]  = !is_diag && is_help;
-    my_class[CLASS_PLAIN] = !is_diag && !is_help;
+  always_ff @(posedge i_clk) begin
+    is_diag_r                <= is_diag;
+    my_class_r               <= '0;
+    my_class_r[CLASS_DIAG]   <= is_diag;
+    my_class_r[CLASS_HELP]   <= !is_diag && is_help;
+    my_class_r[CLASS_PLAIN]  <= !is_diag && !is_help;
+    row_is_first_r           <= (i_row == '0);
+    col_is_first_r           <= (i_col == '0);
   end
 
   // ==========================================================================
@@ -168,7 +173,7 @@ module kr_jac_pe
 
   logic execute;
 
-  assign execute = bus_r.valid && |(bus_r.classes & my_class);
+  assign execute = bus_r.valid && |(bus_r.classes & my_class_r);
 
   // Quad element (a, b; c, d) taken as x and y of the item on the bus
   logic    [    ELEMENT_W-1:0] x_element;
@@ -428,7 +433,7 @@ module kr_jac_pe
   jfloat_t [BANKS-1:0] vector_port;
   jfloat_t             vector_load_value;
 
-  assign vector_load_value = (is_diag && (load_index_r[3:2] == load_index_r[1:0])) ?
+  assign vector_load_value = (is_diag_r && (load_index_r[3:2] == load_index_r[1:0])) ?
                              FLOAT_ONE : FLOAT_ZERO;
 
   always_comb begin
@@ -467,10 +472,10 @@ module kr_jac_pe
       vector_x_hit[word] = result_vector && (x_word == BANK_WORD_W'(word));
       vector_y_hit[word] = result_vector && (y_word == BANK_WORD_W'(word));
       matrix_move_hit[word] = (do_xrow || do_xcol) && (bank == (word >= LOCAL_REGS)) &&
-                              !(do_xrow && row_is_first && (word % LOCAL_REGS) / PE_LOCAL == 0) &&
-                              !(do_xcol && col_is_first && word % PE_LOCAL == 0);
+                              !(do_xrow && row_is_first_r && (word % LOCAL_REGS) / PE_LOCAL == 0) &&
+                              !(do_xcol && col_is_first_r && word % PE_LOCAL == 0);
       vector_move_hit[word] = do_xcol && (bank == (word >= LOCAL_REGS)) &&
-                              !(col_is_first && word % PE_LOCAL == 0);
+                              !(col_is_first_r && word % PE_LOCAL == 0);
     end
   end
 
