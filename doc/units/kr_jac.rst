@@ -340,6 +340,12 @@ i_temp_block        Block 0 of the PE itself on a diagonal PE, block 3 of PE
                     (I, I) on every other PE
 =================== ============================================================
 
+The PE registers its class, diagonal flag and first-row and first-column
+flags from ``i_row`` and ``i_col`` in every clock, reset included, so the
+decode and its fanout to the register write enables start from flops. A
+hardened PE sees the tied ports as inputs, and without these registers its
+worst routed path ran from them through a decode of fanout 157.
+
 With these ties every row of the exchange table of section 6.2 is the same
 inside the PE: new local 0 takes old local 2, new local 1 the up or left
 input, new local 2 the down or right input and new local 3 old local 1.
