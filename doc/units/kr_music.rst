@@ -166,14 +166,15 @@ unit per cycle, with v(e, k) read from the eigenvector RAM and broadcast to
 all four.
 
 Each unit registers its two operands before the multiply. Both products of a
-unit, v(e, k) b(e) and d(k)^2, are taken in two stages: the first forms the
-products of the whole first operand with the signed upper nine bits and with
-the unsigned lower nine bits of the second, and the second stage adds them.
-The first stage holds the two multiplies side by side, which together form
-the partial products of one 18x18 multiply without its final add, and no
-stage holds more than one add of up to 28 bits. The sum over the noise vectors is kept with a sticky carry flag instead of
-saturating at every step, which gives the same P(g) because every term is
-positive or zero.
+unit, v(e, k) b(e) and d(k)^2, are taken in two stages. The first stage forms
+the partial products of the signed upper nine bits and the unsigned lower
+nine bits of both operands, four 9x9 multiplies for v(e, k) b(e) and three
+for d(k)^2, whose two cross products are equal. The second stage places the
+upper and lower partial products side by side and adds the cross products
+above bit 9, which is the final add of one 18x18 multiply and no more than one
+add of 27 bits. The sum over the noise vectors is kept with a sticky carry
+flag instead of saturating at every step, which gives the same P(g) because
+every term is positive or zero.
 
 6 Minima and records
 ====================

@@ -30,8 +30,11 @@ module kr_music_mac #(
   localparam int SQ_SHIFT = 8;
   localparam int ADD_W = PROD_W - SQ_SHIFT;
   localparam int SPLIT = SMP_W / 2;
+  localparam int UPPER_W = SMP_W - SPLIT;
+  localparam int HH_W = 2 * UPPER_W;
+  localparam int CROSS_W = UPPER_W + SPLIT + 1;
+  localparam int LL_W = 2 * SPLIT;
   localparam int HIGH_W = PROD_W - SPLIT;
-  localparam int LOW_W = SMP_W + SPLIT;
   localparam int DOT_STAGES = 4;
   localparam int LAST = DOT_STAGES - 1;
 
@@ -48,25 +51,33 @@ module kr_music_mac #(
 
   logic signed [      SMP_W-1:0] vec_r;
   logic signed [      SMP_W-1:0] steer_r;
-  logic signed [SMP_W-SPLIT-1:0] steer_high;
+  logic signed [    UPPER_W-1:0] vec_high;
+  logic signed [        SPLIT:0] vec_low;
+  logic signed [    UPPER_W-1:0] steer_high;
   logic signed [        SPLIT:0] steer_low;
-  logic signed [     HIGH_W-1:0] prod_high;
-  logic signed [      LOW_W-1:0] prod_low;
-  logic signed [     HIGH_W-1:0] prod_high_r;
-  logic signed [      LOW_W-1:0] prod_low_r;
-  logic signed [     HIGH_W-1:0] prod_upper;
+  logic signed [       HH_W-1:0] part_hh;
+  logic signed [    CROSS_W-1:0] part_hl;
+  logic signed [    CROSS_W-1:0] part_lh;
+  logic        [       LL_W-1:0] part_ll;
+  logic signed [       HH_W-1:0] part_hh_r;
+  logic signed [    CROSS_W-1:0] part_hl_r;
+  logic signed [    CROSS_W-1:0] part_lh_r;
+  logic        [       LL_W-1:0] part_ll_r;
+  logic        [     HIGH_W-1:0] prod_upper;
   logic signed [     PROD_W-1:0] prod_full;
   logic signed [     TERM_W-1:0] term_r;
   logic signed [      DOT_W-1:0] dot_sum;
   logic signed [      DOT_W-1:0] dot_r;
   logic signed [      SMP_W-1:0] dist_r;
-  logic signed [SMP_W-SPLIT-1:0] dist_high;
+  logic signed [    UPPER_W-1:0] dist_high;
   logic signed [        SPLIT:0] dist_low;
-  logic signed [     HIGH_W-1:0] square_high;
-  logic signed [      LOW_W-1:0] square_low;
-  logic signed [     HIGH_W-1:0] square_high_r;
-  logic signed [      LOW_W-1:0] square_low_r;
-  logic signed [     HIGH_W-1:0] square_upper;
+  logic signed [       HH_W-1:0] square_hh;
+  logic signed [    CROSS_W-1:0] square_hl;
+  logic        [       LL_W-1:0] square_ll;
+  logic signed [       HH_W-1:0] square_hh_r;
+  logic signed [    CROSS_W-1:0] square_hl_r;
+  logic        [       LL_W-1:0] square_ll_r;
+  logic        [     HIGH_W-1:0] square_upper;
   logic signed [     PROD_W-1:0] square_full;
   logic signed [      ADD_W-1:0] square_r;
   logic        [        P_W-1:0] power_r;
@@ -118,19 +129,28 @@ module kr_music_mac #(
     steer_r <= i_steer;
   end
 
-  // Each product is split on its second operand, so one stage holds the
-  // two half-width multiplies and the next one add of HIGH_W bits.
+  // Four partial products from the signed upper and unsigned lower halves
+  assign vec_high = vec_r[SMP_W-1:SPLIT];
+  assign vec_low = {1'b0, vec_r[SPLIT-1:0]};
   assign steer_high = steer_r[SMP_W-1:SPLIT];
-  assign steer_low  = {1'b0, steer_r[SPLIT-1:0]};
-  assign prod_high  = vec_r * steer_high;
-  assign prod_low   = LOW_W'(vec_r * steer_low);
-  assign prod_upper = prod_high_r + HIGH_W'(prod_low_r >>> SPLIT);
-  assign prod_full  = {prod_upper, prod_low_r[SPLIT-1:0]};
+  assign steer_low = {1'b0, steer_r[SPLIT-1:0]};
+  assign part_hh = vec_high * steer_high;
+  assign part_hl = vec_high * steer_low;
+  assign part_lh = vec_low * steer_high;
+  assign part_ll = vec_r[SPLIT-1:0] * steer_r[SPLIT-1:0];
+
+  // The upper and lower products do not overlap, so they sit side by side
+  // and only the cross products are added above bit SPLIT
+  assign prod_upper = {part_hh_r, part_ll_r[LL_W-1:SPLIT]} + HIGH_W'(part_hl_r) +
+                      HIGH_W'(part_lh_r);
+  assign prod_full = {prod_upper, part_ll_r[SPLIT-1:0]};
 
   always_ff @(posedge i_clk) begin
-    prod_high_r <= prod_high;
-    prod_low_r  <= prod_low;
-    term_r      <= TERM_W'(prod_full >>> DOT_SHIFT);
+    part_hh_r <= part_hh;
+    part_hl_r <= part_hl;
+    part_lh_r <= part_lh;
+    part_ll_r <= part_ll;
+    term_r    <= TERM_W'(prod_full >>> DOT_SHIFT);
   end
 
   // The first term loads the sum after the add instead of clearing the
@@ -168,18 +188,21 @@ module kr_music_mac #(
     end
   end
 
-  // Signal vectors square to zero here, so the sum below needs no select
-  assign dist_high   = dist_r[SMP_W-1:SPLIT];
-  assign dist_low    = {1'b0, dist_r[SPLIT-1:0]};
-  assign square_high = dist_r * dist_high;
-  assign square_low  = LOW_W'(dist_r * dist_low);
-  assign square_upper = square_high_r + HIGH_W'(square_low_r >>> SPLIT);
-  assign square_full = {square_upper, square_low_r[SPLIT-1:0]};
+  // Both cross products of a square are equal, so one is formed and doubled
+  assign dist_high    = dist_r[SMP_W-1:SPLIT];
+  assign dist_low     = {1'b0, dist_r[SPLIT-1:0]};
+  assign square_hh    = dist_high * dist_high;
+  assign square_hl    = dist_high * dist_low;
+  assign square_ll    = dist_r[SPLIT-1:0] * dist_r[SPLIT-1:0];
+  assign square_upper = {square_hh_r, square_ll_r[LL_W-1:SPLIT]} + (HIGH_W'(square_hl_r) <<< 1);
+  assign square_full  = {square_upper, square_ll_r[SPLIT-1:0]};
 
+  // Signal vectors square to zero here, so the sum below needs no select
   always_ff @(posedge i_clk) begin
-    square_high_r <= dist_noise_r ? square_high : '0;
-    square_low_r  <= dist_noise_r ? square_low : '0;
-    square_r      <= ADD_W'(square_full >>> SQ_SHIFT);
+    square_hh_r <= dist_noise_r ? square_hh : '0;
+    square_hl_r <= dist_noise_r ? square_hl : '0;
+    square_ll_r <= dist_noise_r ? square_ll : '0;
+    square_r    <= ADD_W'(square_full >>> SQ_SHIFT);
   end
 
   always_ff @(posedge i_clk) begin
