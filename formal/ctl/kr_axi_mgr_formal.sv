@@ -356,10 +356,14 @@ module kr_axi_mgr_formal
          (accounted == (OWED_W + 1)'(u_mgr.u_rob.id_len_r[id]) + 1'b1));
   end
 
-  // Every allocated ID is in exactly one queue position, of its own client
+  // Every allocated ID is in exactly one queue position, of its own client,
+  // until its last beat is launched and it waits a cycle to be freed
   localparam int PTR_W = RD_ID_W + 1;
 
   logic [NUM_IDS-1:0] queued_ok;
+  logic [NUM_IDS-1:0] releasing;
+
+  assign releasing = u_mgr.u_rob.release_r ? (NUM_IDS'(1) << u_mgr.u_rob.release_id_r) : '0;
 
   for (genvar id = 0; id < NUM_IDS; id++) begin : g_queued
     always_comb begin
@@ -377,7 +381,7 @@ module kr_axi_mgr_formal
           end
         end
       end
-      queued_ok[id] = (held_count == (u_mgr.u_rob.free_r[id] ? 0 : 1));
+      queued_ok[id] = (held_count == ((u_mgr.u_rob.free_r[id] || releasing[id]) ? 0 : 1));
     end
   end
 
@@ -414,6 +418,9 @@ module kr_axi_mgr_formal
   assert property (@(posedge i_clk) !i_rst_n || (queued_ok == '1));
   f_heads :
   assert property (@(posedge i_clk) !i_rst_n || (head_ok == '1));
+  f_beat_sel :
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   (u_mgr.rbeat_sel_r == (NUM_IDS'(1) << u_mgr.rbeat_id_r)));
 `endif
 
 `ifdef KR_FORMAL_STOP

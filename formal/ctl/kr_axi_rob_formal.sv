@@ -67,6 +67,7 @@ module kr_axi_rob_formal
       .o_reads_arrived(reads_arrived),
       .i_beat_valid   (i_beat_valid),
       .i_beat_id      (i_beat_id),
+      .i_beat_sel     (NUM_IDS'(1) << i_beat_id),
       .i_beat_data    (i_beat_data),
       .i_beat_err     (i_beat_err),
       .i_beat_last    (beat_last),
@@ -164,17 +165,23 @@ module kr_axi_rob_formal
 `endif
 
 `ifdef KR_FORMAL_ROB_LEMMAS
-  // Beats of every ID, counted from its allocation to its release
+  // Beats of every ID, counted from its allocation to its release, and
+  // every beat arrived for an ID that waits to be freed
   logic [NUM_IDS-1:0] id_ok;
+  logic [NUM_IDS-1:0] releasing;
+
+  assign releasing = u_rob.release_r ? (NUM_IDS'(1) << u_rob.release_id_r) : '0;
 
   for (genvar id = 0; id < NUM_IDS; id++) begin : g_id
-    assign id_ok[id] = u_rob.free_r[id] ?
+    assign id_ok[id] = (u_rob.free_r[id] ?
         ((owed_r[id] == '0) && (u_rob.arrived_r[id] == '0)) :
         ((BEAT_W + 1)'(u_rob.arrived_r[id]) + (BEAT_W + 1)'(owed_r[id]) ==
-         (BEAT_W + 1)'(u_rob.id_len_r[id]) + 1'b1);
+         (BEAT_W + 1)'(u_rob.id_len_r[id]) + 1'b1)) &&
+        (!releasing[id] || (!u_rob.free_r[id] && (owed_r[id] == '0)));
   end
 
-  // Every allocated ID sits in exactly one queue position, of its own client
+  // Every allocated ID sits in exactly one queue position, of its own client,
+  // until its last beat is launched and it waits a cycle to be freed
   localparam int PTR_W = ID_W + 1;
 
   logic [NUM_IDS-1:0] queued_ok;
@@ -195,7 +202,7 @@ module kr_axi_rob_formal
           end
         end
       end
-      queued_ok[id] = (held_count == (u_rob.free_r[id] ? 0 : 1));
+      queued_ok[id] = (held_count == ((u_rob.free_r[id] || releasing[id]) ? 0 : 1));
     end
   end
 

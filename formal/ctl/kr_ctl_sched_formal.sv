@@ -56,6 +56,7 @@ module kr_ctl_sched_formal
 
   frame_cfg_t [      NCTX-1:0]      ctx_desc;
   logic       [  NCFG_RAM-1:0][1:0] bank_latched;
+  logic       [  NCFG_RAM-1:0][1:0] bank_latched_next;
 
   logic                             retire;
   logic                             retire_overflow;
@@ -95,6 +96,7 @@ module kr_ctl_sched_formal
       .o_acquiring          (acquiring),
       .o_processing         (processing),
       .o_bank_latched       (bank_latched),
+      .o_bank_latched_next  (bank_latched_next),
       .o_arm_valid          (arm_valid),
       .o_arm_ctx            (arm_ctx),
       .i_frame_start        (i_frame_start),
@@ -160,6 +162,7 @@ module kr_ctl_sched_formal
       ctx_started,
       ctx_desc,
       bank_latched,
+      bank_latched_next,
       retire,
       retire_overflow,
       retire_error,

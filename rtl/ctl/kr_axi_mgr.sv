@@ -201,6 +201,7 @@ module kr_axi_mgr
 
   logic                  rbeat_valid_r;
   logic [   RD_ID_W-1:0] rbeat_id_r;
+  logic [   NUM_IDS-1:0] rbeat_sel_r;
   logic [AXI_DATA_W-1:0] rbeat_data_r;
   logic [           1:0] rbeat_resp_r;
   logic                  rbeat_last_r;
@@ -222,6 +223,7 @@ module kr_axi_mgr
 
   always_ff @(posedge i_clk) begin
     rbeat_id_r    <= i_axi_rid[RD_ID_W-1:0];
+    rbeat_sel_r   <= NUM_IDS'(1) << i_axi_rid[RD_ID_W-1:0];
     rbeat_data_r  <= i_axi_rdata;
     rbeat_resp_r  <= i_axi_rresp;
     rbeat_last_r  <= i_axi_rlast;
@@ -270,6 +272,7 @@ module kr_axi_mgr
       .o_reads_arrived(rob_reads_arrived),
       .i_beat_valid   (rbeat_valid_r),
       .i_beat_id      (rbeat_id_r),
+      .i_beat_sel     (rbeat_sel_r),
       .i_beat_data    (rbeat_data_r),
       .i_beat_err     (rbeat_resp_r[1]),
       .i_beat_last    (rbeat_last_r),

@@ -11,7 +11,8 @@ module kr_axi_rob
     parameter  int LEN_W       = BURST_LEN_W,
     parameter  int DATA_W      = AXI_DATA_W,
     localparam int CLIENT_W    = 2,
-    localparam int SLOT_W      = ID_W + 1
+    localparam int SLOT_W      = ID_W + 1,
+    localparam int NUM_IDS     = 1 << ID_W
 ) (
     input  logic                               i_clk,
     input  logic                               i_rst_n,
@@ -26,6 +27,7 @@ module kr_axi_rob
     // Registered read data beat
     input  logic                               i_beat_valid,
     input  logic [       ID_W-1:0]             i_beat_id,
+    input  logic [    NUM_IDS-1:0]             i_beat_sel,
     input  logic [     DATA_W-1:0]             i_beat_data,
     input  logic                               i_beat_err,
     input  logic                               i_beat_last,
@@ -40,7 +42,6 @@ module kr_axi_rob
     output logic [NUM_CLIENTS-1:0]             o_rdata_err
 );
 
-  localparam int NUM_IDS = 1 << ID_W;
   localparam int BEATS_MAX = 1 << LEN_W;
   localparam int ROB_DEPTH = NUM_IDS * BEATS_MAX;
   localparam int ROB_ADDR_W = ID_W + LEN_W;
@@ -84,9 +85,19 @@ module kr_axi_rob
   logic [ROB_ADDR_W-1:0] ram_wr_addr;
   logic [ROB_ADDR_W-1:0] ram_rd_addr;
   logic [     ROB_W-1:0] ram_rd_data;
+  logic [     LEN_W-1:0] beat_index;
   logic                  launch;
 
-  assign ram_wr_addr = {i_beat_id, arrived_r[i_beat_id][LEN_W-1:0]};
+  // The beat index is selected by the one-hot copy of the beat ID, because
+  // the binary ID register is loaded by the RAM address pins.
+  always_comb begin
+    beat_index = '0;
+    for (int id = 0; id < NUM_IDS; id++) begin
+      if (i_beat_sel[id]) beat_index = beat_index | arrived_r[id][LEN_W-1:0];
+    end
+  end
+
+  assign ram_wr_addr = {i_beat_id, beat_index};
 
   kr_ram_1r1w #(
       .DEPTH(ROB_DEPTH),
@@ -129,6 +140,8 @@ module kr_axi_rob
   logic [   CLIENT_W-1:0] pick;
   logic                   pick_last;
   logic [       ID_W-1:0] pick_id;
+  logic                   release_r;
+  logic [       ID_W-1:0] release_id_r;
 
   // Output buffer room is a registered flag, kept from the beats launched and
   // taken, because the buffer's own count is too slow to feed the pick.
@@ -238,6 +251,7 @@ module kr_axi_rob
       inflight_last_r <= 1'b0;
       rr_r            <= '0;
       room_r          <= '1;
+      release_r       <= 1'b0;
       head_ready_r    <= '0;
       head_last_r     <= '0;
       for (int id = 0; id < NUM_IDS; id++) begin
@@ -250,11 +264,20 @@ module kr_axi_rob
         used_r[c]     <= '0;
       end
     end else begin
-      // Beat arrival. Each ID steps its own count on a decoded enable, which
-      // keeps the 32-way count read off the path from the beat ID.
+      // Beat arrival. Each ID steps its own count on its one-hot enable,
+      // which keeps the 32-way count read off the path from the beat ID.
       for (int id = 0; id < NUM_IDS; id++) begin
-        if (i_beat_valid && (i_beat_id == ID_W'(id))) arrived_r[id] <= arrived_r[id] + 1'b1;
-        if (i_beat_valid && i_beat_last && (i_beat_id == ID_W'(id))) pending_r[id] <= 1'b0;
+        if (i_beat_valid && i_beat_sel[id]) arrived_r[id] <= arrived_r[id] + 1'b1;
+        if (i_beat_valid && i_beat_last && i_beat_sel[id]) pending_r[id] <= 1'b0;
+      end
+
+      // The ID of a delivered burst is freed one cycle after its last launch,
+      // which keeps the 32-way decode of the picked ID off the pick path. It
+      // has no beat left to arrive, and no client queue holds it.
+      release_r <= launch && pick_last;
+      if (release_r) begin
+        free_r[release_id_r]    <= 1'b1;
+        arrived_r[release_id_r] <= '0;
       end
 
       // Allocation
@@ -270,11 +293,7 @@ module kr_axi_rob
       if (launch) begin
         inflight_r[pick] <= 1'b1;
         rr_r             <= (int'(pick) == NUM_CLIENTS - 1) ? '0 : pick + 1'b1;
-        if (pick_last) begin
-          queue_rd_r[pick]   <= queue_rd_r[pick] + 1'b1;
-          free_r[pick_id]    <= 1'b1;
-          arrived_r[pick_id] <= '0;
-        end
+        if (pick_last) queue_rd_r[pick] <= queue_rd_r[pick] + 1'b1;
       end
 
       // Heads one cycle ahead
@@ -303,6 +322,7 @@ module kr_axi_rob
 
   // ID table payload
   always_ff @(posedge i_clk) begin
+    release_id_r <= pick_id;
     if (i_alloc) begin
       id_client_r[o_free_id] <= i_alloc_client;
       id_len_r[o_free_id]    <= i_alloc_len;
@@ -357,6 +377,11 @@ module kr_axi_rob
 `ifndef SYNTHESIS
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> o_free_valid);
+  a_beat_sel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_beat_valid |-> i_beat_sel == (NUM_IDS'(1) << i_beat_id));
+  a_release_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) release_r |-> !free_r[release_id_r]);
   a_beat_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_beat_valid |-> !free_r[i_beat_id]);
   a_beat_pending :

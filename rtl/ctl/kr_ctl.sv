@@ -161,6 +161,7 @@ module kr_ctl
   frame_cfg_t [          NCTX-1:0]            ctx_tuning;
   frame_cfg_t [          NCTX-1:0]            ctx_desc;
   logic       [      NCFG_RAM-1:0][NBANK-1:0] bank_latched;
+  logic       [      NCFG_RAM-1:0][NBANK-1:0] bank_latched_next;
   logic                                       retire;
   logic                                       retire_overflow;
   logic                                       retire_error;
@@ -255,7 +256,7 @@ module kr_ctl
       .i_frame_start_ctx    (i_frame_start_ctx),
       .i_ctx_started        (ctx_started),
       .o_ctx_tuning         (ctx_tuning),
-      .i_bank_latched       (bank_latched),
+      .i_bank_latched_next  (bank_latched_next),
       .o_ram_wr_valid       (o_ram_wr_valid),
       .o_ram_wr             (o_ram_wr),
       .i_retire             (retire),
@@ -330,6 +331,7 @@ module kr_ctl
       .o_acquiring          (acquiring),
       .o_processing         (processing),
       .o_bank_latched       (bank_latched),
+      .o_bank_latched_next  (bank_latched_next),
       .o_arm_valid          (o_arm_valid),
       .o_arm_ctx            (o_arm_ctx),
       .i_frame_start        (i_frame_start),
@@ -586,7 +588,11 @@ module kr_ctl
       ctx_busy
   )) != '0) || ring_halted);
 
-  // RAM_DATA store against the arm of a frame that latches its bank
+  // RAM_DATA store against the arm of a frame that latches its bank. The
+  // store is decided a cycle ahead, so it is also checked against the latches
+  // of its own cycle.
+  a_store_unlatched :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ram_wr_valid |-> !store_latched);
   a_store_before_arm_latch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    store_meets_arm |-> !store_latched || store_latched_before);

@@ -41,7 +41,7 @@ module kr_ctl_regs
     input  logic        [          NCTX-1:0]            i_ctx_started,
     output frame_cfg_t  [          NCTX-1:0]            o_ctx_tuning,
     // Configuration RAM loads
-    input  logic        [      NCFG_RAM-1:0][NBANK-1:0] i_bank_latched,
+    input  logic        [      NCFG_RAM-1:0][NBANK-1:0] i_bank_latched_next,
     output logic                                        o_ram_wr_valid,
     output cfg_ram_wr_t                                 o_ram_wr,
     // Frame retire
@@ -210,8 +210,12 @@ module kr_ctl_regs
   logic    [    APB_DATA_W-1:0] prdata_r;
   logic                         slverr_r;
   logic                         ram_data_wr_r;
-  logic                         ram_wait_r;
-  logic                         ram_err_r;
+  logic    [  CFG_RAM_ADDR_W:0] ram_words;
+  logic                         ram_data_wr;
+  logic                         ram_refused;
+  logic                         ram_first_r;
+  logic                         ram_store_r;
+  logic    [    APB_DATA_W-1:0] ram_data_r;
 
   assign setup          = i_apb_psel && !i_apb_penable;
   assign access         = i_apb_psel && i_apb_penable;
@@ -329,27 +333,7 @@ module kr_ctl_regs
     endcase
   end
 
-  // Decode registers are loaded in every setup cycle, reset or not, so an
-  // access phase in the first cycle after reset returns valid data.
-  always_ff @(posedge i_clk) begin
-    if (setup) begin
-      prdata_r      <= i_apb_pwrite ? '0 : read_data;
-      slverr_r      <= i_apb_pwrite ? write_refused : !read_known;
-      ram_data_wr_r <= i_apb_pwrite && (i_apb_paddr == ADDR_RAM_DATA);
-    end
-  end
-
-  // ==========================================================================
-  // Access phase
-  // ==========================================================================
-
-  logic                    ram_first;
-  logic                    ram_refused;
-  logic [CFG_RAM_ADDR_W:0] ram_words;
-  logic                    write_done;
-  logic [     NUM_IRQ-1:0] irq_set;
-  logic [     NUM_IRQ-1:0] irq_clear;
-
+  // RAM_DATA checks against RAM_CTRL and the bank latches of the next cycle
   always_comb begin
     case (ram_sel_r)
       RAM_RWIN:  ram_words = (CFG_RAM_ADDR_W + 1)'(RWIN_WORDS);
@@ -361,34 +345,53 @@ module kr_ctl_regs
     endcase
   end
 
-  assign ram_first = access && i_apb_pwrite && ram_data_wr_r && !ram_wait_r;
-  assign ram_refused    = slverr_r || ({1'b0, ram_addr_r} >= ram_words) ||
-                          ((ram_sel_r < RAM_SEL_W'(NCFG_RAM)) && i_bank_latched[ram_sel_r][ram_bank_r]);
-  assign o_apb_pready = i_rst_n && !ram_first;
+  // A setup phase in reset is followed by an access phase that sees the
+  // reset RAM_CTRL and no latched bank, so only the strobe check applies then.
+  assign ram_data_wr = i_apb_pwrite && (i_apb_paddr == ADDR_RAM_DATA);
+  assign ram_refused = i_rst_n && (({1'b0, ram_addr_r} >= ram_words) ||
+                                   ((ram_sel_r < RAM_SEL_W'(NCFG_RAM)) &&
+                                    i_bank_latched_next[ram_sel_r][ram_bank_r]));
+
+  // Decode registers are loaded in every setup cycle, reset or not, so an
+  // access phase in the first cycle after reset returns valid data.
+  always_ff @(posedge i_clk) begin
+    if (setup) begin
+      prdata_r      <= i_apb_pwrite ? '0 : read_data;
+      slverr_r      <= i_apb_pwrite ? (write_refused || (ram_data_wr && ram_refused)) : !read_known;
+      ram_data_wr_r <= ram_data_wr;
+    end
+    if (setup && ram_data_wr) ram_data_r <= i_apb_pwdata;
+  end
+
+  // The RAM write bus is driven from registers, so no path runs from the APB
+  // inputs to the RAM write ports of the units. The store is decided in the
+  // setup phase and made in the first access cycle. Like the decode
+  // registers, these flags are loaded in every cycle, reset or not.
+  always_ff @(posedge i_clk) begin
+    ram_first_r <= setup && ram_data_wr;
+    ram_store_r <= setup && ram_data_wr && !write_refused && !ram_refused;
+  end
+
+  // ==========================================================================
+  // Access phase
+  // ==========================================================================
+
+  logic               write_done;
+  logic [NUM_IRQ-1:0] irq_set;
+  logic [NUM_IRQ-1:0] irq_clear;
+
+  // A RAM_DATA write has one wait state, its first access cycle
+  assign o_apb_pready = i_rst_n && !ram_first_r;
   assign o_apb_prdata = prdata_r;
-  assign o_apb_pslverr = ram_data_wr_r ? ram_err_r : slverr_r;
+  assign o_apb_pslverr = slverr_r;
   assign write_done = access && i_apb_pwrite && !ram_data_wr_r && !slverr_r;
   assign discard_clear = write_done && (i_apb_paddr == ADDR_DISCARD_COUNT);
 
-  assign o_ram_wr_valid = ram_first && !ram_refused;
+  assign o_ram_wr_valid = ram_store_r;
   assign o_ram_wr.ram = cfg_ram_e'(ram_sel_r);
   assign o_ram_wr.bank = ram_bank_r;
   assign o_ram_wr.addr = ram_addr_r;
-  assign o_ram_wr.data = i_apb_pwdata;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ram_wait_r <= 1'b0;
-      ram_err_r  <= 1'b0;
-    end else begin
-      if (ram_first) begin
-        ram_wait_r <= 1'b1;
-        ram_err_r  <= ram_refused;
-      end else if (access) begin
-        ram_wait_r <= 1'b0;
-      end
-    end
-  end
+  assign o_ram_wr.data = ram_data_r;
 
   // ==========================================================================
   // Control, ring and RAM address
@@ -622,7 +625,11 @@ module kr_ctl_regs
 
 `ifndef SYNTHESIS
   a_ram_wait_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_first |=> o_apb_pready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_first_r |=> o_apb_pready);
+  a_ram_first_in_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_first_r |-> access && i_apb_pwrite);
+  a_ram_store_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_store_r |-> ram_first_r);
   a_apb_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    access && !o_apb_pready |=> access && $stable(

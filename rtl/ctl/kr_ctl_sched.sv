@@ -24,6 +24,7 @@ module kr_ctl_sched
     output logic                                    o_acquiring,
     output logic                                    o_processing,
     output logic       [   NCFG_RAM-1:0][NBANK-1:0] o_bank_latched,
+    output logic       [   NCFG_RAM-1:0][NBANK-1:0] o_bank_latched_next,
     // Acquisition
     output logic                                    o_arm_valid,
     output logic       [      CTX_W-1:0]            o_arm_ctx,
@@ -457,6 +458,22 @@ module kr_ctl_sched
   logic [   INDEX_W-1:0]            status_err_index_r;
   logic [FRAME_ID_W-1:0]            status_err_frame_id_r;
   logic [  NCFG_RAM-1:0][NBANK-1:0] latched_r;
+  logic [  NCFG_RAM-1:0][NBANK-1:0] latched_nxt;
+
+  // Banks held by armed and later frames
+  always_comb begin
+    latched_nxt = '0;
+    for (int x = 0; x < NCTX; x++) begin
+      if ((state_r[x] != CTX_FREE) && (state_r[x] != CTX_FETCHED) &&
+          (rec_r[x].status != ST_CFG_ERROR)) begin
+        latched_nxt[RAM_RWIN][cfg_r[x].rwin_bank]   = 1'b1;
+        latched_nxt[RAM_DWIN][cfg_r[x].dwin_bank]   = 1'b1;
+        latched_nxt[RAM_CAL][cfg_r[x].cal_bank]     = 1'b1;
+        latched_nxt[RAM_STEER][cfg_r[x].steer_bank] = 1'b1;
+        latched_nxt[RAM_UCODE][cfg_r[x].ucode_bank] = 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -465,20 +482,8 @@ module kr_ctl_sched
       latched_r      <= '0;
     end else begin
       retire_r_pulse <= retire_now;
-      status_err_r <= retire_now && i_wr_err_valid && (i_wr_err_client == WR_CLIENT_STATUS);
-
-      // Banks held by armed and later frames
-      latched_r <= '0;
-      for (int x = 0; x < NCTX; x++) begin
-        if ((state_r[x] != CTX_FREE) && (state_r[x] != CTX_FETCHED) &&
-            (rec_r[x].status != ST_CFG_ERROR)) begin
-          latched_r[RAM_RWIN][cfg_r[x].rwin_bank]   <= 1'b1;
-          latched_r[RAM_DWIN][cfg_r[x].dwin_bank]   <= 1'b1;
-          latched_r[RAM_CAL][cfg_r[x].cal_bank]     <= 1'b1;
-          latched_r[RAM_STEER][cfg_r[x].steer_bank] <= 1'b1;
-          latched_r[RAM_UCODE][cfg_r[x].ucode_bank] <= 1'b1;
-        end
-      end
+      status_err_r   <= retire_now && i_wr_err_valid && (i_wr_err_client == WR_CLIENT_STATUS);
+      latched_r      <= latched_nxt;
     end
   end
 
@@ -502,6 +507,7 @@ module kr_ctl_sched
   assign o_status_err_index    = status_err_index_r;
   assign o_status_err_frame_id = status_err_frame_id_r;
   assign o_bank_latched        = latched_r;
+  assign o_bank_latched_next   = latched_nxt;
 
   assign o_ctx_free            = (count_r < CTX_COUNT_W'(NCTX));
   assign o_ctx_next            = alloc_r;
