@@ -234,14 +234,15 @@ f_stop_idle         After STOP has been held for 24 cycles, AXI_IDLE is set.
 =================== ==================================================================================================================================
 
 The lemmas are listed below. ``ids`` proves the first five and ``read`` the
-first four, the delivery tasks the first eight, the time tasks also
-``f_before`` and ``f_timing``, and ``write`` the last two.
+first four and ``f_beat_sel``, the delivery tasks the first eight, the time
+tasks also ``f_before`` and ``f_timing``, and ``write`` the two after them.
 
 =================== ==================================================================================================================================
 Lemma               Statement
 =================== ==================================================================================================================================
-f_id_accounting     A free ID owes no beats, and an allocated ID's arrived and owed beats are its length plus one.
-f_queued            Every allocated ID sits in exactly one queue position, of its own client.
+f_id_accounting     A free ID owes no beats, an allocated ID's arrived and owed beats are its length plus one, and an ID that waits a cycle to be
+                    freed owes none.
+f_queued            Every allocated ID sits in exactly one queue position, of its own client, until its last beat is launched.
 f_heads             Each client queue holds at most 4 entries, and its head registers match the ID table.
 f_tracked           The tracked request stays allocated with its length and count until its beats are in.
 f_round_robin       The round-robin pointer names a client that exists.
@@ -256,6 +257,7 @@ f_timing            The delivery clock and the cycles since the last delivery st
 f_write_queue       The open W bursts are those of the data queue, less a newest burst whose address is still presented with its AWLEN and no beat
                     sent, with at most WR_MAX outstanding.
 f_tracked_burst     The tracked burst sits in the data queue at its position with its length.
+f_beat_sel          The one-hot beat ID register of ``kr_axi_mgr`` is the decode of its binary beat ID register.
 =================== ==================================================================================================================================
 
 5 Results

@@ -34,14 +34,20 @@ only says how the unit implements them.
 2.1 Timing
 ----------
 
-PREADY is the reset input itself, so it is low while reset is asserted and high
-in the first cycle after reset ends. Read data and PSLVERR are decided in the
-setup phase and registered, and the access phase returns them with PREADY
-high. A write takes effect at the end of its access phase.
+PREADY is the reset input, held low in the first access cycle of a RAM_DATA
+write by a flag registered in its setup phase. It is therefore low while reset
+is asserted and high in the first cycle after reset ends. Read data and
+PSLVERR are decided in the setup phase and registered, and the access phase
+returns them with PREADY high. A write takes effect at the end of its access
+phase. No output of the unit has a combinational path from an APB input.
 
-A RAM_DATA write takes exactly one wait state. Its checks and its store happen
-in the first access cycle (PREADY low), and the second access cycle completes
-it. Every other transfer completes in its first access cycle.
+A RAM_DATA write takes exactly one wait state. Its checks are made in the
+setup phase, and its word, its store strobe and PSLVERR are registered in the
+edge that ends it. The store is presented on o_ram_wr_valid and o_ram_wr in
+the first access cycle (PREADY low) and taken by the units in the edge that
+ends that cycle, and the second access cycle completes the transfer. The
+configuration RAM write bus is thus driven from flops only. Every other
+transfer completes in its first access cycle.
 
 The checks of every other write use the register values of the setup cycle.
 That is why a RING_TAIL write is checked against RING_HEAD as it was in the
@@ -66,6 +72,12 @@ first cycle with o_arm_valid high for it) to the cycle after its frame retires,
 both included. The RAM_DATA store that meets the arm is therefore the one whose
 first access cycle is the arm cycle. A descriptor that is fetched but not yet
 armed latches nothing.
+
+The RAM_DATA checks of the setup cycle read the next value of the latches
+(o_bank_latched_next of ``kr_ctl_sched``), which is their value in the first
+access cycle, so a write is stored or refused exactly as if it were checked in
+the cycle of its store. A setup phase in reset is checked against the reset
+RAM_CTRL and no latched bank, because its access phase will see them.
 
 2.4 Simultaneous events
 -----------------------
@@ -325,8 +337,12 @@ through an eight-beat output buffer per client. The room left in each output
 buffer is kept as a registered flag, counted from the beats launched to the
 client and the beats it has taken, because the buffer's own count arrives too
 late for the delivery pick. The reorder RAM, the output
-buffers and the write data buffers are register files. An ID
-is freed when its last beat is delivered. Write data follows the order of the
+buffers and the write data buffers are register files. An ID is freed, and
+its beat count cleared, in the cycle after its last beat is launched from the
+reorder RAM, which keeps the decode of the picked ID off the delivery pick.
+The slot of an arriving beat in the reorder RAM is selected with a one-hot
+copy of its registered ID, because the binary copy also drives the address
+pins of the RAM. Write data follows the order of the
 write addresses, and the first beat of a burst is sent no earlier than the
 cycle after its address handshake. Write responses return to the clients
 in address order. A burst with an error response still delivers all its beats,
@@ -355,7 +371,7 @@ listed below with their last results.
 Test            Checks                                                        Result
 =============== ============================================================= ========
 ctl_axi_bw      One client on 32 slots, 16-beat reads, 533-cycle latency plus Pass,
-                0 to 64 cycles of random delay, so data returns out of order. 13.89
+                0 to 64 cycles of random delay, so data returns out of order. 13.91
                 The sustained read bandwidth is measured over 20,000 cycles   GB/s
                 against 12.8 GB/s.
 ctl_axi_wbw     Two write clients with 16-beat bursts, no gaps in their       Pass,
@@ -424,19 +440,19 @@ synthesis and before placement, with only data pins timed.
 ==================== ===================================================
 Figure               Result
 ==================== ===================================================
-Cells                55,364, of them 67 register-file macros
-Flip-flops           10,017
-Area                 18,096 um^2, of it 10,419 um^2 in macros
-Setup WNS, WC corner +459.6 ps (reorder buffer head ready to ID beat count)
-Setup WNS, BC corner +946.1 ps
+Cells                55,684, of them 67 register-file macros
+Flip-flops           10,119
+Area                 18,143 um^2, of it 10,419 um^2 in macros
+Setup WNS, WC corner +591.7 ps (reorder buffer head ready to released ID)
+Setup WNS, BC corner +938.6 ps
 Hold WNS, BC corner  -5.2 ps (input port to write-buffer macro)
 ==================== ===================================================
 
 The hold figure is a pre-placement estimate on an input path. Placement and
 layout were not run. Because the kr_jac PE lost 533.0 ps of setup slack between
 synthesis and routed extraction, a unit not laid out needs +533.0 ps or more
-after synthesis (Karratha-RSP Synthesis, section 7), and kr_ctl is 73.4 ps
-short of it. The unit is below the about 60,000 cells of one layout
+after synthesis (Karratha-RSP Synthesis, section 7), and kr_ctl meets it
+with 58.7 ps to spare. The unit is below the about 60,000 cells of one layout
 run on the build machine.
 
 9 Area
@@ -579,9 +595,46 @@ Setup WNS, fast corner (ps)     +946.1    +956.8       +946.1
 Hold WNS, fast corner (ps)      -5.2      -5.2         -5.2
 =============================== ========= ============ ============
 
-The worst path now runs from ``head_ready_r`` of the read reorder buffer
-through the delivery pick to the ``arrived_r`` clear of the picked ID, over
-one unbuffered net of fanout 23 (661 ps before placement). The write
+The worst path of the last run went from ``head_ready_r`` of the read reorder
+buffer through the delivery pick to the ``arrived_r`` clear of the picked ID,
+over one unbuffered net of fanout 23 (661 ps before placement). The write
 throughput with two clients sending full bursts is measured by
 ``ctl_axi_wbw`` at 17.06 GB/s, one beat per cycle. The unit has not been laid
 out.
+
+9.5 Registered RAM Write Bus and ID Release
+-------------------------------------------
+
+In the whole-block synthesis the configuration RAM write bus ran from the APB
+data port through ``kr_ctl`` to the write registers of the units. The bus
+(strobe, RAM, bank, address and word) is now registered in the setup phase of
+a RAM_DATA write (section 2.1), and the store stays in the edge that ends the
+first access cycle. In the reorder buffer the picked ID is freed and its beat
+count cleared one cycle after the launch of its last beat, and the beat index
+of an arriving beat is selected with a one-hot beat ID. The flat runs of
+``make synth UNIT=kr_ctl FILELIST=rtl/ctl/kr_ctl.f`` before and after these
+changes are compared below. The run before them is of the RTL with the
+CUBE_MANT field and the AXI_IDLE rule, which came after section 9.4.
+
+=============================== ========= =========
+Figure                          Before    After
+=============================== ========= =========
+Cells                           56,014    55,684
+Register-file macros            67        67
+Area (um2)                      18,159    18,143
+Setup WNS, slow corner (ps)     +321.4    +591.7
+Setup WNS, fast corner (ps)     +944.0    +938.6
+Hold WNS, slow corner (ps)      +2.7      +2.7
+Hold WNS, fast corner (ps)      -5.2      -5.2
+=============================== ========= =========
+
+The worst path before the change ran from the round-robin pointer of the
+reorder buffer through the pick to the free flags of the read IDs, over an
+inverter driving 28 loads (684 ps). Below it lay the path from the registered
+beat ID through the 32-way read of the beat counts to the write address pins
+of the reorder RAM (+482.9 ps). The worst path after the change runs from
+``head_ready_r`` through the delivery pick to the manager's registered release
+ID, over the picked-ID net that also drives the read address pins of the
+reorder RAM (666 ps before placement). No path remains from an APB input to an
+output of the unit. The freed ID returns to the pool one cycle later, which
+``ctl_axi_bw`` measures at 13.91 GB/s with 32 reads in flight.

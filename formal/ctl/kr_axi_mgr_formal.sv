@@ -337,8 +337,12 @@ module kr_axi_mgr_formal
 `endif
 
 `ifdef KR_FORMAL_READ
-  // Beats of every read ID, counted from its allocation to its release
+  // Beats of every read ID, counted from its allocation to its release, and
+  // every beat arrived for an ID that waits to be freed
   logic [NUM_IDS-1:0] id_ok;
+  logic [NUM_IDS-1:0] releasing;
+
+  assign releasing = u_mgr.u_rob.release_r ? (NUM_IDS'(1) << u_mgr.u_rob.release_id_r) : '0;
 
   for (genvar id = 0; id < NUM_IDS; id++) begin : g_id
     logic            pending;
@@ -349,11 +353,12 @@ module kr_axi_mgr_formal
     assign in_stage = u_mgr.rbeat_valid_r && (int'(u_mgr.rbeat_id_r) == id);
     assign accounted = (OWED_W + 1)'(u_mgr.u_rob.arrived_r[id]) + (OWED_W + 1)'(in_stage) +
         (OWED_W + 1)'(owed_r[id]);
-    assign id_ok[id] = u_mgr.u_rob.free_r[id] ?
+    assign id_ok[id] = (u_mgr.u_rob.free_r[id] ?
         ((owed_r[id] == '0) && !in_stage && (u_mgr.u_rob.arrived_r[id] == '0) && !pending) :
         (pending ? ((owed_r[id] == '0) && !in_stage && (u_mgr.u_rob.arrived_r[id] == '0) &&
                     (arlen == AXI_LEN_W'(u_mgr.u_rob.id_len_r[id]))) :
-         (accounted == (OWED_W + 1)'(u_mgr.u_rob.id_len_r[id]) + 1'b1));
+         (accounted == (OWED_W + 1)'(u_mgr.u_rob.id_len_r[id]) + 1'b1))) &&
+        (!releasing[id] || (!u_mgr.u_rob.free_r[id] && (owed_r[id] == '0) && !in_stage));
   end
 
   // Every allocated ID is in exactly one queue position, of its own client,
@@ -361,9 +366,6 @@ module kr_axi_mgr_formal
   localparam int PTR_W = RD_ID_W + 1;
 
   logic [NUM_IDS-1:0] queued_ok;
-  logic [NUM_IDS-1:0] releasing;
-
-  assign releasing = u_mgr.u_rob.release_r ? (NUM_IDS'(1) << u_mgr.u_rob.release_id_r) : '0;
 
   for (genvar id = 0; id < NUM_IDS; id++) begin : g_queued
     always_comb begin
