@@ -299,6 +299,30 @@ times inside a chirp. The rest of a chirp is released at full rate once its
 last sample time has entered, so the delay adds at most 2,048 cycles to the
 end of a frame, which the lane FIFO absorbs at 40 Mbeat/s.
 
+Behind the delay line every channel sample passes the stages listed below, one
+sample per cycle and lane. The gain stages load on the first channel of a
+sample time and hold for the other seven. A sample leaves the blanking stage
+10 cycles after its delay-line read and reaches the lane output buffer 4
+cycles later.
+
+================= ====== ==========================================================
+Stages            Cycles Work
+================= ====== ==========================================================
+Delay-line read   1      Channel sample and its sample-time entry
+Gain              5      Distances, nearest flagged sample time, taper phase, gain
+                         and blanked count
+Blanking multiply 4      Partial products on three 6-bit slices of the gain, low
+                         sum, product with rounding decision, round
+Window            4      The same three stages on the coefficient, then round and
+                         saturate
+================= ====== ==========================================================
+
+Both multiplies use ``kr_ingress_mul``. Bits 11:0 of the product are those of
+the low sum, so the rounding decision needs only the lowest bits of the final
+add and is taken in the same stage. The window coefficient is read with the
+address of the second blanking multiply stage and registered, so it meets its
+sample at the blanking output.
+
 7 Assertions
 ============
 
@@ -390,24 +414,29 @@ picoseconds.
 ====== ====== ====== ======== ======== ======= =======
 NR_MAX Cells  Macros WC setup BC setup WC hold BC hold
 ====== ====== ====== ======== ======== ======= =======
-512    66,192 46     +574.6   +1,255.3 +15.4   +0.9
-2048   67,216 70     +489.6   +1,219.1 +15.4   +0.9
+512    66,835 46     +585.4   +1,255.9 +15.4   +0.9
+2048   68,005 70     +600.2   +1,238.6 +15.4   +0.9
 ====== ====== ====== ======== ======== ======= =======
 
 The macros are the window RAM (8 register files of 128 x 64 at NR_MAX 512, 32
 at 2048), the lane FIFOs (12 register files), the sample-time RAM (2 register
 files) and the delay lines (24 one-port RAMs of 256 x 32). At both sizes the
 worst setup path at the slow corner is a partial product of a lane window,
-from the blanking output register into ``low_1_r``. The three measures below
-keep the other paths behind it, and none of them changes a result or a cycle
-of the unit.
+from the blanking output register into ``u_win.u_mul.high_1_r``. No logic on
+it depends on NR_MAX. The paths that grow with NR_MAX, the bank multiplexer
+of the window RAM into ``coef_r`` and the pins of its macros, keep more than
+900 ps at NR_MAX 2048, and the difference between the two sizes comes from
+logic mapping alone. The measures below keep the other paths behind the
+partial products, and none of them changes a result.
 
-* The window coefficient is read with the address of the first blanking
-  multiply stage and registered, so the bank multiplexer of the window RAM
-  and the window multiply fall in different stages.
-* The blanking gain product is formed as two partial products, on gain bits
-  16:9 and 8:0, which the second multiply stage adds. The third stage rounds,
-  as before.
+* Both multiplies are formed from three 6-bit slices of the gain or
+  coefficient (section 6), because two 9-bit slices left the first multiply
+  stage short of the margin at NR_MAX 2048. This added one cycle to the
+  blanking stage. The window still takes four stages, because its rounding
+  decision is taken in the stage of the final add.
+* The window coefficient is read two stages ahead of the blanking output and
+  registered, so the bank multiplexer of the window RAM and the window
+  multiply fall in different stages.
 * Each delay line counts its own pointer copies (section 6). With shared
   pointers, synthesis merged the address logic of both lanes, and one
   unbuffered net drove the address pins of all 24 delay-line macros from the

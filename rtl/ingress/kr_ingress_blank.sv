@@ -44,7 +44,6 @@ module kr_ingress_blank
   localparam logic [DIST_W-1:0] DIST_NONE = DIST_W'(SLOTS);
   localparam logic [CH_W-1:0] CH_LAST = CH_W'(LANE_CH - 1);
   localparam logic [BLANK_CNT_W-1:0] COUNT_STEP = BLANK_CNT_W'(NPORT * LANE_CH);
-  localparam logic [GAIN_FRAC-1:0] HALF = {1'b1, {(GAIN_FRAC - 1) {1'b0}}};
 
   // ==========================================================================
   // Write side
@@ -480,28 +479,18 @@ module kr_ingress_blank
   assign o_blank_count = count_r;
 
   // ==========================================================================
-  // Multiply stage 1: partial products
+  // Multiply stages 1 to 3: product and rounding decision
   // ==========================================================================
 
-  // The 17 x 17 product is split on the gain, as in the window, because the
-  // whole multiply in one stage leaves too little slack at the slow corner.
   localparam int NCOMP = 2 * NPORT;
-  localparam int GAIN_SPLIT = 9;
-  localparam int PARTIAL_W = DC_OUT_W + GAIN_SPLIT;
-  localparam int UPPER_W = BLANK_PRODUCT_W - GAIN_SPLIT;
-  localparam int ROUNDED_BLANK_W = BLANK_PRODUCT_W - GAIN_FRAC;
+  localparam int MUL_STAGES = 3;
 
-  logic signed [       DC_OUT_W-1:0] y_5        [NCOMP];
-  logic signed [GAIN_W-GAIN_SPLIT:0] gain_hi;
-  logic signed [       GAIN_SPLIT:0] gain_lo;
-  logic                              valid_m1_r;
-  word_t                             word_m1_r;
-  logic                              pass_m1_r;
-  logic signed [      PARTIAL_W-1:0] high_m1_r  [NCOMP];
-  logic signed [      PARTIAL_W-1:0] low_m1_r   [NCOMP];
-
-  assign gain_hi = signed'({1'b0, gain_5_r[GAIN_W-1:GAIN_SPLIT]});
-  assign gain_lo = signed'({1'b0, gain_5_r[GAIN_SPLIT-1:0]});
+  logic signed [  DC_OUT_W-1:0] y_5       [     NCOMP];
+  logic signed [  DC_OUT_W-1:0] floor_m3  [     NCOMP];
+  logic                         up_m3     [     NCOMP];
+  logic        [MUL_STAGES-1:0] valid_m_r;
+  word_t                        word_m_r  [MUL_STAGES];
+  logic        [MUL_STAGES-1:0] pass_m_r;
 
   always_comb begin
     for (int lane = 0; lane < NPORT; lane++) begin
@@ -510,76 +499,53 @@ module kr_ingress_blank
     end
   end
 
+  kr_ingress_mul #(
+      .NCOMP (NCOMP),
+      .Y_W   (DC_OUT_W),
+      .COEF_W(GAIN_W),
+      .ROUND (GAIN_FRAC)
+  ) u_mul (
+      .i_clk    (i_clk),
+      .i_advance(i_advance),
+      .i_y      (y_5),
+      .i_coef   (gain_5_r),
+      .o_floor  (floor_m3),
+      .o_up     (up_m3)
+  );
+
   always_ff @(posedge i_clk) begin
     if (i_advance) begin
-      word_m1_r <= word_g_r[GAIN_STAGES-1];
-      pass_m1_r <= pass_5_r;
-      for (int comp = 0; comp < NCOMP; comp++) begin
-        high_m1_r[comp] <= y_5[comp] * gain_hi;
-        low_m1_r[comp]  <= y_5[comp] * gain_lo;
+      word_m_r[0] <= word_g_r[GAIN_STAGES-1];
+      pass_m_r[0] <= pass_5_r;
+      for (int stage = 1; stage < MUL_STAGES; stage++) begin
+        word_m_r[stage] <= word_m_r[stage-1];
+        pass_m_r[stage] <= pass_m_r[stage-1];
       end
     end
   end
 
-  // The window coefficient is read with the address of this stage
-  assign o_win_addr = word_m1_r.addr;
+  // The window coefficient is read with the address of the second stage
+  assign o_win_addr = word_m_r[1].addr;
 
   // ==========================================================================
-  // Multiply stage 2: product
+  // Multiply stage 4: round
   // ==========================================================================
 
-  logic                                            valid_m2_r;
-  smp_tag_t                                        tag_m2_r;
-  logic        [          NPORT-1:0][DC_OUT_W-1:0] re_m2_r;
-  logic        [          NPORT-1:0][DC_OUT_W-1:0] im_m2_r;
-  logic                                            pass_m2_r;
-  logic signed [BLANK_PRODUCT_W-1:0]               product_m2_r[NCOMP];
+  logic                               valid_m4_r;
+  smp_tag_t                           tag_m4_r;
+  logic     [NPORT-1:0][DC_OUT_W-1:0] re_m4_r;
+  logic     [NPORT-1:0][DC_OUT_W-1:0] im_m4_r;
 
   always_ff @(posedge i_clk) begin
     if (i_advance) begin
-      tag_m2_r  <= word_m1_r.tag;
-      re_m2_r   <= word_m1_r.re;
-      im_m2_r   <= word_m1_r.im;
-      pass_m2_r <= pass_m1_r;
-      for (int comp = 0; comp < NCOMP; comp++) begin
-        logic signed [UPPER_W-1:0] upper;
-        upper = UPPER_W'(high_m1_r[comp]) + UPPER_W'(low_m1_r[comp] >>> GAIN_SPLIT);
-        product_m2_r[comp] <= {upper, low_m1_r[comp][GAIN_SPLIT-1:0]};
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Multiply stage 3: round
-  // ==========================================================================
-
-  logic                               valid_m3_r;
-  smp_tag_t                           tag_m3_r;
-  logic     [NPORT-1:0][DC_OUT_W-1:0] re_m3_r;
-  logic     [NPORT-1:0][DC_OUT_W-1:0] im_m3_r;
-  logic     [NCOMP-1:0][DC_OUT_W-1:0] rounded;
-
-  always_comb begin
-    for (int comp = 0; comp < NCOMP; comp++) begin
-      logic signed [ROUNDED_BLANK_W-1:0] floor_value;
-      logic                              up;
-      floor_value = ROUNDED_BLANK_W'(product_m2_r[comp] >>> GAIN_FRAC);
-      up = (product_m2_r[comp][GAIN_FRAC-1:0] > HALF) ||
-           ((product_m2_r[comp][GAIN_FRAC-1:0] == HALF) && product_m2_r[comp][GAIN_FRAC]);
-      rounded[comp] = DC_OUT_W'(floor_value + ROUNDED_BLANK_W'(up));
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_advance) begin
-      tag_m3_r <= tag_m2_r;
+      tag_m4_r <= word_m_r[MUL_STAGES-1].tag;
       for (int lane = 0; lane < NPORT; lane++) begin
-        if (pass_m2_r) begin
-          re_m3_r[lane] <= re_m2_r[lane];
-          im_m3_r[lane] <= im_m2_r[lane];
+        if (pass_m_r[MUL_STAGES-1]) begin
+          re_m4_r[lane] <= word_m_r[MUL_STAGES-1].re[lane];
+          im_m4_r[lane] <= word_m_r[MUL_STAGES-1].im[lane];
         end else begin
-          re_m3_r[lane] <= rounded[2*lane];
-          im_m3_r[lane] <= rounded[2*lane+1];
+          re_m4_r[lane] <= floor_m3[2*lane] + DC_OUT_W'(up_m3[2*lane]);
+          im_m4_r[lane] <= floor_m3[2*lane+1] + DC_OUT_W'(up_m3[2*lane+1]);
         end
       end
     end
@@ -587,21 +553,19 @@ module kr_ingress_blank
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_m1_r <= 1'b0;
-      valid_m2_r <= 1'b0;
-      valid_m3_r <= 1'b0;
+      valid_m_r  <= '0;
+      valid_m4_r <= 1'b0;
     end else if (i_advance) begin
-      valid_m1_r <= valid_g_r[GAIN_STAGES-1];
-      valid_m2_r <= valid_m1_r;
-      valid_m3_r <= valid_m2_r;
+      valid_m_r  <= {valid_m_r[MUL_STAGES-2:0], valid_g_r[GAIN_STAGES-1]};
+      valid_m4_r <= valid_m_r[MUL_STAGES-1];
     end
   end
 
-  assign o_valid = valid_m3_r;
-  assign o_re    = re_m3_r;
-  assign o_im    = im_m3_r;
-  assign o_tag   = tag_m3_r;
-  assign o_end   = i_advance && valid_m3_r && tag_m3_r.eof;
+  assign o_valid = valid_m4_r;
+  assign o_re    = re_m4_r;
+  assign o_im    = im_m4_r;
+  assign o_tag   = tag_m4_r;
+  assign o_end   = i_advance && valid_m4_r && tag_m4_r.eof;
 
   // Assertions
 `ifndef SYNTHESIS

@@ -42,7 +42,6 @@ package kr_ingress_pkg;
   localparam int GAIN_W = 17;
   localparam int GAIN_FRAC = 17;
   localparam int PHASE_SHIFT = 9;
-  localparam int BLANK_PRODUCT_W = DC_OUT_W + GAIN_W + 1;
   localparam int BLANK_CNT_W = 28;
 
   // ==========================================================================
