@@ -69,7 +69,8 @@ pnr pnr_check:
 	  $(if $(ABSTRACT),ABSTRACT=$(ABSTRACT)) $(if $(NUM_CORES),NUM_CORES=$(NUM_CORES))
 
 # Gate-level run of one unit from its row of dv/gls/units.txt
-# (make gls_synth UNIT=kr_snap, then make gls UNIT=kr_snap)
+# (make gls_synth UNIT=kr_snap, then make gls UNIT=kr_snap), and another
+# test of the unit on the same netlist with GLS_TEST=<test>
 gls gls_synth gls_test gls_reset:
 	$(MAKE) -f syn/gls.mk $@ BUILD=$(BUILD) UNIT=$(UNIT) MACROS="$(MACROS)" \
 	  $(if $(NETLIST),NETLIST=$(abspath $(NETLIST))) $(if $(GLS_TEST),GLS_TEST=$(GLS_TEST))

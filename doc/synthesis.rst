@@ -509,38 +509,61 @@ testbenches drop what needs RTL names, so the ``kr_cube`` ECC tests,
 ``part`` row ``kr_jac_pe`` runs PE (1, 2) as a netlist beside the RTL of the
 others (kr_jac Jacobi Eigen-Solver, section 12).
 
-The results are listed below, at NR_MAX 512 and ND_MAX 64 where sized. Memory
-is the largest process of ``make gls_test``, for ``kr_jac`` that of the reset
-run.
+The results are listed below, at NR_MAX 512 and ND_MAX 64 where sized. The
+``kr_cube``, ``kr_snap`` and ``kr_rfft`` rows from synthesis are of their RTL
+with cube compression, run at the mantissa width M of the Test result column.
+The routed and clock-tree ``kr_cube`` rows are of the release 1.0 RTL before
+cube compression, and the ``kr_dfft`` row is of earlier RTL. The rows of the
+other units were not rerun, and the ``kr_ctl`` row predates its CUBE_MANT
+descriptor field. Memory is the largest process of
+``make gls_test``, for ``kr_jac`` that of the reset run. The reset check
+belongs to the netlist, so a dash in the Reset column marks a further test of
+the netlist in the row above it.
 
-============ ======= ============== ================================================================= ====== =====
-Netlist      Cells   Test           Test result                                                       Memory Reset
-============ ======= ============== ================================================================= ====== =====
-kr_cube      27,141  cube_layout    Pass, routed netlist, 231,840 of 231,840 beats exact              \-     Pass
-kr_cube      \-      cube_layout    Pass, netlist after clock tree synthesis, 231,840 beats exact     \-     Pass
-kr_cube      24,040  cube_layout    Pass, 231,840 beats exact                                         \-     Pass
-kr_jac_pe    22,609  jac_pe         Pass, routed netlist, 13,120 checks                               0.4 GB Pass
-kr_jac_pe    22,112  jac_pe         Pass, 13,120 checks on PEs (0, 0), (1, 2) and (3, 2)              \-     Pass
-kr_jac       337,114 \-             Not run                                                           3.8 GB Pass
-kr_snap      49,652  snap_basic     Pass, 1,561 grid items in 4,541 cycles                            0.7 GB Pass
-kr_cov       48,945  cov_random     Pass, 28 matrices                                                 0.7 GB Pass
-kr_cfar      51,664  cfar_ca        Pass, 207 entries in 40,081 cycles, +345.4 ps after synthesis     0.7 GB Pass
-kr_music     52,919  music_random   Pass, 48 results, at most 5,651 cycles per result                 0.7 GB Pass
-kr_ingress   66,192  ingress_normal Pass, 2 frames, 458,752 samples per lane                          1.3 GB Pass
-kr_ctl       55,364  ctl_ring       Pass, 19 frame results in 6,238 cycles                            0.6 GB Pass
-kr_afft      104,183 afft_scene     Pass, 7 records in 17,773 cycles                                  1.5 GB Pass
-kr_rfft      254,499 rfft_frames    Pass, 3,456 words of 5 frames exact, Nr 128 and 512               3.4 GB Pass
-kr_dfft      500,004 dfft_flush     Earlier RTL, stopped in the Verilator build                       4.7 GB Pass
-============ ======= ============== ================================================================= ====== =====
+========== ======= =============== ================================================================= ====== =====
+Netlist    Cells   Test            Test result                                                       Memory Reset
+========== ======= =============== ================================================================= ====== =====
+kr_cube    27,141  cube_layout     Pass, routed netlist, 231,840 of 231,840 beats exact              \-     Pass
+kr_cube    \-      cube_layout     Pass, netlist after clock tree synthesis, 231,840 beats exact     \-     Pass
+kr_cube    32,469  cube_layout     Pass, M 16, 231,840 beats exact                                   0.4 GB Pass
+kr_cube    32,469  cube_layout_m12 Pass, M 12, 180,320 beats exact                                   0.4 GB \-
+kr_cube    32,469  cube_layout_m8  Pass, M 8, 128,800 beats exact                                    0.4 GB \-
+kr_jac_pe  22,609  jac_pe          Pass, routed netlist, 13,120 checks                               0.4 GB Pass
+kr_jac_pe  22,112  jac_pe          Pass, 13,120 checks on PEs (0, 0), (1, 2) and (3, 2)              \-     Pass
+kr_jac     337,114 \-              Not run                                                           3.8 GB Pass
+kr_snap    55,309  snap_basic      Pass, M 16, 1,561 grid items in 4,576 cycles                      0.7 GB Pass
+kr_snap    55,309  snap_basic_m12  Pass, M 12, 1,561 grid items in 4,553 cycles                      0.7 GB \-
+kr_snap    55,309  snap_basic_m8   Pass, M 8, 1,561 grid items in 4,578 cycles                       0.7 GB \-
+kr_cov     48,945  cov_random      Pass, 28 matrices                                                 0.7 GB Pass
+kr_cfar    51,664  cfar_ca         Pass, 207 entries in 40,081 cycles, +345.4 ps after synthesis     0.7 GB Pass
+kr_music   52,919  music_random    Pass, 48 results, at most 5,651 cycles per result                 0.7 GB Pass
+kr_ingress 66,192  ingress_normal  Pass, 2 frames, 458,752 samples per lane                          1.3 GB Pass
+kr_ctl     55,364  ctl_ring        Pass, 19 frame results in 6,238 cycles                            0.6 GB Pass
+kr_afft    104,183 afft_scene      Pass, 7 records in 17,773 cycles                                  1.5 GB Pass
+kr_rfft    269,798 rfft_frames     Pass, M 16, 3,456 words of 5 frames exact, Nr 128 and 512         3.5 GB Pass
+kr_rfft    269,798 rfft_mant       Pass, M 12 and 8, 2,816 words of 4 frames exact, Nr 128 to 512    3.5 GB \-
+kr_dfft    500,004 dfft_flush      Earlier RTL, stopped in the Verilator build                       4.7 GB Pass
+========== ======= =============== ================================================================= ====== =====
 
-The ``kr_cube`` netlist after clock tree synthesis holds the tree and 1,046
-hold buffers. With the testbench's random stalls a netlist can take a few
-cycles more or less than the RTL (``snap_basic`` 4,541 against 4,575),
-because Verilator orders the blocks that share the random generator
-differently. With stalls off the cycle counts are equal (3,908 and 40,073 for
-``snap_basic`` and ``cfar_ca``). The ``dfft_flush`` run was stopped after 45 minutes with
-Verilator still elaborating at 4.7 GB. A ``make gls_test`` took 3 to 22
-minutes and a reset run under a minute.
+A test other than that of the unit's row is run on the same netlist with
+``GLS_TEST=<test>``, a name from the unit's ``tests.txt`` (for example
+``make gls_test UNIT=kr_cube GLS_TEST=cube_layout_m8``). The ``kr_cube``
+netlist after clock tree synthesis holds the tree and 1,046 hold buffers. With
+the testbench's random stalls a netlist can take a few cycles more or less
+than the RTL (``snap_basic`` 4,576 against 4,545, ``snap_basic_m12`` 4,553
+against 4,570 and ``snap_basic_m8`` 4,578 against 4,536), because Verilator
+orders the blocks that share the random generator differently. With stalls
+off the cycle counts of the earlier RTL were equal (3,908 and 40,073 for
+``snap_basic`` and ``cfar_ca``). The ``dfft_flush`` run was stopped after 45
+minutes with Verilator still elaborating at 4.7 GB. A ``make gls_test`` took
+1 to 22 minutes (``kr_cube`` 1, ``kr_snap`` 2 and ``kr_rfft`` 8 on the current
+RTL) and a reset run under a minute. ``make gls_synth`` took 1, 2 and 14
+minutes for ``kr_cube``, ``kr_snap`` and ``kr_rfft``.
+
+The following were not run on the RTL with cube compression: layout of
+``kr_cube`` and a run of its routed netlist, ``rfft_mant_change`` and the other
+``kr_rfft`` tests on the netlist, any ``kr_dfft`` test, and the ``kr_ctl`` test
+with the CUBE_MANT field.
 
 11 Not Run
 ==========
