@@ -156,8 +156,8 @@ snap     496 of 496       100.0   196 of 203       96.6
 Total    6248 of 6297     99.2    2704 of 2769     97.7
 ======== ================ ======= ================ ========
 
-``kr_afft_sdf`` has no coverage point, because it holds only instances. The
-packages have none either.
+At that run ``kr_afft_sdf`` had no coverage point, because it held only
+instances. The packages have none either.
 
 2.3 Cover points
 ----------------
@@ -199,7 +199,7 @@ File                        Lines and arms never reached
 =========================== ====================================================
 ``jac/kr_jac_gain_rom.sv``  Gain entries of iteration counts that no test
                             programs
-``snap/kr_cmul.sv``         Two saturation arms (198, 199)
+``snap/kr_cmul.sv``         Two saturation arms (208, 209)
 ``snap/kr_snap_chan.sv``    One arm (126)
 ``cfar/kr_cfar_thresh.sv``  Reciprocal entries of five training-cell counts
                             (58 to 72)

@@ -294,15 +294,24 @@ transpose buffer output before its transform and the transform output before
 the squares. Each square is formed from the upper half h (signed) and the
 lower half l of the sample as three products of 9 bits by 9 (h^2, h l and
 l^2). Because h^2 2^18 and l^2 do not overlap, one add of the upper 26 bits
-completes the square in the next stage. The post stage registers the power
-buffer read data before its row scan. None of these registers changes the
-interval.
+completes the square in the next stage. Power buffer writes are registered
+too, so the power register drives only the peak compare, and the post stage
+reads a buffer at least three cycles after its last write. The post stage
+registers the power buffer read data before its row scan. None of these
+registers changes the interval.
 
-The row store is written from the input register as the azimuth engine takes
-each item, and costs no cycle. One word holds the centre, n-1 and n+1 values
-of one element, and a request reads it once per Doppler row. It has four slots, taken in
-detection order by the first item of each detection (the ``eof`` item too) and
-freed when the post stage finishes that detection. At most four detections
+Both transforms register the flag of each stage that runs from the frame
+size, which is held for the frame. The stages that run are the last ones, so
+a stage whose predecessor does not run takes the transform input through one
+multiplexer.
+
+The row store write is registered from the input register as the azimuth
+engine takes each item, so the input register does not drive the 32 register
+files of the store, and it costs no cycle. One word holds the centre, n-1 and
+n+1 values of one element, and a request reads it once per Doppler row. It
+has four slots, taken in detection order by the first item of each detection
+(the ``eof`` item too) and freed when the post stage finishes that detection.
+At most four detections
 are held at once, two in the transpose buffers and two in the power buffers,
 so a slot is always free when a new detection arrives.
 
@@ -438,21 +447,22 @@ fixed-twiddle stages lost their multipliers (section 12.3).
 =================== ============ ====== ====== ==========================================
 Submodule           Flops before Flops  Macros Content
 =================== ============ ====== ====== ==========================================
-``u_az.u_sdf``      8,769        4,583  4      Azimuth SDF transform, 128 points. Spans
+``u_az.u_sdf``      8,769        4,516  4      Azimuth SDF transform, 128 points. Spans
                                                64 to 8 on register files, four complex
                                                multipliers
 ``u_az``            318          319    0      Azimuth control and transpose writes
-``u_el.u_sdf``      2,140        2,038  1      Elevation SDF transform, 16 points. Span 8
+``u_el.u_sdf``      2,140        2,022  1      Elevation SDF transform, 16 points. Span 8
                                                on a register file, one complex multiplier
-``u_el``            610          765    0      Elevation control, output register,
-                                               squares, peak search
+``u_el``            610          814    0      Elevation control, output register,
+                                               squares, peak search, power writes
 ``u_post``          1,966        1,112  0      Neighbour reads, interpolation, divider
                                                of one bit per cycle (78 flops)
-``u_ref``           198          205    32     Row store and request
+``u_ref``           198          325    32     Row store with its write register,
+                                               request
 ``u_transpose_ram`` 5            5      32     Transpose buffers
 ``u_power_ram``     5            5      32     Power buffers
 Top level           201          274    0      Input register, size copies
-Total               14,212       9,306  101
+Total               14,212       9,392  101
 =================== ============ ====== ====== ==========================================
 
 12.2 Estimate
@@ -529,17 +539,16 @@ of ``kr_cmul`` (section 12.5), which add 304 flops to the azimuth engine and
 
 The layout of the ``kr_jac`` PE lost 533.0 ps of setup slack at the slow
 corner between synthesis and its routed extraction (Karratha-RSP Synthesis,
-section 7), so the unit needs at least +533.0 ps there after synthesis, and
-at +477.2 ps it is 55.8 ps short. The steps below were taken against the
-430.8 ps that the earlier PE lost. The
-18x18 multiplies of ``kr_cmul`` first fell far short of it (+122.9 ps). Each
+section 7), so the unit needs at least +533.0 ps there after synthesis. The
+first steps below were taken against the 430.8 ps that the earlier PE lost.
+The 18x18 multiplies of ``kr_cmul`` first fell far short of it (+122.9 ps). Each
 product of ``kr_cmul`` was then formed from two partial products, by the upper
 and the lower half of the twiddle, which were added in the next stage. This
 raised the latency of ``kr_cmul`` from four to five cycles. The swap stages
 follow with one more register, and the span-4 stage forms its scale by C from
-two partial products, by the upper and the lower byte of C. Each stage of
-both transforms is therefore one cycle longer, the flush of a detection takes La and Le
-cycles more, and ``afft_interval`` measures 2,224 cycles.
+two partial products. Each stage of both transforms is therefore one cycle
+longer, the flush of a detection takes La and Le cycles more, and
+``afft_interval`` measures 2,224 cycles.
 
 The worst path after the split started at the read bank register of the power
 buffers (``u_power_ram.g_macros.rd_bank_r``). It drove the read multiplexer of
@@ -559,12 +568,39 @@ The worst partial product of ``kr_cmul`` had given +413.9 ps in the Split run
 and +390.5 ps in the Read run with no change to the module, so its slack
 depended on how ABC mapped it. ``kr_cmul`` now splits both operands into a signed upper and
 an unsigned lower half and forms each product from four partial products of
-9 bits by 9. The upper and lower products do not overlap, so they are placed
-side by side, and the two cross products are added to them in the next
-stage. The latency of ``kr_cmul`` stays at five cycles.
+9 bits by 9. The upper and lower products do not overlap, so they were
+placed side by side, and the two cross products were added to them in the
+next stage. The latency of ``kr_cmul`` stays at five cycles.
+
+At +477.2 ps the unit was 55.8 ps short of the margin. Its worst path started
+at one bit of the input register ``grid_r``, which drove the write data of the
+32 register files of the row store besides the azimuth transform (19 loads,
+234 ps from clock to output), and ran through a ripple-carry add into the
+write data of the span-8 azimuth delay line. A rerun of that RTL gave
+104,372 cells and +477.5 ps, and its other endpoints below the margin were
+the cross-product add of ``kr_cmul`` (+506.1 ps, span-32 azimuth stage) and
+the scale by the upper byte of C in the span-4 elevation stage (+515.8 ps).
+The changes below followed:
+
+* The row store write is registered (section 9), so ``grid_r`` drives only
+  the azimuth transform and its own register.
+* Each transform registers its stage flags and selects the input of a stage
+  with one multiplexer (section 9).
+* ``kr_cmul`` combines the partial products of equal weight of rr and ii (of
+  ri and ir) in its second stage, each an add of two terms of about 20 bits.
+  The third stage cuts the cross sums at the weight of the upper products
+  into a lower and an upper sum of three terms each, and the fourth adds the
+  carry of the lower sum to the upper sum and takes the rounding bits.
+* The span-4 stage splits C as 0xB0 2^8 + 5 (2^8 + 1), so each partial
+  product is a sum of at most three shifted terms, and the exact product is
+  one add of three terms in the next stage.
+* The power buffer write is registered (section 9). After the first three
+  changes the worst path ran from the power register, which drove the 32
+  register files of the power buffers (34 loads, 362 ps from clock to
+  output), through the peak compare into ``peak_col_r`` (+631.3 ps).
 
 None of these changes alters the interval, and every record stays bit-exact
-to the model.
+to the model. ``kr_snap`` shares ``kr_cmul`` and its tests pass unchanged.
 
 The runs of the command of section 12.1 are compared below. Slack is in
 picoseconds, and a dash is a figure that the run did not report.
@@ -577,20 +613,22 @@ Split  103,321 101    40,610     27,609           375.8    47.9    1133.9   -1.9
 Read   103,622 101    40,674     27,609           390.0    47.9    1132.3   -1.9
 Square 102,266 101    40,493     27,609           424.8    47.9    1134.8   -1.9
 Cmul   104,183 101    40,795     27,609           477.2    47.9    1126.8   -1.9
+Sums   104,484 101    40,846     27,609           631.3    47.9    1164.3   -1.9
+Power  104,153 101    40,812     27,609           647.3    47.9    1157.7   -1.9
 ====== ======= ====== ========== ================ ======== ======= ======== =======
 
 In the table, Split is the run after the multiplies were split, Read the run
 with the registered read data, Square the run with the squares in three
-products, and Cmul the unit as built.
+products, Cmul the run with four partial products per product, Sums the run
+after the first four changes of the list above, and Power the unit as built.
 
-The unit now clears the margin by 46.4 ps. Its worst setup path starts at
-one bit of the input register ``grid_r``, which drives 19 loads, and runs
-through a ripple-carry add into the write data of the span-8 azimuth delay
-line (+477.2 ps). The next endpoints are other bits of the azimuth delay-line
-write data (+485.4 ps and more). In ``kr_cmul`` the worst path is now the
-cross-product add of the second stage, from ``part_rr_hl_r`` to
-``prod_rr_r`` of the span-16 azimuth stage (+591.2 ps), and the partial
-products themselves have +687.5 ps or more. The worst hold path is at the
-fast corner, from ``grid_r`` to the write data of the span-64 delay-line
+The unit now clears the margin by 114.3 ps. Its worst setup path runs from
+the partial product by 5 of the span-4 azimuth stage (``part_re_lo_r``)
+through the add of three terms into ``exact_re_r`` (+647.3 ps). The next
+endpoints are the upper sum of ``kr_cmul`` in the span-32 azimuth stage, from
+``hh_re_r`` to ``upper_re_r`` (+652.5 ps), and the write data of the span-16
+azimuth delay line from its own read data through the butterfly difference
+(+654.6 ps). The worst hold path is at the fast corner, from ``feed_valid_r``
+of the elevation engine to the write data of the span-8 elevation delay-line
 register file (48.1 ps of clock-to-output against a 50.0 ps hold time), and
 is left to the hold repair after clock tree synthesis.

@@ -37,9 +37,12 @@ A channel token takes 28 cycles from the input of ``kr_snap_chan`` to its
 grid contribution. The calibration coefficient is read two stages ahead of the
 multiply and registered. ``kr_cmul`` splits both operands into a signed
 upper and an unsigned lower half and forms each product from four partial
-products of at most 9 bits by 9. The upper and lower products are placed side
-by side and the two cross products are added to them in the next stage, so no
-stage holds a whole multiply. Its latency is five cycles. The gather ORs the
+products of at most 9 bits by 9. The next stage combines the partial
+products of equal weight of the two products of each output part, the one
+after it forms a lower and an upper sum split at the weight of the upper
+products, and the fourth adds the carry of the lower sum, so no stage holds
+a whole multiply or an add of more than three terms. Its latency is five
+cycles. The gather ORs the
 thermometer codes of the exponents of each beat into a register and reads
 Xmax off that register, so the read data only passes the OR tree before its
 first register. The gather registers each channel with its stored exponent

@@ -333,9 +333,23 @@ module kr_afft_el
     end
   end
 
-  assign o_pw_wr_en   = power_valid_r[POWER_STAGES-1];
-  assign o_pw_wr_addr = {power_buf_r, power_col_r[POWER_STAGES-1], power_row_r[POWER_STAGES-1]};
-  assign o_pw_wr_data = power_r;
+  // The write is registered so that the power register drives the peak
+  // compare alone and not every bank of the buffer. The post stage reads a
+  // buffer at least three cycles after its last write.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      o_pw_wr_en <= 1'b0;
+    end else begin
+      o_pw_wr_en <= power_valid_r[POWER_STAGES-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (power_valid_r[POWER_STAGES-1]) begin
+      o_pw_wr_addr <= {power_buf_r, power_col_r[POWER_STAGES-1], power_row_r[POWER_STAGES-1]};
+      o_pw_wr_data <= power_r;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (start) o_pw_det[power_buf_r] <= i_buf_det[read_buf_r];

@@ -100,18 +100,41 @@ module kr_afft_ref
   // Row store
   // ==========================================================================
 
+  logic                    store_wr_en_r;
+  logic [STORE_ADDR_W-1:0] store_wr_addr_r;
+  logic [     STORE_W-1:0] store_wr_data_r;
   logic                    store_rd_en;
   logic [STORE_ADDR_W-1:0] store_rd_addr;
   logic [     STORE_W-1:0] store_rd_data;
+
+  // The write is registered so that the input register, which also feeds
+  // the azimuth transform, does not drive every bank of the store. A slot is
+  // only read for a request, long after its last write.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      store_wr_en_r <= 1'b0;
+    end else begin
+      store_wr_en_r <= store_item;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (store_item) begin
+      store_wr_addr_r <= {write_slot, i_grid.el, i_grid.az[ELEM_W-1:0]};
+      store_wr_data_r <= {
+        i_grid.hi_im, i_grid.hi_re, i_grid.lo_im, i_grid.lo_re, i_grid.im, i_grid.re
+      };
+    end
+  end
 
   kr_ram_1r1w #(
       .DEPTH(STORE_DEPTH),
       .WIDTH(STORE_W)
   ) u_row_store (
       .i_clk    (i_clk),
-      .i_wr_en  (store_item),
-      .i_wr_addr({write_slot, i_grid.el, i_grid.az[ELEM_W-1:0]}),
-      .i_wr_data({i_grid.hi_im, i_grid.hi_re, i_grid.lo_im, i_grid.lo_re, i_grid.im, i_grid.re}),
+      .i_wr_en  (store_wr_en_r),
+      .i_wr_addr(store_wr_addr_r),
+      .i_wr_data(store_wr_data_r),
       .i_rd_en  (store_rd_en),
       .i_rd_addr(store_rd_addr),
       .o_rd_data(store_rd_data)

@@ -24,19 +24,54 @@ module kr_afft_sdf
     output logic signed [ SMP_W-1:0] o_im
 );
 
-  // Stage k has span 2^(LOG2_N_MAX-1-k), and only the last log2_n stages run
-  logic                     valid[LOG2_N_MAX+1];
-  logic        [USER_W-1:0] user [LOG2_N_MAX+1];
-  logic signed [ SMP_W-1:0] re   [LOG2_N_MAX+1];
-  logic signed [ SMP_W-1:0] im   [LOG2_N_MAX+1];
+  // ==========================================================================
+  // Stage flags
+  // ==========================================================================
 
-  assign valid[0] = i_valid;
-  assign user[0]  = i_user;
-  assign re[0]    = i_re;
-  assign im[0]    = i_im;
+  // Stage k has span 2^(LOG2_N_MAX-1-k), and only the last log2_n stages run.
+  // The flags are registered from the size, which is held for the frame, so
+  // the compares stay off the sample paths.
+  logic [LOG2_N_MAX-1:0] active_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_r <= '0;
+    end else begin
+      for (int stage = 0; stage < LOG2_N_MAX; stage++) begin
+        active_r[stage] <= 32'(i_log2_n) > (LOG2_N_MAX - 1 - stage);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stages
+  // ==========================================================================
+
+  // The running stages are the last ones, so a stage whose predecessor does
+  // not run takes the transform input through one multiplexer.
+  logic                     in_valid [LOG2_N_MAX];
+  logic        [USER_W-1:0] in_user  [LOG2_N_MAX];
+  logic signed [ SMP_W-1:0] in_re    [LOG2_N_MAX];
+  logic signed [ SMP_W-1:0] in_im    [LOG2_N_MAX];
+  logic                     out_valid[LOG2_N_MAX];
+  logic        [USER_W-1:0] out_user [LOG2_N_MAX];
+  logic signed [ SMP_W-1:0] out_re   [LOG2_N_MAX];
+  logic signed [ SMP_W-1:0] out_im   [LOG2_N_MAX];
 
   for (genvar stage = 0; stage < LOG2_N_MAX; stage++) begin : g_stage
     localparam int SPAN_LOG2 = LOG2_N_MAX - 1 - stage;
+
+    if (stage == 0) begin : g_first
+      assign in_valid[stage] = i_valid;
+      assign in_user[stage]  = i_user;
+      assign in_re[stage]    = i_re;
+      assign in_im[stage]    = i_im;
+    end else begin : g_next
+      assign in_valid[stage] = active_r[stage-1] ? out_valid[stage-1] : i_valid;
+      assign in_user[stage]  = active_r[stage-1] ? out_user[stage-1] : i_user;
+      assign in_re[stage]    = active_r[stage-1] ? out_re[stage-1] : i_re;
+      assign in_im[stage]    = active_r[stage-1] ? out_im[stage-1] : i_im;
+    end
 
     kr_afft_sdf_stage #(
         .SPAN_LOG2(SPAN_LOG2),
@@ -46,22 +81,38 @@ module kr_afft_sdf
         .i_rst_n  (i_rst_n),
         .i_restart(i_restart),
         .i_en     (i_en),
-        .i_active (32'(i_log2_n) > SPAN_LOG2),
-        .i_valid  (valid[stage]),
-        .i_user   (user[stage]),
-        .i_re     (re[stage]),
-        .i_im     (im[stage]),
-        .o_valid  (valid[stage+1]),
-        .o_user   (user[stage+1]),
-        .o_re     (re[stage+1]),
-        .o_im     (im[stage+1])
+        .i_active (active_r[stage]),
+        .i_valid  (in_valid[stage]),
+        .i_user   (in_user[stage]),
+        .i_re     (in_re[stage]),
+        .i_im     (in_im[stage]),
+        .o_valid  (out_valid[stage]),
+        .o_user   (out_user[stage]),
+        .o_re     (out_re[stage]),
+        .o_im     (out_im[stage])
     );
   end
 
-  // A sample is taken from the output on the step that moves it on
-  assign o_valid = valid[LOG2_N_MAX] && i_en;
-  assign o_user  = user[LOG2_N_MAX];
-  assign o_re    = re[LOG2_N_MAX];
-  assign o_im    = im[LOG2_N_MAX];
+  // A sample is taken from the output on the step that moves it on, and a
+  // size of one passes the input straight through
+  logic last_active;
+
+  assign last_active = active_r[LOG2_N_MAX-1];
+  assign o_valid     = (last_active ? out_valid[LOG2_N_MAX-1] : i_valid) && i_en;
+  assign o_user      = last_active ? out_user[LOG2_N_MAX-1] : i_user;
+  assign o_re        = last_active ? out_re[LOG2_N_MAX-1] : i_re;
+  assign o_im        = last_active ? out_im[LOG2_N_MAX-1] : i_im;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // Running stages form a suffix, which the input selection relies on
+  for (genvar stage = 1; stage < LOG2_N_MAX; stage++) begin : g_suffix_check
+    a_active_suffix :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) active_r[stage-1] |-> active_r[stage]);
+  end
+`endif
 
 endmodule

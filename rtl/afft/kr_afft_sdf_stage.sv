@@ -239,9 +239,10 @@ module kr_afft_sdf_stage
   end else if (SPAN_LOG2 == EIGHTH_SPAN_LOG2) begin : g_eighth
     // The span-4 stage uses the twiddles 1, (C, -C), -j and (-C, -C) only.
     // Each product component is then one input sum scaled by C or 2^16,
-    // exact before the same rounding and saturation as the multiply. The
-    // scale is formed as two partial products by the upper and lower byte of
-    // the constant, to match the stages of the multiply.
+    // exact before the same rounding and saturation as the multiply. C is
+    // 0xB0 2^8 + 5 (2^8 + 1), so the scale is formed from the partial
+    // products by 0xB0 and by 5, each a sum of at most three shifted terms,
+    // and completed in the next stage.
     localparam int SUM_W = DATA_W + 1;
     localparam int EXACT_W = SUM_W + TWIDDLE_SHIFT + 1;
     localparam int FLOOR_W = EXACT_W - TWIDDLE_SHIFT;
@@ -249,8 +250,8 @@ module kr_afft_sdf_stage
     localparam int SCALE_SPLIT = 8;
     localparam int PART_HI_W = EXACT_W - SCALE_SPLIT;
     localparam int PART_LO_W = SUM_W + SCALE_SPLIT;
-    localparam logic [SCALE_SPLIT:0] COS_HIGH = (SCALE_SPLIT + 1)'(COS_EIGHTH >> SCALE_SPLIT);
     localparam logic [SCALE_SPLIT-1:0] COS_LOW = COS_EIGHTH[SCALE_SPLIT-1:0];
+    localparam logic [SCALE_SPLIT:0] COS_HIGH = (SCALE_SPLIT + 1)'((COS_EIGHTH >> SCALE_SPLIT) - COS_LOW);
 
     logic        [QUARTER_W-1:0] quarter_r;
     logic signed [    SUM_W-1:0] term_re_r;
@@ -334,10 +335,12 @@ module kr_afft_sdf_stage
         part_re_lo_r <= scale_low(term_re_r, scaled_r);
         part_im_lo_r <= scale_low(term_im_r, scaled_r);
         exact_re_r <= {
-          part_re_hi_r + PART_HI_W'(part_re_lo_r >>> SCALE_SPLIT), part_re_lo_r[SCALE_SPLIT-1:0]
+          part_re_hi_r + PART_HI_W'(part_re_lo_r) + PART_HI_W'(part_re_lo_r >>> SCALE_SPLIT),
+          part_re_lo_r[SCALE_SPLIT-1:0]
         };
         exact_im_r <= {
-          part_im_hi_r + PART_HI_W'(part_im_lo_r >>> SCALE_SPLIT), part_im_lo_r[SCALE_SPLIT-1:0]
+          part_im_hi_r + PART_HI_W'(part_im_lo_r) + PART_HI_W'(part_im_lo_r >>> SCALE_SPLIT),
+          part_im_lo_r[SCALE_SPLIT-1:0]
         };
         floor_re_r <= FLOOR_W'(exact_re_r >>> TWIDDLE_SHIFT);
         floor_im_r <= FLOOR_W'(exact_im_r >>> TWIDDLE_SHIFT);
@@ -398,11 +401,11 @@ module kr_afft_sdf_stage
     end
   end
 
-  // Stages beyond the transform size pass samples straight through
-  assign o_valid = i_active ? valid_pipe_r[CMUL_LATENCY] : i_valid;
-  assign o_user  = i_active ? user_pipe_r[CMUL_LATENCY] : i_user;
-  assign o_re    = i_active ? product_re : i_re;
-  assign o_im    = i_active ? product_im : i_im;
+  // The transform selects the input of a stage that does not run
+  assign o_valid = valid_pipe_r[CMUL_LATENCY];
+  assign o_user  = user_pipe_r[CMUL_LATENCY];
+  assign o_re    = product_re;
+  assign o_im    = product_im;
 
   // Assertions
 `ifndef SYNTHESIS

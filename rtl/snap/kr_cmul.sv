@@ -19,9 +19,6 @@ module kr_cmul #(
 );
 
   localparam int PROD_W = A_W + B_W;
-  localparam int LOW_W = 18;
-  localparam int HIGH_W = PROD_W - LOW_W;
-  localparam int RND_W = PROD_W + 1 - SHIFT;
 
   // Both operands split into a signed upper and an unsigned lower half
   localparam int A_SPLIT = A_W / 2;
@@ -32,8 +29,18 @@ module kr_cmul #(
   localparam int HL_W = A_UPPER_W + B_SPLIT + 1;
   localparam int LH_W = A_SPLIT + 1 + B_UPPER_W;
   localparam int LL_W = A_SPLIT + B_SPLIT;
-  localparam int BASE = (A_SPLIT < B_SPLIT) ? A_SPLIT : B_SPLIT;
-  localparam int UPPER_PROD_W = PROD_W - BASE;
+
+  // Sums are split at the weight of the upper products
+  localparam int LOW_W = LL_W;
+  localparam int LOW_SUM_W = LOW_W + 3;
+  localparam int UPPER_W = PROD_W + 1 - LOW_W;
+  localparam int HL_LOW_W = LOW_W - A_SPLIT;
+  localparam int LH_LOW_W = LOW_W - B_SPLIT;
+  localparam int RND_W = PROD_W + 1 - SHIFT;
+
+  if (SHIFT >= LOW_W) begin : g_shift_check
+    $error("kr_cmul: SHIFT must lie below the lower product width");
+  end
 
   // ==========================================================================
   // Partial products
@@ -98,67 +105,72 @@ module kr_cmul #(
   end
 
   // ==========================================================================
-  // Products
+  // Partial sums of like terms
   // ==========================================================================
 
-  // The upper and lower products do not overlap, so they are placed side by
-  // side and only the cross products are added, from bit BASE up
-  function automatic logic [UPPER_PROD_W-1:0] upper_sum(
-      input logic signed [HH_W-1:0] hh, input logic signed [HL_W-1:0] hl,
-      input logic signed [LH_W-1:0] lh, input logic [LL_W-BASE-1:0] ll_upper);
-    return {hh, ll_upper} + (UPPER_PROD_W'(hl) << (A_SPLIT - BASE)) +
-        (UPPER_PROD_W'(lh) << (B_SPLIT - BASE));
+  // The real part is rr - ii and the imaginary part ri + ir. Partial
+  // products of equal weight are combined first, so each stage below holds
+  // one add of two or three terms of about 20 bits.
+  logic signed [  HH_W:0] hh_re_r;
+  logic signed [  HH_W:0] hh_im_r;
+  logic signed [  HL_W:0] hl_re_r;
+  logic signed [  HL_W:0] hl_im_r;
+  logic signed [  LH_W:0] lh_re_r;
+  logic signed [  LH_W:0] lh_im_r;
+  logic signed [LL_W+1:0] ll_re_r;
+  logic signed [LL_W+1:0] ll_im_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      hh_re_r <= (HH_W + 1)'(part_rr_hh_r) - (HH_W + 1)'(part_ii_hh_r);
+      hh_im_r <= (HH_W + 1)'(part_ri_hh_r) + (HH_W + 1)'(part_ir_hh_r);
+      hl_re_r <= (HL_W + 1)'(part_rr_hl_r) - (HL_W + 1)'(part_ii_hl_r);
+      hl_im_r <= (HL_W + 1)'(part_ri_hl_r) + (HL_W + 1)'(part_ir_hl_r);
+      lh_re_r <= (LH_W + 1)'(part_rr_lh_r) - (LH_W + 1)'(part_ii_lh_r);
+      lh_im_r <= (LH_W + 1)'(part_ri_lh_r) + (LH_W + 1)'(part_ir_lh_r);
+      ll_re_r <= (LL_W + 2)'(part_rr_ll_r) - (LL_W + 2)'(part_ii_ll_r);
+      ll_im_r <= (LL_W + 2)'(part_ri_ll_r) + (LL_W + 2)'(part_ir_ll_r);
+    end
+  end
+
+  // ==========================================================================
+  // Lower and upper sums
+  // ==========================================================================
+
+  // The result is upper 2^LOW_W + lower. The cross sums are cut at LOW_W:
+  // their low fields join the lower sum and the rest the upper sum.
+  function automatic logic signed [LOW_SUM_W-1:0] lower_sum(input logic signed [LL_W+1:0] ll,
+                                                            input logic [HL_LOW_W-1:0] hl_low,
+                                                            input logic [LH_LOW_W-1:0] lh_low);
+    return LOW_SUM_W'(ll) + LOW_SUM_W'({hl_low, A_SPLIT'(0)}) + LOW_SUM_W'({lh_low, B_SPLIT'(0)});
   endfunction
 
-  logic [UPPER_PROD_W-1:0] upper_rr;
-  logic [UPPER_PROD_W-1:0] upper_ii;
-  logic [UPPER_PROD_W-1:0] upper_ri;
-  logic [UPPER_PROD_W-1:0] upper_ir;
+  function automatic logic signed [UPPER_W-1:0] upper_sum(
+      input logic signed [HH_W:0] hh, input logic signed [HL_W-HL_LOW_W:0] hl_high,
+      input logic signed [LH_W-LH_LOW_W:0] lh_high);
+    return UPPER_W'(hh) + UPPER_W'(hl_high) + UPPER_W'(lh_high);
+  endfunction
 
-  assign upper_rr = upper_sum(part_rr_hh_r, part_rr_hl_r, part_rr_lh_r, part_rr_ll_r[LL_W-1:BASE]);
-  assign upper_ii = upper_sum(part_ii_hh_r, part_ii_hl_r, part_ii_lh_r, part_ii_ll_r[LL_W-1:BASE]);
-  assign upper_ri = upper_sum(part_ri_hh_r, part_ri_hl_r, part_ri_lh_r, part_ri_ll_r[LL_W-1:BASE]);
-  assign upper_ir = upper_sum(part_ir_hh_r, part_ir_hl_r, part_ir_lh_r, part_ir_ll_r[LL_W-1:BASE]);
-
-  logic signed [PROD_W-1:0] prod_rr_r;
-  logic signed [PROD_W-1:0] prod_ii_r;
-  logic signed [PROD_W-1:0] prod_ri_r;
-  logic signed [PROD_W-1:0] prod_ir_r;
+  logic signed [LOW_SUM_W-1:0] lower_re_r;
+  logic signed [LOW_SUM_W-1:0] lower_im_r;
+  logic signed [  UPPER_W-1:0] upper_re_r;
+  logic signed [  UPPER_W-1:0] upper_im_r;
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
-      prod_rr_r <= {upper_rr, part_rr_ll_r[BASE-1:0]};
-      prod_ii_r <= {upper_ii, part_ii_ll_r[BASE-1:0]};
-      prod_ri_r <= {upper_ri, part_ri_ll_r[BASE-1:0]};
-      prod_ir_r <= {upper_ir, part_ir_ll_r[BASE-1:0]};
+      lower_re_r <= lower_sum(ll_re_r, hl_re_r[HL_LOW_W-1:0], lh_re_r[LH_LOW_W-1:0]);
+      lower_im_r <= lower_sum(ll_im_r, hl_im_r[HL_LOW_W-1:0], lh_im_r[LH_LOW_W-1:0]);
+      upper_re_r <= upper_sum(hh_re_r, hl_re_r[HL_W:HL_LOW_W], lh_re_r[LH_W:LH_LOW_W]);
+      upper_im_r <= upper_sum(hh_im_r, hl_im_r[HL_W:HL_LOW_W], lh_im_r[LH_W:LH_LOW_W]);
     end
   end
 
   // ==========================================================================
-  // Sums, low half then high half
+  // Carry of the lower sum and rounding bits
   // ==========================================================================
 
-  // The real part is rr - ii, taken as rr + ~ii + 1 so both halves are adds.
-  logic [LOW_W:0] re_low_r;
-  logic [LOW_W:0] im_low_r;
-  logic signed [HIGH_W-1:0] rr_high_r;
-  logic signed [HIGH_W-1:0] ii_high_r;
-  logic signed [HIGH_W-1:0] ri_high_r;
-  logic signed [HIGH_W-1:0] ir_high_r;
-
-  always_ff @(posedge i_clk) begin
-    if (i_en) begin
-      re_low_r  <= {1'b0, prod_rr_r[LOW_W-1:0]} + {1'b0, ~prod_ii_r[LOW_W-1:0]} + (LOW_W + 1)'(1);
-      im_low_r  <= {1'b0, prod_ri_r[LOW_W-1:0]} + {1'b0, prod_ir_r[LOW_W-1:0]};
-      rr_high_r <= prod_rr_r[PROD_W-1:LOW_W];
-      ii_high_r <= prod_ii_r[PROD_W-1:LOW_W];
-      ri_high_r <= prod_ri_r[PROD_W-1:LOW_W];
-      ir_high_r <= prod_ir_r[PROD_W-1:LOW_W];
-    end
-  end
-
-  logic signed [HIGH_W:0] re_high_r;
-  logic signed [HIGH_W:0] im_high_r;
+  logic signed [UPPER_W-1:0] re_high_r;
+  logic signed [UPPER_W-1:0] im_high_r;
   logic [LOW_W-1:SHIFT] re_rest_r;
   logic [LOW_W-1:SHIFT] im_rest_r;
   logic re_up_r;
@@ -173,14 +185,12 @@ module kr_cmul #(
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
-      re_high_r <= (HIGH_W + 1)'(rr_high_r) + (HIGH_W + 1)'(~ii_high_r) +
-                   (HIGH_W + 1)'(re_low_r[LOW_W]);
-      im_high_r <= (HIGH_W + 1)'(ri_high_r) + (HIGH_W + 1)'(ir_high_r) +
-                   (HIGH_W + 1)'(im_low_r[LOW_W]);
-      re_rest_r <= re_low_r[LOW_W-1:SHIFT];
-      im_rest_r <= im_low_r[LOW_W-1:SHIFT];
-      re_up_r <= round_up(re_low_r[LOW_W-1:0]);
-      im_up_r <= round_up(im_low_r[LOW_W-1:0]);
+      re_high_r <= upper_re_r + UPPER_W'(lower_re_r >>> LOW_W);
+      im_high_r <= upper_im_r + UPPER_W'(lower_im_r >>> LOW_W);
+      re_rest_r <= lower_re_r[LOW_W-1:SHIFT];
+      im_rest_r <= lower_im_r[LOW_W-1:SHIFT];
+      re_up_r   <= round_up(lower_re_r[LOW_W-1:0]);
+      im_up_r   <= round_up(lower_im_r[LOW_W-1:0]);
     end
   end
 
