@@ -514,25 +514,23 @@ After this change the worst setup path ran through an 18x18 multiply of
 12.4 Pieces for Layout
 ----------------------
 
-At 104,183 cells the unit is above the about 60,000 cells of one layout run on
+At 104,153 cells the unit is above the about 60,000 cells of one layout run on
 the build machine, and it splits into two pieces below that. The largest is
 the azimuth engine, synthesized alone by::
 
     make synth UNIT=kr_afft_az FILELIST=rtl/afft/kr_afft_unit.f
 
-It has 58,088 cells, 4 macros, 7,978 um2 and +290.7 ps of setup slack at the
-slow corner (53,681 cells and +274.6 ps before the multiplies were split).
-The worst setup path runs from the input ``i_log2_naz`` through the bypass
-multiplexer of the span-4 stage and the butterfly difference of the span-2
-stage into its delay-line flops. Inside ``kr_afft`` that input comes from a
-register, but as a piece of its own the engine sees the port's input delay,
-and it falls 242.3 ps short of the +533.0 ps of section 12.5. Its hold path
-from ``i_grid`` to the span-64 delay-line write data gives -4.6 ps. The rest of the
+It has 59,353 cells, 4 macros, 8,166 um2 and +412.5 ps of setup slack at the
+slow corner (58,088 cells and +290.7 ps before the changes of section 12.5
+that followed the Split run). The worst setup path runs from the input
+``i_grid`` through the butterfly difference of the span-32 stage into its
+delay-line write data. Inside ``kr_afft`` that input comes from ``grid_r``,
+but as a piece of its own the engine sees the port's input delay, and it
+falls 120.5 ps short of the +533.0 ps of section 12.5. Its hold path from
+``i_grid`` to the span-64 delay-line write data gives -4.6 ps. The rest of the
 unit (elevation engine, post stage, row store, transpose and power buffers)
-has about 44,000 cells by difference and has not been synthesized alone,
-because it is not one module. These figures predate the four partial products
-of ``kr_cmul`` (section 12.5), which add 304 flops to the azimuth engine and
-76 to the elevation engine. Neither piece has been laid out.
+has about 45,000 cells by difference and has not been synthesized alone,
+because it is not one module. Neither piece has been laid out.
 
 12.5 Timing Margin
 ------------------
@@ -583,7 +581,7 @@ the scale by the upper byte of C in the span-4 elevation stage (+515.8 ps).
 The changes below followed:
 
 * The row store write is registered (section 9), so ``grid_r`` drives only
-  the azimuth transform and its own register.
+  the azimuth transform and the write register of the store.
 * Each transform registers its stage flags and selects the input of a stage
   with one multiplexer (section 9).
 * ``kr_cmul`` combines the partial products of equal weight of rr and ii (of
@@ -594,7 +592,7 @@ The changes below followed:
 * The span-4 stage splits C as 0xB0 2^8 + 5 (2^8 + 1), so each partial
   product is a sum of at most three shifted terms, and the exact product is
   one add of three terms in the next stage.
-* The power buffer write is registered (section 9). After the first three
+* The power buffer write is registered (section 9). After the first four
   changes the worst path ran from the power register, which drove the 32
   register files of the power buffers (34 loads, 362 ps from clock to
   output), through the peak compare into ``peak_col_r`` (+631.3 ps).
