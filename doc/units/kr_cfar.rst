@@ -365,7 +365,36 @@ With input at one word per cycle, a frame takes at most
 Nr x 4 (Nd + L + 1) + E x 4 (Nd + 2) + (E + 1) x Nd + 100 cycles. The unit
 tests check that figure in section 9.
 
-7.3 Abort and idle
+7.3 Test pipeline
+-----------------
+
+The test of a cell passes through the stages listed below. The Doppler
+window counts from the cycle in which the last Doppler word of the cell
+returns from its bank, and the range test from the cycle in which the last
+group of its column is taken.
+
+============== ====== ==========================================================
+Part           Cycles Stages
+============== ====== ==========================================================
+Doppler window 5      Entry alignment, next event and its compares, lead
+                      event, lag event, ordered statistic
+Range test     8      Common exponent and window flags, rank update and
+                      alignment of the three groups, four levels of the sum tree
+Threshold      12     Input register, sum and reciprocal, four partial products,
+                      two products, average, noise estimate, four scale partial
+                      products, scale products and noise word, threshold,
+                      decision, and two cycles in which the first average of a
+                      test waits for its lead average
+List push      1      Join of both results and the local maximum
+============== ====== ==========================================================
+
+A cell is decided 17 cycles after its last Doppler word returns, and its
+range result waits one cycle for it (section 7.2). The threshold took 9
+cycles before the changes of section 8.2, so the last cell of a frame is
+listed three cycles later than it was. The frame length figure of section 7.2
+still holds.
+
+7.4 Abort and idle
 ------------------
 
 On ``i_abort`` the unit drops its frame in the next cycle, with its line buffer
@@ -389,18 +418,19 @@ counted with the module that holds them.
 ================== ====== ====== ====== =====================================
 Module             Cells  Flops  Macros Main content
 ================== ====== ====== ====== =====================================
-kr_cfar_range      16,245 2,396  2      Column groups, 9 aligners, one sum
-                                        tree, rank update, rank RAM
-kr_cfar_doppler    14,038 1,671  0      32 training values with ranks, 18
-                                        guard values, sums
-kr_cfar_line       8,725  847    54     Sequencer, column reads, nine
+kr_cfar_range      15,734 2,665  2      Column groups, exponent compares, 9
+                                        aligners, one sum tree, rank update,
+                                        rank RAM
+kr_cfar_doppler    11,583 1,653  0      32 training values with ranks, 18
+                                        guard values, slot compares, sums
+kr_cfar_line       8,644  847    54     Sequencer, column reads, nine
                                         line buffer banks
-kr_cfar_thresh     7,221  909    0      One average unit, scale product,
+kr_cfar_thresh     7,848  1,324  0      One average unit, scale products,
                                         noise word
-kr_cfar_column     5,012  577    0      Lane rotation, local maximum
-kr_cfar            3,742  1,172  0      Configuration, delay lines, join
+kr_cfar_column     5,043  577    0      Lane rotation, local maximum
+kr_cfar            4,000  1,340  0      Configuration, delay lines, join
 kr_cfar_list       2,253  271    16     List RAM (1024 x 84) and queue
-Total              57,236 7,843  72
+Total              55,105 8,677  72
 ================== ====== ====== ====== =====================================
 
 The results for the whole unit are given below, for the command above and
@@ -410,13 +440,17 @@ picoseconds. Hold is the worst hold slack of both corners.
 ======= ======= ====== ========== ========== ======== ======== ====
 ND_MAX  Cells   Macros Area       Macro area WC setup BC setup Hold
 ======= ======= ====== ========== ========== ======== ======== ====
-512     57,236  72     34,026     26,264     433.1    1193.8   1.4
-64      52,442  27     15,716     8,377      444.8    1117.2   -2.3
+512     55,105  72     34,030     26,264     703.9    1174.6   1.4
+64      51,104  27     15,778     8,377      801.9    1162.1   -2.3
 ======= ======= ====== ========== ========== ======== ======== ====
 
-Setup is met at both corners and both sizes. The worst setup path of both
-sizes runs from the Doppler guard size through the guard tap and the rank
-compares into the ranks of ``kr_cfar_doppler``. The hold violation at
+Setup is met at both corners and both sizes, and the slow corner keeps the
+533.0 ps that Karratha-RSP Synthesis (section 7) asks of a unit that has not
+been laid out. At ND_MAX 512 the worst setup path runs from the read port
+register of a line buffer bank through the bank select and the entry
+alignment into ``entry_value_r`` of ``kr_cfar_doppler``. At ND_MAX 64 it runs
+from the row count of the line buffer into ``o_pw_ready``, which leaves the
+unit with its output delay. The hold violation at
 ND_MAX 64 is at the fast corner, from the port address flops of the line
 buffer wired straight to the address pins of its macros, whose 50 ps hold
 time exceeds the path delay. It is the case of the other units in section 6
@@ -471,6 +505,54 @@ of Nd 32 with the widest Doppler window would take over ten cycles a cell.
 The range test reads the 27 rows of a column in three cycles of the step for
 the same reason, and needs its nine aligners and 18 compares in each of them.
 
+8.2 Pipeline for the Timing Margin
+----------------------------------
+
+The design of section 8.1 had 57,236 cells and +433.1 ps at ND_MAX 512 and
+52,363 cells and +444.8 ps at ND_MAX 64 by the commands of section 8. Its
+worst path at both sizes ran from the Doppler guard size through the guard
+tap and the rank compares into the ranks of the Doppler window. At ND_MAX 64
+the rank update and the exponent search of the range test, its first sum
+add and the test select in front of the threshold followed between +480 and
++560 ps. The parts listed below were changed to register selects and decodes
+that the configuration fixes for a frame, and values that are known a cycle
+before their use. The threshold products, the range exponent search and the
+Doppler compares were changed further after intermediate runs had left them
+at +524.8 ps (ND_MAX 64), +532.8 ps (ND_MAX 64) and +557.3 ps (ND_MAX 512).
+Every result is unchanged.
+
+================ ========================================== ==========================================
+Part             Before                                     Now
+================ ========================================== ==========================================
+Doppler events   Slot, word and validity of each replace    Registered in the cycle before the event,
+                 event selected in its own cycle, the lag   one-hot slot and guard taps, with the
+                 word taken through a guard tap decoded     compare of the word against the key that
+                 from GD, and the word compared with the    every slot will hold. An entry register
+                 32 slots ahead of the rank count           takes the aligned word, and the output
+                                                            register was dropped, so the window keeps
+                                                            its five cycles
+Range flags      Entering and leaving flags, ranks of the   Registered with the last group of the
+                 leaving cells and the target rank formed   column
+                 from the rows present in the rank update
+Range exponent   A tree of compares behind a decode of the  Every pair of the nine lanes and the
+                 group number, then a compare with the      running exponent compared at once, with a
+                 running exponent                           one-hot group select registered a cycle
+                                                            ahead
+Range sums       Alignment and the first add in one stage,  Aligned values registered. The lead half
+                 and one more add for each side after the   of group 1 joins group 2 in the third
+                 tree                                       level and the lag half joins group 0 in
+                                                            the fourth, so the latency is unchanged
+Threshold        Test select in front of the sum add, two   Input register, four 14 x 9 and four
+                 14 x 18 and two 16 x 12 products           8 x 12 partial products, each pair added
+                                                            in the next stage, three cycles more
+================ ========================================== ==========================================
+
+The changes added 834 flops at ND_MAX 512 and removed 2,131 cells, most of
+them from the Doppler window, whose rank count now starts from registers.
+The unit then has +703.9 ps at ND_MAX 512 and +801.9 ps at ND_MAX 64. The
+rank update of the Doppler window, the worst path before, has +821.5 ps at
+ND_MAX 64 and more than +800 ps at ND_MAX 512.
+
 9 Verification
 ==============
 
@@ -524,15 +606,15 @@ limit is Nr x 4 (Nd + L + 1) + E x 4 (Nd + 2) + (E + 1) x Nd + 100 cycles.
 ========================= =========== ============ ============== =============
 Test                      Nr x Nd     Cycles       Limit          Cycles a cell
 ========================= =========== ============ ============== =============
-cfar_full_rate            128 x 64    38,753       38,892         4.73
-cfar_full_rate_window_max 128 x 64    48,825       49,668         5.96
-cfar_full_rate_nd32       128 x 32    24,905       25,044         6.08
-cfar_full_rate_exponents  128 x 64    35,697       35,964         4.36
+cfar_full_rate            128 x 64    38,756       38,892         4.73
+cfar_full_rate_window_max 128 x 64    48,828       49,668         5.96
+cfar_full_rate_nd32       128 x 32    24,908       25,044         6.08
+cfar_full_rate_exponents  128 x 64    35,700       35,964         4.36
 ========================= =========== ============ ============== =============
 
 Every test passes (``python3 dv/run.py --list dv/cfar/tests.txt``). Of the
-top-level tests, ``top_e2e``, ``top_random_1`` and ``top_random_3`` were run
-on this design and pass. The other top-level tests were not run on this
+top-level tests, ``top_build``, ``top_e2e`` and ``top_overflow`` were run on
+this design and pass. The other top-level tests were not run on this
 design. The five mutants of the unit (M04, M16, M21, M25 and M32 of
 Karratha-RSP Mutation Run) were run on it with the results given there.
 The ND_MAX 64 netlist of ``make gls_synth UNIT=kr_cfar`` passes ``cfar_ca``

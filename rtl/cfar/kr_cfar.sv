@@ -52,7 +52,7 @@ module kr_cfar
   // feed, to the test inputs, and through the threshold
   localparam int DOPPLER_LATENCY = 5;
   localparam int RANGE_LATENCY = 8;
-  localparam int THRESH_LATENCY = 9;
+  localparam int THRESH_LATENCY = 12;
   localparam int JOIN_STAGE = DOPPLER_LATENCY + THRESH_LATENCY;
   localparam int RANGE_TAIL = RANGE_LATENCY + THRESH_LATENCY;
   // The range column of a cell is fed one full step before its last Doppler
@@ -248,6 +248,7 @@ module kr_cfar
   // lanes registered in the column
   logic               range_load_r;
   logic [GROUP_W-1:0] range_group_r;
+  logic [ GROUPS-1:0] range_select_r;
   logic [    ROW_W:0] range_sweep_r;
   logic [    COL_W:0] range_step_r;
 
@@ -258,6 +259,7 @@ module kr_cfar
 
   always_ff @(posedge i_clk) begin
     range_group_r <= tag_group;
+    for (int g = 0; g < GROUPS; g++) range_select_r[g] <= tag_group == GROUP_W'(g);
     range_sweep_r <= tag_sweep;
     range_step_r  <= tag_step;
   end
@@ -374,27 +376,28 @@ module kr_cfar
       .COUNT_W  (COUNT_W),
       .GROUPS   (GROUPS)
   ) u_range (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_train     (train_r_r),
-      .i_guard     (guard_r_r),
-      .i_rank      (rank_r_r),
-      .i_extent    (extent_r),
-      .i_nr        (nr_r),
-      .i_load      (range_load_r),
-      .i_load_group(range_group_r),
-      .i_lanes     (lanes),
-      .i_sweep     (range_sweep_r),
-      .i_col       (COL_W'(range_step_r - (COL_W + 1)'(1))),
-      .i_update    (range_step_r != '0 && range_step_r <= (COL_W + 1)'(nd_r)),
-      .o_present   (range_present),
-      .o_sum_lag   (range_sum_lag),
-      .o_count_lag (range_count_lag),
-      .o_sum_lead  (range_sum_lead),
-      .o_count_lead(range_count_lead),
-      .o_ordered   (range_ordered),
-      .o_cut       (range_cut),
-      .o_exp       (range_exp)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_train      (train_r_r),
+      .i_guard      (guard_r_r),
+      .i_rank       (rank_r_r),
+      .i_extent     (extent_r),
+      .i_nr         (nr_r),
+      .i_load       (range_load_r),
+      .i_load_group (range_group_r),
+      .i_load_select(range_select_r),
+      .i_lanes      (lanes),
+      .i_sweep      (range_sweep_r),
+      .i_col        (COL_W'(range_step_r - (COL_W + 1)'(1))),
+      .i_update     (range_step_r != '0 && range_step_r <= (COL_W + 1)'(nd_r)),
+      .o_present    (range_present),
+      .o_sum_lag    (range_sum_lag),
+      .o_count_lag  (range_count_lag),
+      .o_sum_lead   (range_sum_lead),
+      .o_count_lead (range_count_lead),
+      .o_ordered    (range_ordered),
+      .o_cut        (range_cut),
+      .o_exp        (range_exp)
   );
 
   // ==========================================================================

@@ -29,13 +29,14 @@ module kr_cfar_range
     // One group of the column, lanes in row order
     input  logic                                   i_load,
     input  logic [       GROUP_W-1:0]              i_load_group,
+    input  logic [        GROUPS-1:0]              i_load_select,
     input  logic [         LANES-1:0][POWER_W-1:0] i_lanes,
     input  logic [           ROW_W:0]              i_sweep,
     input  logic [         COL_W-1:0]              i_col,
     input  logic                                   i_update,
     // Rows of the sweep present in the frame, from the first group on
     output logic [     POSITIONS-1:0]              o_present,
-    // Test inputs, ten cycles after the first group
+    // Test inputs, valid ten cycles after the first group
     output logic [         SUM_W-1:0]              o_sum_lag,
     output logic [       COUNT_W-1:0]              o_count_lag,
     output logic [         SUM_W-1:0]              o_sum_lead,
@@ -94,6 +95,8 @@ module kr_cfar_range
   logic [    POS_W-1:0] in_lead_pos_r;
   logic [    POS_W-1:0] out_lag_pos_r;
   logic [    POS_W-1:0] out_lead_pos_r;
+  logic [POSITIONS-1:0] in_lag_tap_r;
+  logic [POSITIONS-1:0] in_lead_tap_r;
 
   always_ff @(posedge i_clk) begin
     in_lag_pos_r   <= POS_W'(CENTRE - 1) - POS_W'(i_guard);
@@ -110,6 +113,8 @@ module kr_cfar_range
           (POS_W'(p) > out_lead_pos_r && POS_W'(p) < in_lead_pos_r);
       test_cells_r[p] <= (POS_W'(p) > out_lag_pos_r && POS_W'(p) <= in_lag_pos_r) ||
           (POS_W'(p) > out_lead_pos_r && POS_W'(p) <= in_lead_pos_r) || p == CENTRE;
+      in_lag_tap_r[p] <= POS_W'(p) == in_lag_pos_r;
+      in_lead_tap_r[p] <= POS_W'(p) == in_lead_pos_r;
     end
   end
 
@@ -145,7 +150,7 @@ module kr_cfar_range
   // is in, so every group waits three cycles before it is used
   logic [  POSITIONS-1:0] present_now;
   logic [      LANES-1:0] lane_in_test;
-  logic [POWER_EXP_W-1:0] group_exp;
+  logic [POWER_EXP_W-1:0] column_exp;
   logic [POWER_EXP_W-1:0] exp_run_r;
   logic [    POWER_W-1:0] in_lag_run_r;
   logic [    POWER_W-1:0] in_lead_run_r;
@@ -167,41 +172,61 @@ module kr_cfar_range
   assign present_now = present_next_r;
   assign last_group  = i_load && i_load_group == GROUP_W'(2);
 
-  // The largest exponent of a group is taken by a tree of compares, which
-  // keeps the search within the cycle behind the row selection
-  localparam int EXP_LEAVES = 16;
+  // The largest exponent of the group and of the groups before is found by
+  // comparing every pair of inputs at once. The group select comes one-hot
+  // from a register, so the lane masks are one gate deep.
+  localparam int EXP_INPUTS = LANES + 1;
 
-  logic [POWER_EXP_W-1:0] exp_node[2*EXP_LEAVES];
+  logic [EXP_INPUTS-1:0][POWER_EXP_W-1:0] exp_in;
+  logic [EXP_INPUTS-1:0][ EXP_INPUTS-1:0] exp_at_least;
+  logic [EXP_INPUTS-1:0]                  exp_largest;
 
   always_comb begin
     in_lag_word  = in_lag_run_r;
     in_lead_word = in_lead_run_r;
     for (int i = 0; i < LANES; i++) begin
-      lane_in_test[i] = present_now[LANES*int'(i_load_group)+i] &&
-          test_cells_r[LANES*int'(i_load_group)+i];
-      if (POS_W'(LANES * int'(i_load_group) + i) == in_lag_pos_r) in_lag_word = i_lanes[i];
-      if (POS_W'(LANES * int'(i_load_group) + i) == in_lead_pos_r) in_lead_word = i_lanes[i];
+      logic lane_in_lag;
+      logic lane_in_lead;
+      lane_in_test[i] = 1'b0;
+      lane_in_lag     = 1'b0;
+      lane_in_lead    = 1'b0;
+      for (int g = 0; g < GROUPS; g++) begin
+        if (i_load_select[g]) begin
+          lane_in_test[i] = lane_in_test[i] | (present_now[LANES*g+i] && test_cells_r[LANES*g+i]);
+          lane_in_lag     = lane_in_lag | in_lag_tap_r[LANES*g+i];
+          lane_in_lead    = lane_in_lead | in_lead_tap_r[LANES*g+i];
+        end
+      end
+      if (lane_in_lag) in_lag_word = i_lanes[i];
+      if (lane_in_lead) in_lead_word = i_lanes[i];
     end
   end
 
+  // Input i is taken when it is above every input before it and not below
+  // any input after it, so exactly one input is taken
   always_comb begin
-    exp_node[0] = '0;
-    for (int i = 0; i < EXP_LEAVES; i++) begin
-      if (i < LANES && lane_in_test[i]) begin
-        exp_node[EXP_LEAVES+i] = i_lanes[i][POWER_W-1-:POWER_EXP_W];
-      end else begin
-        exp_node[EXP_LEAVES+i] = '0;
+    for (int i = 0; i < LANES; i++) begin
+      exp_in[i] = lane_in_test[i] ? i_lanes[i][POWER_W-1-:POWER_EXP_W] : '0;
+    end
+    exp_in[LANES] = i_load_select[0] ? '0 : exp_run_r;
+    exp_at_least  = '0;
+    for (int i = 0; i < EXP_INPUTS; i++) begin
+      for (int j = i + 1; j < EXP_INPUTS; j++) exp_at_least[i][j] = exp_in[i] >= exp_in[j];
+    end
+    column_exp = '0;
+    for (int i = 0; i < EXP_INPUTS; i++) begin
+      exp_largest[i] = 1'b1;
+      for (int j = 0; j < EXP_INPUTS; j++) begin
+        if (j < i) exp_largest[i] = exp_largest[i] && !exp_at_least[j][i];
+        if (j > i) exp_largest[i] = exp_largest[i] && exp_at_least[i][j];
       end
+      if (exp_largest[i]) column_exp = column_exp | exp_in[i];
     end
-    for (int i = EXP_LEAVES - 1; i >= 1; i--) begin
-      exp_node[i] = (exp_node[2*i] > exp_node[2*i+1]) ? exp_node[2*i] : exp_node[2*i+1];
-    end
-    group_exp = exp_node[1];
   end
 
   always_ff @(posedge i_clk) begin
     if (i_load) begin
-      exp_run_r     <= (i_load_group == '0 || group_exp > exp_run_r) ? group_exp : exp_run_r;
+      exp_run_r     <= column_exp;
       in_lag_run_r  <= in_lag_word;
       in_lead_run_r <= in_lead_word;
       if (i_load_group == GROUP_W'(1)) cut_run_r <= i_lanes[CENTRE-LANES];
@@ -235,8 +260,22 @@ module kr_cfar_range
       .o_rd_data(rank_read)
   );
 
-  // Column context, taken with the last group
+  // Column context, taken with the last group. The window flags, the target
+  // rank and the ranks of the leaving cells are formed here from the rows
+  // present, which are known from the first group on, so that the rank
+  // update starts from registers.
   logic [  POSITIONS-1:0] step_present_r;
+  logic [  POSITIONS-1:0] step_stay_r;
+  logic [  POSITIONS-1:0] step_train_r;
+  logic                   in_lag_valid_r;
+  logic                   in_lead_valid_r;
+  logic                   out_lag_valid_r;
+  logic                   out_lead_valid_r;
+  logic [     RANK_W-1:0] out_lag_rank_r;
+  logic [     RANK_W-1:0] out_lead_rank_r;
+  logic [     RANK_W-1:0] target_rank_r;
+  logic [    TALLY_W-1:0] cells;
+  logic [     RANK_W-1:0] target_next;
   logic [POWER_EXP_W-1:0] step_exp_r;
   logic [    POWER_W-1:0] step_in_lag_r;
   logic [    POWER_W-1:0] step_in_lead_r;
@@ -245,16 +284,28 @@ module kr_cfar_range
   logic                   step_update_r;
   logic [      COL_W-1:0] step_col_r;
 
+  assign cells = TALLY_W'($countones(present_r & (lag_new_r | lead_new_r)));
+  assign target_next = (TALLY_W'(i_rank) < cells) ? RANK_W'(i_rank) : RANK_W'(cells - TALLY_W'(1));
+
   always_ff @(posedge i_clk) begin
     if (last_group) begin
-      step_present_r <= present_r;
-      step_exp_r     <= (group_exp > exp_run_r) ? group_exp : exp_run_r;
-      step_in_lag_r  <= in_lag_word;
-      step_in_lead_r <= in_lead_word;
-      step_cut_r     <= cut_run_r;
-      step_ranks_r   <= rank_read;
-      step_update_r  <= i_update;
-      step_col_r     <= i_col;
+      step_present_r   <= present_r;
+      step_stay_r      <= present_r & stay_r;
+      step_train_r     <= present_r & (lag_new_r | lead_new_r);
+      in_lag_valid_r   <= present_r[in_lag_pos_r];
+      in_lead_valid_r  <= present_r[in_lead_pos_r];
+      out_lag_valid_r  <= present_r[out_lag_pos_r];
+      out_lead_valid_r <= present_r[out_lead_pos_r];
+      out_lag_rank_r   <= rank_field(rank_read, int'(out_lag_pos_r) + 1);
+      out_lead_rank_r  <= rank_field(rank_read, int'(out_lead_pos_r) + 1);
+      target_rank_r    <= target_next;
+      step_exp_r       <= column_exp;
+      step_in_lag_r    <= in_lag_word;
+      step_in_lead_r   <= in_lead_word;
+      step_cut_r       <= cut_run_r;
+      step_ranks_r     <= rank_read;
+      step_update_r    <= i_update;
+      step_col_r       <= i_col;
     end
   end
 
@@ -286,7 +337,6 @@ module kr_cfar_range
   logic                            out_lead_valid;
   logic [ RANK_W-1:0]              out_lag_rank;
   logic [ RANK_W-1:0]              out_lead_rank;
-  logic [TALLY_W-1:0]              cells;
   logic [ RANK_W-1:0]              target_rank;
   logic [  LANES-1:0][ RANK_W-1:0] lane_rank;
   logic [  LANES-1:0]              lane_hit;
@@ -300,14 +350,13 @@ module kr_cfar_range
   assign process_valid = load_line_r[2];
   assign process_group = group_line_r[2];
   assign lane_word = lanes_line_r[2];
-  assign in_lag_valid = step_present_r[in_lag_pos_r];
-  assign in_lead_valid = step_present_r[in_lead_pos_r];
-  assign out_lag_valid = step_present_r[out_lag_pos_r];
-  assign out_lead_valid = step_present_r[out_lead_pos_r];
-  assign out_lag_rank = rank_field(step_ranks_r, int'(out_lag_pos_r) + 1);
-  assign out_lead_rank = rank_field(step_ranks_r, int'(out_lead_pos_r) + 1);
-  assign cells = TALLY_W'($countones(step_present_r & (lag_new_r | lead_new_r)));
-  assign target_rank = (TALLY_W'(i_rank) < cells) ? RANK_W'(i_rank) : RANK_W'(cells - TALLY_W'(1));
+  assign in_lag_valid = in_lag_valid_r;
+  assign in_lead_valid = in_lead_valid_r;
+  assign out_lag_valid = out_lag_valid_r;
+  assign out_lead_valid = out_lead_valid_r;
+  assign out_lag_rank = out_lag_rank_r;
+  assign out_lead_rank = out_lead_rank_r;
+  assign target_rank = target_rank_r;
 
   // Each kept cell moves down for every leaving cell below it and up for
   // every entering cell below it. An entering lag cell is younger than the
@@ -323,7 +372,7 @@ module kr_cfar_range
       position = LANES * int'(process_group) + i;
       old_rank = rank_field(step_ranks_r, position + 1);
       tie_younger = position > CENTRE;
-      lane_stay[i] = step_present_r[position] && stay_r[position];
+      lane_stay[i] = step_stay_r[position];
       below_lag[i] = word_below(step_in_lag_r, lane_word[i]) ||
           (tie_younger && step_in_lag_r == lane_word[i]);
       below_lead[i] = word_below(step_in_lead_r, lane_word[i]);
@@ -413,14 +462,17 @@ module kr_cfar_range
 
   // Group 0 holds lag cells only and group 2 lead cells only. In group 1,
   // lanes 0 to 3 are lag cells, lane 4 is the CUT and lanes 5 to 8 are lead
-  // cells. One tree of one add a stage therefore serves both sides: the whole
-  // group goes to its side, and group 1 is split after the third level.
+  // cells. One tree of one add a stage therefore serves both sides, with the
+  // training values registered after alignment. Group 1 is split after the
+  // third level: its lead half joins group 2 in the third level, and its lag
+  // half joins group 0 in the fourth, so each side leaves the tree complete.
   localparam int LEVEL_1_W = ALIGN_W + 1;
   localparam int LEVEL_2_W = ALIGN_W + 2;
   localparam int LEVEL_3_W = ALIGN_W + 3;
   localparam int SPLIT_LANE = LANES / 2;
+  localparam int TREE_STAGES = 5;
 
-  if (LANES != 9 || CENTRE != LANES + SPLIT_LANE || LANES > EXP_LEAVES) begin : g_tree_check
+  if (LANES != 9 || CENTRE != LANES + SPLIT_LANE) begin : g_tree_check
     $error("the sum tree is built for nine lanes around the CUT");
   end
 
@@ -438,64 +490,61 @@ module kr_cfar_range
 
     logic lane_used;
 
-    assign lane_used = step_present_r[LANES*int'(process_group)+i] &&
-        (lag_new_r[LANES*int'(process_group)+i] || lead_new_r[LANES*int'(process_group)+i]);
+    assign lane_used = step_train_r[LANES*int'(process_group)+i];
     assign lane_train[i] = lane_used ? lane_value[i] : '0;
   end
 
+  // Group of each tree level
+  logic [TREE_STAGES-1:0]              tree_valid_r;
+  logic [TREE_STAGES-1:0][GROUP_W-1:0] tree_group_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) tree_valid_r <= '0;
+    else tree_valid_r <= {tree_valid_r[TREE_STAGES-2:0], process_valid};
+  end
+
+  always_ff @(posedge i_clk) begin
+    tree_group_r <= {tree_group_r[TREE_STAGES-2:0], process_group};
+  end
+
   // Tree levels
+  logic [    LANES-1:0][  ALIGN_W-1:0] train_r;
   logic [          3:0][LEVEL_1_W-1:0] pair_r;
   logic [  ALIGN_W-1:0]                split_1_r;
   logic [LEVEL_2_W-1:0]                low_2_r;
   logic [LEVEL_2_W-1:0]                high_2_r;
   logic [  ALIGN_W-1:0]                split_2_r;
   logic [LEVEL_3_W-1:0]                low_3_r;
-  logic [LEVEL_2_W-1:0]                high_3_r;
+  logic [LEVEL_3_W-1:0]                high_3_r;
   logic [    SUM_W-1:0]                group_4_r;
-  logic [LEVEL_2_W-1:0]                lead_part_r;
   logic [    SUM_W-1:0]                sum_lag_r;
-  logic [    SUM_W-1:0]                sum_lead_r;
+  logic                                lead_join;
+  logic                                lag_join;
+
+  assign lead_join = tree_group_r[2] == GROUP_W'(2);
+  assign lag_join  = tree_group_r[3] == GROUP_W'(1);
 
   always_ff @(posedge i_clk) begin
-    pair_r[0] <= LEVEL_1_W'(lane_train[0]) + LEVEL_1_W'(lane_train[1]);
-    pair_r[1] <= LEVEL_1_W'(lane_train[2]) + LEVEL_1_W'(lane_train[3]);
-    pair_r[2] <= LEVEL_1_W'(lane_train[5]) + LEVEL_1_W'(lane_train[6]);
-    pair_r[3] <= LEVEL_1_W'(lane_train[7]) + LEVEL_1_W'(lane_train[8]);
-    split_1_r <= lane_train[SPLIT_LANE];
+    train_r   <= lane_train;
+    pair_r[0] <= LEVEL_1_W'(train_r[0]) + LEVEL_1_W'(train_r[1]);
+    pair_r[1] <= LEVEL_1_W'(train_r[2]) + LEVEL_1_W'(train_r[3]);
+    pair_r[2] <= LEVEL_1_W'(train_r[5]) + LEVEL_1_W'(train_r[6]);
+    pair_r[3] <= LEVEL_1_W'(train_r[7]) + LEVEL_1_W'(train_r[8]);
+    split_1_r <= train_r[SPLIT_LANE];
     low_2_r   <= LEVEL_2_W'(pair_r[0]) + LEVEL_2_W'(pair_r[1]);
     high_2_r  <= LEVEL_2_W'(pair_r[2]) + LEVEL_2_W'(pair_r[3]);
     split_2_r <= split_1_r;
     low_3_r   <= LEVEL_3_W'(low_2_r) + LEVEL_3_W'(split_2_r);
-    high_3_r  <= high_2_r;
-    group_4_r <= SUM_W'(low_3_r) + SUM_W'(high_3_r);
+    high_3_r  <= LEVEL_3_W'(high_2_r) + (lead_join ? high_3_r : '0);
+    group_4_r <= SUM_W'(low_3_r) + (lag_join ? group_4_r : SUM_W'(high_3_r));
   end
 
-  // Group of each tree level
-  logic [3:0]              tree_valid_r;
-  logic [3:0][GROUP_W-1:0] tree_group_r;
-
+  // The lag sum leaves the fourth level one cycle before the lead sum and is
+  // held for it. The lead sum is read from the fourth level in the one cycle
+  // that the threshold takes it.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) tree_valid_r <= '0;
-    else tree_valid_r <= {tree_valid_r[2:0], process_valid};
-  end
-
-  always_ff @(posedge i_clk) begin
-    tree_group_r <= {tree_group_r[2:0], process_group};
-  end
-
-  // The lag sum joins group 0 with the lag half of group 1 as both leave the
-  // tree, and the lead half of group 1 waits for group 2
-  logic level_3_split;
-
-  assign level_3_split = tree_valid_r[2] && tree_group_r[2] == GROUP_W'(1);
-
-  always_ff @(posedge i_clk) begin
-    if (level_3_split) begin
-      sum_lag_r   <= group_4_r + SUM_W'(low_3_r);
-      lead_part_r <= high_3_r;
-    end
-    if (tree_valid_r[3] && tree_group_r[3] == GROUP_W'(2)) begin
-      sum_lead_r <= group_4_r + SUM_W'(lead_part_r);
+    if (tree_valid_r[TREE_STAGES-1] && tree_group_r[TREE_STAGES-1] == GROUP_W'(1)) begin
+      sum_lag_r <= group_4_r;
     end
   end
 
@@ -547,7 +596,7 @@ module kr_cfar_range
   end
 
   assign o_sum_lag    = sum_lag_r;
-  assign o_sum_lead   = sum_lead_r;
+  assign o_sum_lead   = group_4_r;
   assign o_count_lag  = side_line_r[OUT_DELAY-1].count_lag;
   assign o_count_lead = side_line_r[OUT_DELAY-1].count_lead;
   assign o_cut        = side_line_r[OUT_DELAY-1].cut;
