@@ -191,17 +191,17 @@ figure the run did not report.
 ========== =============== ========== ======= ====== ========== ================ ======== ====== ======== ====
 Unit       File list       PARAMS     Cells   Macros Area (um2) Macro area (um2) WC setup WC TNS BC setup Hold
 ========== =============== ========== ======= ====== ========== ================ ======== ====== ======== ====
-kr_ingress kr_ingress.f    NR_MAX 512 66,192  46     23,574     14,607           574.6    0      1255.3   0.9
+kr_ingress kr_ingress.f    NR_MAX 512 66,835  46     23,727     14,607           585.4    0      1255.9   0.9
 kr_rfft    kr_rfft.f       NR_MAX 512 269,798 60     76,774     41,326           596.2    0      1088.8   -2.3
 kr_cube    kr_cube.f       \-         32,816  21     10,567     5,899            900.0    0      1205.4   -1.9
 kr_dfft    kr_dfft_unit.f  ND_MAX 64  406,860 167    200,126    146,086          593.0    0      1102.3   -3.4
-kr_cfar    kr_cfar.f       ND_MAX 512 57,236  72     34,026     26,264           433.1    0      1193.8   1.4
-kr_snap    kr_snap_unit.f  \-         55,309  60     23,527     16,139           689.5    0      1134.1   -4.6
-kr_afft    kr_afft_unit.f  \-         104,183 101    40,795     27,609           477.2    0      1126.8   -1.9
+kr_cfar    kr_cfar.f       ND_MAX 512 55,105  72     34,030     26,264           703.9    0      1174.6   1.4
+kr_snap    kr_snap_unit.f  \-         54,721  60     23,469     16,139           617.6    0      1141.6   -4.6
+kr_afft    kr_afft_unit.f  \-         104,153 101    40,812     27,609           647.3    0      1157.7   -1.9
 kr_cov     kr_cov_unit.f   \-         48,945  4      7,650      983              650.1    0      1071.9   -2.3
 kr_jac     kr_jac_unit.f   \-         337,114 8      50,900     2,247            638.0    0      1283.8   12.4
-kr_music   kr_music_unit.f \-         52,919  130    43,195     36,517           484.1    0      1023.0   1.1
-kr_ctl     kr_ctl.f        \-         55,364  67     18,096     10,419           459.6    0      946.1    -5.2
+kr_music   kr_music_unit.f \-         50,174  130    42,896     36,517           767.2    0      1019.6   1.1
+kr_ctl     kr_ctl.f        \-         55,684  67     18,143     10,419           591.7    0      938.6    -5.2
 ========== =============== ========== ======= ====== ========== ================ ======== ====== ======== ====
 
 Each row was measured by ``make synth`` with the file list from the unit's RTL
@@ -210,7 +210,13 @@ FILELIST=rtl/dfft/kr_dfft_unit.f PARAMS="ND_MAX 64"``), ``kr_cfar`` with
 ``SYNTH_HIERARCHICAL=1``. The ``kr_rfft``, ``kr_cube``, ``kr_dfft`` and
 ``kr_snap`` rows are of their RTL with cube compression, which added 15,299,
 8,776, 28,647 and 5,657 cells to them and left each above the 533.0 ps margin
-of section 7. ``kr_cfar`` at ND_MAX 64 is given in
+of section 7. The ``kr_ingress``, ``kr_cfar``, ``kr_snap``, ``kr_afft``, ``kr_music`` and
+``kr_ctl`` rows are of their RTL after the timing changes of section 7. Before
+them a rerun of ``kr_ctl``, whose RTL had gained the CUBE_MANT field and the
+AXI_IDLE rule since its earlier row, gave +321.4 ps, and reruns of
+``kr_ingress`` gave +559.9 ps (NR_MAX 512) and +520.6 ps (NR_MAX 2048) on
+unchanged RTL, against the +574.6 and +489.6 ps of their earlier rows.
+``kr_cfar`` at ND_MAX 64 is given in
 kr_cfar Detection Unit, section 8. The ``kr_dfft`` run takes about 25 to 50
 minutes of wall time on the shared machine, with a largest process of 2.3 GB.
 The small hold violations are flops or inputs wired straight to a macro pin
@@ -228,7 +234,7 @@ the file list of section 6, ``kr_dfft`` with ``BUILD=build/full``. The
 Unit       Cells   Macros Area (um2) Macro area (um2) WC setup WC TNS BC setup Hold PARAMS
 ========== ======= ====== ========== ================ ======== ====== ======== ==== ===========
 kr_rfft    330,405 86     196,724    153,177          639.0    0      1064.2   -2.3 NR_MAX 2048
-kr_ingress 67,216  70     30,405     21,348           489.6    0      1219.1   0.9  NR_MAX 2048
+kr_ingress 68,005  70     30,584     21,348           600.2    0      1238.6   0.9  NR_MAX 2048
 kr_dfft    342,126 224    255,608    210,735          556.1    0      1084.9   -2.3 ND_MAX 512
 ========== ======= ====== ========== ================ ======== ====== ======== ==== ===========
 
