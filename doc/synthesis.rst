@@ -518,10 +518,14 @@ others (kr_jac Jacobi Eigen-Solver, section 12).
 The results are listed below, at NR_MAX 512 and ND_MAX 64 where sized. The
 ``kr_cube``, ``kr_snap`` and ``kr_rfft`` rows from synthesis are of their RTL
 with cube compression, run at the mantissa width M of the Test result column.
-The routed and clock-tree ``kr_cube`` rows are of the release 1.0 RTL before
-cube compression, and the ``kr_dfft`` row is of earlier RTL. The rows of the
-other units were not rerun, and the ``kr_ctl`` row predates its CUBE_MANT
-descriptor field. Memory is the largest process of
+The ``kr_snap``, ``kr_afft``, ``kr_music``, ``kr_ingress`` and ``kr_ctl`` rows
+are of their RTL after the pipelining for timing, ``kr_snap`` and ``kr_afft``
+with the rearranged ``kr_cmul``, and ``kr_ctl`` with its registered
+configuration RAM write bus. ``ctl_ring`` checks the CUBE_MANT descriptor
+field, and in ``ctl_halt`` the memory model answers two descriptor fetches
+with an error. The routed and clock-tree ``kr_cube`` rows are of the release
+1.0 RTL before cube compression, and the ``kr_dfft`` row is of earlier RTL.
+The rows of the other units were not rerun. Memory is the largest process of
 ``make gls_test``, for ``kr_jac`` that of the reset run. The reset check
 belongs to the netlist, so a dash in the Reset column marks a further test of
 the netlist in the row above it.
@@ -537,15 +541,16 @@ kr_cube    32,469  cube_layout_m8  Pass, M 8, 128,800 beats exact               
 kr_jac_pe  22,609  jac_pe          Pass, routed netlist, 13,120 checks                               0.4 GB Pass
 kr_jac_pe  22,112  jac_pe          Pass, 13,120 checks on PEs (0, 0), (1, 2) and (3, 2)              \-     Pass
 kr_jac     337,114 \-              Not run                                                           3.8 GB Pass
-kr_snap    55,309  snap_basic      Pass, M 16, 1,561 grid items in 4,576 cycles                      0.7 GB Pass
-kr_snap    55,309  snap_basic_m12  Pass, M 12, 1,561 grid items in 4,553 cycles                      0.7 GB \-
-kr_snap    55,309  snap_basic_m8   Pass, M 8, 1,561 grid items in 4,578 cycles                       0.7 GB \-
+kr_snap    54,721  snap_basic      Pass, M 16, 1,561 grid items in 4,576 cycles                      0.7 GB Pass
+kr_snap    54,721  snap_basic_m12  Pass, M 12, 1,561 grid items in 4,553 cycles                      0.7 GB \-
+kr_snap    54,721  snap_basic_m8   Pass, M 8, 1,561 grid items in 4,578 cycles                       0.7 GB \-
 kr_cov     48,945  cov_random      Pass, 28 matrices                                                 0.7 GB Pass
 kr_cfar    51,664  cfar_ca         Pass, 207 entries in 40,081 cycles, +345.4 ps after synthesis     0.7 GB Pass
-kr_music   52,919  music_random    Pass, 48 results, at most 5,651 cycles per result                 0.7 GB Pass
-kr_ingress 66,192  ingress_normal  Pass, 2 frames, 458,752 samples per lane                          1.3 GB Pass
-kr_ctl     55,364  ctl_ring        Pass, 19 frame results in 6,238 cycles                            0.6 GB Pass
-kr_afft    104,183 afft_scene      Pass, 7 records in 17,773 cycles                                  1.5 GB Pass
+kr_music   50,174  music_random    Pass, 48 results, at most 5,651 cycles per result                 0.7 GB Pass
+kr_ingress 66,835  ingress_normal  Pass, 2 frames, 458,752 samples per lane                          1.3 GB Pass
+kr_ctl     55,684  ctl_ring        Pass, 23 frame results in 6,846 cycles                            0.6 GB Pass
+kr_ctl     55,684  ctl_halt        Pass, 4 frame results in 3,548 cycles                             0.6 GB \-
+kr_afft    104,153 afft_scene      Pass, 7 records in 17,772 cycles                                  1.5 GB Pass
 kr_rfft    269,798 rfft_frames     Pass, M 16, 3,456 words of 5 frames exact, Nr 128 and 512         3.5 GB Pass
 kr_rfft    269,798 rfft_mant       Pass, M 12 and 8, 2,816 words of 4 frames exact, Nr 128 to 512    3.5 GB \-
 kr_dfft    500,004 dfft_flush      Earlier RTL, stopped in the Verilator build                       4.7 GB Pass
@@ -562,14 +567,16 @@ orders the blocks that share the random generator differently. With stalls
 off the cycle counts of the earlier RTL were equal (3,908 and 40,073 for
 ``snap_basic`` and ``cfar_ca``). The ``dfft_flush`` run was stopped after 45
 minutes with Verilator still elaborating at 4.7 GB. A ``make gls_test`` took
-1 to 22 minutes (``kr_cube`` 1, ``kr_snap`` 2 and ``kr_rfft`` 8 on the current
-RTL) and a reset run under a minute. ``make gls_synth`` took 1, 2 and 14
-minutes for ``kr_cube``, ``kr_snap`` and ``kr_rfft``.
+1 to 22 minutes (``kr_cube`` 1 and ``kr_rfft`` 8 on the RTL with cube
+compression, ``kr_snap`` and ``kr_ctl`` 1, ``kr_music`` 2, ``kr_afft`` and
+``kr_ingress`` 3 on the pipelined RTL) and a reset run under a minute.
+``make gls_synth`` took 1 minute for ``kr_cube``, 2 to 3 for ``kr_snap``,
+``kr_music``, ``kr_ingress`` and ``kr_ctl``, 5 for ``kr_afft`` and 14 for
+``kr_rfft``.
 
 The following were not run on the RTL with cube compression: layout of
 ``kr_cube`` and a run of its routed netlist, ``rfft_mant_change`` and the other
-``kr_rfft`` tests on the netlist, any ``kr_dfft`` test, and the ``kr_ctl`` test
-with the CUBE_MANT field.
+``kr_rfft`` tests on the netlist, and any ``kr_dfft`` test.
 
 11 Not Run
 ==========
@@ -586,7 +593,7 @@ The results above do not cover the following, which were not run.
 * Timing of the register-file macros at their own slow and fast conditions,
   and equivalence checking of the mapped RAM wrappers.
 * A gate-level run of the whole ``kr_rsp``, of a ``kr_jac`` test on the
-  whole ``kr_jac`` netlist, of any test but the one per unit of section 10,
+  whole ``kr_jac`` netlist, of any test but those of section 10,
   of a routed netlist but those of ``kr_cube`` and the ``kr_jac`` PE, of
   the ``kr_dfft`` unit test, of the current ``kr_dfft`` RTL,
   or with timing, since every check of section 10 is functional with
