@@ -518,8 +518,9 @@ others (kr_jac Jacobi Eigen-Solver, section 12).
 The results are listed below, at NR_MAX 512 and ND_MAX 64 where sized. The
 ``kr_cube``, ``kr_snap`` and ``kr_rfft`` rows from synthesis are of their RTL
 with cube compression, run at the mantissa width M of the Test result column.
-The ``kr_snap``, ``kr_afft``, ``kr_music``, ``kr_ingress`` and ``kr_ctl`` rows
-are of their RTL after the pipelining for timing, ``kr_snap`` and ``kr_afft``
+The ``kr_snap``, ``kr_cfar`` (ND_MAX 64, flat), ``kr_afft``, ``kr_music``,
+``kr_ingress`` and ``kr_ctl`` rows are of their RTL after the pipelining for
+timing, ``kr_snap`` and ``kr_afft``
 with the rearranged ``kr_cmul``, and ``kr_ctl`` with its registered
 configuration RAM write bus. ``ctl_ring`` checks the CUBE_MANT descriptor
 field, and in ``ctl_halt`` the memory model answers two descriptor fetches
@@ -545,7 +546,7 @@ kr_snap    54,721  snap_basic      Pass, M 16, 1,561 grid items in 4,576 cycles 
 kr_snap    54,721  snap_basic_m12  Pass, M 12, 1,561 grid items in 4,553 cycles                      0.7 GB \-
 kr_snap    54,721  snap_basic_m8   Pass, M 8, 1,561 grid items in 4,578 cycles                       0.7 GB \-
 kr_cov     48,945  cov_random      Pass, 28 matrices                                                 0.7 GB Pass
-kr_cfar    51,664  cfar_ca         Pass, 207 entries in 40,081 cycles, +345.4 ps after synthesis     0.7 GB Pass
+kr_cfar    49,614  cfar_ca         Pass, 207 entries in 40,080 cycles, +587.7 ps after synthesis     \-     Pass
 kr_music   50,174  music_random    Pass, 48 results, at most 5,651 cycles per result                 0.7 GB Pass
 kr_ingress 66,835  ingress_normal  Pass, 2 frames, 458,752 samples per lane                          1.3 GB Pass
 kr_ctl     55,684  ctl_ring        Pass, 23 frame results in 6,846 cycles                            0.6 GB Pass

@@ -174,20 +174,20 @@ Synthesis, section 6.2).
 
 | Unit | Cells | Slow-corner setup slack (ps) |
 |---|---|---|
-| kr_ingress | 66,192 | +574.6 |
-| kr_ingress, NR_MAX 2048 | 67,216 | +489.6 |
+| kr_ingress | 66,835 | +585.4 |
+| kr_ingress, NR_MAX 2048 | 68,005 | +600.2 |
 | kr_rfft | 269,798 | +596.2 |
 | kr_rfft, NR_MAX 2048 | 330,405 | +639.0 |
 | kr_cube | 32,816 | +900.0 |
 | kr_dfft | 406,860 | +593.0 |
 | kr_dfft, ND_MAX 512 | 342,126 | +556.1 |
-| kr_cfar | 57,236 | +433.1 |
-| kr_snap | 55,309 | +689.5 |
-| kr_afft | 104,183 | +477.2 |
+| kr_cfar | 55,105 | +703.9 |
+| kr_snap | 54,721 | +617.6 |
+| kr_afft | 104,153 | +647.3 |
 | kr_cov | 48,945 | +650.1 |
 | kr_jac | 337,114 | +638.0 |
-| kr_music | 52,919 | +484.1 |
-| kr_ctl | 55,364 | +459.6 |
+| kr_music | 50,174 | +767.2 |
+| kr_ctl | 55,684 | +591.7 |
 
 `make pnr` runs the same flow through routing, unit by unit, and ends with a
 pass/fail check of routing, DRC and setup and hold at both corners. `kr_cube`
