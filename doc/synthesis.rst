@@ -320,54 +320,66 @@ UNIT=kr_jac_pe NETLIST=<file>`` (13,120 checks).
 
 Every unit meets setup at the sizes of sections 6 and 6.1. Between synthesis
 and routed extraction at the slow corner, ``kr_cube`` lost 351 ps of setup
-slack, the earlier ``kr_jac`` PE 430.8 ps and the current PE 533.0 ps, the
-last two routed on M2 to M5 only as hardened blocks (section 9). A unit that
-has not been laid out therefore needs at least +533.0 ps after synthesis.
-``kr_rfft``, ``kr_cube``, ``kr_dfft``, ``kr_snap``, ``kr_cov``, ``kr_jac``
-and ``kr_ingress`` at NR_MAX 512 have that margin, also with cube compression, and ``kr_ingress`` at NR_MAX
-2048 (+489.6 ps), ``kr_cfar`` (+433.1 ps), ``kr_afft`` (+477.2 ps),
-``kr_music`` (+484.1 ps) and ``kr_ctl`` (+459.6 ps) do not, nor does the
-whole ``kr_rsp`` (+207.0 ps, section 6.2). The worst
-slow-corner path of each unit in the runs of sections 6 and 6.1 is listed
-below.
+slack, the earlier ``kr_jac`` PE 430.8 ps and the PE before its position
+decode was registered 533.0 ps, the last two routed on M2 to M5 only as
+hardened blocks (section 9). A unit that has not been laid out therefore
+needs at least +533.0 ps after synthesis, and every unit has it at the sizes
+of sections 6 and 6.1, the lowest being ``kr_dfft`` at ND_MAX 512 (+556.1
+ps). The whole ``kr_rsp`` does not (+207.0 ps on release 1.0's RTL, section
+6.2). The worst slow-corner path of each unit in the runs of sections 6 and
+6.1 is listed below.
 
 ========== ========================================================================================================
 Unit       Worst setup path
 ========== ========================================================================================================
-kr_ingress Blanked sample ``u_blank.o_im`` into a window partial product register (``u_win.low_1_r``)
+kr_ingress Blanking output register (``u_blank.o_im``) into the first partial product stage of the window
+           multiply (``u_win.u_mul.high_1_r``), at both sizes
 kr_rfft    At NR_MAX 512 the stage-8 butterfly read word of lane 0 into its add (``bf_re_r``, +596.2 ps). At
            NR_MAX 2048 the context configuration input into the address pins of a delay-line macro of lane 1
            (+639.0 ps)
 kr_dfft    At ND_MAX 64 the drain's block exponent count into the read data register of a lane's block exponent
            table (+593.0 ps). At ND_MAX 512 the stage-5 butterfly output into the butterfly add of stage 4
            (``bf_im_r``, +556.1 ps)
-kr_cfar    Doppler guard size through the guard tap and rank compares (kr_cfar Detection Unit, section 8)
-kr_snap    ``stream_bank_r`` of the grid into a neighbour register file
-kr_afft    ``grid_r`` (fanout 19) through a ripple-carry add into the write data of the span-8 azimuth delay line
+kr_cfar    At ND_MAX 512 the line buffer bank read register through the bank select and entry alignment into
+           ``u_doppler.entry_value_r`` (+703.9 ps). At ND_MAX 64 ``u_line.rows_in_r`` to the ``o_pw_ready``
+           port (+801.9 ps)
+kr_snap    Doppler index register ``u_chan.doppler_r`` into the phase product ``u_chan.phase_prod_r``
+kr_afft    Partial product by 5 of the span-4 azimuth stage (``part_re_lo_r``) through a three-term add into
+           ``exact_re_r``
 kr_cov     ``pair_r`` of the sequencer through the pass-end logic into ``dop_r``
-kr_music   Operand register of a projection unit into its partial products
-kr_ctl     ``head_ready_r`` of the read reorder buffer through the delivery pick to the ``arrived_r`` clear of
-           the picked ID, over one unbuffered net of fanout 23 (661 ps)
+kr_music   Operand register of a projection unit into a 9x9 partial product
+kr_ctl     ``head_ready_r`` of the read reorder buffer through the delivery pick into the registered release
+           ID, over the picked-ID net of fanout 22
 ========== ========================================================================================================
 
 The timing measures of the RTL leave the arithmetic unchanged, and the unit
-documents give their details. ``kr_music`` forms every 18x18 product as two
-partial products added in the next stage. ``kr_cov`` and ``kr_cmul`` (in
-``kr_snap`` and ``kr_afft``) form four partial products of at most 9x9 from
-the signed upper and unsigned lower operand halves, the ``kr_afft`` elevation
-squares three, and ``kr_cov`` splits its product sum and accumulation at bit
-20. Each of the eight groups of 16 steering RAM macros of ``kr_music``
-registers its own load and read address, ``kr_snap`` registers its grid read
-data and its neighbour RAM write port (48 macros of load), and each
-``kr_ingress`` delay line counts its own ring pointers. ``kr_afft`` registers
-the twiddle before the multiply, ``kr_snap`` reads its calibration coefficient
-two stages ahead, and ``kr_ctl`` and the ``kr_ingress`` blanking prepare their
-decisions a cycle ahead. The SDF butterfly registers its rotation select a step ahead, and the
-``kr_dfft`` lane input forms its window product from four partial products
-of at most 11x9. The ``kr_dfft`` power loop takes two cycles, because
-at R 4 a lane interleaves only two range bins and one more register would
-halve the rate at Nd 512. The ``kr_jac`` PE boundary is registered (section
-9.2).
+documents give their details. ``kr_music`` and ``kr_cov`` form each 18x18
+product from four partial products of at most 9x9 (three for a square), from
+the signed upper and unsigned lower operand halves, and ``kr_cov`` splits its
+product sum and accumulation at bit 20. ``kr_cmul`` (in ``kr_snap`` and
+``kr_afft``) adds its partial products of equal weight first, so that no stage
+holds more than a three-term add of about 20 bits, and the ``kr_afft``
+elevation squares take three partial products. The ``kr_ingress`` blanking and
+window multiplies take their coefficient in three 6-bit slices over three
+stages, and the rounding decision is made in the last. ``kr_cfar`` prepares
+each update of its Doppler window a cycle early, holds its guard taps one-hot,
+registers the window flags, ranks and group select of the range test, and
+splits the threshold products into four partial products. Each of the eight
+groups of 16 steering RAM macros of ``kr_music`` registers its own load and
+read address, ``kr_snap`` registers its grid read data and its neighbour RAM
+write port (48 macros of load), ``kr_afft`` registers the write data of its
+row store and power buffer and the run flags of its transform stages, and
+each ``kr_ingress`` delay line counts its own ring pointers. ``kr_afft``
+registers the twiddle before the multiply, ``kr_snap`` reads its calibration
+coefficient two stages ahead, and ``kr_ctl`` and the ``kr_ingress`` blanking
+prepare their decisions a cycle ahead. ``kr_ctl`` drives the configuration RAM
+write bus from flops, and its reorder buffer frees a read ID a cycle after the
+last beat of the ID is delivered. The SDF butterfly registers its rotation
+select a step ahead, and the ``kr_dfft`` lane input forms its window product
+from four partial products of at most 11x9. The ``kr_dfft`` power loop takes
+two cycles, because at R 4 a lane interleaves only two range bins and one
+more register would halve the rate at Nd 512. The ``kr_jac`` PE boundary and
+its position decode are registered (section 9.2).
 
 8 Area
 ======
