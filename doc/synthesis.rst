@@ -273,8 +273,9 @@ delay, and reaches the steering-vector write registers of ``kr_music``
 through one buffer in ``kr_ctl`` that drives 64 loads (941 ps). The
 configuration RAM write bus is combinational from the APB data port to the
 write registers of the units, and no unit on its own has this load, so the
-unit runs of section 6 do not show it. Registering the bus in ``kr_ctl`` cuts
-the path at the port.
+unit runs of section 6 do not show it. ``kr_ctl`` now drives the bus from
+flops, and an OpenSTA run on the ``kr_ctl`` netlist finds no path from an APB
+input to an output, but the whole block has not been synthesized again since.
 
 Its front end alone (read, hierarchy and constant tables) elaborates the
 1,603 module instances into 227 modules, with 37,831 of the 107,194
