@@ -193,7 +193,7 @@ Unit       File list       PARAMS     Cells   Macros Area (um2) Macro area (um2)
 ========== =============== ========== ======= ====== ========== ================ ======== ====== ======== ====
 kr_ingress kr_ingress.f    NR_MAX 512 66,835  46     23,727     14,607           585.4    0      1255.9   0.9
 kr_rfft    kr_rfft.f       NR_MAX 512 269,798 60     76,774     41,326           596.2    0      1088.8   -2.3
-kr_cube    kr_cube.f       \-         32,816  21     10,567     5,899            900.0    0      1205.4   -1.9
+kr_cube    kr_cube.f       \-         32,469  21     10,537     5,899            838.9    0      1178.1   -1.9
 kr_dfft    kr_dfft_unit.f  ND_MAX 64  406,860 167    200,126    146,086          593.0    0      1102.3   -3.4
 kr_cfar    kr_cfar.f       ND_MAX 512 55,105  72     34,030     26,264           703.9    0      1174.6   1.4
 kr_snap    kr_snap_unit.f  \-         54,721  60     23,469     16,139           617.6    0      1141.6   -4.6
@@ -215,7 +215,11 @@ of section 7. The ``kr_ingress``, ``kr_cfar``, ``kr_snap``, ``kr_afft``, ``kr_mu
 them a rerun of ``kr_ctl``, whose RTL had gained the CUBE_MANT field and the
 AXI_IDLE rule since its earlier row, gave +321.4 ps, and reruns of
 ``kr_ingress`` gave +559.9 ps (NR_MAX 512) and +520.6 ps (NR_MAX 2048) on
-unchanged RTL, against the +574.6 and +489.6 ps of their earlier rows.
+unchanged RTL, against the +574.6 and +489.6 ps of their earlier rows. A
+rerun of ``kr_cube`` on unchanged RTL gave the row above, against 32,816
+cells and +900.0 ps in its earlier row. The cause of these differences has
+not been found, and reruns of the same RTL in one checkout give the same
+figures.
 ``kr_cfar`` at ND_MAX 64 is given in
 kr_cfar Detection Unit, section 8. The ``kr_dfft`` run takes about 25 to 50
 minutes of wall time on the shared machine, with a largest process of 2.3 GB.

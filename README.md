@@ -178,7 +178,7 @@ Synthesis, section 6.2).
 | kr_ingress, NR_MAX 2048 | 68,005 | +600.2 |
 | kr_rfft | 269,798 | +596.2 |
 | kr_rfft, NR_MAX 2048 | 330,405 | +639.0 |
-| kr_cube | 32,816 | +900.0 |
+| kr_cube | 32,469 | +838.9 |
 | kr_dfft | 406,860 | +593.0 |
 | kr_dfft, ND_MAX 512 | 342,126 | +556.1 |
 | kr_cfar | 55,105 | +703.9 |
