@@ -274,7 +274,7 @@ def error_window(kind, scene, rng):
     if kind == "cube_write":
         row = min(8, 2048 // scene.nd) * 4 * layout.frame_mant(scene.desc)
         address = base["cube"] + row * int(rng.integers(0, size // row))
-        return address, address + max(row, 512) - 1
+        return address, address + row - 1
     if kind == "doppler_read":
         address = base["cube"] + 512 * int(rng.integers(0, size // 512))
         return address, address + 511
