@@ -325,10 +325,12 @@ UNIT=kr_jac_pe NETLIST=<file>`` (13,120 checks).
 
 Every unit meets setup at the sizes of sections 6 and 6.1. Between synthesis
 and routed extraction at the slow corner, ``kr_cube`` lost 351 ps of setup
-slack, the earlier ``kr_jac`` PE 430.8 ps and the PE before its position
-decode was registered 533.0 ps, the last two routed on M2 to M5 only as
-hardened blocks (section 9). A unit that has not been laid out therefore
-needs at least +533.0 ps after synthesis, and every unit has it at the sizes
+slack, the earlier ``kr_jac`` PE 430.8 ps, the PE before its position
+decode was registered 533.0 ps and the current PE 327.1 ps, the PEs routed
+on M2 to M5 only as hardened blocks (section 9). A unit that has not been
+laid out is held to the largest of these, +533.0 ps after synthesis, although
+the largest loss of a current layout is the 351 ps of ``kr_cube``. Every unit
+has that margin at the sizes
 of sections 6 and 6.1, the lowest being ``kr_dfft`` at ND_MAX 512 (+556.1
 ps). The whole ``kr_rsp`` does not (+207.0 ps on release 1.0's RTL, section
 6.2). The worst slow-corner path of each unit in the runs of sections 6 and
@@ -410,14 +412,18 @@ layout runs are listed below. Cells are counted after synthesis, with macros,
 the PE macros of the ``kr_jac`` top as one cell each. Slack is the worst in
 ps, after synthesis (setup only) and after routed extraction. Time is the wall
 time of the command and Memory its largest process. The rows marked earlier
-PE are of the PE before its boundary was registered (section 9.2).
+PE are of the PE before its boundary was registered, and the row marked
+position ports of the PE before its position decode was registered (section
+9.2).
 
 ===================== ====== ========= ========= ======== ======= ======== ======= ======== === ========== =======
 Unit                  Cells  Synthesis Synthesis WC setup WC hold BC setup BC hold Unrouted DRC Time       Memory
                              WC        BC
 ===================== ====== ========= ========= ======== ======= ======== ======= ======== === ========== =======
 kr_cube               24,040 920.5     1219.1    569.5    61.5    1006.5   7.9     0        0   \-         12.4 GB
-kr_jac_pe             22,112 855.9     1187.4    322.9    17.3    877.5    21.7    0        0   2 h 44 min 11.2 GB
+kr_jac_pe             22,134 835.3     1245.5    508.2    19.9    943.4    22.1    0        0   1 h 56 min 11.0 GB
+kr_jac_pe, position   22,112 855.9     1187.4    322.9    17.3    877.5    21.7    0        0   2 h 44 min 11.2 GB
+ports
 kr_jac_pe, earlier PE 21,925 670.4     907.4     239.6    23.9    631.4    25.1    0        0   3 h 10 min 10.8 GB
 kr_jac, earlier PE    6,659  511.6     797.6     \-       \-      \-       \-      \-       \-  34 min     2.0 GB
 ===================== ====== ========= ========= ======== ======= ======== ======= ======== === ========== =======
@@ -429,6 +435,8 @@ Unit                  Command
 ===================== ===========================================================================================
 kr_cube               ``make pnr UNIT=kr_cube FILELIST=rtl/cube/kr_cube.f NUM_CORES=3``
 kr_jac_pe             ``make pnr UNIT=kr_jac_pe FILELIST=rtl/jac/kr_jac_unit.f ABSTRACT=1 NUM_CORES=4``
+kr_jac_pe, position   The same command
+ports
 kr_jac_pe, earlier PE ``make pnr UNIT=kr_jac_pe FILELIST=rtl/jac/kr_jac_unit.f ABSTRACT=1 NUM_CORES=3``
 kr_jac, earlier PE    ``make pnr UNIT=kr_jac FILELIST=rtl/jac/kr_jac_unit.f MACROS=kr_jac_pe NUM_CORES=3``
 ===================== ===========================================================================================
@@ -467,19 +475,22 @@ array order with 12 um channels (``syn/kr_jac_macros.tcl``).
 
 The current PE registers every input from the top and drives its result from a
 register, and the top selects the result over two registered levels (kr_jac
-Jacobi Eigen-Solver, section 6.6). It passes ``make pnr_check`` with 22,609
-cells on a floorplan 102.7 um square (31.6 % utilisation), 343,203 vias and
-no antenna violation. Its worst setup path, after synthesis (+855.9 ps) and
-after extraction (+322.9 ps), starts at the position port ``i_col``, goes
-through the position decode and fans out to 157 ``matrix_r`` flops, which
-placement drives through four buffer stages. The PE therefore lost 533.0 ps
-of setup slack in layout, the largest loss measured. In ``kr_jac`` the
-position ports are tied to constants, so that path carries no transition
-there. With ``set_false_path -from`` the position ports on the routed
-database, the worst setup slack is +448.0 ps at the slow corner (into the
-output ``o_col_third``) and +945.3 ps at the fast corner. The routed netlist
-passes ``make gls UNIT=kr_jac_pe`` (section 10). The top has not been laid
-out with this PE.
+Jacobi Eigen-Solver, section 6.6). It also registers the decode of its
+position ports. It passes ``make pnr_check`` with 22,581 cells on a floorplan
+102.9 um square (31.5 % utilisation), 343,218 vias and no antenna violation,
+with +508.2 ps of setup slack at the slow corner after extraction against
++835.3 ps after synthesis, a loss of 327.1 ps. Its worst setup path runs from
+the active-bank register ``bank`` (fanout 34, buffered in two stages) through
+the bank select of an exchange word to the output ``o_col_third``, which
+carries the output delay of a fifth of the cycle. The routed netlist passes
+``make gls UNIT=kr_jac_pe`` (section 10). Detailed routing took 1 h 20 min on
+four threads at a peak of 11.0 GB.
+
+Before its position decode was registered, the PE passed with 22,609 cells,
++855.9 ps after synthesis and +322.9 ps after extraction, so it lost 533.0 ps,
+the largest loss measured. That path started at the position port ``i_col``,
+went through the position decode and fanned out to 157 ``matrix_r`` flops,
+which placement drove through four buffer stages.
 
 The earlier PE, whose result read was combinational, passed ``make pnr_check``
 with 22,263 cells on a floorplan 105.9 um square. The top with that PE was
