@@ -567,8 +567,8 @@ kr_cube    \-      cube_layout     Pass, netlist after clock tree synthesis, 231
 kr_cube    32,469  cube_layout     Pass, M 16, 231,840 beats exact                                   0.4 GB Pass
 kr_cube    32,469  cube_layout_m12 Pass, M 12, 180,320 beats exact                                   0.4 GB \-
 kr_cube    32,469  cube_layout_m8  Pass, M 8, 128,800 beats exact                                    0.4 GB \-
-kr_jac_pe  22,609  jac_pe          Pass, routed netlist, 13,120 checks                               0.4 GB Pass
-kr_jac_pe  22,112  jac_pe          Pass, 13,120 checks on PEs (0, 0), (1, 2) and (3, 2)              \-     Pass
+kr_jac_pe  22,581  jac_pe          Pass, routed netlist, 13,120 checks                               0.4 GB Pass
+kr_jac_pe  22,112  jac_pe          Pass, 13,120 checks on PEs (0, 0), (1, 2) and (3, 2), earlier RTL \-     Pass
 kr_jac     337,114 \-              Not run                                                           3.8 GB Pass
 kr_snap    54,721  snap_basic      Pass, M 16, 1,561 grid items in 4,576 cycles                      0.7 GB Pass
 kr_snap    54,721  snap_basic_m12  Pass, M 12, 1,561 grid items in 4,553 cycles                      0.7 GB \-
