@@ -161,16 +161,17 @@ Each unit is synthesized on its own for ASAP7 with the OpenROAD flow scripts
 (`make synth UNIT=<unit> FILELIST=<list>`) and timed at the 1,876 ps clock
 before placement, at NR_MAX 512 and ND_MAX 64 where the unit has a size
 parameter, and `kr_cfar` at ND_MAX 512. The worst setup slack at the slow
-corner is given below. The commands, both corners, area and the area
-breakdowns are in the synthesis document (Karratha-RSP Synthesis, sections 6
-to 8). The `kr_rfft`, `kr_cube`, `kr_dfft` and `kr_snap` rows are of their
-RTL with cube compression, as are their full-size rows. The whole `kr_rsp` at full
+corner is given below. Every unit has at least the 533.0 ps that a laid-out
+unit has lost between synthesis and routed extraction, also at full size. The
+commands, both corners, area and the area breakdowns are in the synthesis
+document (Karratha-RSP Synthesis, sections 6 to 8). The whole `kr_rsp` at full
 size (NR_MAX 2048, ND_MAX 512), synthesized hierarchically on release 1.0's
 RTL (`make synth UNIT=kr_rsp FILELIST=rtl/kr_rsp.f PARAMS="NR_MAX 2048 ND_MAX
 512" HIER=1 CACHE=0`), has 1,552,612 cells and 720,086 um2, with +207.0 ps
 setup at the slow corner and +1005.3 ps at the fast corner, on a path from
-the APB write data through the configuration RAM write bus (Karratha-RSP
-Synthesis, section 6.2).
+the APB write data through the configuration RAM write bus. `kr_ctl` now
+drives that bus from flops, but the whole block has not been synthesized
+again (Karratha-RSP Synthesis, section 6.2).
 
 | Unit | Cells | Slow-corner setup slack (ps) |
 |---|---|---|
@@ -198,12 +199,12 @@ every net routed, no DRC violation, and after extraction +569.5 ps setup and
 fast corner. It lost 351 ps of setup slack between synthesis and extraction.
 The `kr_jac` PE passes it as a hardened block, routed on M2 to M5 for the
 parent's grid (`make pnr UNIT=kr_jac_pe FILELIST=rtl/jac/kr_jac_unit.f
-ABSTRACT=1`): 22,609 cells, every net routed, no DRC violation, +322.9 ps
-setup and +17.3 ps hold at the slow corner, +877.5 ps and +21.7 ps at the
+ABSTRACT=1`): 22,581 cells, every net routed, no DRC violation, +508.2 ps
+setup and +19.9 ps hold at the slow corner, +943.4 ps and +22.1 ps at the
 fast corner, and its routed netlist passes `make gls UNIT=kr_jac_pe`. It lost
-533.0 ps of setup slack from synthesis, the largest loss measured, on a path
-from its position ports, which `kr_jac` ties to constants, through a decode
-of fanout 157. The `kr_jac` top has not been laid out with this PE; the top
+327.1 ps of setup slack from synthesis. Before its position decode was
+registered it lost 533.0 ps, the largest loss measured, which sets the margin
+above. The `kr_jac` top has not been laid out with this PE; the top
 with the PE before its boundary was registered missed setup after placement
 on the result unload path and was not routed.
 `kr_snap` was tried twice and has no routed result: its best run had no
@@ -212,14 +213,15 @@ its detailed routing did not complete on the build machine. No other unit has
 been laid out (known issues).
 
 `make gls UNIT=<unit>` runs one of the unit's own tests on its gate-level
-netlist and checks that every control output is known after reset from an
-unknown state. `kr_cube` passes both on its synthesis, post-clock-tree and
-routed netlists, `kr_music`, `kr_ingress`, `kr_cov`, `kr_ctl`, `kr_afft`,
-`kr_rfft`, `kr_snap` and `kr_cfar` (at ND_MAX 64) on their synthesis
-netlists, and the routed `kr_jac` PE beside the RTL of two other PEs. The whole `kr_jac`
-netlist passes the reset check, and `kr_dfft` passes it only on the netlist
-of its earlier RTL. The gate-level runs of `kr_cube`, `kr_rfft` and `kr_snap`
-are of their RTL before cube compression.
+netlist (or another named by `GLS_TEST=<test>`) and checks that every control
+output is known after reset from an unknown state. On their current RTL,
+`kr_cube`, `kr_snap` and `kr_rfft` pass both on their synthesis netlists at
+M = 16, 12 and 8, `kr_music`, `kr_ingress`, `kr_ctl`, `kr_afft` and `kr_cfar`
+(at ND_MAX 64) on their synthesis netlists, and the routed `kr_jac` PE beside
+the RTL of two other PEs. `kr_cov` passes on the netlist of its unchanged RTL,
+`kr_cube` also on its release 1.0 post-clock-tree and routed netlists, the
+whole `kr_jac` netlist of earlier RTL passes the reset check, and `kr_dfft`
+passes it only on the netlist of its earlier RTL.
 
 ## Verification
 
