@@ -23,7 +23,8 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 # is always compiled at -O0. KR_SIM_OPT overrides the level of the per-cycle
 # code, and KR_COVERAGE=0 leaves out the coverage points.
 case $top in
-  tb_kr_rsp | tb_kr_dfft | tb_jac | tb_kr_refine | tb_kr_cube) opt=-O1 ;;
+  tb_kr_rsp | tb_kr_dfft | tb_jac | tb_kr_refine | tb_kr_cube | tb_kr_cfar | tb_kr_ingress | \
+    tb_kr_fe | tb_kr_rfft | tb_kr_fft_sdf) opt=-O1 ;;
   *) opt=-O0 ;;
 esac
 opt=${KR_SIM_OPT:-$opt}
