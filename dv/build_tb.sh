@@ -41,8 +41,17 @@ if [ -n "${KR_GLS_SOURCES:-}" ]; then
   coverage=0
 fi
 
+# C++ file split
+# Each C++ file costs a compiler start, a read of the precompiled header and
+# its own copy of the inline runtime code, which outweigh the compile of a
+# small model. Unsplit, Verilator compiles the model as one unit, so -O0
+# models are not split. Optimised models are split every 100,000 statements,
+# so that the run-once code of a large model stays at -O0, and a model below
+# that size is one unit at the optimised level.
+if [ "$opt" = -O0 ]; then split=0; else split=100000; fi
+
 flags=(--main --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style
-  -O2 --x-assign unique --x-initial unique "${extra[@]}")
+  -O2 --x-assign unique --x-initial unique --output-split "$split" "${extra[@]}")
 make_flags=(-j 2 "OPT_FAST=$opt" OPT_SLOW=-O0 "OPT_GLOBAL=$opt")
 if [ "$coverage" = 1 ]; then
   # The setup of every coverage point lands in one C++ function, which gcc
