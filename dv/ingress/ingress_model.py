@@ -6,6 +6,8 @@ the kr_ingress datasheet. Input is a list of segments, each with the beats of
 both ports and the idle time that follows them. Output is the sample stream of
 each lane and the control events."""
 
+import collections
+
 IERR_NONE, IERR_MISSING, IERR_TX_SEQ, IERR_GROUP, IERR_SHORT, IERR_LONG, IERR_TIMEOUT = range(7)
 
 DC_FRAC = 11
@@ -29,34 +31,36 @@ def full_scale(value):
     return value in (-32768, 32767)
 
 
-def round_conv(value, shift):
-    """round() of the interface specification section 7.1 on Python ints."""
-    if shift == 0:
-        return value
-    return (value + (1 << (shift - 1)) - 1 + ((value >> shift) & 1)) >> shift
-
-
-def saturate(value, width):
-    top = (1 << (width - 1)) - 1
-    return max(-top - 1, min(top, value))
+# Offsets of round() of the interface specification section 7.1, and the
+# output range
+DC_HALF = (1 << (DC_FRAC - 1)) - 1
+WIN_HALF = (1 << (WIN_ROUND - 1)) - 1
+OUT_MAX = (1 << (OUT_W - 1)) - 1
+OUT_MIN = -OUT_MAX - 1
 
 
 class Lane:
-    """DC estimator state and window of one lane."""
+    """DC estimator state of one lane, by channel and component."""
 
     def __init__(self):
         self.state = {}
 
-    def sample(self, x, ch, comp, first, fill, shift, coef):
-        if fill:
-            return 0
-        if shift == 0:
-            y = x
-        else:
-            d = 0 if first else self.state[(ch, comp)]
-            y = x - round_conv(d, DC_FRAC)
-            self.state[(ch, comp)] = d + round_conv(x * (1 << DC_FRAC) - d, shift)
-        return saturate(round_conv(y * coef, WIN_ROUND), OUT_W)
+
+def lane_value(state, key, x, first, shift, coef):
+    """Window output of one sample after DC removal with the estimate d in
+    state[key]: y = x - round(d, DC_FRAC), d += round(x 2^DC_FRAC - d, shift),
+    output saturate(round(y coef, WIN_ROUND), OUT_W). The rounding is written
+    out in shifts, because it runs for every sample of a scenario."""
+    if shift == 0:
+        y = x
+    else:
+        d = 0 if first else state[key]
+        y = x - ((d + DC_HALF + ((d >> DC_FRAC) & 1)) >> DC_FRAC)
+        step = (x << DC_FRAC) - d
+        state[key] = d + ((step + (1 << (shift - 1)) - 1 + ((step >> shift) & 1)) >> shift)
+    value = y * coef
+    value = (value + WIN_HALF + ((value >> WIN_ROUND) & 1)) >> WIN_ROUND
+    return OUT_MIN if value < OUT_MIN else OUT_MAX if value > OUT_MAX else value
 
 
 class IngressModel:
@@ -73,7 +77,7 @@ class IngressModel:
         self.state = "HUNT"
         self.armed = None
         self.abort = False
-        self.queues = [[], []]
+        self.queues = [collections.deque(), collections.deque()]
         self.lanes = [Lane(), Lane()]
 
     # ------------------------------------------------------------------
@@ -155,7 +159,7 @@ class IngressModel:
         drops = [h is not None and (not cand[i] or stray[1 - i]) for i, h in enumerate(heads)]
         for lane in range(2):
             if drops[lane]:
-                beat = self.queues[lane].pop(0)
+                beat = self.queues[lane].popleft()
                 if lane == 0 and beat.soc and self.armed is None:
                     self.events.append(("D",))
                 progress = True
@@ -170,7 +174,7 @@ class IngressModel:
         self.abort = False
         self.sat = 0
         self.smp, self.group, self.tx, self.chirp, self.index = 0, 0, 0, 0, 0
-        beats = [self.queues[0].pop(0), self.queues[1].pop(0)]
+        beats = [self.queues[0].popleft(), self.queues[1].popleft()]
         self.emit(beats, fill=False)
 
     def acquire(self, trailing):
@@ -185,7 +189,7 @@ class IngressModel:
             return True
         if not both:
             return False
-        beats = [self.queues[0].pop(0), self.queues[1].pop(0)]
+        beats = [self.queues[0].popleft(), self.queues[1].popleft()]
         self.emit(beats, fill=False)
         return True
 
@@ -210,19 +214,24 @@ class IngressModel:
         last_chirp = self.tx == num_tx - 1 and self.chirp == nd - 1
         eof = chirp_end and (fill or last_chirp)
         coef = int(self.rwin[frame["rwin_bank"]][self.smp])
+        shift = frame["dc_shift"]
+        tx, chirp, ctx = self.tx, self.chirp, self.ctx
+        flags = [(int(sop and j == 0), int(chirp_end and j == 3), int(eof and j == 3))
+                 for j in range(4)]
         for lane in range(2):
+            state = self.lanes[lane].state
+            out = self.out[lane]
             for j in range(4):
                 ch = 4 * self.group + j
                 if fill:
-                    x = (0, 0)
+                    re = im = 0
                 else:
-                    x = beats[lane].samples[j]
-                    if full_scale(x[0]) or full_scale(x[1]):
+                    x_re, x_im = beats[lane].samples[j]
+                    if full_scale(x_re) or full_scale(x_im):
                         self.sat += 1
-                re = self.lanes[lane].sample(x[0], ch, 0, first, fill, frame["dc_shift"], coef)
-                im = self.lanes[lane].sample(x[1], ch, 1, first, fill, frame["dc_shift"], coef)
-                self.out[lane].append((re, im, ch, self.tx, self.chirp, int(sop and j == 0),
-                                       int(chirp_end and j == 3), int(eof and j == 3), self.ctx))
+                    re = lane_value(state, (ch, 0), x_re, first, shift, coef)
+                    im = lane_value(state, (ch, 1), x_im, first, shift, coef)
+                out.append((re, im, ch, tx, chirp) + flags[j] + (ctx,))
         # Step the position
         if chirp_end:
             self.smp = 0

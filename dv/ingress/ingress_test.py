@@ -43,14 +43,14 @@ class Scenario:
     def push(self, chirps, whole=False):
         """Queue per-port chirp lists (each chirp a list of Beat). A whole
         frame is also checked against the reference model."""
+        tuples = [[beat_tuple(b) for chirp in chirps[port] for b in chirp] for port in range(2)]
         if whole:
-            self.whole_frames.append([[beat_tuple(b) for chirp in chirps[port] for b in chirp]
-                                      for port in range(2)])
+            self.whole_frames.append(tuples)
         for port in range(2):
             first = True
+            self.lines += ["B %d %d %02x %032x" % ((port,) + t) for t in tuples[port]]
             for chirp in chirps[port]:
                 for beat in chirp:
-                    self.lines.append("B %d %d %02x %032x" % ((port,) + beat_tuple(beat)))
                     model_beat = Beat(beat.soc, beat.tx, beat.group, beat.samples, beat.idle)
                     if first and self.after_event:
                         model_beat.idle += self.settle
@@ -100,18 +100,18 @@ def frame(rng, log2_nr, log2_nd, num_tx, first_gap, chirp_gap=(8, 30), beat_gap=
         values = np.clip(np.rint(values), -32768, 32767).astype(np.int64)
         hits = rng.random(size=(chirps, nr, 8, 2)) < saturate_pct / 100
         values[hits] = rng.choice([-32768, 32767], size=int(hits.sum()))
-        gaps = rng.integers(beat_gap[0], beat_gap[1] + 1, size=(chirps, nr, 2))
-        starts = rng.integers(chirp_gap[0], chirp_gap[1] + 1, size=chirps)
+        gaps = rng.integers(beat_gap[0], beat_gap[1] + 1, size=(chirps, nr, 2)).tolist()
+        starts = rng.integers(chirp_gap[0], chirp_gap[1] + 1, size=chirps).tolist()
+        values = values.tolist()
         port_chirps = []
         for k in range(chirps):
             beats = []
             for s in range(nr):
                 for g in range(2):
-                    samples = [(int(values[k, s, 4 * g + j, 0]), int(values[k, s, 4 * g + j, 1]))
-                               for j in range(4)]
-                    gap = int(gaps[k, s, g])
+                    samples = [tuple(pair) for pair in values[k][s][4 * g:4 * g + 4]]
+                    gap = gaps[k][s][g]
                     if s == 0 and g == 0:
-                        gap = first_gap if k == 0 else int(starts[k])
+                        gap = first_gap if k == 0 else starts[k]
                     beats.append(Beat(s == 0 and g == 0, k % num_tx, g, samples, gap))
             port_chirps.append(beats)
         ports.append(port_chirps)
@@ -434,15 +434,11 @@ def reference_check(sc, got_events, got_lanes, rwin, failures):
     ends = [e for e in got_events if e[0] == "E"]
     lanes = []
     for lane in range(2):
-        frames, current = [], []
-        for item in got_lanes[lane]:
-            if item[0] == "R":
-                continue
-            current.append([int(v) for v in item])
-            if item[7] == "1":
-                frames.append(np.array(current))
-                current = []
-        lanes.append(frames)
+        # Frames end at their EOF flag, and items after the last one belong to none
+        rows = np.array([item for item in got_lanes[lane] if item[0] != "R"], dtype=np.int64)
+        last = np.flatnonzero(rows[:, 7] == 1) if len(rows) else np.zeros(0, dtype=np.int64)
+        first = np.concatenate(([0], last[:-1] + 1))
+        lanes.append([rows[a:b + 1] for a, b in zip(first, last)])
     index = 0
     blanked_total = []
     for beats in sc.whole_frames:
@@ -525,18 +521,22 @@ def main():
     blanking = any(c["intf_thresh"] != 0 for c in sc.cfg)
     want_events = [e + ["0"] if e[0] == "E" and sc.cfg[int(e[1])]["intf_thresh"] == 0 else e
                    for e in want_events]
-    got_events = read_lines(os.path.join(build, "events.txt")) if os.path.exists(
+    events = read_lines(os.path.join(build, "events.txt")) if os.path.exists(
         os.path.join(build, "events.txt")) else []
+    got_events = events
     if sc.traffic_reset:
         want_events = [e for e in after_last_reset(want_events) if e[0] != "D"]
         got_events = [e for e in after_last_reset(got_events) if e[0] != "D"]
     compare("events", [e[:5] if e[0] == "E" and sc.cfg[int(e[1])]["intf_thresh"] != 0 else e
                        for e in got_events], want_events, failures)
 
+    outputs = []
     for lane in range(2):
-        want = [[str(v) for v in item] for item in model.out[lane]]
         path = os.path.join(build, "out%d.txt" % lane)
-        got = read_lines(path) if os.path.exists(path) else []
+        outputs.append(read_lines(path) if os.path.exists(path) else [])
+    for lane in range(2):
+        want = [list(map(str, item)) for item in model.out[lane]]
+        got = outputs[lane]
         if sc.traffic_reset:
             want, got = after_last_reset(want), after_last_reset(got)
         if blanking:
@@ -546,13 +546,10 @@ def main():
 
     if sc.whole_frames:
         # Whole frames of a scenario with a reset in traffic all follow the reset
-        lanes = []
-        for lane in range(2):
-            path = os.path.join(build, "out%d.txt" % lane)
-            lanes.append(read_lines(path) if os.path.exists(path) else [])
+        lanes = outputs
         ref_events = got_events
         if sc.traffic_reset:
-            ref_events = after_last_reset(read_lines(os.path.join(build, "events.txt")))
+            ref_events = after_last_reset(events)
             lanes = [after_last_reset(items) for items in lanes]
         reference_check(sc, ref_events, lanes, rwin, failures)
 
