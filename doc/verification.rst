@@ -604,23 +604,27 @@ c_ctl_ram_store_at_arm       tb_ctl        RAM_DATA store in the arm cycle of a 
 
 The suite must fit a CI machine with two cores and a limit of 120 minutes, and
 aims at 30 minutes on eight cores and 100 on two. The ``.ci/run`` of this
-state with cube compression (clean clone, empty HOME, jobs from ``nproc``,
-beside a whole-block synthesis, two unit syntheses and a top-level precision
-run) is given below with the waived mutants M04 and M37 reported,
-and its coverage and mutants in Karratha-RSP Code Coverage and Karratha-RSP
+state (clean clone, empty HOME) ran on six cores (``taskset -c 2-7``), while
+two full-size frame simulations and a ``kr_jac`` layout ran on the other
+two, and is given below with the waived mutants M04 and M37 reported. Its
+coverage and mutants are given in Karratha-RSP Code Coverage and Karratha-RSP
 Mutation Run.
 
 ===== ======================== ========= ===========
 Cores Tests                    Wall time CPU, summed
 ===== ======================== ========= ===========
-8     294 passed, 0 failed     29.1 min  196.8 min
+6     294 passed, 0 failed     25.3 min  113.3 min
 ===== ======================== ========= ===========
 
-A ``.ci/run`` on two cores (``taskset -c 0,1``) was not made. Its summed CPU
-time is above the about 170 minutes that keep a two-core run inside the limit
-with room to spare, and the load beside it inflates that figure, so a
-two-core run is estimated at 95 to 105 minutes. The cube compression tests
-added about 30 minutes of CPU, 16 of them at the top level.
+The earlier run of the state with cube compression summed 196.8 minutes on
+eight cores beside a whole-block synthesis. Since then the testbench builds
+have changed: models at ``-O0`` are compiled as one C++ unit, optimised
+models are split every 100,000 statements, and the per-cycle code of the
+``kr_cfar``, ``kr_ingress``, front-end, range FFT and SDF testbenches is built
+at ``-O1`` (``dv/build_tb.sh``), and the ingress testbench reads each output
+file once. How much of the drop each change and the lighter load beside the
+run account for was not measured. A ``.ci/run`` on two cores (``taskset -c 0,1``) was not made; at
+113.3 minutes of summed CPU it is estimated at about 60 minutes.
 
 8 Limits
 ========
