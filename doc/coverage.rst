@@ -118,18 +118,17 @@ File                       Lines
 2.1 Run
 -------
 
-The coverage check of this release's ``.ci/run`` (Karratha-RSP Verification
-Model, section 7.4) merged 277 simulation runs and passed with 99.4 % of lines
-(6,722 of 6,761) and 97.7 % of branches (2,859 of 2,925), every unit above
-the 90 % target, and all 36 cover points of the test plan hit.
-
-The figures of sections 2.2 to 2.4 come from the coverage check of an
-eight-job ``.ci/run`` of 234 tests on a clean clone, made before the last RTL
-changes of this release. It merged 201 simulation runs and passed with 99.2 %
-of lines and 97.7 % of branches. ``common`` was the closest unit to the target
-at 90.9 % of lines. Most of its misses are the constant function
-``column_bits`` of ``kr_ram_1rw``, which sets a localparam at elaboration only
-and is not excluded.
+The coverage check of the ``.ci/run`` of this state (Karratha-RSP
+Verification Model, section 7.4) merged 322 simulation runs and passed with
+99.2 % of lines (7,204 of 7,261) and 97.4 % of branches (3,058 of 3,140),
+every unit above the 90 % target, and all 36 cover points of the test plan
+hit. The per-unit figures of section 2.2 are of that run. The figures of
+sections 2.3 and 2.4 come from the coverage check of an eight-job
+``.ci/run`` of 234 tests on a clean clone, made before the last RTL changes
+of release 1.0, which merged 201 simulation runs. ``common`` is the closest
+unit to the target, at 91.5 % of lines. Most of its misses are the constant
+function ``column_bits`` of ``kr_ram_1rw``, which sets a localparam at
+elaboration only and is not excluded.
 
 2.2 Coverage per unit
 ---------------------
@@ -140,24 +139,24 @@ both totals meet the target.
 ======== ================ ======= ================ ========
 Unit     Lines            Line %  Branches         Branch %
 ======== ================ ======= ================ ========
-afft     635 of 637       99.7    350 of 356       98.3
-cfar     720 of 728       98.9    288 of 305       94.4
-common   120 of 132       90.9    93 of 95         97.9
-cov      242 of 242       100.0   107 of 109       98.2
-ctl      908 of 908       100.0   408 of 413       98.8
-cube     254 of 254       100.0   96 of 97         99.0
-dfft     753 of 753       100.0   328 of 333       98.5
-ingress  584 of 584       100.0   220 of 220       100.0
-jac      763 of 790       96.6    255 of 269       94.8
-music    324 of 324       100.0   170 of 171       99.4
+afft     758 of 760       99.7    398 of 410       97.1
+cfar     827 of 832       99.4    326 of 341       95.6
+common   129 of 141       91.5    99 of 101        98.0
+cov      291 of 291       100.0   115 of 117       98.3
+ctl      987 of 987       100.0   445 of 450       98.9
+cube     365 of 365       100.0   146 of 147       99.3
+dfft     982 of 996       98.6    430 of 445       96.6
+ingress  588 of 588       100.0   228 of 228       100.0
+jac      831 of 849       97.9    272 of 282       96.5
+music    349 of 349       100.0   182 of 183       99.5
 refine   30 of 30         100.0   13 of 13         100.0
-rfft     419 of 419       100.0   180 of 185       97.3
-snap     496 of 496       100.0   196 of 203       96.6
-Total    6248 of 6297     99.2    2704 of 2769     97.7
+rfft     480 of 486       98.8    183 of 194       94.3
+snap     583 of 583       100.0   218 of 226       96.5
+top      4 of 4           100.0   3 of 3           100.0
+Total    7204 of 7261     99.2    3058 of 3140     97.4
 ======== ================ ======= ================ ========
 
-At that run ``kr_afft_sdf`` had no coverage point, because it held only
-instances. The packages have none either.
+The packages have no coverage point.
 
 2.3 Cover points
 ----------------
