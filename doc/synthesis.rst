@@ -425,6 +425,7 @@ kr_jac_pe             22,134 835.3     1245.5    508.2    19.9    943.4    22.1 
 kr_jac_pe, position   22,112 855.9     1187.4    322.9    17.3    877.5    21.7    0        0   2 h 44 min 11.2 GB
 ports
 kr_jac_pe, earlier PE 21,925 670.4     907.4     239.6    23.9    631.4    25.1    0        0   3 h 10 min 10.8 GB
+kr_jac                7,264  660.0     725.7     \-       \-      \-       \-      \-       \-  1 h 53 min 12.7 GB
 kr_jac, earlier PE    6,659  511.6     797.6     \-       \-      \-       \-      \-       \-  34 min     2.0 GB
 ===================== ====== ========= ========= ======== ======= ======== ======= ======== === ========== =======
 
@@ -438,6 +439,7 @@ kr_jac_pe             ``make pnr UNIT=kr_jac_pe FILELIST=rtl/jac/kr_jac_unit.f A
 kr_jac_pe, position   The same command
 ports
 kr_jac_pe, earlier PE ``make pnr UNIT=kr_jac_pe FILELIST=rtl/jac/kr_jac_unit.f ABSTRACT=1 NUM_CORES=3``
+kr_jac                ``make pnr UNIT=kr_jac FILELIST=rtl/jac/kr_jac_unit.f MACROS=kr_jac_pe NUM_CORES=2``
 kr_jac, earlier PE    ``make pnr UNIT=kr_jac FILELIST=rtl/jac/kr_jac_unit.f MACROS=kr_jac_pe NUM_CORES=3``
 ===================== ===========================================================================================
 
@@ -485,6 +487,16 @@ the bank select of an exchange word to the output ``o_col_third``, which
 carries the output delay of a fifth of the cycle. The routed netlist passes
 ``make gls UNIT=kr_jac_pe`` (section 10). Detailed routing took 1 h 20 min on
 four threads at a peak of 11.0 GB.
+
+The top was laid out with the abstract of this PE. After synthesis it has
+7,264 cells, among them the 16 PE macros and the 8 register files of the
+microcode RAM, and +660.0 ps of setup slack at the slow corner. It met setup
+after placement and clock tree synthesis (+3.7 ps) and had +58.0 ps after
+global routing, with no overflow and 1,038,654 um of wire, on a path from
+the reset input to ``o_mat_ready``. Detailed routing on two threads had
+reached 90 % of its first iteration with 5,573 violations after 1 h 40 min,
+at 12.7 GB, when it was stopped so that the full-size frame simulations beside
+it could end, so the top has no routed result.
 
 Before its position decode was registered, the PE passed with 22,609 cells,
 +855.9 ps after synthesis and +322.9 ps after extraction, so it lost 533.0 ps,
