@@ -220,8 +220,10 @@ rerun of ``kr_cube`` on unchanged RTL gave the row above, against 32,816
 cells and +900.0 ps in its earlier row. The cause of these differences has
 not been found, and reruns of the same RTL in one checkout give the same
 figures.
-``kr_cfar`` at ND_MAX 64 is given in
-kr_cfar Detection Unit, section 8. The ``kr_dfft`` run takes about 25 to 50
+The ``kr_jac`` row is of its RTL before the PE registered its position
+decode. The PE alone after that change has 22,134 cells and +835.3 ps
+(section 9), and a rerun of the whole ``kr_jac`` was stopped before it ended.
+``kr_cfar`` at ND_MAX 64 is given in kr_cfar Detection Unit, section 8. The ``kr_dfft`` run takes about 25 to 50
 minutes of wall time on the shared machine, with a largest process of 2.3 GB.
 The small hold violations are flops or inputs wired straight to a macro pin
 with a 50 ps hold time, which hold buffering after clock tree synthesis
