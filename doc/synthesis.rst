@@ -626,13 +626,15 @@ The following were not run on the RTL with cube compression: layout of
 
 The results above do not cover the following, which were not run.
 
-* Layout of any unit but ``kr_cube`` and the ``kr_jac`` PE, routing
-  of the ``kr_jac`` top and detailed routing of ``kr_snap``. ``kr_cov``,
+* Layout of any unit but ``kr_cube`` and the ``kr_jac`` PE, detailed routing
+  of the ``kr_jac`` top and of ``kr_snap``, and layout of ``kr_cube`` with
+  cube compression. ``kr_cov``,
   ``kr_snap``, ``kr_music``, ``kr_ctl`` and ``kr_cfar`` fit one layout run
   here (about 60,000 cells), as do pieces of ``kr_rfft`` and ``kr_afft``
   (section 8).
-* Synthesis of the whole ``kr_rsp`` (section 6.2) or of ``kr_refine``, whose
-  parts run on their own.
+* Synthesis of the whole ``kr_rsp`` on the RTL with cube compression and the
+  registered configuration RAM write bus (section 6.2), or of ``kr_refine``,
+  whose parts run on their own.
 * Timing of the register-file macros at their own slow and fast conditions,
   and equivalence checking of the mapped RAM wrappers.
 * A gate-level run of the whole ``kr_rsp``, of a ``kr_jac`` test on the
