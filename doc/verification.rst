@@ -419,21 +419,19 @@ and 299 s of CPU. With ``python3 dv/top/top_large.py full_ingress_short`` on
 eight loaded cores it ran 11,755 cycles per second of wall time, against 8,095
 when built at ``-O1``, 2,061 on two threads and 1,826 on four.
 
-The ``top_full_frame`` case is generated and modelled in blocks (926 s of wall
-time), and a run is checkpointed with CRIU, as given in Karratha-RSP Top-Level
-Tests, section 5. The passing run was made on the RTL before this release's
-pipeline changes to ``kr_dfft``, ``kr_snap``, ``kr_cmul``, ``kr_afft``,
-``kr_cov``, the SDF butterfly and the ``kr_jac`` PE boundary (Karratha-RSP
-Synthesis, section 7), which keep every result bit-exact in the unit and
-top-level tests, and before the fixes to AXI_IDLE and to the end of a
-``kr_jac`` program. Its last beat came at cycle 160,122,233 and frame done at
-cycle 260,912,045, 0.50 cycles per cube sample after the last beat. It ran
-7,500 to 16,500 cycles per second of wall time beside layout, synthesis, test
-and CI jobs, used 11,174 s of simulator CPU and 2.3 GB, was stopped at cycle
-141,000,000 and was resumed from its dump at cycle 140,000,000. A run on this
-release's RTL but for the ``kr_jac`` end-of-bank fix, which this frame never
-reaches because it refines no detection, has been started in the same way and
-is checkpointed every 20 million cycles.
+The ``top_full_frame`` case is generated and modelled in blocks (454 s of wall
+time), and a run can be checkpointed with CRIU, as given in Karratha-RSP
+Top-Level Tests, section 5. At M = 16 it passed with every word equal to the
+model, on the RTL with cube compression before the timing changes of
+``kr_ingress``, ``kr_cfar``, ``kr_afft``, ``kr_music``, ``kr_ctl`` and the
+``kr_jac`` PE (Karratha-RSP Synthesis, section 7), which keep every result
+bit-exact in the unit, gate-level and top-level tests. Its last beat came at
+cycle 160,122,235 and frame done at cycle 260,912,060, 0.50 cycles per cube
+sample after the last beat. It ran without a checkpoint at 13,000 to 20,000
+cycles per second beside a layout, test and CI jobs and used 15,352 s of
+simulator CPU and 2.3 GB. The same frame at M = 8 (``make full_mant``), whose
+model finds 365 detections, ran beside it and had not reached its end when
+the results were written.
 
 6.5 Cube compression
 --------------------

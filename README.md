@@ -112,7 +112,8 @@ with cube compression, except where the row says otherwise. The `make jac_full`,
 | Processing after the last chirp, default frame (Nr 512, Nd 64, T 12, 1,024 detections, 64 refined), 1 us latency, 10 % stalls | 4,451,438 cycles (0.708 per cube sample) | 13.3 million | `make perf` |
 | Record limit with 1,152 records from 64 three-source refinements | RECORDS 1,024, DROPPED 128, RECORD_OVERFLOW and overflow interrupt set, nothing written past the region | stop at RECORD_LIMIT 1,024 | `make perf` |
 | Ingress at Nd 512, 16 channels x 20 Msps, beside the Doppler pass of the frame before | no TREADY stall in 3,519,808 input cycles, both frames exact, on release 1.0's RTL before its last changes | lossless | `make full` (`top_full_ingress`) |
-| Full-size frame, Nr 2048, Nd 512, T 12, 15 detections | pass: every cube, exponent, power-map, point-cloud and status word equal to the model; frame done at cycle 260,912,045, 100,789,812 cycles (0.50 per cube sample) after the last beat; 11,174 s of simulator CPU on one thread, resumed once from its CRIU checkpoint at cycle 140,000,000; on release 1.0's RTL before its last pipeline changes and fixes and before cube compression (known issues) | bit-exact to the model, 1.05 cycles per sample | `make full` (`top_large.py full_frame --written`, `checkpoint.py`) |
+| Full-size frame, Nr 2048, Nd 512, T 12, 15 detections, cube at M = 16 | pass: every cube, exponent, power-map, point-cloud and status word equal to the model (235,929,675 words); last beat at cycle 160,122,235, frame done at cycle 260,912,060, 100,789,825 cycles (0.50 per cube sample) after the last beat; 15,352 s of simulator CPU on one thread; on the RTL with cube compression before the timing changes of `kr_ingress`, `kr_cfar`, `kr_afft`, `kr_music`, `kr_ctl` and the `kr_jac` PE | bit-exact to the model, 1.05 cycles per sample | `make full` (`top_large.py full_frame`) |
+| The same frame with its cube at M = 8 (365 detections in the model) | not finished: stopped at cycle 252,000,000 of about 261 million, before its end-of-frame compare | bit-exact to the model | `make full_mant` |
 | Simulation rate of the full-size build (C++ -O2) | 11,755 cycles per wall second (19,391 per CPU second) on one thread, 2,061 on two, 1,826 on four, on eight loaded cores, on release 1.0's RTL | | `top_large.py full_ingress_short` on the `make full` build |
 | Random top-level cases (sizes, CFAR, angle, refinement, banks, latency, stalls, SLVERR, reset) | 9 of 9 seeds pass in CI, and seeds 9 to 60 pass outside it (41 and 53 failed with AXI_IDLE low after CTRL.STOP before the AXI manager fix and now pass) | every output equal to the model | `top_random_1` to `top_random_8` and `top_random_22` (`make test`), `dv/top/top_random.py SEED` |
 | Power-map noise floor against double precision, -1 dBFS tone on 4 LSB rms noise | +0.0016 dB | at most 0.1 dB | `top_precision` (`make test`) |
@@ -169,7 +170,9 @@ RTL (`make synth UNIT=kr_rsp FILELIST=rtl/kr_rsp.f PARAMS="NR_MAX 2048 ND_MAX
 setup at the slow corner and +1005.3 ps at the fast corner, on a path from
 the APB write data through the configuration RAM write bus. `kr_ctl` now
 drives that bus from flops, but the whole block has not been synthesized
-again (Karratha-RSP Synthesis, section 6.2).
+again (Karratha-RSP Synthesis, section 6.2). The `kr_jac` row is of its RTL
+before the PE registered its position decode. The PE alone after that change
+has 22,134 cells and +835.3 ps.
 
 | Unit | Cells | Slow-corner setup slack (ps) |
 |---|---|---|
@@ -202,9 +205,10 @@ setup and +19.9 ps hold at the slow corner, +943.4 ps and +22.1 ps at the
 fast corner, and its routed netlist passes `make gls UNIT=kr_jac_pe`. It lost
 327.1 ps of setup slack from synthesis. Before its position decode was
 registered it lost 533.0 ps, the largest loss measured, which sets the margin
-above. The `kr_jac` top has not been laid out with this PE; the top
-with the PE before its boundary was registered missed setup after placement
-on the result unload path and was not routed.
+above. The `kr_jac` top with this PE (`make pnr UNIT=kr_jac
+FILELIST=rtl/jac/kr_jac_unit.f MACROS=kr_jac_pe`) met setup through clock
+tree synthesis and global routing (+58.0 ps, no overflow), but its detailed
+routing was stopped in its first iteration, so it has no routed result.
 `kr_snap` was tried twice and has no routed result: its best run had no
 global-routing overflow and +6.7 ps of setup slack after global routing, and
 its detailed routing did not complete on the build machine. No other unit has
@@ -248,17 +252,12 @@ or run that covers it (Karratha-RSP Plan Review, section 2).
 
 Every failing test, missed target and feature not yet built is listed in
 `dv/known_issues.txt`, one line and a reason each. None of them is a data
-corruption or hang. In short: the full-size frame has not run on the RTL
-with cube compression, at M = 16 or at M = 8, because each run needs about
-6.6 hours of one simulator thread; only `kr_cube` (on its release 1.0 RTL)
-and the `kr_jac` PE have been laid out, the `kr_jac` top has not been laid
-out since its PE boundary was registered, and `kr_snap` missed its layout
-twice; `kr_ingress` at NR_MAX 2048, `kr_cfar`, `kr_afft`, `kr_music` and
-`kr_ctl` have less setup slack after synthesis than the 533.0 ps that the PE
-lost in layout; the whole `kr_rsp` has been synthesized only on release
-1.0's RTL, with +207.0 ps of setup slack on its APB write-data path, and has
-not been run at gate level; a Doppler pass beside an acquiring frame runs at the interface
+corruption or hang. In short: the full-size frame at M = 16 passed on the RTL before this state's timing changes, and the one at M = 8 did not reach its end; only `kr_cube` (on its release
+1.0 RTL) and the `kr_jac` PE have been laid out, the `kr_jac` top has not
+been routed with the current PE, and `kr_snap` missed its layout twice; the
+whole `kr_rsp` has been synthesized only on release 1.0's RTL, with +207.0 ps
+of setup slack on its APB write-data path, which is now registered in
+`kr_ctl` but has not been synthesized again, and has not been run at gate
+level; a Doppler pass beside an acquiring frame runs at the interface
 specification's write-slot formula, well below the plan's early estimate of
-1.95 samples per cycle; some proofs run at full size only outside CI; and
-the summed CPU time of this state's CI run, taken beside other jobs, was
-196.8 minutes, above the about 170 aimed at.
+1.95 samples per cycle; and some proofs run at full size only outside CI.
