@@ -420,18 +420,18 @@ eight loaded cores it ran 11,755 cycles per second of wall time, against 8,095
 when built at ``-O1``, 2,061 on two threads and 1,826 on four.
 
 The ``top_full_frame`` case is generated and modelled in blocks (454 s of wall
-time), and a run can be checkpointed with CRIU, as given in Karratha-RSP
-Top-Level Tests, section 5. At M = 16 it passed with every word equal to the
-model, on the RTL with cube compression before the timing changes of
-``kr_ingress``, ``kr_cfar``, ``kr_afft``, ``kr_music``, ``kr_ctl`` and the
-``kr_jac`` PE (Karratha-RSP Synthesis, section 7), which keep every result
-bit-exact in the unit, gate-level and top-level tests. Its last beat came at
-cycle 160,122,235 and frame done at cycle 260,912,060, 0.50 cycles per cube
-sample after the last beat. It ran without a checkpoint at 13,000 to 20,000
-cycles per second beside a layout, test and CI jobs and used 15,352 s of
-simulator CPU and 2.3 GB. The same frame at M = 8 (``make full_mant``), whose
-model finds 365 detections, ran beside it and had not reached its end when
-the results were written.
+time at M = 16 and 938 s at M = 8, beside the other run), and a run can be
+checkpointed with CRIU, as given in Karratha-RSP Top-Level Tests, section 5.
+Both frames passed with every word equal to the model, on the RTL with cube
+compression before the timing changes of ``kr_ingress``, ``kr_cfar``,
+``kr_afft``, ``kr_music``, ``kr_ctl`` and the ``kr_jac`` PE (Karratha-RSP
+Synthesis, section 7), which keep every result bit-exact in the unit,
+gate-level and top-level tests. At M = 16 the last beat came at cycle
+160,122,235 and frame done at cycle 260,912,060, 0.50 cycles per cube sample after
+the last beat, and at M = 8 at cycles 159,334,963 and 260,127,958 (0.50). The two runs
+went side by side without a checkpoint, each on its own core at 13,000 to
+20,000 cycles per second beside a layout, test and CI jobs, and used 15,352
+and 15,861 s of simulator CPU.
 
 6.5 Cube compression
 --------------------

@@ -113,7 +113,7 @@ with cube compression, except where the row says otherwise. The `make jac_full`,
 | Record limit with 1,152 records from 64 three-source refinements | RECORDS 1,024, DROPPED 128, RECORD_OVERFLOW and overflow interrupt set, nothing written past the region | stop at RECORD_LIMIT 1,024 | `make perf` |
 | Ingress at Nd 512, 16 channels x 20 Msps, beside the Doppler pass of the frame before | no TREADY stall in 3,519,808 input cycles, both frames exact, on release 1.0's RTL before its last changes | lossless | `make full` (`top_full_ingress`) |
 | Full-size frame, Nr 2048, Nd 512, T 12, 15 detections, cube at M = 16 | pass: every cube, exponent, power-map, point-cloud and status word equal to the model (235,929,675 words); last beat at cycle 160,122,235, frame done at cycle 260,912,060, 100,789,825 cycles (0.50 per cube sample) after the last beat; 15,352 s of simulator CPU on one thread; on the RTL with cube compression before the timing changes of `kr_ingress`, `kr_cfar`, `kr_afft`, `kr_music`, `kr_ctl` and the `kr_jac` PE | bit-exact to the model, 1.05 cycles per sample | `make full` (`top_large.py full_frame`) |
-| The same frame with its cube at M = 8 (365 detections in the model) | not finished: stopped at cycle 252,000,000 of about 261 million, before its end-of-frame compare | bit-exact to the model | `make full_mant` |
+| The same frame with its cube at M = 8, 365 detections | pass: every word equal to the model (135,267,779 words); last beat at cycle 159,334,963, frame done at cycle 260,127,958, 100,792,995 cycles (0.50 per cube sample) after the last beat; 15,861 s of simulator CPU; on the RTL with cube compression before the timing changes of `kr_ingress`, `kr_cfar`, `kr_afft`, `kr_music`, `kr_ctl` and the `kr_jac` PE | bit-exact to the model, 1.05 cycles per sample | `make full_mant` (`top_large.py full_frame_m8`) |
 | Simulation rate of the full-size build (C++ -O2) | 11,755 cycles per wall second (19,391 per CPU second) on one thread, 2,061 on two, 1,826 on four, on eight loaded cores, on release 1.0's RTL | | `top_large.py full_ingress_short` on the `make full` build |
 | Random top-level cases (sizes, CFAR, angle, refinement, banks, latency, stalls, SLVERR, reset) | 9 of 9 seeds pass in CI, and seeds 9 to 60 pass outside it (41 and 53 failed with AXI_IDLE low after CTRL.STOP before the AXI manager fix and now pass) | every output equal to the model | `top_random_1` to `top_random_8` and `top_random_22` (`make test`), `dv/top/top_random.py SEED` |
 | Power-map noise floor against double precision, -1 dBFS tone on 4 LSB rms noise | +0.0016 dB | at most 0.1 dB | `top_precision` (`make test`) |
@@ -252,7 +252,7 @@ or run that covers it (Karratha-RSP Plan Review, section 2).
 
 Every failing test, missed target and feature not yet built is listed in
 `dv/known_issues.txt`, one line and a reason each. None of them is a data
-corruption or hang. In short: the full-size frame at M = 16 passed on the RTL before this state's timing changes, and the one at M = 8 did not reach its end; only `kr_cube` (on its release
+corruption or hang. In short: the full-size frames at M = 16 and 8 passed on the RTL before this state's timing changes and have not been rerun on it; only `kr_cube` (on its release
 1.0 RTL) and the `kr_jac` PE have been laid out, the `kr_jac` top has not
 been routed with the current PE, and `kr_snap` missed its layout twice; the
 whole `kr_rsp` has been synthesized only on release 1.0's RTL, with +207.0 ps
