@@ -5,10 +5,6 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
-# The reset net is not buffered until placement, and its fanout would swamp
-# every register's timing here, so it is left out until then.
-set_false_path -from [get_ports i_rst_n]
-
 set report_dir $::env(REPORTS_DIR)
 set unit       $::env(DESIGN_NAME)
 
@@ -51,9 +47,15 @@ foreach corner $::env(CORNERS) {
     -endpoint_path_count 1 -slack_max 0 -format summary -digits 1 \
     > $report_dir/kr_failing_$corner.rpt
 
+  report_checks -path_delay max -scenes $corner -from [get_ports i_rst_n] \
+    -group_path_count 1 -endpoint_path_count 1 -fields {fanout cap slew} -digits 1 >> $path_file
+
   puts "\n==== $corner worst setup paths (full paths in $path_file)"
   report_checks -path_delay max -scenes $corner -group_path_count 3 \
     -endpoint_path_count 1 -format summary -digits 1
+  puts "\n==== $corner worst setup path from i_rst_n"
+  report_checks -path_delay max -scenes $corner -from [get_ports i_rst_n] \
+    -group_path_count 1 -endpoint_path_count 1 -format summary -digits 1
 
   set setup [sta::worst_slack -corner $corner -max]
   set hold  [sta::worst_slack -corner $corner -min]
