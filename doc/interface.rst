@@ -188,9 +188,10 @@ Offset  Name             Access Fields
 0x104   RAM_DATA         WO     [31:0] word written at ADDRESS, then ADDRESS increments
 ======= ================ ====== ==========================================================
 
-The reset values are zero except ID, VERSION, RING_SIZE (1), DC_SHIFT (8),
-FRAME_GAP (256), CHIRP_TIMEOUT (65536), CFAR_SCALE_D and CFAR_SCALE_R (0x3000,
-a factor of 3), JAC_CTRL (ITERATIONS 22, SWEEPS 6) and IRQ_ENABLE (0x7).
+The reset values are zero except ID, VERSION, STATUS (0x001, AXI_IDLE),
+RING_SIZE (1), DC_SHIFT (8), FRAME_GAP (256), CHIRP_TIMEOUT (65536),
+CFAR_SCALE_D and CFAR_SCALE_R (0x3000, a factor of 3), JAC_CTRL (ITERATIONS
+22, SWEEPS 6) and IRQ_ENABLE (0x7).
 
 JAC_CTRL.ITERATIONS is the CORDIC iteration count of the eigen-solver, 4 to
 27, and a write outside that range is refused (section 3.6). SWEEPS is the
@@ -518,7 +519,7 @@ is armed are discarded and counted in DISCARD_COUNT, and raise IRQ_STATUS.ERROR.
 ----------------------
 
 Every transaction carries the context that issued it. The first SLVERR or
-DECERR of a frame sets its status (RD_SLVERR, RD_DECERR, WR_SLVERR or
+DECERR of a frame that has not already failed sets its status (RD_SLVERR, RD_DECERR, WR_SLVERR or
 WR_DECERR) and error address. The error address is the start address of the
 burst that carried the error response, for reads as for writes, whichever beat
 of a read burst carried it. Read data with an error still reaches its client,
@@ -545,7 +546,8 @@ arrives while the manager is stopped fills the lane FIFOs and then holds
 TREADY low.
 
 Reset clears every frame context, register and counter and discards every
-transaction in flight. The block does not know what the interconnect still
+transaction in flight. Reset leaves the contents of the configuration RAMs
+unchanged. The block does not know what the interconnect still
 holds, so the integrator must do one of two things before asserting reset: set
 CTRL.STOP and wait for STATUS.AXI_IDLE, or reset the interconnect port with the
 block. Read data or a write response that arrives after a reset without either
@@ -750,9 +752,10 @@ Word  Bits    Field            Meaning
 7     31:0    BLANKED          Input samples blanked for interference
 8     31:0    ECC_CORRECTED    Corrected staging RAM errors
 9     31:0    ECC_UNCORRECTED  Uncorrected staging RAM errors
-10    31:0    ERR_ADDR_LO      First failing address, bits 31:0
-11    7:0     ERR_ADDR_HI      First failing address, bits 39:32
-12    12:0    ERR_CHIRP        Chirp number at an input error
+10    31:0    ERR_ADDR_LO      Start address of the burst whose error response set
+                               STATUS (0x20 to 0x23), otherwise zero, bits 31:0
+11    7:0     ERR_ADDR_HI      The same address, bits 39:32
+12    12:0    ERR_CHIRP        Chirp index k (section 5.3) at an input error
 13    31:0    PROC_CYCLES      Cycles from acquisition done to the last record
 ===== ======= ================ =========================================================
 

@@ -94,14 +94,15 @@ net is not buffered until placement.
 =========
 
 Timing is reported at the slow and the fast corner of the platform, listed
-below. ABC maps the logic against the slow corner. The register-file macros
-have one Liberty view, at a typical condition, which is used at both corners.
+below. ABC maps the logic against the slow corner. Every RAM macro of the
+flow, fakeram and register file alike, has one Liberty view, at a typical
+condition (0.7 V, 25 C), which is used at both corners.
 
 ====== ============ ======= ===========
 Corner Libraries    Supply  Temperature
 ====== ============ ======= ===========
 WC     SS, RVT      0.63 V  100 C
-BC     FF, RVT      0.77 V  25 C
+BC     FF, RVT      0.77 V  0 C
 ====== ============ ======= ===========
 
 5 RAM Mapping
@@ -635,7 +636,8 @@ The results above do not cover the following, which were not run.
 * Synthesis of the whole ``kr_rsp`` on the RTL with cube compression and the
   registered configuration RAM write bus (section 6.2), or of ``kr_refine``,
   whose parts run on their own.
-* Timing of the register-file macros at their own slow and fast conditions,
+* Timing of the RAM macros (fakeram and register files) at their own slow and
+  fast conditions,
   and equivalence checking of the mapped RAM wrappers.
 * A gate-level run of the whole ``kr_rsp``, of a ``kr_jac`` test on the
   whole ``kr_jac`` netlist, of any test but those of section 10,

@@ -277,7 +277,8 @@ RECORD_OVERFLOW   DROPPED is not zero
 SATURATED,BLANKED From acq_end
 ECC_*             From acq_done
 ERR_CHIRP         From acq_end when it reports an input error
-ERR_ADDR          Address of the first failing burst of the frame
+ERR_ADDR          Start address of the burst whose error response set STATUS
+                  (0x20 to 0x23), otherwise zero
 PROC_CYCLES       Cycles the context spends in WAITING and PROCESSING
 ================= ==============================================================
 
