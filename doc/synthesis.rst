@@ -87,8 +87,10 @@ Every port delay is measured from the clock pin of one of the unit's own flops
 (``-reference_pin``), so after clock tree synthesis it carries the insertion
 delay of the tree that the neighbouring units share. From the clock port, the
 inputs would miss hold by that delay, beyond the flow's hold repair. The reset
-input ``i_rst_n`` is a false path in the synthesis report only, because its
-net is not buffered until placement.
+input ``i_rst_n`` is timed like every other input. ABC buffers its net in
+synthesis as it does any net of high fanout, so the port drives only a few
+gates, and the report gives the worst setup path from it at each corner
+beside the worst paths of the unit.
 
 4 Corners
 =========
