@@ -104,7 +104,7 @@ File                       Lines
 ``cov/kr_cov.sv``          436
 ``snap/kr_snap_gather.sv`` 233, 523
 ``ctl/kr_ctl_pcw.sv``      164
-``ctl/kr_ctl_ring.sv``     124
+``ctl/kr_ctl_ring.sv``     138
 ``music/kr_music.sv``      606
 ``music/kr_music_peak.sv`` 292
 ``afft/kr_afft_post.sv``   482

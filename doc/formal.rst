@@ -408,7 +408,7 @@ beat fails (cover ``c_tracked_delivered``).
 Test                     Beats Result Stimulus
 ======================== ===== ====== ================================================================================================================
 formal_sva_ctl_regs            Pass   Register test, shadow write and commit in the frame-start cycle, reset values and accesses right after reset
-formal_sva_ctl_ring      23    Pass   22 frames through the ring with error frames, reset in mid-traffic and CTRL.STOP
+formal_sva_ctl_ring      35    Pass   34 frames through the ring with error frames, frames at full size, reset in mid-traffic and CTRL.STOP
 formal_sva_cube_pipe           Pass   Nine frames over four contexts (Nr 128, Nd 32 and 512, T 1 to 12), each M at both Nd and a new M in every
                                       frame, random gaps and back-pressure, one frame closed early by eof and one cut by a reset. Eight end, with
                                       59,372 row requests, 640 of them second pieces of rows cut at 4 KB.

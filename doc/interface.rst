@@ -20,6 +20,17 @@ flops, except TREADY, PREADY, RREADY and BREADY, which are gated by
 ``i_rst_n`` directly so that they are low in reset and can be high in the
 first cycle after it.
 
+The two parameters of ``kr_rsp`` listed below set the largest frame that a
+build can process. A build with smaller values than the defaults is a reduced
+build.
+
+========= ======= ================================================================
+Parameter Default Allowed values
+========= ======= ================================================================
+NR_MAX    2048    Largest range FFT size Nr, a power of two from 128 to 2048
+ND_MAX    512     Largest Doppler FFT size Nd, a power of two from 32 to 512
+========= ======= ================================================================
+
 2 Ports
 =======
 
@@ -264,7 +275,9 @@ whose STEER or UCODE bank does not hold a valid table or program still
 retires, because the solver ends every program after word 511 at the latest,
 but its refined records are undefined. The window coefficients
 are indexed by sample number, so a frame uses words 0 to Nr-1 of RWIN and 0 to
-Nd-1 of DWIN.
+Nd-1 of DWIN. A reduced build keeps only RWIN words 0 to NR_MAX-1 and DWIN
+words 0 to ND_MAX-1. A RAM_DATA write to a word above them completes without
+PSLVERR and increments ADDRESS, but stores nothing.
 
 3.5 Error registers
 -------------------
@@ -429,10 +442,11 @@ Word  Bits    Field          Meaning
 A descriptor fails its checks when any field is outside the range given above,
 when CUBE_MANT is 3, when a reserved bit (word 0 bit 31, word 1 bit 31, word 2
 bits 31:22, word 3 bits 31:24, words 4 to 9 bits 31:28, words 10 to 15) is set,
-or when
-2 x (TRAIN_D + GUARD_D) + 1 exceeds Nd. A failing descriptor is not armed. It
-becomes a frame with status CFG_ERROR that retires in ring order with its own
-status record, and fetching continues with the next descriptor.
+or when 2 x (TRAIN_D + GUARD_D) + 1 exceeds Nd. LOG2_NR above log2 NR_MAX or
+LOG2_ND above log2 ND_MAX of the build also fails the checks (section 1). A
+failing descriptor is not armed. It becomes a frame with status CFG_ERROR that
+retires in ring order with its own status record, and fetching continues with
+the next descriptor.
 
 5 Frames
 ========

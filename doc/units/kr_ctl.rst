@@ -146,13 +146,16 @@ entry would now read without error.
 ----------
 
 A fetched descriptor fails when one of the conditions below holds. Nd is
-2^LOG2_ND.
+2^LOG2_ND. NR_MAX and ND_MAX are parameters of ``kr_ctl``, which ``kr_rsp``
+sets to its own values and which pass on to ``kr_ctl_ring``. The ring compares
+LOG2_NR and LOG2_ND with their base-2 logarithms. A value that is not a power
+of two within the descriptor ranges stops the build with an elaboration error.
 
 =========================== ====================================================
 Field                       Fails when
 =========================== ====================================================
-LOG2_NR                     below 7 or above 11
-LOG2_ND                     below 5 or above 9
+LOG2_NR                     below 7 or above log2 NR_MAX (11 by default)
+LOG2_ND                     below 5 or above log2 ND_MAX (9 by default)
 NUM_TX                      0 or above 12
 TRAIN_D, GUARD_D            TRAIN_D 0 or above 16, GUARD_D above 8
 TRAIN_R, GUARD_R            TRAIN_R 0 or above 8, GUARD_R above 4
@@ -414,7 +417,7 @@ ctl_regs        Reset values, the refused writes of the interface             Pa
                 start, RING_TAIL writes with a RING_HEAD step in the edge
                 that ends their setup phase (refused, because the step is not
                 seen) and their access phase (taken with the step).
-ctl_ring        26 frames: normal frames, CFG_ERROR frames for ten field      Pass
+ctl_ring        34 frames: normal frames, CFG_ERROR frames for ten field      Pass
                 faults retiring in ring order behind an older frame
                 (CUBE_MANT 3 and reserved bits 24 and 31 of word 3 among
                 them), CUBE_MANT 0, 1 and 2 in the armed context's frame
@@ -424,7 +427,14 @@ ctl_ring        26 frames: normal frames, CFG_ERROR frames for ten field      Pa
                 error, status write SLVERR, descriptor fetch DECERR with
                 halt and restart, status record and point record contents,
                 interrupts, CTRL.STOP with AXI_IDLE in mid-traffic, reset in
-                mid-traffic.
+                mid-traffic, then frames at LOG2_NR 10 and 11 and LOG2_ND 7,
+                8 and 9, all armed and completed at the default NR_MAX and
+                ND_MAX.
+ctl_ring_size   ctl_ring on a build at NR_MAX 512 and ND_MAX 64. The frames   Pass
+                at LOG2_NR 10 and 11 and LOG2_ND 7, 8 and 9 retire with
+                CFG_ERROR in ring order, are never armed and write only their
+                status records, and the frames at LOG2_NR 9 and LOG2_ND 6
+                among and after them complete.
 =============== ============================================================= ========
 
 The testbenches play the other units with simple models, so the handshakes

@@ -2,11 +2,14 @@
 // tb_ctl.sv : register file, ring and frame scheduler testbench
 // ============================================================================
 
-module tb_ctl;
+module tb_ctl #(
+    parameter int NR_MAX = kr_pkg::NR_MAX,
+    parameter int ND_MAX = kr_pkg::ND_MAX
+);
   import kr_pkg::*;
 
   localparam int CLK_HALF_PS = 938;
-  localparam int NUM_FRAMES = 26;
+  localparam int NUM_FRAMES = 34;
 
   // Register offsets
   localparam logic [15:0] R_ID = 16'h000;
@@ -236,6 +239,12 @@ module tb_ctl;
       .o_snap_rdata         (snap_rdata)
   );
 
+  // Build size, left out of a gate-level run because the netlist has no
+  // parameters
+`ifndef KR_GLS
+  defparam dut.NR_MAX = NR_MAX, dut.ND_MAX = ND_MAX;
+`endif
+
   kr_tb_axi_mem #(
       .READ_LATENCY (40),
       .WRITE_LATENCY(30)
@@ -326,6 +335,8 @@ module tb_ctl;
     int         detections;
     bit         det_overflow;
     cube_mant_e cube_mant;
+    int         log2_nr;
+    int         log2_nd;
   } plan_t;
 
   plan_t   plan                [NUM_FRAMES];
@@ -372,6 +383,8 @@ module tb_ctl;
     plan[f].detections   = 5;
     plan[f].det_overflow = 0;
     plan[f].cube_mant    = cube_mant_e'(f % 3);
+    plan[f].log2_nr      = 7;
+    plan[f].log2_nd      = 5;
   endfunction
 
   // Builds the descriptor of frame f in ring slot s
@@ -381,7 +394,9 @@ module tb_ctl;
     logic [AXI_ADDR_W-1:0] base;
     logic [AXI_DATA_W-1:0] beat;
     for (int w = 0; w < 16; w++) word[w] = '0;
-    word[0] = {1'b0, 1'b0, 1'b0, 1'b0, 4'd2, 4'd5, 4'd7, 16'(f + 16'h100)};
+    word[0] = {
+      1'b0, 1'b0, 1'b0, 1'b0, 4'd2, 4'(plan[f].log2_nd), 4'(plan[f].log2_nr), 16'(f + 16'h100)
+    };
     word[1] = {1'b0, 5'd3, 6'd3, 3'd2, 4'd4, 4'd2, 5'd4, 2'd0, 2'd0};
     word[2] = {10'd0, 11'd4, 11'd64};
     word[3] = {8'd0, plan[f].cube_mant, 4'd0, rwin_bank, 3'd0, 3'd3, 11'(plan[f].record_limit)};
@@ -885,6 +900,78 @@ module tb_ctl;
     wr(R_RING_TAIL, 32'd1);
     wait_frames(1, 20000);
     check_frame(13);
+
+    run_sizes();
+  endtask
+
+  // ==========================================================================
+  // Frame sizes against the build
+  // ==========================================================================
+
+  localparam int LOG2_NR_BUILD = $clog2(NR_MAX);
+  localparam int LOG2_ND_BUILD = $clog2(ND_MAX);
+
+  logic [27:0] write_pages[         $];
+  bit          armed      [NUM_FRAMES];
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && axi.awvalid && axi.awready) write_pages.push_back(axi.awaddr[39:12]);
+    if (i_rst_n && arm_valid && frame_of(arm_ctx) >= 0 && frame_of(arm_ctx) < NUM_FRAMES) begin
+      armed[frame_of(arm_ctx)] = 1;
+    end
+  end
+
+  // Frames 26 to 33 at sizes up to the full build, with two at the size of
+  // the build under test
+  task automatic run_sizes();
+    int sizes[8][2] = '{
+        '{10, 5},
+        '{11, 5},
+        '{LOG2_NR_BUILD, LOG2_ND_BUILD},
+        '{7, 7},
+        '{7, 8},
+        '{7, 9},
+        '{11, 9},
+        '{LOG2_NR_BUILD, LOG2_ND_BUILD}
+    };
+    int order_ok;
+
+    write_pages.delete();
+    for (int f = 26; f < 34; f++) begin
+      plan_default(f);
+      plan[f].log2_nr   = sizes[f-26][0];
+      plan[f].log2_nd   = sizes[f-26][1];
+      plan[f].cfg_error = (plan[f].log2_nr > LOG2_NR_BUILD) || (plan[f].log2_nd > LOG2_ND_BUILD);
+      armed[f]          = 0;
+      put_descriptor((f - 25) % 8, f);
+    end
+    wr(R_RING_TAIL, 32'd9);
+    wait_frames(9, 40000);
+
+    // Ring order, and no write but the status record for a failing frame
+    order_ok = (retired_ids.size() == 9) && (retired_ids[0] == 13);
+    for (int k = 1; k < retired_ids.size(); k++) if (retired_ids[k] != 25 + k) order_ok = 0;
+    if (!order_ok) fail($sformatf("status records out of ring order: %p", retired_ids));
+    for (int f = 26; f < 34; f++) begin
+      $display("frame %0d: LOG2_NR %0d, LOG2_ND %0d, NR_MAX %0d, ND_MAX %0d, %0s expected", f,
+               plan[f].log2_nr, plan[f].log2_nd, NR_MAX, ND_MAX,
+               plan[f].cfg_error ? "CFG_ERROR" : "OK");
+      check_frame(f);
+      if (armed[f] == plan[f].cfg_error) begin
+        fail($sformatf("frame %0d: armed %0d, CFG_ERROR %0d", f, armed[f], plan[f].cfg_error));
+      end
+    end
+    foreach (write_pages[k]) begin
+      bit known = 0;
+      for (int f = 26; f < 34; f++) begin
+        if (write_pages[k] == status_page(f)) known = 1;
+        if (!plan[f].cfg_error && (write_pages[k] == cube_page(f) || write_pages[k] == pc_page(f)))
+          known = 1;
+      end
+      if (!known) fail($sformatf("write to page %h", write_pages[k]));
+    end
+    expect_reg(R_RING_HEAD, 32'd9);
+    expect_reg(R_ERR_STATUS, 32'h0, 32'h8000_0000);
   endtask
 
 `endif

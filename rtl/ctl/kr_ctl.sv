@@ -4,7 +4,10 @@
 
 module kr_ctl
   import kr_pkg::*, kr_ctl_pkg::*;
-(
+#(
+    parameter int NR_MAX = kr_pkg::NR_MAX,
+    parameter int ND_MAX = kr_pkg::ND_MAX
+) (
     input  logic                           i_clk,
     input  logic                           i_rst_n,
     // APB4 subordinate
@@ -281,7 +284,10 @@ module kr_ctl
   // Descriptor ring
   // ==========================================================================
 
-  kr_ctl_ring u_ring (
+  kr_ctl_ring #(
+      .NR_MAX(NR_MAX),
+      .ND_MAX(ND_MAX)
+  ) u_ring (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_enable         (enable),

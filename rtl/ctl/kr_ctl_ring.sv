@@ -5,6 +5,8 @@
 module kr_ctl_ring
   import kr_pkg::*, kr_ctl_pkg::*;
 #(
+    parameter  int NR_MAX  = kr_pkg::NR_MAX,
+    parameter  int ND_MAX  = kr_pkg::ND_MAX,
     localparam int INDEX_W = RING_INDEX_W
 ) (
     input  logic                            i_clk,
@@ -48,6 +50,18 @@ module kr_ctl_ring
   localparam int SPAN_W = 6;
   localparam int DESC_BYTES_LOG2 = 6;
   localparam logic [BURST_LEN_W-1:0] DESC_LEN = BURST_LEN_W'(1);
+  localparam int LOG2_NR_LIMIT = $clog2(NR_MAX);
+  localparam int LOG2_ND_LIMIT = $clog2(ND_MAX);
+
+  // Build sizes
+  if (NR_MAX != (1 << LOG2_NR_LIMIT) || LOG2_NR_LIMIT < LOG2_NR_MIN ||
+      LOG2_NR_LIMIT > LOG2_NR_MAX) begin : g_nr_max_check
+    $error("NR_MAX must be a power of two from %0d to %0d", 1 << LOG2_NR_MIN, 1 << LOG2_NR_MAX);
+  end
+  if (ND_MAX != (1 << LOG2_ND_LIMIT) || LOG2_ND_LIMIT < LOG2_ND_MIN ||
+      LOG2_ND_LIMIT > LOG2_ND_MAX) begin : g_nd_max_check
+    $error("ND_MAX must be a power of two from %0d to %0d", 1 << LOG2_ND_MIN, 1 << LOG2_ND_MAX);
+  end
 
   typedef enum logic [1:0] {
     FETCH_IDLE,
@@ -224,8 +238,8 @@ module kr_ctl_ring
 
   always_comb begin
     fields_ok = 1'b1;
-    if (cfg.log2_nr < 4'(LOG2_NR_MIN) || cfg.log2_nr > 4'(LOG2_NR_MAX)) fields_ok = 1'b0;
-    if (cfg.log2_nd < 4'(LOG2_ND_MIN) || cfg.log2_nd > 4'(LOG2_ND_MAX)) fields_ok = 1'b0;
+    if (cfg.log2_nr < 4'(LOG2_NR_MIN) || cfg.log2_nr > 4'(LOG2_NR_LIMIT)) fields_ok = 1'b0;
+    if (cfg.log2_nd < 4'(LOG2_ND_MIN) || cfg.log2_nd > 4'(LOG2_ND_LIMIT)) fields_ok = 1'b0;
     if (cfg.num_tx == '0 || cfg.num_tx > 4'(NTX_MAX)) fields_ok = 1'b0;
     if (cfg.train_d == '0 || cfg.train_d > 5'd16 || cfg.guard_d > 4'd8) fields_ok = 1'b0;
     if (cfg.train_r == '0 || cfg.train_r > 4'd8 || cfg.guard_r > 3'd4) fields_ok = 1'b0;
@@ -302,6 +316,10 @@ module kr_ctl_ring
   a_mode_checked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_desc_valid && o_desc_ok |-> o_desc_cfg.cube_mant != 2'd3);
+  a_size_in_build :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_desc_valid && o_desc_ok |-> o_desc_cfg.log2_nr <= 4'(LOG2_NR_LIMIT) &&
+                   o_desc_cfg.log2_nd <= 4'(LOG2_ND_LIMIT));
 
   // A fetch is decided with ENABLE set, even when ENABLE clears in that edge
   a_fetch_start_enabled :

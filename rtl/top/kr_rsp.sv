@@ -364,7 +364,10 @@ module kr_rsp
   // Control, registers and AXI manager
   // ==========================================================================
 
-  kr_ctl u_ctl (
+  kr_ctl #(
+      .NR_MAX(NR_MAX),
+      .ND_MAX(ND_MAX)
+  ) u_ctl (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
       .i_apb_psel           (i_apb_psel),
