@@ -119,10 +119,13 @@ refuses such writes. The microcode RAM is not cleared by reset.
 ---------
 
 Reset empties both banks, stops the sequencer and drops the result stream. A
-matrix that is being loaded, solved or unloaded is lost. While reset is
-asserted ``o_mat_ready`` and ``o_eig_valid`` are low. In the first cycle after
-reset ``o_mat_ready`` is high. The microcode is kept, so it need not be
-reloaded after a reset.
+matrix that is being loaded, solved or unloaded is lost. ``o_mat_ready`` and
+``o_eig_valid`` come from the bank and FIFO state only, so in the first reset
+cycle they can still show the state from before reset. From the second reset
+cycle on, and in the first cycle after reset, ``o_mat_ready`` is high and
+``o_eig_valid`` is low. A handshake in a reset cycle transfers nothing,
+because ``kr_cov`` and ``kr_music`` are reset with the unit. The microcode is
+kept, so it need not be reloaded after a reset.
 
 4 Number formats
 ================
@@ -576,8 +579,9 @@ jac_accuracy     16 random matrices back to back with random input gaps and
                  output back-pressure, the accuracy limits of section 10.2 and
                  the interval budget. A reset is applied in the middle of the
                  first solve, with the second matrix waiting in the other
-                 bank. The testbench checks that no beat moves during reset,
-                 offers a beat in the first cycle after it and then sends
+                 bank. The testbench offers a beat through the reset and
+                 counts none, checks the handshake levels of section 3.5,
+                 offers a beat in the first cycle after reset and then sends
                  every matrix again without reloading the microcode.
 jac_reset_unload As jac_accuracy with four matrices and the reset in the
                  middle of the first result unload
@@ -711,7 +715,9 @@ synthesized alone keeps +855.9 ps, so the lower slack likely comes from the
 mapping of the whole unit. Its netlist leaves reset from an unknown state
 with ``o_mat_ready`` and ``o_eig_valid`` known (``make gls_reset
 UNIT=kr_jac``). The unit test on this netlist (``make gls_test UNIT=kr_jac``)
-has not been run.
+has not been run. This run was made while ``o_mat_ready`` and
+``o_eig_valid`` were still gated by ``i_rst_n``, and it has not been repeated
+without that gate.
 
 Synthesized with the PE as a black box, the top of ``kr_jac`` had 6,635
 standard cells (991 flops), the eight fakeregfile_128x64 of the microcode RAM

@@ -177,24 +177,37 @@ module tb_jac;
     sweeps     = 4'(sweep_setting);
   end
 
+  // Both handshakes come from state only, so the first reset cycle may still
+  // show the state from before reset. From the second reset cycle on they
+  // hold their reset values, and a beat offered in reset is not a transfer.
+  int reset_edges;
+
+  initial reset_edges = 0;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       send_index        <= 0;
       mat_valid         <= in_run;
       first_after_reset <= 1'b1;
-      if (mat_ready) begin
+      reset_edges       <= reset_edges + 1;
+      if (reset_edges > 0 && !mat_ready) begin
         errors <= errors + 1;
-        $display("ERROR: o_mat_ready high in reset");
+        $display("ERROR: o_mat_ready low from the second reset cycle on");
       end
-      if (eig_valid) begin
+      if (reset_edges > 0 && eig_valid) begin
         errors <= errors + 1;
-        $display("ERROR: o_eig_valid high in reset");
+        $display("ERROR: o_eig_valid high from the second reset cycle on");
       end
     end else if (in_run) begin
       first_after_reset <= 1'b0;
+      reset_edges       <= 0;
       if (first_after_reset && !mat_ready) begin
         errors <= errors + 1;
         $display("ERROR: o_mat_ready low in the first cycle after reset");
+      end
+      if (first_after_reset && eig_valid) begin
+        errors <= errors + 1;
+        $display("ERROR: o_eig_valid high in the first cycle after reset");
       end
       if (mat_valid && mat_ready) send_index <= send_index + 1;
       if (!mat_valid || mat_ready) begin

@@ -66,9 +66,8 @@ module kr_jac
   logic                        unload_start;
   logic                        unload_finish;
 
-  // Gated with reset so that no element is taken while reset is asserted
-  assign o_mat_ready = i_rst_n && ((bank_state_r[load_bank_r] == BANK_EMPTY) ||
-                                   (bank_state_r[load_bank_r] == BANK_LOADING));
+  assign o_mat_ready = (bank_state_r[load_bank_r] == BANK_EMPTY) ||
+                       (bank_state_r[load_bank_r] == BANK_LOADING);
   assign load_beat = i_mat_valid && o_mat_ready;
   assign load_last = load_beat && (load_count_r == ELEM_W'(ELEM_BEATS - 1));
   assign solve_start = (bank_state_r[solve_bank_r] == BANK_FULL) && !seq_busy;
@@ -389,10 +388,6 @@ module kr_jac
     fifo_data_r.value <= row_value_r[stage_meta_r[STAGE_ROW].pe_row];
   end
 
-  logic fifo_out_valid;
-
-  assign o_eig_valid = i_rst_n && fifo_out_valid;
-
   // The bank is free once its last element has left the PE registers, which
   // is when its read has passed the PE input register
   assign unload_finish = unloading && (read_count_r == RESULT_W'(RESULT_BEATS)) &&
@@ -407,7 +402,7 @@ module kr_jac
       .i_valid(fifo_valid_r),
       .o_ready(fifo_ready),
       .i_data (fifo_data_r),
-      .o_valid(fifo_out_valid),
+      .o_valid(o_eig_valid),
       .i_ready(i_eig_ready),
       .o_data (o_eig),
       .o_count(fifo_count)
