@@ -402,6 +402,12 @@ contents, pipeline and list, and ``o_idle`` goes high. ``o_idle`` is low from
 ``i_start`` until the eof entry is accepted or the frame is aborted.
 ``o_pw_ready`` is low while the unit has no frame.
 
+``o_pw_ready`` and ``o_det_valid`` come from the unit's state only, so in the
+first reset cycle they can still show the state from before reset. Both are
+low from the second reset cycle on and in the first cycle after reset. A
+handshake in a reset cycle transfers nothing, because ``kr_dfft`` and
+``kr_snap`` are reset with the unit.
+
 8 Area
 ======
 
@@ -613,15 +619,18 @@ cfar_full_rate_exponents  128 x 64    35,700       35,964         4.36
 ========================= =========== ============ ============== =============
 
 Every test passes (``python3 dv/run.py --list dv/cfar/tests.txt``). Of the
-top-level tests, ``top_build``, ``top_e2e`` and ``top_overflow`` were run on
+top-level tests, ``top_build``, ``top_e2e``, ``top_reset``,
+``top_refine_multi``, ``top_stop_refine`` and ``top_random_3`` were run on
 this design and pass. The other top-level tests were not run on this
 design. The five mutants of the unit (M04, M16, M21, M25 and M32 of
-Karratha-RSP Mutation Run) were run on it with the results given there.
-The ND_MAX 64 netlist of ``make gls_synth UNIT=kr_cfar`` passes ``cfar_ca``
-and the reset check of ``make gls UNIT=kr_cfar`` (Karratha-RSP Synthesis,
-section 10). A netlist keeps none of the sequencer names that the testbench
-watches, so the sweep count is not checked there, and the full-rate tests
-cannot run on it.
+Karratha-RSP Mutation Run) have the results given there, and M32 was run
+again on this design. The ND_MAX 64 netlist of ``make gls_synth
+UNIT=kr_cfar`` passes ``cfar_ca`` and the reset check of ``make gls
+UNIT=kr_cfar`` (Karratha-RSP Synthesis, section 10). That netlist was made
+while ``o_pw_ready`` and ``o_det_valid`` were still gated by ``i_rst_n``, and
+neither run has been repeated on this design. A netlist keeps none of the
+sequencer names that the testbench watches, so the sweep count is not checked
+there, and the full-rate tests cannot run on it.
 ``verilator -Wall`` and ``slang`` accept the unit with the waivers in the
 shared waiver file, and Yosys elaborates it with no latch, loop, undriven or
 multiply driven net.

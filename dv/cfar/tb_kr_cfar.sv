@@ -163,6 +163,31 @@ module tb_kr_cfar;
   end
 
   // ==========================================================================
+  // Handshakes around reset
+  // ==========================================================================
+
+  // Both handshakes come from state only, so the first reset cycle can still
+  // show the state from before reset. They are closed from the second reset
+  // cycle on and in the first cycle after reset.
+  int reset_edges = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_edges <= reset_edges + 1;
+      if (reset_edges > 0 && (pw_ready || det_valid)) begin
+        $display("ERROR handshake open from the second reset cycle on");
+        errors++;
+      end
+    end else begin
+      reset_edges <= 0;
+      if (reset_edges > 0 && (pw_ready || det_valid)) begin
+        $display("ERROR handshake open in the first cycle after reset");
+        errors++;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Sweep engine use
   // ==========================================================================
 
@@ -245,13 +270,7 @@ module tb_kr_cfar;
       if (disrupt == 1) begin
         rst_n <= 1'b0;
         feeding = 1'b0;
-        @(posedge clk);
-        #0;
-        if (pw_ready || det_valid) begin
-          $display("ERROR handshake open during reset");
-          errors++;
-        end
-        repeat (2) @(posedge clk);
+        repeat (3) @(posedge clk);
         rst_n <= 1'b1;
       end else begin
         abort <= 1'b1;

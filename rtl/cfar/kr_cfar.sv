@@ -570,11 +570,6 @@ module kr_cfar
   // Detection list
   // ==========================================================================
 
-  // Both handshakes are closed while reset is asserted, including its first cycle
-  logic list_valid;
-
-  assign o_det_valid = i_rst_n && list_valid;
-
   kr_cfar_list u_list (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -587,7 +582,7 @@ module kr_cfar
       .i_rbin     (11'(push_row_r)),
       .i_dbin     (DBIN_W'(push_col_r)),
       .i_done     (done_r && state_r == ST_SWEEP),
-      .o_det_valid(list_valid),
+      .o_det_valid(o_det_valid),
       .i_det_ready(i_det_ready),
       .o_det      (o_det),
       .o_total    (o_det_total),

@@ -112,7 +112,7 @@ module kr_cfar_line
   // no sweep in progress or to come needs its old row.
   assign slot_free = (rows_in_r + (ROW_W + 1)'({i_extent, 1'b0})) <=
       (guard_sweep + (ROW_W + 1)'(SLOTS - 1));
-  assign o_pw_ready = i_rst_n && i_sweeping && (rows_in_r < i_nr) && slot_free && write_open;
+  assign o_pw_ready = i_sweeping && (rows_in_r < i_nr) && slot_free && write_open;
   assign accept = i_pw_valid && o_pw_ready;
 
   always_ff @(posedge i_clk) begin
