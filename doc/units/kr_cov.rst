@@ -193,15 +193,22 @@ The unit accepts the next request once the last matrix beat has left.
 
 ``i_flush`` drops the request in progress in the same cycle, including a
 matrix that is partly sent. The wrapper resets ``kr_jac`` in the next cycle,
-so the solver never sees the rest of that matrix. While reset or ``i_flush``
-is asserted ``o_ref_ready`` and ``o_mat_valid`` are low.
+so the solver never sees the rest of that matrix. ``o_ref_ready`` is low
+while ``i_flush`` is asserted, and ``o_mat_valid`` is low from the next cycle.
+
+Both handshakes come from the unit's state only, so in the first reset cycle
+they can still show the state from before reset. From the second reset cycle
+on, and in the first cycle after reset, ``o_ref_ready`` is high and
+``o_mat_valid`` is low. A handshake in a reset cycle transfers nothing,
+because the units on both sides are reset with this one.
 
 9 Verification
 ==============
 
 The test cov_random (dv/cov) sends random requests with M = 32, 16 and 8 and
 D = 1 and 3, with random input gaps and output back-pressure, a flush in the
-middle of one request and a reset in the middle of another. The next request
+middle of one request and a reset in the middle of another. The beat on offer
+stays valid in the first reset cycle and must not be taken. The next request
 is offered in the first cycle after each. Each matrix element must be within 2^-22 of its
 own magnitude of C from section 4 computed in double precision. The
 eigenvalues of C must also match half those of the forward-backward smoothed

@@ -127,7 +127,7 @@ module kr_cov
 
   logic                   unused_ref;
 
-  assign o_ref_ready = i_rst_n && !i_flush && (state_r == ST_LOAD);
+  assign o_ref_ready = !i_flush && (state_r == ST_LOAD);
   assign unused_ref  = ^{i_ref.exp, i_ref.az_fft, i_ref.el_fft, i_ref.snr, i_ref.det};
   assign load_beat   = i_ref_valid && o_ref_ready;
 
