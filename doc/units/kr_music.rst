@@ -233,9 +233,14 @@ Interpolation and records        about 25 per source
 8 Flush and reset
 =================
 
-``i_flush`` drops the result in progress in the same cycle. While reset or
-``i_flush`` is asserted ``o_eig_ready`` and ``o_rec_valid`` are low. The STEER
-RAM is not cleared.
+``i_flush`` drops the result in progress in the same cycle, and
+``o_eig_ready`` and ``o_rec_valid`` are low while it is asserted. Both
+handshakes come from the unit's state only, so in the first reset cycle they
+can still show the state from before reset. From the second reset cycle on,
+and in the first cycle after reset, ``o_eig_ready`` is high and
+``o_rec_valid`` is low. A handshake in a reset cycle transfers nothing,
+because the units on both sides are reset with this one. The STEER RAM is not
+cleared.
 
 9 Verification
 ==============
@@ -246,8 +251,9 @@ scenes (formed as in the ``kr_cov`` data path), with the eigenpairs in random
 order and converted to solver float. It uses the ideal steering tables for
 L = 16 and L = 8 in the two banks, MUSIC_STEP of 0 to 3, ORDER_THRESH of
 0x0500, 0x0680 and 0x0900, random input gaps and record back-pressure, and a
-reset in the middle of one result. In a quarter of the results (L = 8) the
-grid centre is moved 1/16 to 3/8 cycle per element away from the targets,
+reset in the middle of one result, whose beat on offer stays valid in the
+first reset cycle and must not be taken. In a quarter of the results (L = 8)
+the grid centre is moved 1/16 to 3/8 cycle per element away from the targets,
 which gives fallback records. The expected records come from a double-precision
 evaluation of sections 4 to 6 on the same solver words. The keys are exact,
 so the number of records must match. Each record azimuth must be within

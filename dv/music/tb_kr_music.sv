@@ -124,10 +124,13 @@ module tb_kr_music;
       eig.last   = beat[4][0];
       eig.tag    = 16'(case_index);
       forever begin
+        // The beat stays offered in the first reset cycle, as from a sender
+        // whose valid clears at the first reset edge, and is not a transfer
         if (reset_at != 0 && cycle >= reset_at) begin
+          rst_n = 1'b0;
+          @(negedge clk);
           eig_valid = 1'b0;
-          rst_n     = 1'b0;
-          repeat (3) @(negedge clk);
+          repeat (2) @(negedge clk);
           rst_n = 1'b1;
           $fdisplay(out_file, "X %0d", case_index);
           reset_at  = 0;

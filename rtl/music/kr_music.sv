@@ -105,7 +105,7 @@ module kr_music
   logic [       KEY_W-1:0] key_r        [NVEC];
   logic [JFLOAT_EXP_W-1:0] eig_exp;
 
-  assign o_eig_ready = i_rst_n && !i_flush && (state_r == MU_LOAD);
+  assign o_eig_ready = !i_flush && (state_r == MU_LOAD);
   assign load_beat   = i_eig_valid && o_eig_ready;
   assign eig_exp     = i_eig.value[JFLOAT_W-2-:JFLOAT_EXP_W];
 

@@ -324,7 +324,7 @@ module kr_music_peak
     o_rec.rec.num_src                   = fallback ? NUM_SRC_W'(1) : NUM_SRC_W'(num_src_r);
   end
 
-  assign o_rec_valid = (state_r == PK_OUT) && i_rst_n && !i_flush;
+  assign o_rec_valid = (state_r == PK_OUT) && !i_flush;
 
   // Assertions
 `ifndef SYNTHESIS
