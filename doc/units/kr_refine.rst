@@ -176,8 +176,12 @@ a solve to finish. ``o_ref_ready`` and ``o_pc_ready`` are low in both cycles.
 ``o_idle`` is high when no frame is active, no request is held and no record
 is waiting on ``o_pc``.
 
-Reset has the same effect as an abort and also clears the frame. While reset
-is asserted ``o_ref_ready``, ``o_pc_ready`` and ``o_pc_valid`` are low. The
+Reset has the same effect as an abort and also clears the frame. The
+handshakes come from the unit's state only, so in the first reset cycle they
+can still show the state from before reset. From the second reset cycle on,
+and in the first cycle after reset, ``o_ref_ready`` and ``o_pc_valid`` are
+low and ``o_pc_ready`` is high. A handshake in a reset cycle transfers
+nothing, because ``kr_afft`` and ``kr_ctl`` are reset with the unit. The
 STEER and microcode RAMs keep their contents.
 
 8 Verification

@@ -165,7 +165,7 @@ module tb_kr_refine;
         ref_beat.det.dbin  = 9'(req_head[q][4]);
         ref_beat.det.index = DET_W'(req_head[q][5]);
         #1;
-        while (!ref_ready) begin
+        while (!ref_ready || !rst_n) begin
           @(negedge clk);
           #1;
         end
@@ -194,9 +194,10 @@ module tb_kr_refine;
       pc_in.rec.src_index = 2'(pc_fields[p][7]);
       pc_in.rec.num_src   = 4'(pc_fields[p][8]);
     end
-    // Ready depends on the payload, so it is sampled after the inputs settle
+    // Ready depends on the payload, so it is sampled after the inputs settle.
+    // A handshake in a reset cycle is not a transfer.
     #1;
-    while (!pc_in_ready) begin
+    while (!pc_in_ready || !rst_n) begin
       @(negedge clk);
       #1;
     end

@@ -214,7 +214,7 @@ module kr_refine
   assign merge_valid = rec_valid || pc_pass;
   assign merge_item  = rec_valid ? rec : i_pc;
   assign rec_ready   = merge_ready;
-  assign o_pc_ready  = i_rst_n && merge_ready && !rec_valid && (!i_pc.eof || drained) && !flush;
+  assign o_pc_ready  = merge_ready && !rec_valid && (!i_pc.eof || drained) && !flush;
 
   kr_skid #(
       .WIDTH($bits(pc_item_t))
