@@ -16,6 +16,11 @@ AXI manager and the point-cloud writer. The refinement path (``kr_cov``,
 The shared types are in ``kr_pkg``. Every internal interface is valid/ready,
 and valid and payload hold until the transfer.
 
+Internal handshakes are not gated by the reset input, because the units on
+both sides of each share it and a handshake in a reset cycle therefore moves
+nothing. Only the four port handshakes (TREADY, PREADY, RREADY and BREADY) are
+gated by ``i_rst_n``, as Karratha-RSP Interface, section 1, requires.
+
 2 Frame contexts
 ================
 
