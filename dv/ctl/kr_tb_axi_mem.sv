@@ -27,6 +27,13 @@ module kr_tb_axi_mem
   int unsigned                      max_writes = 0;
   longint unsigned                  read_beats = 0;
 
+  // Meeting of a read beat and a write response. While meet_armed is set,
+  // read data and write responses are held until both have one due. Then the
+  // write response goes meet_skew cycles after the read beat (before it when
+  // negative), and the channels run freely again.
+  bit                               meet_armed = 0;
+  int                               meet_skew = 0;
+
   // Error windows: bursts starting inside [lo, hi) get the response
   logic            [AXI_ADDR_W-1:0] rd_err_lo                     [$];
   logic            [AXI_ADDR_W-1:0] rd_err_hi                     [$];
@@ -102,6 +109,12 @@ module kr_tb_axi_mem
   longint                  now;
   bit     [AXI_RD_MAX-1:0] id_busy;
   int                      writes_open;
+  bit                      meet_go;
+  longint                  meet_time;
+  bit                      r_due;
+  bit                      b_due;
+  bit                      r_hold;
+  bit                      b_hold;
 
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -113,6 +126,7 @@ module kr_tb_axi_mem
       id_busy     = '0;
       writes_open = 0;
       now         = 0;
+      meet_go     = 0;
       axi.rvalid  <= 1'b0;
       axi.bvalid  <= 1'b0;
       axi.arready <= 1'b0;
@@ -148,20 +162,35 @@ module kr_tb_axi_mem
         if ($countones(id_busy) > max_reads) max_reads = $countones(id_busy);
       end
 
+      // Held read data and write response
+      r_due = (current >= 0);
+      foreach (reads[k]) if (reads[k].due <= now) r_due = 1;
+      b_due = (bqueue.size() != 0) && (bqueue[0].due <= now);
+      if (meet_armed && !meet_go && r_due && b_due) begin
+        meet_go   = 1;
+        meet_time = now;
+      end
+      r_hold = meet_armed && !(meet_go && now >= meet_time + ((meet_skew < 0) ? -meet_skew : 0));
+      b_hold = meet_armed && !(meet_go && now >= meet_time + ((meet_skew > 0) ? meet_skew : 0));
+      if (meet_go && !r_hold && !b_hold) begin
+        meet_armed = 0;
+        meet_go    = 0;
+      end
+
       // Read data
       if (axi.rvalid && !axi.rready) begin
         $display("ERROR: RREADY low");
         errors++;
       end
       axi.rvalid <= 1'b0;
-      if (current < 0 || interleave) begin
+      if (!r_hold && (current < 0 || interleave)) begin
         int ready[$];
         ready = {};
         foreach (reads[k]) if (reads[k].due <= now) ready.push_back(k);
         if (ready.size() != 0) current = ready[$urandom_range(ready.size()-1)];
         else current = -1;
       end
-      if (current >= 0) begin
+      if (!r_hold && current >= 0) begin
         axi.rvalid <= 1'b1;
         axi.rid    <= reads[current].id;
         axi.rdata  <= peek(reads[current].addr + 32 * reads[current].beat);
@@ -245,7 +274,7 @@ module kr_tb_axi_mem
       end
       if (!(axi.bvalid && !axi.bready)) begin
         axi.bvalid <= 1'b0;
-        if (bqueue.size() != 0 && bqueue[0].due <= now) begin
+        if (!b_hold && bqueue.size() != 0 && bqueue[0].due <= now) begin
           axi.bvalid <= 1'b1;
           axi.bid    <= '0;
           axi.bresp  <= bqueue[0].resp;

@@ -40,6 +40,10 @@ module tb_ctl;
 
   localparam logic [27:0] RING_PAGE = 28'h00050;
 
+  // Doppler read and write-back whose error responses meet
+  localparam logic [39:0] MEET_RD_ADDR = 40'h7A_0092_4600;
+  localparam logic [39:0] MEET_WR_ADDR = 40'h7A_0091_6000;
+
   logic i_clk = 1'b0;
   logic i_rst_n = 1'b0;
   always #(CLK_HALF_PS) i_clk = !i_clk;
@@ -119,8 +123,12 @@ module tb_ctl;
   mem_req_t                dfft_rreq = '0;
   logic                    dfft_rdata_valid;
   mem_rdata_t              dfft_rdata;
+  logic                    dfft_wreq_valid = 1'b0;
   logic                    dfft_wreq_ready;
+  mem_req_t                dfft_wreq = '0;
+  logic                    dfft_wdata_valid = 1'b0;
   logic                    dfft_wdata_ready;
+  mem_wdata_t              dfft_wdata = '0;
   logic                    dfft_bresp_valid;
   mem_bresp_t              dfft_bresp;
   logic                    snap_rreq_ready;
@@ -220,12 +228,12 @@ module tb_ctl;
       .o_dfft_rdata_valid   (dfft_rdata_valid),
       .i_dfft_rdata_ready   (1'b1),
       .o_dfft_rdata         (dfft_rdata),
-      .i_dfft_wreq_valid    (1'b0),
+      .i_dfft_wreq_valid    (dfft_wreq_valid),
       .o_dfft_wreq_ready    (dfft_wreq_ready),
-      .i_dfft_wreq          ('0),
-      .i_dfft_wdata_valid   (1'b0),
+      .i_dfft_wreq          (dfft_wreq),
+      .i_dfft_wdata_valid   (dfft_wdata_valid),
       .o_dfft_wdata_ready   (dfft_wdata_ready),
-      .i_dfft_wdata         ('0),
+      .i_dfft_wdata         (dfft_wdata),
       .o_dfft_bresp_valid   (dfft_bresp_valid),
       .o_dfft_bresp         (dfft_bresp),
       .i_snap_rreq_valid    (1'b0),
@@ -317,6 +325,10 @@ module tb_ctl;
     int         err_chirp;
     bit         cube_err;
     bit         read_err;
+    bit         meet_err;
+    int         meet_skew;
+    logic [1:0] meet_rresp;
+    logic [1:0] meet_bresp;
     bit         status_err;
     int         ecc_uncorr;
     int         records;
@@ -363,6 +375,10 @@ module tb_ctl;
     plan[f].err_chirp    = 0;
     plan[f].cube_err     = 0;
     plan[f].read_err     = 0;
+    plan[f].meet_err     = 0;
+    plan[f].meet_skew    = 0;
+    plan[f].meet_rresp   = RESP_SLVERR;
+    plan[f].meet_bresp   = RESP_SLVERR;
     plan[f].status_err   = 0;
     plan[f].ecc_uncorr   = 0;
     plan[f].records      = 5;
@@ -437,6 +453,35 @@ module tb_ctl;
   bit acq_abort_seen[NCTX];
   bit proc_abort_seen;
   int cube_outstanding = 0;
+  int dfft_beats = 0;
+  int dfft_beat_errs = 0;
+  int dfft_bresps = 0;
+  int dfft_bresp_errs = 0;
+
+  // Doppler client traffic
+  always @(posedge i_clk) begin
+    if (i_rst_n && dfft_rdata_valid) begin
+      dfft_beats++;
+      if (dfft_rdata.err) dfft_beat_errs++;
+    end
+    if (i_rst_n && dfft_bresp_valid) begin
+      dfft_bresps++;
+      if (dfft_bresp.err) dfft_bresp_errs++;
+    end
+  end
+
+  // Edges that receive the first errored read beat and write response
+  longint rd_err_cycle = -1;
+  longint wr_err_cycle = -1;
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && axi.rvalid && axi.rready && axi.rresp[1] && rd_err_cycle < 0) begin
+      rd_err_cycle = cycle_count;
+    end
+    if (i_rst_n && axi.bvalid && axi.bready && axi.bresp[1] && wr_err_cycle < 0) begin
+      wr_err_cycle = cycle_count;
+    end
+  end
 
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -560,6 +605,55 @@ module tb_ctl;
         if (!proc_abort_seen) fail($sformatf("frame %0d: no processing abort", f));
       end
 
+      // Errored Doppler read and write-back, answered together
+      if (plan[f].meet_err) begin
+        dfft_beats      = 0;
+        dfft_beat_errs  = 0;
+        dfft_bresps     = 0;
+        dfft_bresp_errs = 0;
+        mem.meet_skew   = plan[f].meet_skew;
+        mem.meet_armed  = 1;
+        fork
+          begin
+            dfft_rreq_valid = 1'b1;
+            dfft_rreq.addr  = MEET_RD_ADDR;
+            dfft_rreq.len   = 4'd3;
+            dfft_rreq.ctx   = ctx;
+            @(negedge i_clk);
+            while (!dfft_rreq_ready) @(negedge i_clk);
+            dfft_rreq_valid = 1'b0;
+          end
+          begin
+            dfft_wreq_valid = 1'b1;
+            dfft_wreq.addr  = MEET_WR_ADDR;
+            dfft_wreq.len   = 4'd1;
+            dfft_wreq.ctx   = ctx;
+            @(negedge i_clk);
+            while (!dfft_wreq_ready) @(negedge i_clk);
+            dfft_wreq_valid = 1'b0;
+            for (int b = 0; b < 2; b++) begin
+              dfft_wdata_valid = 1'b1;
+              dfft_wdata.data  = {8{32'(f * 256 + 128 + b)}};
+              dfft_wdata.strb  = '1;
+              dfft_wdata.last  = (b == 1);
+              @(negedge i_clk);
+              while (!dfft_wdata_ready) @(negedge i_clk);
+              dfft_wdata_valid = 1'b0;
+            end
+          end
+        join
+        for (int t = 0; t < 2000 && (dfft_beats < 4 || dfft_bresps < 1); t++) @(negedge i_clk);
+        if (dfft_beats != 4 || dfft_beat_errs != 4) begin
+          fail($sformatf("frame %0d: %0d read beats, %0d flagged", f, dfft_beats, dfft_beat_errs));
+        end
+        if (dfft_bresps != 1 || dfft_bresp_errs != 1) begin
+          fail($sformatf("frame %0d: %0d write responses, %0d flagged", f, dfft_bresps,
+                         dfft_bresp_errs));
+        end
+        for (int t = 0; t < 20 && !proc_abort_seen; t++) @(negedge i_clk);
+        if (!proc_abort_seen) fail($sformatf("frame %0d: no processing abort", f));
+      end
+
       sent[f].delete();
       for (int j = 0; j < plan[f].records && !proc_abort_seen; j++) begin
         pc_rec_t r;
@@ -622,16 +716,21 @@ module tb_ctl;
     int dropped;
     int refined;
     bit processed;
+    bit proc_failed;
     logic [31:0] w0;
 
     processed = !plan[f].cfg_error && plan[f].input_err == IERR_NONE && !plan[f].cube_err &&
                 plan[f].ecc_uncorr == 0;
+    proc_failed = plan[f].read_err || plan[f].meet_err;
     code = ST_OK;
     if (plan[f].cfg_error) code = ST_CFG_ERROR;
     else if (plan[f].cube_err) code = ST_WR_SLVERR;
     else if (plan[f].input_err == IERR_TX_SEQ) code = ST_TX_SEQ;
     else if (plan[f].input_err == IERR_MISSING) code = ST_MISSING;
     else if (plan[f].ecc_uncorr != 0) code = ST_ECC_UNCORR;
+    else if (plan[f].meet_err && plan[f].meet_skew < 0)
+      code = (plan[f].meet_bresp == RESP_DECERR) ? ST_WR_DECERR : ST_WR_SLVERR;
+    else if (plan[f].meet_err) code = (plan[f].meet_rresp == RESP_DECERR) ? ST_RD_DECERR : ST_RD_SLVERR;
     else if (plan[f].read_err) code = ST_RD_SLVERR;
 
     records = 0;
@@ -661,10 +760,10 @@ module tb_ctl;
       fail($sformatf("frame %0d: overflow flags %b", f, w0[25:24]));
     end
     if (mem_word(base + 4) != 32'(records)) fail($sformatf("frame %0d: RECORDS", f));
-    if (mem_word(base + 8) != (processed && !plan[f].read_err ? 32'(plan[f].detections) : 0)) begin
+    if (mem_word(base + 8) != (processed && !proc_failed ? 32'(plan[f].detections) : 0)) begin
       fail($sformatf("frame %0d: DETECTIONS", f));
     end
-    if (processed && !plan[f].read_err) begin
+    if (processed && !proc_failed) begin
       if (mem_word(base + 12) != (plan[f].det_overflow ? 32'd64 : 32'(plan[f].detections))) begin
         fail($sformatf("frame %0d: LISTED", f));
       end
@@ -1468,6 +1567,70 @@ module tb_ctl;
 
 `endif
 
+`ifdef TB_CTL_ERR
+  // ==========================================================================
+  // Read and write errors of one frame that meet
+  // ==========================================================================
+
+  // Write response minus read beat, in cycles, and the two responses
+  localparam int MEET_CASES = 5;
+  localparam int MEET_SKEW[MEET_CASES] = '{0, 0, 1, -1, -1};
+  localparam logic [1:0] MEET_RRESP[MEET_CASES] = '{
+      RESP_SLVERR, RESP_DECERR, RESP_SLVERR, RESP_SLVERR, RESP_DECERR
+  };
+  localparam logic [1:0] MEET_BRESP[MEET_CASES] = '{
+      RESP_DECERR, RESP_SLVERR, RESP_SLVERR, RESP_DECERR, RESP_SLVERR
+  };
+
+  task automatic run_err();
+    for (int f = 0; f < NUM_FRAMES; f++) plan_default(f);
+    mem.clear_errors();
+    auto_units = 1;
+    setup_ring(3);
+    wr(R_CTRL, 32'h1);
+
+    // One frame at a time, alone in the block
+    for (int f = 0; f < MEET_CASES; f++) begin
+      logic [AXI_ADDR_W-1:0] err_addr;
+      plan[f].meet_err   = 1;
+      plan[f].meet_skew  = MEET_SKEW[f];
+      plan[f].meet_rresp = MEET_RRESP[f];
+      plan[f].meet_bresp = MEET_BRESP[f];
+      plan[f].cube_mant  = MANT_16;
+      mem.clear_errors();
+      mem.rd_err_lo.push_back(MEET_RD_ADDR);
+      mem.rd_err_hi.push_back(MEET_RD_ADDR + 128);
+      mem.rd_err_resp.push_back(MEET_RRESP[f]);
+      mem.wr_err_lo.push_back(MEET_WR_ADDR);
+      mem.wr_err_hi.push_back(MEET_WR_ADDR + 64);
+      mem.wr_err_resp.push_back(MEET_BRESP[f]);
+      rd_err_cycle = -1;
+      wr_err_cycle = -1;
+      put_descriptor(f, f);
+      wr(R_RING_TAIL, 32'(f + 1));
+      wait_frames(f + 1, 20000);
+
+      $display("frame %0d: read error received at cycle %0d, write error at %0d", f, rd_err_cycle,
+               wr_err_cycle);
+      if (rd_err_cycle < 0 || wr_err_cycle < 0) fail($sformatf("frame %0d: errors not sent", f));
+      else if (wr_err_cycle - rd_err_cycle != longint'(MEET_SKEW[f])) begin
+        fail($sformatf("frame %0d: write error %0d cycles after the read error, expected %0d", f,
+                       wr_err_cycle - rd_err_cycle, MEET_SKEW[f]));
+      end
+      err_addr = (MEET_SKEW[f] < 0) ? MEET_WR_ADDR : MEET_RD_ADDR;
+      check_frame(f, err_addr);
+    end
+
+    if (aborts_acq != 0 || aborts_proc != MEET_CASES) begin
+      fail($sformatf("aborts: %0d acquisition, %0d processing", aborts_acq, aborts_proc));
+    end
+    expect_reg(R_IRQ_STATUS, 32'h5);
+    expect_reg(R_ERR_STATUS, 32'h0, 32'h8000_0000);
+    expect_reg(R_STATUS, 32'h1, 32'hFF);
+  endtask
+
+`endif
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -1502,6 +1665,8 @@ module tb_ctl;
     cube_wreq_valid  = 1'b0;
     cube_wdata_valid = 1'b0;
     dfft_rreq_valid  = 1'b0;
+    dfft_wreq_valid  = 1'b0;
+    dfft_wdata_valid = 1'b0;
     i_rst_n          = 1'b1;
     if (axi.arvalid || axi.awvalid || axi.wvalid || arm_valid)
       fail("valid in the first cycle after reset");
@@ -1526,6 +1691,9 @@ module tb_ctl;
 `elsif TB_CTL_STEER
     test = "steer";
     run_steer();
+`elsif TB_CTL_ERR
+    test = "err_same_cycle";
+    run_err();
 `else
     test = "ring";
     run_ring();

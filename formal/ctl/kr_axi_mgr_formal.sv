@@ -179,34 +179,40 @@ module kr_axi_mgr_formal
       .STOP_BOUND(STOP_BOUND),
       .COUNT_W   (8)
   ) u_props (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_track   (i_track),
-      .i_stop    (i_stop),
-      .i_axi_idle(axi_idle),
-      .i_arvalid (arvalid),
-      .i_arready (i_axi_arready),
-      .i_arid    (arid),
-      .i_rvalid  (i_axi_rvalid),
-      .i_rready  (rready),
-      .i_rid     (i_axi_rid),
-      .i_rlast   (rlast),
-      .i_awvalid (awvalid),
-      .i_awready (i_axi_awready),
-      .i_awlen   (awlen),
-      .i_wvalid  (wvalid),
-      .i_wready  (i_axi_wready),
-      .i_wlast   (wlast)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_track       (i_track),
+      .i_stop        (i_stop),
+      .i_axi_idle    (axi_idle),
+      .i_arvalid     (arvalid),
+      .i_arready     (i_axi_arready),
+      .i_arid        (arid),
+      .i_rvalid      (i_axi_rvalid),
+      .i_rready      (rready),
+      .i_rid         (i_axi_rid),
+      .i_rresp       (i_axi_rresp),
+      .i_rlast       (rlast),
+      .i_bvalid      (i_axi_bvalid),
+      .i_bready      (bready),
+      .i_bresp       (i_axi_bresp),
+      .i_rd_err_valid(rd_err_valid),
+      .i_wr_err_valid(wr_err_valid),
+      .i_awvalid     (awvalid),
+      .i_awready     (i_axi_awready),
+      .i_awlen       (awlen),
+      .i_wvalid      (wvalid),
+      .i_wready      (i_axi_wready),
+      .i_wlast       (wlast)
   );
 
   // Outputs outside the proved properties
   logic unused_outputs;
 
   assign unused_outputs = ^{ctx_busy, rreq_ready, rdata_valid, rdata, wreq_ready, wdata_ready,
-                            bresp_valid, bresp, rd_err_valid, rd_err_client, rd_err_ctx,
-                            rd_err_resp, rd_err_addr, wr_err_valid, wr_err_client, wr_err_ctx,
-                            wr_err_resp, wr_err_addr, awid, awaddr, awsize, awburst, awcache,
-                            awprot, wdata, wstrb, bready, araddr, arsize, arburst, arcache, arprot};
+                            bresp_valid, bresp, rd_err_client, rd_err_ctx, rd_err_resp,
+                            rd_err_addr, wr_err_client, wr_err_ctx, wr_err_resp, wr_err_addr,
+                            awid, awaddr, awsize, awburst, awcache, awprot, wdata, wstrb, araddr,
+                            arsize, arburst, arcache, arprot};
 
   // ==========================================================================
   // Subordinate model
@@ -423,6 +429,36 @@ module kr_axi_mgr_formal
   f_beat_sel :
   assert property (@(posedge i_clk) !i_rst_n ||
                    (u_mgr.rbeat_sel_r == (NUM_IDS'(1) << u_mgr.rbeat_id_r)));
+
+  // Client, context and address of every granted read, and the error report
+  // of a beat against the read of its ID
+  localparam int ID_INFO_W = CLIENT_W + CTX_W + AXI_ADDR_W;
+
+  logic [NUM_IDS-1:0][ID_INFO_W-1:0] granted_r;
+  logic [RD_ID_W-1:0]                beat_id_r;
+  logic [NUM_IDS-1:0]                table_ok;
+  logic                              report_ok;
+
+  always_ff @(posedge i_clk) begin
+    if (u_mgr.rd_grant) begin
+      granted_r[u_mgr.free_id] <= {
+        u_mgr.rd_pick, i_rreq[u_mgr.rd_pick].ctx, i_rreq[u_mgr.rd_pick].addr
+      };
+    end
+    beat_id_r <= i_axi_rid[RD_ID_W-1:0];
+  end
+
+  for (genvar id = 0; id < NUM_IDS; id++) begin : g_table
+    assign table_ok[id] = u_mgr.u_rob.free_r[id] || (u_mgr.u_id_info.mem[id] == granted_r[id]);
+  end
+
+  assign report_ok = !rd_err_valid ||
+      ({rd_err_client, rd_err_ctx, rd_err_addr} == granted_r[beat_id_r]);
+
+  f_id_table :
+  assert property (@(posedge i_clk) !i_rst_n || (table_ok == '1));
+  f_rd_err_source :
+  assert property (@(posedge i_clk) !i_rst_n || report_ok);
 `endif
 
 `ifdef KR_FORMAL_STOP

@@ -19,7 +19,13 @@ module kr_axi_mgr_props
     input logic                 i_rvalid,
     input logic                 i_rready,
     input logic [ AXI_ID_W-1:0] i_rid,
+    input logic [          1:0] i_rresp,
     input logic                 i_rlast,
+    input logic                 i_bvalid,
+    input logic                 i_bready,
+    input logic [          1:0] i_bresp,
+    input logic                 i_rd_err_valid,
+    input logic                 i_wr_err_valid,
     input logic                 i_awvalid,
     input logic                 i_awready,
     input logic [AXI_LEN_W-1:0] i_awlen,
@@ -34,11 +40,13 @@ module kr_axi_mgr_props
   logic r_fire;
   logic aw_fire;
   logic w_fire;
+  logic b_fire;
 
   assign ar_fire = i_arvalid && i_arready;
   assign r_fire  = i_rvalid && i_rready;
   assign aw_fire = i_awvalid && i_awready;
   assign w_fire  = i_wvalid && i_wready;
+  assign b_fire  = i_bvalid && i_bready;
 
   // ==========================================================================
   // Tracked read ID
@@ -117,6 +125,23 @@ module kr_axi_mgr_props
   end
 
   // ==========================================================================
+  // Errors received
+  // ==========================================================================
+
+  logic rd_err_received_r;
+  logic wr_err_received_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_err_received_r <= 1'b0;
+      wr_err_received_r <= 1'b0;
+    end else begin
+      rd_err_received_r <= r_fire && i_rresp[1];
+      wr_err_received_r <= b_fire && i_bresp[1];
+    end
+  end
+
+  // ==========================================================================
   // Properties
   // ==========================================================================
 
@@ -124,6 +149,8 @@ module kr_axi_mgr_props
   logic w_after_aw;
   logic burst_length;
   logic stop_idle;
+  logic rd_err_report;
+  logic wr_err_report;
 
   // An ID is not presented again before the last beat of its burst
   assign id_unique = !(i_arvalid && (i_arid == track_id_r) && id_busy_r);
@@ -134,6 +161,11 @@ module kr_axi_mgr_props
 
   assign stop_idle = (stopped_r != COUNT_W'(STOP_BOUND)) || i_axi_idle;
 
+  // Each error is reported exactly in the cycle after the edge that received
+  // it, so errors received in one edge are reported together
+  assign rd_err_report = (i_rd_err_valid == rd_err_received_r);
+  assign wr_err_report = (i_wr_err_valid == wr_err_received_r);
+
 `ifdef FORMAL
 
   // Each proof task builds one group of properties
@@ -142,12 +174,16 @@ module kr_axi_mgr_props
   assert property (@(posedge i_clk) !i_rst_n || i_rready);
   f_id_unique :
   assert property (@(posedge i_clk) !i_rst_n || id_unique);
+  f_rd_err_report :
+  assert property (@(posedge i_clk) !i_rst_n || rd_err_report);
 `endif
 `ifdef KR_FORMAL_WRITE
   f_w_after_aw :
   assert property (@(posedge i_clk) !i_rst_n || w_after_aw);
   f_burst_length :
   assert property (@(posedge i_clk) !i_rst_n || burst_length);
+  f_wr_err_report :
+  assert property (@(posedge i_clk) !i_rst_n || wr_err_report);
   f_burst_seen :
   cover property (@(posedge i_clk) i_rst_n && own_beat && i_wlast && (len_r != '0));
 `endif
@@ -169,6 +205,10 @@ module kr_axi_mgr_props
   a_burst_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    own_beat |-> i_wlast == (beat_r == len_r));
+  a_rd_err_report :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_err_report);
+  a_wr_err_report :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_err_report);
   a_stop_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    stopped_r == COUNT_W'(STOP_BOUND) |-> i_axi_idle);

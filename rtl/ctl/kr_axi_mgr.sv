@@ -208,7 +208,6 @@ module kr_axi_mgr
   logic                  rd_err_valid_r;
   logic [  CLIENT_W-1:0] rd_err_client_r;
   logic [     CTX_W-1:0] rd_err_ctx_r;
-  logic [           1:0] rd_err_resp_r;
   logic [AXI_ADDR_W-1:0] rd_err_addr_r;
 
   always_ff @(posedge i_clk) begin
@@ -217,22 +216,22 @@ module kr_axi_mgr
       rd_err_valid_r <= 1'b0;
     end else begin
       rbeat_valid_r  <= i_axi_rvalid;
-      rd_err_valid_r <= rbeat_valid_r && rbeat_resp_r[1];
+      rd_err_valid_r <= i_axi_rvalid && i_axi_rresp[1];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    rbeat_id_r    <= i_axi_rid[RD_ID_W-1:0];
-    rbeat_sel_r   <= NUM_IDS'(1) << i_axi_rid[RD_ID_W-1:0];
-    rbeat_data_r  <= i_axi_rdata;
-    rbeat_resp_r  <= i_axi_rresp;
-    rbeat_last_r  <= i_axi_rlast;
-    rd_err_resp_r <= rbeat_resp_r;
+    rbeat_id_r   <= i_axi_rid[RD_ID_W-1:0];
+    rbeat_sel_r  <= NUM_IDS'(1) << i_axi_rid[RD_ID_W-1:0];
+    rbeat_data_r <= i_axi_rdata;
+    rbeat_resp_r <= i_axi_rresp;
+    rbeat_last_r <= i_axi_rlast;
   end
 
-  // Client, context and address of every read ID, read back for an error
-  // report one cycle after its beat. The context alone is also kept in flops
-  // for the release count, which reads it in the same cycle.
+  // Client, context and address of every read ID, read with the ID on the bus
+  // so that a read error is reported one cycle after its beat, as a write
+  // error is after its response. The context alone is also kept in flops for
+  // the release count.
   kr_ram_1r1w #(
       .DEPTH        (NUM_IDS),
       .WIDTH        (ID_INFO_W),
@@ -242,15 +241,15 @@ module kr_axi_mgr
       .i_wr_en  (rd_grant),
       .i_wr_addr(free_id),
       .i_wr_data({rd_pick, i_rreq[rd_pick].ctx, i_rreq[rd_pick].addr}),
-      .i_rd_en  (1'b1),
-      .i_rd_addr(rbeat_id_r),
+      .i_rd_en  (i_axi_rvalid),
+      .i_rd_addr(i_axi_rid[RD_ID_W-1:0]),
       .o_rd_data({rd_err_client_r, rd_err_ctx_r, rd_err_addr_r})
   );
 
   assign o_rd_err_valid  = rd_err_valid_r;
   assign o_rd_err_client = rd_err_client_r;
   assign o_rd_err_ctx    = rd_err_ctx_r;
-  assign o_rd_err_resp   = rd_err_resp_r;
+  assign o_rd_err_resp   = rbeat_resp_r;
   assign o_rd_err_addr   = rd_err_addr_r;
 
   logic [NUM_RD-1:0][AXI_DATA_W-1:0] rob_data;
@@ -732,6 +731,22 @@ module kr_axi_mgr
   a_ctx_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    ctx_count_r[0] <= CTX_COUNT_W'(AXI_RD_MAX + WR_MAX + 2 * NUM_WR));
+
+  // Error reports one cycle after their receive edge
+  a_rd_err_report :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_axi_rvalid && o_axi_rready && i_axi_rresp[1] |=> o_rd_err_valid);
+  a_rd_err_received :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_err_valid |-> $past(
+      i_axi_rvalid && o_axi_rready && i_axi_rresp[1]
+  ));
+  a_wr_err_report :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_axi_bvalid && o_axi_bready && i_axi_bresp[1] |=> o_wr_err_valid);
+  a_wr_err_received :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_err_valid |-> $past(
+      i_axi_bvalid && o_axi_bready && i_axi_bresp[1]
+  ));
 `endif
 
 endmodule

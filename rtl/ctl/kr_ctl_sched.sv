@@ -540,6 +540,10 @@ module kr_ctl_sched
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  logic                   meet_r;
+  logic [      CTX_W-1:0] meet_ctx_r;
+  logic [   STATUS_W-1:0] meet_code_r;
+  logic [ AXI_ADDR_W-1:0] meet_addr_r;
   logic [CTX_COUNT_W-1:0] armed_count;
   logic [CTX_COUNT_W-1:0] processing_count;
 
@@ -550,6 +554,19 @@ module kr_ctl_sched
       armed_count      = armed_count + CTX_COUNT_W'(state_r[x] == CTX_ARMED);
       processing_count = processing_count + CTX_COUNT_W'(state_r[x] == CTX_PROCESSING);
     end
+  end
+
+  // Read and write errors of one frame in one cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      meet_r <= 1'b0;
+    end else begin
+      meet_r <= rd_frame_err && wr_frame_err && (i_rd_err_ctx == i_wr_err_ctx) &&
+                (state_r[i_rd_err_ctx] != CTX_FREE) && (rec_r[i_rd_err_ctx].status == ST_OK);
+    end
+    meet_ctx_r  <= i_rd_err_ctx;
+    meet_code_r <= (i_rd_err_resp == RESP_DECERR) ? ST_RD_DECERR : ST_RD_SLVERR;
+    meet_addr_r <= i_rd_err_addr;
   end
 
   a_one_armed :
@@ -573,6 +590,10 @@ module kr_ctl_sched
   a_retire_in_status :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_bresp_valid |-> state_r[retire_r] == CTX_STATUS && status_beats_r == '0);
+  a_read_error_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   meet_r |-> rec_r[meet_ctx_r].status == meet_code_r &&
+                   rec_r[meet_ctx_r].err_addr == meet_addr_r);
   a_status_req_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_wreq_valid && !i_wreq_ready |=> o_wreq_valid && $stable(
