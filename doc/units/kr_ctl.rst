@@ -245,6 +245,9 @@ DONE by the same condition as a normal frame, with the point-cloud writer
 flushing and closing the frame on the abort instead of on the eof item. The
 error address is the address of the failing burst. A read error is taken when
 its first errored beat is received, and a write error when its response is.
+The manager reports each in the cycle after the edge that receives it, so the
+scheduler sees errors in the order they were received, and errors received in
+one edge together.
 
 4.3 Retiring
 ------------
@@ -329,9 +332,11 @@ when the client holds all of its beats beyond those of its earlier bursts.
 
 A read takes the lowest free ID, so its reorder space is reserved before the
 address is issued and RREADY stays high. The client, context and address of
-each ID are written to a register file at the grant and read back one cycle
-after each beat for the error report. The context is also kept in flops,
-because the release count reads it in the same cycle as the error report. Beats are stored by ID and delivered
+each ID are written to a register file at the grant. The register file is
+read with RID and RVALID straight from the port, so the error report of a
+beat leaves the manager in the cycle after the beat, as that of a write
+response does. The context is also kept in flops for the release count, which
+reads it for the released ID. Beats are stored by ID and delivered
 to each client in its request order, one beat per cycle over all clients,
 through an eight-beat output buffer per client. The room left in each output
 buffer is kept as a registered flag, counted from the beats launched to the
@@ -367,65 +372,74 @@ clear AXI_IDLE.
 The tests of the unit run from ``dv/ctl/tests.txt`` with Verilator and are
 listed below with their last results.
 
-=============== ============================================================= ========
-Test            Checks                                                        Result
-=============== ============================================================= ========
-ctl_axi_bw      One client on 32 slots, 16-beat reads, 533-cycle latency plus Pass,
-                0 to 64 cycles of random delay, so data returns out of order. 13.91
-                The sustained read bandwidth is measured over 20,000 cycles   GB/s
-                against 12.8 GB/s.
-ctl_axi_wbw     Two write clients with 16-beat bursts, no gaps in their       Pass,
-                data and a 120-cycle write response latency, so the write     17.06
-                data channel is the limit. The sustained write bandwidth is   GB/s
-                measured over 20,000 cycles against 12.8 GB/s, and the
-                written data is checked in memory.
-ctl_axi_order   Three read clients and four write clients with random burst   Pass
-                lengths, interleaved out-of-order read return, random
-                back-pressure on every channel, SLVERR and DECERR on chosen
-                bursts. Checks read data, order, last and err per client,
-                write data in memory, response routing, error reports
-                (client, context, address), reset in mid-traffic, the
-                Doppler reader limit of 24, the cube writer's two reserved
-                write slots, and CTRL.STOP with AXI_IDLE.
-ctl_overlap     Six frames, each acquired while the one before it processes,  Pass
-                so two can wait for the back end. STATUS while a frame waits,
-                one o_proc_start per frame, each waiting frame started within
-                200 cycles of i_proc_idle rising with i_proc_idle rising
-                before and after the point-cloud writer closes the frame,
-                retire order and status records.
-ctl_halt        SLVERR on a descriptor fetch with no frame in flight and      Pass
-                DECERR on one behind a frame in flight, each answered once so
-                that a second fetch would succeed. Exactly one fetch, no
-                context, RING_HALTED and the CLASS 0 registers, no fetch on a
-                RING_TAIL advance while halted, RING_HEAD restart accepted,
-                and the frames after the restart.
-ctl_regs        Reset values, the refused writes of the interface             Pass
-                specification (section 3.6) including ring indices of 2N or
-                more, head writes that overfill, a tail moved back with
-                contexts busy and ring writes while a fetch started before
-                ENABLE cleared is outstanding, RAM loads with their wait
-                state and address step, bank latches with a write in the arm
-                cycle, SHADOW_COMMIT write of 0, shadow commit with a shadow
-                write and a commit in the frame-start cycle, with and without
-                a commit pending, IRQ set against W1C clear, DISCARD_COUNT
-                clear and read against a count, VALID clear against a
-                capture, read-only CODE and CLASS, accesses in the first
-                cycle after reset, ENABLE cleared in the edge of a fetch
-                start, RING_TAIL writes with a RING_HEAD step in the edge
-                that ends their setup phase (refused, because the step is not
-                seen) and their access phase (taken with the step).
-ctl_ring        26 frames: normal frames, CFG_ERROR frames for ten field      Pass
-                faults retiring in ring order behind an older frame
-                (CUBE_MANT 3 and reserved bits 24 and 31 of word 3 among
-                them), CUBE_MANT 0, 1 and 2 in the armed context's frame
-                configuration, record limit, 300 records across a 4 KB
-                page, list overflow, input error, cube write SLVERR with
-                o_acq_abort, Doppler read SLVERR with o_proc_abort, ECC
-                error, status write SLVERR, descriptor fetch DECERR with
-                halt and restart, status record and point record contents,
-                interrupts, CTRL.STOP with AXI_IDLE in mid-traffic, reset in
-                mid-traffic.
-=============== ============================================================= ========
+================== ============================================================= ========
+Test               Checks                                                        Result
+================== ============================================================= ========
+ctl_axi_bw         One client on 32 slots, 16-beat reads, 533-cycle latency plus Pass,
+                   0 to 64 cycles of random delay, so data returns out of order. 13.91
+                   The sustained read bandwidth is measured over 20,000 cycles   GB/s
+                   against 12.8 GB/s.
+ctl_axi_wbw        Two write clients with 16-beat bursts, no gaps in their       Pass,
+                   data and a 120-cycle write response latency, so the write     17.06
+                   data channel is the limit. The sustained write bandwidth is   GB/s
+                   measured over 20,000 cycles against 12.8 GB/s, and the
+                   written data is checked in memory.
+ctl_axi_order      Three read clients and four write clients with random burst   Pass
+                   lengths, interleaved out-of-order read return, random
+                   back-pressure on every channel, SLVERR and DECERR on chosen
+                   bursts. Checks read data, order, last and err per client,
+                   write data in memory, response routing, error reports
+                   (client, context, address), reset in mid-traffic, the
+                   Doppler reader limit of 24, the cube writer's two reserved
+                   write slots, and CTRL.STOP with AXI_IDLE.
+ctl_err_same_cycle One frame at a time, each with an errored Doppler read burst  Pass
+                   and an errored Doppler write-back. The memory holds read data
+                   and write responses until both are due, then sends the first
+                   read beat and the write response in one edge (twice, with
+                   SLVERR and DECERR swapped) and one cycle apart in both
+                   orders. Checks the edges, STATUS and ERR_ADDR of each status
+                   record (the read error unless the write response came first),
+                   the flagged beats and response, and one o_proc_abort per
+                   frame.
+ctl_overlap        Six frames, each acquired while the one before it processes,  Pass
+                   so two can wait for the back end. STATUS while a frame waits,
+                   one o_proc_start per frame, each waiting frame started within
+                   200 cycles of i_proc_idle rising with i_proc_idle rising
+                   before and after the point-cloud writer closes the frame,
+                   retire order and status records.
+ctl_halt           SLVERR on a descriptor fetch with no frame in flight and      Pass
+                   DECERR on one behind a frame in flight, each answered once so
+                   that a second fetch would succeed. Exactly one fetch, no
+                   context, RING_HALTED and the CLASS 0 registers, no fetch on a
+                   RING_TAIL advance while halted, RING_HEAD restart accepted,
+                   and the frames after the restart.
+ctl_regs           Reset values, the refused writes of the interface             Pass
+                   specification (section 3.6) including ring indices of 2N or
+                   more, head writes that overfill, a tail moved back with
+                   contexts busy and ring writes while a fetch started before
+                   ENABLE cleared is outstanding, RAM loads with their wait
+                   state and address step, bank latches with a write in the arm
+                   cycle, SHADOW_COMMIT write of 0, shadow commit with a shadow
+                   write and a commit in the frame-start cycle, with and without
+                   a commit pending, IRQ set against W1C clear, DISCARD_COUNT
+                   clear and read against a count, VALID clear against a
+                   capture, read-only CODE and CLASS, accesses in the first
+                   cycle after reset, ENABLE cleared in the edge of a fetch
+                   start, RING_TAIL writes with a RING_HEAD step in the edge
+                   that ends their setup phase (refused, because the step is not
+                   seen) and their access phase (taken with the step).
+ctl_ring           26 frames: normal frames, CFG_ERROR frames for ten field      Pass
+                   faults retiring in ring order behind an older frame
+                   (CUBE_MANT 3 and reserved bits 24 and 31 of word 3 among
+                   them), CUBE_MANT 0, 1 and 2 in the armed context's frame
+                   configuration, record limit, 300 records across a 4 KB
+                   page, list overflow, input error, cube write SLVERR with
+                   o_acq_abort, Doppler read SLVERR with o_proc_abort, ECC
+                   error, status write SLVERR, descriptor fetch DECERR with
+                   halt and restart, status record and point record contents,
+                   interrupts, CTRL.STOP with AXI_IDLE in mid-traffic, reset in
+                   mid-traffic.
+================== ============================================================= ========
 
 The testbenches play the other units with simple models, so the handshakes
 with the real units are checked only at the top level.
