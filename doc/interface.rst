@@ -536,8 +536,10 @@ Every transaction carries the context that issued it. The first SLVERR or
 DECERR of a frame that has not already failed sets its status (RD_SLVERR, RD_DECERR, WR_SLVERR or
 WR_DECERR) and error address. The error address is the start address of the
 burst that carried the error response, for reads as for writes, whichever beat
-of a read burst carried it. Read data with an error still reaches its client,
-flagged. A processing frame that fails stops issuing work, drains every
+of a read burst carried it. A read error is taken when its first errored beat
+is received and a write error when its response is, and a read error and a
+write error of one frame received in the same cycle set the read error. Read
+data with an error still reaches its client, flagged. A processing frame that fails stops issuing work, drains every
 outstanding response, flushes its units and writes its status. An acquiring
 frame that fails discards its remaining input until the next frame gap and
 reports in ring order.
