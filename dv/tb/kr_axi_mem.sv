@@ -40,19 +40,37 @@ module kr_axi_mem
     bit                by_beat;
   } error_window_t;
 
-  error_window_t              error_windows   [$];
+  error_window_t error_windows[$];
+
+  // Error pair: one read beat and one write response answered with the same
+  // error, the read `offset` edges after the write (0 puts both in one edge)
+  typedef struct {
+    bit                armed;
+    logic [ADDR_W-1:0] read_low;
+    logic [ADDR_W-1:0] read_high;
+    logic [ADDR_W-1:0] write_low;
+    logic [ADDR_W-1:0] write_high;
+    logic [1:0]        resp;
+    int                skip;
+    int                offset;
+  } error_pair_t;
+
+  localparam int PAIR_WAIT = 100_000;
+
+  error_pair_t              pair;
 
   // ==========================================================================
   // Storage and statistics
   // ==========================================================================
 
-  logic          [DATA_W-1:0] mem             [longint unsigned];
-  longint                     cycle;
-  longint                     read_beats;
-  longint                     write_beats;
-  longint                     reads_open_max;
-  longint                     writes_open_max;
-  int                         protocol_errors;
+  logic        [DATA_W-1:0] mem             [longint unsigned];
+  longint                   cycle;
+  longint                   read_beats;
+  longint                   write_beats;
+  longint                   reads_open_max;
+  longint                   writes_open_max;
+  int                       protocol_errors;
+  int                       stimulus_errors;
 
   function automatic logic [DATA_W-1:0] peek(input logic [ADDR_W-1:0] addr);
     longint unsigned index = longint'(addr >> BEAT_SHIFT);
@@ -102,6 +120,37 @@ module kr_axi_mem
     add_error(low, high, resp, on_read, on_write, count);
     error_windows[error_windows.size()-1].skip    = skip;
     error_windows[error_windows.size()-1].by_beat = by_beat;
+  endfunction
+
+  // The write is the first burst in its window after `skip` matching bursts
+  // have passed. The read is the first burst in its window whose address
+  // handshake comes after that write's, answered on its first beat. Each
+  // side holds its candidate until both are due, and every later response
+  // is OKAY.
+  function automatic void add_error_pair(
+      input logic [ADDR_W-1:0] read_low, input logic [ADDR_W-1:0] read_high,
+      input logic [ADDR_W-1:0] write_low, input logic [ADDR_W-1:0] write_high,
+      input logic [1:0] resp, input int skip, input int offset);
+    pair.armed        = 1'b1;
+    pair.read_low     = read_low;
+    pair.read_high    = read_high;
+    pair.write_low    = write_low;
+    pair.write_high   = write_high;
+    pair.resp         = resp;
+    pair.skip         = skip;
+    pair.offset       = offset;
+    pair_write_marked = 1'b0;
+    pair_write_fired  = 1'b0;
+    pair_read_fired   = 1'b0;
+    pair_abandoned    = 1'b0;
+    pair_write_at     = -1;
+    pair_read_at      = -1;
+  endfunction
+
+  function automatic bit in_range(input logic [ADDR_W-1:0] addr, input int len,
+                                  input logic [ADDR_W-1:0] low, input logic [ADDR_W-1:0] high);
+    logic [ADDR_W-1:0] last = addr + ADDR_W'((len + 1) * BEAT_BYTES - 1);
+    return last >= low && addr <= high;
   endfunction
 
   // First matching window answers; a count of zero means every access. A
@@ -165,6 +214,32 @@ module kr_axi_mem
   endfunction
 
   // ==========================================================================
+  // Error pair state
+  // ==========================================================================
+
+  // Each path writes only its own variables. The flops carry what one path
+  // tells the other, so both see the same values in an edge whatever the
+  // order in which the two paths run.
+  bit     pair_write_marked;
+  bit     pair_write_fired;
+  bit     pair_read_fired;
+  bit     pair_abandoned;
+  longint pair_write_at;
+  longint pair_read_at;
+  longint pair_marked_cycle;
+  bit     pair_beat_out;
+  logic   pair_live;
+  logic   pair_give_up;
+  logic   pair_write_ready;
+  logic   pair_read_ready;
+
+  // Edge at which both candidates were first seen held, or -1
+  function automatic longint pair_go(input longint at, input int delay);
+    if (at < 0 && pair_write_ready && pair_read_ready) return cycle + longint'(delay);
+    return at;
+  endfunction
+
+  // ==========================================================================
   // Write path
   // ==========================================================================
 
@@ -174,6 +249,7 @@ module kr_axi_mem
     int                len;
     int                beat;
     logic [1:0]        resp;
+    bit                paired;
   } write_burst_t;
 
   typedef struct {
@@ -181,6 +257,7 @@ module kr_axi_mem
     logic [1:0]        resp;
     longint            due;
     logic [ADDR_W-1:0] addr;
+    bit                paired;
   } write_resp_t;
 
   typedef struct {
@@ -203,16 +280,31 @@ module kr_axi_mem
       axi.wready  <= 1'b0;
       axi.bvalid  <= 1'b0;
       write_gap_armed = 1'b0;
+      pair_live        <= 1'b0;
+      pair_give_up     <= 1'b0;
+      pair_write_ready <= 1'b0;
     end else begin
       // Address
       if (axi.awvalid && axi.awready) begin
         write_burst_t burst;
         check_request("write", axi.awaddr, axi.awlen, axi.awsize, axi.awburst);
-        burst.id   = axi.awid;
-        burst.addr = axi.awaddr;
-        burst.len  = int'(axi.awlen);
-        burst.beat = 0;
-        burst.resp = error_for(axi.awaddr, int'(axi.awlen), 1'b0);
+        burst.id     = axi.awid;
+        burst.addr   = axi.awaddr;
+        burst.len    = int'(axi.awlen);
+        burst.beat   = 0;
+        burst.resp   = error_for(axi.awaddr, int'(axi.awlen), 1'b0);
+        burst.paired = 1'b0;
+        if (pair.armed && !pair_write_marked && in_range(
+                axi.awaddr, int'(axi.awlen), pair.write_low, pair.write_high
+            )) begin
+          if (pair.skip > 0) begin
+            pair.skip--;
+          end else begin
+            burst.paired      = 1'b1;
+            pair_write_marked = 1'b1;
+            pair_marked_cycle = cycle;
+          end
+        end
         write_bursts.push_back(burst);
       end
 
@@ -254,10 +346,11 @@ module kr_axi_mem
         end
         if (burst.beat == burst.len) begin
           write_resp_t resp;
-          resp.id   = burst.id;
-          resp.resp = burst.resp;
-          resp.due  = cycle + longint'(write_latency);
-          resp.addr = burst.addr;
+          resp.id     = burst.id;
+          resp.resp   = burst.resp;
+          resp.due    = cycle + longint'(write_latency);
+          resp.addr   = burst.addr;
+          resp.paired = burst.paired;
           write_resps.push_back(resp);
           void'(write_bursts.pop_front());
         end else begin
@@ -281,10 +374,29 @@ module kr_axi_mem
       if (axi.bvalid && axi.bready) begin
         if (write_resps[0].resp != 2'b00)
           $display("EVENT error_write %h %0d %0d", write_resps[0].addr, write_resps[0].resp, cycle);
+        if (write_resps[0].paired)
+          $display("EVENT pair_write %h %0d %0d", write_resps[0].addr, write_resps[0].resp, cycle);
         void'(write_resps.pop_front());
       end
+
+      // A paired response waits for its read unless the pair was given up
+      if (pair_write_marked && !pair_write_fired && !pair_abandoned &&
+          cycle - pair_marked_cycle > PAIR_WAIT) begin
+        $error("error pair: no read in %h to %h came due with the write within %0d cycles",
+               pair.read_low, pair.read_high, PAIR_WAIT);
+        stimulus_errors++;
+        pair_abandoned = 1'b1;
+      end
+      pair_write_at = pair_go(pair_write_at, pair.offset < 0 ? -pair.offset : 0);
       if (!axi.bvalid || axi.bready) begin
-        if (write_resps.size() != 0 && write_resps[0].due <= cycle) begin
+        if (write_resps.size() != 0 && write_resps[0].due <= cycle && write_resps[0].paired &&
+            !pair_abandoned && !(pair_write_at >= 0 && cycle >= pair_write_at)) begin
+          axi.bvalid <= 1'b0;
+        end else if (write_resps.size() != 0 && write_resps[0].due <= cycle) begin
+          if (write_resps[0].paired && !pair_abandoned) begin
+            write_resps[0].resp = pair.resp;
+            pair_write_fired    = 1'b1;
+          end
           axi.bvalid <= 1'b1;
           axi.bid    <= write_resps[0].id;
           axi.bresp  <= write_resps[0].resp;
@@ -292,6 +404,10 @@ module kr_axi_mem
           axi.bvalid <= 1'b0;
         end
       end
+      pair_live <= pair_write_marked;
+      pair_give_up <= pair_abandoned;
+      pair_write_ready <= write_resps.size() != 0 && write_resps[0].paired &&
+          write_resps[0].due <= cycle && !pair_write_fired && !pair_abandoned;
 
       if (write_resps.size() + write_bursts.size() > writes_open_max)
         writes_open_max = write_resps.size() + write_bursts.size();
@@ -321,6 +437,8 @@ module kr_axi_mem
     logic [1:0]        beat_resp;
     logic [ADDR_W-1:0] beat_low;
     logic [ADDR_W-1:0] beat_high;
+    bit                paired;
+    logic [1:0]        first_resp;
   } read_burst_t;
 
   read_burst_t read_bursts  [      $];
@@ -329,6 +447,11 @@ module kr_axi_mem
   int          read_beat;
   bit          read_id_open [2**ID_W];
 
+  function automatic bit pair_candidate_due();
+    foreach (read_bursts[k]) if (read_bursts[k].paired && read_bursts[k].due <= cycle) return 1'b1;
+    return 1'b0;
+  endfunction
+
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
       read_bursts.delete();
@@ -336,6 +459,7 @@ module kr_axi_mem
       axi.arready <= 1'b0;
       axi.rvalid  <= 1'b0;
       foreach (read_id_open[k]) read_id_open[k] = 1'b0;
+      pair_read_ready <= 1'b0;
     end else begin
       if (axi.arvalid && axi.arready) begin
         read_burst_t burst;
@@ -351,7 +475,10 @@ module kr_axi_mem
         match_window(axi.araddr, int'(axi.arlen), 1'b1, burst.beat_resp, burst.beat_low,
                      burst.beat_high, burst.by_beat);
         burst.resp = burst.by_beat ? 2'b00 : burst.beat_resp;
-        burst.due  = cycle + longint'(read_latency);
+        burst.due = cycle + longint'(read_latency);
+        burst.paired = pair_live && !pair_give_up && !pair_read_fired &&
+            in_range(axi.araddr, int'(axi.arlen), pair.read_low, pair.read_high);
+        burst.first_resp = 2'b00;
         read_bursts.push_back(burst);
         if (read_bursts.size() > reads_open_max) reads_open_max = read_bursts.size();
       end
@@ -361,15 +488,45 @@ module kr_axi_mem
         protocol_errors++;
       end
 
-      // Whole bursts are returned one at a time, in any order across IDs
+      if (axi.rvalid && axi.rready && pair_beat_out) begin
+        $display("EVENT pair_read %h %0d %0d", read_current.addr, axi.rresp, cycle);
+        pair_beat_out = 1'b0;
+      end
+
+      // Whole bursts are returned one at a time, in any order across IDs.
+      // Paired candidates wait for the pair's edge and are then taken oldest
+      // first.
+      pair_read_at = pair_go(pair_read_at, pair.offset > 0 ? pair.offset : 0);
       if (!axi.rvalid || axi.rready) begin
         if (axi.rvalid && axi.rlast) read_id_open[axi.rid] = 1'b0;
-        if (!read_active) begin
+        if (!read_active && pair_read_at >= 0 && !pair_read_fired && !pair_give_up) begin
+          if (cycle >= pair_read_at) begin
+            int pick;
+            pick = -1;
+            foreach (read_bursts[k]) begin
+              if (pick < 0 && read_bursts[k].paired && read_bursts[k].due <= cycle) pick = k;
+            end
+            if (pick < 0) begin
+              $error("error pair: the held read is missing at its edge");
+              stimulus_errors++;
+            end else begin
+              read_current = read_bursts[pick];
+              read_current.first_resp = pair.resp;
+              read_bursts.delete(pick);
+              read_active   = 1'b1;
+              read_beat     = 0;
+              pair_beat_out = 1'b1;
+            end
+            pair_read_fired = 1'b1;
+            foreach (read_bursts[k]) read_bursts[k].paired = 1'b0;
+          end
+        end else if (!read_active) begin
           int pick;
           int ready_count;
           pick = -1;
           ready_count = 0;
           foreach (read_bursts[k]) begin
+            if (read_bursts[k].paired && !pair_read_fired && !pair_give_up) continue;
             if (read_bursts[k].due <= cycle) begin
               ready_count++;
               if (pick < 0 || (out_of_order && $urandom_range(ready_count - 1) == 0)) pick = k;
@@ -383,7 +540,7 @@ module kr_axi_mem
             read_beat   = 0;
           end
         end
-        if (read_active && !stall_now()) begin
+        if (read_active && (pair_beat_out || !stall_now())) begin
           logic [ADDR_W-1:0] addr;
           logic [1:0] resp;
           addr = read_current.addr + ADDR_W'(read_beat * BEAT_BYTES);
@@ -391,6 +548,7 @@ module kr_axi_mem
           if (read_current.by_beat && addr >= read_current.beat_low &&
               addr <= read_current.beat_high)
             resp = read_current.beat_resp;
+          if (read_beat == 0 && read_current.first_resp != 2'b00) resp = read_current.first_resp;
           axi.rvalid <= 1'b1;
           axi.rid    <= read_current.id;
           axi.rdata  <= (resp == 2'b00) ? peek(addr) : {(DATA_W / 32) {32'hDEADBEEF}};
@@ -406,6 +564,9 @@ module kr_axi_mem
         end
       end
 
+      pair_read_ready <= pair_live && !read_active && pair_read_at < 0 && !pair_read_fired &&
+          !pair_give_up && pair_candidate_due();
+
       axi.arready <= !stall_now();
     end
   end
@@ -416,11 +577,20 @@ module kr_axi_mem
   end
 
   initial begin
-    read_beats      = 0;
-    write_beats     = 0;
-    reads_open_max  = 0;
-    writes_open_max = 0;
-    protocol_errors = 0;
+    read_beats        = 0;
+    write_beats       = 0;
+    reads_open_max    = 0;
+    writes_open_max   = 0;
+    protocol_errors   = 0;
+    stimulus_errors   = 0;
+    pair.armed        = 1'b0;
+    pair_write_marked = 1'b0;
+    pair_write_fired  = 1'b0;
+    pair_read_fired   = 1'b0;
+    pair_abandoned    = 1'b0;
+    pair_write_at     = -1;
+    pair_read_at      = -1;
+    pair_beat_out     = 1'b0;
   end
 
   // ==========================================================================

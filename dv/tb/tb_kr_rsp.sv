@@ -458,6 +458,8 @@ module tb_kr_rsp;
     string        op;
     logic  [39:0] a;
     logic  [39:0] b;
+    logic  [39:0] write_low;
+    logic  [39:0] write_high;
     logic  [31:0] d;
     logic  [31:0] m;
     int           n;
@@ -608,6 +610,10 @@ module tb_kr_rsp;
           void'($fscanf(file, "%h %h %d %d %d %d %d %d", a, b, n, k, d, m, skip, by_beat));
           u_mem.add_error_after(a, b, 2'(n), k != 0, d != 0, int'(m), skip, by_beat != 0);
         end
+        "ERRORPAIR": begin
+          void'($fscanf(file, "%h %h %h %h %d %d %d", a, b, write_low, write_high, n, skip, k));
+          u_mem.add_error_pair(a, b, write_low, write_high, 2'(n), skip, k);
+        end
         "WAIT": begin
           void'($fscanf(file, "%d", n));
           repeat (n) @(posedge clk);
@@ -749,7 +755,7 @@ module tb_kr_rsp;
     rst_n     <= 1'b1;
     run_commands({dir, "/commands.txt"});
     $display("EVENT last_beat %0d", last_beat_cycle);
-    errors += port_errors + u_apb.errors + u_mem.protocol_errors;
+    errors += port_errors + u_apb.errors + u_mem.protocol_errors + u_mem.stimulus_errors;
     if (errors == 0) $display("PASS tb_kr_rsp %s", dir);
     else $display("FAIL tb_kr_rsp %s: %0d errors", dir, errors);
     $finish;

@@ -23,11 +23,14 @@ WATCHDOG = 20_000_000
 
 @dataclasses.dataclass(frozen=True)
 class Variant:
-    """One build of tb_kr_rsp in its own folder under build/top."""
+    """One build of tb_kr_rsp in its own folder under build/top, with the
+    NR_MAX and ND_MAX that its defines give the testbench."""
     name: str
     options: tuple = ()
     coverage: bool = True
     optimise: str = ""
+    nr_max: int = 512
+    nd_max: int = 64
 
     @property
     def folder(self):
@@ -43,9 +46,9 @@ class Variant:
 # coverage points, because no CI test runs it. It runs on one thread, because
 # two and four threads ran four to six times slower on the shared machine.
 SHARED = Variant("tb")
-ND512 = Variant("nd512", ("+define+KR_ND512",), coverage=False)
+ND512 = Variant("nd512", ("+define+KR_ND512",), coverage=False, nd_max=512)
 FULL = Variant("full", ("--threads", "1", "--x-assign", "fast", "+define+KR_FULL_SIZE"),
-               coverage=False, optimise="-O2")
+               coverage=False, optimise="-O2", nr_max=2048, nd_max=512)
 
 
 def build(variant):

@@ -107,8 +107,10 @@ def lean_doppler(cube, rexp, dwin, desc):
     return dfft.DopplerResult(cube=cube, dexp=dexp, power=power, y=None, range_max=None)
 
 
-def run_frame(port_beats, desc, tuning, rams, ctx=0, ecc=(0, 0), lean=None):
-    """Model one frame. Returns a FrameResult.
+def run_frame(port_beats, desc, tuning, rams, ctx=0, ecc=(0, 0), lean=None,
+              nr_max=layout.NR_MAX, nd_max=layout.ND_MAX):
+    """Model one frame on a build with the given NR_MAX and ND_MAX. Returns
+    a FrameResult.
 
     ecc holds the corrected and uncorrected staging RAM errors that a test
     injects, zero otherwise. An uncorrected error gives status ECC_UNCORR,
@@ -137,7 +139,7 @@ def run_frame(port_beats, desc, tuning, rams, ctx=0, ecc=(0, 0), lean=None):
     status = {name: 0 for name, *_ in layout.STATUS_FIELDS}
     status["frame_id"] = desc["frame_id"]
     result = FrameResult(desc=desc, status=status, regions={})
-    if layout.check_descriptor(words):
+    if layout.check_descriptor(words, nr_max, nd_max):
         status["status"] = STATUS_CODES["CFG_ERROR"]
         result.regions["status"] = (bases["status"], layout.words_to_bytes(
             layout.pack_status(status)), _status_mask())
@@ -324,9 +326,24 @@ def _partial_rexp(rexp, written, base, desc):
     return base, image, mask
 
 
-def run_scene(scene, ctx=0, ecc=(0, 0)):
+def run_scene(scene, ctx=0, ecc=(0, 0), nr_max=layout.NR_MAX, nd_max=layout.ND_MAX):
     """run_frame on a kr_scene.Scene."""
-    return run_frame(scene.beats, scene.desc, scene.tuning, scene.rams, ctx, ecc)
+    return run_frame(scene.beats, scene.desc, scene.tuning, scene.rams, ctx, ecc,
+                     nr_max=nr_max, nd_max=nd_max)
+
+
+def memory_error(responses):
+    """Status code and error address that a frame keeps from its error
+    responses, each given as (kind, resp, burst address, edge) with kind
+    "read" or "write" and the edge at which the block took the read beat or
+    the write response. The earliest edge wins, and in one edge a read error
+    wins over a write error. Returns None when there is no error."""
+    errors = [r for r in responses if r[1] in (2, 3)]
+    if not errors:
+        return None
+    kind, resp, address, _ = min(errors, key=lambda r: (r[3], r[0] != "read"))
+    name = ("RD_" if kind == "read" else "WR_") + ("SLVERR" if resp == 2 else "DECERR")
+    return STATUS_CODES[name], address
 
 
 def write_expected(scene, out, result=None, prefix=""):

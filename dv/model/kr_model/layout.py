@@ -58,6 +58,10 @@ DESCRIPTOR_FIELDS = (
 
 DESCRIPTOR_WORDS = 16
 
+# Full-size build. A reduced build fails descriptors above its own sizes.
+NR_MAX = 2048
+ND_MAX = 512
+
 # Bits that must be zero, per word
 RESERVED_MASK = (
     0x80000000, 0x80000000, 0xFFC00000, 0xFF000000,
@@ -104,8 +108,9 @@ def unpack_descriptor(words):
     return desc
 
 
-def check_descriptor(words):
-    """Failing checks of a fetched descriptor, as a list of strings.
+def check_descriptor(words, nr_max=NR_MAX, nd_max=ND_MAX):
+    """Failing checks of a fetched descriptor, as a list of strings, on a
+    build of kr_rsp with the given NR_MAX and ND_MAX.
 
     An empty list means the frame is armed. A non-empty list means status
     CFG_ERROR.
@@ -130,6 +135,10 @@ def check_descriptor(words):
     nd = 1 << d["log2_nd"]
     if 2 * (d["train_d"] + d["guard_d"]) + 1 > nd:
         fails.append("Doppler CFAR window wider than Nd")
+    if 1 << d["log2_nr"] > nr_max:
+        fails.append("log2_nr = %d above the build's NR_MAX of %d" % (d["log2_nr"], nr_max))
+    if 1 << d["log2_nd"] > nd_max:
+        fails.append("log2_nd = %d above the build's ND_MAX of %d" % (d["log2_nd"], nd_max))
     return fails
 
 

@@ -102,6 +102,18 @@ for kind, (code, chirp, chirps) in cases.items():
 bad = dict(scene.desc, log2_nr=6)
 res = frame.run_frame(scene.beats, bad, scene.tuning, scene.rams)
 expect(res.status["status"] == 0x01 and list(res.regions) == ["status"], "CFG_ERROR frame")
+res = frame.run_scene(scene, nr_max=scene.nr // 2)
+expect(res.status["status"] == 0x01 and list(res.regions) == ["status"],
+       "CFG_ERROR frame above the build's NR_MAX")
+
+# First memory error of a frame, read before write in one edge
+read, write = ("read", 2, 0x1000, 50), ("write", 3, 0x2000, 50)
+expect(frame.memory_error([write, read]) == (0x20, 0x1000), "read and write in one edge")
+expect(frame.memory_error([write, ("read", 3, 0x1000, 51)]) == (0x23, 0x2000),
+       "write one edge first")
+expect(frame.memory_error([("write", 2, 0x2000, 51), read]) == (0x20, 0x1000),
+       "read one edge first")
+expect(frame.memory_error([("read", 0, 0x1000, 10)]) is None, "OKAY only")
 
 # ECC counts are zero unless a test injects errors
 expect(result.status["ecc_corrected"] == 0 and result.status["ecc_uncorrected"] == 0,

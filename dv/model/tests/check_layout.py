@@ -51,6 +51,15 @@ for word, mask in enumerate(layout.RESERVED_MASK):
     words[word] |= bit
     expect(layout.check_descriptor(words) != [], "reserved bit of word %d" % word)
 
+# Sizes above a reduced build
+for fields, build, passes in ((dict(log2_nr=9, log2_nd=6), (512, 64), True),
+                              (dict(log2_nr=10, log2_nd=6), (512, 64), False),
+                              (dict(log2_nr=9, log2_nd=7), (512, 64), False),
+                              (dict(log2_nr=11, log2_nd=9), (2048, 512), True),
+                              (dict(log2_nr=11, log2_nd=9), (2048, 256), False)):
+    fails = layout.check_descriptor(layout.pack_descriptor(dict(base, **fields)), *build)
+    expect((fails == []) == passes, "%s on NR_MAX %d, ND_MAX %d: %s" % (fields, *build, fails))
+
 for code in (1, 2):
     desc = dict(base, cube_mant=code)
     expect(layout.check_descriptor(layout.pack_descriptor(desc)) == [],
