@@ -344,30 +344,31 @@ LSB. ``model_top_blanking`` (interference, seed 1, T 2) and
 The top-level testbench ``tb_kr_rsp`` drives ``kr_rsp`` with an AXI4-Stream
 source per port, APB tasks and an AXI4 memory model with set latency, random
 stalls, out-of-order read return and injected error responses (by address
-window, after a count of matching bursts, or on single read beats). Tests in
-``make test`` share one build at NR_MAX 512 and ND_MAX 64, except the two
-Nd 512 tests of section 6.2, which share a build at NR_MAX 512 and ND_MAX 512
-without coverage points. Karratha-RSP
-Top-Level Tests, sections 2 to 5, gives the cases and commands.
+window, after a count of matching bursts, on single read beats, or as a read
+beat and a write response held and given in one edge or one edge apart). Tests
+in ``make test`` share one build at NR_MAX 512 and ND_MAX 64, except the two Nd
+512 tests of section 6.2, which share a build at NR_MAX 512 and ND_MAX 512
+without coverage points. Karratha-RSP Top-Level Tests, sections 2 to 5, gives
+the cases and commands.
 
 6.2 Test groups
 ---------------
 
-The directed tests give one test per feature or per finding of Karratha-RSP
-Plan Review. The control tests (``top_reg_access`` to ``top_ring_resize``)
-place register accesses on the edge of the event they meet, the memory-error
-tests (``top_mem_*``) answer every read and write class with errors, and the
-edge and corner tests (``top_scene_*``, ``top_contexts_full`` to
-``top_fetch_halt``) take input, tuning, contexts, regions and descriptors to
-their limits. ``top_random_1`` to ``_8`` and ``top_random_22`` run one or two
-random frames with random latency, stalls, read order and TVALID pauses, and by
-seed an SLVERR or a reset in mid-traffic (Karratha-RSP Top-Level Tests, section
-4). Completed frames are compared region by region, a failed frame is checked
-for its status code, frame ID and error address, and later frames must
+The directed tests give one test per feature or per finding of Karratha-RSP Plan
+Review. The control tests (``top_reg_access`` to ``top_ring_resize``) place
+register accesses on the edge of the event they meet, the memory-error tests
+(``top_mem_*``) answer every read and write class with errors, and the edge and
+corner tests (``top_scene_*``, ``top_contexts_full`` to ``top_size_reduced``)
+take input, tuning, contexts, regions, descriptors and errors that meet in one
+edge to their limits. ``top_random_1`` to ``_8`` and ``top_random_22`` run one
+or two random frames with random latency, stalls, read order and TVALID pauses,
+and by seed an SLVERR or a reset in mid-traffic (Karratha-RSP Top-Level Tests,
+section 4). Completed frames are compared region by region, a failed frame is
+checked for its status code, frame ID and error address, and later frames must
 complete. Each random frame takes its CUBE_MANT from a random stream of its own,
 so the rest of every seed's draw is that of release 1.0. An SLVERR window on a
-cube write starts at a cube row, and one on a Doppler read at a 512-byte
-burst, at every M.
+cube write starts at a cube row, and one on a Doppler read at a 512-byte burst,
+at every M.
 
 ``top_mant12_nd64``, ``top_mant12_nd512``, ``top_mant8_nd64`` and
 ``top_mant8_nd512`` run one frame each at M = 12 or 8 (Nr 128, T 3 at Nd 64,
@@ -382,8 +383,9 @@ covered by ``top_mant_switch`` (section 6.5).
 6.3 Results
 -----------
 
-The results of the random cases and of the runs outside CI are given below, and
-those of the directed tests in Karratha-RSP Top-Level Tests, section 3.
+The results of the random cases, of the directed tests that fail on this state
+and of the runs outside CI are given below, and those of the other directed
+tests in Karratha-RSP Top-Level Tests, section 3.
 
 =================== ====================== ==================================================================
 Test                Run by                 Result
@@ -391,6 +393,13 @@ Test                Run by                 Result
 top_random_1 to _8  ``make test``          8 of 8 pass, with three SLVERR cases, three resets, two refined
                                            frames (seeds 3 and 6) and a blanked frame (seed 2)
 top_random_22       ``make test``          Pass, with SLVERR on the status write
+top_err_same_cycle  ``make test``          Fails, a known issue. A cube read error and a Doppler write-back
+                                           error taken in one edge give WR_SLVERR or WR_DECERR and the
+                                           write burst's address instead of the read error. One edge apart,
+                                           the earlier error is kept
+top_size_reduced    ``make test``          Fails, a known issue. On the NR_MAX 512 build the LOG2_NR 10
+                                           descriptor passes its checks, and the range FFTs' assertion
+                                           a_size_range stops the run when its chirps arrive
 Seeds 9 to 30       ``top_random.py``      22 of 22 pass (Top-Level Tests, section 4)
 Seeds 31 to 60      ``top_random.py``      30 of 30 pass. Seeds 41 and 53 failed with STATUS.AXI_IDLE low
                                            after CTRL.STOP in the back end before the AXI manager fix,

@@ -20,6 +20,7 @@ import top_test as tt  # noqa: E402
 from top_test import Case, bases, bench, frame, layout, place, scene_of, vectors  # noqa: E402
 from top_random import failed_status  # noqa: E402
 from top_scene_edge import PAIR_CELLS, frame_case, pair_scene, require, summary  # noqa: E402
+import top_memory  # noqa: E402
 
 # Ring of the descriptor checks, 32 entries
 CHECK_RING_LOG2 = 5
@@ -368,16 +369,216 @@ def test_gap_grow(test):
     return [(case, lambda output: tt.status_order(case, output))]
 
 
+# ============================================================================
+# Read and write error in one edge
+# ============================================================================
+
+# Cases of the error pair: response, edges from the write response to the
+# read beat, and the seeds of the failing and the following frame
+PAIR_CASES = (
+    ("slverr_same_edge", tt.RESP_SLVERR, 0, (261, 262)),
+    ("decerr_same_edge", tt.RESP_DECERR, 0, (263, 264)),
+    ("read_first", tt.RESP_DECERR, -1, (265, 266)),
+    ("write_first", tt.RESP_SLVERR, 1, (267, 268)),
+)
+
+# Doppler write-backs that pass before the paired one, so that the pass is
+# under way and later cube reads are still to come
+WRITEBACKS_BEFORE = 2
+
+
+def pair_case(test, name, resp, offset, seeds):
+    """A frame alone in the block (Nr 128, Nd 32, T 1, PMAP_EN) whose Doppler
+    pass gets one cube read beat and one Doppler write-back response with
+    the same error, `offset` edges apart, and then a frame that compares."""
+    case = Case(test, name)
+    bad = place(scene_of(seeds[0], 7, 5, 1), 0, pmap_en=1, cube_mant=0)
+    good = place(scene_of(seeds[1], 7, 5, 1), 1)
+    nr, nd, num_tx, r_tile, _ = layout.frame_sizes(bad.desc)
+    rows = nr // r_tile * nd * num_tx
+    cube = bases(bad)["cube"]
+    last = cube + layout.region_sizes(bad.desc)["cube"] - 1
+    case.add("ERRORPAIR %x %x %x %x %d %d %d" % (cube, last, cube, last, resp,
+                                                 rows + WRITEBACKS_BEFORE, offset))
+    tt.setup(case, [bad, good], 1)
+    top_memory.failed(case, bad)
+    good_result = case.expect(good)
+    case.watch_status()
+    case.stream(bad.beats)
+    case.add("FRAMES 1 %d" % tt.FRAME_LIMIT)
+    case.write(tt.REG_RING_TAIL, 2)
+    case.stream(tt.joined([(good, tt.flush_gap(bad, good))]))
+    top_memory.finish(case, 2, [good_result], [])
+    path = top_memory.dump_status(case, bad, "f0")
+    case.compare_all()
+    case.finish()
+
+    def check(output):
+        fails = tt.status_order(case, output)
+        reads = bench.events(output, "pair_read")
+        writes = bench.events(output, "pair_write")
+        if len(reads) != 1 or len(writes) != 1:
+            return fails + ["error pair given %d read and %d write responses, not one each" % (
+                len(reads), len(writes))]
+        read = ("read", int(reads[0][1]), int(reads[0][0], 16), int(reads[0][2]))
+        write = ("write", int(writes[0][1]), int(writes[0][0], 16), int(writes[0][2]))
+        given = top_memory.error_responses(output)
+        print("error pair: read burst %x %s at edge %d, write burst %x %s at edge %d, %d error "
+              "responses in all" % (read[2], read[1], read[3], write[2], write[1], write[3],
+                                    len(given)))
+        if read[3] - write[3] != offset:
+            fails.append("read beat %d edges after the write response, not %d" % (
+                read[3] - write[3], offset))
+        if read[1] != resp or write[1] != resp or len(given) != 2:
+            fails.append("%d error responses given, expected the pair alone, answered %d" % (
+                len(given), resp))
+        if not (cube <= read[2] <= last and cube <= write[2] <= last):
+            fails.append("the pair lies outside the cube region %x to %x" % (cube, last))
+        code, address = frame.memory_error([read, write])
+        words = bench.dumped_words(path)
+        if len(words) != top_memory.STATUS_WORDS:
+            return fails + ["status record not dumped"]
+        status = layout.unpack_status(words)
+        seen = status["err_addr_lo"] | (status["err_addr_hi"] << 32)
+        print("frame %04x status: code %02x (expected %02x), error address %x (expected %x)" % (
+            status["frame_id"], status["status"], code, seen, address))
+        if status["frame_id"] != bad.desc["frame_id"]:
+            fails.append("status frame ID %04x, expected %04x" % (status["frame_id"],
+                                                                  bad.desc["frame_id"]))
+        if status["status"] != code or seen != address:
+            fails.append("status code %02x and error address %x, expected %02x and %x" % (
+                status["status"], seen, code, address))
+        return fails
+    return case, check
+
+
+def test_err_same_cycle(test):
+    """A cube read error and a Doppler write-back error of one frame received
+    in one edge, with SLVERR and DECERR, and one edge apart either way."""
+    return [pair_case(test, *fields) for fields in PAIR_CASES]
+
+
+# ============================================================================
+# Descriptors above a reduced build
+# ============================================================================
+
+# Sizes above the shared build, every other field legal
+OVERSIZED = (dict(log2_nr=10), dict(log2_nr=11), dict(log2_nd=7), dict(log2_nd=9))
+
+
+def bursts_outside(output, allowed):
+    """Address handshakes of the bus trace that touch no byte range of
+    `allowed`, as (cycle, kind, address, last byte)."""
+    out = []
+    for line in output.splitlines():
+        words = line.split()
+        if len(words) < 2 or words[0] != "TRACE" or words[2] not in ("AR", "AW"):
+            continue
+        address = int(words[words.index("addr") + 1], 16)
+        end = address + 32 * (int(words[words.index("len") + 1]) + 1) - 1
+        if not any(low <= address and end <= high for low, high in allowed):
+            out.append((int(words[1]), words[2], address, end))
+    return out
+
+
+def test_size_reduced(test):
+    """On the shared build, descriptors with LOG2_NR 10 and 11 and LOG2_ND 7
+    and 9 between two legal frames in one ring pass. Each fails its checks,
+    retires as CFG_ERROR in ring order and writes its status record alone.
+    Its chirps arrive with no frame armed and are discarded, and the frame
+    behind it is posted once they have gone."""
+    variant = bench.SHARED
+    sizes = dict(nr_max=variant.nr_max, nd_max=variant.nd_max)
+    case = Case(test, "oversized")
+    first = place(scene_of(271, 7, 5, 1), 0)
+    oversized = []
+    for index, fields in enumerate(OVERSIZED, 1):
+        log2_nr, log2_nd = fields.get("log2_nr", 7), fields.get("log2_nd", 5)
+        scene = place(scene_of(271 + index, log2_nr, log2_nd, 1, count=1), index)
+        words = layout.pack_descriptor(scene.desc)
+        require(not layout.check_descriptor(words),
+                "%s fails the checks of the full-size build" % fields)
+        fails = layout.check_descriptor(words, **sizes)
+        require(fails, "%s passes the checks of the shared build" % fields)
+        print("frame %d: %s" % (index, "; ".join(fails)))
+        oversized.append(scene)
+    last = place(scene_of(276, 9, 6, 1), len(OVERSIZED) + 1, rwin_bank=1, dwin_bank=1,
+                 cal_bank=1)
+    scenes = [first] + oversized + [last]
+    results = [frame.run_scene(s, **sizes) for s in scenes]
+    case.expect(first, results[0])
+    for scene, result in zip(oversized, results[1:-1]):
+        require(result.status["status"] == layout.STATUS_CODES["CFG_ERROR"],
+                "the model does not fail frame %04x" % scene.desc["frame_id"])
+        case.expect(scene, failed_result(scene, layout.pack_descriptor(scene.desc)))
+    case.expect(last, results[-1])
+    summary("first frame", results[0])
+    summary("last frame", results[-1])
+    chirps = sum(s.nd * s.num_tx for s in oversized)
+
+    # The tail leaves out the last descriptor until the oversized frames'
+    # chirps have been discarded, because an armed frame would take them
+    case.ring(scenes, 3)
+    case.tuning(first)
+    case.rams(first)
+    case.rams(last)
+    case.watch_status()
+    case.start(len(scenes) - 1)
+    case.poll(tt.REG_STATUS, 1 << 4, 1 << 4, 20000)
+    gap = tt.flush_gap(first)
+    case.stream(tt.joined([(first, None)] + [(s, gap) for s in oversized]))
+    case.add("FRAMES %d %d" % (len(scenes) - 1, tt.FRAME_LIMIT))
+    case.add("DRAIN %d" % tt.FRAME_LIMIT)
+    case.wait(200)
+    case.read(tt.REG_STATUS, tt.STATUS_AXI_IDLE, 0xFF)
+    case.read(tt.REG_DISCARD_COUNT, chirps)
+    case.read(tt.REG_ERR_STATUS, tt.ERR_VALID | (2 << 8), 0x800003FF)
+    case.write(tt.REG_RING_TAIL, len(scenes))
+    case.wait(2000)
+    case.stream(tt.joined([(last, gap)]))
+    tt.final_checks(case, len(scenes), tt.irq_of(results), discards=chirps)
+    case.read(tt.REG_ERR_STATUS, tt.ERR_VALID | (2 << 8), 0x800003FF)
+    case.compare_all()
+    case.finish()
+    print("%d chirps of the oversized frames, all to be discarded" % chirps)
+
+    # Addresses that the frames may touch: the ring, the regions of the two
+    # legal frames, and the status record alone of each oversized one
+    allowed = [(tt.RING_BASE, tt.RING_BASE + 64 * len(scenes) - 1)]
+    for scene in (first, last):
+        sizes_of = layout.region_sizes(scene.desc)
+        allowed += [(base, base + sizes_of[name] - 1) for name, base in bases(scene).items()]
+    writes_allowed = allowed[1:] + [(bases(s)["status"], bases(s)["status"] + 63)
+                                    for s in oversized]
+
+    def check(output):
+        fails = tt.status_order(case, output)
+        stray = [b for b in bursts_outside(output, writes_allowed) if b[1] == "AW"]
+        stray += [b for b in bursts_outside(output, allowed) if b[1] == "AR"]
+        traced = sum(1 for line in output.splitlines() if line.startswith("TRACE"))
+        print("bus trace: %d handshakes, %d addresses outside the allowed regions" % (
+            traced, len(stray)))
+        if not traced:
+            fails.append("no bus trace")
+        for cycle, kind, address, end in stray[:10]:
+            fails.append("%s at cycle %d to %x..%x, outside the legal frames' regions and the "
+                         "oversized frames' status records" % (kind, cycle, address, end))
+        return fails
+    return [(case, check)]
+
+
 TESTS = {
     "fetch_halt": test_fetch_halt,
     "gap_grow": test_gap_grow,
     "contexts_full": test_contexts_full,
     "address_edges": test_address_edges,
     "descriptor_edges": test_descriptor_edges,
+    "err_same_cycle": test_err_same_cycle,
+    "size_reduced": test_size_reduced,
 }
 
 # Tests whose checks read the bus trace
-TRACED = ("fetch_halt",)
+TRACED = ("fetch_halt", "size_reduced")
 
 
 def main():
