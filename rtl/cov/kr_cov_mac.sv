@@ -51,6 +51,11 @@ module kr_cov_mac #(
   localparam int PHI_W = PROD_W - LOW_W;
   localparam int SHI_W = PHI_W + 2;
 
+  // The cross products are added in the product stage up to bit LOW_W only,
+  // and above it in the next stage, beside the low product sum
+  localparam int ULO_W = LOW_W - SPLIT;
+  localparam int UCARRY_W = 2;
+
   // ==========================================================================
   // Pipeline control
   // ==========================================================================
@@ -97,32 +102,46 @@ module kr_cov_mac #(
   // ==========================================================================
 
   for (genvar u = 0; u < NMAC; u++) begin : g_unit
-    logic signed [       SMP_W-1:0] a_re_r;
-    logic signed [       SMP_W-1:0] a_im_r;
-    logic signed [       SMP_W-1:0] b_re_r;
-    logic signed [       SMP_W-1:0] b_im_r;
-    logic signed [        HH_W-1:0] part_re_hh_r;
-    logic signed [        HH_W-1:0] part_im_hh_r;
-    logic signed [     CROSS_W-1:0] part_re_hl_r;
-    logic signed [     CROSS_W-1:0] part_im_hl_r;
-    logic signed [     CROSS_W-1:0] part_re_lh_r;
-    logic signed [     CROSS_W-1:0] part_im_lh_r;
-    logic        [        LL_W-1:0] part_re_ll_r;
-    logic        [        LL_W-1:0] part_im_ll_r;
-    logic        [UPPER_PROD_W-1:0] upper_re;
-    logic        [UPPER_PROD_W-1:0] upper_im;
-    logic signed [      PROD_W-1:0] prod_re_r;
-    logic signed [      PROD_W-1:0] prod_im_r;
-    logic        [         LOW_W:0] sum_lo_r;
-    logic        [       LOW_W-1:0] sum_lo_d_r;
-    logic signed [       SHI_W-1:0] sum_hi_d_r;
-    logic signed [       PHI_W-1:0] prod_re_hi_r;
-    logic signed [       PHI_W-1:0] prod_im_hi_r;
-    logic signed [       SHI_W-1:0] sum_hi_r;
-    logic        [         LOW_W:0] acc_lo_r;
-    logic signed [      HIGH_W-1:0] acc_hi_r;
-    logic        [       ACC_W-1:0] acc_new_r;
-    logic        [       ACC_W-1:0] acc_old;
+    logic signed [         SMP_W-1:0] a_re_r;
+    logic signed [         SMP_W-1:0] a_im_r;
+    logic signed [         SMP_W-1:0] b_re_r;
+    logic signed [         SMP_W-1:0] b_im_r;
+    logic signed [          HH_W-1:0] part_re_hh_r;
+    logic signed [          HH_W-1:0] part_im_hh_r;
+    logic signed [       CROSS_W-1:0] part_re_hl_r;
+    logic signed [       CROSS_W-1:0] part_im_hl_r;
+    logic signed [       CROSS_W-1:0] part_re_lh_r;
+    logic signed [       CROSS_W-1:0] part_im_lh_r;
+    logic        [          LL_W-1:0] part_re_ll_r;
+    logic        [          LL_W-1:0] part_im_ll_r;
+    logic        [  UPPER_PROD_W-1:0] upper_base_re;
+    logic        [  UPPER_PROD_W-1:0] upper_base_im;
+    logic        [  UPPER_PROD_W-1:0] cross_hl_re;
+    logic        [  UPPER_PROD_W-1:0] cross_hl_im;
+    logic        [  UPPER_PROD_W-1:0] cross_lh_re;
+    logic        [  UPPER_PROD_W-1:0] cross_lh_im;
+    logic        [ULO_W+UCARRY_W-1:0] upper_lo_re;
+    logic        [ULO_W+UCARRY_W-1:0] upper_lo_im;
+    logic        [         LOW_W-1:0] prod_re_lo_r;
+    logic        [         LOW_W-1:0] prod_im_lo_r;
+    logic        [      UCARRY_W-1:0] carry_re_r;
+    logic        [      UCARRY_W-1:0] carry_im_r;
+    logic        [         PHI_W-1:0] base_re_hi_r;
+    logic        [         PHI_W-1:0] base_im_hi_r;
+    logic        [         PHI_W-1:0] hl_re_hi_r;
+    logic        [         PHI_W-1:0] hl_im_hi_r;
+    logic        [         PHI_W-1:0] lh_re_hi_r;
+    logic        [         PHI_W-1:0] lh_im_hi_r;
+    logic        [           LOW_W:0] sum_lo_r;
+    logic        [         LOW_W-1:0] sum_lo_d_r;
+    logic signed [         SHI_W-1:0] sum_hi_d_r;
+    logic signed [         PHI_W-1:0] prod_re_hi_r;
+    logic signed [         PHI_W-1:0] prod_im_hi_r;
+    logic signed [         SHI_W-1:0] sum_hi_r;
+    logic        [           LOW_W:0] acc_lo_r;
+    logic signed [        HIGH_W-1:0] acc_hi_r;
+    logic        [         ACC_W-1:0] acc_new_r;
+    logic        [         ACC_W-1:0] acc_old;
 
     // Operands
     always_ff @(posedge i_clk) begin
@@ -147,21 +166,37 @@ module kr_cov_mac #(
 
     // The upper and lower products do not overlap, so they are placed side
     // by side and only the cross products are added above bit SPLIT
-    assign upper_re = {part_re_hh_r, part_re_ll_r[LL_W-1:SPLIT]} +
-        UPPER_PROD_W'(part_re_hl_r) + UPPER_PROD_W'(part_re_lh_r);
-    assign upper_im = {part_im_hh_r, part_im_ll_r[LL_W-1:SPLIT]} +
-        UPPER_PROD_W'(part_im_hl_r) + UPPER_PROD_W'(part_im_lh_r);
+    assign upper_base_re = {part_re_hh_r, part_re_ll_r[LL_W-1:SPLIT]};
+    assign upper_base_im = {part_im_hh_r, part_im_ll_r[LL_W-1:SPLIT]};
+    assign cross_hl_re = UPPER_PROD_W'(part_re_hl_r);
+    assign cross_hl_im = UPPER_PROD_W'(part_im_hl_r);
+    assign cross_lh_re = UPPER_PROD_W'(part_re_lh_r);
+    assign cross_lh_im = UPPER_PROD_W'(part_im_lh_r);
+
+    // Product up to bit LOW_W
+    assign upper_lo_re = (ULO_W + UCARRY_W)'(upper_base_re[ULO_W-1:0]) +
+        (ULO_W + UCARRY_W)'(cross_hl_re[ULO_W-1:0]) + (ULO_W + UCARRY_W)'(cross_lh_re[ULO_W-1:0]);
+    assign upper_lo_im = (ULO_W + UCARRY_W)'(upper_base_im[ULO_W-1:0]) +
+        (ULO_W + UCARRY_W)'(cross_hl_im[ULO_W-1:0]) + (ULO_W + UCARRY_W)'(cross_lh_im[ULO_W-1:0]);
 
     always_ff @(posedge i_clk) begin
-      prod_re_r <= {upper_re, part_re_ll_r[SPLIT-1:0]};
-      prod_im_r <= {upper_im, part_im_ll_r[SPLIT-1:0]};
+      prod_re_lo_r <= {upper_lo_re[ULO_W-1:0], part_re_ll_r[SPLIT-1:0]};
+      prod_im_lo_r <= {upper_lo_im[ULO_W-1:0], part_im_ll_r[SPLIT-1:0]};
+      carry_re_r   <= upper_lo_re[ULO_W+:UCARRY_W];
+      carry_im_r   <= upper_lo_im[ULO_W+:UCARRY_W];
+      base_re_hi_r <= upper_base_re[UPPER_PROD_W-1:ULO_W];
+      base_im_hi_r <= upper_base_im[UPPER_PROD_W-1:ULO_W];
+      hl_re_hi_r   <= cross_hl_re[UPPER_PROD_W-1:ULO_W];
+      hl_im_hi_r   <= cross_hl_im[UPPER_PROD_W-1:ULO_W];
+      lh_re_hi_r   <= cross_lh_re[UPPER_PROD_W-1:ULO_W];
+      lh_im_hi_r   <= cross_lh_im[UPPER_PROD_W-1:ULO_W];
     end
 
-    // Product sum, low then high part
+    // Product sum low part, and the product above bit LOW_W
     always_ff @(posedge i_clk) begin
-      sum_lo_r     <= {1'b0, prod_re_r[LOW_W-1:0]} + {1'b0, prod_im_r[LOW_W-1:0]};
-      prod_re_hi_r <= prod_re_r[PROD_W-1:LOW_W];
-      prod_im_hi_r <= prod_im_r[PROD_W-1:LOW_W];
+      sum_lo_r     <= {1'b0, prod_re_lo_r} + {1'b0, prod_im_lo_r};
+      prod_re_hi_r <= base_re_hi_r + hl_re_hi_r + lh_re_hi_r + PHI_W'(carry_re_r);
+      prod_im_hi_r <= base_im_hi_r + hl_im_hi_r + lh_im_hi_r + PHI_W'(carry_im_r);
     end
 
     always_ff @(posedge i_clk) begin
