@@ -285,14 +285,18 @@ PSLVERR and increments ADDRESS, but stores nothing.
 
 Two failures have no frame status to carry them: an error response to a
 descriptor fetch (CLASS 0) and an error response to a status record write
-(CLASS 1). Discarded chirps use CLASS 2. Each raises IRQ_STATUS.ERROR and, if
-ERR_STATUS.VALID is clear, loads the error registers and sets VALID. A later
-failure while VALID is set only raises the interrupt. Clearing VALID leaves
-CODE, CLASS and the other error registers holding the last capture until the
-next one. A descriptor fetch error halts the ring (STATUS.RING_HALTED) until
-software restarts it, and RING_TAIL writes fetch nothing meanwhile. A status
-write error is not retried, and the frame retires and RING_HEAD advances all
-the same. No address is ever taken from read data that returned an error.
+(CLASS 1). Discarded chirps use CLASS 2. A descriptor fetch error is taken when
+its first errored beat is received, and a status record write error when its
+response is. Each raises IRQ_STATUS.ERROR and, if ERR_STATUS.VALID is clear,
+loads the error registers and sets VALID. A later failure while VALID is set
+only raises the interrupt. Clearing VALID leaves CODE, CLASS and the other
+error registers holding the last capture until the next one. A descriptor fetch
+error halts the ring (STATUS.RING_HALTED) until software restarts it, and
+RING_TAIL writes fetch nothing meanwhile. RING_HALTED is set in the edge in
+which the error raises IRQ_STATUS.ERROR, which can be before the fetch has
+ended, and the ring is not stopped until it has (section 3.2). A status write
+error is not retried, and the frame retires and RING_HEAD advances all the
+same. No address is ever taken from read data that returned an error.
 
 The content of the error registers for each class is given below. CODE uses
 the status codes of section 6.6, and ring indices include the wrap bit.

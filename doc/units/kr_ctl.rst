@@ -58,11 +58,12 @@ setup phase.
 
 The ring counts as stopped when CTRL.ENABLE is clear, no context is busy and
 ``kr_ctl_ring`` reports no fetch (o_fetch_busy low). o_fetch_busy is high from
-the cycle after the fetch decision to the cycle in which the fetched descriptor
-is handed to the scheduler or the fetch error is reported. The scheduler marks
-the context busy in the next cycle, so the lock has no gap. The ring checks
-use three 13-bit subtractions masked to LOG2_ENTRIES+1 bits, for the occupancy
-as it stands, after the written tail and after the written head.
+the cycle after the fetch decision to the cycle after the descriptor check, in
+which a descriptor without an error response is handed to the scheduler. The
+scheduler marks the context busy in the next cycle, so the lock has no gap. A
+fetch with an error response has halted the ring before it ends. The ring
+checks use three 13-bit subtractions masked to LOG2_ENTRIES+1 bits, for the
+occupancy as it stands, after the written tail and after the written head.
 
 2.3 Bank latches
 ----------------
@@ -86,14 +87,20 @@ The outcomes of the interface specification are built as follows.
 IRQ_STATUS takes (IRQ_STATUS AND NOT clear) OR set in every cycle. An error
 is captured when VALID is clear or is cleared in the same cycle, and the
 capture selects the first of the fetch error, the status write error and the
-discard. The discard counter loads the increment instead of zero on a clear.
+discard. The fetch error and the status write error reach the register file
+one cycle after the AXI manager reports them, so both are captured in the
+second edge after the edge that receives the errored beat or response, and
+errors received in one edge meet in one capture. A discard is captured in the
+edge that ends its i_discard_chirp cycle. The discard counter loads the
+increment instead of zero on a clear.
 At a frame start the copy takes the shadow bank and COMMIT_PENDING as they
 were before the edge, and an APB write in that edge lands after it.
 
 Each of these outcomes is checked by a concurrent assertion in the module that
 holds the register, and each collision has a cover property that shows it was
-reached. They are listed below. The RAM_DATA row and the ENABLE row are
-checked in ``kr_ctl`` and ``kr_ctl_ring``, the others in ``kr_ctl_regs``.
+reached. They are listed below. The RAM_DATA row, the ENABLE row and the
+timing of the error reports are checked in ``kr_ctl`` and ``kr_ctl_ring``, the
+others in ``kr_ctl_regs``.
 
 =============================== ============================ ===========================
 Collision                       Assertions                   Cover property
@@ -104,7 +111,9 @@ clear                           a_err_capture_status,
                                 a_err_capture_discard,
                                 a_err_held
 Errors of two or three classes  The three capture            c_ctl_err_two_classes
-                                assertions, a_err_irq
+                                assertions, a_err_irq,
+                                a_fetch_err_at_report,
+                                a_status_err_at_report
 DISCARD_COUNT write and a       a_discard_clear_count        c_ctl_discard_clear_count
 discard
 DISCARD_COUNT read and a        a_discard_read_before_step   c_ctl_discard_read_count
@@ -137,10 +146,14 @@ set, RING_HALTED is clear, fewer than four contexts are busy and the fetch index
 differs from RING_TAIL.
 
 A descriptor that returns with an error response on either beat is not used.
-The ring halts (RING_HALTED set), the fetch index stays on the failing entry,
-no context is taken and a CLASS 0 error is captured. No fetch starts from the
-cycle of the error report until software restarts the ring, even when the
-entry would now read without error.
+The ring reports it without waiting for the end of the fetch. It registers the
+manager's report of the first errored beat and passes it to the register file
+with the code of that beat's response, the descriptor address and the fetch
+index, so a CLASS 0 error is captured and RING_HALTED is set in the second edge
+after the edge that receives the beat. The remaining beats are still taken, the
+fetch index stays on the failing entry and no context is taken. No fetch starts
+from the cycle of the error report until software restarts the ring, even when
+the entry would now read without error.
 
 3.2 Checks
 ----------
@@ -260,7 +273,9 @@ status client. When its response arrives, IRQ_STATUS.DONE is set, FRAME_COUNT
 and RING_HEAD advance by one and the context is freed. IRQ_STATUS.OVERFLOW is
 also set when LIST_OVERFLOW or RECORD_OVERFLOW is set, and IRQ_STATUS.ERROR
 when the status code is not OK. An error response to the status write captures
-a CLASS 1 error and the frame retires all the same.
+a CLASS 1 error and the frame retires all the same. The scheduler registers the
+error with the retire, so the capture and the RING_HEAD step are in the same
+edge, the second after the edge that receives the response.
 
 4.4 Status record
 -----------------
@@ -405,6 +420,17 @@ ctl_err_same_cycle One frame at a time, each with an errored Doppler read burst 
                    record (the read error unless the write response came first),
                    the flagged beats and response, and one o_proc_abort per
                    frame.
+ctl_err_class      Five frames, each alone with the fetch of the next descriptor Pass
+                   held by the memory until the frame's status write response is
+                   due. The first fetch beat and the response, both errored, are
+                   then received in one edge (twice, with SLVERR and DECERR
+                   swapped), the beat one cycle first, and the response one
+                   cycle first (twice). Checks the edges, the captured class
+                   with CODE, ERR_ADDR, ERR_RING_INDEX and ERR_FRAME_ID (CLASS 0
+                   unless the response came first), IRQ_STATUS.ERROR first seen
+                   in the third edge after the first receive edge, RING_HALTED
+                   with no further fetch, the retire and status record of the
+                   frame, and the restart over the halted entry.
 ctl_overlap        Six frames, each acquired while the one before it processes,  Pass
                    so two can wait for the back end. STATUS while a frame waits,
                    one o_proc_start per frame, each waiting frame started within

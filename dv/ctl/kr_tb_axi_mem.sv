@@ -28,11 +28,17 @@ module kr_tb_axi_mem
   longint unsigned                  read_beats = 0;
 
   // Meeting of a read beat and a write response. While meet_armed is set,
-  // read data and write responses are held until both have one due. Then the
-  // write response goes meet_skew cycles after the read beat (before it when
-  // negative), and the channels run freely again.
+  // read bursts and write responses that start inside the meet windows
+  // [lo, hi] are held until both have one due. Then the write response goes
+  // meet_skew cycles after the read beat (before it when negative), and the
+  // channels run freely again. The windows cover every address unless
+  // narrowed.
   bit                               meet_armed = 0;
   int                               meet_skew = 0;
+  logic            [AXI_ADDR_W-1:0] meet_rd_lo = '0;
+  logic            [AXI_ADDR_W-1:0] meet_rd_hi = '1;
+  logic            [AXI_ADDR_W-1:0] meet_wr_lo = '0;
+  logic            [AXI_ADDR_W-1:0] meet_wr_hi = '1;
 
   // Error windows: bursts starting inside [lo, hi) get the response
   logic            [AXI_ADDR_W-1:0] rd_err_lo                     [$];
@@ -70,6 +76,14 @@ module kr_tb_axi_mem
       foreach (wr_err_lo[k]) if (addr >= wr_err_lo[k] && addr < wr_err_hi[k]) return wr_err_resp[k];
     end
     return RESP_OKAY;
+  endfunction
+
+  function automatic bit meet_read(input logic [AXI_ADDR_W-1:0] addr);
+    return addr >= meet_rd_lo && addr <= meet_rd_hi;
+  endfunction
+
+  function automatic bit meet_write(input logic [AXI_ADDR_W-1:0] addr);
+    return addr >= meet_wr_lo && addr <= meet_wr_hi;
   endfunction
 
   task automatic clear_errors();
@@ -115,6 +129,14 @@ module kr_tb_axi_mem
   bit                      b_due;
   bit                      r_hold;
   bit                      b_hold;
+
+  function automatic bit read_held(input int k);
+    return r_hold && meet_read(reads[k].addr);
+  endfunction
+
+  function automatic bit write_held();
+    return b_hold && (bqueue.size() != 0) && meet_write(bqueue[0].addr);
+  endfunction
 
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -163,9 +185,9 @@ module kr_tb_axi_mem
       end
 
       // Held read data and write response
-      r_due = (current >= 0);
-      foreach (reads[k]) if (reads[k].due <= now) r_due = 1;
-      b_due = (bqueue.size() != 0) && (bqueue[0].due <= now);
+      r_due = (current >= 0) && meet_read(reads[current].addr);
+      foreach (reads[k]) if (reads[k].due <= now && meet_read(reads[k].addr)) r_due = 1;
+      b_due = (bqueue.size() != 0) && (bqueue[0].due <= now) && meet_write(bqueue[0].addr);
       if (meet_armed && !meet_go && r_due && b_due) begin
         meet_go   = 1;
         meet_time = now;
@@ -183,14 +205,14 @@ module kr_tb_axi_mem
         errors++;
       end
       axi.rvalid <= 1'b0;
-      if (!r_hold && (current < 0 || interleave)) begin
+      if (current < 0 || interleave) begin
         int ready[$];
         ready = {};
-        foreach (reads[k]) if (reads[k].due <= now) ready.push_back(k);
+        foreach (reads[k]) if (reads[k].due <= now && !read_held(k)) ready.push_back(k);
         if (ready.size() != 0) current = ready[$urandom_range(ready.size()-1)];
         else current = -1;
       end
-      if (!r_hold && current >= 0) begin
+      if (current >= 0 && !read_held(current)) begin
         axi.rvalid <= 1'b1;
         axi.rid    <= reads[current].id;
         axi.rdata  <= peek(reads[current].addr + 32 * reads[current].beat);
@@ -274,7 +296,7 @@ module kr_tb_axi_mem
       end
       if (!(axi.bvalid && !axi.bready)) begin
         axi.bvalid <= 1'b0;
-        if (!b_hold && bqueue.size() != 0 && bqueue[0].due <= now) begin
+        if (!write_held() && bqueue.size() != 0 && bqueue[0].due <= now) begin
           axi.bvalid <= 1'b1;
           axi.bid    <= '0;
           axi.bresp  <= bqueue[0].resp;

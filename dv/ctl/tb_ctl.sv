@@ -485,9 +485,11 @@ module tb_ctl #(
     end
   end
 
-  // Edges that receive the first errored read beat and write response
+  // Edges that receive the first errored read beat and write response, and
+  // the first edge that sees the error interrupt
   longint rd_err_cycle = -1;
   longint wr_err_cycle = -1;
+  longint irq_err_cycle = -1;
 
   always @(posedge i_clk) begin
     if (i_rst_n && axi.rvalid && axi.rready && axi.rresp[1] && rd_err_cycle < 0) begin
@@ -496,6 +498,7 @@ module tb_ctl #(
     if (i_rst_n && axi.bvalid && axi.bready && axi.bresp[1] && wr_err_cycle < 0) begin
       wr_err_cycle = cycle_count;
     end
+    if (i_rst_n && irq_error && irq_err_cycle < 0) irq_err_cycle = cycle_count;
   end
 
   always @(posedge i_clk) begin
@@ -1718,6 +1721,143 @@ module tb_ctl #(
 
 `endif
 
+`ifdef TB_CTL_ERR_CLASS
+  // ==========================================================================
+  // Descriptor fetch error against a status record write error
+  // ==========================================================================
+
+  // Status write response minus fetch beat, in cycles, and the two responses
+  localparam int CLASS_CASES = 5;
+  localparam int CLASS_SKEW[CLASS_CASES] = '{0, 0, 1, -1, -1};
+  localparam logic [1:0] CLASS_RRESP[CLASS_CASES] = '{
+      RESP_SLVERR, RESP_DECERR, RESP_SLVERR, RESP_SLVERR, RESP_DECERR
+  };
+  localparam logic [1:0] CLASS_BRESP[CLASS_CASES] = '{
+      RESP_DECERR, RESP_SLVERR, RESP_SLVERR, RESP_DECERR, RESP_SLVERR
+  };
+
+  int desc_fetches = 0;
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && axi.arvalid && axi.arready && axi.araddr[39:12] == RING_PAGE) desc_fetches++;
+  end
+
+  // Frame c runs while the fetch of index c + 1 is held, then the fetch beat
+  // and the status write response of frame c are sent CLASS_SKEW[c] apart
+  task automatic run_err_class();
+    logic [31:0] data;
+
+    for (int f = 0; f < NUM_FRAMES; f++) plan_default(f);
+    mem.clear_errors();
+    auto_units = 1;
+    setup_ring(3);
+    for (int f = 0; f < CLASS_CASES + 2; f++) put_descriptor(f, f);
+
+    for (int c = 0; c < CLASS_CASES; c++) begin
+      logic [AXI_ADDR_W-1:0] desc_addr;
+      logic [AXI_ADDR_W-1:0] status_addr;
+      logic [7:0] code;
+      int waited;
+
+      desc_addr   = {RING_PAGE, 12'h000} + AXI_ADDR_W'(64 * (c + 1));
+      status_addr = {status_page(c), 12'h000};
+      mem.clear_errors();
+      mem.rd_err_lo.push_back(desc_addr);
+      mem.rd_err_hi.push_back(desc_addr + 64);
+      mem.rd_err_resp.push_back(CLASS_RRESP[c]);
+      mem.wr_err_lo.push_back(status_addr);
+      mem.wr_err_hi.push_back(status_addr + 64);
+      mem.wr_err_resp.push_back(CLASS_BRESP[c]);
+      mem.meet_rd_lo = desc_addr;
+      mem.meet_rd_hi = desc_addr + 63;
+      mem.meet_wr_lo = status_addr;
+      mem.meet_wr_hi = status_addr + 63;
+      mem.meet_skew  = CLASS_SKEW[c];
+      mem.meet_armed = 1;
+      rd_err_cycle   = -1;
+      wr_err_cycle   = -1;
+      irq_err_cycle  = -1;
+
+      // Restart over the entry that halted the ring
+      if (c != 0) begin
+        wr(R_CTRL, 32'h0);
+        wr(R_RING_HEAD, 32'(c));
+      end
+      wr(R_RING_TAIL, 32'(c + 3));
+      wr(R_CTRL, 32'h1);
+      wait_frames(c + 1, 20000);
+      waited = 0;
+      do begin
+        rd(R_STATUS, data);
+        waited++;
+      end while (!data[1] && waited < 200);
+      cycles(300);
+
+      $display("case %0d: fetch error received at cycle %0d, status write error at %0d", c,
+               rd_err_cycle, wr_err_cycle);
+      if (rd_err_cycle < 0 || wr_err_cycle < 0) fail($sformatf("case %0d: errors not sent", c));
+      else if (wr_err_cycle - rd_err_cycle != longint'(CLASS_SKEW[c])) begin
+        fail($sformatf("case %0d: status error %0d cycles after the fetch error, expected %0d", c,
+                       wr_err_cycle - rd_err_cycle, CLASS_SKEW[c]));
+      end
+
+      // Captured with IRQ_STATUS.ERROR in the second edge after the first
+      // receive edge, so the interrupt is first seen in the third
+      if (irq_err_cycle != ((CLASS_SKEW[c] < 0) ? wr_err_cycle : rd_err_cycle) + 3) begin
+        fail($sformatf("case %0d: error interrupt first seen at cycle %0d", c, irq_err_cycle));
+      end
+
+      // The error received first, or the fetch error in a tie, is captured
+      if (CLASS_SKEW[c] >= 0) begin
+        code = (CLASS_RRESP[c] == RESP_DECERR) ? ST_RD_DECERR : ST_RD_SLVERR;
+        expect_reg(R_ERR_STATUS, {1'b1, 21'd0, 2'd0, code}, 32'h8000_03FF);
+        expect_reg(R_ERR_ADDR_LO, desc_addr[31:0]);
+        expect_reg(R_ERR_ADDR_HI, {24'd0, desc_addr[39:32]});
+        expect_reg(R_ERR_RING_INDEX, 32'(c + 1));
+        expect_reg(R_ERR_FRAME_ID, 32'h0);
+      end else begin
+        code = (CLASS_BRESP[c] == RESP_DECERR) ? ST_WR_DECERR : ST_WR_SLVERR;
+        expect_reg(R_ERR_STATUS, {1'b1, 21'd0, 2'd1, code}, 32'h8000_03FF);
+        expect_reg(R_ERR_ADDR_LO, status_addr[31:0]);
+        expect_reg(R_ERR_ADDR_HI, {24'd0, status_addr[39:32]});
+        expect_reg(R_ERR_RING_INDEX, 32'(c));
+        expect_reg(R_ERR_FRAME_ID, 32'h8000_0000 | 32'(c + 16'h100));
+      end
+
+      // Frame c retired, and the ring halted on index c + 1 without fetching
+      // index c + 2
+      expect_reg(R_STATUS, 32'h2, 32'hF2);
+      expect_reg(R_RING_HEAD, 32'(c + 1));
+      expect_reg(R_FRAME_COUNT, 32'(c + 1));
+      expect_reg(R_IRQ_STATUS, 32'h5);
+      if (desc_fetches != 2 * (c + 1)) begin
+        fail($sformatf("case %0d: %0d descriptor fetches, expected %0d", c, desc_fetches,
+                       2 * (c + 1)));
+      end
+      check_frame(c);
+      wr(R_ERR_STATUS, 32'h8000_0000);
+      wr(R_IRQ_STATUS, 32'h7);
+    end
+
+    // The last held entry and the one after it run after a restart
+    mem.clear_errors();
+    mem.meet_rd_lo = '0;
+    mem.meet_rd_hi = '1;
+    mem.meet_wr_lo = '0;
+    mem.meet_wr_hi = '1;
+    wr(R_CTRL, 32'h0);
+    wr(R_RING_HEAD, 32'(CLASS_CASES));
+    wr(R_CTRL, 32'h1);
+    wait_frames(CLASS_CASES + 2, 20000);
+    check_frame(CLASS_CASES);
+    check_frame(CLASS_CASES + 1);
+    expect_reg(R_ERR_STATUS, 32'h0, 32'h8000_0000);
+    expect_reg(R_STATUS, 32'h1, 32'hFF);
+    expect_reg(R_IRQ_STATUS, 32'h1);
+  endtask
+
+`endif
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -1781,6 +1921,9 @@ module tb_ctl #(
 `elsif TB_CTL_ERR
     test = "err_same_cycle";
     run_err();
+`elsif TB_CTL_ERR_CLASS
+    test = "err_class";
+    run_err_class();
 `else
     test = "ring";
     run_ring();

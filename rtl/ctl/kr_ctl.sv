@@ -594,6 +594,22 @@ module kr_ctl
       ctx_busy
   )) != '0) || ring_halted);
 
+  // Fetch error against a status write error. Each reaches the register file
+  // one cycle after the manager reports it, so errors received in one edge
+  // are captured in one edge.
+  a_fetch_err_at_report :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch_err |-> $past(
+      rd_err_valid && (rd_err_client == CLIENT_W'(RD_DESC))
+  ));
+  a_status_err_at_report :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) status_err == $past(
+      wr_err_valid && (wr_err_client == CLIENT_W'(WR_STATUS))
+  ));
+  a_fetch_err_addr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   rd_err_valid && (rd_err_client == CLIENT_W'(RD_DESC)) |->
+                   rd_err_addr == fetch_err_addr);
+
   // RAM_DATA store against the arm of a frame that latches its bank. The
   // store is decided a cycle ahead, so it is also checked against the latches
   // of its own cycle.

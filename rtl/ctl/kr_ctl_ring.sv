@@ -78,7 +78,8 @@ module kr_ctl_ring
   logic         [    INDEX_W-1:0] fetch_r;
   logic                           restart_r;
   logic                           desc_valid_r;
-  logic                           fetch_err_r;
+  logic                           err_done_r;
+  logic                           err_report_r;
   logic         [    INDEX_W-1:0] index_mask;
   logic         [    INDEX_W-2:0] slot;
   logic         [ AXI_ADDR_W-1:0] addr_r;
@@ -94,18 +95,22 @@ module kr_ctl_ring
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r    <= FETCH_IDLE;
-      fetch_r    <= '0;
-      restart_r  <= 1'b0;
-      beat_r     <= 1'b0;
-      err_r      <= 1'b0;
-      err_resp_r <= '0;
-      err_seen_r <= 1'b0;
+      state_r      <= FETCH_IDLE;
+      fetch_r      <= '0;
+      restart_r    <= 1'b0;
+      err_report_r <= 1'b0;
+      beat_r       <= 1'b0;
+      err_r        <= 1'b0;
+      err_resp_r   <= '0;
+      err_seen_r   <= 1'b0;
     end else begin
       restart_r <= i_ring_restart;
       if (restart_r) fetch_r <= i_ring_head;
 
-      // First error response of the fetch
+      // The first error response of a fetch is reported as the manager
+      // reports it, not when the fetch ends, so that it reaches the error
+      // registers with the same delay as a status write error.
+      err_report_r <= i_rd_err_valid && !err_seen_r;
       if (i_rd_err_valid && !err_seen_r) begin
         err_resp_r <= i_rd_err_resp;
         err_seen_r <= 1'b1;
@@ -113,7 +118,7 @@ module kr_ctl_ring
 
       case (state_r)
         FETCH_IDLE: begin
-          if (i_enable && !i_ring_halted && !fetch_err_r && i_ctx_free && !restart_r &&
+          if (i_enable && !i_ring_halted && !err_done_r && i_ctx_free && !restart_r &&
               !desc_valid_r && (fetch_r != i_ring_tail)) begin
             state_r <= FETCH_REQ;
           end
@@ -265,10 +270,10 @@ module kr_ctl_ring
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       desc_valid_r <= 1'b0;
-      fetch_err_r  <= 1'b0;
+      err_done_r   <= 1'b0;
     end else begin
       desc_valid_r <= (state_r == FETCH_CHECK) && !err_r;
-      fetch_err_r  <= (state_r == FETCH_CHECK) && err_r;
+      err_done_r   <= (state_r == FETCH_CHECK) && err_r;
     end
   end
 
@@ -284,11 +289,11 @@ module kr_ctl_ring
   assign o_desc_ok         = desc_ok_r;
   assign o_desc_cfg        = desc_cfg_r;
   assign o_desc_index      = desc_index_r;
-  assign o_fetch_err       = fetch_err_r;
-  assign o_fetch_busy      = (state_r != FETCH_IDLE) || desc_valid_r || fetch_err_r;
+  assign o_fetch_err       = err_report_r;
+  assign o_fetch_busy      = (state_r != FETCH_IDLE) || desc_valid_r || err_done_r;
   assign o_fetch_err_code  = (err_resp_r == RESP_DECERR) ? ST_RD_DECERR : ST_RD_SLVERR;
   assign o_fetch_err_addr  = addr_r;
-  assign o_fetch_err_index = desc_index_r;
+  assign o_fetch_err_index = fetch_r;
 
   // ==========================================================================
   // Assertions
@@ -307,10 +312,18 @@ module kr_ctl_ring
                    i_rdata_valid && i_rdata.last |-> beat_r);
   a_halt_stops_fetch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   state_r == FETCH_IDLE && (fetch_err_r || i_ring_halted) |=> state_r == FETCH_IDLE);
+                   state_r == FETCH_IDLE && (err_done_r || i_ring_halted) |=> state_r == FETCH_IDLE);
   a_restart_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_ring_restart |-> state_r == FETCH_IDLE && !desc_valid_r && !fetch_err_r);
+                   i_ring_restart |-> state_r == FETCH_IDLE && !desc_valid_r && !err_done_r);
+  a_err_report_in_fetch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_rd_err_valid |-> state_r == FETCH_DATA);
+  a_err_reported_before_check :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   state_r == FETCH_CHECK && err_r |-> err_seen_r);
+  a_one_err_report :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) err_report_r |=> !err_report_r);
   a_fetch_not_at_tail :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rreq_valid |-> i_ctx_free);
   a_mode_checked :
