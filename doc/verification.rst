@@ -393,13 +393,13 @@ Test                Run by                 Result
 top_random_1 to _8  ``make test``          8 of 8 pass, with three SLVERR cases, three resets, two refined
                                            frames (seeds 3 and 6) and a blanked frame (seed 2)
 top_random_22       ``make test``          Pass, with SLVERR on the status write
-top_err_same_cycle  ``make test``          Fails, a known issue. A cube read error and a Doppler write-back
-                                           error taken in one edge give WR_SLVERR or WR_DECERR and the
-                                           write burst's address instead of the read error. One edge apart,
-                                           the earlier error is kept
-top_size_reduced    ``make test``          Fails, a known issue. On the NR_MAX 512 build the LOG2_NR 10
-                                           descriptor passes its checks, and the range FFTs' assertion
-                                           a_size_range stops the run when its chirps arrive
+top_err_same_cycle  ``make test``          Pass. A cube read error and a Doppler write-back error taken in
+                                           one edge give RD_SLVERR or RD_DECERR with the read burst's
+                                           address, and one edge apart the earlier error is kept
+top_size_reduced    ``make test``          Pass. On the NR_MAX 512 build the descriptors with LOG2_NR 10 and
+                                           11 and LOG2_ND 7 and 9 retire with CFG_ERROR in ring order and
+                                           write only their status records, and the frames around them
+                                           equal the model
 Seeds 9 to 30       ``top_random.py``      22 of 22 pass (Top-Level Tests, section 4)
 Seeds 31 to 60      ``top_random.py``      30 of 30 pass. Seeds 41 and 53 failed with STATUS.AXI_IDLE low
                                            after CTRL.STOP in the back end before the AXI manager fix,
