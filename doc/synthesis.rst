@@ -188,68 +188,67 @@ The results below are from synthesis only, with no wire delay, and nets that
 ABC left unbuffered drive their whole load from one gate. Area is the sum of
 cell and macro footprints, and cells include macros. Units without a size
 parameter run at full size. Slack is in picoseconds, TNS is the total negative
-setup slack at the slow corner, Hold the worst of both corners, and a dash a
+setup slack at the slow corner, Reset the worst setup slack at the slow corner
+of a path from ``i_rst_n``, Hold the worst of both corners, and a dash a
 figure the run did not report.
 
-========== =============== ========== ======= ====== ========== ================ ======== ====== ======== ====
-Unit       File list       PARAMS     Cells   Macros Area (um2) Macro area (um2) WC setup WC TNS BC setup Hold
-========== =============== ========== ======= ====== ========== ================ ======== ====== ======== ====
-kr_ingress kr_ingress.f    NR_MAX 512 66,835  46     23,727     14,607           585.4    0      1255.9   0.9
-kr_rfft    kr_rfft.f       NR_MAX 512 269,798 60     76,774     41,326           596.2    0      1088.8   -2.3
-kr_cube    kr_cube.f       \-         32,469  21     10,537     5,899            838.9    0      1178.1   -1.9
-kr_dfft    kr_dfft_unit.f  ND_MAX 64  406,860 167    200,126    146,086          593.0    0      1102.3   -3.4
-kr_cfar    kr_cfar.f       ND_MAX 512 55,105  72     34,030     26,264           703.9    0      1174.6   1.4
-kr_snap    kr_snap_unit.f  \-         54,721  60     23,469     16,139           617.6    0      1141.6   -4.6
-kr_afft    kr_afft_unit.f  \-         104,153 101    40,812     27,609           647.3    0      1157.7   -1.9
-kr_cov     kr_cov_unit.f   \-         48,945  4      7,650      983              650.1    0      1071.9   -2.3
-kr_jac     kr_jac_unit.f   \-         337,114 8      50,900     2,247            638.0    0      1283.8   12.4
-kr_music   kr_music_unit.f \-         50,174  130    42,896     36,517           767.2    0      1019.6   1.1
-kr_ctl     kr_ctl.f        \-         55,684  67     18,143     10,419           591.7    0      938.6    -5.2
-========== =============== ========== ======= ====== ========== ================ ======== ====== ======== ====
+========== =============== ========== ======= ====== ========== ================ ======== ====== ======== ======== ====
+Unit       File list       PARAMS     Cells   Macros Area (um2) Macro area (um2) WC setup WC TNS WC reset BC setup Hold
+========== =============== ========== ======= ====== ========== ================ ======== ====== ======== ======== ====
+kr_ingress kr_ingress.f    NR_MAX 512 66,835  46     23,727     14,607           585.4    0      969.9    1050.1   0.9
+kr_rfft    kr_rfft.f       NR_MAX 512 269,798 60     76,774     41,326           596.2    0      1263.2   1088.8   -2.3
+kr_cube    kr_cube.f       \-         32,469  21     10,537     5,899            838.9    0      1230.8   1178.1   -1.9
+kr_dfft    kr_dfft_unit.f  ND_MAX 64  406,860 167    200,126    146,086          593.0    0      1200.6   1102.3   -3.4
+kr_cfar    kr_cfar.f       ND_MAX 512 55,326  72     34,063     26,264           696.2    0      1198.9   1202.2   1.4
+kr_snap    kr_snap_unit.f  \-         54,721  60     23,469     16,139           617.6    0      1315.0   1141.6   -4.6
+kr_afft    kr_afft_unit.f  \-         104,153 101    40,812     27,609           647.3    0      1198.7   1157.7   -1.9
+kr_cov     kr_cov_unit.f   \-         47,752  4      7,594      983              717.4    0      1272.5   1056.7   -2.3
+kr_jac     kr_jac_unit.f   \-         337,033 8      50,983     2,247            723.8    0      1259.6   1312.8   12.4
+kr_music   kr_music_unit.f \-         49,776  130    42,849     36,517           710.3    0      1225.3   1046.1   1.1
+kr_ctl     kr_ctl.f        \-         54,790  67     18,074     10,419           592.2    0      799.2    961.1    -5.2
+========== =============== ========== ======= ====== ========== ================ ======== ====== ======== ======== ====
 
 Each row was measured by ``make synth`` with the file list from the unit's RTL
 folder and the PARAMS of the row (for example ``make synth UNIT=kr_dfft
 FILELIST=rtl/dfft/kr_dfft_unit.f PARAMS="ND_MAX 64"``), ``kr_cfar`` with
-``SYNTH_HIERARCHICAL=1``. The ``kr_rfft``, ``kr_cube``, ``kr_dfft`` and
-``kr_snap`` rows are of their RTL with cube compression, which added 15,299,
-8,776, 28,647 and 5,657 cells to them and left each above the 533.0 ps margin
-of section 7. The ``kr_ingress``, ``kr_cfar``, ``kr_snap``, ``kr_afft``, ``kr_music`` and
-``kr_ctl`` rows are of their RTL after the timing changes of section 7. Before
-them a rerun of ``kr_ctl``, whose RTL had gained the CUBE_MANT field and the
-AXI_IDLE rule since its earlier row, gave +321.4 ps, and reruns of
-``kr_ingress`` gave +559.9 ps (NR_MAX 512) and +520.6 ps (NR_MAX 2048) on
-unchanged RTL, against the +574.6 and +489.6 ps of their earlier rows. A
-rerun of ``kr_cube`` on unchanged RTL gave the row above, against 32,816
-cells and +900.0 ps in its earlier row. The cause of these differences has
-not been found, and reruns of the same RTL in one checkout give the same
-figures.
-The ``kr_jac`` row is of its RTL before the PE registered its position
-decode. The PE alone after that change has 22,134 cells and +835.3 ps
-(section 9), and a rerun of the whole ``kr_jac`` was stopped before it ended.
-``kr_cfar`` at ND_MAX 64 is given in kr_cfar Detection Unit, section 8. The ``kr_dfft`` run takes about 25 to 50
-minutes of wall time on the shared machine, with a largest process of 2.3 GB.
-The small hold violations are flops or inputs wired straight to a macro pin
-with a 50 ps hold time, which hold buffering after clock tree synthesis
-removes (section 9.1).
+``SYNTH_HIERARCHICAL=1``, on the current RTL with the reset input timed. On
+unchanged RTL every figure but the fast-corner setup of ``kr_ingress`` equals
+that of the earlier runs without the reset paths. There the worst fast-corner
+path now runs from ``i_rst_n`` into TREADY (section 7). The ``kr_cfar``,
+``kr_cov``, ``kr_jac``, ``kr_music`` and ``kr_ctl`` rows are of their RTL
+after the handshake outputs to other units stopped taking the reset input
+(section 7). A flat run of the same RTL can differ by about 100 ps from one
+netlist to the next, as the reruns on unchanged RTL below show. ``kr_cov``
+gave +531.0 ps with its earlier multiply-accumulate, whose product stage added
+the two cross products over 27 bits, and +717.4 ps with that add split at bit
+20 over two stages. Reruns of ``kr_ingress`` gave +559.9 ps (NR_MAX 512) and
++520.6 ps (NR_MAX 2048) on unchanged RTL against +574.6 and +489.6 ps, and
+``kr_cube`` 32,469 cells and +838.9 ps against 32,816 cells and +900.0 ps.
+The cause of these differences has not been found, and reruns of the same RTL
+in one checkout give the same figures. The ``kr_jac`` PE alone has 22,134
+cells and +835.3 ps (section 9). ``kr_cfar`` at ND_MAX 64 is given in kr_cfar
+Detection Unit, section 8. The small hold violations are flops or inputs wired
+straight to a macro pin with a 50 ps hold time, which hold buffering after
+clock tree synthesis removes (section 9.1). The ``kr_rfft`` and ``kr_dfft``
+runs took 12 to 15 minutes of wall time beside four other runs, and
+``kr_jac`` 14.
 
 6.1 Full Size
 -------------
 
 The sized units at full size are listed below, each from ``make synth`` with
-the file list of section 6, ``kr_dfft`` with ``BUILD=build/full``. The
-``kr_rfft`` and ``kr_dfft`` rows are of their RTL with cube compression.
+the file list of section 6 and ``BUILD=build/full``.
 
-========== ======= ====== ========== ================ ======== ====== ======== ==== ===========
-Unit       Cells   Macros Area (um2) Macro area (um2) WC setup WC TNS BC setup Hold PARAMS
-========== ======= ====== ========== ================ ======== ====== ======== ==== ===========
-kr_rfft    330,405 86     196,724    153,177          639.0    0      1064.2   -2.3 NR_MAX 2048
-kr_ingress 68,005  70     30,584     21,348           600.2    0      1238.6   0.9  NR_MAX 2048
-kr_dfft    342,126 224    255,608    210,735          556.1    0      1084.9   -2.3 ND_MAX 512
-========== ======= ====== ========== ================ ======== ====== ======== ==== ===========
+========== ======= ====== ========== ================ ======== ====== ======== ======== ==== ===========
+Unit       Cells   Macros Area (um2) Macro area (um2) WC setup WC TNS WC reset BC setup Hold PARAMS
+========== ======= ====== ========== ================ ======== ====== ======== ======== ==== ===========
+kr_rfft    330,405 86     196,724    153,177          639.0    0      1200.1   1064.2   -2.3 NR_MAX 2048
+kr_ingress 68,005  70     30,584     21,348           600.2    0      1014.5   1071.3   0.9  NR_MAX 2048
+kr_dfft    342,126 224    255,608    210,735          556.1    0      1179.7   1084.9   -2.3 ND_MAX 512
+========== ======= ====== ========== ================ ======== ====== ======== ======== ==== ===========
 
-The ``kr_rfft`` and ``kr_dfft`` runs peaked at 1.4 and 1.8 GB in Yosys (450 and
-565 MB per 100,000 cells) and 1.7 and 2.3 GB in their largest process, and
-took 84 and 25 to 44 minutes of wall time on the shared machine.
+The ``kr_rfft`` and ``kr_dfft`` runs peaked at 1.8 and 1.9 GB in their largest
+process and took 14 minutes each.
 
 6.2 Whole Block
 ---------------
@@ -328,18 +327,19 @@ UNIT=kr_jac_pe NETLIST=<file>`` (13,120 checks).
 7 Timing Paths
 ==============
 
-Every unit meets setup at the sizes of sections 6 and 6.1. Between synthesis
-and routed extraction at the slow corner, ``kr_cube`` lost 351 ps of setup
-slack, the earlier ``kr_jac`` PE 430.8 ps, the PE before its position
-decode was registered 533.0 ps and the current PE 327.1 ps, the PEs routed
-on M2 to M5 only as hardened blocks (section 9). A unit that has not been
-laid out is held to the largest of these, +533.0 ps after synthesis, although
-the largest loss of a current layout is the 351 ps of ``kr_cube``. Every unit
-has that margin at the sizes
-of sections 6 and 6.1, the lowest being ``kr_dfft`` at ND_MAX 512 (+556.1
-ps). The whole ``kr_rsp`` does not (+207.0 ps on release 1.0's RTL, section
-6.2). The worst slow-corner path of each unit in the runs of sections 6 and
-6.1 is listed below.
+Every unit meets setup at the sizes of sections 6 and 6.1, with the paths
+from the reset input timed. Between synthesis and routed extraction at the
+slow corner, ``kr_cube`` lost 351 ps of setup slack, the earlier ``kr_jac``
+PE 430.8 ps, the PE before its position decode was registered 533.0 ps and
+the current PE 327.1 ps, the PEs routed on M2 to M5 only as hardened blocks
+(section 9). The synthesis figure of each of these layouts was taken again on
+its own RTL with the reset input timed and did not change, so every loss
+compares two slacks that both include the reset paths. A unit that has not
+been laid out is held to the largest of these, +533.0 ps after synthesis,
+although the largest loss of a current layout is the 351 ps of ``kr_cube``.
+Every unit has that margin at the sizes of sections 6 and 6.1, the lowest
+being ``kr_dfft`` at ND_MAX 512 (+556.1 ps). @RSP@ The worst slow-corner path
+of each unit in the runs of sections 6 and 6.1 is listed below.
 
 ========== ========================================================================================================
 Unit       Worst setup path
@@ -353,16 +353,30 @@ kr_dfft    At ND_MAX 64 the drain's block exponent count into the read data regi
            table (+593.0 ps). At ND_MAX 512 the stage-5 butterfly output into the butterfly add of stage 4
            (``bf_im_r``, +556.1 ps)
 kr_cfar    At ND_MAX 512 the line buffer bank read register through the bank select and entry alignment into
-           ``u_doppler.entry_value_r`` (+703.9 ps). At ND_MAX 64 ``u_line.rows_in_r`` to the ``o_pw_ready``
-           port (+801.9 ps)
+           ``u_doppler.entry_value_r`` (+696.2 ps). At ND_MAX 64 the first sum of the threshold unit
+           (``u_thresh.sum_1_r``) into a partial product of the threshold scale (+743.4 ps)
 kr_snap    Doppler index register ``u_chan.doppler_r`` into the phase product ``u_chan.phase_prod_r``
 kr_afft    Partial product by 5 of the span-4 azimuth stage (``part_re_lo_r``) through a three-term add into
            ``exact_re_r``
-kr_cov     ``pair_r`` of the sequencer through the pass-end logic into ``dop_r``
-kr_music   Operand register of a projection unit into a 9x9 partial product
+kr_cov     Element count ``l_count`` of the sequencer into the subarray register ``sub_r``
+kr_music   Partial product of a projection unit (``part_ll_r``) into its term sum (``term_r``)
 kr_ctl     ``head_ready_r`` of the read reorder buffer through the delivery pick into the registered release
-           ID, over the picked-ID net of fanout 22
+           ID
 ========== ========================================================================================================
+
+The reset input reaches four block ports through one gate of logic each: TREADY
+(``kr_ingress_port``), PREADY (``kr_ctl_regs``), RREADY and BREADY
+(``kr_axi_mgr``), which Karratha-RSP Interface, section 1, requires low in
+reset and high in the first cycle after it. Every handshake between units is
+driven from state only, because both sides share the reset, so no other unit
+output depends on the reset input without a flop. In a layout the reset net
+is a buffer tree, and a path from it to an output port carries the tree's
+insertion delay. The ``kr_jac`` top lost 602 to 656 ps between synthesis and
+global routing on such a path, into ``o_mat_ready`` of its earlier RTL
+(section 9.2). The four port paths keep that exposure, so their slack after
+synthesis must cover the reset tree of the block. It is +799.2 ps for PREADY
+of ``kr_ctl``, behind the buffer tree that ABC builds on the reset net, and
++969.9 ps for TREADY of ``kr_ingress`` at NR_MAX 512.
 
 The timing measures of the RTL leave the arithmetic unchanged, and the unit
 documents give their details. ``kr_music`` and ``kr_cov`` form each 18x18
@@ -415,11 +429,15 @@ free (``KR_FREE_GB``), and after its check it deletes its intermediate
 ``.odb``, ``.def``, ``.rtlil``, ``.guide``, ``.mod`` and ``.gds`` files. The
 layout runs are listed below. Cells are counted after synthesis, with macros,
 the PE macros of the ``kr_jac`` top as one cell each. Slack is the worst in
-ps, after synthesis (setup only) and after routed extraction. Time is the wall
-time of the command and Memory its largest process. The rows marked earlier
-PE are of the PE before its boundary was registered, and the row marked
-position ports of the PE before its position decode was registered (section
-9.2).
+ps, after synthesis (setup only) and after routed extraction. The synthesis
+slacks of ``kr_cube`` and the three PE rows were taken again on the RTL of
+each layout with the reset input timed and did not change. The ``kr_jac`` top
+rows leave out the paths from the reset input and were not taken again,
+because a synthesis of the top needs the abstract views of a PE layout. Time
+is the wall time of the command and Memory its largest process. The rows
+marked earlier PE are of the PE before its boundary was registered, and the
+row marked position ports of the PE before its position decode was
+registered (section 9.2).
 
 ===================== ====== ========= ========= ======== ======= ======== ======= ======== === ========== =======
 Unit                  Cells  Synthesis Synthesis WC setup WC hold BC setup BC hold Unrouted DRC Time       Memory
@@ -498,7 +516,8 @@ The top was laid out with the abstract of this PE. After synthesis it has
 microcode RAM, and +660.0 ps of setup slack at the slow corner. It met setup
 after placement and clock tree synthesis (+3.7 ps) and had +58.0 ps after
 global routing, with no overflow and 1,038,654 um of wire, on a path from
-the reset input to ``o_mat_ready``. Detailed routing on two threads had
+the reset input to ``o_mat_ready``, which the current RTL drives from state
+only (section 7). Detailed routing on two threads had
 reached 90 % of its first iteration with 5,573 violations after 1 h 40 min,
 at 12.7 GB, when it was stopped so that the full-size frame simulations beside
 it could end, so the top has no routed result.

@@ -416,7 +416,9 @@ statistics report (``synth_stat.txt``) lists every submodule, by::
 
     make synth UNIT=kr_cfar FILELIST=rtl/cfar/kr_cfar.f PARAMS="ND_MAX 512" SYNTH_HIERARCHICAL=1
 
-The cells, flops and macros of each submodule at ND_MAX 512 are listed below.
+The cells, flops and macros of each submodule at ND_MAX 512 are listed below,
+from the run made before ``o_pw_ready`` and ``o_det_valid`` stopped taking the
+reset input, which had 55,105 cells in all.
 Cells include flops and macros. Each row counts the module's own cells,
 without the submodules that have rows of their own, and the RAM wrappers are
 counted with the module that holds them.
@@ -446,8 +448,8 @@ picoseconds. Hold is the worst hold slack of both corners.
 ======= ======= ====== ========== ========== ======== ======== ====
 ND_MAX  Cells   Macros Area       Macro area WC setup BC setup Hold
 ======= ======= ====== ========== ========== ======== ======== ====
-512     55,105  72     34,030     26,264     703.9    1174.6   1.4
-64      51,104  27     15,778     8,377      801.9    1162.1   -2.3
+512     55,326  72     34,063     26,264     696.2    1202.2   1.4
+64      51,066  27     15,768     8,377      743.4    1197.6   -2.3
 ======= ======= ====== ========== ========== ======== ======== ====
 
 Setup is met at both corners and both sizes, and the slow corner keeps the
@@ -455,8 +457,9 @@ Setup is met at both corners and both sizes, and the slow corner keeps the
 been laid out. At ND_MAX 512 the worst setup path runs from the read port
 register of a line buffer bank through the bank select and the entry
 alignment into ``entry_value_r`` of ``kr_cfar_doppler``. At ND_MAX 64 it runs
-from the row count of the line buffer into ``o_pw_ready``, which leaves the
-unit with its output delay. The hold violation at
+from the first sum of ``kr_cfar_thresh`` into a partial product of the
+threshold scale. The paths from the reset input are timed. The hold
+violation at
 ND_MAX 64 is at the fast corner, from the port address flops of the line
 buffer wired straight to the address pins of its macros, whose 50 ps hold
 time exceeds the path delay. It is the case of the other units in section 6

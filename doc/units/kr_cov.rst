@@ -317,7 +317,7 @@ picoseconds at the slow corner (WC), and hold is the worst of both corners.
 Run             Cells   Macros Area (um2) Macro area (um2) WC setup Hold
 =============== ======= ====== ========== ================ ======== ====
 Arrays in flops 98,827  0      13,646     0                187.9    36.7
-As built        48,945  4      7,650      983              650.1    -2.3
+As built        47,752  4      7,594      983              717.4    -2.3
 =============== ======= ====== ========== ================ ======== ====
 
 With the register files and whole 18x18 products in one stage the flat run
@@ -325,14 +325,15 @@ had 46,269 cells and +238.9 ps, and its worst path was the 18x18 multiply of
 one unit. Splitting each product on its second operand alone, into an 18x10
 and an 18x9 partial product, gave 48,694 cells and +386.7 ps, with the worst
 path through the 18x10 partial product. The four 9x9 partial products and the
-split at bit 20 of section 6 give 48,945 cells and +650.1 ps, which is
-above the +533.0 ps that Karratha-RSP Synthesis, section 7, asks of a unit
-before layout. The worst setup path now lies in the pass sequencer, from ``pair_r``
-through the four next-pair steps and the end of the pass into ``dop_r``. The
-next are ``drain_r`` (+660.4 ps), ``sub_r`` (+673.2 ps) and the product
-register ``prod_re_r`` of a unit (+682.4 ps), and every partial product has
-more than +750 ps. The worst setup slack at the fast corner is +1071.9 ps,
-from ``i_flush`` to ``o_ref_ready``. The hold violation is at the fast
+split at bit 20 of section 6 gave 48,945 cells and +650.1 ps. A later run
+of the same multiply-accumulate, whose product stage added both cross products
+over 27 bits, gave +531.0 ps on that add, so the cross products are now added
+up to bit 20 in the product stage and above it in the next stage, beside the
+low product sum. That run, with the reset input timed, gives 47,752 cells and
++717.4 ps, above the +533.0 ps that Karratha-RSP Synthesis, section 7, asks of
+a unit before layout. Its worst setup path runs in the pass sequencer, from
+the element count ``l_count`` into ``sub_r``, and the worst setup slack at
+the fast corner is +1056.7 ps. The hold violation is at the fast
 corner, from ``store_addr_r`` to the write address of the element register
 file (47.7 ps of clock-to-output against its 50.0 ps hold time), and is left
 to the hold repair after clock tree synthesis. The refinement interval
@@ -342,6 +343,6 @@ measured by ``refine_pair`` is 55,000 cycles at most, within the budget of
 10.4 Layout Size
 ----------------
 
-At 48,945 cells the whole unit, synthesized by the flat command of section
+At 47,752 cells the whole unit, synthesized by the flat command of section
 10.3, fits one layout run of about 60,000 cells on the build machine. It has
 not been laid out.

@@ -486,16 +486,18 @@ with the real units are checked only at the top level.
 
 The unit was synthesized alone with ``make synth UNIT=kr_ctl
 FILELIST=rtl/ctl/kr_ctl.f`` at the 1.876 ns clock. The results below are after
-synthesis and before placement, with only data pins timed.
+synthesis and before placement, with the reset input timed like the data
+inputs.
 
 ==================== ===================================================
 Figure               Result
 ==================== ===================================================
-Cells                55,684, of them 67 register-file macros
-Flip-flops           10,119
-Area                 18,143 um^2, of it 10,419 um^2 in macros
-Setup WNS, WC corner +591.7 ps (reorder buffer head ready to released ID)
-Setup WNS, BC corner +938.6 ps
+Cells                54,790, of them 67 register-file macros
+Flip-flops           10,118
+Area                 18,074 um^2, of it 10,419 um^2 in macros
+Setup WNS, WC corner +592.2 ps (reorder buffer head ready to released ID)
+Setup from i_rst_n   +799.2 ps (reset input to PREADY)
+Setup WNS, BC corner +961.1 ps
 Hold WNS, BC corner  -5.2 ps (input port to write-buffer macro)
 ==================== ===================================================
 

@@ -705,14 +705,17 @@ The flat run of the unit is made by::
 
     make synth UNIT=kr_jac FILELIST=rtl/jac/kr_jac_unit.f
 
-With the registered PE boundary of section 6.6 it has 337,114 cells
-(50,899.5 um2), +638.0 ps of setup slack at the slow corner and +1,283.8 ps
-at the fast one, and +23.4 ps and +12.4 ps of hold slack. The run before
+With the registered PE boundary and position decode of section 6.6, and
+``o_mat_ready`` and ``o_eig_valid`` driven from state only, it has 337,033
+cells (50,983.1 um2), +723.8 ps of setup slack at the slow corner (+1,259.6
+ps on the worst path from the reset input) and +1,312.8 ps at the fast one,
+and +23.4 ps and +12.4 ps of hold slack. An earlier run, before the position
+decode was registered, had 337,114 cells and +638.0 ps. The run before
 the boundary was registered had 332,604 cells (50,164.5 um2) and +703.3 ps
 at the slow corner. The worst path of the new run lies inside the CORDIC of
-a PE, whose logic the boundary registers did not change, and the PE
-synthesized alone keeps +855.9 ps, so the lower slack likely comes from the
-mapping of the whole unit. Its netlist leaves reset from an unknown state
+a PE, and the PE synthesized alone has +835.3 ps, so the lower slack of
+the whole unit comes from its mapping, which moves by about 100 ps from one
+netlist to the next (Karratha-RSP Synthesis, section 6). Its netlist leaves reset from an unknown state
 with ``o_mat_ready`` and ``o_eig_valid`` known (``make gls_reset
 UNIT=kr_jac``). The unit test on this netlist (``make gls_test UNIT=kr_jac``)
 has not been run. This run was made while ``o_mat_ready`` and
