@@ -582,12 +582,17 @@ others (kr_jac Jacobi Eigen-Solver, section 12).
 The results are listed below, at NR_MAX 512 and ND_MAX 64 where sized. The
 ``kr_cube``, ``kr_snap`` and ``kr_rfft`` rows from synthesis are of their RTL
 with cube compression, run at the mantissa width M of the Test result column.
-The ``kr_snap``, ``kr_cfar`` (ND_MAX 64, flat), ``kr_afft``, ``kr_music``,
-``kr_ingress`` and ``kr_ctl`` rows are of their RTL after the pipelining for
-timing, ``kr_snap`` and ``kr_afft``
-with the rearranged ``kr_cmul``, and ``kr_ctl`` with its registered
-configuration RAM write bus. ``ctl_ring`` checks the CUBE_MANT descriptor
-field, and in ``ctl_halt`` the memory model answers two descriptor fetches
+The ``kr_snap``, ``kr_afft`` and ``kr_ingress`` rows are of their RTL after
+the pipelining for timing, ``kr_snap`` and ``kr_afft`` with the rearranged
+``kr_cmul``. The ``kr_cov``, ``kr_cfar`` (ND_MAX 64, flat), ``kr_music``,
+``kr_ctl`` and ``kr_jac`` rows are of their current RTL, in which the
+handshakes between units no longer take the reset input, ``kr_cov`` has its
+split product add and ``kr_ctl`` its aligned error reports and the descriptor
+checks against NR_MAX and ND_MAX. The flat ``kr_cfar`` netlist has +493.2 ps
+of setup slack at the slow corner, on the running sum of the Doppler window,
+against +743.4 ps for the hierarchical run of section 6. ``ctl_ring`` checks
+the CUBE_MANT descriptor field and the descriptor size checks of a full-size
+build, and in ``ctl_halt`` the memory model answers two descriptor fetches
 with an error. The routed and clock-tree ``kr_cube`` rows are of the release
 1.0 RTL before cube compression, and the ``kr_dfft`` row is of earlier RTL.
 The rows of the other units were not rerun. Memory is the largest process of
@@ -605,16 +610,16 @@ kr_cube    32,469  cube_layout_m12 Pass, M 12, 180,320 beats exact              
 kr_cube    32,469  cube_layout_m8  Pass, M 8, 128,800 beats exact                                    0.4 GB \-
 kr_jac_pe  22,581  jac_pe          Pass, routed netlist, 13,120 checks                               0.4 GB Pass
 kr_jac_pe  22,112  jac_pe          Pass, 13,120 checks on PEs (0, 0), (1, 2) and (3, 2), earlier RTL \-     Pass
-kr_jac     337,114 \-              Not run                                                           3.8 GB Pass
+kr_jac     337,033 \-              Not run                                                           3.8 GB Pass
 kr_snap    54,721  snap_basic      Pass, M 16, 1,561 grid items in 4,576 cycles                      0.7 GB Pass
 kr_snap    54,721  snap_basic_m12  Pass, M 12, 1,561 grid items in 4,553 cycles                      0.7 GB \-
 kr_snap    54,721  snap_basic_m8   Pass, M 8, 1,561 grid items in 4,578 cycles                       0.7 GB \-
-kr_cov     48,945  cov_random      Pass, 28 matrices                                                 0.7 GB Pass
-kr_cfar    49,614  cfar_ca         Pass, 207 entries in 40,080 cycles, +587.7 ps after synthesis     \-     Pass
-kr_music   50,174  music_random    Pass, 48 results, at most 5,651 cycles per result                 0.7 GB Pass
+kr_cov     47,752  cov_random      Pass, 28 matrices                                                 1.2 GB Pass
+kr_cfar    49,443  cfar_ca         Pass, 207 entries in 40,080 cycles, +493.2 ps after synthesis     1.4 GB Pass
+kr_music   49,776  music_random    Pass, 48 results, at most 5,651 cycles per result                 1.2 GB Pass
 kr_ingress 66,835  ingress_normal  Pass, 2 frames, 458,752 samples per lane                          1.3 GB Pass
-kr_ctl     55,684  ctl_ring        Pass, 23 frame results in 6,846 cycles                            0.6 GB Pass
-kr_ctl     55,684  ctl_halt        Pass, 4 frame results in 3,548 cycles                             0.6 GB \-
+kr_ctl     54,790  ctl_ring        Pass, 34 frames in 8,064 cycles                                   1.7 GB Pass
+kr_ctl     54,790  ctl_halt        Pass, 4 frame results in 3,548 cycles                             1.7 GB \-
 kr_afft    104,153 afft_scene      Pass, 7 records in 17,772 cycles                                  1.5 GB Pass
 kr_rfft    269,798 rfft_frames     Pass, M 16, 3,456 words of 5 frames exact, Nr 128 and 512         3.5 GB Pass
 kr_rfft    269,798 rfft_mant       Pass, M 12 and 8, 2,816 words of 4 frames exact, Nr 128 to 512    3.5 GB \-
@@ -654,9 +659,9 @@ The results above do not cover the following, which were not run.
   ``kr_snap``, ``kr_music``, ``kr_ctl`` and ``kr_cfar`` fit one layout run
   here (about 60,000 cells), as do pieces of ``kr_rfft`` and ``kr_afft``
   (section 8).
-* Synthesis of the whole ``kr_rsp`` on the RTL with cube compression and the
-  registered configuration RAM write bus (section 6.2), or of ``kr_refine``,
-  whose parts run on their own.
+@RSP_NOTRUN@* Synthesis of ``kr_refine``, whose parts run on their own, and of the
+  ``kr_jac`` top with the abstract views of a PE layout with the reset input
+  timed (section 9).
 * Timing of the RAM macros (fakeram and register files) at their own slow and
   fast conditions,
   and equivalence checking of the mapped RAM wrappers.

@@ -629,9 +629,7 @@ design. The five mutants of the unit (M04, M16, M21, M25 and M32 of
 Karratha-RSP Mutation Run) have the results given there, and M32 was run
 again on this design. The ND_MAX 64 netlist of ``make gls_synth
 UNIT=kr_cfar`` passes ``cfar_ca`` and the reset check of ``make gls
-UNIT=kr_cfar`` (Karratha-RSP Synthesis, section 10). That netlist was made
-while ``o_pw_ready`` and ``o_det_valid`` were still gated by ``i_rst_n``, and
-neither run has been repeated on this design. A netlist keeps none of the
+UNIT=kr_cfar`` (Karratha-RSP Synthesis, section 10). A netlist keeps none of the
 sequencer names that the testbench watches, so the sweep count is not checked
 there, and the full-rate tests cannot run on it.
 ``verilator -Wall`` and ``slang`` accept the unit with the waivers in the

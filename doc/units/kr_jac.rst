@@ -715,12 +715,10 @@ the boundary was registered had 332,604 cells (50,164.5 um2) and +703.3 ps
 at the slow corner. The worst path of the new run lies inside the CORDIC of
 a PE, and the PE synthesized alone has +835.3 ps, so the lower slack of
 the whole unit comes from its mapping, which moves by about 100 ps from one
-netlist to the next (Karratha-RSP Synthesis, section 6). Its netlist leaves reset from an unknown state
-with ``o_mat_ready`` and ``o_eig_valid`` known (``make gls_reset
-UNIT=kr_jac``). The unit test on this netlist (``make gls_test UNIT=kr_jac``)
-has not been run. This run was made while ``o_mat_ready`` and
-``o_eig_valid`` were still gated by ``i_rst_n``, and it has not been repeated
-without that gate.
+netlist to the next (Karratha-RSP Synthesis, section 6). Its netlist leaves
+reset from an unknown state with ``o_mat_ready`` and ``o_eig_valid`` known
+(``make gls_reset UNIT=kr_jac``). The unit test on this netlist (``make
+gls_test UNIT=kr_jac``) has not been run.
 
 Synthesized with the PE as a black box, the top of ``kr_jac`` had 6,635
 standard cells (991 flops), the eight fakeregfile_128x64 of the microcode RAM

@@ -159,37 +159,34 @@ at Nr 512 (Karratha-RSP Verification Model, section 4.1, also at Nr 128).
 Each unit is synthesized on its own for ASAP7 with the OpenROAD flow scripts
 (`make synth UNIT=<unit> FILELIST=<list>`) and timed at the 1,876 ps clock
 before placement, at NR_MAX 512 and ND_MAX 64 where the unit has a size
-parameter, and `kr_cfar` at ND_MAX 512. The worst setup slack at the slow
-corner is given below. Every unit has at least the 533.0 ps that a laid-out
-unit has lost between synthesis and routed extraction, also at full size. The
-commands, both corners, area and the area breakdowns are in the synthesis
-document (Karratha-RSP Synthesis, sections 6 to 8). The whole `kr_rsp` at full
-size (NR_MAX 2048, ND_MAX 512), synthesized hierarchically on release 1.0's
-RTL (`make synth UNIT=kr_rsp FILELIST=rtl/kr_rsp.f PARAMS="NR_MAX 2048 ND_MAX
-512" HIER=1 CACHE=0`), has 1,552,612 cells and 720,086 um2, with +207.0 ps
-setup at the slow corner and +1005.3 ps at the fast corner, on a path from
-the APB write data through the configuration RAM write bus. `kr_ctl` now
-drives that bus from flops, but the whole block has not been synthesized
-again (Karratha-RSP Synthesis, section 6.2). The `kr_jac` row is of its RTL
-before the PE registered its position decode. The PE alone after that change
-has 22,134 cells and +835.3 ps.
+parameter, and `kr_cfar` at ND_MAX 512, with the paths from the reset input
+timed like every other path. The worst setup slack at the slow corner is given
+below, with that of the worst path from the reset input. Every unit has at
+least the 533.0 ps that a laid-out unit has lost between synthesis and routed
+extraction, also at full size, where synthesis and extraction both time the
+reset input. Handshakes between units are driven from state only, so the
+reset input reaches an output without a flop only at the four block ports that
+the interface specification gates with it. The commands, both corners, area
+and the area breakdowns are in the synthesis document (Karratha-RSP
+Synthesis, sections 6 to 8). @RSP_README@ The PE of `kr_jac` alone has 22,134
+cells and +835.3 ps.
 
-| Unit | Cells | Slow-corner setup slack (ps) |
-|---|---|---|
-| kr_ingress | 66,835 | +585.4 |
-| kr_ingress, NR_MAX 2048 | 68,005 | +600.2 |
-| kr_rfft | 269,798 | +596.2 |
-| kr_rfft, NR_MAX 2048 | 330,405 | +639.0 |
-| kr_cube | 32,469 | +838.9 |
-| kr_dfft | 406,860 | +593.0 |
-| kr_dfft, ND_MAX 512 | 342,126 | +556.1 |
-| kr_cfar | 55,105 | +703.9 |
-| kr_snap | 54,721 | +617.6 |
-| kr_afft | 104,153 | +647.3 |
-| kr_cov | 48,945 | +650.1 |
-| kr_jac | 337,114 | +638.0 |
-| kr_music | 50,174 | +767.2 |
-| kr_ctl | 55,684 | +591.7 |
+| Unit | Cells | Slow-corner setup slack (ps) | From the reset input (ps) |
+|---|---|---|---|
+| kr_ingress | 66,835 | +585.4 | +969.9 |
+| kr_ingress, NR_MAX 2048 | 68,005 | +600.2 | +1014.5 |
+| kr_rfft | 269,798 | +596.2 | +1263.2 |
+| kr_rfft, NR_MAX 2048 | 330,405 | +639.0 | +1200.1 |
+| kr_cube | 32,469 | +838.9 | +1230.8 |
+| kr_dfft | 406,860 | +593.0 | +1200.6 |
+| kr_dfft, ND_MAX 512 | 342,126 | +556.1 | +1179.7 |
+| kr_cfar | 55,326 | +696.2 | +1198.9 |
+| kr_snap | 54,721 | +617.6 | +1315.0 |
+| kr_afft | 104,153 | +647.3 | +1198.7 |
+| kr_cov | 47,752 | +717.4 | +1272.5 |
+| kr_jac | 337,033 | +723.8 | +1259.6 |
+| kr_music | 49,776 | +710.3 | +1225.3 |
+| kr_ctl | 54,790 | +592.2 | +799.2 |
 
 `make pnr` runs the same flow through routing, unit by unit, and ends with a
 pass/fail check of routing, DRC and setup and hold at both corners. `kr_cube`
@@ -218,12 +215,12 @@ been laid out (known issues).
 netlist (or another named by `GLS_TEST=<test>`) and checks that every control
 output is known after reset from an unknown state. On their current RTL,
 `kr_cube`, `kr_snap` and `kr_rfft` pass both on their synthesis netlists at
-M = 16, 12 and 8, `kr_music`, `kr_ingress`, `kr_ctl`, `kr_afft` and `kr_cfar`
-(at ND_MAX 64) on their synthesis netlists, and the routed `kr_jac` PE beside
-the RTL of two other PEs. `kr_cov` passes on the netlist of its unchanged RTL,
-`kr_cube` also on its release 1.0 post-clock-tree and routed netlists, the
-whole `kr_jac` netlist of earlier RTL passes the reset check, and `kr_dfft`
-passes it only on the netlist of its earlier RTL.
+M = 16, 12 and 8, `kr_music`, `kr_ingress`, `kr_ctl`, `kr_cov`, `kr_afft` and
+`kr_cfar` (at ND_MAX 64) on their synthesis netlists, and the routed `kr_jac`
+PE beside the RTL of two other PEs. `kr_cube` also passes on its release 1.0
+post-clock-tree and routed netlists, the whole `kr_jac` netlist of the current
+RTL passes the reset check, and `kr_dfft` passes it only on the netlist of its
+earlier RTL.
 
 ## Verification
 
