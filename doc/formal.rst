@@ -231,10 +231,13 @@ f_rready            RREADY is high whenever reset is not asserted.
 f_w_after_aw        No write data beat is sent before its address handshake.
 f_burst_length      The tracked burst carries exactly AWLEN + 1 data beats, with WLAST on the last.
 f_stop_idle         After STOP has been held for 24 cycles, AXI_IDLE is set.
+f_rd_err_report     ``kr_axi_mgr`` reports a read error in the cycle after the edge that receives an errored beat, and only then.
+f_rd_err_source     A read error report carries the client, context and burst start address that the errored beat's ID was granted with.
+f_wr_err_report     ``kr_axi_mgr`` reports a write error in the cycle after the edge that receives an errored response, and only then.
 =================== ==================================================================================================================================
 
 The lemmas are listed below. ``ids`` proves the first five and ``read`` the
-first four and ``f_beat_sel``, the delivery tasks the first eight, the time
+first four, ``f_beat_sel`` and ``f_id_table``, the delivery tasks the first eight, the time
 tasks also ``f_before`` and ``f_timing``, and ``write`` the two after them.
 
 =================== ==================================================================================================================================
@@ -258,6 +261,7 @@ f_write_queue       The open W bursts are those of the data queue, less a newest
                     sent, with at most WR_MAX outstanding.
 f_tracked_burst     The tracked burst sits in the data queue at its position with its length.
 f_beat_sel          The one-hot beat ID register of ``kr_axi_mgr`` is the decode of its binary beat ID register.
+f_id_table          The ID table of ``kr_axi_mgr`` holds each granted read's client, context and burst start address until its ID is freed.
 =================== ==================================================================================================================================
 
 5 Results
@@ -293,8 +297,11 @@ formal_kr_axi_rob_delivery_order_4id_2beat f_in_order, f_none_extra smtbmc boole
 formal_kr_axi_rob_delivery_time_4id_2beat  Both time bounds         smtbmc boolector k-induction, depth 2, 2 clients, 4 IDs, 2 beats          59 s
 formal_kr_axi_rob_order                    f_in_order, f_none_extra abc bmc3         Bounded, 14 cycles, 2 clients, 4 IDs                     11 s
 formal_kr_axi_rob_order_cover              f_tracked_delivered      smtbmc bitwuzla  Reached in 9 cycles                                      7 s
-formal_kr_axi_mgr_read                     f_rready, f_id_unique    smtbmc boolector k-induction, depth 4                                     17 s
-formal_kr_axi_mgr_write                    Write bursts             smtbmc yices     k-induction, depth 4                                     3 s
+formal_kr_axi_mgr_read                     f_rready, f_id_unique,   smtbmc boolector k-induction, depth 4                                     21 s
+                                           f_rd_err_report,
+                                           f_rd_err_source
+formal_kr_axi_mgr_write                    Write bursts,            smtbmc yices     k-induction, depth 4                                     3 s
+                                           f_wr_err_report
 formal_kr_axi_mgr_write_cover              f_burst_seen (cover)     smtbmc boolector Reached in 7 cycles                                      5 s
 formal_kr_axi_mgr_stop                     f_stop_idle              abc bmc3         Bounded, 29 cycles                                       7 s
 formal_kr_axi_mgr_stop_cover               f_stop_draining (cover)  smtbmc boolector Reached in 15 cycles                                     9 s
