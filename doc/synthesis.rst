@@ -217,15 +217,12 @@ that of the earlier runs without the reset paths. There the worst fast-corner
 path now runs from ``i_rst_n`` into TREADY (section 7). The ``kr_cfar``,
 ``kr_cov``, ``kr_jac``, ``kr_music`` and ``kr_ctl`` rows are of their RTL
 after the handshake outputs to other units stopped taking the reset input
-(section 7). A flat run of the same RTL can differ by about 100 ps from one
-netlist to the next, as the reruns on unchanged RTL below show. ``kr_cov``
-gave +531.0 ps with its earlier multiply-accumulate, whose product stage added
-the two cross products over 27 bits, and +717.4 ps with that add split at bit
-20 over two stages. Reruns of ``kr_ingress`` gave +559.9 ps (NR_MAX 512) and
-+520.6 ps (NR_MAX 2048) on unchanged RTL against +574.6 and +489.6 ps, and
-``kr_cube`` 32,469 cells and +838.9 ps against 32,816 cells and +900.0 ps.
-The cause of these differences has not been found, and reruns of the same RTL
-in one checkout give the same figures. The ``kr_jac`` PE alone has 22,134
+(section 7). The worst slack of a flat run can move by about 100 ps from one
+netlist to the next when the RTL changes only a little, and reruns of one RTL
+in one checkout give the same figures. ``kr_cov`` gave +531.0 ps with its
+earlier multiply-accumulate, whose product stage added the two cross products
+over 27 bits, and gives +717.4 ps with that add split at bit 20 over two
+stages. The ``kr_jac`` PE alone has 22,134
 cells and +835.3 ps (section 9). ``kr_cfar`` at ND_MAX 64 is given in kr_cfar
 Detection Unit, section 8. The small hold violations are flops or inputs wired
 straight to a macro pin with a 50 ps hold time, which hold buffering after

@@ -386,15 +386,15 @@ been run on the packer and the cut stage. Saturation of the ECC counts at
 
 The unit with SECDED was synthesized for ASAP7 by ``make synth`` (UNIT
 kr_cube, file list rtl/cube/kr_cube.f), with both FIFOs mapped to register-file
-macros and the ports given 20 % of the period. Only data pins are timed after
-synthesis, and this RTL has not been placed. The worst setup path
-runs from ``i_wdata_ready`` through the FIFO read control to the read enable of
-the staging RAM macros. The fast-corner hold slack of -2 ps before placement is
+macros and the ports given 20 % of the period. Every input, the reset
+included, is timed after synthesis, and this RTL has not been placed. The
+worst setup path runs from ``i_wdata_ready`` through the FIFO read control to
+the read enable of the staging RAM macros. The fast-corner hold slack of -2 ps before placement is
 left to hold repair in layout. The packer adds about 8,800 cells, and the
 worst setup path is the same as before it. The result is given below.
 
 ========= ========== ===================== ========= ========
 Unit      Clock      Setup slack (WC, BC)  Cells     Macros
 ========= ========== ===================== ========= ========
-kr_cube   1.876 ns   +900 ps, +1,205 ps    32,816    21
+kr_cube   1.876 ns   +839 ps, +1,178 ps    32,469    21
 ========= ========== ===================== ========= ========

@@ -404,8 +404,8 @@ Karratha-RSP Synthesis, sections 2 to 4. The commands are given below.
     make synth UNIT=kr_ingress FILELIST=rtl/ingress/kr_ingress.f PARAMS="NR_MAX 512"
     make synth UNIT=kr_ingress FILELIST=rtl/ingress/kr_ingress.f PARAMS="NR_MAX 2048"
 
-The slack is taken after synthesis with an ideal clock and on data pins only,
-because the reset is not buffered until placement. A unit that has not been
+The slack is taken after synthesis with an ideal clock, with the paths from
+the reset input timed. A unit that has not been
 laid out must show at least +533.0 ps of setup slack at the slow corner after
 synthesis (Karratha-RSP Synthesis, section 7). Placement and routing of
 ``kr_ingress`` have not been run. The results are listed below, with slack in
@@ -414,15 +414,18 @@ picoseconds.
 ====== ====== ====== ======== ======== ======= =======
 NR_MAX Cells  Macros WC setup BC setup WC hold BC hold
 ====== ====== ====== ======== ======== ======= =======
-512    66,835 46     +585.4   +1,255.9 +15.4   +0.9
-2048   68,005 70     +600.2   +1,238.6 +15.4   +0.9
+512    66,835 46     +585.4   +1,050.1 +15.4   +0.9
+2048   68,005 70     +600.2   +1,071.3 +15.4   +0.9
 ====== ====== ====== ======== ======== ======= =======
 
 The macros are the window RAM (8 register files of 128 x 64 at NR_MAX 512, 32
 at 2048), the lane FIFOs (12 register files), the sample-time RAM (2 register
 files) and the delay lines (24 one-port RAMs of 256 x 32). At both sizes the
 worst setup path at the slow corner is a partial product of a lane window,
-from the blanking output register into ``u_win.u_mul.high_1_r``. No logic on
+from the blanking output register into ``u_win.u_mul.high_1_r``. At the fast
+corner it runs from the reset input through the reset buffer tree into TREADY,
+which the interface specification gates with the reset (+969.9 ps at NR_MAX
+512 and +1,014.5 ps at 2048 at the slow corner). No logic on
 it depends on NR_MAX. The paths that grow with NR_MAX, the bank multiplexer
 of the window RAM into ``coef_r`` and the pins of its macros, keep more than
 900 ps at NR_MAX 2048, and the difference between the two sizes comes from
