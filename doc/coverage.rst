@@ -119,8 +119,8 @@ File                       Lines
 -------
 
 The coverage check of the ``.ci/run`` of this state (Karratha-RSP
-Verification Model, section 7.4) merged 322 simulation runs and passed with
-99.2 % of lines (7,204 of 7,261) and 97.4 % of branches (3,058 of 3,140),
+Verification Model, section 7.4) merged 330 simulation runs and passed with
+99.2 % of lines (7,222 of 7,279) and 97.4 % of branches (3,062 of 3,144),
 every unit above the 90 % target, and all 36 cover points of the test plan
 hit. The per-unit figures of section 2.2 are of that run. The figures of
 sections 2.3 and 2.4 come from the coverage check of an eight-job
@@ -142,8 +142,8 @@ Unit     Lines            Line %  Branches         Branch %
 afft     758 of 760       99.7    398 of 410       97.1
 cfar     827 of 832       99.4    326 of 341       95.6
 common   129 of 141       91.5    99 of 101        98.0
-cov      291 of 291       100.0   115 of 117       98.3
-ctl      987 of 987       100.0   445 of 450       98.9
+cov      299 of 299       100.0   115 of 117       98.3
+ctl      997 of 997       100.0   449 of 454       98.9
 cube     365 of 365       100.0   146 of 147       99.3
 dfft     982 of 996       98.6    430 of 445       96.6
 ingress  588 of 588       100.0   228 of 228       100.0
@@ -153,7 +153,7 @@ refine   30 of 30         100.0   13 of 13         100.0
 rfft     480 of 486       98.8    183 of 194       94.3
 snap     583 of 583       100.0   218 of 226       96.5
 top      4 of 4           100.0   3 of 3           100.0
-Total    7204 of 7261     99.2    3058 of 3140     97.4
+Total    7222 of 7279     99.2    3062 of 3144     97.4
 ======== ================ ======= ================ ========
 
 The packages have no coverage point.

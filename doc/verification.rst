@@ -611,27 +611,19 @@ c_ctl_ram_store_at_arm       tb_ctl        RAM_DATA store in the arm cycle of a 
 
 The suite must fit a CI machine with two cores and a limit of 120 minutes, and
 aims at 30 minutes on eight cores and 100 on two. The ``.ci/run`` of this
-state (clean clone, empty HOME) ran on six cores (``taskset -c 2-7``), while
-two full-size frame simulations and a ``kr_jac`` layout ran on the other
-two, and is given below with the waived mutants M04 and M37 reported. Its
+state (clean clone, empty HOME) ran on eight cores beside a whole-block
+synthesis, and is given below with the waived mutants M04 and M37 reported. Its
 coverage and mutants are given in Karratha-RSP Code Coverage and Karratha-RSP
 Mutation Run.
 
 ===== ======================== ========= ===========
 Cores Tests                    Wall time CPU, summed
 ===== ======================== ========= ===========
-6     294 passed, 0 failed     25.3 min  113.3 min
+8     299 passed, 0 failed     15.8 min  110.2 min
 ===== ======================== ========= ===========
 
-The earlier run of the state with cube compression summed 196.8 minutes on
-eight cores beside a whole-block synthesis. Since then the testbench builds
-have changed: models at ``-O0`` are compiled as one C++ unit, optimised
-models are split every 100,000 statements, and the per-cycle code of the
-``kr_cfar``, ``kr_ingress``, front-end, range FFT and SDF testbenches is built
-at ``-O1`` (``dv/build_tb.sh``), and the ingress testbench reads each output
-file once. How much of the drop each change and the lighter load beside the
-run account for was not measured. A ``.ci/run`` on two cores (``taskset -c 0,1``) was not made; at
-113.3 minutes of summed CPU it is estimated at about 60 minutes.
+A ``.ci/run`` on two cores (``taskset -c 0,1``) was not made. At 110.2
+minutes of summed CPU it is estimated at about 60 minutes.
 
 8 Limits
 ========

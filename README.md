@@ -94,9 +94,8 @@ are Verilator, slang, Yosys, SymbiYosys, eqy and Python 3 with NumPy, and
 `.ci/run` checks for them and installs NumPy if it is missing.
 
 The `.ci/run` of this state, on a clean clone with an empty HOME, ended
-with 294 passed, 0 failed, in 25.3 minutes on six cores, while two full-size
-frame simulations and a layout ran on the other two, and 113.3 minutes of
-summed CPU time, inside the about 170 minutes that keep a two-core machine
+with 299 passed, 0 failed, in 15.8 minutes on eight cores, beside a
+whole-block synthesis, and 110.2 minutes of summed CPU time, inside the about 170 minutes that keep a two-core machine
 well inside CI's 120 minutes (a two-core run was not made).
 
 ## Measured results
@@ -237,7 +236,7 @@ exactly-once addressing over beats and cells at Nr 2048, Nd 512 for each T
 from 5 to 12 and the
 delivery proofs at 4 IDs with 4-beat bursts (Karratha-RSP Formal Proofs,
 section 5). The coverage check of this state's CI run measured 99.2 % of
-lines (7,204 of 7,261) and 97.4 % of branches (3,058 of 3,140) of `rtl/`
+lines (7,222 of 7,279) and 97.4 % of branches (3,062 of 3,144) of `rtl/`
 against the 90 % target, with all 36 cover points of the test plan hit. Of
 the 36 mutants in `dv/mutants/mutants.tsv`, six of them drawn on the lines
 changed for cube compression, 31 were killed by their tests in that run, 3
