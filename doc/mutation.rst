@@ -114,13 +114,13 @@ Waived           2     M04, reset value of a pipeline flag in ``kr_cfar_doppler`
                        packer's gearbox that are never read (``dv/known_issues.txt``)
 ================ ===== ==========================================================
 
-The outcome of the ``.ci/run`` of the pipelined state (Karratha-RSP
-Verification Model, section 7.4), after the timing changes of ``kr_cfar``,
-``kr_cmul``, ``kr_ingress``, ``kr_afft``, ``kr_music`` and ``kr_ctl``, is the
-same: 31 rows killed by their tests, 3 proved equivalent by eqy, and M04 and
-M37 reported as their waived known issues. The ``kr_cfar`` changes moved the
-lines of M04 and M32 and the ``kr_cmul`` change that of M02, and the table
-gives their new line numbers with the same old and new text.
+The outcome of the ``.ci/run`` of this state (Karratha-RSP Verification
+Model, section 7.4) is the same: 31 rows killed by their tests, 3 proved
+equivalent by eqy, and M04 and M37 reported as their waived known issues. The
+table gives each row at the current line of its old text. M08 names the
+descriptor check of LOG2_NR, which now compares with the build's limit
+(``LOG2_NR_LIMIT``) instead of the package constant, so its old and new text
+carry that name.
 
 M37 survives ``cube_layout_m12``, ``cube_cut_m12``, ``cube_layout`` and
 ``cube_stall``. With two quarters held, it sets to one the pad bits above the
