@@ -250,48 +250,55 @@ process and took 14 minutes each.
 6.2 Whole Block
 ---------------
 
-``kr_rsp`` is synthesized hierarchically at full size::
+``kr_rsp`` is synthesized hierarchically at full size, without slang instance
+caching::
 
-    make synth UNIT=kr_rsp FILELIST=rtl/kr_rsp.f PARAMS="NR_MAX 2048 ND_MAX 512" HIER=1
+    make synth UNIT=kr_rsp FILELIST=rtl/kr_rsp.f PARAMS="NR_MAX 2048 ND_MAX 512" HIER=1 CACHE=0
 
-Its one run so far ended when Yosys 0.69 stopped with a segmentation fault
-in the ``opt_clean`` pass after technology mapping, 9 min 45 s into the Yosys
-step at a peak of 2.28 GB, before ABC. Whether instance caching causes the
-fault has not been found out. A second run on the same RTL, that of release
-1.0 before cube compression, turned caching off (``CACHE=0`` added to the
-command above), at the cost of one module per instance, and completed. Its
-figures are given below.
+With instance caching (the same command without ``CACHE=0``) Yosys 0.69
+stopped with a segmentation fault in the ``opt_clean`` pass after technology
+mapping, and whether caching causes the fault has not been found out. Without
+it every instance is a module of its own, and ABC maps 332 kept modules. The
+run was made on the RTL with the aligned read and write error reports, the
+descriptor checks against NR_MAX and ND_MAX and the handshakes between units
+driven from state only, before the descriptor fetch error was captured at the
+delay of a status write error and before the ``kr_cov`` product add was split
+(section 6). Its figures are given below, with the reset input timed.
 
-=================== =========================================
-Figure              ``HIER=1 CACHE=0``, NR_MAX 2048, ND_MAX 512
-=================== =========================================
-Cells               1,552,612 (843 macros)
-Area (um2)          720,086 (macros 511,336)
-WC setup, TNS       +207.0 ps, 0
-WC hold             +15.4 ps
-BC setup, hold      +1005.3 ps, -2.3 ps
-Yosys step          2 h 54 min wall, 117 min CPU, 4.66 GB
-=================== =========================================
+==================== =========================================
+Figure               ``HIER=1 CACHE=0``, NR_MAX 2048, ND_MAX 512
+==================== =========================================
+Cells                1,597,462 (843 macros)
+Area (um2)           725,916 (macros 511,336)
+WC setup, TNS        +378.9 ps, 0
+WC reset             +552.6 ps (``i_rst_n`` to PREADY)
+WC hold              +4.4 ps
+BC setup, hold       +863.2 ps, -4.2 ps
+Yosys step           1 h 17 min wall, 71 min CPU, 5.1 GB
+Whole ``make synth`` 1 h 21 min wall, 7.6 GB largest process
+==================== =========================================
 
-The worst setup path starts at ``i_apb_pwdata``, with its 375.2 ps input
-delay, and reaches the steering-vector write registers of ``kr_music``
-through one buffer in ``kr_ctl`` that drives 64 loads (941 ps). The
-configuration RAM write bus is combinational from the APB data port to the
-write registers of the units, and no unit on its own has this load, so the
-unit runs of section 6 do not show it. ``kr_ctl`` now drives the bus from
-flops, and an OpenSTA run on the ``kr_ctl`` netlist finds no path from an APB
-input to an output, but the whole block has not been synthesized again since.
+Three groups of paths have less than the 533.0 ps margin of section 7. Each
+crosses a unit boundary or a kept module boundary, so no unit run of section 6
+shows it. They are listed below.
 
-Its front end alone (read, hierarchy and constant tables) elaborates the
-1,603 module instances into 227 modules, with 37,831 of the 107,194
-word-level cells, in 15 s and 200 MB. The modules shared most are the
-``kr_jac`` PE (16 instances), the twiddle multiplier with its table (18) and
-the lanes of ``kr_rfft`` and ``kr_dfft``. The unit figures of sections 6 and
-6.1 sum to 1.43 million cells, of which about 0.73 to 0.77 million remain for
-Yosys to map once shared modules are counted once, so Yosys needs an estimated
-3.0 to 3.6 GB and 50 to 100 minutes. OpenROAD reads the netlist flat, and its
-timing report, scaled from ``kr_jac``, needs 7.7 to 8.6 GB, so the run needs
-about 9 GB free.
+======= ====================================================================================================
+Slack   Path
+======= ====================================================================================================
++378.9  Count of the ``kr_cube`` staging FIFO (``u_cube.u_stage.u_fifo.ram_count_r``) through the cube's
+        word ready into the read pointer of the ``kr_rfft`` output FIFO, over an inverter in ``kr_rfft``
+        that drives 18 loads (72.8 fF, 485 ps)
++463.5  Read count of ``kr_rfft`` (``read_count_r``) through the write-ahead check of a lane into the
+        twiddle products of its FFT core
++515.0  ``i_axi_arready``, with its 375.2 ps input delay, through the read arbiter of ``kr_ctl`` into the
+        tile request register of the ``kr_dfft`` reader
+======= ====================================================================================================
+
+The hierarchical run also warns of 1,355 wire bits that are used but have no
+driver, in the write word of the ``kr_rfft`` lanes and in two temporaries of
+``kr_afft_el``. The flat unit runs of the same RTL give no such warning, and
+``make elab`` finds no undriven net in the block. The cause has not been
+found, and the whole-block netlist has not been simulated.
 
 6.3 Hierarchical Runs
 ---------------------
@@ -335,7 +342,8 @@ compares two slacks that both include the reset paths. A unit that has not
 been laid out is held to the largest of these, +533.0 ps after synthesis,
 although the largest loss of a current layout is the 351 ps of ``kr_cube``.
 Every unit has that margin at the sizes of sections 6 and 6.1, the lowest
-being ``kr_dfft`` at ND_MAX 512 (+556.1 ps). @RSP@ The worst slow-corner path
+being ``kr_dfft`` at ND_MAX 512 (+556.1 ps). The whole ``kr_rsp`` has +378.9 ps,
+on paths between units (section 6.2). The worst slow-corner path
 of each unit in the runs of sections 6 and 6.1 is listed below.
 
 ========== ========================================================================================================
@@ -656,7 +664,10 @@ The results above do not cover the following, which were not run.
   ``kr_snap``, ``kr_music``, ``kr_ctl`` and ``kr_cfar`` fit one layout run
   here (about 60,000 cells), as do pieces of ``kr_rfft`` and ``kr_afft``
   (section 8).
-@RSP_NOTRUN@* Synthesis of ``kr_refine``, whose parts run on their own, and of the
+* Synthesis of the whole ``kr_rsp`` on the RTL after the fetch error capture
+  and the ``kr_cov`` product split (section 6.2), and a simulation of its
+  netlist.
+* Synthesis of ``kr_refine``, whose parts run on their own, and of the
   ``kr_jac`` top with the abstract views of a PE layout with the reset input
   timed (section 9).
 * Timing of the RAM macros (fakeram and register files) at their own slow and

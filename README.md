@@ -167,8 +167,14 @@ reset input. Handshakes between units are driven from state only, so the
 reset input reaches an output without a flop only at the four block ports that
 the interface specification gates with it. The commands, both corners, area
 and the area breakdowns are in the synthesis document (Karratha-RSP
-Synthesis, sections 6 to 8). @RSP_README@ The PE of `kr_jac` alone has 22,134
-cells and +835.3 ps.
+Synthesis, sections 6 to 8). The whole `kr_rsp` at full size (NR_MAX 2048,
+ND_MAX 512), synthesized hierarchically (`make synth UNIT=kr_rsp
+FILELIST=rtl/kr_rsp.f PARAMS="NR_MAX 2048 ND_MAX 512" HIER=1 CACHE=0`) on the
+RTL before the last `kr_ctl` and `kr_cov` changes, has 1,597,462 cells and
+725,916 um2, with +378.9 ps of setup slack at the slow corner and +863.2 ps at
+the fast corner, below the margin on three paths between units (Karratha-RSP
+Synthesis, section 6.2 and the known issues). The PE of `kr_jac` alone has
+22,134 cells and +835.3 ps.
 
 | Unit | Cells | Slow-corner setup slack (ps) | From the reset input (ps) |
 |---|---|---|---|
@@ -251,9 +257,9 @@ Every failing test, missed target and feature not yet built is listed in
 corruption or hang. In short: the full-size frames at M = 16 and 8 passed on the RTL before this state's timing changes and have not been rerun on it; only `kr_cube` (on its release
 1.0 RTL) and the `kr_jac` PE have been laid out, the `kr_jac` top has not
 been routed with the current PE, and `kr_snap` missed its layout twice; the
-whole `kr_rsp` has been synthesized only on release 1.0's RTL, with +207.0 ps
-of setup slack on its APB write-data path, which is now registered in
-`kr_ctl` but has not been synthesized again, and has not been run at gate
-level; a Doppler pass beside an acquiring frame runs at the interface
+whole `kr_rsp` after synthesis has +378.9 ps of setup slack, below the
+533.0 ps margin on three paths between units, and has not been run at gate
+level; a flat `kr_cfar` netlist at ND_MAX 64 has +493.2 ps; the four block
+ports that the reset input gates carry the reset tree delay in a layout; a Doppler pass beside an acquiring frame runs at the interface
 specification's write-slot formula, well below the plan's early estimate of
 1.95 samples per cycle; and some proofs run at full size only outside CI.
